@@ -1,0 +1,180 @@
+Design review
+=============
+
+Before design work, the microarchitecture was reviewed by reviewers who had no
+part in it and who worked concrete failing cases through it. A second reading of
+the same material found four more cases (rows 14 to 17). Each row below gives
+the failing case, its severity, the fix now in the design, and the test or run
+that covers it. "Not yet run" means that the covering test does not exist or
+does not pass yet. The state of each row is kept current with the test suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 7 30 19
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A store resolves its address while a younger load to the same bytes is in
+       the TLB, DATA or WB stage. Searching only completed loads misses it, and
+       the load returns stale data and commits.
+     - High
+     - The store-address search covers the load pipes' stage registers as well
+       as completed loads, and loads in TLB or DATA compare with the resolving
+       address in the same cycle. The store-address pipe takes a fourth cycle.
+     - Not yet run (directed sweep of the store-to-load issue distance from -2
+       to +4 cycles on both pipes)
+   * - 2
+     - All MSHRs are busy and two loads wait for line X. The first gets X filled,
+       then the second receives a freed MSHR by hand-over and requests X again,
+       making a second copy of a line the L1 already holds.
+     - High
+     - The hand-over probes both alias sets and matches the other MSHRs first. A
+       new MSHR collects the waiting loads for its line.
+     - Not yet run (many loads to few lines at 4 and 16 MSHRs, with an assertion
+       of at most one tag hit per physical line)
+   * - 3
+     - A wrong-path load misses and is flushed. Its grant acknowledgement waits
+       for a waiter that never comes, the MSHR never frees, and the L2 never
+       snoops the line again. Separately, the filled way is victimized before
+       the acknowledgement and the line is requested again.
+     - High
+     - An acknowledgement is held only for the oldest operation and at most 64
+       cycles. A grant without a live waiter, or with an error, is acknowledged
+       at the fill. The line is kept out of victim selection until acknowledged.
+     - Not yet run (loads flushed with misses in flight at 2 and 16 MSHRs, and
+       the Murphi message model with a flushed requester)
+   * - 4
+     - Hart 0 runs sd A; fence w,w; sd B and hart 1 runs sd B; fence w,w; sd A.
+       Each hart holds back the acknowledgement of a younger-epoch grant behind
+       an older-epoch store that needs the other hart's line.
+     - High
+     - Only a store-buffer entry that may drain now (the first for its line in
+       the oldest epoch) holds back an acknowledgement.
+     - Not yet run (two-hart litmus top with a cycle watchdog, and the two-hart
+       Murphi model)
+   * - 5
+     - An owned store-buffer entry waits for a bank or an older epoch, a snoop or
+       eviction clears its owned flag, and nothing asks for the line again. The
+       store buffer fills and fences, LR, SC and AMOs wait for ever.
+     - High
+     - An entry that lost ownership probes again and resends GetM once it may
+       drain. One MSHR is kept for the store buffer and atomics.
+     - Not yet run (snoops and conflicting fills aimed at lines held by waiting
+       store-buffer entries, and the formal store-progress bound)
+   * - 6
+     - A byte store reads its lane, loses the bank for the write, and a snoop
+       invalidates the line in the gap. The write lands in an invalid line and
+       the store is lost. An eviction in the gap does the same.
+     - High
+     - The write's bank cycle is reserved with the merge read, and the line is
+       locked from read to write as for an AMO.
+     - Not yet run (byte and halfword stores under snoops and conflicting fills,
+       and the formal exactly-once store property)
+   * - 7
+     - sd new_pte; sfence.vma; ld through the remapped page. The younger load
+       hits the stale DTLB entry before the fence executes, and nothing squashes
+       it.
+     - Medium
+     - SFENCE.VMA and FENCE.I complete with a flush of every younger operation.
+       A satp change or SFENCE.VMA drops outstanding DTLB-miss answers.
+     - Not yet run (directed remap test with a load issued before the fence and
+       with a DTLB miss outstanding across it)
+   * - 8
+     - Two loads a cycle to one tag set-bank (a spin loop on a flag) take both
+       tag ports every cycle and hold off the invalidation the spinner waits
+       for.
+     - Medium
+     - A snoop claims its set-bank's tag ports a cycle ahead and takes them from
+       loads. Store and alias probes take a port after a bounded wait.
+     - Not yet run (two-hart spin-on-flag litmus test with a cycle watchdog)
+   * - 9
+     - The block is reset in mid-traffic while the L2 still holds its
+       transactions. A late response lands on a reallocated MSHR.
+     - Medium
+     - Reset discards the block's contents, and the L2 and the L2 TLB drop this
+       block's transactions in the same reset. The specification states this.
+     - Not yet run (reset-in-traffic test that resets the block and the L2 side
+       together, then accesses in the first cycle after reset)
+   * - 10
+     - With 64-bit data rows and no write mask, every 32-bit store that does not
+       pair up costs a merge read, about 0.25 reads per load on the resident
+       trace, so reads per load reach 1.26 against the 1.15 limit.
+     - High
+     - Data is stored in 32-bit lanes (256x32 macros), so only byte and
+       halfword stores merge. Merge reads are counted in the data-way read
+       event.
+     - Not yet run (data-way reads per load on the directed workloads, with
+       stores of every size)
+   * - 11
+     - 8-bit partial tags collide on about 2.7% of accesses, and each
+       mispredict also blocks predictor reads while the single-port copies are
+       written, which uses up the margin above 1.8 loads a cycle.
+     - Medium
+     - 16-bit partial tags, and predictor updates buffered into cycles in which
+       the copy is not read, with a bypass compare.
+     - Not yet run (loads per cycle and data-way reads, with mispredicts per
+       load printed)
+   * - 12
+     - A load issued before its store's data is ready replays and re-reads on
+       every iteration, because the predictor trained only on violations and
+       waited only for the address.
+     - Medium
+     - Predicted loads wait for address and data, forwarding-data waits train
+       the predictor, and a page-offset match with missing data suppresses the
+       data read.
+     - Not yet run (a store fed by a slow producer and a load of the same
+       address in a loop, printing replays and way reads per load)
+   * - 13
+     - A unit-stride stream puts eight loads on each line, so the 72-entry LQ
+       covers only nine lines, and dirty victims are limited by the eight
+       writeback entries. A 14-miss budget that assumed one load per line does
+       not hold for them.
+     - Medium
+     - The streaming workload is one load to each new line with clean victims.
+       The LQ and writeback limits are properties of the sizes. The writeback
+       count stays at eight.
+     - Not yet run (average misses outstanding on the streaming workload, with
+       the workload stated beside the figure)
+   * - 14
+     - Hart A spins with lr.w and a branch back to it while hart B holds the
+       lock. Every LR restarts the lock-out window before it ends, so B's
+       invalidation of the line waits for ever, and every later snoop to A
+       waits behind it.
+     - High
+     - An LR never restarts or extends an open window. When a window ends, a
+       snoop waiting for that line is served before another window can open.
+     - Not yet run (atomics are not built. The rule is part of the atomics
+       specification and the case is in the test plan)
+   * - 15
+     - An SC that will fail, or an AMO, sits in the SQ with its data. A younger
+       load of the same address forwards the SC or AMO operand and commits a
+       value that memory never held.
+     - High
+     - SC and AMO entries never forward. A load that matches one waits until
+       the atomic has completed, then replays and reads the L1.
+     - Not yet run (atomics are not built. The forwarding rule is built and
+       stated in the specification)
+   * - 16
+     - SFENCE.VMA invalidates the DTLB and then forwards the fence to the L2 TLB.
+       A younger load misses meanwhile and the L2 TLB answers from its stale
+       entry before applying the fence. The stale translation survives the
+       fence, and the re-executed load uses the old page.
+     - High
+     - The DTLB invalidates its entries and drops outstanding misses only when
+       the L2 TLB acknowledges the fence, in the same cycle as the flush request
+       for younger operations.
+     - Not yet run (directed test in which the L2 TLB model answers from a
+       stale entry before it acknowledges the fence)
+   * - 17
+     - A load mispredicts its way and writes back in t+5. The next load on that
+       pipe misses in the L1 but is fully forwarded (or faults), makes no data
+       read, and also writes back in t+5, so one result is lost.
+     - High
+     - A way mispredict always cancels the load in the same pipe's TLB stage,
+       whether or not it wanted a data read. That load replays.
+     - Not yet run (directed test of a mispredict followed by a forwarded or
+       faulting load on the same pipe)

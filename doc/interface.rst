@@ -1,0 +1,1100 @@
+Flagler-LSU interface specification
+===================================
+
+Flagler-LSU executes the loads, stores, atomics and fences of one RV64GC hart
+under the RISC-V weak memory model (RVWMO). It sits between the core's dispatch,
+issue and commit logic and the cluster's coherent L2. The block has one clock
+(``clk``) and one synchronous, active-high reset (``rst``). Every port is
+sampled on the rising edge of ``clk``.
+
+This document is the binding description of what you see at the block's ports.
+The coherence channels are described in more depth in the Flagler-LSU coherence
+protocol document (``coherence.rst`` beside this one).
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Range
+     - Meaning
+   * - ``LQ_ENTRIES``
+     - 72
+     - 32 to 96
+     - Load queue entries
+   * - ``SQ_ENTRIES``
+     - 48
+     - 24 to 64
+     - Store queue entries
+   * - ``MSHR_COUNT``
+     - 16
+     - 4 to 16
+     - Miss status holding registers, one of them kept for the store buffer
+   * - ``L1_WAYS``
+     - 8
+     - 4 to 8
+     - L1 data cache ways at 128 sets of 64 bytes (64 KiB at 8 ways, 32 KiB at 4)
+
+The store buffer has 16 entries, the writeback buffer 8 and the DTLB 48. These
+are fixed. Widths below use ``LQI = $clog2(LQ_ENTRIES)`` and
+``SQI = $clog2(SQ_ENTRIES)``. Other widths come from the package ``flg_pkg``.
+
+Queue positions
+---------------
+
+The load queue (LQ) and the store queue (SQ) are circular. A queue *position*
+is ``{wrap, index}``: the index counts from 0 to N-1, and the wrap bit toggles
+every time the index wraps from N-1 to 0. Position a is older than position b
+when the wrap bits are equal and a's index is smaller, or when the wrap bits
+differ and a's index is larger. Tails, flush tails and the SQ tail that a load
+records are positions. Issue and writeback ports carry only the index.
+
+Every LQ entry records the SQ tail at its dispatch, and every SQ entry the LQ
+tail. A store is older than a load when the store's position is older than the
+SQ tail that the load recorded.
+
+Operation kinds
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``dispatch_kind``
+     - Code
+     - Takes
+     - Issued through
+     - Result
+   * - ``KIND_LOAD``
+     - 0
+     - LQ
+     - a load pipe
+     - load writeback
+   * - ``KIND_STORE``
+     - 1
+     - SQ
+     - store-address and store-data ports
+     - store completion
+   * - ``KIND_LR``
+     - 2
+     - LQ
+     - load pipe 0
+     - load writeback on pipe 0
+   * - ``KIND_SC``
+     - 3
+     - LQ and SQ
+     - store-address and store-data ports
+     - load writeback on pipe 0 (0 on success, 1 on failure)
+   * - ``KIND_AMO``
+     - 4
+     - LQ and SQ
+     - store-address and store-data ports
+     - load writeback on pipe 0
+   * - ``KIND_FENCE``
+     - 5
+     - SQ
+     - not issued
+     - store completion
+   * - ``KIND_FENCE_I``
+     - 6
+     - SQ
+     - not issued
+     - store completion and a flush request
+   * - ``KIND_SFENCE``
+     - 7
+     - SQ
+     - rs1 on the store-address port, rs2 on the store-data port
+     - store completion and a flush request
+
+Sizes are ``SIZE_BYTE`` (0), ``SIZE_HALF`` (1), ``SIZE_WORD`` (2) and
+``SIZE_DOUBLE`` (3). The AMO operation codes are listed in ``flg_pkg``
+(``amo_op_e``). Fence predecessor and successor sets use bit 0 for W, bit 1 for
+R, bit 2 for O and bit 3 for I. For ``KIND_SFENCE`` the predecessor field is
+reused: bit 0 is set when rs1 is not x0 (an address is given) and bit 1 when
+rs2 is not x0 (an ASID is given).
+
+The atomics (LR, SC, AMO) are not built in this release, and the core must not
+dispatch them. See the README's known issues.
+
+Ports
+-----
+
+Clock and reset
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 360 MHz target
+   * - ``rst``
+     - in
+     - 1
+     - Synchronous reset, active high
+
+Dispatch
+~~~~~~~~
+
+Up to three memory operations a cycle, in program order, slot 0 oldest.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``dispatch_ready``
+     - out
+     - 1
+     - Registered. Low in reset. The core dispatches only while it is high
+   * - ``dispatch_valid``
+     - in
+     - 3
+     - One bit per slot. Valid bits are contiguous from slot 0
+   * - ``dispatch_kind``
+     - in
+     - 3 x 3
+     - Operation kind
+   * - ``dispatch_rob_id``
+     - in
+     - 3 x 8
+     - ROB id
+   * - ``dispatch_dest``
+     - in
+     - 3 x 8
+     - Destination register tag, returned on writeback and wakeup
+   * - ``dispatch_size``
+     - in
+     - 3 x 2
+     - Access size
+   * - ``dispatch_unsigned``
+     - in
+     - 3
+     - Zero-extend the loaded value (LBU, LHU, LWU)
+   * - ``dispatch_amo_op``
+     - in
+     - 3 x 4
+     - AMO operation
+   * - ``dispatch_aq``, ``dispatch_rl``
+     - in
+     - 3, 3
+     - Acquire and release bits of atomics
+   * - ``dispatch_fence_pred``, ``dispatch_fence_succ``
+     - in
+     - 3 x 4, 3 x 4
+     - Fence sets, or the SFENCE.VMA operand flags
+   * - ``dispatch_fence_tso``
+     - in
+     - 3
+     - FENCE.TSO
+   * - ``lq_tail``
+     - out
+     - LQI+1
+     - Registered LQ tail position
+   * - ``lq_free_count``
+     - out
+     - $clog2(LQ_ENTRIES+1)
+     - Registered number of free LQ entries
+   * - ``sq_tail``
+     - out
+     - SQI+1
+     - Registered SQ tail position
+   * - ``sq_free_count``
+     - out
+     - $clog2(SQ_ENTRIES+1)
+     - Registered number of free SQ entries
+
+The core computes each operation's queue position itself. The first LQ-taking
+operation of a cycle gets ``lq_tail``, the next one ``lq_tail`` plus one, and so
+on, and likewise for the SQ. The core must not dispatch more LQ-taking
+operations in a cycle than ``lq_free_count`` shows in that cycle, nor more
+SQ-taking operations than ``sq_free_count``. The core must not dispatch in a
+cycle in which it asserts ``flush_valid``.
+
+Load issue
+~~~~~~~~~~
+
+One port per load pipe (index p = 0, 1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``ld_issue_valid[p]``
+     - in
+     - 1
+     - Issue a load
+   * - ``ld_issue_ready[p]``
+     - out
+     - 1
+     - Registered. A load is accepted in a cycle with valid and ready high
+   * - ``ld_issue_lq_index[p]``
+     - in
+     - LQI
+     - LQ index of the load
+   * - ``ld_issue_base[p]``
+     - in
+     - 64
+     - Base register value
+   * - ``ld_issue_offset[p]``
+     - in
+     - 12
+     - Immediate offset, sign-extended by the block
+
+A load may be issued on either pipe once it has been dispatched, in any order
+relative to other loads, and exactly once. The block replays it internally as
+often as needed. ``ld_issue_ready[p]`` is low in reset, and low in a cycle in
+which the block uses the pipe for a replay. The replay selector decides this one
+cycle ahead, so the ready output is a register.
+
+Store-address and store-data issue
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``sta_issue_valid``
+     - in
+     - 1
+     - Issue a store address (or SFENCE.VMA rs1)
+   * - ``sta_issue_ready``
+     - out
+     - 1
+     - Registered
+   * - ``sta_issue_sq_index``
+     - in
+     - SQI
+     - SQ index
+   * - ``sta_issue_base``
+     - in
+     - 64
+     - Base register value
+   * - ``sta_issue_offset``
+     - in
+     - 12
+     - Immediate offset
+   * - ``std_issue_valid``
+     - in
+     - 1
+     - Issue store data (or SFENCE.VMA rs2)
+   * - ``std_issue_ready``
+     - out
+     - 1
+     - Registered
+   * - ``std_issue_sq_index``
+     - in
+     - SQI
+     - SQ index
+   * - ``std_issue_data``
+     - in
+     - 64
+     - Store data, in the low bytes for narrow stores
+
+The address and the data of a store may be issued in either order, each exactly
+once.
+
+Load writeback
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``wb_valid[p]``
+     - out
+     - 1
+     - A load completes
+   * - ``wb_lq_index[p]``
+     - out
+     - LQI
+     - Its LQ index
+   * - ``wb_rob_id[p]``
+     - out
+     - 8
+     - Its ROB id
+   * - ``wb_dest[p]``
+     - out
+     - 8
+     - Its destination tag
+   * - ``wb_data[p]``
+     - out
+     - 64
+     - Loaded value, sign- or zero-extended
+   * - ``wb_exception[p]``
+     - out
+     - 1
+     - The load faulted. ``wb_data`` is then undefined
+   * - ``wb_cause[p]``
+     - out
+     - 5
+     - Exception cause
+   * - ``wb_tval[p]``
+     - out
+     - 64
+     - Faulting virtual address
+
+The core always accepts a writeback. Every load that is not flushed writes back
+exactly once.
+
+Store completion
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``st_done_valid``
+     - out
+     - 1
+     - An SQ entry completed
+   * - ``st_done_sq_index``
+     - out
+     - SQI
+     - Its SQ index
+   * - ``st_done_rob_id``
+     - out
+     - 8
+     - Its ROB id
+   * - ``st_done_exception``
+     - out
+     - 1
+     - The store faulted
+   * - ``st_done_cause``
+     - out
+     - 5
+     - Exception cause
+   * - ``st_done_tval``
+     - out
+     - 64
+     - Faulting virtual address
+
+A store reports completion in the fourth cycle after its address issue, with any
+fault. A fence, FENCE.I or SFENCE.VMA reports completion when it has finished.
+The core commits a store only after its completion and its data issue, and
+commits the other SQ kinds after their completion.
+
+Speculative wakeup and cancel
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``wakeup_valid[p]``
+     - out
+     - 1
+     - A load on pipe p is expected to write back two cycles later
+   * - ``wakeup_dest[p]``
+     - out
+     - 8
+     - Its destination tag
+   * - ``cancel_valid[p]``
+     - out
+     - 1
+     - The wakeup of the previous cycle on pipe p is revoked
+   * - ``cancel_dest[p]``
+     - out
+     - 8
+     - Destination tag of the revoked wakeup
+
+Commit, flush and status
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``commit_lq_count``
+     - in
+     - 2
+     - Number of LQ heads committed this cycle (0 to 3)
+   * - ``commit_sq_count``
+     - in
+     - 2
+     - Number of SQ heads committed this cycle (0 to 3)
+   * - ``oldest_rob_id``
+     - in
+     - 8
+     - ROB id of the oldest uncommitted instruction
+   * - ``flush_valid``
+     - in
+     - 1
+     - Flush younger operations
+   * - ``flush_rob_id``
+     - in
+     - 8
+     - First flushed ROB id
+   * - ``flush_lq_tail``
+     - in
+     - LQI+1
+     - LQ tail position to restore
+   * - ``flush_sq_tail``
+     - in
+     - SQI+1
+     - SQ tail position to restore
+   * - ``flush_req_valid``
+     - out
+     - 1
+     - The block asks the core for a flush (one-cycle pulse)
+   * - ``flush_req_rob_id``
+     - out
+     - 8
+     - ROB id of the operation named by the request
+   * - ``flush_req_younger_only``
+     - out
+     - 1
+     - Low: flush the named load and everything younger. High: flush only what is younger than the named operation
+   * - ``nonspec_busy``
+     - out
+     - 1
+     - A non-speculative operation has sent a request outside the block. The core must not flush it
+
+An SC or AMO is committed with both counts, because it holds an entry in each
+queue.
+
+Translation state
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``priv``
+     - in
+     - 2
+     - Current privilege (0 U, 1 S, 3 M)
+   * - ``satp_mode``
+     - in
+     - 4
+     - 0 Bare, 8 Sv39, 9 Sv48
+   * - ``satp_asid``
+     - in
+     - 16
+     - Current ASID
+   * - ``status_sum``, ``status_mxr``, ``status_mprv``
+     - in
+     - 1 each
+     - mstatus.SUM, MXR and MPRV
+   * - ``status_mpp``
+     - in
+     - 2
+     - mstatus.MPP
+
+The effective privilege of a data access is ``status_mpp`` when ``priv`` is M
+and ``status_mprv`` is set, and ``priv`` otherwise. Translation is on when the
+effective privilege is below M and ``satp_mode`` is Sv39 or Sv48. The core
+flushes every operation younger than an instruction that changes any of these
+inputs or a PMP register.
+
+CSR port
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``csr_valid``
+     - in
+     - 1
+     - CSR access
+   * - ``csr_write``
+     - in
+     - 1
+     - Write (otherwise read)
+   * - ``csr_addr``
+     - in
+     - 12
+     - CSR address
+   * - ``csr_wdata``
+     - in
+     - 64
+     - Write data
+   * - ``csr_resp_valid``
+     - out
+     - 1
+     - Answer, one cycle after the access
+   * - ``csr_resp_rdata``
+     - out
+     - 64
+     - Read data (the value before a write)
+   * - ``csr_resp_error``
+     - out
+     - 1
+     - The address is not implemented by the block
+
+The registers are listed under `Registers`_.
+
+L2 TLB port
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``ptw_req_valid``
+     - out
+     - 1
+     - Translation request
+   * - ``ptw_req_ready``
+     - in
+     - 1
+     - The L2 TLB takes the request
+   * - ``ptw_req_id``
+     - out
+     - 2
+     - Request id (one per DTLB miss slot)
+   * - ``ptw_req_vpn``
+     - out
+     - 52
+     - VA[63:12]
+   * - ``ptw_req_asid``
+     - out
+     - 16
+     - ASID
+   * - ``ptw_resp_valid``
+     - in
+     - 1
+     - Answer. The block always accepts it
+   * - ``ptw_resp_id``
+     - in
+     - 2
+     - Id of the request answered
+   * - ``ptw_resp_ppn``
+     - in
+     - 44
+     - Leaf PPN (for a superpage, the low PPN bits of the page are ignored)
+   * - ``ptw_resp_level``
+     - in
+     - 2
+     - Page size: 0 4 KiB, 1 2 MiB, 2 1 GiB
+   * - ``ptw_resp_flags``
+     - in
+     - 8
+     - Leaf PTE bits V, R, W, X, U, G, A, D (bits 0 to 7)
+   * - ``ptw_resp_page_fault``
+     - in
+     - 1
+     - The walk found no valid leaf (invalid or reserved PTE, misaligned superpage)
+   * - ``ptw_resp_access_fault``
+     - in
+     - 1
+     - The walk itself hit an access fault
+   * - ``sfence_req_valid``
+     - out
+     - 1
+     - SFENCE.VMA for the L2 TLB
+   * - ``sfence_req_ready``
+     - in
+     - 1
+     - The L2 TLB takes it
+   * - ``sfence_req_has_vaddr``
+     - out
+     - 1
+     - An address is given
+   * - ``sfence_req_vpn``
+     - out
+     - 52
+     - Its VPN
+   * - ``sfence_req_has_asid``
+     - out
+     - 1
+     - An ASID is given
+   * - ``sfence_req_asid``
+     - out
+     - 16
+     - The ASID
+   * - ``sfence_done``
+     - in
+     - 1
+     - The L2 TLB has applied the fence (one-cycle pulse)
+
+Up to four requests are outstanding, one per id. The L2 TLB may answer them in
+any order. The L2 TLB returns an Sv48 512 GiB page as the 1 GiB page that
+contains the address. Permission checks (R, W, X, U, SUM, MXR, A, D) are made in
+the block, so the L2 TLB reports a valid leaf even when the access would not be
+allowed.
+
+Coherence channels
+~~~~~~~~~~~~~~~~~~
+
+Four valid/ready channels connect the block to the coherent L2. Each transfer
+happens in a cycle with valid and ready high. A sender keeps its payload stable
+while valid is high and ready low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``creq_valid``, ``creq_ready``
+     - out, in
+     - 1, 1
+     - Request channel, L1 to L2
+   * - ``creq_opcode``
+     - out
+     - 3
+     - ``REQ_GET_S``, ``REQ_GET_M``, ``REQ_PUT_M``, ``REQ_UNCACHED_READ``, ``REQ_UNCACHED_WRITE``
+   * - ``creq_id``
+     - out
+     - 5
+     - Transaction id: MSHR 0 to 15, writeback entry 16 to 23, uncached 24
+   * - ``creq_addr``
+     - out
+     - 56
+     - Physical address (line-aligned for Get and Put)
+   * - ``creq_beat``
+     - out
+     - 1
+     - Data beat of a PutM (beat 0 first)
+   * - ``creq_data``
+     - out
+     - 256
+     - Data of a PutM beat or an uncached write
+   * - ``creq_mask``
+     - out
+     - 32
+     - Byte mask of an uncached write
+   * - ``cresp_valid``, ``cresp_ready``
+     - in, out
+     - 1, 1
+     - Response channel, L2 to L1
+   * - ``cresp_opcode``
+     - in
+     - 3
+     - ``RESP_DATA_S``, ``RESP_DATA_E``, ``RESP_DATA_M``, ``RESP_UPGRADE``, ``RESP_PUT_ACK``, ``RESP_UNCACHED_DATA``, ``RESP_UNCACHED_ACK``
+   * - ``cresp_id``
+     - in
+     - 5
+     - Id of the request answered
+   * - ``cresp_beat``
+     - in
+     - 1
+     - Data beat (beat 0 first)
+   * - ``cresp_data``
+     - in
+     - 256
+     - Data beat
+   * - ``cresp_error``
+     - in
+     - 1
+     - The request failed
+   * - ``snp_valid``, ``snp_ready``
+     - in, out
+     - 1, 1
+     - Snoop channel, L2 to L1
+   * - ``snp_opcode``
+     - in
+     - 1
+     - ``SNOOP_INVALIDATE``, ``SNOOP_DOWNGRADE``
+   * - ``snp_addr``
+     - in
+     - 56
+     - Line address
+   * - ``srsp_valid``, ``srsp_ready``
+     - out, in
+     - 1, 1
+     - Snoop response channel, L1 to L2
+   * - ``srsp_opcode``
+     - out
+     - 2
+     - ``SRESP_ACK``, ``SRESP_ACK_DATA``, ``SRESP_GRANT_ACK``
+   * - ``srsp_id``
+     - out
+     - 5
+     - MSHR id of a grant acknowledgement
+   * - ``srsp_addr``
+     - out
+     - 56
+     - Line address of a snoop response
+   * - ``srsp_beat``
+     - out
+     - 1
+     - Data beat
+   * - ``srsp_data``
+     - out
+     - 256
+     - Data beat
+
+Beat 0 carries bytes 0 to 31 of the line and beat 1 bytes 32 to 63.
+
+Events
+~~~~~~
+
+Every event output is a count for the current cycle. The testbench or the
+core's performance counters add them up.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Counts
+   * - ``evt_load_issue[p]``
+     - 1
+     - A load pass entered pipe p (issue or replay)
+   * - ``evt_load_complete[p]``
+     - 1
+     - A load wrote back without an exception
+   * - ``evt_load_replay[p]``
+     - 1
+     - A load pass ended in a replay
+   * - ``evt_bank_conflict[p]``
+     - 1
+     - A load lost its data bank or tag port
+   * - ``evt_way_mispredict[p]``
+     - 1
+     - A load hit in a way other than the predicted one
+   * - ``evt_dtlb_miss[p]``
+     - 1
+     - A load missed in the DTLB
+   * - ``evt_l1_miss[p]``
+     - 1
+     - A load missed in the L1
+   * - ``evt_data_way_reads``
+     - 3
+     - Data-way reads by loads, re-reads and store merge reads
+   * - ``evt_mshr_busy``
+     - 5
+     - MSHRs in use
+   * - ``evt_snoop``
+     - 1
+     - A snoop was accepted
+   * - ``evt_lq_full_search``
+     - 1
+     - A full LQ search was made for a store address or a snoop
+   * - ``evt_store_error``
+     - 1
+     - A committed store met an error response and was dropped
+
+Load timing
+-----------
+
+A load issued in cycle t (the AG stage) passes through the TLB stage in t+1, the
+DATA stage in t+2 and the WB stage in t+3, and writes back in t+4. Every pass of
+a replayed load takes the same stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Wakeup
+     - Cancel
+     - Writeback
+   * - Hit in the predicted way
+     - t+2
+     - none
+     - t+4
+   * - Every byte forwarded from older stores
+     - t+2
+     - none
+     - t+4
+   * - Hit in another way (way mispredict)
+     - t+2, and again t+3
+     - t+3
+     - t+5
+   * - L1 miss, forwarding wait, MSHRs full
+     - t+2
+     - t+3
+     - after a later pass
+   * - Bank or tag-port conflict, DTLB miss
+     - none
+     - none
+     - after a later pass
+   * - Fault found by the DTLB or the address check
+     - none
+     - none
+     - t+4 with the exception
+
+A cancel in cycle c revokes the wakeup of cycle c-1 on the same pipe and nothing
+else. A wakeup in the same cycle as a cancel is a new wakeup. On a way
+mispredict the pipe cancels the load in its own TLB stage (the load issued in
+t+1) in every case, so the mispredicted load and that load never compete for the
+writeback slot. The cancelled load replays. A writeback can come without a
+wakeup, for example for a fault.
+
+Replays are invisible to the core except through ``ld_issue_ready``. A load that
+replays is woken again by its later pass.
+
+Store timing
+------------
+
+A store address issued in cycle t is added in t, translated in t+1, written to
+the SQ and checked against younger loads in t+2, and completes in t+3 (the
+fourth cycle), with ``st_done_valid``. If the check finds a younger load that
+overlaps a byte of the store and did not take that byte from this store or a
+younger one, the block raises ``flush_req_valid`` for the oldest such load in
+the same cycle as the store's completion or earlier. The check covers completed
+loads and loads still in a load pipe.
+
+Contract with the core
+----------------------
+
+- Dispatch follows the rules under `Dispatch`_.
+- Each dispatched load is issued exactly once, each store address and each
+  store data exactly once. Fences and FENCE.I are not issued.
+- The core commits operations in program order. It commits a load only after
+  its writeback, and a store only after its completion and its data issue.
+- LR, SC, AMO, fences, FENCE.I, SFENCE.VMA and I/O accesses execute only when
+  their ROB id equals ``oldest_rob_id``. From the moment one of them has sent a
+  request outside the block until it completes, ``nonspec_busy`` is high and the
+  core must not flush it.
+- A flush (``flush_valid``) discards every LQ entry whose position is not older
+  than ``flush_lq_tail`` and every SQ entry not older than ``flush_sq_tail``.
+  The tails become those positions. Committed stores are never discarded. From
+  the flush cycle on, the block presents no writeback, wakeup, completion or
+  flush request for a discarded operation.
+- A flush request is a one-cycle pulse. The core answers with a flush after at
+  least one cycle. It must not commit the named load before that flush. A
+  request with ``flush_req_younger_only`` low names a load that must re-execute
+  (an ordering violation). One with the bit high names an SFENCE.VMA or FENCE.I
+  whose younger operations may have used a stale translation or stale code.
+- The core flushes younger operations after a CSR write that changes
+  translation or protection, and after any change of the translation inputs.
+
+Reset
+-----
+
+``rst`` resets the whole block, which has a single clock domain. Reset discards
+everything the block holds: queued and committed stores, dirty lines and
+outstanding transactions. While ``rst`` is high, every ready output
+(``dispatch_ready``, ``ld_issue_ready``, ``sta_issue_ready``,
+``std_issue_ready``, ``cresp_ready``, ``snp_ready``) is low and every valid
+output is low. In the first cycle after ``rst`` falls, every port accepts
+traffic.
+
+The L2 and the L2 TLB must drop every transaction of this block in the same
+reset, and the L2 must forget that this block holds any line. A response or a
+snoop that the L2 sends after the reset for a transaction from before it would
+land on a reallocated MSHR.
+
+Faults
+------
+
+Faults are precise. A faulting access sends no request outside the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cause
+     - Load
+     - Store
+     - When
+   * - Address misaligned
+     - 4
+     - 6
+     - The access crosses an 8-byte boundary (until the misaligned split path is built)
+   * - Access fault
+     - 5
+     - 7
+     - Translation off and VA bits 63:56 not zero; the L2 TLB reports an access fault; an error response on a load's miss
+   * - Page fault
+     - 13
+     - 15
+     - Non-canonical address (Sv39: bits 63:39 differ from bit 38; Sv48: bits 63:48 differ from bit 47); no valid leaf; permission failure; A clear; D clear on a store
+
+The tval of every fault is the virtual address of the access. Permission checks
+follow the RISC-V privileged specification: a load needs R, or X with MXR; a
+store needs W; a U page is accessible from U, and from S only with SUM; a page
+without U is not accessible from U. A and D are never set by hardware (Svade).
+
+An error response to a committed store cannot be reported precisely. The store
+is dropped and ``evt_store_error`` pulses.
+
+Translation
+-----------
+
+The DTLB holds 48 translations of 4 KiB, 2 MiB and 1 GiB pages, tagged with
+the ASID or marked global. It sends up to four misses to the L2 TLB. Misses to
+the same page share one request, and later loads that hit go ahead of the
+misses.
+
+SFENCE.VMA executes when it is the oldest operation and the store buffer is
+empty. The block forwards it to the L2 TLB and waits for ``sfence_done``. In the
+cycle of ``sfence_done`` it invalidates the matching DTLB entries, drops every
+outstanding miss (a later answer to it is ignored and the waiting loads are
+replayed), completes the SFENCE.VMA and requests a flush of every younger
+operation. Matching is by address (entries whose page contains the address),
+by ASID (entries of that ASID that are not global), by both, or by neither (all
+entries). Because the DTLB is cleaned only after the L2 TLB has applied the
+fence, a translation that the L2 TLB gave out before applying it cannot survive
+the fence. A change of ``satp_mode`` or ``satp_asid`` also drops every
+outstanding miss.
+
+Memory ordering
+---------------
+
+The block implements RVWMO for one hart.
+
+- A load returns, for each byte, the value of the youngest older store to that
+  byte in program order, or the coherent value from the cache when there is no
+  such store.
+- Stores reach the L1 after commit, from the store buffer. Stores to one line
+  reach it in program order. Stores to different lines may reach it in any
+  order, except across a fence.
+- A fence whose predecessor set contains W and successor set contains W starts
+  a new store-buffer epoch. No store drains ahead of an older epoch. A fence
+  with W in the predecessor set and R in the successor set completes only when
+  the store buffer is empty. FENCE.TSO starts a new epoch. I and O count as R
+  and W. FENCE.I drains the store buffer, completes and requests a flush of
+  younger operations.
+
+Atomics
+-------
+
+This section states the rules that the atomics follow. The atomics are not built
+in this release.
+
+LR executes when it is the oldest operation and the store buffer is empty. It
+obtains the line in M or E, reads it, records a reservation for the line and
+opens the lock-out window of ``lsuctrl.LOCKOUT`` cycles. While the window is
+open the line is not chosen as a victim and snoops to it wait. An LR never
+restarts or extends a window that is open, so a hart spinning on LR cannot hold
+off another hart's store. When a window closes, a snoop that waits for that line
+is served before another window can open. After the window the line can be
+evicted or snooped, and either clears the reservation. SC executes when it is
+oldest and the store buffer is empty. It succeeds and writes only if the
+reservation is valid and the line is still held in M or E. Every SC clears the
+reservation.
+
+An AMO executes when it is oldest and the store buffer is empty. It obtains the
+line in M, reads the word, computes, and writes the result while snoops to the
+line wait. SC and AMO entries in the SQ never forward data to younger loads. A
+younger load that needs a byte of one waits until the atomic completes, then
+replays and reads the L1. A misaligned LR, SC or AMO raises an
+address-misaligned exception, and one to a non-cacheable region raises an
+access fault.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - Two loads to the same address in one cycle on both pipes
+     - Both are served. Their order is free
+   * - Two loads to one bank, same set
+     - They share the row and both proceed
+   * - Two loads to one bank, different sets
+     - Pipe 0 proceeds. Pipe 1 replays
+   * - A load and a snoop to one tag set-bank
+     - The snoop wins (it claims the ports a cycle ahead). The load replays
+   * - A load and a fill or store-buffer write to one bank
+     - The load wins, unless the write has waited past its bound
+   * - A store address resolving while a younger overlapping load is in a pipe or completed
+     - The load is flushed and re-executes (flush request), unless every overlapping byte came from this store or a younger one
+   * - A load and an older store with the same address whose data is missing
+     - The load waits and replays when the data arrives
+   * - Two misses to one line
+     - One MSHR. Both loads wait on it
+   * - A miss to a line whose alias (other value of VA bit 12) is in the L1
+     - No request. The load replays with the alias index and hits
+   * - A miss while all MSHRs for loads are busy
+     - The oldest waiting load receives the next free MSHR directly
+   * - A snoop to a line in a writeback entry
+     - Answered from the writeback entry with data
+   * - A Get for a line whose PutM is pending
+     - Sent only after the Put acknowledgement
+   * - A flush and a load writeback in the same cycle
+     - The writeback is suppressed if the load is discarded
+   * - A flush and a dispatch in the same cycle
+     - Not allowed (the core never does it)
+   * - Reset and any traffic
+     - Reset wins. Everything in flight is dropped, and the L2 and L2 TLB drop their side
+
+Registers
+---------
+
+The block implements these CSRs on the CSR port. Their addresses and fields are
+also listed in the register header ``sw/flg_lsu_regs.h``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Address
+     - Reset
+     - Description
+   * - ``pmpcfg0``
+     - 0x3A0
+     - 0
+     - PMP configuration of entries 0 to 7
+   * - ``pmpcfg2``
+     - 0x3A2
+     - 0
+     - PMP configuration of entries 8 to 15
+   * - ``pmpaddr0`` to ``pmpaddr15``
+     - 0x3B0 to 0x3BF
+     - 0
+     - PMP addresses
+   * - ``lsuctrl``
+     - 0x7C0
+     - see below
+     - Block control
+
+.. list-table:: lsuctrl fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Description
+   * - 7:0
+     - ``LOCKOUT``
+     - 64
+     - LR lock-out window in cycles
+   * - 15:8
+     - ``MDP_CLEAR``
+     - 16
+     - Dependence predictor clear interval, in units of 1,024 cycles
+   * - 16
+     - ``WAYPRED_EN``
+     - 1
+     - Way predictor enable. When clear, every hit takes the mispredict path
+   * - 17
+     - ``MDP_EN``
+     - 1
+     - Dependence predictor enable
+
+The PMP registers are stored and read back. The PMP check itself is not built
+in this release (see the README's known issues).

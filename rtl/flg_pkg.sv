@@ -1,0 +1,236 @@
+// Flagler-LSU shared definitions
+
+package flg_pkg;
+
+  // Architectural widths
+  localparam int XLEN = 64;
+  localparam int VA_WIDTH = 64;
+  localparam int PA_WIDTH = 56;
+  localparam int PAGE_OFFSET_WIDTH = 12;
+  localparam int VPN_WIDTH = VA_WIDTH - PAGE_OFFSET_WIDTH;
+  localparam int PPN_WIDTH = PA_WIDTH - PAGE_OFFSET_WIDTH;
+  localparam int ASID_WIDTH = 16;
+  localparam int OFFSET_IMM_WIDTH = 12;
+
+  // Core interface widths
+  localparam int ROB_ID_WIDTH = 8;
+  localparam int DEST_WIDTH = 8;
+  localparam int DISPATCH_WIDTH = 3;
+  localparam int COMMIT_COUNT_WIDTH = 2;
+  localparam int LOAD_PIPES = 2;
+  localparam int CAUSE_WIDTH = 5;
+
+  // Memory operation encoding
+  localparam int KIND_WIDTH = 3;
+  localparam int SIZE_WIDTH = 2;
+  localparam int AMO_OP_WIDTH = 4;
+  localparam int FENCE_SET_WIDTH = 4;
+
+  typedef enum logic [KIND_WIDTH-1:0] {
+    KIND_LOAD    = 3'd0,
+    KIND_STORE   = 3'd1,
+    KIND_LR      = 3'd2,
+    KIND_SC      = 3'd3,
+    KIND_AMO     = 3'd4,
+    KIND_FENCE   = 3'd5,
+    KIND_FENCE_I = 3'd6,
+    KIND_SFENCE  = 3'd7
+  } mem_kind_e;
+
+  typedef enum logic [SIZE_WIDTH-1:0] {
+    SIZE_BYTE   = 2'd0,
+    SIZE_HALF   = 2'd1,
+    SIZE_WORD   = 2'd2,
+    SIZE_DOUBLE = 2'd3
+  } mem_size_e;
+
+  typedef enum logic [AMO_OP_WIDTH-1:0] {
+    AMO_SWAP = 4'd0,
+    AMO_ADD  = 4'd1,
+    AMO_XOR  = 4'd2,
+    AMO_AND  = 4'd3,
+    AMO_OR   = 4'd4,
+    AMO_MIN  = 4'd5,
+    AMO_MAX  = 4'd6,
+    AMO_MINU = 4'd7,
+    AMO_MAXU = 4'd8
+  } amo_op_e;
+
+  // Fence set bits (predecessor and successor): I, O, R, W
+  localparam int FENCE_BIT_W = 0;
+  localparam int FENCE_BIT_R = 1;
+  localparam int FENCE_BIT_O = 2;
+  localparam int FENCE_BIT_I = 3;
+
+  // Exception causes
+  localparam logic [CAUSE_WIDTH-1:0] CAUSE_LOAD_MISALIGNED = 5'd4;
+  localparam logic [CAUSE_WIDTH-1:0] CAUSE_LOAD_ACCESS = 5'd5;
+  localparam logic [CAUSE_WIDTH-1:0] CAUSE_STORE_MISALIGNED = 5'd6;
+  localparam logic [CAUSE_WIDTH-1:0] CAUSE_STORE_ACCESS = 5'd7;
+  localparam logic [CAUSE_WIDTH-1:0] CAUSE_LOAD_PAGE_FAULT = 5'd13;
+  localparam logic [CAUSE_WIDTH-1:0] CAUSE_STORE_PAGE_FAULT = 5'd15;
+
+  // Privilege and translation
+  localparam int PRIV_WIDTH = 2;
+  localparam logic [PRIV_WIDTH-1:0] PRIV_U = 2'd0;
+  localparam logic [PRIV_WIDTH-1:0] PRIV_S = 2'd1;
+  localparam logic [PRIV_WIDTH-1:0] PRIV_M = 2'd3;
+
+  localparam int SATP_MODE_WIDTH = 4;
+  localparam logic [SATP_MODE_WIDTH-1:0] SATP_MODE_BARE = 4'd0;
+  localparam logic [SATP_MODE_WIDTH-1:0] SATP_MODE_SV39 = 4'd8;
+  localparam logic [SATP_MODE_WIDTH-1:0] SATP_MODE_SV48 = 4'd9;
+
+  // Effective translation mode for the canonical check and the DTLB
+  localparam int XLATE_WIDTH = 2;
+  localparam logic [XLATE_WIDTH-1:0] XLATE_BARE = 2'd0;
+  localparam logic [XLATE_WIDTH-1:0] XLATE_SV39 = 2'd1;
+  localparam logic [XLATE_WIDTH-1:0] XLATE_SV48 = 2'd2;
+
+  // Page sizes as returned by the L2 TLB (leaf level)
+  localparam int PAGE_LEVEL_WIDTH = 2;
+  localparam logic [PAGE_LEVEL_WIDTH-1:0] PAGE_4K = 2'd0;
+  localparam logic [PAGE_LEVEL_WIDTH-1:0] PAGE_2M = 2'd1;
+  localparam logic [PAGE_LEVEL_WIDTH-1:0] PAGE_1G = 2'd2;
+
+  // PTE flag bits
+  localparam int PTE_FLAGS_WIDTH = 8;
+  localparam int PTE_V = 0;
+  localparam int PTE_R = 1;
+  localparam int PTE_W = 2;
+  localparam int PTE_X = 3;
+  localparam int PTE_U = 4;
+  localparam int PTE_G = 5;
+  localparam int PTE_A = 6;
+  localparam int PTE_D = 7;
+
+  // DTLB
+  localparam int DTLB_ENTRIES = 48;
+  localparam int DTLB_MISSES = 4;
+  localparam int DTLB_MISS_ID_WIDTH = 2;
+  localparam int DTLB_PORTS = 3;
+
+  // L1 data cache geometry
+  localparam int LINE_BYTES = 64;
+  localparam int LINE_OFFSET_WIDTH = 6;
+  localparam int L1_SETS = 128;
+  localparam int SET_WIDTH = 7;
+  localparam int DATA_BANKS = 8;
+  localparam int BANK_WIDTH = 3;
+  localparam int LANES_PER_BANK = 2;
+  localparam int LANE_WIDTH = 32;
+  localparam int WORD_WIDTH = 64;
+  localparam int BYTES_PER_WORD = 8;
+  localparam int WORD_ADDR_WIDTH = PA_WIDTH - 3;
+  localparam int PIPE_SEARCH_STAGES = 3;
+  localparam int TAG_WIDTH = PA_WIDTH - PAGE_OFFSET_WIDTH;
+  localparam int LINE_ADDR_WIDTH = PA_WIDTH - LINE_OFFSET_WIDTH;
+  localparam int TAG_SET_BANKS = 4;
+  localparam int PARTIAL_TAG_WIDTH = 16;
+  localparam int MAX_WAYS = 8;
+  localparam int WAY_WIDTH = 3;
+
+  // Miss handling and coherence
+  localparam int MAX_MSHRS = 16;
+  localparam int MSHR_ID_WIDTH = 4;
+  localparam int WRITEBACK_ENTRIES = 8;
+  localparam int BEAT_WIDTH = 256;
+  localparam int BEAT_BYTES = 32;
+  localparam int BEATS_PER_LINE = 2;
+  localparam int COH_ID_WIDTH = 5;
+
+  // Coherence transaction ids: MSHRs, then writeback entries, then the uncached slot
+  localparam logic [COH_ID_WIDTH-1:0] COH_ID_WRITEBACK_BASE = 5'd16;
+  localparam logic [COH_ID_WIDTH-1:0] COH_ID_UNCACHED = 5'd24;
+
+  localparam int REQ_OPCODE_WIDTH = 3;
+  typedef enum logic [REQ_OPCODE_WIDTH-1:0] {
+    REQ_GET_S          = 3'd0,
+    REQ_GET_M          = 3'd1,
+    REQ_PUT_M          = 3'd2,
+    REQ_UNCACHED_READ  = 3'd3,
+    REQ_UNCACHED_WRITE = 3'd4
+  } coh_req_opcode_e;
+
+  localparam int RESP_OPCODE_WIDTH = 3;
+  typedef enum logic [RESP_OPCODE_WIDTH-1:0] {
+    RESP_DATA_S        = 3'd0,
+    RESP_DATA_E        = 3'd1,
+    RESP_DATA_M        = 3'd2,
+    RESP_UPGRADE       = 3'd3,
+    RESP_PUT_ACK       = 3'd4,
+    RESP_UNCACHED_DATA = 3'd5,
+    RESP_UNCACHED_ACK  = 3'd6
+  } coh_resp_opcode_e;
+
+  localparam int SNOOP_OPCODE_WIDTH = 1;
+  typedef enum logic [SNOOP_OPCODE_WIDTH-1:0] {
+    SNOOP_INVALIDATE = 1'b0,
+    SNOOP_DOWNGRADE  = 1'b1
+  } coh_snoop_opcode_e;
+
+  localparam int SRESP_OPCODE_WIDTH = 2;
+  typedef enum logic [SRESP_OPCODE_WIDTH-1:0] {
+    SRESP_ACK       = 2'd0,
+    SRESP_ACK_DATA  = 2'd1,
+    SRESP_GRANT_ACK = 2'd2
+  } coh_sresp_opcode_e;
+
+  // L1 line state
+  typedef enum logic [2:0] {
+    LINE_INVALID   = 3'd0,
+    LINE_SHARED    = 3'd1,
+    LINE_EXCLUSIVE = 3'd2,
+    LINE_MODIFIED  = 3'd3,
+    LINE_FILLING   = 3'd4
+  } line_state_e;
+
+  // Store buffer and predictor sizes
+  localparam int SB_ENTRIES = 16;
+  localparam int SSIT_ENTRIES = 2048;
+  localparam int LFST_ENTRIES = 64;
+
+  // Load outcome at the end of the pipe
+  localparam int LOAD_OUTCOME_WIDTH = 4;
+  typedef enum logic [LOAD_OUTCOME_WIDTH-1:0] {
+    OUTCOME_DONE          = 4'd0,
+    OUTCOME_FAULT         = 4'd1,
+    OUTCOME_BANK_CONFLICT = 4'd2,
+    OUTCOME_TLB_MISS      = 4'd3,
+    OUTCOME_L1_MISS       = 4'd4,
+    OUTCOME_NO_MSHR       = 4'd5,
+    OUTCOME_ALIAS         = 4'd6,
+    OUTCOME_FWD_WAIT      = 4'd7,
+    OUTCOME_DEPENDENCE    = 4'd8,
+    OUTCOME_SPLIT         = 4'd9,
+    OUTCOME_CANCELLED     = 4'd10
+  } load_outcome_e;
+
+  // Control and PMP CSR addresses
+  localparam int CSR_ADDR_WIDTH = 12;
+  localparam logic [CSR_ADDR_WIDTH-1:0] CSR_PMPCFG0 = 12'h3A0;
+  localparam logic [CSR_ADDR_WIDTH-1:0] CSR_PMPCFG2 = 12'h3A2;
+  localparam logic [CSR_ADDR_WIDTH-1:0] CSR_PMPADDR0 = 12'h3B0;
+  localparam logic [CSR_ADDR_WIDTH-1:0] CSR_LSU_CTRL = 12'h7C0;
+
+  // Control register fields
+  localparam int CTRL_LOCKOUT_LSB = 0;
+  localparam int CTRL_LOCKOUT_WIDTH = 8;
+  localparam int CTRL_MDP_CLEAR_LSB = 8;
+  localparam int CTRL_MDP_CLEAR_WIDTH = 8;
+  localparam int CTRL_WAYPRED_ENABLE_BIT = 16;
+  localparam int CTRL_MDP_ENABLE_BIT = 17;
+  localparam logic [CTRL_LOCKOUT_WIDTH-1:0] CTRL_LOCKOUT_RESET = 8'd64;
+  localparam logic [CTRL_MDP_CLEAR_WIDTH-1:0] CTRL_MDP_CLEAR_RESET = 8'd16;
+
+  // Way-predictor partial tag: XOR fold of the virtual address above the set index
+  function automatic logic [PARTIAL_TAG_WIDTH-1:0] waypred_hash(input logic [VA_WIDTH-1:0] va);
+    logic [63:0] upper;
+    upper = {13'd0, va[VA_WIDTH-1:13]};
+    return upper[15:0] ^ upper[31:16] ^ upper[47:32] ^ upper[63:48];
+  endfunction
+
+  // Replay bound
+  localparam int REPLAY_STARVE_LIMIT = 8;
+
+endpackage
