@@ -190,8 +190,8 @@ module flg_lsu
   flg_dc_load_if dc_load1 ();
   flg_dc_fill_if dc_fill ();
   flg_dc_store_if dc_store ();
-  flg_miss_if #(.LQ_ENTRIES(LQ_ENTRIES)) miss0 ();
-  flg_miss_if #(.LQ_ENTRIES(LQ_ENTRIES)) miss1 ();
+  flg_miss_if miss0 ();
+  flg_miss_if miss1 ();
   flg_lq_pipe_if #(.LQ_ENTRIES(LQ_ENTRIES), .SQ_ENTRIES(SQ_ENTRIES)) lq_pipe0 ();
   flg_lq_pipe_if #(.LQ_ENTRIES(LQ_ENTRIES), .SQ_ENTRIES(SQ_ENTRIES)) lq_pipe1 ();
   flg_stlf_if #(.SQ_ENTRIES(SQ_ENTRIES)) stlf0 ();

@@ -116,11 +116,8 @@ interface flg_dc_load_if;
 endinterface
 
 // Load pipe to miss handling, one per load pipe
-interface flg_miss_if #(
-    parameter int LQ_ENTRIES = 72
-);
+interface flg_miss_if;
   import flg_pkg::*;
-  localparam int LqIndexWidth = $clog2(LQ_ENTRIES);
 
   // DATA stage: a live load with its translated line, and whether the tags missed
   logic                       lookup_valid;
@@ -128,7 +125,6 @@ interface flg_miss_if #(
   logic [LINE_ADDR_WIDTH-1:0] lookup_line;
   logic [SET_WIDTH-1:0]       lookup_set;
   logic [PARTIAL_TAG_WIDTH-1:0] lookup_va_hash;
-  logic [LqIndexWidth-1:0]    lookup_lq_index;
 
   // WB stage: registered answer for a miss
   logic                       result_valid;
@@ -143,7 +139,6 @@ interface flg_miss_if #(
       output lookup_line,
       output lookup_set,
       output lookup_va_hash,
-      output lookup_lq_index,
       input result_valid,
       input result_allocated,
       input result_merged,
@@ -157,7 +152,6 @@ interface flg_miss_if #(
       input lookup_line,
       input lookup_set,
       input lookup_va_hash,
-      input lookup_lq_index,
       output result_valid,
       output result_allocated,
       output result_merged,
