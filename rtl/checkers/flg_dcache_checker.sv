@@ -1,0 +1,227 @@
+// L1 data cache checker
+
+module flg_dcache_checker
+  import flg_pkg::*;
+#(
+    parameter int L1_WAYS = 8,
+    localparam int MacrosPerLane = L1_WAYS / 2,
+    localparam int TagCopies = 2
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic [L1_SETS-1:0][L1_WAYS-1:0][2:0] line_state,
+
+    // Load pipes
+    input logic [LOAD_PIPES-1:0]                     tlb_read,
+    input logic [LOAD_PIPES-1:0][     SET_WIDTH-1:0] tlb_set_q,
+    input logic [LOAD_PIPES-1:0][     WAY_WIDTH-1:0] predict_way,
+    input logic [LOAD_PIPES-1:0]                     data_live,
+    input logic [LOAD_PIPES-1:0][     SET_WIDTH-1:0] data_set_q,
+    input logic [LOAD_PIPES-1:0][     WAY_WIDTH-1:0] data_way,
+    input logic [LOAD_PIPES-1:0][       L1_WAYS-1:0] data_hit_ways,
+    input logic [LOAD_PIPES-1:0]                     data_mispredict,
+    input logic [LOAD_PIPES-1:0]                     reread_valid_q,
+    input logic [LOAD_PIPES-1:0][    BANK_WIDTH-1:0] reread_bank_q,
+    input logic [LOAD_PIPES-1:0][     WAY_WIDTH-1:0] reread_way_q,
+    input logic [LOAD_PIPES-1:0][LANES_PER_BANK-1:0] reread_lanes_q,
+
+    // Arrays
+    input logic [DATA_BANKS-1:0][LANES_PER_BANK-1:0][MacrosPerLane-1:0] data_ce,
+    input logic [DATA_BANKS-1:0][               4:0]                    bank_user,
+    input logic                                                         fill_probe_q,
+    input logic                                                         store_probe_q,
+    input logic [           1:0][     TagCopies-1:0][      L1_WAYS-1:0] probe_hits,
+
+    // Store side
+    input logic                  write_take,
+    input logic [ SET_WIDTH-1:0] write_set,
+    input logic [ WAY_WIDTH-1:0] write_way,
+    input logic                  write_valid,
+    input logic                  write_ready,
+    input logic [BANK_WIDTH-1:0] write_bank,
+    input logic                  reserve_now_valid_q,
+    input logic [BANK_WIDTH-1:0] reserve_now_bank_q,
+
+    // Miss-handling side
+    input logic                  probe_valid,
+    input logic                  probe_ready,
+    input logic [ SET_WIDTH-1:0] probe_set,
+    input logic [ TAG_WIDTH-1:0] probe_ptag,
+    input logic                  probe_snoop,
+    input logic                  victim_ready,
+    input logic [ WAY_WIDTH-1:0] victim_way,
+    input logic [   L1_WAYS-1:0] victim_exclude,
+    input logic                  fill_ready,
+    input logic                  read_ready,
+    input logic                  state_ready,
+    input logic [LOAD_PIPES-1:0] ag_grant
+);
+
+  function automatic logic [2:0] state_at(input logic [SET_WIDTH-1:0] set,
+                                          input logic [WAY_WIDTH-1:0] way);
+    logic [2:0] state;
+    state = LINE_INVALID;
+    for (int index = 0; index < L1_WAYS; index++) begin
+      if (way == WAY_WIDTH'(index)) state = line_state[set][index];
+    end
+    return state;
+  endfunction
+
+  function automatic int victim_way_index(input logic [WAY_WIDTH-1:0] way);
+    return int'(way) % L1_WAYS;
+  endfunction
+
+  function automatic logic line_valid(input logic [2:0] state);
+    return state inside {LINE_SHARED, LINE_EXCLUSIVE, LINE_MODIFIED};
+  endfunction
+
+  function automatic logic reread_enabled(input logic [BANK_WIDTH-1:0] bank,
+                                          input logic [WAY_WIDTH-1:0] way,
+                                          input logic [LANES_PER_BANK-1:0] lanes);
+    logic enabled;
+    enabled = 1'b1;
+    for (int macro = 0; macro < MacrosPerLane; macro++) begin
+      if (way >> 1 == WAY_WIDTH'(macro)) begin
+        for (int lane = 0; lane < LANES_PER_BANK; lane++) begin
+          if (lanes[lane] && !data_ce[bank][lane][macro]) enabled = 1'b0;
+        end
+      end
+    end
+    return enabled;
+  endfunction
+
+  // At most one copy of a line across both alias sets
+  a_fill_probe_one_hit :
+  assert property (@(posedge clk) disable iff (rst) fill_probe_q |-> $countones(
+      probe_hits[0]
+  ) <= 1);
+
+  a_store_probe_one_hit :
+  assert property (@(posedge clk) disable iff (rst) store_probe_q |-> $countones(
+      probe_hits[1]
+  ) <= 1);
+
+  // Stores write only owned lines
+  a_store_write_owned :
+  assert property (@(posedge clk) disable iff (rst) write_take |-> state_at(
+      write_set, write_way
+  ) inside {LINE_EXCLUSIVE, LINE_MODIFIED});
+
+  // The reserved merge write always gets its bank
+  a_merge_slot_granted :
+  assert property (@(posedge clk) disable iff (rst)
+      write_valid && reserve_now_valid_q && write_bank == reserve_now_bank_q |-> write_ready);
+
+  // One user per data bank
+  for (genvar bank = 0; bank < DATA_BANKS; bank++) begin : g_bank
+    a_one_bank_user :
+    assert property (@(posedge clk) disable iff (rst) $onehot0(bank_user[bank]));
+  end
+
+  for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_pipe
+    // Never read a fill-pending way
+    a_no_pending_read :
+    assert property (@(posedge clk) disable iff (rst) tlb_read[pipe] |-> state_at(
+        tlb_set_q[pipe], predict_way[pipe]
+    ) != LINE_FILLING);
+
+    // A re-read may find its way taken for a fill in the hit cycle, and still holds the old line
+    a_reread_was_valid :
+    assert property (@(posedge clk) disable iff (rst) reread_valid_q[pipe] |-> $past(
+        line_valid(state_at(data_set_q[pipe], data_way[pipe]))
+    ));
+
+    // One tag hit per set
+    a_one_way_hit :
+    assert property (@(posedge clk) disable iff (rst) data_live[pipe] |-> $onehot0(
+        data_hit_ways[pipe]
+    ));
+
+    // Exactly one re-read per mispredict, on the enabled macros
+    a_reread_follows :
+    assert property (@(posedge clk) disable iff (rst) data_mispredict[pipe] |=> reread_valid_q[pipe]);
+
+    a_reread_cause :
+    assert property (@(posedge clk) disable iff (rst) reread_valid_q[pipe] |-> $past(
+        data_mispredict[pipe]
+    ));
+
+    a_reread_enabled :
+    assert property (@(posedge clk) disable iff (rst) reread_valid_q[pipe] |-> reread_enabled(
+        reread_bank_q[pipe], reread_way_q[pipe], reread_lanes_q[pipe]
+    ));
+
+    a_mispredict_clears_pipe :
+    assert property (@(posedge clk) disable iff (rst) data_mispredict[pipe] |=> !data_live[pipe]);
+  end
+
+  // A snoop probe holds while its claim is pending
+  a_snoop_probe_held :
+  assert property (@(posedge clk) disable iff (rst)
+      probe_valid && probe_snoop && !probe_ready |=>
+      probe_valid && probe_snoop && $stable(
+      probe_set
+  ) && $stable(
+      probe_ptag
+  ));
+
+  // Victims avoid fill-pending and locked ways
+  a_victim_allowed :
+  assert property (@(posedge clk) disable iff (rst)
+      victim_ready |-> !victim_exclude[victim_way_index(
+      victim_way
+  )]);
+
+  // Nothing is ready in reset
+  a_quiet_in_reset :
+  assert property (@(posedge clk)
+      rst |-> !(|ag_grant) && !probe_ready && !victim_ready && !fill_ready && !read_ready &&
+          !state_ready && !write_ready);
+
+endmodule
+
+bind flg_dcache flg_dcache_checker #(
+    .L1_WAYS(L1_WAYS)
+) u_checker (
+    .clk                (clk),
+    .rst                (rst),
+    .line_state         (line_state),
+    .tlb_read           (tlb_read),
+    .tlb_set_q          (tlb_set_q),
+    .predict_way        (predict_way),
+    .data_live          (data_live),
+    .data_set_q         (data_set_q),
+    .data_way           (data_way),
+    .data_hit_ways      (data_hit_ways),
+    .data_mispredict    (data_mispredict),
+    .reread_valid_q     (reread_valid_q),
+    .reread_bank_q      (reread_bank_q),
+    .reread_way_q       (reread_way_q),
+    .reread_lanes_q     (reread_lanes_q),
+    .data_ce            (data_ce),
+    .bank_user          (bank_user),
+    .fill_probe_q       (fill.probe_resp_valid),
+    .store_probe_q      (store.probe_resp_valid),
+    .probe_hits         (probe_hits),
+    .write_take         (write_take),
+    .write_set          (store.write_set),
+    .write_way          (store.write_way),
+    .write_valid        (store.write_valid),
+    .write_ready        (store.write_ready),
+    .write_bank         (store.write_bank),
+    .reserve_now_valid_q(reserve_now_valid_q),
+    .reserve_now_bank_q (reserve_now_bank_q),
+    .probe_valid        (fill.probe_valid),
+    .probe_ready        (fill.probe_ready),
+    .probe_set          (fill.probe_set),
+    .probe_ptag         (fill.probe_ptag),
+    .victim_ready       (fill.victim_ready),
+    .victim_way         (fill.victim_way),
+    .victim_exclude     (victim_exclude),
+    .probe_snoop        (fill.probe_snoop),
+    .fill_ready         (fill.fill_ready),
+    .read_ready         (fill.read_ready),
+    .state_ready        (fill.state_ready),
+    .ag_grant           (ag_grant)
+);

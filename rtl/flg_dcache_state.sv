@@ -1,0 +1,118 @@
+// L1 line state, locks and replacement
+
+module flg_dcache_state
+  import flg_pkg::*;
+#(
+    parameter int L1_WAYS = 8
+) (
+    input logic clk,
+    input logic rst,
+
+    // Store write turns E into M
+    input logic                 dirty_valid,
+    input logic [SET_WIDTH-1:0] dirty_set,
+    input logic [WAY_WIDTH-1:0] dirty_way,
+
+    // Victim taken for a fill
+    input logic                 take_valid,
+    input logic [SET_WIDTH-1:0] take_set,
+    input logic [WAY_WIDTH-1:0] take_way,
+
+    // State and lock write from miss handling
+    input logic                 update_valid,
+    input logic [SET_WIDTH-1:0] update_set,
+    input logic [WAY_WIDTH-1:0] update_way,
+    input logic                 update_write_state,
+    input logic [          2:0] update_state,
+    input logic                 update_lock_set,
+    input logic                 update_lock_clear,
+
+    // Replacement touches: load pipe 0, load pipe 1, fill
+    input logic [2:0]                touch_valid,
+    input logic [2:0][SET_WIDTH-1:0] touch_set,
+    input logic [2:0][WAY_WIDTH-1:0] touch_way,
+
+    // Victim choice
+    input  logic [SET_WIDTH-1:0] victim_set,
+    input  logic [  L1_WAYS-1:0] victim_exclude,
+    output logic                 victim_found,
+    output logic [WAY_WIDTH-1:0] victim_way,
+
+    output logic [L1_SETS-1:0][L1_WAYS-1:0][2:0] line_state,
+    output logic [L1_SETS-1:0][L1_WAYS-1:0]      line_lock
+);
+
+  logic [  L1_WAYS-1:0] invalid_ways;
+  logic                 invalid_found;
+  logic [WAY_WIDTH-1:0] invalid_way;
+  logic                 tree_found;
+  logic [WAY_WIDTH-1:0] tree_way;
+
+  // Update state and lock flops
+  for (genvar set = 0; set < L1_SETS; set++) begin : g_set
+    for (genvar way = 0; way < L1_WAYS; way++) begin : g_way
+      logic hit_dirty;
+      logic hit_take;
+      logic hit_update;
+
+      assign hit_dirty = dirty_valid && dirty_set == SET_WIDTH'(set) &&
+          dirty_way == WAY_WIDTH'(way);
+      assign hit_take = take_valid && take_set == SET_WIDTH'(set) && take_way == WAY_WIDTH'(way);
+      assign hit_update = update_valid && update_set == SET_WIDTH'(set) &&
+          update_way == WAY_WIDTH'(way);
+
+      always_ff @(posedge clk) begin
+        if (rst) begin
+          line_state[set][way] <= LINE_INVALID;
+        end else if (hit_update && update_write_state) begin
+          line_state[set][way] <= update_state;
+        end else if (hit_take) begin
+          line_state[set][way] <= LINE_FILLING;
+        end else if (hit_dirty && line_state[set][way] == LINE_EXCLUSIVE) begin
+          line_state[set][way] <= LINE_MODIFIED;
+        end
+      end
+
+      always_ff @(posedge clk) begin
+        if (rst) line_lock[set][way] <= 1'b0;
+        else if (hit_update && update_lock_set) line_lock[set][way] <= 1'b1;
+        else if (hit_update && update_lock_clear) line_lock[set][way] <= 1'b0;
+      end
+    end
+  end
+
+  // Prefer an invalid way
+  always_comb begin
+    invalid_found = 1'b0;
+    invalid_way   = '0;
+    for (int way = 0; way < L1_WAYS; way++) begin
+      invalid_ways[way] = line_state[victim_set][way] == LINE_INVALID && !victim_exclude[way];
+    end
+    for (int way = L1_WAYS - 1; way >= 0; way--) begin
+      if (invalid_ways[way]) begin
+        invalid_found = 1'b1;
+        invalid_way   = WAY_WIDTH'(way);
+      end
+    end
+  end
+
+  flg_plru #(
+      .WAYS       (L1_WAYS),
+      .SETS       (L1_SETS),
+      .TOUCH_PORTS(3)
+  ) u_plru (
+      .clk           (clk),
+      .rst           (rst),
+      .touch_valid   (touch_valid),
+      .touch_set     (touch_set),
+      .touch_way     (touch_way),
+      .victim_set    (victim_set),
+      .victim_exclude(victim_exclude),
+      .victim_found  (tree_found),
+      .victim_way    (tree_way)
+  );
+
+  assign victim_found = tree_found;
+  assign victim_way   = invalid_found ? invalid_way : tree_way;
+
+endmodule

@@ -1,0 +1,20 @@
+// ASAP7 fakeram_256x64 simulation model
+
+module fakeram_256x64 (
+    output logic [63:0] rd_out,
+    input  logic [ 7:0] addr_in,
+    input  logic        we_in,
+    input  logic [63:0] wd_in,
+    input  logic        clk,
+    input  logic        ce_in
+);
+
+  logic [63:0] mem[256];
+
+  // Write, or read with the data held until the next read
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) mem[addr_in] <= wd_in;
+    if (ce_in && !we_in) rd_out <= mem[addr_in];
+  end
+
+endmodule
