@@ -1,0 +1,623 @@
+// Miss handling and coherence
+
+module flg_mshr
+  import flg_pkg::*;
+#(
+    parameter  int MSHR_COUNT     = 16,
+    parameter  int LQ_ENTRIES     = 72,
+    // The data cache owns way selection, so way numbers pass through unchecked here
+    /* verilator lint_off UNUSEDPARAM */
+    parameter  int L1_WAYS        = 8,
+    /* verilator lint_on UNUSEDPARAM */
+    localparam int MshrCountWidth = $clog2(MAX_MSHRS + 1)
+) (
+    input logic clk,
+    input logic rst,
+
+    // Lookups from the load pipes
+    flg_miss_if.mshr miss0,
+    flg_miss_if.mshr miss1,
+
+    // Load queue wakeups and hand-over
+    flg_lq_wake_if.mshr  wake,
+    flg_handover_if.mshr handover,
+
+    // L1 arrays and store buffer
+    flg_dc_fill_if.mshr dc,
+    flg_sb_coh_if.mshr  sb,
+
+    // Coherence request channel
+    output logic                        creq_valid,
+    input  logic                        creq_ready,
+    output logic [REQ_OPCODE_WIDTH-1:0] creq_opcode,
+    output logic [    COH_ID_WIDTH-1:0] creq_id,
+    output logic [        PA_WIDTH-1:0] creq_addr,
+    output logic                        creq_beat,
+    output logic [      BEAT_WIDTH-1:0] creq_data,
+    output logic [      BEAT_BYTES-1:0] creq_mask,
+
+    // Coherence response channel
+    input  logic                         cresp_valid,
+    output logic                         cresp_ready,
+    input  logic [RESP_OPCODE_WIDTH-1:0] cresp_opcode,
+    input  logic [     COH_ID_WIDTH-1:0] cresp_id,
+    input  logic                         cresp_beat,
+    input  logic [       BEAT_WIDTH-1:0] cresp_data,
+    input  logic                         cresp_error,
+
+    // Coherence snoop channel
+    input  logic                          snp_valid,
+    output logic                          snp_ready,
+    input  logic [SNOOP_OPCODE_WIDTH-1:0] snp_opcode,
+    // Snoops name whole lines, so the offset bits are ignored
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [          PA_WIDTH-1:0] snp_addr,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Coherence snoop response channel
+    output logic                          srsp_valid,
+    input  logic                          srsp_ready,
+    output logic [SRESP_OPCODE_WIDTH-1:0] srsp_opcode,
+    output logic [      COH_ID_WIDTH-1:0] srsp_id,
+    output logic [          PA_WIDTH-1:0] srsp_addr,
+    output logic                          srsp_beat,
+    output logic [        BEAT_WIDTH-1:0] srsp_data,
+
+    // Events
+    output logic [MshrCountWidth-1:0] evt_mshr_busy,
+    output logic                      evt_snoop
+);
+
+  localparam int EntryIdWidth = $clog2(MSHR_COUNT);
+  localparam int StoreEntry = MSHR_COUNT - 1;
+  localparam int WbIdWidth = $clog2(WRITEBACK_ENTRIES);
+
+  // Entry status and requests
+  logic [        MSHR_COUNT-1:0]                        entry_busy;
+  logic [        MSHR_COUNT-1:0]                        entry_woken;
+  logic [        MSHR_COUNT-1:0][  LINE_ADDR_WIDTH-1:0] entry_line;
+  logic [        MSHR_COUNT-1:0][        SET_WIDTH-1:0] entry_target_set;
+  logic [        MSHR_COUNT-1:0][        WAY_WIDTH-1:0] entry_target_way;
+  logic [        MSHR_COUNT-1:0][PARTIAL_TAG_WIDTH-1:0] entry_va_hash;
+
+  logic [        MSHR_COUNT-1:0]                        probe_request;
+  logic [        MSHR_COUNT-1:0]                        probe_grant;
+  logic [        MSHR_COUNT-1:0]                        probe_resp_mine;
+  logic [        MSHR_COUNT-1:0]                        victim_request;
+  logic [        MSHR_COUNT-1:0]                        victim_taken;
+  logic [        MSHR_COUNT-1:0][        SET_WIDTH-1:0] victim_set;
+  logic [        MSHR_COUNT-1:0]                        state_request;
+  logic [        MSHR_COUNT-1:0][                  2:0] state_value;
+  logic [        MSHR_COUNT-1:0]                        state_write_tag;
+  logic [        MSHR_COUNT-1:0]                        state_write_state;
+  logic [        MSHR_COUNT-1:0]                        state_lock_set;
+  logic [        MSHR_COUNT-1:0]                        state_lock_clear;
+  logic [        MSHR_COUNT-1:0]                        state_grant;
+  logic [        MSHR_COUNT-1:0]                        fill_request;
+  logic [        MSHR_COUNT-1:0]                        fill_beat;
+  logic [        MSHR_COUNT-1:0]                        fill_grant;
+  logic [        MSHR_COUNT-1:0]                        get_request;
+  logic [        MSHR_COUNT-1:0][ REQ_OPCODE_WIDTH-1:0] get_opcode;
+  logic [        MSHR_COUNT-1:0]                        get_grant;
+  logic [        MSHR_COUNT-1:0]                        resp_mine;
+  logic [        MSHR_COUNT-1:0]                        wake_request;
+  logic [        MSHR_COUNT-1:0]                        wake_error;
+  logic [        MSHR_COUNT-1:0]                        wake_alias;
+  logic [        MSHR_COUNT-1:0]                        wake_grant;
+  logic [        MSHR_COUNT-1:0]                        announce_request;
+  logic [        MSHR_COUNT-1:0]                        announce_grant;
+  logic [        MSHR_COUNT-1:0]                        done_request;
+  logic [        MSHR_COUNT-1:0]                        done_present;
+  logic [        MSHR_COUNT-1:0]                        done_grant;
+  logic [        MSHR_COUNT-1:0]                        ack_pending;
+  logic [        MSHR_COUNT-1:0]                        ack_request;
+  logic [        MSHR_COUNT-1:0]                        ack_grant;
+  logic [        MSHR_COUNT-1:0]                        ack_sent;
+  logic [        MSHR_COUNT-1:0]                        oldest_waits;
+
+  // Allocation inputs
+  logic [        MSHR_COUNT-1:0]                        alloc_valid;
+  logic [        MSHR_COUNT-1:0][  LINE_ADDR_WIDTH-1:0] alloc_line;
+  logic [        MSHR_COUNT-1:0][        SET_WIDTH-1:0] alloc_set;
+  logic [        MSHR_COUNT-1:0][PARTIAL_TAG_WIDTH-1:0] alloc_va_hash;
+  logic [        MSHR_COUNT-1:0]                        alloc_handover;
+  logic                                                 alloc_oldest;
+
+  // Writeback entries
+  logic                                                 writeback_free_any;
+  logic [         WbIdWidth-1:0]                        writeback_free_id;
+  logic                                                 writeback_alloc;
+  logic [ WRITEBACK_ENTRIES-1:0]                        writeback_valid;
+  logic [ WRITEBACK_ENTRIES-1:0]                        writeback_read_done;
+  logic [ WRITEBACK_ENTRIES-1:0][  LINE_ADDR_WIDTH-1:0] writeback_line;
+  logic                                                 writeback_read_request;
+  logic [         SET_WIDTH-1:0]                        writeback_read_set;
+  logic [         WAY_WIDTH-1:0]                        writeback_read_way;
+  logic                                                 writeback_read_beat;
+  logic [         WbIdWidth-1:0]                        writeback_read_id;
+  logic                                                 writeback_read_grant;
+  logic                                                 writeback_resp_valid;
+  logic                                                 put_valid;
+  logic                                                 put_ready;
+  logic [      COH_ID_WIDTH-1:0]                        put_id;
+  logic [          PA_WIDTH-1:0]                        put_addr;
+  logic                                                 put_beat;
+  logic [        BEAT_WIDTH-1:0]                        put_data;
+  logic                                                 put_ack_valid;
+  logic [         WbIdWidth-1:0]                        snoop_writeback_id;
+  logic [    BEATS_PER_LINE-1:0][       BEAT_WIDTH-1:0] snoop_writeback_data;
+
+  // Snoop unit
+  logic                                                 snoop_probe_request;
+  logic [         SET_WIDTH-1:0]                        snoop_probe_set;
+  logic [         TAG_WIDTH-1:0]                        snoop_probe_ptag;
+  logic                                                 snoop_probe_grant;
+  logic                                                 snoop_probe_resp;
+  logic                                                 snoop_state_request;
+  logic [         SET_WIDTH-1:0]                        snoop_state_set;
+  logic [         WAY_WIDTH-1:0]                        snoop_state_way;
+  logic [                   2:0]                        snoop_state_value;
+  logic                                                 snoop_state_grant;
+  logic                                                 snoop_read_request;
+  logic [         SET_WIDTH-1:0]                        snoop_read_set;
+  logic [         WAY_WIDTH-1:0]                        snoop_read_way;
+  logic                                                 snoop_read_beat;
+  logic                                                 snoop_read_grant;
+  logic                                                 snoop_read_resp;
+  logic                                                 snoop_resp_valid;
+  logic                                                 snoop_resp_ready;
+  logic [SRESP_OPCODE_WIDTH-1:0]                        snoop_resp_opcode;
+  logic [          PA_WIDTH-1:0]                        snoop_resp_addr;
+  logic                                                 snoop_resp_beat;
+  logic [        BEAT_WIDTH-1:0]                        snoop_resp_data;
+  logic                                                 snoop_touch_valid;
+  logic [   LINE_ADDR_WIDTH-1:0]                        snoop_touch_line;
+  logic                                                 snoop_lost_valid;
+  logic                                                 snoop_hold;
+
+  // Allocation and fill plumbing
+  logic                                                 getm_ready;
+  logic [      EntryIdWidth-1:0]                        fill_pick;
+  logic                                                 fill_pick_beat;
+  logic                                                 fill_release;
+  logic [        BEAT_WIDTH-1:0]                        fill_data;
+  logic [         WbIdWidth-1:0]                        writeback_resp_id;
+
+  // Shared touch of a line whose state changed
+  logic                                                 touch_valid;
+  logic [   LINE_ADDR_WIDTH-1:0]                        touch_line;
+
+  // Build the entries
+
+  for (genvar m = 0; m < MSHR_COUNT; m++) begin : g_entry
+    flg_mshr_entry #(
+        .STORE_ENTRY(m == StoreEntry)
+    ) u_entry (
+        .clk                (clk),
+        .rst                (rst),
+        .alloc_valid        (alloc_valid[m]),
+        .alloc_line         (alloc_line[m]),
+        .alloc_set          (alloc_set[m]),
+        .alloc_va_hash      (alloc_va_hash[m]),
+        .alloc_oldest       (alloc_oldest),
+        .alloc_handover     (alloc_handover[m]),
+        .busy               (entry_busy[m]),
+        .line               (entry_line[m]),
+        .target_set         (entry_target_set[m]),
+        .target_way         (entry_target_way[m]),
+        .va_hash            (entry_va_hash[m]),
+        .woken              (entry_woken[m]),
+        .touch_valid        (touch_valid),
+        .touch_line         (touch_line),
+        .probe_request      (probe_request[m]),
+        .probe_grant        (probe_grant[m]),
+        .probe_resp_valid   (probe_resp_mine[m]),
+        .probe_resp_hit     (dc.probe_resp_hit),
+        .probe_resp_set     (dc.probe_resp_set),
+        .probe_resp_way     (dc.probe_resp_way),
+        .probe_resp_state   (dc.probe_resp_state),
+        .victim_request     (victim_request[m]),
+        .victim_set         (victim_set[m]),
+        .victim_taken       (victim_taken[m]),
+        .victim_way         (dc.victim_way),
+        .victim_dirty       (dc.victim_state == LINE_MODIFIED),
+        .victim_writeback_id(writeback_free_id),
+        .writeback_valid    (writeback_valid),
+        .writeback_read_done(writeback_read_done),
+        .writeback_line     (writeback_line),
+        .state_request      (state_request[m]),
+        .state_value        (state_value[m]),
+        .state_write_tag    (state_write_tag[m]),
+        .state_write_state  (state_write_state[m]),
+        .state_lock_set     (state_lock_set[m]),
+        .state_lock_clear   (state_lock_clear[m]),
+        .state_grant        (state_grant[m]),
+        .fill_request       (fill_request[m]),
+        .fill_beat          (fill_beat[m]),
+        .fill_grant         (fill_grant[m]),
+        .get_request        (get_request[m]),
+        .get_opcode         (get_opcode[m]),
+        .get_grant          (get_grant[m]),
+        .resp_valid         (resp_mine[m]),
+        .resp_opcode        (cresp_opcode),
+        .resp_beat          (cresp_beat),
+        .resp_error         (cresp_error),
+        .wake_request       (wake_request[m]),
+        .wake_error         (wake_error[m]),
+        .wake_alias         (wake_alias[m]),
+        .wake_grant         (wake_grant[m]),
+        .announce_request   (announce_request[m]),
+        .announce_grant     (announce_grant[m]),
+        .done_request       (done_request[m]),
+        .done_present       (done_present[m]),
+        .done_grant         (done_grant[m]),
+        .oldest_waits       (oldest_waits[m]),
+        .used_valid         (sb.used_valid),
+        .used_line          (sb.used_line),
+        .ack_pending        (ack_pending[m]),
+        .ack_request        (ack_request[m]),
+        .ack_grant          (ack_grant[m]),
+        .ack_sent           (ack_sent[m])
+    );
+  end
+
+  // Allocate entries
+
+  flg_mshr_alloc #(
+      .MSHR_COUNT(MSHR_COUNT),
+      .LQ_ENTRIES(LQ_ENTRIES)
+  ) u_alloc (
+      .clk           (clk),
+      .rst           (rst),
+      .miss0         (miss0),
+      .miss1         (miss1),
+      .handover      (handover),
+      .entry_busy    (entry_busy),
+      .entry_woken   (entry_woken),
+      .entry_line    (entry_line),
+      .done_request  (done_request),
+      .done_present  (done_present),
+      .getm_valid    (sb.getm_valid),
+      .getm_line     (sb.getm_line),
+      .getm_set      (sb.getm_set),
+      .getm_oldest   (sb.getm_oldest),
+      .getm_ready    (getm_ready),
+      .alloc_valid   (alloc_valid),
+      .alloc_line    (alloc_line),
+      .alloc_set     (alloc_set),
+      .alloc_va_hash (alloc_va_hash),
+      .alloc_handover(alloc_handover),
+      .alloc_oldest  (alloc_oldest),
+      .done_grant    (done_grant),
+      .oldest_waits  (oldest_waits)
+  );
+
+  assign sb.getm_ready = getm_ready;
+
+  // Share the L1 array ports
+
+  flg_mshr_dc_arb #(
+      .MSHR_COUNT(MSHR_COUNT)
+  ) u_dc_arb (
+      .clk                   (clk),
+      .rst                   (rst),
+      .dc                    (dc),
+      .entry_line            (entry_line),
+      .entry_target_set      (entry_target_set),
+      .entry_target_way      (entry_target_way),
+      .entry_va_hash         (entry_va_hash),
+      .probe_request         (probe_request),
+      .probe_grant           (probe_grant),
+      .probe_resp_mine       (probe_resp_mine),
+      .victim_request        (victim_request),
+      .victim_set            (victim_set),
+      .victim_taken          (victim_taken),
+      .state_request         (state_request),
+      .state_value           (state_value),
+      .state_write_tag       (state_write_tag),
+      .state_write_state     (state_write_state),
+      .state_lock_set        (state_lock_set),
+      .state_lock_clear      (state_lock_clear),
+      .state_grant           (state_grant),
+      .fill_request          (fill_request),
+      .fill_beat             (fill_beat),
+      .fill_grant            (fill_grant),
+      .fill_pick             (fill_pick),
+      .fill_pick_beat        (fill_pick_beat),
+      .fill_release          (fill_release),
+      .fill_data             (fill_data),
+      .snoop_probe_request   (snoop_probe_request),
+      .snoop_probe_set       (snoop_probe_set),
+      .snoop_probe_ptag      (snoop_probe_ptag),
+      .snoop_probe_grant     (snoop_probe_grant),
+      .snoop_probe_resp      (snoop_probe_resp),
+      .snoop_state_request   (snoop_state_request),
+      .snoop_state_set       (snoop_state_set),
+      .snoop_state_way       (snoop_state_way),
+      .snoop_state_value     (snoop_state_value),
+      .snoop_state_grant     (snoop_state_grant),
+      .snoop_read_request    (snoop_read_request),
+      .snoop_read_set        (snoop_read_set),
+      .snoop_read_way        (snoop_read_way),
+      .snoop_read_beat       (snoop_read_beat),
+      .snoop_read_grant      (snoop_read_grant),
+      .snoop_read_resp       (snoop_read_resp),
+      .snoop_hold            (snoop_hold),
+      .writeback_free_any    (writeback_free_any),
+      .writeback_alloc       (writeback_alloc),
+      .writeback_read_request(writeback_read_request),
+      .writeback_read_set    (writeback_read_set),
+      .writeback_read_way    (writeback_read_way),
+      .writeback_read_beat   (writeback_read_beat),
+      .writeback_read_id     (writeback_read_id),
+      .writeback_read_grant  (writeback_read_grant),
+      .writeback_resp_valid  (writeback_resp_valid),
+      .writeback_resp_id     (writeback_resp_id),
+      .snoop_touch_valid     (snoop_touch_valid),
+      .snoop_touch_line      (snoop_touch_line),
+      .snoop_lost_valid      (snoop_lost_valid),
+      .touch_valid           (touch_valid),
+      .touch_line            (touch_line),
+      .lost_valid            (sb.lost_valid),
+      .lost_line             (sb.lost_line)
+  );
+
+  // Buffer fill beats
+
+  flg_fill_buffer u_fill_buffer (
+      .clk          (clk),
+      .rst          (rst),
+      .resp_valid   (cresp_valid),
+      .resp_ready   (cresp_ready),
+      .resp_opcode  (cresp_opcode),
+      .resp_id      (cresp_id[MSHR_ID_WIDTH-1:0]),
+      .resp_beat    (cresp_beat),
+      .resp_data    (cresp_data),
+      .resp_error   (cresp_error),
+      .read_id      (MSHR_ID_WIDTH'(fill_pick)),
+      .read_beat    (fill_pick_beat),
+      .read_data    (fill_data),
+      .release_valid(fill_release),
+      .release_id   (MSHR_ID_WIDTH'(fill_pick))
+  );
+
+  // Route responses
+  always_comb begin
+    logic accepted;
+    logic data_or_grant;
+    accepted = cresp_valid && cresp_ready;
+    data_or_grant = (cresp_opcode == RESP_DATA_S) || (cresp_opcode == RESP_DATA_E) ||
+        (cresp_opcode == RESP_DATA_M) || (cresp_opcode == RESP_UPGRADE);
+    for (int m = 0; m < MSHR_COUNT; m++) begin
+      resp_mine[m] = accepted && data_or_grant && (cresp_id == COH_ID_WIDTH'(m));
+    end
+    put_ack_valid = accepted && (cresp_opcode == RESP_PUT_ACK) &&
+        (cresp_id >= COH_ID_WRITEBACK_BASE) && (cresp_id < COH_ID_UNCACHED);
+  end
+
+  // Hold dirty victims
+
+  flg_writeback u_writeback (
+      .clk            (clk),
+      .rst            (rst),
+      .free_any       (writeback_free_any),
+      .free_id        (writeback_free_id),
+      .alloc_valid    (writeback_alloc),
+      .alloc_line     ({dc.victim_ptag, dc.victim_set[SET_WIDTH-2:0]}),
+      .alloc_set      (dc.victim_set),
+      .alloc_way      (dc.victim_way),
+      .read_request   (writeback_read_request),
+      .read_set       (writeback_read_set),
+      .read_way       (writeback_read_way),
+      .read_beat      (writeback_read_beat),
+      .read_id        (writeback_read_id),
+      .read_grant     (writeback_read_grant),
+      .read_resp_valid(writeback_resp_valid),
+      .read_resp_id   (writeback_resp_id),
+      .read_resp_beat (dc.read_resp_beat),
+      .read_resp_data (dc.read_resp_data),
+      .put_valid      (put_valid),
+      .put_ready      (put_ready),
+      .put_id         (put_id),
+      .put_addr       (put_addr),
+      .put_beat       (put_beat),
+      .put_data       (put_data),
+      .ack_valid      (put_ack_valid),
+      .ack_id         (cresp_id[WbIdWidth-1:0]),
+      .entry_valid    (writeback_valid),
+      .entry_read_done(writeback_read_done),
+      .entry_line     (writeback_line),
+      .snoop_id       (snoop_writeback_id),
+      .snoop_data     (snoop_writeback_data)
+  );
+
+  // Process snoops
+
+  flg_snoop u_snoop (
+      .clk                (clk),
+      .rst                (rst),
+      .snp_valid          (snp_valid),
+      .snp_ready          (snp_ready),
+      .snp_opcode         (snp_opcode),
+      .snp_line           (snp_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH]),
+      .accepted           (evt_snoop),
+      .probe_request      (snoop_probe_request),
+      .probe_set          (snoop_probe_set),
+      .probe_ptag         (snoop_probe_ptag),
+      .probe_grant        (snoop_probe_grant),
+      .probe_resp_valid   (snoop_probe_resp),
+      .probe_resp_hit     (dc.probe_resp_hit),
+      .probe_resp_set     (dc.probe_resp_set),
+      .probe_resp_way     (dc.probe_resp_way),
+      .probe_resp_state   (dc.probe_resp_state),
+      .probe_resp_locked  (dc.probe_resp_locked),
+      .state_request      (snoop_state_request),
+      .state_set          (snoop_state_set),
+      .state_way          (snoop_state_way),
+      .state_value        (snoop_state_value),
+      .state_grant        (snoop_state_grant),
+      .read_request       (snoop_read_request),
+      .read_set           (snoop_read_set),
+      .read_way           (snoop_read_way),
+      .read_beat          (snoop_read_beat),
+      .read_grant         (snoop_read_grant),
+      .read_resp_valid    (snoop_read_resp),
+      .read_resp_beat     (dc.read_resp_beat),
+      .read_resp_data     (dc.read_resp_data),
+      .writeback_valid    (writeback_valid),
+      .writeback_read_done(writeback_read_done),
+      .writeback_line     (writeback_line),
+      .writeback_id       (snoop_writeback_id),
+      .writeback_data     (snoop_writeback_data),
+      .resp_valid         (snoop_resp_valid),
+      .resp_ready         (snoop_resp_ready),
+      .resp_opcode        (snoop_resp_opcode),
+      .resp_addr          (snoop_resp_addr),
+      .resp_beat          (snoop_resp_beat),
+      .resp_data          (snoop_resp_data),
+      .touch_valid        (snoop_touch_valid),
+      .touch_line         (snoop_touch_line),
+      .lost_valid         (snoop_lost_valid),
+      .hold               (snoop_hold)
+  );
+
+  // Send wakeups, store-buffer grants and announcements
+
+  logic                    wake_pick_valid;
+  logic [EntryIdWidth-1:0] wake_pick;
+  logic                    announce_pick_valid;
+  logic [EntryIdWidth-1:0] announce_pick;
+
+  flg_mshr_arb #(
+      .REQUESTERS(MSHR_COUNT)
+  ) u_wake_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (wake_request),
+      .advance    (wake_pick_valid),
+      .grant_valid(wake_pick_valid),
+      .grant_index(wake_pick)
+  );
+
+  flg_mshr_arb #(
+      .REQUESTERS(MSHR_COUNT)
+  ) u_announce_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (announce_request),
+      .advance    (announce_pick_valid),
+      .grant_valid(announce_pick_valid),
+      .grant_index(announce_pick)
+  );
+
+  always_comb begin
+    wake.fill_valid = !rst && wake_pick_valid;
+    wake.fill_mshr_id = MSHR_ID_WIDTH'(wake_pick);
+    wake.fill_error = wake_error[wake_pick];
+    wake.fill_alias = wake_alias[wake_pick];
+    wake.alloc_valid = !rst && announce_pick_valid;
+    wake.alloc_mshr_id = MSHR_ID_WIDTH'(announce_pick);
+    wake.alloc_line = entry_line[announce_pick];
+    for (int m = 0; m < MSHR_COUNT; m++) begin
+      wake_grant[m] = wake.fill_valid && (wake_pick == EntryIdWidth'(m));
+      announce_grant[m] = wake.alloc_valid && (announce_pick == EntryIdWidth'(m));
+    end
+
+    sb.grant_valid = wake_grant[StoreEntry];
+    sb.grant_line  = entry_line[StoreEntry];
+    sb.grant_set   = entry_target_set[StoreEntry];
+    sb.grant_way   = entry_target_way[StoreEntry];
+    sb.grant_error = wake_error[StoreEntry];
+  end
+
+  // Send Gets and grant acknowledgements
+
+  logic                    get_pick_valid;
+  logic [EntryIdWidth-1:0] get_pick;
+  logic                    get_ready;
+  logic                    ack_pick_valid;
+  logic [EntryIdWidth-1:0] ack_pick;
+  logic                    ack_ready;
+
+  flg_mshr_arb #(
+      .REQUESTERS(MSHR_COUNT)
+  ) u_get_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (get_request),
+      .advance    (get_ready),
+      .grant_valid(get_pick_valid),
+      .grant_index(get_pick)
+  );
+
+  flg_mshr_arb #(
+      .REQUESTERS(MSHR_COUNT)
+  ) u_ack_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (ack_request),
+      .advance    (ack_ready),
+      .grant_valid(ack_pick_valid),
+      .grant_index(ack_pick)
+  );
+
+  always_comb begin
+    for (int m = 0; m < MSHR_COUNT; m++) begin
+      get_grant[m] = get_ready && (get_pick == EntryIdWidth'(m));
+      ack_grant[m] = ack_ready && (ack_pick == EntryIdWidth'(m));
+      ack_sent[m] = srsp_valid && srsp_ready && (srsp_opcode == SRESP_GRANT_ACK) &&
+          (srsp_id == COH_ID_WIDTH'(m));
+    end
+  end
+
+  flg_coh_arb u_coh_arb (
+      .clk         (clk),
+      .rst         (rst),
+      .get_valid   (get_pick_valid),
+      .get_ready   (get_ready),
+      .get_opcode  (get_opcode[get_pick]),
+      .get_id      (COH_ID_WIDTH'(get_pick)),
+      .get_addr    ({entry_line[get_pick], {LINE_OFFSET_WIDTH{1'b0}}}),
+      .put_valid   (put_valid),
+      .put_ready   (put_ready),
+      .put_id      (put_id),
+      .put_addr    (put_addr),
+      .put_beat    (put_beat),
+      .put_data    (put_data),
+      .creq_valid  (creq_valid),
+      .creq_ready  (creq_ready),
+      .creq_opcode (creq_opcode),
+      .creq_id     (creq_id),
+      .creq_addr   (creq_addr),
+      .creq_beat   (creq_beat),
+      .creq_data   (creq_data),
+      .creq_mask   (creq_mask),
+      .snoop_valid (snoop_resp_valid),
+      .snoop_ready (snoop_resp_ready),
+      .snoop_opcode(snoop_resp_opcode),
+      .snoop_addr  (snoop_resp_addr),
+      .snoop_beat  (snoop_resp_beat),
+      .snoop_data  (snoop_resp_data),
+      .ack_valid   (ack_pick_valid),
+      .ack_ready   (ack_ready),
+      .ack_id      (COH_ID_WIDTH'(ack_pick)),
+      .ack_addr    ({entry_line[ack_pick], {LINE_OFFSET_WIDTH{1'b0}}}),
+      .srsp_valid  (srsp_valid),
+      .srsp_ready  (srsp_ready),
+      .srsp_opcode (srsp_opcode),
+      .srsp_id     (srsp_id),
+      .srsp_addr   (srsp_addr),
+      .srsp_beat   (srsp_beat),
+      .srsp_data   (srsp_data)
+  );
+
+  // Count busy entries
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      evt_mshr_busy <= '0;
+    end else begin
+      evt_mshr_busy <= MshrCountWidth'($countones(entry_busy));
+    end
+  end
+
+endmodule

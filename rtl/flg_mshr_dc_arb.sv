@@ -1,0 +1,347 @@
+// MSHR access to the L1 arrays
+
+module flg_mshr_dc_arb
+  import flg_pkg::*;
+#(
+    parameter  int MSHR_COUNT   = 16,
+    localparam int EntryIdWidth = $clog2(MSHR_COUNT),
+    localparam int WbIdWidth    = $clog2(WRITEBACK_ENTRIES)
+) (
+    input logic clk,
+    input logic rst,
+
+    flg_dc_fill_if.mshr dc,
+
+    // Entry fields
+    input logic [MSHR_COUNT-1:0][  LINE_ADDR_WIDTH-1:0] entry_line,
+    input logic [MSHR_COUNT-1:0][        SET_WIDTH-1:0] entry_target_set,
+    input logic [MSHR_COUNT-1:0][        WAY_WIDTH-1:0] entry_target_way,
+    input logic [MSHR_COUNT-1:0][PARTIAL_TAG_WIDTH-1:0] entry_va_hash,
+
+    // Entry probes and victims
+    input logic [MSHR_COUNT-1:0] probe_request,
+    output logic [MSHR_COUNT-1:0] probe_grant,
+    output logic [MSHR_COUNT-1:0] probe_resp_mine,
+    input logic [MSHR_COUNT-1:0] victim_request,
+    input logic [MSHR_COUNT-1:0][SET_WIDTH-1:0] victim_set,
+    output logic [MSHR_COUNT-1:0] victim_taken,
+
+    // Entry state writes
+    input  logic [MSHR_COUNT-1:0]      state_request,
+    input  logic [MSHR_COUNT-1:0][2:0] state_value,
+    input  logic [MSHR_COUNT-1:0]      state_write_tag,
+    input  logic [MSHR_COUNT-1:0]      state_write_state,
+    input  logic [MSHR_COUNT-1:0]      state_lock_set,
+    input  logic [MSHR_COUNT-1:0]      state_lock_clear,
+    output logic [MSHR_COUNT-1:0]      state_grant,
+
+    // Entry fill beats, with data from the fill buffer
+    input  logic [  MSHR_COUNT-1:0] fill_request,
+    input  logic [  MSHR_COUNT-1:0] fill_beat,
+    output logic [  MSHR_COUNT-1:0] fill_grant,
+    output logic [EntryIdWidth-1:0] fill_pick,
+    output logic                    fill_pick_beat,
+    output logic                    fill_release,
+    input  logic [  BEAT_WIDTH-1:0] fill_data,
+
+    // Snoop accesses
+    input  logic                 snoop_probe_request,
+    input  logic [SET_WIDTH-1:0] snoop_probe_set,
+    input  logic [TAG_WIDTH-1:0] snoop_probe_ptag,
+    output logic                 snoop_probe_grant,
+    output logic                 snoop_probe_resp,
+    input  logic                 snoop_state_request,
+    input  logic [SET_WIDTH-1:0] snoop_state_set,
+    input  logic [WAY_WIDTH-1:0] snoop_state_way,
+    input  logic [          2:0] snoop_state_value,
+    output logic                 snoop_state_grant,
+    input  logic                 snoop_read_request,
+    input  logic [SET_WIDTH-1:0] snoop_read_set,
+    input  logic [WAY_WIDTH-1:0] snoop_read_way,
+    input  logic                 snoop_read_beat,
+    output logic                 snoop_read_grant,
+    output logic                 snoop_read_resp,
+    input  logic                 snoop_hold,
+
+    // Writeback entries
+    input  logic                 writeback_free_any,
+    output logic                 writeback_alloc,
+    input  logic                 writeback_read_request,
+    input  logic [SET_WIDTH-1:0] writeback_read_set,
+    input  logic [WAY_WIDTH-1:0] writeback_read_way,
+    input  logic                 writeback_read_beat,
+    input  logic [WbIdWidth-1:0] writeback_read_id,
+    output logic                 writeback_read_grant,
+    output logic                 writeback_resp_valid,
+    output logic [WbIdWidth-1:0] writeback_resp_id,
+
+    // Lines leaving the cache or changing state
+    input  logic                       snoop_touch_valid,
+    input  logic [LINE_ADDR_WIDTH-1:0] snoop_touch_line,
+    input  logic                       snoop_lost_valid,
+    output logic                       touch_valid,
+    output logic [LINE_ADDR_WIDTH-1:0] touch_line,
+    output logic                       lost_valid,
+    output logic [LINE_ADDR_WIDTH-1:0] lost_line
+);
+
+  localparam int OwnerDepth = 4;
+  localparam int OwnerIndexWidth = $clog2(OwnerDepth);
+  localparam int OwnerCountWidth = $clog2(OwnerDepth + 1);
+
+  // A fill beat that has waited this many cycles for its banks takes them from the loads
+  localparam int UrgentWidth = 5;
+  localparam logic [UrgentWidth-1:0] FillUrgentCycles = 5'd16;
+
+  logic [     MSHR_COUNT-1:0]                   state_eligible;
+
+  // Arbitrate the tag probe port
+
+  logic [     OwnerDepth-1:0]                   owner_snoop;
+  logic [     OwnerDepth-1:0][EntryIdWidth-1:0] owner_entry;
+  logic [OwnerIndexWidth-1:0]                   owner_head;
+  logic [OwnerIndexWidth-1:0]                   owner_tail;
+  logic [OwnerCountWidth-1:0]                   owner_count;
+  logic                                         probe_pick_valid;
+  logic [   EntryIdWidth-1:0]                   probe_pick;
+  logic                                         probe_issue;
+
+  flg_mshr_arb #(
+      .REQUESTERS(MSHR_COUNT)
+  ) u_probe_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (probe_request),
+      .advance    (probe_issue && !snoop_probe_request),
+      .grant_valid(probe_pick_valid),
+      .grant_index(probe_pick)
+  );
+
+  always_comb begin
+    logic room;
+    room = (owner_count != OwnerCountWidth'(OwnerDepth));
+    dc.probe_valid = !rst && room && (snoop_probe_request || probe_pick_valid);
+    dc.probe_snoop = snoop_probe_request;
+    dc.probe_set = snoop_probe_request ? snoop_probe_set : entry_target_set[probe_pick];
+    dc.probe_ptag = snoop_probe_request ? snoop_probe_ptag :
+        entry_line[probe_pick][LINE_ADDR_WIDTH-1:SET_WIDTH-1];
+    probe_issue = dc.probe_valid && dc.probe_ready;
+    snoop_probe_grant = probe_issue && snoop_probe_request;
+    for (int m = 0; m < MSHR_COUNT; m++) begin
+      probe_grant[m] = probe_issue && !snoop_probe_request && (probe_pick == EntryIdWidth'(m));
+      probe_resp_mine[m] = dc.probe_resp_valid && !owner_snoop[owner_head] &&
+          (owner_entry[owner_head] == EntryIdWidth'(m));
+    end
+    snoop_probe_resp = dc.probe_resp_valid && owner_snoop[owner_head];
+  end
+
+  // Remember who owns each probe answer, in issue order
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      owner_head  <= '0;
+      owner_tail  <= '0;
+      owner_count <= '0;
+    end else begin
+      if (probe_issue) begin
+        owner_tail <= owner_tail + 1'b1;
+      end
+      if (dc.probe_resp_valid) begin
+        owner_head <= owner_head + 1'b1;
+      end
+      owner_count <= owner_count + OwnerCountWidth'(probe_issue) -
+          OwnerCountWidth'(dc.probe_resp_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (probe_issue) begin
+      owner_snoop[owner_tail] <= snoop_probe_request;
+      owner_entry[owner_tail] <= probe_pick;
+    end
+  end
+
+  // Arbitrate the victim port
+
+  logic                    victim_pick_valid;
+  logic [EntryIdWidth-1:0] victim_pick;
+  logic                    victim_take;
+  logic                    victim_clean_drop;
+
+  flg_mshr_arb #(
+      .REQUESTERS(MSHR_COUNT)
+  ) u_victim_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (victim_request),
+      .advance    (victim_take),
+      .grant_valid(victim_pick_valid),
+      .grant_index(victim_pick)
+  );
+
+  always_comb begin
+    dc.victim_valid = !rst && victim_pick_valid && !snoop_hold;
+    dc.victim_set = victim_set[victim_pick];
+    victim_take = dc.victim_valid && dc.victim_ready &&
+        ((dc.victim_state != LINE_MODIFIED) || writeback_free_any);
+    dc.victim_take = victim_take;
+    writeback_alloc = victim_take && (dc.victim_state == LINE_MODIFIED);
+    victim_clean_drop = victim_take &&
+        ((dc.victim_state == LINE_SHARED) || (dc.victim_state == LINE_EXCLUSIVE));
+    for (int m = 0; m < MSHR_COUNT; m++) begin
+      victim_taken[m] = victim_take && (victim_pick == EntryIdWidth'(m));
+    end
+  end
+
+  // Tell the entries and the store buffer about lines leaving the cache
+  always_comb begin
+    logic [LINE_ADDR_WIDTH-1:0] victim_line;
+    victim_line = {dc.victim_ptag, dc.victim_set[SET_WIDTH-2:0]};
+    touch_valid = snoop_touch_valid || writeback_alloc || victim_clean_drop;
+    touch_line  = snoop_touch_valid ? snoop_touch_line : victim_line;
+    lost_valid  = snoop_lost_valid || writeback_alloc || victim_clean_drop;
+    lost_line   = touch_line;
+  end
+
+  // Arbitrate the line state port
+
+  logic                    state_pick_valid;
+  logic [EntryIdWidth-1:0] state_pick;
+  logic                    state_issue;
+
+  always_comb begin
+    for (int m = 0; m < MSHR_COUNT; m++) begin
+      // An upgrade mark waits while a snoop reads and rewrites line state
+      state_eligible[m] = state_request[m] && !(snoop_hold && (state_value[m] == LINE_FILLING));
+    end
+  end
+
+  flg_mshr_arb #(
+      .REQUESTERS(MSHR_COUNT)
+  ) u_state_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (state_eligible),
+      .advance    (state_issue && !snoop_state_request),
+      .grant_valid(state_pick_valid),
+      .grant_index(state_pick)
+  );
+
+  always_comb begin
+    dc.state_valid = !rst && (snoop_state_request || state_pick_valid);
+    if (snoop_state_request) begin
+      dc.state_set = snoop_state_set;
+      dc.state_way = snoop_state_way;
+      dc.state_value = snoop_state_value;
+      dc.state_write_state = 1'b1;
+      dc.state_write_tag = 1'b0;
+      dc.state_lock_set = 1'b0;
+      dc.state_lock_clear = 1'b0;
+    end else begin
+      dc.state_set = entry_target_set[state_pick];
+      dc.state_way = entry_target_way[state_pick];
+      dc.state_value = state_value[state_pick];
+      dc.state_write_state = state_write_state[state_pick];
+      dc.state_write_tag = state_write_tag[state_pick];
+      dc.state_lock_set = state_lock_set[state_pick];
+      dc.state_lock_clear = state_lock_clear[state_pick];
+    end
+    dc.state_ptag = entry_line[state_pick][LINE_ADDR_WIDTH-1:SET_WIDTH-1];
+    dc.state_va_hash = entry_va_hash[state_pick];
+    state_issue = dc.state_valid && dc.state_ready;
+    snoop_state_grant = state_issue && snoop_state_request;
+    for (int m = 0; m < MSHR_COUNT; m++) begin
+      state_grant[m] = state_issue && !snoop_state_request && (state_pick == EntryIdWidth'(m));
+    end
+  end
+
+  // Arbitrate the fill data port
+
+  logic                   fill_pick_valid;
+  logic                   fill_issue;
+  logic [UrgentWidth-1:0] fill_wait;
+
+  flg_mshr_arb #(
+      .REQUESTERS(MSHR_COUNT)
+  ) u_fill_arb (
+      .clk        (clk),
+      .rst        (rst),
+      .request    (fill_request),
+      .advance    (fill_issue),
+      .grant_valid(fill_pick_valid),
+      .grant_index(fill_pick)
+  );
+
+  always_comb begin
+    dc.fill_valid = !rst && fill_pick_valid;
+    dc.fill_set = entry_target_set[fill_pick];
+    dc.fill_way = entry_target_way[fill_pick];
+    dc.fill_beat = fill_beat[fill_pick];
+    dc.fill_urgent = (fill_wait >= FillUrgentCycles);
+    fill_issue = dc.fill_valid && dc.fill_ready;
+    for (int m = 0; m < MSHR_COUNT; m++) begin
+      fill_grant[m] = fill_issue && (fill_pick == EntryIdWidth'(m));
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst || fill_issue || !dc.fill_valid) begin
+      fill_wait <= '0;
+    end else if (fill_wait != '1) begin
+      fill_wait <= fill_wait + 1'b1;
+    end
+  end
+
+  // Arbitrate the line read port
+
+  logic [     OwnerDepth-1:0]                reader_snoop;
+  logic [     OwnerDepth-1:0][WbIdWidth-1:0] reader_entry;
+  logic [OwnerIndexWidth-1:0]                reader_head;
+  logic [OwnerIndexWidth-1:0]                reader_tail;
+  logic [OwnerCountWidth-1:0]                reader_count;
+  logic                                      read_issue;
+
+  always_comb begin
+    logic room;
+    room = (reader_count != OwnerCountWidth'(OwnerDepth));
+    dc.read_valid = !rst && room && (snoop_read_request || writeback_read_request);
+    dc.read_snoop = snoop_read_request;
+    dc.read_set = snoop_read_request ? snoop_read_set : writeback_read_set;
+    dc.read_way = snoop_read_request ? snoop_read_way : writeback_read_way;
+    dc.read_beat = snoop_read_request ? snoop_read_beat : writeback_read_beat;
+    read_issue = dc.read_valid && dc.read_ready;
+    snoop_read_grant = read_issue && snoop_read_request;
+    writeback_read_grant = read_issue && !snoop_read_request;
+    snoop_read_resp = dc.read_resp_valid && reader_snoop[reader_head];
+    writeback_resp_valid = dc.read_resp_valid && !reader_snoop[reader_head];
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      reader_head  <= '0;
+      reader_tail  <= '0;
+      reader_count <= '0;
+    end else begin
+      if (read_issue) begin
+        reader_tail <= reader_tail + 1'b1;
+      end
+      if (dc.read_resp_valid) begin
+        reader_head <= reader_head + 1'b1;
+      end
+      reader_count <= reader_count + OwnerCountWidth'(read_issue) -
+          OwnerCountWidth'(dc.read_resp_valid);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_issue) begin
+      reader_snoop[reader_tail] <= snoop_read_request;
+      reader_entry[reader_tail] <= writeback_read_id;
+    end
+  end
+
+  assign fill_pick_beat = fill_beat[fill_pick];
+  assign fill_release = fill_issue && fill_beat[fill_pick];
+  assign dc.fill_data = fill_data;
+  assign writeback_resp_id = reader_entry[reader_head];
+
+endmodule
