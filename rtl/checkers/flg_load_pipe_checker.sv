@@ -1,0 +1,166 @@
+// Load pipe checker
+
+module flg_load_pipe_checker #(
+    parameter  int LQ_ENTRIES   = 72,
+    localparam int LqIndexWidth = $clog2(LQ_ENTRIES),
+    localparam int LqPosWidth   = LqIndexWidth + 1
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic                  issue_ready,
+    input logic                  flush_valid,
+    input logic [LqPosWidth-1:0] flush_lq_tail,
+    input logic                  claimed,
+    input logic                  replay_valid,
+
+    input logic                                   ag_take,
+    input logic [                 LqPosWidth-1:0] ag_pos,
+    input logic                                   report_valid,
+    input logic [flg_pkg::LOAD_OUTCOME_WIDTH-1:0] report_outcome,
+    input logic [                 LqPosWidth-1:0] report_pos,
+    input logic                                   report_mispredict,
+
+    input logic                           wb_valid,
+    input logic [         LqPosWidth-1:0] wb_pos,
+    input logic [flg_pkg::DEST_WIDTH-1:0] wb_dest,
+    input logic                           wb_writes_now,
+    input logic                           reread_writes,
+    input logic                           reread_needs_l1,
+    input logic                           dc_wb_data_valid,
+
+    input logic                           wakeup_valid,
+    input logic [flg_pkg::DEST_WIDTH-1:0] wakeup_dest,
+    input logic [         LqPosWidth-1:0] wakeup_pos,
+    input logic                           cancel_valid,
+    input logic [flg_pkg::DEST_WIDTH-1:0] cancel_dest
+);
+
+  function automatic logic position_older(input logic [LqPosWidth-1:0] a,
+                                          input logic [LqPosWidth-1:0] b);
+    if (a[LqPosWidth-1] == b[LqPosWidth-1]) return a[LqIndexWidth-1:0] < b[LqIndexWidth-1:0];
+    return a[LqIndexWidth-1:0] > b[LqIndexWidth-1:0];
+  endfunction
+
+  logic report_complete;
+  logic past_valid;
+
+  assign report_complete = report_valid &&
+      (report_outcome == flg_pkg::OUTCOME_DONE || report_outcome == flg_pkg::OUTCOME_FAULT);
+
+  always_ff @(posedge clk) begin
+    if (rst) past_valid <= 1'b0;
+    else past_valid <= 1'b1;
+  end
+
+  // Reset
+  assert property (@(posedge clk) rst |-> !issue_ready && !wb_valid && !wakeup_valid &&
+                   !cancel_valid && !report_valid && !ag_take)
+  else $error("load pipe: output active in reset");
+
+  // Replay only in a claimed cycle
+  assert property (@(posedge clk) disable iff (rst) replay_valid |-> claimed)
+  else $error("load pipe: replay presented in an unclaimed cycle");
+
+  assert property (@(posedge clk) disable iff (rst) claimed |-> !issue_ready)
+  else $error("load pipe: issue ready in a claimed cycle");
+
+  // Every pass reports to the LQ in its WB stage
+  assert property (@(posedge clk) disable iff (rst)
+                   ag_take && !flush_valid ##1 !flush_valid [* 3] |-> report_valid &&
+                   report_pos == $past(
+      ag_pos, 3
+  ))
+  else $error("load pipe: pass lost before its LQ report");
+
+  // One writeback per completed pass
+  assert property (@(posedge clk) disable iff (rst)
+                   report_complete && !report_mispredict ##1 !flush_valid |-> wb_valid &&
+                   wb_pos == $past(
+      report_pos
+  ))
+  else $error("load pipe: completed pass did not write back in t+4");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   report_complete && report_mispredict ##1 !flush_valid ##1 !flush_valid
+                   |-> wb_valid && wb_pos == $past(
+      report_pos, 2
+  ))
+  else $error("load pipe: mispredicted pass did not write back in t+5");
+
+  assert property (@(posedge clk) disable iff (rst || !past_valid) wb_valid |-> $past(
+      wb_writes_now || reread_writes
+  ))
+  else $error("load pipe: writeback without a completed pass");
+
+  // Flushed loads stay silent
+  assert property (@(posedge clk) disable iff (rst) wb_valid && flush_valid |-> position_older(
+      wb_pos, flush_lq_tail
+  ))
+  else $error("load pipe: writeback for a flushed load");
+
+  assert property (@(posedge clk) disable iff (rst) wakeup_valid && flush_valid |-> position_older(
+      wakeup_pos, flush_lq_tail
+  ))
+  else $error("load pipe: wakeup for a flushed load");
+
+  assert property (@(posedge clk) disable iff (rst) report_valid && flush_valid |-> position_older(
+      report_pos, flush_lq_tail
+  ))
+  else $error("load pipe: LQ report for a flushed load");
+
+  // One writeback slot
+  assert property (@(posedge clk) disable iff (rst) !(wb_writes_now && reread_writes))
+  else $error("load pipe: two loads want the writeback port");
+
+  // Cancel follows a wakeup
+  assert property (@(posedge clk) disable iff (rst || !past_valid) cancel_valid |-> $past(
+      wakeup_valid
+  ) && cancel_dest == $past(
+      wakeup_dest
+  ))
+  else $error("load pipe: cancel without a wakeup in the previous cycle");
+
+  // A wakeup is kept or revoked
+  assert property (@(posedge clk) disable iff (rst)
+                   wakeup_valid ##1 !cancel_valid && !flush_valid ##1 !flush_valid |->
+                   wb_valid && wb_dest == $past(
+      wakeup_dest, 2
+  ))
+  else $error("load pipe: wakeup neither cancelled nor written back");
+
+  // The re-read returns data
+  assert property (@(posedge clk) disable iff (rst) reread_needs_l1 |=> dc_wb_data_valid)
+  else $error("load pipe: no data from the mispredict re-read");
+
+endmodule
+
+bind flg_load_pipe flg_load_pipe_checker #(
+    .LQ_ENTRIES(LQ_ENTRIES)
+) u_load_pipe_checker (
+    .clk              (clk),
+    .rst              (rst),
+    .issue_ready      (issue_ready),
+    .flush_valid      (flush_valid),
+    .flush_lq_tail    (flush_lq_tail),
+    .claimed          (claimed_q),
+    .replay_valid     (lq.replay_valid),
+    .ag_take          (ag_take),
+    .ag_pos           (ag_pos),
+    .report_valid     (lq.wb_valid),
+    .report_outcome   (lq.wb_outcome),
+    .report_pos       (wb_info_q.pos),
+    .report_mispredict(wb_mispredict_q),
+    .wb_valid         (wb_valid),
+    .wb_pos           (out_pos_q),
+    .wb_dest          (wb_dest),
+    .wb_writes_now    (wb_writes_now),
+    .reread_writes    (reread_writes),
+    .reread_needs_l1  (wb_to_reread && wb_done && !wb_full_forward),
+    .dc_wb_data_valid (dc.wb_data_valid),
+    .wakeup_valid     (wakeup_valid),
+    .wakeup_dest      (wakeup_dest),
+    .wakeup_pos       (wake_pos_q),
+    .cancel_valid     (cancel_valid),
+    .cancel_dest      (cancel_dest)
+);
