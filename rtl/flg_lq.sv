@@ -1,0 +1,764 @@
+// Load queue
+
+module flg_lq
+  import flg_pkg::*;
+#(
+    parameter  int LQ_ENTRIES   = 72,
+    parameter  int SQ_ENTRIES   = 48,
+    localparam int LqIndexWidth = $clog2(LQ_ENTRIES),
+    localparam int SqIndexWidth = $clog2(SQ_ENTRIES),
+    localparam int LqCountWidth = $clog2(LQ_ENTRIES + 1)
+) (
+    input logic clk,
+    input logic rst,
+
+    // Dispatch
+    output logic                                        dispatch_ready,
+    input  logic [DISPATCH_WIDTH-1:0]                   dispatch_valid,
+    input  logic [DISPATCH_WIDTH-1:0][  KIND_WIDTH-1:0] dispatch_kind,
+    input  logic [DISPATCH_WIDTH-1:0][ROB_ID_WIDTH-1:0] dispatch_rob_id,
+    input  logic [DISPATCH_WIDTH-1:0][  DEST_WIDTH-1:0] dispatch_dest,
+    input  logic [DISPATCH_WIDTH-1:0][  SIZE_WIDTH-1:0] dispatch_size,
+    input  logic [DISPATCH_WIDTH-1:0]                   dispatch_unsigned,
+    input  logic [DISPATCH_WIDTH-1:0]                   dispatch_aq,
+    output logic [    LqIndexWidth:0]                   lq_tail,
+    output logic [  LqCountWidth-1:0]                   lq_free_count,
+    input  logic [    SqIndexWidth:0]                   sq_tail,
+
+    // Commit and flush
+    input logic [COMMIT_COUNT_WIDTH-1:0] commit_lq_count,
+    input logic [      ROB_ID_WIDTH-1:0] oldest_rob_id,
+    input logic                          flush_valid,
+    input logic [        LqIndexWidth:0] flush_lq_tail,
+
+    // Unit interfaces
+    flg_lq_pipe_if.lq  pipe0,
+    flg_lq_pipe_if.lq  pipe1,
+    flg_lq_wake_if.lq  wake,
+    flg_handover_if.lq handover,
+    flg_order_if.lq    order,
+
+    output logic nonspec_busy,
+    output logic evt_lq_full_search
+);
+
+  localparam int LqPosWidth = LqIndexWidth + 1;
+  localparam int SqPosWidth = SqIndexWidth + 1;
+  localparam int ReplayCountWidth = $clog2(REPLAY_STARVE_LIMIT + 2);
+  localparam int Sources = LOAD_PIPES + 1;
+  localparam int HandoverSource = LOAD_PIPES;
+  localparam logic [LqIndexWidth:0] LqEntriesWide = LqPosWidth'(LQ_ENTRIES);
+  localparam logic [SqIndexWidth:0] SqEntriesWide = SqPosWidth'(SQ_ENTRIES);
+  localparam logic [ReplayCountWidth-1:0] ReplayCountMax = ReplayCountWidth'(REPLAY_STARVE_LIMIT + 1);
+
+  typedef enum logic [2:0] {
+    ENTRY_FREE  = 3'd0,
+    ENTRY_ISSUE = 3'd1,
+    ENTRY_PIPE  = 3'd2,
+    ENTRY_WAIT  = 3'd3,
+    ENTRY_READY = 3'd4,
+    ENTRY_DONE  = 3'd5
+  } entry_state_e;
+
+  typedef enum logic [2:0] {
+    WAIT_TLB      = 3'd0,
+    WAIT_FILL     = 3'd1,
+    WAIT_MSHR     = 3'd2,
+    WAIT_HANDOVER = 3'd3,
+    WAIT_STORE    = 3'd4
+  } wait_cause_e;
+
+  // Written at dispatch
+  typedef struct packed {
+    logic [KIND_WIDTH-1:0]   kind;
+    logic [ROB_ID_WIDTH-1:0] rob_id;
+    logic [DEST_WIDTH-1:0]   dest;
+    logic [SIZE_WIDTH-1:0]   size;
+    logic                    is_unsigned;
+    logic                    aq;
+    logic [SqPosWidth-1:0]   sq_tail;
+  } entry_static_t;
+
+  // Written by every pass
+  typedef struct packed {
+    logic [VA_WIDTH-1:0]        va;
+    logic [WORD_ADDR_WIDTH-1:0] word;
+    logic [BYTES_PER_WORD-1:0]  byte_mask;
+    logic                       fwd_any;
+    logic [SqPosWidth-1:0]      fwd_oldest;
+    logic [BYTES_PER_WORD-1:0]  fwd_mask;
+  } entry_result_t;
+
+  typedef struct packed {
+    wait_cause_e              cause;
+    logic [MSHR_ID_WIDTH-1:0] id;
+    logic                     any;
+    logic [SqPosWidth-1:0]    sq_pos;
+  } entry_wait_t;
+
+  // Replay and ordering state
+  typedef struct packed {
+    entry_state_e                state;
+    logic                        wrap;
+    entry_wait_t                 wait_for;
+    logic                        alias_flip;
+    logic                        fault;
+    logic                        checked;
+    logic [ReplayCountWidth-1:0] replay_count;
+  } entry_control_t;
+
+  // Outcome of a pass or hand-over, after the wake window
+  typedef struct packed {
+    entry_state_e state;
+    entry_wait_t  wait_for;
+    logic         fault;
+    logic         alias_toggle;
+    logic         checked;
+  } entry_update_t;
+
+  entry_static_t [LQ_ENTRIES-1:0] static_q;
+  entry_static_t [LQ_ENTRIES-1:0] static_next;
+  logic [LQ_ENTRIES-1:0] static_enable;
+  entry_result_t [LQ_ENTRIES-1:0] result_q;
+  entry_result_t [LQ_ENTRIES-1:0] result_next;
+  logic [LQ_ENTRIES-1:0] result_enable;
+  entry_control_t [LQ_ENTRIES-1:0] control_q;
+  entry_control_t [LQ_ENTRIES-1:0] control_next;
+  logic [LQ_ENTRIES-1:0] control_enable;
+
+  logic [LqPosWidth-1:0] head_q;
+  logic [LqPosWidth-1:0] head_next;
+  logic [LqPosWidth-1:0] tail_q;
+  logic [LqPosWidth-1:0] tail_next;
+  logic [LqCountWidth-1:0] free_count_q;
+
+  // Pipe ports as arrays
+  logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] ag_lq_index;
+  logic [LOAD_PIPES-1:0] wb_valid;
+  logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] wb_lq_index;
+  logic [LOAD_PIPES-1:0][LOAD_OUTCOME_WIDTH-1:0] wb_outcome;
+  logic [LOAD_PIPES-1:0][MSHR_ID_WIDTH-1:0] wb_wait_id;
+  logic [LOAD_PIPES-1:0] wb_wait_any;
+  logic [LOAD_PIPES-1:0][SqPosWidth-1:0] wb_wait_sq_pos;
+  logic [LOAD_PIPES-1:0][VA_WIDTH-1:0] wb_va;
+  logic [LOAD_PIPES-1:0][PA_WIDTH-1:0] wb_pa;
+  logic [LOAD_PIPES-1:0] wb_alias_flip;
+  logic [LOAD_PIPES-1:0] wb_fwd_any;
+  logic [LOAD_PIPES-1:0][SqPosWidth-1:0] wb_fwd_oldest;
+  logic [LOAD_PIPES-1:0][BYTES_PER_WORD-1:0] wb_fwd_mask;
+  logic [LOAD_PIPES-1:0][BYTES_PER_WORD-1:0] wb_byte_mask;
+  logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0] stage_valid;
+  logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0][LqIndexWidth-1:0] stage_lq_index;
+  logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0][WORD_ADDR_WIDTH-1:0] stage_word;
+  logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0][BYTES_PER_WORD-1:0] stage_byte_mask;
+
+  // Dispatch slots
+  logic [DISPATCH_WIDTH-1:0] lq_take;
+  logic [DISPATCH_WIDTH-1:0] sq_take;
+  logic [DISPATCH_WIDTH-1:0][LqPosWidth-1:0] slot_lq_pos;
+  logic [DISPATCH_WIDTH-1:0][SqPosWidth-1:0] slot_sq_pos;
+  logic [1:0] alloc_count;
+  logic [LQ_ENTRIES-1:0] alloc_hit;
+  logic [LQ_ENTRIES-1:0] alloc_wrap;
+  entry_static_t [DISPATCH_WIDTH-1:0] slot_static;
+
+  // Per-entry events
+  logic flush_discards;
+  logic [LQ_ENTRIES-1:0] kill;
+  logic [LQ_ENTRIES-1:0] commit_hit;
+  logic [LOAD_PIPES-1:0][LQ_ENTRIES-1:0] wb_hit;
+  logic [LQ_ENTRIES-1:0] picked;
+  logic [LQ_ENTRIES-1:0] accept_hit;
+  logic [LQ_ENTRIES-1:0] done_hit;
+
+  // Resolved outcomes, one per pipe and one for the hand-over
+  logic [Sources-1:0] resolved_complete;
+  logic [Sources-1:0] resolved_checked;
+  logic [Sources-1:0] resolved_ready;
+  logic [Sources-1:0] resolved_wait_tlb;
+  logic [Sources-1:0] resolved_wait_fill;
+  logic [Sources-1:0] resolved_wait_mshr;
+  logic [Sources-1:0] resolved_wait_store;
+  logic [Sources-1:0] resolved_fault;
+  logic [Sources-1:0] resolved_alias_toggle;
+
+  entry_update_t [Sources-1:0] update;
+  entry_result_t [LOAD_PIPES-1:0] pass_result;
+
+  // Replay selection
+  logic [LQ_ENTRIES-1:0] entry_ready;
+  logic [LQ_ENTRIES-1:0] entry_starved;
+  logic [LOAD_PIPES-1:0][LQ_ENTRIES-1:0] pick_onehot;
+  logic [LOAD_PIPES-1:0] claim_valid;
+  logic [LQ_ENTRIES-1:0] entry_in_pipe;
+  logic [LOAD_PIPES-1:0] replay_valid;
+  logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] replay_index;
+  logic head_rob_oldest;
+
+  // Hand-over
+  logic [LQ_ENTRIES-1:0] waiting_mshr;
+  logic [LQ_ENTRIES-1:0][VA_WIDTH-1:0] entry_va;
+  logic [LQ_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] entry_line;
+  logic [LQ_ENTRIES-1:0] entry_alias_flip;
+
+  // Ordering search
+  logic [LQ_ENTRIES-1:0] search_completed;
+  logic [LQ_ENTRIES-1:0] search_in_flight;
+  logic [LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word;
+  logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] entry_byte_mask;
+  logic [LQ_ENTRIES-1:0][SqPosWidth-1:0] entry_sq_tail;
+  logic [LQ_ENTRIES-1:0] entry_fwd_any;
+  logic [LQ_ENTRIES-1:0][SqPosWidth-1:0] entry_fwd_oldest;
+  logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] entry_fwd_mask;
+  logic [LQ_ENTRIES-1:0][ROB_ID_WIDTH-1:0] entry_rob_id;
+
+  // State views read only by the bound checker
+  // verilator lint_off UNUSEDSIGNAL
+  logic [LQ_ENTRIES-1:0] violation_flagged;
+  logic [LQ_ENTRIES-1:0] entry_free;
+  logic [LQ_ENTRIES-1:0] entry_waiting;
+  logic [LQ_ENTRIES-1:0] entry_in_flight;
+  logic [LQ_ENTRIES-1:0] entry_done;
+  logic [LQ_ENTRIES-1:0] entry_handover;
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic lq_older(input logic [LqPosWidth-1:0] a, input logic [LqPosWidth-1:0] b);
+    if (a[LqIndexWidth] == b[LqIndexWidth]) begin
+      return a[LqIndexWidth-1:0] < b[LqIndexWidth-1:0];
+    end
+    return a[LqIndexWidth-1:0] > b[LqIndexWidth-1:0];
+  endfunction
+
+  function automatic logic sq_older(input logic [SqPosWidth-1:0] a, input logic [SqPosWidth-1:0] b);
+    if (a[SqIndexWidth] == b[SqIndexWidth]) begin
+      return a[SqIndexWidth-1:0] < b[SqIndexWidth-1:0];
+    end
+    return a[SqIndexWidth-1:0] > b[SqIndexWidth-1:0];
+  endfunction
+
+  function automatic logic [LqPosWidth-1:0] lq_advance(input logic [LqPosWidth-1:0] pos,
+                                                       input logic [1:0] count);
+    logic [LqIndexWidth:0] sum;
+    sum = {1'b0, pos[LqIndexWidth-1:0]} + LqPosWidth'(count);
+    if (sum >= LqEntriesWide) begin
+      sum = sum - LqEntriesWide;
+      return {~pos[LqIndexWidth], sum[LqIndexWidth-1:0]};
+    end
+    return {pos[LqIndexWidth], sum[LqIndexWidth-1:0]};
+  endfunction
+
+  function automatic logic [SqPosWidth-1:0] sq_advance(input logic [SqPosWidth-1:0] pos,
+                                                       input logic [1:0] count);
+    logic [SqIndexWidth:0] sum;
+    sum = {1'b0, pos[SqIndexWidth-1:0]} + SqPosWidth'(count);
+    if (sum >= SqEntriesWide) begin
+      sum = sum - SqEntriesWide;
+      return {~pos[SqIndexWidth], sum[SqIndexWidth-1:0]};
+    end
+    return {pos[SqIndexWidth], sum[SqIndexWidth-1:0]};
+  endfunction
+
+  function automatic logic [LqCountWidth-1:0] lq_distance(input logic [LqPosWidth-1:0] from_pos,
+                                                          input logic [LqPosWidth-1:0] to_pos);
+    logic [LqIndexWidth+1:0] span;
+    span = {2'b00, to_pos[LqIndexWidth-1:0]} - {2'b00, from_pos[LqIndexWidth-1:0]};
+    if (from_pos[LqIndexWidth] != to_pos[LqIndexWidth]) begin
+      span = span + {1'b0, LqEntriesWide};
+    end
+    return LqCountWidth'(span);
+  endfunction
+
+  // Gather the pipe ports
+  assign ag_lq_index[0] = pipe0.ag_lq_index;
+  assign ag_lq_index[1] = pipe1.ag_lq_index;
+  assign wb_valid[0] = pipe0.wb_valid;
+  assign wb_valid[1] = pipe1.wb_valid;
+  assign wb_lq_index[0] = pipe0.wb_lq_index;
+  assign wb_lq_index[1] = pipe1.wb_lq_index;
+  assign wb_outcome[0] = pipe0.wb_outcome;
+  assign wb_outcome[1] = pipe1.wb_outcome;
+  assign wb_wait_id[0] = pipe0.wb_wait_id;
+  assign wb_wait_id[1] = pipe1.wb_wait_id;
+  assign wb_wait_any[0] = pipe0.wb_wait_any;
+  assign wb_wait_any[1] = pipe1.wb_wait_any;
+  assign wb_wait_sq_pos[0] = pipe0.wb_wait_sq_pos;
+  assign wb_wait_sq_pos[1] = pipe1.wb_wait_sq_pos;
+  assign wb_va[0] = pipe0.wb_va;
+  assign wb_va[1] = pipe1.wb_va;
+  assign wb_pa[0] = pipe0.wb_pa;
+  assign wb_pa[1] = pipe1.wb_pa;
+  assign wb_alias_flip[0] = pipe0.wb_alias_flip;
+  assign wb_alias_flip[1] = pipe1.wb_alias_flip;
+  assign wb_fwd_any[0] = pipe0.wb_fwd_any;
+  assign wb_fwd_any[1] = pipe1.wb_fwd_any;
+  assign wb_fwd_oldest[0] = pipe0.wb_fwd_oldest;
+  assign wb_fwd_oldest[1] = pipe1.wb_fwd_oldest;
+  assign wb_fwd_mask[0] = pipe0.wb_fwd_mask;
+  assign wb_fwd_mask[1] = pipe1.wb_fwd_mask;
+  assign wb_byte_mask[0] = pipe0.wb_byte_mask;
+  assign wb_byte_mask[1] = pipe1.wb_byte_mask;
+  assign stage_valid[0] = pipe0.stage_valid;
+  assign stage_valid[1] = pipe1.stage_valid;
+  assign stage_lq_index[0] = pipe0.stage_lq_index;
+  assign stage_lq_index[1] = pipe1.stage_lq_index;
+  assign stage_word[0] = pipe0.stage_word;
+  assign stage_word[1] = pipe1.stage_word;
+  assign stage_byte_mask[0] = pipe0.stage_byte_mask;
+  assign stage_byte_mask[1] = pipe1.stage_byte_mask;
+
+  // Read the entry fields for AG
+  assign pipe0.ag_lq_wrap = control_q[ag_lq_index[0]].wrap;
+  assign pipe0.ag_size = static_q[ag_lq_index[0]].size;
+  assign pipe0.ag_unsigned = static_q[ag_lq_index[0]].is_unsigned;
+  assign pipe0.ag_dest = static_q[ag_lq_index[0]].dest;
+  assign pipe0.ag_rob_id = static_q[ag_lq_index[0]].rob_id;
+  assign pipe0.ag_sq_tail = static_q[ag_lq_index[0]].sq_tail;
+  assign pipe1.ag_lq_wrap = control_q[ag_lq_index[1]].wrap;
+  assign pipe1.ag_size = static_q[ag_lq_index[1]].size;
+  assign pipe1.ag_unsigned = static_q[ag_lq_index[1]].is_unsigned;
+  assign pipe1.ag_dest = static_q[ag_lq_index[1]].dest;
+  assign pipe1.ag_rob_id = static_q[ag_lq_index[1]].rob_id;
+  assign pipe1.ag_sq_tail = static_q[ag_lq_index[1]].sq_tail;
+
+  // Place the dispatch slots
+  always_comb begin
+    logic [1:0] lq_count;
+    logic [1:0] sq_count;
+    lq_count = '0;
+    sq_count = '0;
+    for (int s = 0; s < DISPATCH_WIDTH; s++) begin
+      unique case (mem_kind_e'(dispatch_kind[s]))
+        KIND_LOAD, KIND_LR: begin
+          lq_take[s] = dispatch_valid[s];
+          sq_take[s] = 1'b0;
+        end
+        KIND_SC, KIND_AMO: begin
+          lq_take[s] = dispatch_valid[s];
+          sq_take[s] = dispatch_valid[s];
+        end
+        default: begin
+          lq_take[s] = 1'b0;
+          sq_take[s] = dispatch_valid[s];
+        end
+      endcase
+      slot_lq_pos[s] = lq_advance(tail_q, lq_count);
+      slot_sq_pos[s] = sq_advance(sq_tail, sq_count);
+      lq_count = lq_count + {1'b0, lq_take[s]};
+      sq_count = sq_count + {1'b0, sq_take[s]};
+      slot_static[s].kind = dispatch_kind[s];
+      slot_static[s].rob_id = dispatch_rob_id[s];
+      slot_static[s].dest = dispatch_dest[s];
+      slot_static[s].size = dispatch_size[s];
+      slot_static[s].is_unsigned = dispatch_unsigned[s];
+      slot_static[s].aq = dispatch_aq[s];
+      slot_static[s].sq_tail = slot_sq_pos[s];
+    end
+    alloc_count = lq_count;
+  end
+
+  // Decode allocation, commit and flush per entry
+  // A flush to the current tail discards nothing. On a full queue the head
+  // sits a whole ring behind that tail, where the position compare fails.
+  assign flush_discards = flush_valid && flush_lq_tail != tail_q;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      logic [LqPosWidth-1:0] commit_pos;
+      alloc_hit[i]   = 1'b0;
+      alloc_wrap[i]  = 1'b0;
+      static_next[i] = slot_static[0];
+      for (int s = 0; s < DISPATCH_WIDTH; s++) begin
+        if (lq_take[s] && slot_lq_pos[s][LqIndexWidth-1:0] == LqIndexWidth'(i)) begin
+          alloc_hit[i]   = 1'b1;
+          alloc_wrap[i]  = slot_lq_pos[s][LqIndexWidth];
+          static_next[i] = slot_static[s];
+        end
+      end
+
+      commit_hit[i] = 1'b0;
+      commit_pos = head_q;
+      for (int k = 0; k < 3; k++) begin
+        if (COMMIT_COUNT_WIDTH'(k) < commit_lq_count
+            && commit_pos[LqIndexWidth-1:0] == LqIndexWidth'(i)) begin
+          commit_hit[i] = 1'b1;
+        end
+        commit_pos = lq_advance(commit_pos, 2'd1);
+      end
+
+      kill[i] = flush_discards && control_q[i].state != ENTRY_FREE &&
+          !lq_older({control_q[i].wrap, LqIndexWidth'(i)}, flush_lq_tail);
+    end
+  end
+
+  assign static_enable = alloc_hit;
+
+  // Move the queue pointers
+  always_comb begin
+    head_next = lq_advance(head_q, commit_lq_count);
+    tail_next = flush_valid ? flush_lq_tail : lq_advance(tail_q, alloc_count);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      head_q <= '0;
+      tail_q <= '0;
+      free_count_q <= LqCountWidth'(LQ_ENTRIES);
+    end else begin
+      head_q <= head_next;
+      tail_q <= tail_next;
+      free_count_q <= LqCountWidth'(LQ_ENTRIES) - lq_distance(head_next, tail_next);
+    end
+  end
+
+  // Refuse dispatch only in reset
+  // A register cleared by reset would also refuse the first cycle after it,
+  // and the free count already limits what the core may send.
+  assign dispatch_ready = !rst;
+  assign lq_tail = tail_q;
+  assign lq_free_count = free_count_q;
+
+  // Resolve outcomes against the wake window
+  flg_lq_outcome #(
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_outcome (
+      .clk              (clk),
+      .rst              (rst),
+      .outcome          (wb_outcome),
+      .wait_id          (wb_wait_id),
+      .wait_any         (wb_wait_any),
+      .wait_sq_pos      (wb_wait_sq_pos),
+      .done_present     (handover.done_present),
+      .done_mshr_id     (handover.done_mshr_id),
+      .tlb_refill_valid (wake.tlb_refill_valid),
+      .tlb_refill_id    (wake.tlb_refill_id),
+      .fill_valid       (wake.fill_valid),
+      .fill_mshr_id     (wake.fill_mshr_id),
+      .fill_error       (wake.fill_error),
+      .fill_alias       (wake.fill_alias),
+      .data_ready_valid (order.data_ready_valid),
+      .data_ready_sq_pos(order.data_ready_sq_pos),
+      .sq_head          (order.sq_head),
+      .complete         (resolved_complete),
+      .checked          (resolved_checked),
+      .ready            (resolved_ready),
+      .wait_tlb         (resolved_wait_tlb),
+      .wait_fill        (resolved_wait_fill),
+      .wait_mshr        (resolved_wait_mshr),
+      .wait_store       (resolved_wait_store),
+      .fault            (resolved_fault),
+      .alias_toggle     (resolved_alias_toggle)
+  );
+
+  always_comb begin
+    for (int src = 0; src < Sources; src++) begin
+      update[src] = '0;
+      if (src < LOAD_PIPES) begin
+        update[src].wait_for.id = wb_wait_id[src];
+        update[src].wait_for.any = wb_wait_any[src];
+        update[src].wait_for.sq_pos = wb_wait_sq_pos[src];
+      end else begin
+        update[src].wait_for.id = handover.done_mshr_id;
+      end
+      if (resolved_wait_tlb[src]) begin
+        update[src].wait_for.cause = WAIT_TLB;
+      end else if (resolved_wait_fill[src]) begin
+        update[src].wait_for.cause = WAIT_FILL;
+      end else if (resolved_wait_mshr[src]) begin
+        update[src].wait_for.cause = WAIT_MSHR;
+      end else if (resolved_wait_store[src]) begin
+        update[src].wait_for.cause = WAIT_STORE;
+      end else begin
+        update[src].wait_for.cause = WAIT_TLB;
+      end
+
+      if (resolved_complete[src]) begin
+        update[src].state = ENTRY_DONE;
+      end else if (resolved_ready[src]) begin
+        update[src].state = ENTRY_READY;
+      end else begin
+        update[src].state = ENTRY_WAIT;
+      end
+      update[src].fault = resolved_fault[src];
+      update[src].alias_toggle = resolved_alias_toggle[src];
+      update[src].checked = resolved_checked[src];
+    end
+  end
+
+  // Collect the stored pass results
+  always_comb begin
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      pass_result[p].va = wb_va[p];
+      pass_result[p].word = wb_pa[p][PA_WIDTH-1:PA_WIDTH-WORD_ADDR_WIDTH];
+      pass_result[p].byte_mask = wb_byte_mask[p];
+      pass_result[p].fwd_any = wb_fwd_any[p];
+      pass_result[p].fwd_oldest = wb_fwd_oldest[p];
+      pass_result[p].fwd_mask = wb_fwd_mask[p];
+    end
+  end
+
+  // Decode the per-entry strobes
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        wb_hit[p][i] = wb_valid[p] && wb_lq_index[p] == LqIndexWidth'(i);
+      end
+      picked[i]   = pick_onehot[0][i] | pick_onehot[1][i];
+      done_hit[i] = handover.done_valid && handover.done_lq_index == LqIndexWidth'(i);
+    end
+  end
+
+  // Step every entry
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      entry_control_t current;
+      entry_update_t  pass_update;
+      logic           pass_alias;
+      logic           store_gone;
+      current = control_q[i];
+      store_gone = sq_older(current.wait_for.sq_pos, order.sq_head);
+      pass_update = wb_hit[1][i] ? update[1] : update[0];
+      pass_alias = wb_hit[1][i] ? wb_alias_flip[1] : wb_alias_flip[0];
+      control_next[i] = current;
+      control_enable[i] = 1'b0;
+      result_enable[i] = 1'b0;
+      result_next[i] = wb_hit[1][i] ? pass_result[1] : pass_result[0];
+
+      if (kill[i] || commit_hit[i]) begin
+        control_next[i].state = ENTRY_FREE;
+        control_enable[i] = 1'b1;
+      end else if (alloc_hit[i]) begin
+        control_next[i] = '0;
+        control_next[i].state = ENTRY_ISSUE;
+        control_next[i].wrap = alloc_wrap[i];
+        control_enable[i] = 1'b1;
+      end else if (wb_hit[0][i] || wb_hit[1][i]) begin
+        control_next[i].state = pass_update.state;
+        control_next[i].wait_for = pass_update.wait_for;
+        control_next[i].fault = pass_update.fault;
+        control_next[i].checked = pass_update.checked;
+        control_next[i].alias_flip = pass_alias ^ pass_update.alias_toggle;
+        control_enable[i] = 1'b1;
+        result_enable[i] = 1'b1;
+      end else if (picked[i]) begin
+        control_next[i].state = ENTRY_PIPE;
+        if (current.replay_count != ReplayCountMax) begin
+          control_next[i].replay_count = current.replay_count + 1'b1;
+        end
+        control_enable[i] = 1'b1;
+      end else if (current.state == ENTRY_WAIT) begin
+        unique case (current.wait_for.cause)
+          WAIT_TLB: begin
+            if (wake.tlb_refill_valid && (current.wait_for.any
+                || wake.tlb_refill_id == current.wait_for.id[DTLB_MISS_ID_WIDTH-1:0])) begin
+              control_next[i].state = ENTRY_READY;
+              control_enable[i] = 1'b1;
+            end
+          end
+          WAIT_FILL: begin
+            if (wake.fill_valid && wake.fill_mshr_id == current.wait_for.id) begin
+              control_next[i].state = ENTRY_READY;
+              control_next[i].fault = wake.fill_error;
+              control_next[i].alias_flip = current.alias_flip ^ wake.fill_alias;
+              control_enable[i] = 1'b1;
+            end
+          end
+          WAIT_MSHR: begin
+            if (accept_hit[i]) begin
+              control_next[i].wait_for.cause = WAIT_HANDOVER;
+              control_enable[i] = 1'b1;
+            end else if (wake.alloc_valid && wake.alloc_line == entry_line[i]) begin
+              control_next[i].wait_for.cause = WAIT_FILL;
+              control_next[i].wait_for.id = wake.alloc_mshr_id;
+              control_enable[i] = 1'b1;
+            end
+          end
+          WAIT_HANDOVER: begin
+            if (done_hit[i]) begin
+              control_next[i].state = update[HandoverSource].state;
+              control_next[i].wait_for = update[HandoverSource].wait_for;
+              control_next[i].fault = update[HandoverSource].fault;
+              control_next[i].alias_flip = current.alias_flip ^ update[HandoverSource].alias_toggle;
+              control_enable[i] = 1'b1;
+            end
+          end
+          WAIT_STORE: begin
+            if (store_gone || (order.data_ready_valid
+                && order.data_ready_sq_pos == current.wait_for.sq_pos)) begin
+              control_next[i].state = ENTRY_READY;
+              control_enable[i] = 1'b1;
+            end
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Update the entries under their enables
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      if (rst) begin
+        control_q[i] <= '0;
+      end else if (control_enable[i]) begin
+        control_q[i] <= control_next[i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      if (static_enable[i]) begin
+        static_q[i] <= static_next[i];
+      end
+      if (result_enable[i]) begin
+        result_q[i] <= result_next[i];
+      end
+    end
+  end
+
+  // Select replays
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      entry_ready[i]   = control_q[i].state == ENTRY_READY;
+      entry_in_pipe[i] = control_q[i].state == ENTRY_PIPE;
+      entry_starved[i] = control_q[i].replay_count > ReplayCountWidth'(REPLAY_STARVE_LIMIT);
+    end
+  end
+
+  assign head_rob_oldest = static_q[head_q[LqIndexWidth-1:0]].rob_id == oldest_rob_id;
+
+  flg_replay #(
+      .LQ_ENTRIES(LQ_ENTRIES)
+  ) u_replay (
+      .clk            (clk),
+      .rst            (rst),
+      .ready          (entry_ready),
+      .starved        (entry_starved),
+      .head           (head_q[LqIndexWidth-1:0]),
+      .head_rob_oldest(head_rob_oldest),
+      .in_pipe        (entry_in_pipe),
+      .kill           (kill),
+      .pick_onehot    (pick_onehot),
+      .claim_valid    (claim_valid),
+      .replay_valid   (replay_valid),
+      .replay_index   (replay_index)
+  );
+
+  assign pipe0.replay_claim = claim_valid[0];
+  assign pipe0.replay_valid = replay_valid[0];
+  assign pipe0.replay_lq_index = replay_index[0];
+  assign pipe0.replay_va = result_q[replay_index[0]].va;
+  assign pipe0.replay_alias_flip = control_q[replay_index[0]].alias_flip;
+  assign pipe0.replay_fault = control_q[replay_index[0]].fault;
+  assign pipe0.replay_cause = CAUSE_LOAD_ACCESS;
+  assign pipe1.replay_claim = claim_valid[1];
+  assign pipe1.replay_valid = replay_valid[1];
+  assign pipe1.replay_lq_index = replay_index[1];
+  assign pipe1.replay_va = result_q[replay_index[1]].va;
+  assign pipe1.replay_alias_flip = control_q[replay_index[1]].alias_flip;
+  assign pipe1.replay_fault = control_q[replay_index[1]].fault;
+  assign pipe1.replay_cause = CAUSE_LOAD_ACCESS;
+
+  // Offer the oldest load without an MSHR
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      waiting_mshr[i] = control_q[i].state == ENTRY_WAIT
+          && control_q[i].wait_for.cause == WAIT_MSHR;
+      entry_va[i] = result_q[i].va;
+      entry_line[i] = result_q[i].word[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
+      entry_alias_flip[i] = control_q[i].alias_flip;
+    end
+  end
+
+  flg_lq_handover #(
+      .LQ_ENTRIES(LQ_ENTRIES)
+  ) u_handover (
+      .clk             (clk),
+      .rst             (rst),
+      .waiting         (waiting_mshr),
+      .kill            (kill),
+      .head            (head_q[LqIndexWidth-1:0]),
+      .entry_va        (entry_va),
+      .entry_line      (entry_line),
+      .entry_alias_flip(entry_alias_flip),
+      .accept          (handover.accept),
+      .accept_hit      (accept_hit),
+      .offer_valid     (handover.valid),
+      .offer_index     (handover.lq_index),
+      .offer_line      (handover.line),
+      .offer_set       (handover.set),
+      .offer_va_hash   (handover.va_hash)
+  );
+
+  // Report the ROB-oldest load waiting on an MSHR
+  assign handover.oldest_valid = !flush_valid && head_rob_oldest
+      && control_q[head_q[LqIndexWidth-1:0]].state == ENTRY_WAIT
+      && control_q[head_q[LqIndexWidth-1:0]].wait_for.cause == WAIT_FILL;
+  assign handover.oldest_mshr_id = control_q[head_q[LqIndexWidth-1:0]].wait_for.id;
+
+  // Search younger loads for a resolving store
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      logic plain_load;
+      plain_load = mem_kind_e'(static_q[i].kind) == KIND_LOAD;
+      search_completed[i] = plain_load && control_q[i].state == ENTRY_DONE && control_q[i].checked;
+      search_in_flight[i] = plain_load
+          && (control_q[i].state == ENTRY_ISSUE || control_q[i].state == ENTRY_PIPE);
+      entry_word[i] = result_q[i].word;
+      entry_byte_mask[i] = result_q[i].byte_mask;
+      entry_sq_tail[i] = static_q[i].sq_tail;
+      entry_fwd_any[i] = result_q[i].fwd_any;
+      entry_fwd_oldest[i] = result_q[i].fwd_oldest;
+      entry_fwd_mask[i] = result_q[i].fwd_mask;
+      entry_rob_id[i] = static_q[i].rob_id;
+    end
+  end
+
+  flg_lq_search #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_search (
+      .clk               (clk),
+      .rst               (rst),
+      .search_valid      (order.search_valid),
+      .search_word       (order.search_word),
+      .search_byte_mask  (order.search_byte_mask),
+      .search_sq_pos     (order.search_sq_pos),
+      .completed         (search_completed),
+      .in_flight         (search_in_flight),
+      .entry_word        (entry_word),
+      .entry_byte_mask   (entry_byte_mask),
+      .entry_sq_tail     (entry_sq_tail),
+      .entry_fwd_any     (entry_fwd_any),
+      .entry_fwd_oldest  (entry_fwd_oldest),
+      .entry_fwd_mask    (entry_fwd_mask),
+      .entry_rob_id      (entry_rob_id),
+      .stage_valid       (stage_valid),
+      .stage_lq_index    (stage_lq_index),
+      .stage_word        (stage_word),
+      .stage_byte_mask   (stage_byte_mask),
+      .kill              (kill),
+      .head              (head_q[LqIndexWidth-1:0]),
+      .violation_valid   (order.violation_valid),
+      .violation_lq_index(order.violation_lq_index),
+      .violation_rob_id  (order.violation_rob_id),
+      .flagged           (violation_flagged),
+      .evt_full_search   (evt_lq_full_search)
+  );
+
+  // Non-speculative operations are not executed here yet
+  assign nonspec_busy = 1'b0;
+
+  // Summarize entry states for the checker
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      entry_free[i] = control_q[i].state == ENTRY_FREE;
+      entry_waiting[i] = control_q[i].state == ENTRY_WAIT || control_q[i].state == ENTRY_READY;
+      entry_in_flight[i] = control_q[i].state == ENTRY_ISSUE || control_q[i].state == ENTRY_PIPE;
+      entry_done[i] = control_q[i].state == ENTRY_DONE;
+      entry_handover[i] = control_q[i].state == ENTRY_WAIT
+          && control_q[i].wait_for.cause == WAIT_HANDOVER;
+    end
+  end
+
+endmodule

@@ -1,0 +1,144 @@
+// Store-address ordering search
+
+module flg_lq_search
+  import flg_pkg::*;
+#(
+    parameter  int LQ_ENTRIES   = 72,
+    parameter  int SQ_ENTRIES   = 48,
+    localparam int LqIndexWidth = $clog2(LQ_ENTRIES),
+    localparam int SqPosWidth   = $clog2(SQ_ENTRIES) + 1
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic                       search_valid,
+    input logic [WORD_ADDR_WIDTH-1:0] search_word,
+    input logic [ BYTES_PER_WORD-1:0] search_byte_mask,
+    input logic [     SqPosWidth-1:0] search_sq_pos,
+
+    input logic [LQ_ENTRIES-1:0]                      completed,
+    input logic [LQ_ENTRIES-1:0]                      in_flight,
+    input logic [LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word,
+    input logic [LQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_byte_mask,
+    input logic [LQ_ENTRIES-1:0][     SqPosWidth-1:0] entry_sq_tail,
+    input logic [LQ_ENTRIES-1:0]                      entry_fwd_any,
+    input logic [LQ_ENTRIES-1:0][     SqPosWidth-1:0] entry_fwd_oldest,
+    input logic [LQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_fwd_mask,
+    input logic [LQ_ENTRIES-1:0][   ROB_ID_WIDTH-1:0] entry_rob_id,
+
+    input logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0]                      stage_valid,
+    input logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0][   LqIndexWidth-1:0] stage_lq_index,
+    input logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0][WORD_ADDR_WIDTH-1:0] stage_word,
+    input logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0][ BYTES_PER_WORD-1:0] stage_byte_mask,
+
+    input logic [  LQ_ENTRIES-1:0] kill,
+    input logic [LqIndexWidth-1:0] head,
+
+    output logic                    violation_valid,
+    output logic [LqIndexWidth-1:0] violation_lq_index,
+    output logic [ROB_ID_WIDTH-1:0] violation_rob_id,
+    output logic [  LQ_ENTRIES-1:0] flagged,
+    output logic                    evt_full_search
+);
+
+  logic [LQ_ENTRIES-1:0] younger;
+  logic [LQ_ENTRIES-1:0] completed_match;
+  logic [LQ_ENTRIES-1:0] pipe_match;
+  logic [LQ_ENTRIES-1:0] flag_next;
+  logic [LQ_ENTRIES-1:0] remaining;
+  logic [LQ_ENTRIES-1:0] oldest_onehot;
+  logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0] stage_hit;
+
+  function automatic logic sq_older(input logic [SqPosWidth-1:0] a, input logic [SqPosWidth-1:0] b);
+    if (a[SqPosWidth-1] == b[SqPosWidth-1]) begin
+      return a[SqPosWidth-2:0] < b[SqPosWidth-2:0];
+    end
+    return a[SqPosWidth-2:0] > b[SqPosWidth-2:0];
+  endfunction
+
+  // A store a whole ring behind the recorded tail is older. It happens when the
+  // load was dispatched with the SQ full, and the plain compare misses it.
+  function automatic logic store_before_tail(input logic [SqPosWidth-1:0] store,
+                                             input logic [SqPosWidth-1:0] tail);
+    if (store[SqPosWidth-2:0] == tail[SqPosWidth-2:0]) begin
+      return store[SqPosWidth-1] != tail[SqPosWidth-1];
+    end
+    return sq_older(store, tail);
+  endfunction
+
+  // Compare completed loads
+  // A load whose overlapping bytes all came from this store or younger ones
+  // read the right data and is left alone.
+  always_comb begin
+    for (int e = 0; e < LQ_ENTRIES; e++) begin
+      logic [BYTES_PER_WORD-1:0] overlap;
+      logic                      covered;
+      overlap = entry_byte_mask[e] & search_byte_mask;
+      covered = entry_fwd_any[e] && ((overlap & ~entry_fwd_mask[e]) == '0) &&
+          !sq_older(entry_fwd_oldest[e], search_sq_pos);
+      younger[e] = store_before_tail(search_sq_pos, entry_sq_tail[e]);
+      completed_match[e] = completed[e] && (entry_word[e] == search_word) && (|overlap) && !covered;
+    end
+  end
+
+  // Compare loads in the pipe stages
+  always_comb begin
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      for (int s = 0; s < PIPE_SEARCH_STAGES; s++) begin
+        stage_hit[p][s] = stage_valid[p][s] && (stage_word[p][s] == search_word)
+            && (|(stage_byte_mask[p][s] & search_byte_mask));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < LQ_ENTRIES; e++) begin
+      pipe_match[e] = 1'b0;
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        for (int s = 0; s < PIPE_SEARCH_STAGES; s++) begin
+          if (stage_hit[p][s] && (stage_lq_index[p][s] == LqIndexWidth'(e))) begin
+            pipe_match[e] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Register the matches of this search
+  // The oldest pick and ROB id read are left to the next cycle because they do
+  // not fit behind the address compare in one cycle.
+  assign flag_next = {LQ_ENTRIES{search_valid}} & younger & ~kill
+      & (completed_match | (pipe_match & in_flight));
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      flagged <= '0;
+      evt_full_search <= 1'b0;
+    end else begin
+      flagged <= flag_next;
+      evt_full_search <= search_valid;
+    end
+  end
+
+  // Pick the oldest violator
+  assign remaining = flagged & ~kill;
+
+  flg_lq_pick #(
+      .ENTRIES(LQ_ENTRIES)
+  ) u_oldest (
+      .request(remaining),
+      .head   (head),
+      .valid  (violation_valid),
+      .onehot (oldest_onehot),
+      .index  (violation_lq_index)
+  );
+
+  // Read the ROB id through the one-hot
+  always_comb begin
+    violation_rob_id = '0;
+    for (int e = 0; e < LQ_ENTRIES; e++) begin
+      violation_rob_id = violation_rob_id | ({ROB_ID_WIDTH{oldest_onehot[e]}} & entry_rob_id[e]);
+    end
+  end
+
+endmodule
