@@ -1,0 +1,637 @@
+Flagler-LSU coherence protocol
+==============================
+
+Flagler-LSU keeps its L1 data cache coherent with the cluster's shared L2
+through a directory-based MESI protocol. The L2 holds a directory entry for
+every line that an L1 may cache and serializes the transactions on each line.
+The L1 asks for lines on the request channel, receives data and grants on the
+response channel, and answers the L2's snoops on the snoop response channel.
+Lines are 64 bytes and move in two 256-bit beats. Beat 0 carries bytes 0 to 31
+of the line and beat 1 bytes 32 to 63.
+
+This document is written for you as the designer of an L2 or of an L2 model
+that connects to the block. The ports are listed in the interface
+specification. The opcodes are those of the package ``flg_pkg``.
+
+Channels
+--------
+
+Every channel is a valid/ready channel. A transfer happens in a cycle in which
+valid and ready are both high, and the sender keeps the payload stable while
+valid is high and ready is low. A message of two beats is sent as two
+transfers, beat 0 first, and no other message is sent on that channel between
+them. Idle cycles between the two beats are allowed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Direction
+     - Ports
+     - Who must accept
+   * - Request
+     - L1 to L2
+     - ``creq_*``
+     - The L2 may stall it for any time
+   * - Response
+     - L2 to L1
+     - ``cresp_*``
+     - The L1 keeps ``cresp_ready`` high except while its fill buffer is full
+   * - Snoop
+     - L2 to L1
+     - ``snp_*``
+     - The L1 may hold ``snp_ready`` low only for a bounded time
+   * - Snoop response
+     - L1 to L2
+     - ``srsp_*``
+     - The L2 must always accept it (``srsp_ready`` may drop only for a bounded time)
+
+Because the L1 always makes progress on responses and snoops, and the L2 always
+accepts snoop responses, a stalled request channel can never deadlock the
+protocol.
+
+Requests
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``creq_opcode``
+     - ``creq_id``
+     - ``creq_addr``
+     - Beats
+     - Meaning
+   * - ``REQ_GET_S``
+     - MSHR, 0 to 15
+     - Line address
+     - 1, no data
+     - Read a line. The L2 grants S or E
+   * - ``REQ_GET_M``
+     - MSHR, 0 to 15
+     - Line address
+     - 1, no data
+     - Obtain a line in M, either as a miss or as an upgrade from S
+   * - ``REQ_PUT_M``
+     - Writeback entry, 16 to 23
+     - Line address
+     - 2, data in ``creq_data``
+     - Write back a dirty victim
+   * - ``REQ_UNCACHED_READ``
+     - 24
+     - Byte address
+     - 1, no data
+     - Read the bytes selected by ``creq_mask``
+   * - ``REQ_UNCACHED_WRITE``
+     - 24
+     - Byte address
+     - 1, data in ``creq_data``
+     - Write the bytes selected by ``creq_mask``
+
+A line address has bits 5:0 clear. An uncached access lies within one aligned
+32-byte block, and ``creq_data`` and ``creq_mask`` place its bytes at their
+positions in that block (byte ``addr[4:0]`` is lane ``addr[4:0]``). The beat
+field has a meaning only on a PutM. Up to 16 Gets, 8 PutMs and one uncached
+access can be outstanding from one L1.
+
+An id is in use from its request until its response, and for a Get until its
+grant acknowledgement has been transferred on the snoop response channel. The
+L1 never sends a request with an id that is in use. Note that the request and
+snoop response channels are independent, so an MSHR that is freed before its
+acknowledgement has been accepted could send a new Get that overtakes it.
+
+Responses
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``cresp_opcode``
+     - Beats
+     - Answers
+     - Meaning
+   * - ``RESP_DATA_S``
+     - 2
+     - GetS
+     - Line data, granted in S
+   * - ``RESP_DATA_E``
+     - 2
+     - GetS
+     - Line data, granted in E (no other L1 holds the line)
+   * - ``RESP_DATA_M``
+     - 2
+     - GetM
+     - Line data, granted in M
+   * - ``RESP_UPGRADE``
+     - 1
+     - GetM
+     - Grant of M without data, for an L1 that still holds the line in S
+   * - ``RESP_PUT_ACK``
+     - 1
+     - PutM
+     - The writeback is complete and the writeback entry can be freed
+   * - ``RESP_UNCACHED_DATA``
+     - 1
+     - Uncached read
+     - The aligned 32-byte block that contains the address
+   * - ``RESP_UNCACHED_ACK``
+     - 1
+     - Uncached write
+     - The write is complete
+
+``cresp_id`` echoes the id of the request. ``cresp_error`` is set on every beat
+of a response to a request that failed (see Errors). Responses to different
+requests can come in any order.
+
+Snoops and snoop responses
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``snp_opcode``
+     - L1 line state after
+     - Meaning
+   * - ``SNOOP_INVALIDATE``
+     - I
+     - Give up the line
+   * - ``SNOOP_DOWNGRADE``
+     - S, or I if absent
+     - Give up ownership and keep a shared copy
+
+``snp_addr`` is a line address.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``srsp_opcode``
+     - Beats
+     - Sent for
+   * - ``SRESP_ACK``
+     - 1
+     - A snoop to a line held in I, S or E, or absent
+   * - ``SRESP_ACK_DATA``
+     - 2
+     - A snoop to a line held in M, or found in a writeback entry
+   * - ``SRESP_GRANT_ACK``
+     - 1
+     - The grant acknowledgement of MSHR ``srsp_id``
+
+``srsp_addr`` carries the line address of a snoop response and
+``srsp_id`` the MSHR of a grant acknowledgement. Each field has no meaning on
+the other kind of message. The L1 processes snoops in order and answers them in the
+order received, so the L2 matches each snoop response with its oldest
+unanswered snoop to that L1.
+
+Normal operation
+----------------
+
+Reads and ownership
+~~~~~~~~~~~~~~~~~~~
+
+A load miss sends ``REQ_GET_S``. A store-buffer entry or an atomic that needs a
+line held in S or absent sends ``REQ_GET_M``. The L2 serializes each line. If
+another L1 owns the line, a GetS sends it a downgrade and a GetM an
+invalidation. A GetM also invalidates every other sharer. Once every snoop is
+answered, with the line written to memory when an answer carries data, the L2
+sends the grant. A GetS is granted in E when no other L1 holds the line and in
+S otherwise. A GetM is granted in M.
+
+The grant acknowledgement
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every grant (``RESP_DATA_S``, ``RESP_DATA_E``, ``RESP_DATA_M`` or
+``RESP_UPGRADE``) is answered with exactly one ``SRESP_GRANT_ACK`` that names
+the MSHR. The L2 must send no snoop for the line to that L1 between the grant
+and its acknowledgement. This window lets the oldest operation use the line
+before a competing L1 takes it away, so that it completes under contention.
+
+The L1 holds back the acknowledgement only while one of these waits for the
+line:
+
+- the ROB-oldest load, LR, SC or AMO, or
+- a store-buffer entry that may drain now (the first entry for its line in the
+  oldest fence epoch).
+
+The L1 sends the acknowledgement once that operation has used the line, and at
+the latest 64 cycles after the fill is written. Every other grant is
+acknowledged as soon as the fill is written. This includes a grant whose
+waiting loads were all flushed and a grant with an error. Until the
+acknowledgement is sent, the line is kept out of victim selection.
+
+Writebacks
+~~~~~~~~~~
+
+A clean victim (S or E) is dropped without a message, so the directory can
+record an L1 as a holder of a line that it no longer has. A dirty victim moves
+to one of the 8 writeback entries, which sends ``REQ_PUT_M`` with the line and
+is freed by ``RESP_PUT_ACK``. While a PutM for a line is pending, the L1 sends
+no Get for that line. It sends the Get after the Put acknowledgement.
+
+Uncached accesses
+~~~~~~~~~~~~~~~~~
+
+Uncached reads and writes bypass the directory and go straight to memory or
+the device. They are used for non-idempotent I/O, one at a time, in program
+order. The L2 must perform each one exactly once.
+
+Directory
+---------
+
+The L2 keeps for each line either one owner or a set of sharers. It cannot
+tell E from M, because an L1 writes an E line without a message, so an owner
+is treated as possibly dirty.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Meaning
+   * - I
+     - No L1 holds the line
+   * - S
+     - One or more L1s may hold the line in S
+   * - EM
+     - One L1 may hold the line in E or M
+   * - Snooping
+     - A transaction waits for snoop responses
+   * - Granted
+     - The grant was sent and its acknowledgement has not arrived
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Event
+     - Action
+     - Next state
+   * - I
+     - GetS from A
+     - Grant E to A
+     - Granted, then EM (A)
+   * - I
+     - GetM from A
+     - Grant M to A
+     - Granted, then EM (A)
+   * - S
+     - GetS from A
+     - Grant S to A
+     - Granted, then S (sharers and A)
+   * - S
+     - GetM from A
+     - Invalidate every sharer other than A
+     - Snooping, then Granted, then EM (A)
+   * - EM (B)
+     - GetS from A
+     - Downgrade B. Write memory if B answers with data
+     - Snooping, then Granted, then S (A and B)
+   * - EM (B)
+     - GetM from A
+     - Invalidate B. Write memory if B answers with data
+     - Snooping, then Granted, then EM (A)
+   * - EM (A)
+     - PutM from A
+     - Write memory, send the Put acknowledgement
+     - I
+   * - Any
+     - PutM from an L1 that is not the owner
+     - Send the Put acknowledgement and discard the data (see Races)
+     - Unchanged
+   * - S or EM
+     - Get from A that the directory records as a holder
+     - Remove A first (A dropped a clean copy), then as above
+     - As above
+   * - Snooping
+     - Last snoop response
+     - Send the grant
+     - Granted
+   * - Granted
+     - Grant acknowledgement
+     - Accept the next transaction for the line
+     - S or EM
+   * - Snooping or Granted
+     - Any request for the line
+     - Wait
+     - Unchanged
+
+Another agent of the cluster (another core, a DMA engine) can take a line from
+the block at any time outside the Granted state, with the same invalidations
+and downgrades.
+
+Races and special cases
+-----------------------
+
+Dropped clean copies
+~~~~~~~~~~~~~~~~~~~~
+
+A Get from an L1 that the directory records as the owner or a sharer means that
+the L1 dropped a clean copy. The L2 removes that L1 from the entry and serves
+the Get as if it held nothing. This is also why a GetM from a recorded sharer
+is answered with ``RESP_DATA_M`` and full data: the L2 cannot tell an upgrade
+from a GetM sent after the S copy was dropped. ``RESP_UPGRADE`` is therefore
+sent only by an L2 that knows the line is still present, and the testbench L2
+model never sends it.
+
+Upgrades overtaken by an invalidation
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An L1 that holds a line in S and sends GetM can receive an invalidation for the
+line before its grant, because another L1's GetM was serialized first. The
+upgrade MSHR therefore accepts either ``RESP_UPGRADE`` or full data, and
+installs the data when it comes. The upgrade MSHR marks its own way
+fill-pending when it is allocated, so the way cannot be chosen as a victim
+after the invalidation has made it invalid.
+
+Snoops that meet a writeback
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A snoop that finds the line in a writeback entry is answered from it with
+``SRESP_ACK_DATA``, and the entry stays until its Put acknowledgement. The L2
+has already written that data to memory, so the PutM that arrives afterwards
+comes from an L1 that is no longer the owner. You must acknowledge it and
+discard its data, because by then a new owner can hold newer data that a later
+PutM has already written to memory. A PutM is legal only from the recorded
+owner, or from an L1 that gave up ownership to a snoop with data and has sent
+no Get for the line since.
+
+The writeback entry answers every snoop with data until the Put
+acknowledgement reaches it. After a downgrade the L1 is still recorded as a
+sharer, so a later invalidation is answered with data again, and the same
+happens when the L2 has already processed the PutM but the acknowledgement is
+still on its way. The L2 must accept this data and write memory only with data
+from the recorded owner. Data from an L1 that is not the owner is legal when
+that L1 has sent a PutM for the line, or answered a snoop with data as the
+owner, since its last Get for the line.
+
+Snoops to absent lines
+~~~~~~~~~~~~~~~~~~~~~~
+
+A snoop for a line that the L1 does not hold gets ``SRESP_ACK``. This is the
+normal answer after a clean line was dropped.
+
+Errors
+~~~~~~
+
+``cresp_error`` reports a request that failed, for example an address with no
+memory behind it. An error on a Get is sent as ``RESP_DATA_S`` with two beats
+and the error set on both. The data has no meaning, the L1 installs nothing and
+the loads waiting on the MSHR take an access fault. The grant acknowledgement
+is still sent, as soon as the response is complete. The directory records no
+holder for a Get that failed. An error on an uncached read gives the load an
+access fault. An error on an uncached write or a PutM is reported on
+``evt_store_error``, because the store has already committed.
+
+Reset
+~~~~~
+
+The block has one reset, and it discards every line and transaction the L1
+holds, dirty lines included. The L2 must drop every transaction with the block
+in the same reset: queued requests, responses not yet sent, snoops not yet
+answered and grants not yet acknowledged. It must also remove the block from
+every directory entry. A snoop that was waiting for the block's answer is
+treated as answered without data, and a dirty line that the block held is lost.
+In the first cycle after reset the block accepts responses and snoops, and the
+L2 can accept its requests.
+
+Model checking
+--------------
+
+Two Murphi models are checked with rumur (``make model``, which runs
+``models/run_models.sh``). Each is run at the smallest size at which requests
+collide and finishes in well under five minutes. Both check the single-writer,
+multiple-reader invariant, the value of every copy and every read, store order
+and progress. Progress is a liveness property (from every reachable state, a
+state in which every store has drained can be reached), and a state with no
+enabled rule is a deadlock. A message that arrives in a state that does not
+expect it is an error.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Contents
+     - States
+     - Result
+   * - ``flg_coherence.m``
+     - Two L1s, the directory, four channels per L1, two lines
+     - 380,183
+     - No error
+   * - ``flg_l1_pipeline.m``
+     - One L1 with its tables, an L2 and a second agent, two lines in one way
+     - 15,354
+     - No error
+
+The script also runs one variant of a model for each rule that the models
+showed to be needed. Each variant drops the rule and must produce its
+counterexample, so the checks are known to be able to fail.
+
+The message model
+~~~~~~~~~~~~~~~~~
+
+Each L1 has one MSHR per line, one writeback entry per line and a store buffer
+of two entries in two fence epochs. Hart 0 runs ``sd A; fence w,w; sd B`` and
+hart 1 runs ``sd B; fence w,w; sd A``. Every store asks for its line when it
+enters the buffer, and a store that has lost its line asks again only when it
+may drain. Hart 0 also issues one load to either line, which can be flushed
+while its miss is outstanding. The L2 fails at most one GetS with an error.
+Clean lines and dirty lines are evicted at any time outside the held window.
+The final values of A and B must not be 1 and 3, the outcome that the fences
+forbid.
+
+The pipeline model
+~~~~~~~~~~~~~~~~~~
+
+The pipeline model contains one L1 with one set of one way, so every fill of
+the other line evicts. It keeps the line state, tag, data, line lock and
+unacknowledged flag of the way, two MSHRs (the second kept for the store
+buffer), one writeback entry and a store buffer with a byte store and a word
+store to line A in two epochs. The byte store merges (read, then write) and the
+word store writes its lane directly. A load to either line can be flushed. The
+L2 serves the L1 and a second agent that asks for lines in S or M, writes a
+new value once per line and drops lines at any time.
+
+Each rule is one cycle of one unit, and the pipeline registers between cycles
+are explicit: the tag probe is sent in one rule and its result used in a later
+one, the merge read and the merge write are separate rules, and a fill is
+received and written in separate rules. The units are interleaved rather than
+stepped by a common clock, so every relative timing of the units is explored
+and no race is ruled out by a cycle count. The model checks that a store is
+written only into a line held in M or E, that the line does not change between
+a merge read and its write, that every store is applied exactly once and in
+program order, and that a fill lands in the way it reserved.
+
+What the models leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- Data beats. A data message is one transfer, and the beat order is checked by
+  the L2 model in simulation.
+- Uncached accesses, Put errors and reset.
+- Alias sets, more than one way per set, tag port and data bank arbitration.
+- LR, SC, AMOs, the lock-out window and the load queue's ordering marks.
+- The 64-cycle bound on a held acknowledgement. A variant in which a held
+  acknowledgement can be released at any time (``HOLD_TIMEOUT``) is available,
+  but the checked models do without it, so progress never depends on the
+  bound. With it, the ``HOLD_ANY_WAITER`` variant no longer deadlocks, because
+  the bound breaks the cycle, at the cost of 64 cycles each time.
+- ``RESP_UPGRADE``, which the L2 never sends (see Races and special cases).
+
+What the models found
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Rule that prevents it
+     - Variant that shows it
+   * - Hart 0 holds the acknowledgement of B for its second-epoch store while
+       its first-epoch store waits for A, and hart 1 does the same with A. Both
+       L2 transactions wait for an acknowledgement and neither hart can drain.
+     - Only a store that may drain now holds an acknowledgement
+     - ``HOLD_ANY_WAITER``
+   * - A store's tag probe finds A in E. The clean line is dropped before the
+       probe result is used, the store marks itself owned and its merge reads
+       a line that is no longer held.
+     - An eviction or snoop clears the owned flag of a matching store and
+       also cancels a probe result still in flight for that line
+     - ``PROBE_FILTER``
+   * - A byte store reads its lane, the line is dropped, and the merge write
+       lands in a line that is not held.
+     - The merge read locks the line until the merge write. Snoops wait and
+       victim selection skips it
+     - ``MERGE_LOCK``
+   * - A store's GetM for a line held in S leaves the S copy readable. An
+       invalidation overtakes the upgrade, a load miss takes the now invalid
+       way for the other line, and the upgrade's fill lands in it.
+     - An upgrade MSHR marks its own way fill-pending
+     - ``UPGRADE_FILL_PENDING``
+   * - After a downgrade answered from a writeback entry, the next invalidation
+       is answered with data again.
+     - The L2 accepts data from a writeback entry and keeps only the owner's
+       (see Snoops that meet a writeback)
+     - None, the L2 rule is part of the model
+   * - The word store waits for the MSHR of its line to free before probing,
+       while that MSHR holds the acknowledgement for the oldest store to the
+       line, which is this store.
+     - A store probe waits only for an MSHR that is still waiting for data, and
+       a line whose acknowledgement is held can be probed and written
+     - None, the rule is part of the model
+
+Decisions
+~~~~~~~~~
+
+These choices were made where the architecture leaves the behavior open, and
+the models and the L2 model follow them:
+
+- The L2 answers every GetM with data, because it cannot tell an upgrade from a
+  GetM sent after a clean copy was dropped.
+- An upgrade MSHR marks its way fill-pending, so the S copy stops serving loads
+  until the grant.
+- A load that is waiting on a line holds the acknowledgement, because it is the
+  ROB-oldest operation in the model. A flushed load releases it at once.
+- The L2 serves requests for different lines in any order and requests of one
+  L1 for one line in order.
+
+Testbench L2 model
+------------------
+
+``dv/models/flg_l2_model.sv`` is a directory-based MESI L2 with memory for the
+testbenches. It follows the directory table above, serves any number of
+outstanding requests per L1 and keeps one transaction per line. Memory is
+sparse, and a line that was never written reads as a pattern of its own
+address (``default_line``). The tasks ``backdoor_write_line``,
+``backdoor_read_line``, ``backdoor_write_word`` and ``backdoor_read_word`` give
+the reference model and the tests direct access.
+
+The ``NUM_HARTS`` parameter sets the number of L1s. Every port of the block's
+coherence interface becomes an array with one element per L1, and ``rst`` is a
+vector with one reset per L1. A reset drops that L1's queued requests,
+responses, snoops and grants, answers its open snoops without data and removes
+it from every directory entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Knob
+     - Default
+     - Meaning
+   * - ``latency``
+     - 40 (``LATENCY``)
+     - Cycles from a request to its first response beat when no snoop is needed
+   * - ``creq_stall_percent``
+     - 0
+     - Chance that ``creq_ready`` is low in a cycle
+   * - ``resp_gap_percent``, ``snoop_gap_percent``
+     - 0
+     - Chance of an idle cycle before a response beat or a snoop
+   * - ``agent_per_mille``
+     - 0
+     - Chance per cycle that another agent reads or writes a line
+   * - ``agent_write_percent``
+     - 50
+     - Share of agent transactions that invalidate and write the line
+   * - ``agent_base``, ``agent_lines``
+     - 0, 0
+     - Lines the agent chooses from
+   * - ``agent_target``
+     - -1
+     - When 0 or more, the agent acts only on lines held by that L1
+   * - ``error_base``, ``error_limit``
+     - 0, 0
+     - Requests to addresses in this range get an error response
+   * - ``grant_ack_limit``
+     - 128
+     - Cycles from the last grant beat to the acknowledgement
+   * - ``stall_limit``
+     - 256
+     - Cycles a response or a snoop may wait for ready
+
+Every agent write is appended to ``agent_log`` with its cycle, line, byte mask
+and the new line data, so a reference model can follow memory changes made
+outside the block. ``+seed=N`` sets the random seed.
+
+The checker reports each forbidden message with ``$error`` and counts it in
+``protocol_errors``, which every test must read. Run the simulation with
+``+verilator+error+limit+N`` to continue past the first one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Flagged when
+   * - Request ids
+     - A Get id outside 0 to 15, a PutM id outside 16 to 23, an uncached id
+       other than 24, or an id already in use
+   * - Request order
+     - A second Get for a line with a Get open, or a Get for a line whose PutM
+       is not yet acknowledged
+   * - Addresses
+     - A Get or PutM address that is not line-aligned
+   * - Ownership
+     - A PutM from an L1 that is neither the owner nor permitted (see Snoops
+       that meet a writeback), or snoop data from an L1 that was not the owner
+       and has no writeback permission
+   * - Beats
+     - A PutM or snoop response that starts with beat 1, misses beat 1 or
+       carries another message between its beats
+   * - Snoop responses
+     - A response with no snoop outstanding, or for a line other than the
+       oldest open snoop
+   * - Grant acknowledgements
+     - An acknowledgement with no grant, or later than ``grant_ack_limit``
+   * - Handshakes
+     - A request that changes or drops while stalled, or a response or snoop
+       waiting longer than ``stall_limit``
+
+``dv/models/flg_l2_model_tb.sv`` tests the model with two behavioral L1s.
+It runs random coherent traffic with backpressure and the agent, a reset of
+one L1 under traffic, a streaming phase at the 40-cycle latency, and each
+forbidden message above once, and checks every fill and the final memory
+against a golden copy. With an L1 that has no limits of its own, the streaming
+phase keeps 15.2 misses outstanding on average.
+
+.. code-block:: sh
+
+   verilator --binary --timing -Wno-fatal rtl/flg_pkg.sv \
+       dv/models/flg_l2_model.sv dv/models/flg_l2_model_tb.sv \
+       --top-module flg_l2_model_tb -Mdir build/l2_model -o l2_model_tb
+   build/l2_model/l2_model_tb +seed=1 +verilator+error+limit+100
