@@ -1,0 +1,258 @@
+#!/usr/bin/env python3
+"""Build the top-level testbench for each configuration and run the test list."""
+
+import argparse
+import concurrent.futures
+import hashlib
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+DESIGN_LIST = ROOT / "rtl" / "flg_lsu_sim.f"
+BENCH_LIST = ROOT / "dv" / "tb" / "flg_tb.f"
+TEST_LIST = ROOT / "dv" / "tests" / "cases" / "top_tests.txt"
+KNOWN_FAILURES = ROOT / "dv" / "tests" / "known_failures.txt"
+BUILD_ROOT = ROOT / "build" / "vtop"
+UNIT_SUITES = [
+    ("unit_l1", ROOT / "dv" / "unit" / "l1" / "run.sh"),
+    ("l2_model", ROOT / "dv" / "models" / "run_l2_model_test.sh"),
+]
+
+CONFIGS = {
+    "default": {"LQ_ENTRIES": 72, "SQ_ENTRIES": 48, "MSHR_COUNT": 16, "L1_WAYS": 8},
+    "min": {"LQ_ENTRIES": 32, "SQ_ENTRIES": 24, "MSHR_COUNT": 4, "L1_WAYS": 4},
+    "max": {"LQ_ENTRIES": 96, "SQ_ENTRIES": 64, "MSHR_COUNT": 16, "L1_WAYS": 8},
+}
+
+VERILATOR_FLAGS = [
+    "--binary",
+    "--timing",
+    "--assert",
+    "--x-initial", "unique",
+    "--x-assign", "unique",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "--top-module", "flg_tb_top",
+]
+
+
+def read_test_list(path):
+    tests = []
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        line = line.split("#", 1)[0].strip()
+        if not line:
+            continue
+        fields = line.split()
+        if len(fields) < 3 or fields[1] not in CONFIGS:
+            sys.exit(f"{path}:{number}: expected 'name config scenario knobs...'")
+        knobs = dict(field.split("=", 1) for field in fields[3:])
+        if "seed" not in knobs:
+            digest = hashlib.sha256(fields[0].encode()).hexdigest()
+            knobs["seed"] = str(int(digest[:6], 16) + 1)
+        tests.append({"name": fields[0], "config": fields[1], "scenario": fields[2], "knobs": knobs})
+    return tests
+
+
+def read_known_failures(path):
+    known = {}
+    if not path.exists():
+        return known
+    for line in path.read_text().splitlines():
+        line = line.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, _, reason = line.partition(" ")
+        known[name] = reason.strip()
+    return known
+
+
+def list_sources(file_list):
+    sources = []
+    for line in file_list.read_text().splitlines():
+        line = line.split("//", 1)[0].strip()
+        if not line:
+            continue
+        if line.startswith("-f "):
+            sources += list_sources(ROOT / line[3:].strip())
+        elif not line.startswith(("+", "-")):
+            sources.append(ROOT / line)
+    return sources
+
+
+def build(config, jobs, design_list):
+    """Build one configuration and return (binary or None, message)."""
+    directory = BUILD_ROOT / config
+    binary = directory / "Vflg_tb_top"
+    log = directory / "build.log"
+    if not design_list.exists():
+        return None, f"{design_list} is missing"
+    sources = [design_list] + list_sources(design_list) + list_sources(BENCH_LIST) + [Path(__file__)]
+    # The stamp names the file list and the newest source seen when the build started
+    newest = max((source.stat().st_mtime for source in sources if source.exists()), default=0)
+    stamp = directory / "sources.stamp"
+    signature = f"{design_list} {newest}"
+    if binary.exists() and stamp.exists() and stamp.read_text() == signature:
+        return binary, "up to date"
+    directory.mkdir(parents=True, exist_ok=True)
+    command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "-Mdir", str(directory)]
+    command += [f"-G{name}={value}" for name, value in CONFIGS[config].items()]
+    command += ["-f", str(design_list), "-f", str(BENCH_LIST.relative_to(ROOT))]
+    stamp.unlink(missing_ok=True)
+    start = time.time()
+    with open(log, "w") as output:
+        output.write(" ".join(shlex.quote(part) for part in command) + "\n")
+        output.flush()
+        result = subprocess.run(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT)
+    if result.returncode != 0 or not binary.exists():
+        errors = [line for line in log.read_text().splitlines() if line.startswith("%Error")]
+        first = errors[0] if errors else f"verilator exited with {result.returncode}"
+        return None, f"build failed ({first}); see {log.relative_to(ROOT)}"
+    stamp.write_text(signature)
+    return binary, f"built in {time.time() - start:.0f} s"
+
+
+def run_test(test, binary, timeout):
+    log = BUILD_ROOT / "logs" / f"{test['name']}.log"
+    log.parent.mkdir(parents=True, exist_ok=True)
+    knobs = dict(test["knobs"])
+    command = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{knobs['seed']}", f"+test={test['scenario']}"]
+    command += [f"+{name}={value}" for name, value in knobs.items()]
+    start = time.time()
+    try:
+        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
+        text = result.stdout + result.stderr
+        code = result.returncode
+    except subprocess.TimeoutExpired as expired:
+        text = (expired.stdout or b"").decode(errors="replace") if isinstance(expired.stdout, bytes) else (expired.stdout or "")
+        text += f"\nwall-clock limit of {timeout} s reached\n"
+        code = -1
+    log.write_text(" ".join(shlex.quote(part) for part in command) + "\n" + text)
+    passed = code == 0 and re.search(r"^RESULT PASS", text, re.M) is not None
+    details = [line for line in text.splitlines() if "ERROR" in line or "%Error" in line or "RESULT FAIL" in line]
+    if not passed and not details:
+        details = text.strip().splitlines()[-3:]
+    targets = [line[len("TARGET "):] for line in text.splitlines() if line.startswith("TARGET ")]
+    return passed, time.time() - start, details[:4], targets
+
+
+def run_suite(name, script):
+    """Run a unit suite script and return (passed, failed, output lines)."""
+    result = subprocess.run(["bash", str(script)], cwd=ROOT, capture_output=True, text=True)
+    lines = (result.stdout + result.stderr).strip().splitlines()
+    counts = [re.match(r"^(\d+) passed, (\d+) failed$", line) for line in lines]
+    counts = [match for match in counts if match]
+    if not counts:
+        return 0, 1, lines + [f"{name}: no closing count"]
+    passed, failed = int(counts[-1].group(1)), int(counts[-1].group(2))
+    if result.returncode != 0 and failed == 0:
+        failed = 1
+    return passed, failed, lines
+
+
+def main():
+    global BUILD_ROOT
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--only", help="run only tests whose name matches this regular expression")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4, help="tests run in parallel")
+    parser.add_argument("--timeout", type=int, default=300, help="wall-clock limit per test in seconds")
+    parser.add_argument("--list", action="store_true", help="print the tests and exit")
+    parser.add_argument("--file-list", type=Path, default=DESIGN_LIST, help="design file list")
+    parser.add_argument("--build-root", type=Path, default=BUILD_ROOT, help="build folder")
+    parser.add_argument("--no-units", action="store_true", help="skip the unit suites")
+    parser.add_argument("--mutant", action="store_true",
+                        help="exit with 3 when a build fails, for the mutant runner")
+    args = parser.parse_args()
+    BUILD_ROOT = args.build_root
+
+    tests = read_test_list(TEST_LIST)
+    if args.only:
+        tests = [test for test in tests if re.search(args.only, test["name"])]
+    known = read_known_failures(KNOWN_FAILURES)
+    if args.list:
+        for test in tests:
+            knobs = " ".join(f"{name}={value}" for name, value in test["knobs"].items())
+            print(f"{test['name']:28} {test['config']:8} {test['scenario']:20} {knobs}")
+        return 0
+
+    # Build every configuration the tests need
+    configs = sorted({test["config"] for test in tests})
+    binaries = {}
+    print(f"building {len(configs)} configuration(s): {', '.join(configs)}", flush=True)
+    # Each build has serial phases, so give every one the full job count
+    build_jobs = max(1, args.jobs)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs) or 1) as pool:
+        futures = {pool.submit(build, config, build_jobs, args.file_list): config for config in configs}
+        for future in concurrent.futures.as_completed(futures):
+            config = futures[future]
+            binaries[config], message = future.result()
+            print(f"  {config}: {message}", flush=True)
+    if args.mutant and any(binary is None for binary in binaries.values()):
+        return 3
+
+    # Run the tests
+    results = {}
+    targets = []
+    width = len(str(len(tests)))
+    finished = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = {}
+        for test in tests:
+            binary = binaries.get(test["config"])
+            if binary is None:
+                results[test["name"]] = False
+                finished += 1
+                print(f"[{finished:{width}}/{len(tests)}] FAIL  {test['name']} ({test['config']}): not built", flush=True)
+                continue
+            futures[pool.submit(run_test, test, binary, args.timeout)] = test
+        for future in concurrent.futures.as_completed(futures):
+            test = futures[future]
+            passed, seconds, details, test_targets = future.result()
+            results[test["name"]] = passed
+            targets += [f"{test['name']}: {line}" for line in test_targets]
+            finished += 1
+            state = "PASS" if passed else ("KNOWN" if test["name"] in known else "FAIL")
+            print(f"[{finished:{width}}/{len(tests)}] {state:5} {test['name']} ({test['config']}, {seconds:.1f} s)", flush=True)
+            if not passed:
+                for line in details:
+                    print(f"        {line.strip()}", flush=True)
+
+    if targets:
+        print("measured targets:")
+        for line in targets:
+            print(f"  {line}")
+
+    # Run the unit suites, each with its own closing count
+    unit_passed = unit_failed = 0
+    if not args.only and not args.no_units:
+        for name, script in UNIT_SUITES:
+            print(f"unit suite {name}:", flush=True)
+            suite_passed, suite_failed, lines = run_suite(name, script)
+            for line in lines:
+                print(f"  {line}", flush=True)
+            unit_passed += suite_passed
+            unit_failed += suite_failed
+
+    passed = [name for name, result in results.items() if result]
+    known_failed = [name for name, result in results.items() if not result and name in known]
+    failed = [name for name, result in results.items() if not result and name not in known]
+    fixed = [name for name in passed if name in known]
+    if known_failed:
+        print(f"{len(known_failed)} known failure(s), not counted:")
+        for name in sorted(known_failed):
+            print(f"  {name}: {known[name]}")
+    if fixed:
+        print(f"listed as known failures but passed: {', '.join(sorted(fixed))}")
+    if unit_failed:
+        print(f"unit suites: {unit_failed} failed")
+    print(f"{len(passed) + unit_passed} passed, {len(failed) + unit_failed} failed")
+    return 1 if failed or unit_failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,1015 @@
+// Behavioral core
+
+module flg_tb_core
+  import flg_pkg::*;
+  import flg_tb_pkg::*;
+#(
+    parameter  int LQ_ENTRIES   = 72,
+    parameter  int SQ_ENTRIES   = 48,
+    localparam int LqIndexWidth = $clog2(LQ_ENTRIES),
+    localparam int SqIndexWidth = $clog2(SQ_ENTRIES),
+    localparam int LqCountWidth = $clog2(LQ_ENTRIES + 1),
+    localparam int SqCountWidth = $clog2(SQ_ENTRIES + 1)
+) (
+    input logic clk,
+    input logic rst,
+
+    input  logic                                           dispatch_ready,
+    output logic [DISPATCH_WIDTH-1:0]                      dispatch_valid,
+    output logic [DISPATCH_WIDTH-1:0][     KIND_WIDTH-1:0] dispatch_kind,
+    output logic [DISPATCH_WIDTH-1:0][   ROB_ID_WIDTH-1:0] dispatch_rob_id,
+    output logic [DISPATCH_WIDTH-1:0][     DEST_WIDTH-1:0] dispatch_dest,
+    output logic [DISPATCH_WIDTH-1:0][     SIZE_WIDTH-1:0] dispatch_size,
+    output logic [DISPATCH_WIDTH-1:0]                      dispatch_unsigned,
+    output logic [DISPATCH_WIDTH-1:0][   AMO_OP_WIDTH-1:0] dispatch_amo_op,
+    output logic [DISPATCH_WIDTH-1:0]                      dispatch_aq,
+    output logic [DISPATCH_WIDTH-1:0]                      dispatch_rl,
+    output logic [DISPATCH_WIDTH-1:0][FENCE_SET_WIDTH-1:0] dispatch_fence_pred,
+    output logic [DISPATCH_WIDTH-1:0][FENCE_SET_WIDTH-1:0] dispatch_fence_succ,
+    output logic [DISPATCH_WIDTH-1:0]                      dispatch_fence_tso,
+    input  logic [    LqIndexWidth:0]                      lq_tail,
+    input  logic [  LqCountWidth-1:0]                      lq_free_count,
+    input  logic [    SqIndexWidth:0]                      sq_tail,
+    input  logic [  SqCountWidth-1:0]                      sq_free_count,
+
+    output logic [LOAD_PIPES-1:0]                       ld_issue_valid,
+    input  logic [LOAD_PIPES-1:0]                       ld_issue_ready,
+    output logic [LOAD_PIPES-1:0][    LqIndexWidth-1:0] ld_issue_lq_index,
+    output logic [LOAD_PIPES-1:0][            XLEN-1:0] ld_issue_base,
+    output logic [LOAD_PIPES-1:0][OFFSET_IMM_WIDTH-1:0] ld_issue_offset,
+
+    output logic                        sta_issue_valid,
+    input  logic                        sta_issue_ready,
+    output logic [    SqIndexWidth-1:0] sta_issue_sq_index,
+    output logic [            XLEN-1:0] sta_issue_base,
+    output logic [OFFSET_IMM_WIDTH-1:0] sta_issue_offset,
+    output logic                        std_issue_valid,
+    input  logic                        std_issue_ready,
+    output logic [    SqIndexWidth-1:0] std_issue_sq_index,
+    output logic [            XLEN-1:0] std_issue_data,
+
+    input logic [LOAD_PIPES-1:0]                   wb_valid,
+    input logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] wb_lq_index,
+    input logic [LOAD_PIPES-1:0][ROB_ID_WIDTH-1:0] wb_rob_id,
+    input logic [LOAD_PIPES-1:0][  DEST_WIDTH-1:0] wb_dest,
+    input logic [LOAD_PIPES-1:0][        XLEN-1:0] wb_data,
+    input logic [LOAD_PIPES-1:0]                   wb_exception,
+    input logic [LOAD_PIPES-1:0][ CAUSE_WIDTH-1:0] wb_cause,
+    input logic [LOAD_PIPES-1:0][        XLEN-1:0] wb_tval,
+
+    input logic                    st_done_valid,
+    input logic [SqIndexWidth-1:0] st_done_sq_index,
+    input logic [ROB_ID_WIDTH-1:0] st_done_rob_id,
+    input logic                    st_done_exception,
+    input logic [ CAUSE_WIDTH-1:0] st_done_cause,
+    input logic [        XLEN-1:0] st_done_tval,
+
+    input logic [LOAD_PIPES-1:0]                 wakeup_valid,
+    input logic [LOAD_PIPES-1:0][DEST_WIDTH-1:0] wakeup_dest,
+    input logic [LOAD_PIPES-1:0]                 cancel_valid,
+    input logic [LOAD_PIPES-1:0][DEST_WIDTH-1:0] cancel_dest,
+
+    output logic [COMMIT_COUNT_WIDTH-1:0] commit_lq_count,
+    output logic [COMMIT_COUNT_WIDTH-1:0] commit_sq_count,
+    output logic [      ROB_ID_WIDTH-1:0] oldest_rob_id,
+
+    output logic                    flush_valid,
+    output logic [ROB_ID_WIDTH-1:0] flush_rob_id,
+    output logic [  LqIndexWidth:0] flush_lq_tail,
+    output logic [  SqIndexWidth:0] flush_sq_tail,
+    input  logic                    flush_req_valid,
+    input  logic [ROB_ID_WIDTH-1:0] flush_req_rob_id,
+    input  logic                    flush_req_younger_only,
+    input  logic                    nonspec_busy,
+
+    output logic [     PRIV_WIDTH-1:0] priv,
+    output logic [SATP_MODE_WIDTH-1:0] satp_mode,
+    output logic [     ASID_WIDTH-1:0] satp_asid,
+    output logic                       status_sum,
+    output logic                       status_mxr,
+    output logic                       status_mprv,
+    output logic [     PRIV_WIDTH-1:0] status_mpp,
+
+    output logic                      csr_valid,
+    output logic                      csr_write,
+    output logic [CSR_ADDR_WIDTH-1:0] csr_addr,
+    output logic [          XLEN-1:0] csr_wdata,
+    input  logic                      csr_resp_valid,
+    input  logic [          XLEN-1:0] csr_resp_rdata,
+    input  logic                      csr_resp_error,
+
+    input logic [LOAD_PIPES-1:0] evt_way_mispredict,
+
+    output logic finished
+);
+
+  typedef struct {
+    int prog_index;
+    prog_op_t op;
+    logic [ROB_ID_WIDTH-1:0] rob_id;
+    bit has_lq;
+    bit has_sq;
+    int lq_pos;
+    int sq_pos;
+    longint dispatch_cycle;
+    bit issued;
+    bit data_issued;
+    longint issue_cycle;
+    longint data_cycle;
+    int issue_pipe;
+    bit done;
+    longint done_cycle;
+    bit fault;
+    logic [CAUSE_WIDTH-1:0] cause;
+    logic [XLEN-1:0] tval;
+    logic [XLEN-1:0] data;
+    bit mispredicted;
+    bit paired;
+  } rob_entry_t;
+
+  typedef struct {
+    longint wake_cycle;
+    logic [DEST_WIDTH-1:0] dest;
+    bit discarded;
+  } wake_t;
+
+  typedef struct {
+    logic [ROB_ID_WIDTH-1:0] rob_id;
+    bit younger_only;
+    longint answer_cycle;
+  } flush_request_t;
+
+  typedef struct {
+    logic [CSR_ADDR_WIDTH-1:0] addr;
+    bit write;
+    logic [XLEN-1:0] wdata;
+    logic [XLEN-1:0] expect_rdata;
+    bit expect_error;
+  } csr_step_t;
+
+  localparam int RobLimit = 240;
+  localparam logic [XLEN-1:0] CtrlReset = 64'h3_1040;
+
+  rob_entry_t rob[$];
+  wake_t wakes[LOAD_PIPES][$];
+  flush_request_t flush_requests[$];
+  csr_step_t csr_steps[$];
+  int fetch_index;
+  int lq_expect;
+  int sq_expect;
+  bit tails_known;
+  logic [ROB_ID_WIDTH-1:0] next_rob_id;
+  longint cycle;
+  bit was_reset;
+  bit first_after_reset;
+  bit csr_waiting;
+  longint csr_sent_cycle;
+  bit csr_gate;
+  int committed_ops;
+  int flushes;
+  int traps;
+  int answered_requests;
+  int latency_sum[12];
+  int latency_count[12];
+  int latency_max[12];
+  int latency_min[12];
+  int mispredict_loads;
+  int late_completions;
+  int fence_squashed_loads;
+  int exact_gap_issues;
+  int dispatch_histogram[DISPATCH_WIDTH+1];
+  bit trace;
+
+  // Position arithmetic
+  function automatic int advance(int position, int count, int entries, int index_width);
+    int index;
+    int wrap;
+    index = position % (1 << index_width);
+    wrap  = (position >> index_width) & 1;
+    for (int i = 0; i < count; i++) begin
+      index++;
+      if (index == entries) begin
+        index = 0;
+        wrap ^= 1;
+      end
+    end
+    return (wrap << index_width) | index;
+  endfunction
+
+  function automatic bit takes_lq(mem_kind_e kind);
+    return kind inside {KIND_LOAD, KIND_LR, KIND_SC, KIND_AMO};
+  endfunction
+
+  function automatic bit takes_sq(mem_kind_e kind);
+    return kind inside {KIND_STORE, KIND_SC, KIND_AMO, KIND_FENCE, KIND_FENCE_I, KIND_SFENCE};
+  endfunction
+
+  function automatic int find_rob(logic [ROB_ID_WIDTH-1:0] rob_id);
+    foreach (rob[i]) if (rob[i].rob_id == rob_id) return i;
+    return -1;
+  endfunction
+
+  function automatic string describe(int slot);
+    return $sformatf(
+        "rob %0d (%s %s va %h prog %0d)",
+        rob[slot].rob_id,
+        rob[slot].op.kind.name(),
+        rob[slot].op.size.name(),
+        rob[slot].op.va,
+        rob[slot].prog_index
+    );
+  endfunction
+
+  function automatic void error(string text);
+    env.cycle = cycle;
+    env.error(text);
+  endfunction
+
+  // Reset state
+  function automatic void clear_state();
+    if (rob.size() > 0) fetch_index = rob[0].prog_index;
+    rob.delete();
+    foreach (wakes[p]) wakes[p].delete();
+    flush_requests.delete();
+    csr_waiting = 1'b0;
+    tails_known = 1'b0;
+  endfunction
+
+  function automatic void plan_csr_steps(bit full);
+    csr_step_t step;
+    csr_steps.delete();
+    step = '{
+        addr: CSR_LSU_CTRL,
+        write: 1'b0,
+        wdata: '0,
+        expect_rdata: CtrlReset,
+        expect_error: 1'b0
+    };
+    csr_steps.push_back(step);
+    step = '{addr: 12'h7FF, write: 1'b0, wdata: '0, expect_rdata: 'x, expect_error: 1'b1};
+    csr_steps.push_back(step);
+    if (full) begin
+      step = '{
+          addr: CSR_PMPADDR0 + 12'd3,
+          write: 1'b1,
+          wdata: 64'h0000_0000_2004_0fff,
+          expect_rdata: '0,
+          expect_error: 1'b0
+      };
+      csr_steps.push_back(step);
+      step = '{
+          addr: CSR_PMPADDR0 + 12'd3,
+          write: 1'b0,
+          wdata: '0,
+          expect_rdata: 64'h0000_0000_2004_0fff,
+          expect_error: 1'b0
+      };
+      csr_steps.push_back(step);
+      step = '{
+          addr: CSR_PMPADDR0 + 12'd3,
+          write: 1'b1,
+          wdata: '0,
+          expect_rdata: 64'h0000_0000_2004_0fff,
+          expect_error: 1'b0
+      };
+      csr_steps.push_back(step);
+    end
+    if (env.knobs.waypred_off != 0) begin
+      step = '{
+          addr: CSR_LSU_CTRL,
+          write: 1'b1,
+          wdata: CtrlReset & ~(64'd1 << CTRL_WAYPRED_ENABLE_BIT),
+          expect_rdata: CtrlReset,
+          expect_error: 1'b0
+      };
+      csr_steps.push_back(step);
+    end
+    csr_gate = full || env.knobs.waypred_off != 0;
+  endfunction
+
+  // Check the outputs of the ending cycle
+  function automatic void observe();
+    int slot;
+    access_result_t unused;
+
+    if (rst) begin
+      if (dispatch_ready || ld_issue_ready != 0 || sta_issue_ready || std_issue_ready) begin
+        error("a ready output is high in reset");
+      end
+      if (wb_valid != 0 || st_done_valid || wakeup_valid != 0 || cancel_valid != 0 || flush_req_valid || csr_resp_valid) begin
+        error("a valid output is high in reset");
+      end
+      return;
+    end
+
+    // Cancels revoke only the previous cycle's wakeup
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      if (cancel_valid[p]) begin
+        int found;
+        if (trace) $display("[%0d] cancel pipe %0d dest %0d", cycle, p, cancel_dest[p]);
+        found = -1;
+        foreach (wakes[p][i]) if (wakes[p][i].wake_cycle == cycle - 1) found = i;
+        if (found < 0)
+          error($sformatf("pipe %0d cancel without a wakeup in the previous cycle", p));
+        else begin
+          if (wakes[p][found].dest != cancel_dest[p]) begin
+            error(
+                $sformatf(
+                "pipe %0d cancel dest %0d, woken dest %0d", p, cancel_dest[p], wakes[p][found].dest
+                ));
+          end
+          slot = find_rob(wakes[p][found].dest);
+          if (slot >= 0 && wakeup_valid[p] && wakeup_dest[p] == cancel_dest[p])
+            rob[slot].mispredicted = 1'b1;
+          wakes[p].delete(found);
+        end
+      end
+    end
+
+    // Writebacks
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      int due;
+      due = -1;
+      foreach (wakes[p][i]) if (wakes[p][i].wake_cycle == cycle - 2) due = i;
+      if (due >= 0) begin
+        if (!wakes[p][due].discarded && (!wb_valid[p] || wb_dest[p] != wakes[p][due].dest)) begin
+          error($sformatf(
+                "pipe %0d woke dest %0d two cycles ago but wrote back %s",
+                p,
+                wakes[p][due].dest,
+                wb_valid[p] ? $sformatf(
+                    "dest %0d", wb_dest[p]
+                ) : "nothing"
+                ));
+        end
+        wakes[p].delete(due);
+      end
+      if (!wb_valid[p]) continue;
+      slot = find_rob(wb_rob_id[p]);
+      if (slot < 0) begin
+        error($sformatf("pipe %0d writeback for rob %0d, not in flight", p, wb_rob_id[p]));
+        continue;
+      end
+      if (!takes_lq(rob[slot].op.kind) || !rob[slot].issued)
+        error($sformatf("writeback for %s, not an issued load", describe(slot)));
+      else if (rob[slot].done) error($sformatf("second writeback for %s", describe(slot)));
+      if (wb_dest[p] != rob[slot].rob_id)
+        error($sformatf("writeback dest %0d for %s", wb_dest[p], describe(slot)));
+      if (int'(wb_lq_index[p]) != rob[slot].lq_pos % (1 << LqIndexWidth)) begin
+        error($sformatf(
+              "writeback LQ index %0d for %s at position %0d",
+              wb_lq_index[p],
+              describe(
+                  slot
+              ),
+              rob[slot].lq_pos
+              ));
+      end
+      if (trace)
+        $display(
+            "[%0d] writeback pipe %0d %s data %h exception %0d",
+            cycle,
+            p,
+            describe(
+                slot
+            ),
+            wb_data[p],
+            wb_exception[p]
+        );
+      rob[slot].done = 1'b1;
+      rob[slot].done_cycle = cycle;
+      rob[slot].fault = wb_exception[p];
+      rob[slot].cause = wb_cause[p];
+      rob[slot].tval = wb_tval[p];
+      rob[slot].data = wb_data[p];
+      if (rob[slot].op.measure > 0) record_latency(slot);
+    end
+
+    // Store completion
+    if (st_done_valid) begin
+      slot = find_rob(st_done_rob_id);
+      if (slot < 0) error($sformatf("store completion for rob %0d, not in flight", st_done_rob_id));
+      else begin
+        if (!takes_sq(rob[slot].op.kind))
+          error($sformatf("store completion for %s", describe(slot)));
+        if (rob[slot].done) error($sformatf("second completion for %s", describe(slot)));
+        if (int'(st_done_sq_index) != rob[slot].sq_pos % (1 << SqIndexWidth)) begin
+          error($sformatf("completion SQ index %0d for %s", st_done_sq_index, describe(slot)));
+        end
+        if (rob[slot].op.kind == KIND_STORE && !rob[slot].issued) begin
+          error($sformatf("completion of %s before its address issue", describe(slot)));
+        end else if (rob[slot].op.kind == KIND_STORE && cycle < rob[slot].issue_cycle + 3) begin
+          error($sformatf(
+                "completion of %s in cycle %0d, address issued in %0d",
+                describe(
+                    slot
+                ),
+                cycle,
+                rob[slot].issue_cycle
+                ));
+        end else if (rob[slot].op.kind == KIND_STORE && cycle > rob[slot].issue_cycle + 3) begin
+          late_completions++;
+        end
+        if (trace)
+          $display("[%0d] completion %s exception %0d", cycle, describe(slot), st_done_exception);
+        rob[slot].done = 1'b1;
+        rob[slot].done_cycle = cycle;
+        rob[slot].fault = st_done_exception;
+        rob[slot].cause = st_done_cause;
+        rob[slot].tval = st_done_tval;
+      end
+    end
+
+    // Flush requests
+    if (flush_req_valid) begin
+      flush_request_t request;
+      slot = find_rob(flush_req_rob_id);
+      if (slot < 0) error($sformatf("flush request for rob %0d, not in flight", flush_req_rob_id));
+      else begin
+        if (!flush_req_younger_only && rob[slot].op.kind != KIND_LOAD)
+          error($sformatf("re-execute request for %s", describe(slot)));
+        if (flush_req_younger_only && !(rob[slot].op.kind inside {KIND_SFENCE, KIND_FENCE_I})) begin
+          error($sformatf("younger-only flush request for %s", describe(slot)));
+        end
+        if (trace)
+          $display(
+              "[%0d] flush request for %s, younger only %0d",
+              cycle,
+              describe(
+                  slot
+              ),
+              flush_req_younger_only
+          );
+        request.rob_id = flush_req_rob_id;
+        request.younger_only = flush_req_younger_only;
+        request.answer_cycle = cycle + longint'(urange(1, 4));
+        flush_requests.push_back(request);
+      end
+    end
+
+    // New wakeups
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      if (!wakeup_valid[p]) continue;
+      slot = find_rob(wakeup_dest[p]);
+      if (slot < 0 || !rob[slot].issued || rob[slot].done || !takes_lq(rob[slot].op.kind)) begin
+        error($sformatf("pipe %0d wakeup for dest %0d, no issued load waiting", p, wakeup_dest[p]));
+        continue;
+      end
+      if (trace) $display("[%0d] wakeup pipe %0d dest %0d", cycle, p, wakeup_dest[p]);
+      wakes[p].push_back('{wake_cycle: cycle, dest: wakeup_dest[p], discarded: 1'b0});
+    end
+
+    // CSR answers
+    if (csr_resp_valid) begin
+      if (!csr_waiting || cycle != csr_sent_cycle + 1)
+        error("CSR answer not one cycle after an access");
+      else begin
+        if (csr_resp_error != csr_steps[0].expect_error)
+          error($sformatf("CSR %h error flag %0d", csr_steps[0].addr, csr_resp_error));
+        if (!csr_steps[0].expect_error && csr_resp_rdata != csr_steps[0].expect_rdata) begin
+          error($sformatf(
+                "CSR %h read %h, expected %h",
+                csr_steps[0].addr,
+                csr_resp_rdata,
+                csr_steps[0].expect_rdata
+                ));
+        end
+        void'(csr_steps.pop_front());
+      end
+      csr_waiting = 1'b0;
+    end else if (csr_waiting && cycle > csr_sent_cycle + 1) begin
+      error("CSR access got no answer");
+      csr_waiting = 1'b0;
+      void'(csr_steps.pop_front());
+    end
+
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      if (evt_way_mispredict[p]) mispredict_loads++;
+    end
+  endfunction
+
+  function automatic void record_latency(int slot);
+    int kind;
+    int latency;
+    latency = int'(cycle - rob[slot].issue_cycle);
+    kind = rob[slot].op.measure;
+    if (kind >= 8 && !rob[slot].paired) return;
+    if (kind == 2) kind = rob[slot].mispredicted ? 6 : 1;
+    if (rob[slot].fault) kind = 7;
+    latency_sum[kind] += latency;
+    latency_count[kind]++;
+    if (latency_count[kind] == 1 || latency > latency_max[kind]) latency_max[kind] = latency;
+    if (latency_count[kind] == 1 || latency < latency_min[kind]) latency_min[kind] = latency;
+  endfunction
+
+  // Flush from ROB slot onward
+  function automatic void flush_from(int slot, bit trap);
+    int lq_tail_restore;
+    int sq_tail_restore;
+    logic [ROB_ID_WIDTH-1:0] first_id;
+    lq_tail_restore = lq_expect;
+    sq_tail_restore = sq_expect;
+    first_id = next_rob_id;
+    for (int i = rob.size() - 1; i >= slot; i--) begin
+      if (rob[i].has_lq) lq_tail_restore = rob[i].lq_pos;
+      if (rob[i].has_sq) sq_tail_restore = rob[i].sq_pos;
+      first_id = rob[i].rob_id;
+    end
+    flush_valid = 1'b1;
+    if (trace)
+      $display("[%0d] flush from slot %0d of %0d, trap %0d", cycle, slot, rob.size(), trap);
+    flush_rob_id = first_id;
+    flush_lq_tail = (LqIndexWidth + 1)'(lq_tail_restore);
+    flush_sq_tail = (SqIndexWidth + 1)'(sq_tail_restore);
+    lq_expect = lq_tail_restore;
+    sq_expect = sq_tail_restore;
+    if (slot < rob.size()) begin
+      fetch_index = trap ? rob[slot].prog_index + 1 : rob[slot].prog_index;
+      for (int i = rob.size() - 1; i >= slot; i--) begin
+        for (int p = 0; p < LOAD_PIPES; p++) begin
+          foreach (wakes[p][w]) if (wakes[p][w].dest == rob[i].rob_id) wakes[p][w].discarded = 1'b1;
+        end
+        for (int r = flush_requests.size() - 1; r >= 0; r--) begin
+          if (flush_requests[r].rob_id == rob[i].rob_id) flush_requests.delete(r);
+        end
+        rob.delete(i);
+      end
+    end
+    next_rob_id = first_id;
+    flushes++;
+  endfunction
+
+  // Choose this cycle's flush, if any
+  function automatic bit decide_flush();
+    int slot;
+    int chosen;
+    int chosen_slot;
+    flush_request_t request;
+    if (nonspec_busy) return 1'b0;
+
+    // Answer the oldest due request
+    chosen = -1;
+    chosen_slot = -1;
+    for (int i = flush_requests.size() - 1; i >= 0; i--) begin
+      if (flush_requests[i].answer_cycle > cycle) continue;
+      slot = find_rob(flush_requests[i].rob_id);
+      if (slot < 0) begin
+        flush_requests.delete(i);
+        continue;
+      end
+      if (chosen_slot < 0 || slot < chosen_slot) begin
+        chosen = i;
+        chosen_slot = slot;
+      end
+    end
+    if (chosen >= 0) begin
+      request = flush_requests[chosen];
+      flush_requests.delete(chosen);
+      answered_requests++;
+      if (request.younger_only) begin
+        for (int i = chosen_slot + 1; i < rob.size(); i++)
+        fence_squashed_loads += rob[i].op.kind == KIND_LOAD && rob[i].done;
+      end
+      flush_from(request.younger_only ? chosen_slot + 1 : chosen_slot, 1'b0);
+      return 1'b1;
+    end
+
+    // Trap on a faulting head
+    if (rob.size() > 0 && rob[0].done && rob[0].done_cycle < cycle && rob[0].fault && flush_requests.size() == 0) begin
+      check_commit(0);
+      traps++;
+      flush_from(0, 1'b1);
+      return 1'b1;
+    end
+
+    if (rob.size() > 0 && int'($urandom_range(999)) < env.knobs.flush_rate) begin
+      flush_from(urange(0, rob.size() - 1), 1'b0);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Compare a head operation with the reference model
+  function automatic void check_commit(int slot);
+    access_result_t expected;
+    prog_op_t op;
+    op = rob[slot].op;
+    case (op.kind)
+      KIND_LOAD: expected = env.reference.load(op);
+      KIND_STORE:
+      expected = rob[slot].fault ? env.reference.check(op.va, op.size, 1'b1) :
+          env.reference.store(op);
+      default: begin
+        if (rob[slot].fault) error($sformatf("%s reported an exception", describe(slot)));
+        return;
+      end
+    endcase
+    if (expected.fault != rob[slot].fault) begin
+      error($sformatf(
+            "%s %s, expected %s",
+            describe(
+                slot
+            ),
+            rob[slot].fault ? $sformatf(
+                "faulted with cause %0d", rob[slot].cause
+            ) : "did not fault",
+            expected.fault ? $sformatf(
+                "cause %0d", expected.cause
+            ) : "no fault"
+            ));
+    end else if (expected.fault) begin
+      if (expected.cause != rob[slot].cause || expected.tval != rob[slot].tval) begin
+        error($sformatf(
+              "%s cause %0d tval %h, expected cause %0d tval %h",
+              describe(
+                  slot
+              ),
+              rob[slot].cause,
+              rob[slot].tval,
+              expected.cause,
+              expected.tval
+              ));
+      end
+    end else if (op.kind == KIND_LOAD && expected.value != rob[slot].data) begin
+      error($sformatf(
+            "%s pa %h loaded %h, expected %h",
+            describe(
+                slot
+            ),
+            expected.pa,
+            rob[slot].data,
+            expected.value
+            ));
+    end
+  endfunction
+
+  // Commit completed heads in order
+  function automatic void commit();
+    int lq_count;
+    int sq_count;
+    int committed;
+    lq_count  = 0;
+    sq_count  = 0;
+    committed = 0;
+    while (committed < 3 && rob.size() > 0) begin
+      bit ready;
+      bit blocked;
+      ready = rob[0].done && rob[0].done_cycle < cycle && !rob[0].fault;
+      if (rob[0].op.kind == KIND_STORE) ready &= rob[0].data_issued;
+      blocked = flush_req_valid && flush_req_rob_id == rob[0].rob_id;
+      foreach (flush_requests[i]) if (flush_requests[i].rob_id == rob[0].rob_id) blocked = 1'b1;
+      if (!ready || blocked) break;
+      check_commit(0);
+      lq_count += rob[0].has_lq;
+      sq_count += rob[0].has_sq;
+      committed++;
+      committed_ops++;
+      void'(rob.pop_front());
+    end
+    commit_lq_count = COMMIT_COUNT_WIDTH'(lq_count);
+    commit_sq_count = COMMIT_COUNT_WIDTH'(sq_count);
+  endfunction
+
+  // Dispatch up to the width from the workload
+  function automatic void dispatch();
+    int lq_room;
+    int sq_room;
+    int slot_count;
+    lq_room = int'(lq_free_count);
+    sq_room = int'(sq_free_count);
+    slot_count = 0;
+    if (!dispatch_ready || (csr_gate && csr_steps.size() > 0)) return;
+    if (!first_after_reset && !chance(env.knobs.dispatch_pct)) return;
+    while (slot_count < env.knobs.width && fetch_index < env.workload.ops.size() && rob.size() < RobLimit) begin
+      rob_entry_t entry;
+      prog_op_t   op;
+      op = env.workload.ops[fetch_index];
+      if (op.barrier && (rob.size() > 0 || slot_count > 0)) break;
+      if (takes_lq(op.kind) && lq_room == 0) break;
+      if (takes_sq(op.kind) && sq_room == 0) break;
+      if (slot_count > 0 && !chance(75)) break;
+      entry = '{op: op, default: '0};
+      entry.prog_index = fetch_index;
+      entry.rob_id = next_rob_id;
+      entry.has_lq = takes_lq(op.kind);
+      entry.has_sq = takes_sq(op.kind);
+      entry.lq_pos = lq_expect;
+      entry.sq_pos = sq_expect;
+      entry.dispatch_cycle = cycle;
+      entry.issue_pipe = -1;
+      if (entry.has_lq) begin
+        lq_expect = advance(lq_expect, 1, LQ_ENTRIES, LqIndexWidth);
+        lq_room--;
+      end
+      if (entry.has_sq) begin
+        sq_expect = advance(sq_expect, 1, SQ_ENTRIES, SqIndexWidth);
+        sq_room--;
+      end
+      dispatch_valid[slot_count] = 1'b1;
+      dispatch_kind[slot_count] = op.kind;
+      dispatch_rob_id[slot_count] = entry.rob_id;
+      dispatch_dest[slot_count] = entry.rob_id;
+      dispatch_size[slot_count] = op.size;
+      dispatch_unsigned[slot_count] = op.is_unsigned;
+      dispatch_fence_pred[slot_count] = op.pred;
+      dispatch_fence_succ[slot_count] = op.succ;
+      dispatch_fence_tso[slot_count] = op.tso;
+      rob.push_back(entry);
+      if (trace)
+        $display(
+            "[%0d] dispatch slot %0d %s lq %0h sq %0h",
+            cycle,
+            slot_count,
+            describe(
+                rob.size() - 1
+            ),
+            entry.lq_pos,
+            entry.sq_pos
+        );
+      next_rob_id += ROB_ID_WIDTH'(1 + urange(0, env.knobs.rob_gap));
+      fetch_index++;
+      slot_count++;
+    end
+    dispatch_histogram[slot_count]++;
+  endfunction
+
+  function automatic bit operand_ready(int slot);
+    return cycle >= rob[slot].dispatch_cycle + 1 + longint'(rob[slot].op.operand_delay);
+  endfunction
+
+  // Pick a random issuable load for one pipe
+  function automatic int pick_load(int pipe);
+    int candidates[$];
+    foreach (rob[i]) begin
+      if (rob[i].op.kind != KIND_LOAD || rob[i].issued) continue;
+      if (rob[i].op.pipe >= 0 && rob[i].op.pipe != pipe) continue;
+      if (rob[i].op.issue_gap >= 0) begin
+        if (i == 0 || !rob[i-1].issued || cycle < rob[i-1].issue_cycle + longint'(rob[i].op.issue_gap))
+          continue;
+        if (cycle >= rob[i].dispatch_cycle + 1) return i;
+        continue;
+      end
+      if (!operand_ready(i)) continue;
+      candidates.push_back(i);
+    end
+    if (candidates.size() == 0) return -1;
+    return candidates[urange(0, candidates.size()-1)];
+  endfunction
+
+  function automatic void issue();
+    int slot;
+    int candidates[$];
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      if (!ld_issue_ready[p]) continue;
+      slot = pick_load(p);
+      if (slot < 0) continue;
+      if (rob[slot].op.issue_gap < 0 && !chance(80)) continue;
+      rob[slot].issued = 1'b1;
+      rob[slot].issue_cycle = cycle;
+      rob[slot].issue_pipe = p;
+      if (rob[slot].op.issue_gap >= 0 && slot > 0 && (rob[slot].op.issue_gap == 0 || rob[slot-1].issue_pipe == p) &&
+          cycle == rob[slot-1].issue_cycle + longint'(rob[slot].op.issue_gap)) begin
+        exact_gap_issues++;
+        rob[slot].paired   = 1'b1;
+        rob[slot-1].paired = 1'b1;
+      end
+      if (trace)
+        $display("[%0d] issue pipe %0d %s lq %0h", cycle, p, describe(slot), rob[slot].lq_pos);
+      ld_issue_valid[p] = 1'b1;
+      ld_issue_lq_index[p] = LqIndexWidth'(rob[slot].lq_pos % (1 << LqIndexWidth));
+      ld_issue_base[p] = rob[slot].op.base;
+      ld_issue_offset[p] = rob[slot].op.offset;
+    end
+
+    // Store address
+    if (sta_issue_ready) begin
+      candidates.delete();
+      foreach (rob[i]) begin
+        if (!(rob[i].op.kind inside {KIND_STORE, KIND_SFENCE}) || rob[i].issued || !operand_ready(
+                i
+            ))
+          continue;
+        candidates.push_back(i);
+      end
+      if (candidates.size() > 0 && chance(85)) begin
+        slot = candidates[urange(0, candidates.size()-1)];
+        rob[slot].issued = 1'b1;
+        rob[slot].issue_cycle = cycle;
+        sta_issue_valid = 1'b1;
+        sta_issue_sq_index = SqIndexWidth'(rob[slot].sq_pos % (1 << SqIndexWidth));
+        sta_issue_base = rob[slot].op.base;
+        sta_issue_offset = rob[slot].op.offset;
+        if (trace)
+          $display("[%0d] address issue %s sq %0h", cycle, describe(slot), rob[slot].sq_pos);
+      end
+    end
+
+    // Store data
+    if (std_issue_ready) begin
+      candidates.delete();
+      foreach (rob[i]) begin
+        if (!(rob[i].op.kind inside {KIND_STORE, KIND_SFENCE}) || rob[i].data_issued) continue;
+        if (cycle < rob[i].dispatch_cycle + 1 + longint'(rob[i].op.data_delay)) continue;
+        candidates.push_back(i);
+      end
+      if (candidates.size() > 0 && chance(85)) begin
+        slot = candidates[urange(0, candidates.size()-1)];
+        rob[slot].data_issued = 1'b1;
+        rob[slot].data_cycle = cycle;
+        std_issue_valid = 1'b1;
+        std_issue_sq_index = SqIndexWidth'(rob[slot].sq_pos % (1 << SqIndexWidth));
+        std_issue_data = rob[slot].op.data;
+        if (trace)
+          $display("[%0d] data issue %s data %h", cycle, describe(slot), rob[slot].op.data);
+      end
+    end
+  endfunction
+
+  function automatic void drive_csr();
+    if (csr_waiting || csr_steps.size() == 0) return;
+    csr_valid = 1'b1;
+    csr_write = csr_steps[0].write;
+    csr_addr = csr_steps[0].addr;
+    csr_wdata = csr_steps[0].wdata;
+    csr_waiting = 1'b1;
+    csr_sent_cycle = cycle;
+  endfunction
+
+  function automatic void idle_inputs();
+    dispatch_valid = '0;
+    dispatch_kind = '0;
+    dispatch_rob_id = '0;
+    dispatch_dest = '0;
+    dispatch_size = '0;
+    dispatch_unsigned = '0;
+    dispatch_amo_op = '0;
+    dispatch_aq = '0;
+    dispatch_rl = '0;
+    dispatch_fence_pred = '0;
+    dispatch_fence_succ = '0;
+    dispatch_fence_tso = '0;
+    ld_issue_valid = '0;
+    ld_issue_lq_index = '0;
+    ld_issue_base = '0;
+    ld_issue_offset = '0;
+    sta_issue_valid = 1'b0;
+    sta_issue_sq_index = '0;
+    sta_issue_base = '0;
+    sta_issue_offset = '0;
+    std_issue_valid = 1'b0;
+    std_issue_sq_index = '0;
+    std_issue_data = '0;
+    commit_lq_count = '0;
+    commit_sq_count = '0;
+    flush_valid = 1'b0;
+    flush_rob_id = '0;
+    flush_lq_tail = '0;
+    flush_sq_tail = '0;
+    csr_valid = 1'b0;
+    csr_write = 1'b0;
+    csr_addr = '0;
+    csr_wdata = '0;
+  endfunction
+
+  // Drive this cycle's inputs from the registered outputs
+  function automatic void drive();
+    bit flushing;
+    idle_inputs();
+    priv = env.workload.ctx.priv;
+    satp_mode = env.workload.ctx.mode;
+    satp_asid = env.workload.ctx.asid;
+    status_sum = env.workload.ctx.sum;
+    status_mxr = env.workload.ctx.mxr;
+    status_mprv = env.workload.ctx.mprv;
+    status_mpp = env.workload.ctx.mpp;
+
+    if (rst) begin
+      if (!was_reset) clear_state();
+      was_reset = 1'b1;
+      oldest_rob_id = next_rob_id;
+      return;
+    end
+
+    // First cycle after reset
+    if (was_reset) begin
+      was_reset = 1'b0;
+      first_after_reset = 1'b1;
+      if (!dispatch_ready || ld_issue_ready != '1 || !sta_issue_ready || !std_issue_ready) begin
+        error("a ready output is low in the first cycle after reset");
+      end
+      plan_csr_steps(cycle < 20);
+    end
+
+    if (!tails_known) begin
+      lq_expect   = int'(lq_tail);
+      sq_expect   = int'(sq_tail);
+      tails_known = 1'b1;
+    end else begin
+      if (int'(lq_tail) != lq_expect)
+        error($sformatf("lq_tail %0h, expected %0h", lq_tail, lq_expect));
+      if (int'(sq_tail) != sq_expect)
+        error($sformatf("sq_tail %0h, expected %0h", sq_tail, sq_expect));
+    end
+
+    oldest_rob_id = rob.size() > 0 ? rob[0].rob_id : next_rob_id;
+    drive_csr();
+    flushing = decide_flush();
+    if (!flushing) begin
+      commit();
+      dispatch();
+    end
+    issue();
+    first_after_reset = 1'b0;
+  endfunction
+
+  // Run the workload cycle by cycle
+  initial begin
+    idle_inputs();
+    finished = 1'b0;
+    next_rob_id = '0;
+    fetch_index = 0;
+    was_reset = 1'b1;
+    wait (env != null);
+    trace = $test$plusargs("trace");
+    forever begin
+      @(negedge clk);
+      cycle++;
+      drive();
+      #4;
+      observe();
+      if (!rst && fetch_index >= env.workload.ops.size() && rob.size() == 0 && csr_steps.size() == 0)
+        finished = 1'b1;
+      else finished = 1'b0;
+      if (cycle % 2000 == 0) begin
+        $display("[%0d] committed %0d of %0d operations, %0d in flight", cycle, committed_ops,
+                 env.workload.ops.size(), rob.size());
+      end
+    end
+  end
+
+  function automatic void print_latency(string label, int kind, int target);
+    if (latency_count[kind] == 0) begin
+      $display("TARGET %s: not observed (target %s)", label, target > 0 ? $sformatf("%0d", target)
+               : "above 4");
+      return;
+    end
+    $display("TARGET %s: %0d cycles (min %0d, max %0d, %0d loads, target %s)", label,
+             latency_sum[kind] / latency_count[kind], latency_min[kind], latency_max[kind],
+             latency_count[kind], target > 0 ? $sformatf("%0d", target) : "above 4");
+  endfunction
+
+  // Summary at the end of a run
+  function automatic void summarize();
+    $display("core: %0d operations committed, %0d flushes, %0d traps, %0d flush requests answered",
+             committed_ops, flushes, traps, answered_requests);
+    $display("core: %0d store completions later than the fourth cycle", late_completions);
+    $display("core: dispatch cycles with 1, 2 and 3 operations: %0d, %0d, %0d",
+             dispatch_histogram[1], dispatch_histogram[2], dispatch_histogram[3]);
+    if (env.knobs.width == DISPATCH_WIDTH && env.knobs.dispatch_pct == 100 && dispatch_histogram[DISPATCH_WIDTH] == 0) begin
+      error("no cycle dispatched three operations");
+    end
+    if (env.knobs.test == "latency") begin
+      print_latency("load-to-use latency, way-predicted hit", 1, 4);
+      print_latency("load-to-use latency, way mispredict", 6, 5);
+      print_latency("load-to-use latency, forwarded load", 3, 4);
+      if (latency_count[1] == 0 || latency_min[1] != 4 || latency_max[1] != 4)
+        error("hit latency is not 4 cycles");
+      if (latency_count[6] == 0) error("no way mispredict was produced");
+      else if (latency_min[6] != 5 || latency_max[6] != 5)
+        error("mispredict latency is not 5 cycles");
+      if (latency_count[3] == 0 || latency_min[3] != 4 || latency_max[3] != 4)
+        error("forwarded latency is not 4 cycles");
+    end
+    if (env.knobs.test == "bank_pairs") begin
+      print_latency("pipe 0 of a bank conflict", 8, 4);
+      print_latency("pipe 1 of a bank conflict, replayed", 9, 0);
+      print_latency("pipe 0 sharing a row", 10, 4);
+      print_latency("pipe 1 sharing a row", 11, 4);
+      $display("core: %0d pairs issued in one cycle", exact_gap_issues);
+      if (exact_gap_issues == 0)
+        error("no pair issued in one cycle, so the scenario was not exercised");
+      if (latency_count[8] > 0 && latency_max[8] != 4) error("pipe 0 lost a bank conflict");
+      if (latency_count[9] > 0 && latency_min[9] <= 4)
+        error("pipe 1 won a bank conflict against a different set");
+      if (latency_count[10] > 0 && latency_max[10] != 4) error("pipe 0 did not share its row");
+      if (latency_count[11] > 0 && latency_max[11] != 4) error("pipe 1 did not share its row");
+    end
+    if (env.knobs.test == "sfence_younger") begin
+      $display("core: %0d completed younger loads discarded by fence flushes",
+               fence_squashed_loads);
+      if (fence_squashed_loads == 0)
+        error("no younger load completed before its fence, so the scenario was not exercised");
+    end
+    if (env.knobs.test inside {"mispredict_forward", "mispredict_fault"}) begin
+      print_latency("mispredict path with WAYPRED_EN clear", 4, 5);
+      if (latency_count[4] == 0 || latency_min[4] != 5)
+        error("the leading load did not take the mispredict path");
+      if (latency_count[5] + latency_count[7] == 0) error("no following load was measured");
+      $display("core: %0d following loads issued one cycle behind on the same pipe",
+               exact_gap_issues);
+      if (exact_gap_issues == 0)
+        error("no following load issued one cycle behind, so the scenario was not exercised");
+    end
+  endfunction
+
+endmodule

@@ -1,0 +1,476 @@
+// Top-level testbench harness
+
+module flg_tb_top
+  import flg_pkg::*;
+  import flg_tb_pkg::*;
+#(
+    parameter int LQ_ENTRIES = 72,
+    parameter int SQ_ENTRIES = 48,
+    parameter int MSHR_COUNT = 16,
+    parameter int L1_WAYS = 8
+);
+
+  localparam int LqIndexWidth = $clog2(LQ_ENTRIES);
+  localparam int SqIndexWidth = $clog2(SQ_ENTRIES);
+  localparam int LqCountWidth = $clog2(LQ_ENTRIES + 1);
+  localparam int SqCountWidth = $clog2(SQ_ENTRIES + 1);
+  localparam int MshrCountWidth = $clog2(MAX_MSHRS + 1);
+
+  logic                                                  clk;
+  logic                                                  rst;
+  longint                                                cycle;
+
+  // Dispatch
+  logic                                                  dispatch_ready;
+  logic   [    DISPATCH_WIDTH-1:0]                       dispatch_valid;
+  logic   [    DISPATCH_WIDTH-1:0][      KIND_WIDTH-1:0] dispatch_kind;
+  logic   [    DISPATCH_WIDTH-1:0][    ROB_ID_WIDTH-1:0] dispatch_rob_id;
+  logic   [    DISPATCH_WIDTH-1:0][      DEST_WIDTH-1:0] dispatch_dest;
+  logic   [    DISPATCH_WIDTH-1:0][      SIZE_WIDTH-1:0] dispatch_size;
+  logic   [    DISPATCH_WIDTH-1:0]                       dispatch_unsigned;
+  logic   [    DISPATCH_WIDTH-1:0][    AMO_OP_WIDTH-1:0] dispatch_amo_op;
+  logic   [    DISPATCH_WIDTH-1:0]                       dispatch_aq;
+  logic   [    DISPATCH_WIDTH-1:0]                       dispatch_rl;
+  logic   [    DISPATCH_WIDTH-1:0][ FENCE_SET_WIDTH-1:0] dispatch_fence_pred;
+  logic   [    DISPATCH_WIDTH-1:0][ FENCE_SET_WIDTH-1:0] dispatch_fence_succ;
+  logic   [    DISPATCH_WIDTH-1:0]                       dispatch_fence_tso;
+  logic   [        LqIndexWidth:0]                       lq_tail;
+  logic   [      LqCountWidth-1:0]                       lq_free_count;
+  logic   [        SqIndexWidth:0]                       sq_tail;
+  logic   [      SqCountWidth-1:0]                       sq_free_count;
+
+  // Issue
+  logic   [        LOAD_PIPES-1:0]                       ld_issue_valid;
+  logic   [        LOAD_PIPES-1:0]                       ld_issue_ready;
+  logic   [        LOAD_PIPES-1:0][    LqIndexWidth-1:0] ld_issue_lq_index;
+  logic   [        LOAD_PIPES-1:0][            XLEN-1:0] ld_issue_base;
+  logic   [        LOAD_PIPES-1:0][OFFSET_IMM_WIDTH-1:0] ld_issue_offset;
+  logic                                                  sta_issue_valid;
+  logic                                                  sta_issue_ready;
+  logic   [      SqIndexWidth-1:0]                       sta_issue_sq_index;
+  logic   [              XLEN-1:0]                       sta_issue_base;
+  logic   [  OFFSET_IMM_WIDTH-1:0]                       sta_issue_offset;
+  logic                                                  std_issue_valid;
+  logic                                                  std_issue_ready;
+  logic   [      SqIndexWidth-1:0]                       std_issue_sq_index;
+  logic   [              XLEN-1:0]                       std_issue_data;
+
+  // Writeback, completion, wakeup
+  logic   [        LOAD_PIPES-1:0]                       wb_valid;
+  logic   [        LOAD_PIPES-1:0][    LqIndexWidth-1:0] wb_lq_index;
+  logic   [        LOAD_PIPES-1:0][    ROB_ID_WIDTH-1:0] wb_rob_id;
+  logic   [        LOAD_PIPES-1:0][      DEST_WIDTH-1:0] wb_dest;
+  logic   [        LOAD_PIPES-1:0][            XLEN-1:0] wb_data;
+  logic   [        LOAD_PIPES-1:0]                       wb_exception;
+  logic   [        LOAD_PIPES-1:0][     CAUSE_WIDTH-1:0] wb_cause;
+  logic   [        LOAD_PIPES-1:0][            XLEN-1:0] wb_tval;
+  logic                                                  st_done_valid;
+  logic   [      SqIndexWidth-1:0]                       st_done_sq_index;
+  logic   [      ROB_ID_WIDTH-1:0]                       st_done_rob_id;
+  logic                                                  st_done_exception;
+  logic   [       CAUSE_WIDTH-1:0]                       st_done_cause;
+  logic   [              XLEN-1:0]                       st_done_tval;
+  logic   [        LOAD_PIPES-1:0]                       wakeup_valid;
+  logic   [        LOAD_PIPES-1:0][      DEST_WIDTH-1:0] wakeup_dest;
+  logic   [        LOAD_PIPES-1:0]                       cancel_valid;
+  logic   [        LOAD_PIPES-1:0][      DEST_WIDTH-1:0] cancel_dest;
+
+  // Commit and flush
+  logic   [COMMIT_COUNT_WIDTH-1:0]                       commit_lq_count;
+  logic   [COMMIT_COUNT_WIDTH-1:0]                       commit_sq_count;
+  logic   [      ROB_ID_WIDTH-1:0]                       oldest_rob_id;
+  logic                                                  flush_valid;
+  logic   [      ROB_ID_WIDTH-1:0]                       flush_rob_id;
+  logic   [        LqIndexWidth:0]                       flush_lq_tail;
+  logic   [        SqIndexWidth:0]                       flush_sq_tail;
+  logic                                                  flush_req_valid;
+  logic   [      ROB_ID_WIDTH-1:0]                       flush_req_rob_id;
+  logic                                                  flush_req_younger_only;
+  logic                                                  nonspec_busy;
+
+  // Translation state and CSR port
+  logic   [        PRIV_WIDTH-1:0]                       priv;
+  logic   [   SATP_MODE_WIDTH-1:0]                       satp_mode;
+  logic   [        ASID_WIDTH-1:0]                       satp_asid;
+  logic                                                  status_sum;
+  logic                                                  status_mxr;
+  logic                                                  status_mprv;
+  logic   [        PRIV_WIDTH-1:0]                       status_mpp;
+  logic                                                  csr_valid;
+  logic                                                  csr_write;
+  logic   [    CSR_ADDR_WIDTH-1:0]                       csr_addr;
+  logic   [              XLEN-1:0]                       csr_wdata;
+  logic                                                  csr_resp_valid;
+  logic   [              XLEN-1:0]                       csr_resp_rdata;
+  logic                                                  csr_resp_error;
+
+  // L2 TLB
+  logic                                                  ptw_req_valid;
+  logic                                                  ptw_req_ready;
+  logic   [DTLB_MISS_ID_WIDTH-1:0]                       ptw_req_id;
+  logic   [         VPN_WIDTH-1:0]                       ptw_req_vpn;
+  logic   [        ASID_WIDTH-1:0]                       ptw_req_asid;
+  logic                                                  ptw_resp_valid;
+  logic   [DTLB_MISS_ID_WIDTH-1:0]                       ptw_resp_id;
+  logic   [         PPN_WIDTH-1:0]                       ptw_resp_ppn;
+  logic   [  PAGE_LEVEL_WIDTH-1:0]                       ptw_resp_level;
+  logic   [   PTE_FLAGS_WIDTH-1:0]                       ptw_resp_flags;
+  logic                                                  ptw_resp_page_fault;
+  logic                                                  ptw_resp_access_fault;
+  logic                                                  sfence_req_valid;
+  logic                                                  sfence_req_ready;
+  logic                                                  sfence_req_has_vaddr;
+  logic   [         VPN_WIDTH-1:0]                       sfence_req_vpn;
+  logic                                                  sfence_req_has_asid;
+  logic   [        ASID_WIDTH-1:0]                       sfence_req_asid;
+  logic                                                  sfence_done;
+
+  // Coherence channels
+  logic                                                  creq_valid;
+  logic                                                  creq_ready;
+  logic   [  REQ_OPCODE_WIDTH-1:0]                       creq_opcode;
+  logic   [      COH_ID_WIDTH-1:0]                       creq_id;
+  logic   [          PA_WIDTH-1:0]                       creq_addr;
+  logic                                                  creq_beat;
+  logic   [        BEAT_WIDTH-1:0]                       creq_data;
+  logic   [        BEAT_BYTES-1:0]                       creq_mask;
+  logic                                                  cresp_valid;
+  logic                                                  cresp_ready;
+  logic   [ RESP_OPCODE_WIDTH-1:0]                       cresp_opcode;
+  logic   [      COH_ID_WIDTH-1:0]                       cresp_id;
+  logic                                                  cresp_beat;
+  logic   [        BEAT_WIDTH-1:0]                       cresp_data;
+  logic                                                  cresp_error;
+  logic                                                  snp_valid;
+  logic                                                  snp_ready;
+  logic   [SNOOP_OPCODE_WIDTH-1:0]                       snp_opcode;
+  logic   [          PA_WIDTH-1:0]                       snp_addr;
+  logic                                                  srsp_valid;
+  logic                                                  srsp_ready;
+  logic   [SRESP_OPCODE_WIDTH-1:0]                       srsp_opcode;
+  logic   [      COH_ID_WIDTH-1:0]                       srsp_id;
+  logic   [          PA_WIDTH-1:0]                       srsp_addr;
+  logic                                                  srsp_beat;
+  logic   [        BEAT_WIDTH-1:0]                       srsp_data;
+  logic                                                  l2_srsp_valid;
+  logic                                                  l2_srsp_ready;
+  logic                                                  srsp_open;
+  int                                                    srsp_closed_cycles;
+
+  // Events
+  logic   [        LOAD_PIPES-1:0]                       evt_load_issue;
+  logic   [        LOAD_PIPES-1:0]                       evt_load_complete;
+  logic   [        LOAD_PIPES-1:0]                       evt_load_replay;
+  logic   [        LOAD_PIPES-1:0]                       evt_bank_conflict;
+  logic   [        LOAD_PIPES-1:0]                       evt_way_mispredict;
+  logic   [        LOAD_PIPES-1:0]                       evt_dtlb_miss;
+  logic   [        LOAD_PIPES-1:0]                       evt_l1_miss;
+  logic   [                   2:0]                       evt_data_way_reads;
+  logic   [    MshrCountWidth-1:0]                       evt_mshr_busy;
+  logic                                                  evt_snoop;
+  logic                                                  evt_lq_full_search;
+  logic                                                  evt_store_error;
+
+  logic                                                  finished;
+
+  flg_lsu #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .MSHR_COUNT(MSHR_COUNT),
+      .L1_WAYS(L1_WAYS)
+  ) dut (
+      .*
+  );
+
+  flg_tb_core #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) core (
+      .*
+  );
+
+  flg_l2tlb_model l2tlb (.*);
+
+  flg_l2_model #(
+      .NUM_HARTS(1)
+  ) l2 (
+      .clk(clk),
+      .rst(rst),
+      .creq_valid(creq_valid),
+      .creq_ready(creq_ready),
+      .creq_opcode(creq_opcode),
+      .creq_id(creq_id),
+      .creq_addr(creq_addr),
+      .creq_beat(creq_beat),
+      .creq_data(creq_data),
+      .creq_mask(creq_mask),
+      .cresp_valid(cresp_valid),
+      .cresp_ready(cresp_ready),
+      .cresp_opcode(cresp_opcode),
+      .cresp_id(cresp_id),
+      .cresp_beat(cresp_beat),
+      .cresp_data(cresp_data),
+      .cresp_error(cresp_error),
+      .snp_valid(snp_valid),
+      .snp_ready(snp_ready),
+      .snp_opcode(snp_opcode),
+      .snp_addr(snp_addr),
+      .srsp_valid(l2_srsp_valid),
+      .srsp_ready(l2_srsp_ready),
+      .srsp_opcode(srsp_opcode),
+      .srsp_id(srsp_id),
+      .srsp_addr(srsp_addr),
+      .srsp_beat(srsp_beat),
+      .srsp_data(srsp_data)
+  );
+
+  // Close the snoop response channel now and then, for a bounded time
+  assign srsp_ready = l2_srsp_ready && srsp_open;
+  assign l2_srsp_valid = srsp_valid && srsp_open;
+
+  always @(negedge clk) begin
+    if (env == null || srsp_closed_cycles >= 8 || !chance(env.knobs.srsp_stall_pct)) begin
+      srsp_open = 1'b1;
+      srsp_closed_cycles = 0;
+    end else begin
+      srsp_open = 1'b0;
+      srsp_closed_cycles++;
+    end
+  end
+
+  initial begin
+    clk = 1'b0;
+    rst = 1'b1;
+    forever #5 clk = ~clk;
+  end
+
+  // Event totals
+  longint loads_issued;
+  longint loads_completed;
+  longint replays;
+  longint bank_conflicts;
+  longint mispredicts;
+  longint dtlb_misses;
+  longint l1_misses;
+  longint way_reads;
+  longint snoops;
+  longint full_searches;
+  longint store_errors;
+  longint busy_mshr_cycles;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst) begin
+      loads_issued <= loads_issued + $countones(evt_load_issue);
+      loads_completed <= loads_completed + $countones(evt_load_complete);
+      replays <= replays + $countones(evt_load_replay);
+      bank_conflicts <= bank_conflicts + $countones(evt_bank_conflict);
+      mispredicts <= mispredicts + $countones(evt_way_mispredict);
+      dtlb_misses <= dtlb_misses + $countones(evt_dtlb_miss);
+      l1_misses <= l1_misses + $countones(evt_l1_miss);
+      way_reads <= way_reads + longint'(evt_data_way_reads);
+      snoops <= snoops + longint'(evt_snoop);
+      full_searches <= full_searches + longint'(evt_lq_full_search);
+      store_errors <= store_errors + longint'(evt_store_error);
+      busy_mshr_cycles <= busy_mshr_cycles + longint'(evt_mshr_busy);
+    end
+  end
+
+  function automatic knobs_t read_knobs();
+    knobs_t knobs;
+    knobs = '{test: "load_random", default: 0};
+    knobs.seed = 1;
+    knobs.ops = 400;
+    knobs.mode = 1;
+    knobs.priv = 1;
+    knobs.load_pct = 100;
+    knobs.lines = 24;
+    knobs.issue_delay = 6;
+    knobs.data_delay = 6;
+    knobs.dispatch_pct = 70;
+    knobs.width = 3;
+    knobs.ptw_ready_pct = 100;
+    knobs.sfence_ready_pct = 100;
+    knobs.ptw_latency_min = 2;
+    knobs.ptw_latency_max = 12;
+    knobs.sfence_delay_min = 1;
+    knobs.sfence_delay_max = 8;
+    knobs.l2_latency = 20;
+    knobs.max_cycles = 200000;
+    void'($value$plusargs("test=%s", knobs.test));
+    void'($value$plusargs("seed=%d", knobs.seed));
+    void'($value$plusargs("ops=%d", knobs.ops));
+    void'($value$plusargs("mode=%d", knobs.mode));
+    void'($value$plusargs("priv=%d", knobs.priv));
+    void'($value$plusargs("sum=%d", knobs.sum));
+    void'($value$plusargs("mxr=%d", knobs.mxr));
+    void'($value$plusargs("store_pct=%d", knobs.store_pct));
+    void'($value$plusargs("fence_pct=%d", knobs.fence_pct));
+    void'($value$plusargs("sfence_pct=%d", knobs.sfence_pct));
+    void'($value$plusargs("fault_pct=%d", knobs.fault_pct));
+    void'($value$plusargs("misalign_pct=%d", knobs.misalign_pct));
+    void'($value$plusargs("lines=%d", knobs.lines));
+    void'($value$plusargs("set_focus=%d", knobs.set_focus));
+    void'($value$plusargs("flush_rate=%d", knobs.flush_rate));
+    void'($value$plusargs("issue_delay=%d", knobs.issue_delay));
+    void'($value$plusargs("data_delay=%d", knobs.data_delay));
+    void'($value$plusargs("dispatch_pct=%d", knobs.dispatch_pct));
+    void'($value$plusargs("width=%d", knobs.width));
+    void'($value$plusargs("rob_gap=%d", knobs.rob_gap));
+    void'($value$plusargs("ptw_ready_pct=%d", knobs.ptw_ready_pct));
+    void'($value$plusargs("sfence_ready_pct=%d", knobs.sfence_ready_pct));
+    void'($value$plusargs("ptw_latency_min=%d", knobs.ptw_latency_min));
+    void'($value$plusargs("ptw_latency_max=%d", knobs.ptw_latency_max));
+    void'($value$plusargs("ptw_in_order=%d", knobs.ptw_in_order));
+    void'($value$plusargs("sfence_delay_min=%d", knobs.sfence_delay_min));
+    void'($value$plusargs("sfence_delay_max=%d", knobs.sfence_delay_max));
+    void'($value$plusargs("creq_ready_pct=%d", knobs.creq_ready_pct));
+    void'($value$plusargs("resp_gap_pct=%d", knobs.resp_gap_pct));
+    void'($value$plusargs("srsp_stall_pct=%d", knobs.srsp_stall_pct));
+    void'($value$plusargs("snoop_gap_pct=%d", knobs.snoop_gap_pct));
+    void'($value$plusargs("agent_rate=%d", knobs.agent_rate));
+    void'($value$plusargs("l2_latency=%d", knobs.l2_latency));
+    void'($value$plusargs("reset_at=%d", knobs.reset_at));
+    void'($value$plusargs("reset_count=%d", knobs.reset_count));
+    void'($value$plusargs("max_cycles=%d", knobs.max_cycles));
+    void'($value$plusargs("waypred_off=%d", knobs.waypred_off));
+    if (knobs.creq_ready_pct == 0) knobs.creq_ready_pct = 100;
+    return knobs;
+  endfunction
+
+  // Copy the reference memory into the L2 for every line a workload can touch
+  task automatic load_l2_memory();
+    logic [2*BEAT_WIDTH-1:0] line_data;
+    foreach (env.workload.touched_lines[i]) begin
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        line_data[8*b+:8] = env.reference.read_byte(env.workload.touched_lines[i] + PA_WIDTH'(b));
+      end
+      l2.backdoor_write_line(env.workload.touched_lines[i][PA_WIDTH-1:LINE_OFFSET_WIDTH],
+                             line_data);
+    end
+  endtask
+
+  task automatic reset_cycles(int count);
+    @(posedge clk);
+    rst <= 1'b1;
+    repeat (count) @(posedge clk);
+    load_l2_memory();
+    rst <= 1'b0;
+  endtask
+
+  function automatic void finish_run(string reason);
+    core.summarize();
+    $display(
+        "events: %0d load passes, %0d completions, %0d replays, %0d bank conflicts, %0d way mispredicts",
+        loads_issued, loads_completed, replays, bank_conflicts, mispredicts);
+    $display(
+        "events: %0d DTLB misses, %0d L1 misses, %0d snoops, %0d full LQ searches, %0d store errors",
+        dtlb_misses, l1_misses, snoops, full_searches, store_errors);
+    if (loads_completed > 0) begin
+      $display("data-way reads per completed load: %0.3f",
+               real'(way_reads) / real'(loads_completed));
+    end
+    $display("l2tlb: %0d requests, %0d answers, %0d stale, %0d across a fence, %0d fences",
+             l2tlb.requests, l2tlb.answers, l2tlb.stale_answers, l2tlb.answers_across_fence,
+             l2tlb.fences);
+    $display("l2: %0d gets, %0d puts, %0d snoops", l2.gets_served, l2.puts_served, l2.snoops_sent);
+    if (l2tlb.errors > 0) env.error($sformatf("%0d L2 TLB port errors", l2tlb.errors));
+    if (l2.protocol_errors > 0)
+      env.error($sformatf("%0d coherence protocol errors", l2.protocol_errors));
+    if (env.workload.expect_miss_across && l2tlb.answers_across_fence == 0) begin
+      env.error(
+          "no L2 TLB answer was outstanding across a fence, so the scenario was not exercised");
+    end
+    if (env.workload.expect_stale_answer && l2tlb.stale_answers == 0) begin
+      env.error("the L2 TLB never gave a stale answer, so the scenario was not exercised");
+    end
+    env.cycle = cycle;
+    if (reason != "") env.error(reason);
+    if (env.errors == 0) $display("RESULT PASS %s after %0d cycles", env.knobs.test, cycle);
+    else
+      $display(
+          "RESULT FAIL %s with %0d errors after %0d cycles", env.knobs.test, env.errors, cycle
+      );
+    $finish;
+  endfunction
+
+  // Run one test
+  initial begin
+    knobs_t knobs;
+    longint idle_since;
+    int last_committed;
+    knobs = read_knobs();
+    void'($urandom(knobs.seed));
+    $display("test %s seed %0d, LQ %0d SQ %0d MSHR %0d ways %0d", knobs.test, knobs.seed,
+             LQ_ENTRIES, SQ_ENTRIES, MSHR_COUNT, L1_WAYS);
+    env = new(knobs);
+    $display("workload of %0d operations over %0d lines", env.workload.ops.size(),
+             env.workload.touched_lines.size());
+
+    // Configure the models
+    l2tlb.bind_tables(env.tables);
+    l2tlb.ready_pct = knobs.ptw_ready_pct;
+    l2tlb.sfence_ready_pct = knobs.sfence_ready_pct;
+    l2tlb.latency_min = knobs.ptw_latency_min;
+    l2tlb.latency_max = knobs.ptw_latency_max;
+    l2tlb.in_order = knobs.ptw_in_order != 0;
+    l2tlb.sfence_delay_min = knobs.sfence_delay_min;
+    l2tlb.sfence_delay_max = knobs.sfence_delay_max;
+    l2.latency = knobs.l2_latency;
+    l2.creq_stall_percent = 100 - knobs.creq_ready_pct;
+    l2.resp_gap_percent = knobs.resp_gap_pct;
+    l2.snoop_gap_percent = knobs.snoop_gap_pct;
+
+    // Other-agent traffic only reads, so memory stays what the reference model holds
+    l2.agent_per_mille = knobs.agent_rate;
+    l2.agent_write_percent = 0;
+    l2.agent_target = 0;
+    l2.agent_base = DATA_BASE;
+    l2.agent_lines = DATA_PAGES * 64;
+    l2.error_base = ERROR_BASE;
+    l2.error_limit = ERROR_LIMIT;
+    load_l2_memory();
+
+    reset_cycles(6);
+
+    // Prime the L2 TLB after its reset, which empties it
+    foreach (env.workload.prime_vpns[i])
+    l2tlb.prime(env.workload.prime_vpns[i][63:12], env.workload.ctx.asid);
+
+    // Reset again in the middle of traffic
+    fork
+      begin
+        for (int i = 0; i < knobs.reset_count; i++) begin
+          repeat (knobs.reset_at + urange(0, knobs.reset_at)) @(posedge clk);
+          if (finished) break;
+          $display("[%0d] reset in mid-traffic", cycle);
+          reset_cycles(urange(1, 5));
+        end
+      end
+    join_none
+
+    // Watchdogs
+    idle_since = 0;
+    last_committed = 0;
+    forever begin
+      @(posedge clk);
+      if (finished) begin
+        repeat (40) @(posedge clk);
+        if (wb_valid != 0 || st_done_valid || flush_req_valid)
+          env.error("output activity after the workload ended");
+        finish_run("");
+      end
+      if (core.committed_ops != last_committed) begin
+        last_committed = core.committed_ops;
+        idle_since = cycle;
+      end
+      if (cycle > longint'(knobs.max_cycles)) finish_run("watchdog: cycle limit reached");
+      if (cycle - idle_since > 10000) begin
+        if (core.rob.size() > 0)
+          $display("oldest in flight: %s done %0d", core.describe(0), core.rob[0].done);
+        finish_run("watchdog: nothing committed for 10000 cycles");
+      end
+    end
+  end
+
+endmodule
