@@ -1,0 +1,31 @@
+# Flagler-LSU build targets
+
+SHELL := /bin/bash
+export TMPDIR := /tmp
+
+.PHONY: all lint test elab ci model synth mutants clean
+
+all: lint test elab
+
+lint:
+	scripts/lint.sh
+
+test:
+	python3 dv/run_tests.py
+
+elab:
+	scripts/elab.sh
+
+ci: lint elab test
+
+model:
+	models/run_models.sh
+
+synth:
+	syn/run_synth.sh
+
+mutants:
+	python3 scripts/mutants.py run
+
+clean:
+	rm -rf build
