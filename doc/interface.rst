@@ -307,7 +307,9 @@ Store-address and store-data issue
      - Store data, in the low bytes for narrow stores
 
 The address and the data of a store may be issued in either order, each exactly
-once.
+once. For SFENCE.VMA the core must issue rs1 when ``dispatch_fence_pred[0]`` was
+set and rs2 when ``dispatch_fence_pred[1]`` was set. An x0 operand may be issued
+or not, but never after the SFENCE.VMA has completed.
 
 Load writeback
 ~~~~~~~~~~~~~~
@@ -391,7 +393,8 @@ Store completion
      - Faulting virtual address
 
 A store reports completion in the fourth cycle after its address issue, with any
-fault. A fence, FENCE.I or SFENCE.VMA reports completion when it has finished.
+fault, or later when its address misses in the DTLB (the store-address pipe then
+holds the store, keeps ``sta_issue_ready`` low and retries the lookup). A fence, FENCE.I or SFENCE.VMA reports completion when it has finished.
 The core commits a store only after its completion and its data issue, and
 commits the other SQ kinds after their completion.
 
@@ -845,7 +848,10 @@ a replayed load takes the same stages.
      - t+4 with the exception
 
 A cancel in cycle c revokes the wakeup of cycle c-1 on the same pipe and nothing
-else. A wakeup in the same cycle as a cancel is a new wakeup. On a way
+else. A mispredicted load whose forwarding check ends in a wait (its older store
+has no data yet) is re-woken in t+3 and cancelled again in t+4. A cancel can
+still appear for a load discarded by a flush in the same cycle, and the core
+ignores it. A wakeup in the same cycle as a cancel is a new wakeup. On a way
 mispredict the pipe cancels the load in its own TLB stage (the load issued in
 t+1) in every case, so the mispredicted load and that load never compete for the
 writeback slot. The cancelled load replays. A writeback can come without a
@@ -909,7 +915,10 @@ land on a reallocated MSHR.
 Faults
 ------
 
-Faults are precise. A faulting access sends no request outside the block.
+Faults are precise. A faulting access sends no request outside the block. When
+several faults apply, the address-misaligned exception is reported first, then
+the non-canonical page fault or the bare-mode access fault, then the faults
+found by translation.
 
 .. list-table::
    :header-rows: 1
@@ -944,8 +953,11 @@ Translation
 
 The DTLB holds 48 translations of 4 KiB, 2 MiB and 1 GiB pages, tagged with
 the ASID or marked global. It sends up to four misses to the L2 TLB. Misses to
-the same page share one request, and later loads that hit go ahead of the
-misses.
+the same 4 KiB page share one request, and later loads that hit go ahead of the
+misses. Misses share a request only when they fall in the same 4 KiB page. A
+translation becomes usable two cycles after ``ptw_resp_valid``. A faulting
+answer installs nothing. It is kept for the next access to that page, which
+takes the fault, and is dropped after 64 cycles if no access claims it.
 
 SFENCE.VMA executes when it is the oldest operation and the store buffer is
 empty. The block forwards it to the L2 TLB and waits for ``sfence_done``. In the
