@@ -1,0 +1,325 @@
+// Store buffer checker
+
+module flg_sb_checker
+  import flg_pkg::*;
+(
+    input logic clk,
+    input logic rst,
+
+    input logic [        SB_ENTRIES-1:0]                      entry_valid,
+    input logic [        SB_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] entry_line,
+    input logic [        SB_ENTRIES-1:0][      SET_WIDTH-1:0] entry_set,
+    input logic [        SB_ENTRIES-1:0][      WAY_WIDTH-1:0] entry_way,
+    input logic [        SB_ENTRIES-1:0]                      owned,
+    input logic [        SB_ENTRIES-1:0]                      alloc_onehot,
+    input logic [        SB_ENTRIES-1:0]                      coalesce_hit,
+    input logic [        SB_ENTRIES-1:0]                      drain_pick,
+    input logic [        SB_ENTRIES-1:0]                      retire,
+    input logic                                               push_alloc,
+    input logic                                               push_coalesce,
+    input logic                                               push_valid,
+    input logic                                               epoch_start,
+    input logic                                               write_fire,
+    input logic                                               merge_fire,
+    input logic                                               merge_read_valid,
+    input logic                                               merge_write_valid,
+    input logic                                               probe_fire,
+    input logic [        SB_ENTRIES-1:0]                      probe_pick,
+    input logic                                               probe_answer,
+    input logic [        SB_ENTRIES-1:0]                      waiting_entries,
+    input logic                                               getm_fire,
+    input logic [   LINE_ADDR_WIDTH-1:0]                      getm_line,
+    input logic                                               probe_owned,
+    input logic [$clog2(SB_ENTRIES)-1:0]                      probe_index,
+
+    input logic                       dc_write_valid,
+    input logic                       dc_write_ready,
+    input logic                       dc_merge_resp_valid,
+    input logic                       dc_probe_resp_hit,
+    input logic [      SET_WIDTH-1:0] dc_probe_resp_set,
+    input logic [      WAY_WIDTH-1:0] dc_probe_resp_way,
+    input logic [                2:0] dc_probe_resp_state,
+    input logic                       coh_grant_valid,
+    input logic                       coh_grant_error,
+    input logic [LINE_ADDR_WIDTH-1:0] coh_grant_line,
+    input logic [      SET_WIDTH-1:0] coh_grant_set,
+    input logic [      WAY_WIDTH-1:0] coh_grant_way,
+    input logic                       coh_lost_valid,
+    input logic [LINE_ADDR_WIDTH-1:0] coh_lost_line
+);
+
+  // Shadow epoch, allocation order and E/M state per entry
+  int unsigned epoch;
+  int unsigned alloc_count;
+  int unsigned entry_epoch[SB_ENTRIES];
+  int unsigned entry_sequence[SB_ENTRIES];
+  bit held_em[logic [LINE_ADDR_WIDTH-1:0]];
+  logic [SET_WIDTH+WAY_WIDTH-1:0] held_place[logic [LINE_ADDR_WIDTH-1:0]];
+  logic merge_resp_seen;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      epoch <= 0;
+      alloc_count <= 0;
+      merge_resp_seen <= 1'b0;
+    end else begin
+      if (epoch_start) epoch <= epoch + 1;
+      if (push_alloc) alloc_count <= alloc_count + 1;
+      for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+        if (push_alloc && alloc_onehot[entry]) begin
+          entry_epoch[entry] <= epoch;
+          entry_sequence[entry] <= alloc_count;
+        end
+      end
+      if (merge_fire) merge_resp_seen <= 1'b0;
+      else if (dc_merge_resp_valid) merge_resp_seen <= 1'b1;
+    end
+  end
+
+  // Ownership comes only from an E or M probe answer or a clean grant
+  always_ff @(posedge clk) begin
+    if (!rst && probe_answer && probe_owned)
+      assert (dc_probe_resp_hit && (dc_probe_resp_state == LINE_EXCLUSIVE ||
+                                    dc_probe_resp_state == LINE_MODIFIED))
+      else
+        $error(
+            "store buffer took ownership from a probe that found the line in state %0d",
+            dc_probe_resp_state
+        );
+  end
+
+  logic [SB_ENTRIES-1:0] older_same_line;
+  logic                  drain_issue;
+
+  assign drain_issue = write_fire || merge_fire;
+
+  always_comb begin
+    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+      older_same_line[entry] = 1'b0;
+      for (int other = 0; other < SB_ENTRIES; other++)
+      if (entry_valid[other] && entry_line[other] == entry_line[entry] &&
+            entry_sequence[other] < entry_sequence[entry])
+        older_same_line[entry] = 1'b1;
+    end
+  end
+
+  // One GetM at a time for a line
+  always_ff @(posedge clk) begin
+    if (!rst && getm_fire)
+      for (int entry = 0; entry < SB_ENTRIES; entry++)
+      assert (!(waiting_entries[entry] && entry_line[entry] == getm_line))
+      else $error("second GetM for line %h while entry %0d waits for a grant", getm_line, entry);
+  end
+
+  // Drain only from the oldest epoch in the buffer
+  always_ff @(posedge clk) begin
+    if (!rst && drain_issue)
+      for (int entry = 0; entry < SB_ENTRIES; entry++)
+      if (drain_pick[entry])
+        for (int other = 0; other < SB_ENTRIES; other++)
+        assert (!(entry_valid[other] && entry_epoch[other] < entry_epoch[entry]))
+        else
+          $error(
+              "entry %0d of epoch %0d drained ahead of entry %0d of epoch %0d",
+              entry,
+              entry_epoch[entry],
+              other,
+              entry_epoch[other]
+          );
+  end
+
+  // Drain only owned lines, never one just lost
+  property drain_owned_p;
+    @(posedge clk) disable iff (rst) drain_issue |-> (drain_pick & owned) == drain_pick && $onehot(
+        drain_pick
+    ) && !(coh_lost_valid && coh_lost_line == entry_line[$clog2(
+        drain_pick
+    )]);
+  endproperty
+  assert property (drain_owned_p)
+  else $error("store buffer drained an entry it does not own");
+
+  // Same-line entries drain in program order
+  property drain_order_p;
+    @(posedge clk) disable iff (rst) drain_issue |-> (drain_pick & older_same_line) == '0;
+  endproperty
+  assert property (drain_order_p)
+  else $error("store buffer drained a line ahead of an older entry for it");
+
+  // No coalescing across an epoch, and only into the youngest entry of the line
+  always_ff @(posedge clk) begin
+    if (!rst && push_coalesce) begin
+      for (int entry = 0; entry < SB_ENTRIES; entry++)
+      if (coalesce_hit[entry]) begin
+        assert (entry_epoch[entry] == epoch)
+        else
+          $error(
+              "store coalesced into entry %0d of epoch %0d in epoch %0d",
+              entry,
+              entry_epoch[entry],
+              epoch
+          );
+        for (int other = 0; other < SB_ENTRIES; other++)
+        assert (!(entry_valid[other] && entry_line[other] == entry_line[entry] &&
+                      entry_sequence[other] > entry_sequence[entry]))
+        else $error("store coalesced into entry %0d behind a younger entry %0d", entry, other);
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (rst) $onehot0(coalesce_hit))
+  else $error("store matches two coalescing entries");
+
+  assert property (@(posedge clk) disable iff (rst) !(epoch_start && push_valid))
+  else $error("epoch change and store push in one cycle");
+
+  // The reserved write is taken, and its merge data came back in time
+  assert property (@(posedge clk) disable iff (rst) merge_write_valid |-> dc_write_ready)
+  else $error("reserved merge write refused");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   merge_write_valid |-> merge_resp_seen || dc_merge_resp_valid)
+  else $error("merge write without merge read data");
+
+  assert property (@(posedge clk) disable iff (rst) merge_read_valid |=> merge_write_valid)
+  else $error("merge read not followed by its write");
+
+  // Lanes are written only into lines held in E or M, at the set and way that hold them
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin
+    if (rst) begin
+      held_em.delete();
+      held_place.delete();
+    end else begin
+      if (drain_issue)
+        for (int entry = 0; entry < SB_ENTRIES; entry++)
+        if (drain_pick[entry]) begin
+          assert (held_em.exists(entry_line[entry]) && held_em[entry_line[entry]])
+          else $error("store buffer write to line %h not held in E or M", entry_line[entry]);
+          assert (!held_place.exists(
+              entry_line[entry]
+          ) || held_place[entry_line[entry]] == {entry_set[entry], entry_way[entry]})
+          else
+            $error(
+                "store buffer write for line %h to set %0d way %0d, which the line does not occupy",
+                entry_line[entry],
+                entry_set[entry],
+                entry_way[entry]
+            );
+        end
+      if (probe_answer && dc_probe_resp_hit &&
+          (dc_probe_resp_state == LINE_EXCLUSIVE || dc_probe_resp_state == LINE_MODIFIED)) begin
+        held_em[entry_line[probe_index]] = 1'b1;
+        held_place[entry_line[probe_index]] = {dc_probe_resp_set, dc_probe_resp_way};
+      end
+      if (coh_grant_valid && !coh_grant_error) begin
+        held_em[coh_grant_line] = 1'b1;
+        held_place[coh_grant_line] = {coh_grant_set, coh_grant_way};
+      end
+      if (coh_lost_valid) begin
+        held_em[coh_lost_line] = 1'b0;
+        held_place.delete(coh_lost_line);
+      end
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  assert property (@(posedge clk) disable iff (rst) $onehot0(retire))
+  else $error("two store buffer entries retired in one cycle");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   dc_write_valid |-> !(write_fire && merge_write_valid))
+  else $error("lane write collided with the reserved write");
+
+  // Count losses that meet a probe from its take to the cycle after its answer
+  logic        [LINE_ADDR_WIDTH-1:0] answer_line_q;
+  logic                              answer_owned_q;
+  int unsigned                       take_loss_count;
+  int unsigned                       answer_loss_count;
+  int unsigned                       after_loss_count;
+  int unsigned                       grant_loss_count;
+  int unsigned                       expected_races;
+
+  initial if (!$value$plusargs("sb_loss_races=%d", expected_races)) expected_races = 0;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      answer_owned_q    <= 1'b0;
+      take_loss_count   <= 0;
+      answer_loss_count <= 0;
+      after_loss_count  <= 0;
+      grant_loss_count  <= 0;
+    end else begin
+      answer_owned_q <= probe_answer && dc_probe_resp_hit &&
+          (dc_probe_resp_state == LINE_EXCLUSIVE || dc_probe_resp_state == LINE_MODIFIED);
+      answer_line_q <= entry_line[probe_index];
+      for (int entry = 0; entry < SB_ENTRIES; entry++)
+      if (probe_fire && probe_pick[entry] && coh_lost_valid && coh_lost_line == entry_line[entry])
+        take_loss_count <= take_loss_count + 1;
+      if (probe_answer && coh_lost_valid && coh_lost_line == entry_line[probe_index])
+        answer_loss_count <= answer_loss_count + 1;
+      if (answer_owned_q && coh_lost_valid && coh_lost_line == answer_line_q)
+        after_loss_count <= after_loss_count + 1;
+      if (coh_grant_valid && coh_lost_valid && coh_lost_line == coh_grant_line)
+        grant_loss_count <= grant_loss_count + 1;
+    end
+  end
+
+  // Report the counts, and fail a test that asked for these races and did not reach them
+  final begin
+    $display(
+        "sb checker: lines lost at probe take %0d, at answer %0d, after answer %0d, at grant %0d",
+        take_loss_count, answer_loss_count, after_loss_count, grant_loss_count);
+    if (take_loss_count + answer_loss_count + after_loss_count < expected_races)
+      $error(
+          "sb checker: %0d probe and loss races reached, %0d asked for",
+          take_loss_count + answer_loss_count + after_loss_count,
+          expected_races
+      );
+  end
+
+endmodule
+
+bind flg_sb flg_sb_checker u_sb_checker (
+    .clk                (clk),
+    .rst                (rst),
+    .entry_valid        (entry_valid),
+    .entry_line         (entry_line),
+    .entry_set          (entry_set),
+    .entry_way          (entry_way),
+    .owned              (owned),
+    .alloc_onehot       (alloc_onehot),
+    .coalesce_hit       (coalesce_hit),
+    .drain_pick         (drain_pick),
+    .retire             (retire),
+    .push_alloc         (push_alloc),
+    .push_coalesce      (push_coalesce),
+    .push_valid         (push_valid),
+    .epoch_start        (epoch_start),
+    .write_fire         (write_fire),
+    .merge_fire         (merge_fire),
+    .merge_read_valid   (merge_read_valid),
+    .merge_write_valid  (merge_write_valid),
+    .probe_fire         (probe_fire),
+    .probe_pick         (probe_pick),
+    .probe_answer       (probe_answer),
+    .waiting_entries    (waiting_entries),
+    .getm_fire          (getm_fire),
+    .getm_line          (coh.getm_line),
+    .probe_owned        (probe_owned),
+    .probe_index        (probe_index),
+    .dc_write_valid     (dc.write_valid),
+    .dc_write_ready     (dc.write_ready),
+    .dc_merge_resp_valid(dc.merge_resp_valid),
+    .dc_probe_resp_hit  (dc.probe_resp_hit),
+    .dc_probe_resp_set  (dc.probe_resp_set),
+    .dc_probe_resp_way  (dc.probe_resp_way),
+    .dc_probe_resp_state(dc.probe_resp_state),
+    .coh_grant_valid    (coh.grant_valid),
+    .coh_grant_error    (coh.grant_error),
+    .coh_grant_line     (coh.grant_line),
+    .coh_grant_set      (coh.grant_set),
+    .coh_grant_way      (coh.grant_way),
+    .coh_lost_valid     (coh.lost_valid),
+    .coh_lost_line      (coh.lost_line)
+);

@@ -1,0 +1,37 @@
+rtl/flg_pkg.sv
+rtl/flg_lsu_if.sv
+rtl/flg_agu.sv
+rtl/flg_bank_arb.sv
+rtl/flg_coh_arb.sv
+rtl/flg_dcache.sv
+rtl/flg_dcache_data.sv
+rtl/flg_dcache_probe.sv
+rtl/flg_dcache_state.sv
+rtl/flg_dcache_tags.sv
+rtl/flg_dtlb.sv
+rtl/flg_dtlb_miss.sv
+rtl/flg_fill_buffer.sv
+rtl/flg_load_pipe.sv
+rtl/flg_load_pipe_align.sv
+rtl/flg_lq.sv
+rtl/flg_lq_handover.sv
+rtl/flg_lq_outcome.sv
+rtl/flg_lq_pick.sv
+rtl/flg_lq_search.sv
+rtl/flg_lsu.sv
+rtl/flg_lsu_csr.sv
+rtl/flg_mshr.sv
+rtl/flg_mshr_alloc.sv
+rtl/flg_mshr_arb.sv
+rtl/flg_mshr_dc_arb.sv
+rtl/flg_mshr_entry.sv
+rtl/flg_plru.sv
+rtl/flg_ram_sp.sv
+rtl/flg_replay.sv
+rtl/flg_sb.sv
+rtl/flg_snoop.sv
+rtl/flg_sq.sv
+rtl/flg_sta_pipe.sv
+rtl/flg_stlf.sv
+rtl/flg_way_pred.sv
+rtl/flg_writeback.sv

@@ -1,0 +1,13 @@
+-f rtl/flg_lsu.f
+rtl/macros/fakeram7_256x32.sv
+rtl/macros/fakeram_256x128.sv
+rtl/macros/fakeram_256x64.sv
+rtl/macros/fakeram_32x46.sv
+rtl/checkers/flg_dcache_checker.sv
+rtl/checkers/flg_dtlb_checker.sv
+rtl/checkers/flg_load_pipe_checker.sv
+rtl/checkers/flg_lq_checker.sv
+rtl/checkers/flg_lsu_csr_checker.sv
+rtl/checkers/flg_mshr_checker.sv
+rtl/checkers/flg_sb_checker.sv
+rtl/checkers/flg_sq_checker.sv

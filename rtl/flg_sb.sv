@@ -1,0 +1,512 @@
+// Committed store buffer
+
+module flg_sb
+  import flg_pkg::*;
+#(
+    parameter int PROBE_BOUND = 8,
+    parameter int DRAIN_BOUND = 16,
+    localparam int LineBits = LINE_BYTES * 8,
+    localparam int SbIndexWidth = $clog2(SB_ENTRIES)
+) (
+    input logic clk,
+    input logic rst,
+
+    // Committed stores from the SQ head
+    input  logic                       push_valid,
+    output logic                       push_ready,
+    input  logic [WORD_ADDR_WIDTH-1:0] push_word,
+    input  logic [ BYTES_PER_WORD-1:0] push_byte_mask,
+    input  logic [     WORD_WIDTH-1:0] push_data,
+    input  logic                       push_va_bit,
+    input  logic                       epoch_start,
+    output logic                       empty,
+
+    // Forwarding view
+    output logic [SB_ENTRIES-1:0]                      fwd_valid,
+    output logic [SB_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] fwd_line,
+    output logic [SB_ENTRIES-1:0][     LINE_BYTES-1:0] fwd_byte_mask,
+    output logic [SB_ENTRIES-1:0][       LineBits-1:0] fwd_data,
+    output logic [SB_ENTRIES-1:0][     SB_ENTRIES-1:0] fwd_older,
+
+    flg_dc_store_if.store dc,
+    flg_sb_coh_if.sb      coh,
+
+    output logic evt_store_error
+);
+
+  localparam int ProbeCountWidth = $clog2(PROBE_BOUND + 1);
+  localparam int DrainCountWidth = $clog2(DRAIN_BOUND + 1);
+  localparam int LaneBytes = LANE_WIDTH / 8;
+  localparam int TagShift = PAGE_OFFSET_WIDTH - LINE_OFFSET_WIDTH;
+
+  typedef enum logic [2:0] {
+    SB_PROBE,
+    SB_PROBING,
+    SB_GETM,
+    SB_WAIT_GRANT,
+    SB_OWNED,
+    SB_LOST
+  } sb_state_e;
+
+  // Entry state
+  logic      [SB_ENTRIES-1:0]                      entry_valid;
+  sb_state_e [SB_ENTRIES-1:0]                      entry_state;
+  logic      [SB_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] entry_line;
+  logic      [SB_ENTRIES-1:0][      SET_WIDTH-1:0] entry_set;
+  logic      [SB_ENTRIES-1:0][      WAY_WIDTH-1:0] entry_way;
+  logic      [SB_ENTRIES-1:0][     LINE_BYTES-1:0] entry_byte_mask;
+  logic      [SB_ENTRIES-1:0][       LineBits-1:0] entry_data;
+  logic      [SB_ENTRIES-1:0][     DATA_BANKS-1:0] entry_bank_issued;
+  logic      [SB_ENTRIES-1:0]                      entry_current;
+  logic      [SB_ENTRIES-1:0]                      entry_barrier;
+  logic      [SB_ENTRIES-1:0]                      entry_granted;
+  logic      [SB_ENTRIES-1:0]                      entry_lost_seen;
+  logic      [SB_ENTRIES-1:0][     SB_ENTRIES-1:0] older;
+  logic      [SB_ENTRIES-1:0][     SB_ENTRIES-1:0] depends;
+  logic                                            barrier_pending;
+
+  function automatic logic [SB_ENTRIES-1:0] first_one(input logic [SB_ENTRIES-1:0] value);
+    return value & ~(value - 1'b1);
+  endfunction
+
+  function automatic logic [SbIndexWidth-1:0] encode(input logic [SB_ENTRIES-1:0] onehot);
+    logic [SbIndexWidth-1:0] index;
+    index = '0;
+    for (int entry = 0; entry < SB_ENTRIES; entry++)
+    if (onehot[entry]) index = index | SbIndexWidth'(entry);
+    return index;
+  endfunction
+
+  // Pick the oldest of a set of entries
+  function automatic logic [SB_ENTRIES-1:0] oldest_of(input logic [SB_ENTRIES-1:0] value);
+    logic [SB_ENTRIES-1:0] pick;
+    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+      pick[entry] = value[entry];
+      for (int other = 0; other < SB_ENTRIES; other++)
+      if (value[other] && older[other][entry]) pick[entry] = 1'b0;
+    end
+    return pick;
+  endfunction
+
+  logic [SB_ENTRIES-1:0] drain_pick;
+  logic [SB_ENTRIES-1:0] owned;
+
+  always_comb begin
+    for (int entry = 0; entry < SB_ENTRIES; entry++)
+    owned[entry] = entry_valid[entry] && entry_state[entry] == SB_OWNED;
+  end
+
+  // Find the entries that may drain
+  logic [SB_ENTRIES-1:0] has_older;
+  logic [SB_ENTRIES-1:0] blocked;
+  logic [SB_ENTRIES-1:0] eligible;
+  logic [SB_ENTRIES-1:0][DATA_BANKS-1:0] pending_banks;
+  logic [SB_ENTRIES-1:0] draining;
+
+  always_comb begin
+    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+      has_older[entry] = 1'b0;
+      for (int other = 0; other < SB_ENTRIES; other++)
+      if (entry_valid[other] && older[other][entry]) has_older[entry] = 1'b1;
+    end
+    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+      blocked[entry] = 1'b0;
+      for (int other = 0; other < SB_ENTRIES; other++)
+      if (entry_valid[other] && entry_barrier[other] && has_older[other] &&
+            (older[other][entry] || other == entry))
+        blocked[entry] = 1'b1;
+      eligible[entry] = entry_valid[entry] && !blocked[entry] &&
+          (depends[entry] & entry_valid) == '0;
+      for (int bank = 0; bank < DATA_BANKS; bank++)
+      pending_banks[entry][bank] = |entry_byte_mask[entry][BYTES_PER_WORD*bank+:BYTES_PER_WORD] &&
+            !entry_bank_issued[entry][bank];
+      draining[entry] = |entry_bank_issued[entry];
+    end
+  end
+
+  // Compare broadcast lines with every entry
+  logic [LINE_ADDR_WIDTH-1:0] push_line;
+  logic [   BANK_WIDTH-1:0] push_bank;
+  logic [SB_ENTRIES-1:0] push_line_hit;
+  logic [SB_ENTRIES-1:0] grant_hit;
+  logic [SB_ENTRIES-1:0] lost_hit;
+
+  assign push_line = push_word[WORD_ADDR_WIDTH-1:BANK_WIDTH];
+  assign push_bank = push_word[BANK_WIDTH-1:0];
+
+  always_comb begin
+    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+      push_line_hit[entry] = entry_valid[entry] && entry_line[entry] == push_line;
+      grant_hit[entry] = coh.grant_valid && entry_valid[entry] &&
+          entry_line[entry] == coh.grant_line;
+      lost_hit[entry] = coh.lost_valid && entry_valid[entry] && entry_line[entry] == coh.lost_line;
+    end
+  end
+
+  // Request ownership
+  logic [SB_ENTRIES-1:0] getm_pick;
+  logic                  getm_fire;
+  logic [SB_ENTRIES-1:0] getm_line_hit;
+
+  always_comb begin
+    logic [SB_ENTRIES-1:0] want;
+    for (int entry = 0; entry < SB_ENTRIES; entry++)
+    want[entry] = entry_valid[entry] && entry_state[entry] == SB_GETM;
+    getm_pick = oldest_of(want);
+    coh.getm_valid = !rst && |want;
+    coh.getm_line = '0;
+    coh.getm_set = '0;
+    for (int entry = 0; entry < SB_ENTRIES; entry++)
+    if (getm_pick[entry]) begin
+      coh.getm_line = coh.getm_line | entry_line[entry];
+      coh.getm_set  = coh.getm_set | entry_set[entry];
+    end
+    coh.getm_oldest = |(getm_pick & eligible);
+    getm_fire = coh.getm_valid && coh.getm_ready;
+    for (int entry = 0; entry < SB_ENTRIES; entry++)
+    getm_line_hit[entry] = entry_valid[entry] && entry_state[entry] == SB_GETM &&
+          entry_line[entry] == coh.getm_line;
+  end
+
+  // Coalesce or allocate
+  logic [SB_ENTRIES-1:0] coalesce_hit;
+  logic [SB_ENTRIES-1:0] alloc_onehot;
+  logic [SB_ENTRIES-1:0] owned_source;
+  logic                  push_fire;
+  logic                  push_coalesce;
+  logic                  push_alloc;
+  logic                  push_waiting;
+  logic [SB_ENTRIES-1:0] waiting_entries;
+  logic [SB_ENTRIES-1:0] still_waiting;
+
+  always_comb begin
+    // Merge only into the youngest entry of the line, and never into one that drains
+    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+      coalesce_hit[entry] = push_line_hit[entry] && entry_current[entry] && !draining[entry] &&
+          !drain_pick[entry] && (push_line_hit & older[entry]) == '0;
+      owned_source[entry] = push_line_hit[entry] && owned[entry] && !lost_hit[entry];
+      waiting_entries[entry] = entry_valid[entry] && entry_state[entry] == SB_WAIT_GRANT;
+    end
+
+    // Entries that a grant reaches this cycle stop waiting. After a grant with an error or a
+    // loss, an entry that joined their wait now would wait for a grant that never comes.
+    still_waiting = waiting_entries & ~grant_hit;
+    push_waiting  = |(push_line_hit & still_waiting) || (getm_fire && coh.getm_line == push_line);
+    alloc_onehot  = first_one(~entry_valid);
+    push_ready    = |coalesce_hit || |alloc_onehot;
+    push_fire     = push_valid && push_ready;
+    push_coalesce = push_fire && |coalesce_hit;
+    push_alloc    = push_fire && !(|coalesce_hit);
+  end
+
+  // Probe the tags
+  logic                       probe_busy;
+  logic [   SbIndexWidth-1:0] probe_index;
+  logic [ProbeCountWidth-1:0] probe_wait;
+  logic [     SB_ENTRIES-1:0] probe_pick;
+  logic                       probe_fire;
+  logic                       probe_answer;
+  logic                       probe_lost;
+  logic                       probe_owned;
+  logic                       probe_line_waiting;
+
+  always_comb begin
+    logic [SB_ENTRIES-1:0] want;
+    for (int entry = 0; entry < SB_ENTRIES; entry++)
+    want[entry] = entry_valid[entry] && entry_state[entry] == SB_PROBE && |pending_banks[entry];
+    probe_pick = oldest_of(want);
+    dc.probe_valid = !rst && |want && !probe_busy;
+    dc.probe_set = '0;
+    dc.probe_ptag = '0;
+    for (int entry = 0; entry < SB_ENTRIES; entry++)
+    if (probe_pick[entry]) begin
+      dc.probe_set  = dc.probe_set | entry_set[entry];
+      dc.probe_ptag = dc.probe_ptag | entry_line[entry][LINE_ADDR_WIDTH-1:TagShift];
+    end
+    dc.probe_urgent = probe_wait == ProbeCountWidth'(PROBE_BOUND);
+    probe_fire = dc.probe_valid && dc.probe_ready;
+
+    probe_answer = probe_busy && dc.probe_resp_valid && entry_valid[probe_index] &&
+        entry_state[probe_index] == SB_PROBING;
+    probe_lost = entry_lost_seen[probe_index] || lost_hit[probe_index];
+    probe_owned = dc.probe_resp_hit && !probe_lost &&
+        (dc.probe_resp_state == LINE_MODIFIED || dc.probe_resp_state == LINE_EXCLUSIVE);
+    probe_line_waiting = getm_fire && coh.getm_line == entry_line[probe_index];
+    for (int entry = 0; entry < SB_ENTRIES; entry++)
+    if (still_waiting[entry] && entry_line[entry] == entry_line[probe_index])
+      probe_line_waiting = 1'b1;
+  end
+
+  // Choose the next lane write
+  logic                       drain_any;
+  logic [   SbIndexWidth-1:0] drain_index;
+  logic [     BANK_WIDTH-1:0] drain_bank;
+  logic [ BYTES_PER_WORD-1:0] drain_byte_mask;
+  logic [     WORD_WIDTH-1:0] drain_data;
+  logic [ LANES_PER_BANK-1:0] drain_lanes;
+  logic                       drain_whole;
+  logic [DrainCountWidth-1:0] drain_wait;
+
+  always_comb begin
+    logic [SB_ENTRIES-1:0] want;
+    for (int entry = 0; entry < SB_ENTRIES; entry++)
+    want[entry] = eligible[entry] && owned[entry] && |pending_banks[entry] && !lost_hit[entry];
+    drain_pick  = oldest_of(want);
+    drain_any   = |want;
+    drain_index = encode(drain_pick);
+    drain_bank  = '0;
+    for (int bank = DATA_BANKS - 1; bank >= 0; bank--)
+    if (pending_banks[drain_index][bank]) drain_bank = BANK_WIDTH'(bank);
+    drain_byte_mask = entry_byte_mask[drain_index][BYTES_PER_WORD*drain_bank+:BYTES_PER_WORD];
+    drain_data = entry_data[drain_index][WORD_WIDTH*drain_bank+:WORD_WIDTH];
+    drain_whole = 1'b1;
+    for (int lane = 0; lane < LANES_PER_BANK; lane++) begin
+      drain_lanes[lane] = |drain_byte_mask[LaneBytes*lane+:LaneBytes];
+      if (drain_lanes[lane] && !(&drain_byte_mask[LaneBytes*lane+:LaneBytes])) drain_whole = 1'b0;
+    end
+  end
+
+  // Read for a merge and write two cycles later
+  logic                      merge_read_valid;
+  logic                      merge_write_valid;
+  logic [  SbIndexWidth-1:0] merge_index;
+  logic [    BANK_WIDTH-1:0] merge_bank;
+  logic [     SET_WIDTH-1:0] merge_set;
+  logic [     WAY_WIDTH-1:0] merge_way;
+  logic [LANES_PER_BANK-1:0] merge_lanes;
+  logic [BYTES_PER_WORD-1:0] merge_byte_mask;
+  logic [    WORD_WIDTH-1:0] merge_data;
+  logic                      merge_resp_held;
+  logic [    WORD_WIDTH-1:0] merge_resp_data;
+  logic [    WORD_WIDTH-1:0] merge_old_data;
+  logic [    WORD_WIDTH-1:0] merge_new_data;
+  logic                      merge_fire;
+  logic                      write_fire;
+  logic                      merge_write_fire;
+
+  always_comb begin
+    merge_old_data = merge_resp_held ? merge_resp_data : dc.merge_resp_data;
+    for (int b = 0; b < BYTES_PER_WORD; b++)
+    merge_new_data[8*b+:8] = merge_byte_mask[b] ? merge_data[8*b+:8] : merge_old_data[8*b+:8];
+  end
+
+  always_comb begin
+    dc.merge_valid = !rst && drain_any && !drain_whole && !merge_read_valid && !merge_write_valid;
+    dc.merge_set = entry_set[drain_index];
+    dc.merge_way = entry_way[drain_index];
+    dc.merge_bank = drain_bank;
+    dc.merge_urgent = drain_wait == DrainCountWidth'(DRAIN_BOUND);
+    merge_fire = dc.merge_valid && dc.merge_ready;
+
+    if (merge_write_valid) begin
+      dc.write_valid = !rst;
+      dc.write_set = merge_set;
+      dc.write_way = merge_way;
+      dc.write_bank = merge_bank;
+      dc.write_lane_mask = merge_lanes;
+      dc.write_data = merge_new_data;
+      dc.write_urgent = 1'b1;
+    end else begin
+      dc.write_valid = !rst && drain_any && drain_whole;
+      dc.write_set = entry_set[drain_index];
+      dc.write_way = entry_way[drain_index];
+      dc.write_bank = drain_bank;
+      dc.write_lane_mask = drain_lanes;
+      dc.write_data = drain_data;
+      dc.write_urgent = drain_wait == DrainCountWidth'(DRAIN_BOUND);
+    end
+    merge_write_fire = merge_write_valid && dc.write_ready;
+    write_fire = !merge_write_valid && dc.write_valid && dc.write_ready;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      merge_read_valid  <= 1'b0;
+      merge_write_valid <= 1'b0;
+      merge_resp_held   <= 1'b0;
+    end else begin
+      merge_read_valid <= merge_fire;
+      if (merge_read_valid) merge_write_valid <= 1'b1;
+      else if (merge_write_fire) merge_write_valid <= 1'b0;
+      if (merge_fire || merge_write_fire) merge_resp_held <= 1'b0;
+      else if (dc.merge_resp_valid && (merge_read_valid || merge_write_valid))
+        merge_resp_held <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (merge_fire) begin
+      merge_index     <= drain_index;
+      merge_bank      <= drain_bank;
+      merge_set       <= entry_set[drain_index];
+      merge_way       <= entry_way[drain_index];
+      merge_lanes     <= drain_lanes;
+      merge_byte_mask <= drain_byte_mask;
+      merge_data      <= drain_data;
+    end
+    if (dc.merge_resp_valid && (merge_read_valid || merge_write_valid) && !merge_resp_held)
+      merge_resp_data <= dc.merge_resp_data;
+  end
+
+  // Count the cycles a probe or lane write has waited
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      probe_wait <= '0;
+      drain_wait <= '0;
+    end else begin
+      if (!dc.probe_valid || probe_fire) probe_wait <= '0;
+      else if (probe_wait != ProbeCountWidth'(PROBE_BOUND)) probe_wait <= probe_wait + 1'b1;
+      if (!drain_any || merge_fire || write_fire) drain_wait <= '0;
+      else if (drain_wait != DrainCountWidth'(DRAIN_BOUND)) drain_wait <= drain_wait + 1'b1;
+    end
+  end
+
+  // Retire one finished entry a cycle, a cycle after its last write
+  logic [SB_ENTRIES-1:0] finished;
+  logic [SB_ENTRIES-1:0] retire;
+
+  always_comb begin
+    for (int entry = 0; entry < SB_ENTRIES; entry++)
+    finished[entry] = entry_valid[entry] && pending_banks[entry] == '0 &&
+          !((merge_read_valid || merge_write_valid) && merge_index == SbIndexWidth'(entry));
+    retire = first_one(finished);
+  end
+
+  always_comb begin
+    coh.used_valid = !rst && |(retire & entry_granted);
+    coh.used_line  = '0;
+    for (int entry = 0; entry < SB_ENTRIES; entry++)
+    if (retire[entry]) coh.used_line = coh.used_line | entry_line[entry];
+  end
+
+  // Drop waiting entries on a grant error
+  logic [SB_ENTRIES-1:0] entry_drop;
+  logic [SB_ENTRIES-1:0] first_for_line;
+
+  always_comb begin
+    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+      entry_drop[entry] = grant_hit[entry] && coh.grant_error &&
+          entry_state[entry] == SB_WAIT_GRANT;
+      first_for_line[entry] = (depends[entry] & entry_valid) == '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      entry_valid     <= '0;
+      probe_busy      <= 1'b0;
+      barrier_pending <= 1'b0;
+      evt_store_error <= 1'b0;
+    end else begin
+      evt_store_error <= coh.grant_valid && coh.grant_error;
+      if (probe_fire) probe_busy <= 1'b1;
+      else if (dc.probe_resp_valid) probe_busy <= 1'b0;
+      if (epoch_start) barrier_pending <= 1'b1;
+      else if (push_alloc) barrier_pending <= 1'b0;
+      for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+        if (retire[entry] || entry_drop[entry]) entry_valid[entry] <= 1'b0;
+        else if (push_alloc && alloc_onehot[entry]) entry_valid[entry] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (probe_fire) probe_index <= encode(probe_pick);
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+      // Track ownership
+      if (push_alloc && alloc_onehot[entry]) begin
+        if (coh.grant_valid && !coh.grant_error && coh.grant_line == push_line &&
+            !(coh.lost_valid && coh.lost_line == push_line)) begin
+          entry_state[entry] <= SB_OWNED;
+          entry_set[entry]   <= coh.grant_set;
+          entry_way[entry]   <= coh.grant_way;
+        end else if (|owned_source && !(coh.lost_valid && coh.lost_line == push_line)) begin
+          entry_state[entry] <= SB_OWNED;
+          entry_set[entry]   <= entry_set[encode(first_one(owned_source))];
+          entry_way[entry]   <= entry_way[encode(first_one(owned_source))];
+        end else begin
+          entry_state[entry] <= push_waiting ? SB_WAIT_GRANT : SB_PROBE;
+          entry_set[entry]   <= {push_va_bit, push_line[SET_WIDTH-2:0]};
+        end
+      end else if (entry_valid[entry]) begin
+        if (grant_hit[entry] && !coh.grant_error && entry_state[entry] != SB_OWNED) begin
+          entry_state[entry] <= lost_hit[entry] ? SB_LOST : SB_OWNED;
+          entry_set[entry]   <= coh.grant_set;
+          entry_way[entry]   <= coh.grant_way;
+        end else if (lost_hit[entry] && entry_state[entry] == SB_OWNED) begin
+          entry_state[entry] <= SB_LOST;
+        end else if (probe_answer && probe_index == SbIndexWidth'(entry)) begin
+          if (probe_owned) begin
+            entry_state[entry] <= SB_OWNED;
+            entry_set[entry]   <= dc.probe_resp_set;
+            entry_way[entry]   <= dc.probe_resp_way;
+          end else if (probe_lost) begin
+            entry_state[entry] <= SB_PROBE;
+          end else begin
+            entry_state[entry] <= probe_line_waiting ? SB_WAIT_GRANT : SB_GETM;
+            if (dc.probe_resp_hit) entry_set[entry] <= dc.probe_resp_set;
+          end
+        end else if (probe_fire && probe_pick[entry]) begin
+          entry_state[entry] <= SB_PROBING;
+        end else if (getm_fire && getm_line_hit[entry]) begin
+          entry_state[entry] <= SB_WAIT_GRANT;
+        end else if (entry_state[entry] == SB_LOST && eligible[entry] &&
+                     |pending_banks[entry]) begin
+          entry_state[entry] <= SB_PROBE;
+        end
+      end
+
+      // Note a loss from the cycle the probe is taken until its answer
+      if (probe_fire && probe_pick[entry]) entry_lost_seen[entry] <= lost_hit[entry];
+      else if (lost_hit[entry] && entry_state[entry] == SB_PROBING) entry_lost_seen[entry] <= 1'b1;
+
+      // The oldest entry of a granted line reports when it has drained
+      if (push_alloc && alloc_onehot[entry]) entry_granted[entry] <= 1'b0;
+      else if (grant_hit[entry] && !coh.grant_error && first_for_line[entry] &&
+               entry_state[entry] != SB_OWNED)
+        entry_granted[entry] <= 1'b1;
+
+      // Write bytes, data and epoch
+      if (push_alloc && alloc_onehot[entry]) begin
+        entry_line[entry]        <= push_line;
+        entry_byte_mask[entry]   <= LINE_BYTES'(push_byte_mask) << (BYTES_PER_WORD * push_bank);
+        entry_data[entry]        <= LineBits'(push_data) << (WORD_WIDTH * push_bank);
+        entry_bank_issued[entry] <= '0;
+        entry_current[entry]     <= 1'b1;
+        entry_barrier[entry]     <= barrier_pending;
+      end else begin
+        if (push_coalesce && coalesce_hit[entry]) begin
+          for (int b = 0; b < BYTES_PER_WORD; b++)
+          if (push_byte_mask[b]) begin
+            entry_byte_mask[entry][BYTES_PER_WORD*push_bank+b] <= 1'b1;
+            entry_data[entry][WORD_WIDTH*push_bank+8*b+:8] <= push_data[8*b+:8];
+          end
+        end
+        if ((write_fire || merge_fire) && drain_pick[entry])
+          entry_bank_issued[entry][drain_bank] <= 1'b1;
+        if (epoch_start) entry_current[entry] <= 1'b0;
+      end
+
+      // Record age and same-line order
+      if (push_alloc && alloc_onehot[entry]) begin
+        older[entry]   <= '0;
+        depends[entry] <= push_line_hit & ~retire;
+      end else begin
+        if (push_alloc) older[entry] <= older[entry] | alloc_onehot;
+        if (|retire) depends[entry] <= depends[entry] & ~retire;
+      end
+    end
+  end
+
+  assign empty         = entry_valid == '0;
+  assign coh.sb_empty  = empty;
+  assign fwd_valid     = entry_valid;
+  assign fwd_line      = entry_line;
+  assign fwd_byte_mask = entry_byte_mask;
+  assign fwd_data      = entry_data;
+  assign fwd_older     = older;
+
+endmodule

@@ -1,0 +1,566 @@
+// Store queue
+
+module flg_sq
+  import flg_pkg::*;
+#(
+    parameter  int LQ_ENTRIES   = 72,
+    parameter  int SQ_ENTRIES   = 48,
+    localparam int LqIndexWidth = $clog2(LQ_ENTRIES),
+    localparam int SqIndexWidth = $clog2(SQ_ENTRIES),
+    localparam int SqCountWidth = $clog2(SQ_ENTRIES + 1),
+    localparam int SqPosWidth   = SqIndexWidth + 1,
+    localparam int LqPosWidth   = LqIndexWidth + 1
+) (
+    input logic clk,
+    input logic rst,
+
+    // Dispatch
+    output logic                                           dispatch_ready,
+    input  logic [DISPATCH_WIDTH-1:0]                      dispatch_valid,
+    input  logic [DISPATCH_WIDTH-1:0][     KIND_WIDTH-1:0] dispatch_kind,
+    input  logic [DISPATCH_WIDTH-1:0][   ROB_ID_WIDTH-1:0] dispatch_rob_id,
+    input  logic [DISPATCH_WIDTH-1:0][     SIZE_WIDTH-1:0] dispatch_size,
+    input  logic [DISPATCH_WIDTH-1:0]                      dispatch_aq,
+    input  logic [DISPATCH_WIDTH-1:0]                      dispatch_rl,
+    input  logic [DISPATCH_WIDTH-1:0][FENCE_SET_WIDTH-1:0] dispatch_fence_pred,
+    input  logic [DISPATCH_WIDTH-1:0][FENCE_SET_WIDTH-1:0] dispatch_fence_succ,
+    input  logic [DISPATCH_WIDTH-1:0]                      dispatch_fence_tso,
+    output logic [    SqPosWidth-1:0]                      sq_tail,
+    output logic [  SqCountWidth-1:0]                      sq_free_count,
+    input  logic [    LqPosWidth-1:0]                      lq_tail,
+
+    // Store-address issue
+    input  logic                        sta_issue_valid,
+    output logic                        sta_issue_ready,
+    input  logic [    SqIndexWidth-1:0] sta_issue_sq_index,
+    input  logic [            XLEN-1:0] sta_issue_base,
+    input  logic [OFFSET_IMM_WIDTH-1:0] sta_issue_offset,
+
+    // Store-data issue
+    input  logic                    std_issue_valid,
+    output logic                    std_issue_ready,
+    input  logic [SqIndexWidth-1:0] std_issue_sq_index,
+    input  logic [        XLEN-1:0] std_issue_data,
+
+    // Completion
+    output logic                    st_done_valid,
+    output logic [SqIndexWidth-1:0] st_done_sq_index,
+    output logic [ROB_ID_WIDTH-1:0] st_done_rob_id,
+    output logic                    st_done_exception,
+    output logic [ CAUSE_WIDTH-1:0] st_done_cause,
+    output logic [        XLEN-1:0] st_done_tval,
+
+    // Commit, flush and flush request
+    input  logic [COMMIT_COUNT_WIDTH-1:0] commit_sq_count,
+    input  logic [      ROB_ID_WIDTH-1:0] oldest_rob_id,
+    input  logic                          flush_valid,
+    input  logic [        SqPosWidth-1:0] flush_sq_tail,
+    output logic                          flush_req_valid,
+    output logic [      ROB_ID_WIDTH-1:0] flush_req_rob_id,
+    output logic                          flush_req_younger_only,
+    output logic                          nonspec_busy,
+
+    input logic [XLATE_WIDTH-1:0] xlate_mode,
+
+    flg_tlb_lookup_if.requester tlb,
+    flg_order_if.sq             order,
+    flg_stlf_if.stlf            stlf0,
+    flg_stlf_if.stlf            stlf1,
+    flg_dc_store_if.store       dc,
+    flg_sb_coh_if.sb            coh,
+    flg_sfence_if.sq            sfence,
+
+    output logic evt_store_error
+);
+
+  localparam int LineBits = LINE_BYTES * 8;
+
+  typedef enum logic [1:0] {
+    SFENCE_IDLE,
+    SFENCE_REQUEST,
+    SFENCE_WAIT
+  } sfence_state_e;
+
+  function automatic logic pos_older(input logic [SqPosWidth-1:0] a,
+                                     input logic [SqPosWidth-1:0] b);
+    if (a[SqIndexWidth] == b[SqIndexWidth]) return a[SqIndexWidth-1:0] < b[SqIndexWidth-1:0];
+    return a[SqIndexWidth-1:0] > b[SqIndexWidth-1:0];
+  endfunction
+
+  // A position a whole ring behind a tail is older than it, which happens when the SQ is full
+  function automatic logic older_than_tail(input logic [SqPosWidth-1:0] pos,
+                                           input logic [SqPosWidth-1:0] tail);
+    if (pos[SqIndexWidth-1:0] == tail[SqIndexWidth-1:0])
+      return pos[SqIndexWidth] != tail[SqIndexWidth];
+    return pos_older(pos, tail);
+  endfunction
+
+  function automatic logic [SqPosWidth-1:0] pos_add(input logic [SqPosWidth-1:0] pos,
+                                                    input logic [1:0] count);
+    logic [SqIndexWidth:0] index;
+    index = {1'b0, pos[SqIndexWidth-1:0]} + (SqIndexWidth + 1)'(count);
+    if (index >= (SqIndexWidth + 1)'(SQ_ENTRIES))
+      return {~pos[SqIndexWidth], SqIndexWidth'(index - (SqIndexWidth + 1)'(SQ_ENTRIES))};
+    return {pos[SqIndexWidth], index[SqIndexWidth-1:0]};
+  endfunction
+
+  function automatic logic [LqPosWidth-1:0] lq_pos_add(input logic [LqPosWidth-1:0] pos,
+                                                       input logic [1:0] count);
+    logic [LqIndexWidth:0] index;
+    index = {1'b0, pos[LqIndexWidth-1:0]} + (LqIndexWidth + 1)'(count);
+    if (index >= (LqIndexWidth + 1)'(LQ_ENTRIES))
+      return {~pos[LqIndexWidth], LqIndexWidth'(index - (LqIndexWidth + 1)'(LQ_ENTRIES))};
+    return {pos[LqIndexWidth], index[LqIndexWidth-1:0]};
+  endfunction
+
+  function automatic logic [SqCountWidth-1:0] occupancy(input logic [SqPosWidth-1:0] head,
+                                                        input logic [SqPosWidth-1:0] tail);
+    if (head[SqIndexWidth] == tail[SqIndexWidth])
+      return SqCountWidth'(tail[SqIndexWidth-1:0]) - SqCountWidth'(head[SqIndexWidth-1:0]);
+    return SqCountWidth'(SQ_ENTRIES) - SqCountWidth'(head[SqIndexWidth-1:0]) +
+        SqCountWidth'(tail[SqIndexWidth-1:0]);
+  endfunction
+
+  function automatic logic takes_sq(input logic [KIND_WIDTH-1:0] kind);
+    return kind == KIND_STORE || kind == KIND_SC || kind == KIND_AMO || kind == KIND_FENCE ||
+        kind == KIND_FENCE_I || kind == KIND_SFENCE;
+  endfunction
+
+  function automatic logic takes_lq(input logic [KIND_WIDTH-1:0] kind);
+    return kind == KIND_LOAD || kind == KIND_LR || kind == KIND_SC || kind == KIND_AMO;
+  endfunction
+
+  // Entries
+  logic [  SQ_ENTRIES-1:0]                      entry_valid;
+  logic [  SQ_ENTRIES-1:0]                      entry_wrap;
+  logic [  SQ_ENTRIES-1:0][     KIND_WIDTH-1:0] entry_kind;
+  logic [  SQ_ENTRIES-1:0][   ROB_ID_WIDTH-1:0] entry_rob_id;
+  logic [  SQ_ENTRIES-1:0][     SIZE_WIDTH-1:0] entry_size;
+  // Ordering bits and the LQ tail are kept for the atomics, which do not use them yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [  SQ_ENTRIES-1:0]                      entry_aq;
+  logic [  SQ_ENTRIES-1:0]                      entry_rl;
+  logic [  SQ_ENTRIES-1:0][     LqPosWidth-1:0] entry_lq_tail;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [  SQ_ENTRIES-1:0][FENCE_SET_WIDTH-1:0] entry_pred;
+  logic [  SQ_ENTRIES-1:0][FENCE_SET_WIDTH-1:0] entry_succ;
+  logic [  SQ_ENTRIES-1:0]                      entry_tso;
+  logic [  SQ_ENTRIES-1:0]                      entry_addr_valid;
+  logic [  SQ_ENTRIES-1:0]                      entry_fault;
+  logic [  SQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word;
+  logic [  SQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_byte_mask;
+  logic [  SQ_ENTRIES-1:0][                2:0] entry_offset;
+  logic [  SQ_ENTRIES-1:0]                      entry_va_bit;
+  logic [  SQ_ENTRIES-1:0]                      entry_data_valid;
+  logic [  SQ_ENTRIES-1:0][     WORD_WIDTH-1:0] entry_data;
+  logic [  SQ_ENTRIES-1:0]                      entry_done;
+
+  logic [  SqPosWidth-1:0]                      head;
+  logic [  SqPosWidth-1:0]                      tail;
+  logic [  SqPosWidth-1:0]                      commit_pos;
+  logic [SqIndexWidth-1:0]                      head_index;
+
+  assign head_index = head[SqIndexWidth-1:0];
+
+  // Place each dispatch slot
+  logic [DISPATCH_WIDTH-1:0]                 slot_take;
+  logic [DISPATCH_WIDTH-1:0][SqPosWidth-1:0] slot_pos;
+  logic [DISPATCH_WIDTH-1:0][LqPosWidth-1:0] slot_lq_tail;
+  logic [               1:0]                 alloc_count;
+
+  always_comb begin
+    logic [1:0] sq_before;
+    logic [1:0] lq_before;
+    sq_before = '0;
+    lq_before = '0;
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      slot_take[slot] = dispatch_valid[slot] && dispatch_ready && !flush_valid &&
+          takes_sq(dispatch_kind[slot]);
+      slot_pos[slot] = pos_add(tail, sq_before);
+      slot_lq_tail[slot] = lq_pos_add(lq_tail, lq_before);
+      if (dispatch_valid[slot] && takes_sq(dispatch_kind[slot])) sq_before = sq_before + 1'b1;
+      if (dispatch_valid[slot] && takes_lq(dispatch_kind[slot])) lq_before = lq_before + 1'b1;
+    end
+    alloc_count = '0;
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++)
+    if (slot_take[slot]) alloc_count = alloc_count + 1'b1;
+  end
+
+  // Translate and resolve store addresses
+  logic                       sta_block;
+  logic                       resolve_valid;
+  logic [     SqPosWidth-1:0] resolve_pos;
+  logic                       resolve_sfence;
+  logic                       resolve_fault;
+  logic [WORD_ADDR_WIDTH-1:0] resolve_word;
+  logic [ BYTES_PER_WORD-1:0] resolve_byte_mask;
+  logic [                2:0] resolve_offset;
+  logic                       resolve_va_bit;
+  logic                       sta_done_valid;
+  logic [   SqIndexWidth-1:0] sta_done_index;
+  logic                       sta_done_exception;
+  logic [    CAUSE_WIDTH-1:0] sta_done_cause;
+  logic [       VA_WIDTH-1:0] sta_done_tval;
+  logic                       sta_busy;
+
+  flg_sta_pipe #(
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_sta_pipe (
+      .clk               (clk),
+      .rst               (rst),
+      .issue_valid       (sta_issue_valid),
+      .issue_ready       (sta_issue_ready),
+      .issue_sq_index    (sta_issue_sq_index),
+      .issue_base        (sta_issue_base),
+      .issue_offset      (sta_issue_offset),
+      .issue_block       (sta_block),
+      .issue_entry_wrap  (entry_wrap[sta_issue_sq_index]),
+      .issue_entry_size  (entry_size[sta_issue_sq_index]),
+      .issue_entry_sfence(entry_kind[sta_issue_sq_index] == KIND_SFENCE),
+      .xlate_mode        (xlate_mode),
+      .flush_valid       (flush_valid),
+      .flush_sq_tail     (flush_sq_tail),
+      .tlb               (tlb),
+      .resolve_valid     (resolve_valid),
+      .resolve_pos       (resolve_pos),
+      .resolve_sfence    (resolve_sfence),
+      .resolve_fault     (resolve_fault),
+      .resolve_word      (resolve_word),
+      .resolve_byte_mask (resolve_byte_mask),
+      .resolve_offset    (resolve_offset),
+      .resolve_va_bit    (resolve_va_bit),
+      .done_valid        (sta_done_valid),
+      .done_sq_index     (sta_done_index),
+      .done_exception    (sta_done_exception),
+      .done_cause        (sta_done_cause),
+      .done_tval         (sta_done_tval),
+      .busy              (sta_busy)
+  );
+
+  logic [SqIndexWidth-1:0] resolve_index;
+
+  assign resolve_index          = resolve_pos[SqIndexWidth-1:0];
+
+  // Search younger loads with the resolved address
+  assign order.search_valid     = resolve_valid && !resolve_fault && !resolve_sfence;
+  assign order.search_word      = resolve_word;
+  assign order.search_byte_mask = resolve_byte_mask;
+  assign order.search_sq_pos    = resolve_pos;
+
+  // Align store data to its bytes once the address is known
+  logic                    std_fire;
+  logic [SqIndexWidth-1:0] std_index;
+  logic                    std_with_resolve;
+  logic [             2:0] std_offset;
+  logic                    std_aligned;
+
+  // Hold ready high through reset and mask it, so the first cycle after reset accepts traffic
+  logic                    ready_q;
+
+  assign std_issue_ready = ready_q && !rst;
+  assign dispatch_ready = ready_q && !rst;
+  assign std_fire = std_issue_valid && std_issue_ready && entry_valid[std_issue_sq_index];
+  assign std_index = std_issue_sq_index;
+  assign std_with_resolve = resolve_valid && !resolve_fault && !resolve_sfence &&
+      resolve_index == std_index;
+  assign std_aligned = entry_kind[std_index] != KIND_SFENCE &&
+      ((entry_addr_valid[std_index] && !entry_fault[std_index]) || std_with_resolve);
+  assign std_offset = std_with_resolve ? resolve_offset : entry_offset[std_index];
+
+  // Complete fences at the head
+  logic                           head_valid;
+  logic          [KIND_WIDTH-1:0] head_kind;
+  logic                           head_oldest;
+  logic                           head_fence_kind;
+  logic                           head_needs_empty;
+  logic                           head_operands;
+  logic                           fence_complete;
+  logic                           sb_empty;
+  sfence_state_e                  sfence_state;
+
+  always_comb begin
+    head_valid = entry_valid[head_index] && head != tail;
+    head_kind = entry_kind[head_index];
+    head_oldest = head_valid && entry_rob_id[head_index] == oldest_rob_id &&
+        !entry_done[head_index] &&
+        head == commit_pos;
+    head_fence_kind = head_kind == KIND_FENCE || head_kind == KIND_FENCE_I ||
+        head_kind == KIND_SFENCE;
+
+    // Treat I and O like R and W
+    head_needs_empty = head_kind != KIND_FENCE ||
+        ((entry_pred[head_index][FENCE_BIT_W] || entry_pred[head_index][FENCE_BIT_O]) &&
+         (entry_succ[head_index][FENCE_BIT_R] || entry_succ[head_index][FENCE_BIT_I]));
+    head_operands = head_kind != KIND_SFENCE ||
+        ((!entry_pred[head_index][0] || entry_addr_valid[head_index]) &&
+         (!entry_pred[head_index][1] || entry_data_valid[head_index]));
+
+    // Stop new store addresses so the pipe drains and the completion port is free
+    sta_block = head_oldest && head_fence_kind && head_operands;
+    fence_complete = sta_block && !sta_busy && (!head_needs_empty || sb_empty) &&
+        (head_kind != KIND_SFENCE || (sfence_state == SFENCE_WAIT && sfence.done)) &&
+        !(flush_valid && !older_than_tail(head, flush_sq_tail));
+  end
+
+  // Request SFENCE.VMA from the DTLB
+  always_ff @(posedge clk) begin
+    if (rst) sfence_state <= SFENCE_IDLE;
+    else if (flush_valid) sfence_state <= SFENCE_IDLE;
+    else begin
+      case (sfence_state)
+        SFENCE_IDLE:
+        if (sta_block && head_kind == KIND_SFENCE && !sta_busy && sb_empty)
+          sfence_state <= SFENCE_REQUEST;
+        SFENCE_REQUEST: if (sfence.req_ready) sfence_state <= SFENCE_WAIT;
+        SFENCE_WAIT: if (sfence.done) sfence_state <= SFENCE_IDLE;
+        default: sfence_state <= SFENCE_IDLE;
+      endcase
+    end
+  end
+
+  assign sfence.req_valid     = !rst && sfence_state == SFENCE_REQUEST;
+  assign sfence.req_has_vaddr = entry_pred[head_index][0];
+  assign sfence.req_vpn       = entry_word[head_index][VPN_WIDTH-1:0];
+  assign sfence.req_has_asid  = entry_pred[head_index][1];
+  assign sfence.req_asid      = entry_data[head_index][ASID_WIDTH-1:0];
+  assign nonspec_busy         = !rst && sfence_state != SFENCE_IDLE;
+
+  // Report completions and flush requests
+  logic sta_done_live;
+
+  assign sta_done_live = sta_done_valid && !fence_complete;
+
+  // Outputs from flops are masked in reset, which covers the cycle before the first reset edge
+  always_comb begin
+    st_done_valid          = !rst && (fence_complete || sta_done_live);
+    st_done_sq_index       = fence_complete ? head_index : sta_done_index;
+    st_done_rob_id         = entry_rob_id[st_done_sq_index];
+    st_done_exception      = !fence_complete && sta_done_exception;
+    st_done_cause          = sta_done_cause;
+    st_done_tval           = sta_done_tval;
+
+    flush_req_valid        = 1'b0;
+    flush_req_rob_id       = entry_rob_id[head_index];
+    flush_req_younger_only = 1'b1;
+    if (rst) flush_req_valid = 1'b0;
+    else if (fence_complete && head_kind != KIND_FENCE) flush_req_valid = 1'b1;
+    else if (sta_done_live && order.violation_valid) begin
+      flush_req_valid = 1'b1;
+      flush_req_rob_id = order.violation_rob_id;
+      flush_req_younger_only = 1'b0;
+    end
+  end
+
+  // Move the committed head to the store buffer
+  logic head_committed;
+  logic head_store;
+  logic sb_push_ready;
+  logic depart;
+
+  assign head_committed = head != commit_pos;
+  assign head_store = head_kind == KIND_STORE;
+  assign depart = head_committed && (!head_store || sb_push_ready);
+
+  logic [SB_ENTRIES-1:0]                      sb_fwd_valid;
+  logic [SB_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] sb_fwd_line;
+  logic [SB_ENTRIES-1:0][     LINE_BYTES-1:0] sb_fwd_byte_mask;
+  logic [SB_ENTRIES-1:0][       LineBits-1:0] sb_fwd_data;
+  logic [SB_ENTRIES-1:0][     SB_ENTRIES-1:0] sb_fwd_older;
+  logic                                       epoch_start;
+
+  // A fence with W before W, or FENCE.TSO, opens a new epoch as it leaves
+  assign epoch_start = depart && head_kind == KIND_FENCE &&
+      (entry_tso[head_index] ||
+       ((entry_pred[head_index][FENCE_BIT_W] || entry_pred[head_index][FENCE_BIT_O]) &&
+        (entry_succ[head_index][FENCE_BIT_W] || entry_succ[head_index][FENCE_BIT_O])));
+
+  flg_sb u_sb (
+      .clk            (clk),
+      .rst            (rst),
+      .push_valid     (head_committed && head_store),
+      .push_ready     (sb_push_ready),
+      .push_word      (entry_word[head_index]),
+      .push_byte_mask (entry_byte_mask[head_index]),
+      .push_data      (entry_data[head_index]),
+      .push_va_bit    (entry_va_bit[head_index]),
+      .epoch_start    (epoch_start),
+      .empty          (sb_empty),
+      .fwd_valid      (sb_fwd_valid),
+      .fwd_line       (sb_fwd_line),
+      .fwd_byte_mask  (sb_fwd_byte_mask),
+      .fwd_data       (sb_fwd_data),
+      .fwd_older      (sb_fwd_older),
+      .dc             (dc),
+      .coh            (coh),
+      .evt_store_error(evt_store_error)
+  );
+
+  // Forward to both load pipes
+  logic [SQ_ENTRIES-1:0] fwd_addr_valid;
+  logic [SQ_ENTRIES-1:0] fwd_data_ready;
+
+  always_comb begin
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      fwd_addr_valid[entry] = entry_addr_valid[entry] && !entry_fault[entry] &&
+          (entry_kind[entry] == KIND_STORE || entry_kind[entry] == KIND_SC ||
+           entry_kind[entry] == KIND_AMO);
+      fwd_data_ready[entry] = entry_data_valid[entry] && entry_kind[entry] == KIND_STORE;
+    end
+  end
+
+  flg_stlf #(
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_stlf0 (
+      .clk          (clk),
+      .rst          (rst),
+      .sq_valid     (entry_valid),
+      .sq_wrap      (entry_wrap),
+      .sq_addr_valid(fwd_addr_valid),
+      .sq_data_ready(fwd_data_ready),
+      .sq_word      (entry_word),
+      .sq_byte_mask (entry_byte_mask),
+      .sq_data      (entry_data),
+      .sq_head      (head),
+      .sb_valid     (sb_fwd_valid),
+      .sb_line      (sb_fwd_line),
+      .sb_byte_mask (sb_fwd_byte_mask),
+      .sb_data      (sb_fwd_data),
+      .sb_older     (sb_fwd_older),
+      .port         (stlf0)
+  );
+
+  flg_stlf #(
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_stlf1 (
+      .clk          (clk),
+      .rst          (rst),
+      .sq_valid     (entry_valid),
+      .sq_wrap      (entry_wrap),
+      .sq_addr_valid(fwd_addr_valid),
+      .sq_data_ready(fwd_data_ready),
+      .sq_word      (entry_word),
+      .sq_byte_mask (entry_byte_mask),
+      .sq_data      (entry_data),
+      .sq_head      (head),
+      .sb_valid     (sb_fwd_valid),
+      .sb_line      (sb_fwd_line),
+      .sb_byte_mask (sb_fwd_byte_mask),
+      .sb_data      (sb_fwd_data),
+      .sb_older     (sb_fwd_older),
+      .port         (stlf1)
+  );
+
+  // Advance the pointers and counts
+  logic [SqPosWidth-1:0] head_next;
+  logic [SqPosWidth-1:0] tail_next;
+
+  assign head_next = depart ? pos_add(head, 2'd1) : head;
+  assign tail_next = flush_valid ? flush_sq_tail : pos_add(tail, alloc_count);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      head          <= '0;
+      tail          <= '0;
+      commit_pos    <= '0;
+      sq_tail       <= '0;
+      sq_free_count <= SqCountWidth'(SQ_ENTRIES);
+      ready_q       <= 1'b1;
+    end else begin
+      head          <= head_next;
+      tail          <= tail_next;
+      commit_pos    <= pos_add(commit_pos, commit_sq_count);
+      sq_tail       <= tail_next;
+      sq_free_count <= SqCountWidth'(SQ_ENTRIES) - occupancy(head_next, tail_next);
+      ready_q       <= 1'b1;
+    end
+  end
+
+  // Announce data to waiting loads
+  always_ff @(posedge clk) begin
+    if (rst) order.data_ready_valid <= 1'b0;
+    else
+      order.data_ready_valid <= std_fire && entry_kind[std_index] == KIND_STORE &&
+        !(flush_valid && !older_than_tail(
+          {entry_wrap[std_index], std_index}, flush_sq_tail
+      ));
+  end
+
+  always_ff @(posedge clk) begin
+    if (std_fire) order.data_ready_sq_pos <= {entry_wrap[std_index], std_index};
+  end
+
+  assign order.sq_head = head;
+
+  // Update the entries
+  logic [SQ_ENTRIES-1:0] entry_alloc;
+
+  always_comb begin
+    entry_alloc = '0;
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++)
+    if (slot_take[slot]) entry_alloc[slot_pos[slot][SqIndexWidth-1:0]] = 1'b1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      entry_valid <= '0;
+    end else begin
+      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+        if (depart && head_index == SqIndexWidth'(entry)) entry_valid[entry] <= 1'b0;
+        else if (flush_valid && entry_valid[entry] && !older_than_tail(
+                {entry_wrap[entry], SqIndexWidth'(entry)}, flush_sq_tail
+            ))
+          entry_valid[entry] <= 1'b0;
+        else if (entry_alloc[entry]) entry_valid[entry] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      // Allocate at dispatch
+      for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+        if (slot_take[slot] && slot_pos[slot][SqIndexWidth-1:0] == SqIndexWidth'(entry)) begin
+          entry_wrap[entry]       <= slot_pos[slot][SqIndexWidth];
+          entry_kind[entry]       <= dispatch_kind[slot];
+          entry_rob_id[entry]     <= dispatch_rob_id[slot];
+          entry_size[entry]       <= dispatch_size[slot];
+          entry_aq[entry]         <= dispatch_aq[slot];
+          entry_rl[entry]         <= dispatch_rl[slot];
+          entry_pred[entry]       <= dispatch_fence_pred[slot];
+          entry_succ[entry]       <= dispatch_fence_succ[slot];
+          entry_tso[entry]        <= dispatch_fence_tso[slot];
+          entry_lq_tail[entry]    <= slot_lq_tail[slot];
+          entry_addr_valid[entry] <= 1'b0;
+          entry_fault[entry]      <= 1'b0;
+          entry_data_valid[entry] <= 1'b0;
+          entry_done[entry]       <= 1'b0;
+        end
+      end
+
+      // Resolve the address in the third cycle
+      if (resolve_valid && resolve_index == SqIndexWidth'(entry)) begin
+        entry_addr_valid[entry] <= 1'b1;
+        entry_fault[entry]      <= resolve_fault;
+        entry_word[entry]       <= resolve_word;
+        entry_byte_mask[entry]  <= resolve_byte_mask;
+        entry_offset[entry]     <= resolve_offset;
+        entry_va_bit[entry]     <= resolve_va_bit;
+        if (entry_data_valid[entry] && !resolve_sfence && !resolve_fault &&
+            !(std_fire && std_index == SqIndexWidth'(entry)))
+          entry_data[entry] <= entry_data[entry] << {resolve_offset, 3'b000};
+      end
+
+      // Take the data
+      if (std_fire && std_index == SqIndexWidth'(entry)) begin
+        entry_data_valid[entry] <= 1'b1;
+        entry_data[entry] <= std_aligned ? std_issue_data << {std_offset, 3'b000} : std_issue_data;
+      end
+
+      // Mark completion
+      if ((sta_done_live && sta_done_index == SqIndexWidth'(entry)) ||
+          (fence_complete && head_index == SqIndexWidth'(entry)))
+        entry_done[entry] <= 1'b1;
+    end
+  end
+
+endmodule
