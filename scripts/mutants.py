@@ -1,0 +1,292 @@
+#!/usr/bin/env python3
+"""Draw and run one-line RTL mutants.
+
+draw: pick lines with shuf (fixed random source), apply the first operator of
+the fixed list that fits each line, and append the rows to the table.
+run: apply each row of the units listed for CI to a copy of rtl/ and run the
+row's test against it; the row is killed when that test fails.
+"""
+
+import argparse
+import csv
+import os
+import re
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
+CI_UNITS = os.path.join(ROOT, "dv", "mutants", "ci_units.txt")
+SEED_TEXT = "flagler-lsu mutant draw"
+FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
+
+# Fixed operator list, tried in this order on each drawn line
+OPERATORS = [
+    ("and_to_or", r"&&", "||"),
+    ("or_to_and", r"\|\|", "&&"),
+    ("eq_to_ne", r"(?<![=!<>])==(?!=)", "!="),
+    ("ne_to_eq", r"!=(?!=)", "=="),
+    ("lt_to_le", r"(?<![<\s])\s<\s(?!=)", " <= "),
+    ("drop_not", r"!(?=[\w(])", ""),
+    ("drop_invert", r"~(?=[\w(])", ""),
+    ("plus_to_minus", r"(?<=\w)\s\+\s(?=\w)", " - "),
+    ("one_to_zero", r"1'b1", "1'b0"),
+    ("zero_to_one", r"1'b0", "1'b1"),
+    ("bitor_to_bitand", r"(?<=\w)\s\|\s(?=\w)", " & "),
+    ("bitand_to_bitor", r"(?<=\w)\s&\s(?=\w)", " | "),
+    ("xor_to_or", r"\s\^\s", " | "),
+]
+
+CONTROL_HINT = re.compile(
+    r"\b(if|case|valid|ready|state|grant|wait|ready|done|busy|full|empty|"
+    r"hit|miss|kill|flush|cancel|claim|owned|lock|older|oldest)\b|&&|\|\||==|!="
+)
+
+# Units, their files, and the top-level test that exercises each file
+UNIT_FILES = {
+    "load_pipe": {
+        "rtl/flg_load_pipe.sv": "load_dispatch3",
+        "rtl/flg_agu.sv": "load_faults_sv39",
+        "rtl/flg_load_pipe_align.sv": "load_sizes",
+    },
+    "lq": {
+        "rtl/flg_lq.sv": "load_flush",
+        "rtl/flg_lq_outcome.sv": "load_flush",
+        "rtl/flg_lq_pick.sv": "load_flush",
+        "rtl/flg_lq_search.sv": "store_random",
+        "rtl/flg_lq_handover.sv": "load_misses_min",
+        "rtl/flg_replay.sv": "load_flush",
+    },
+    "dtlb": {
+        "rtl/flg_dtlb.sv": "load_faults_sv48",
+        "rtl/flg_dtlb_miss.sv": "load_many_pages",
+        "rtl/flg_lsu_csr.sv": "mispredict_forward",
+    },
+    "dcache": {
+        "rtl/flg_dcache.sv": "store_random",
+        "rtl/flg_dcache_data.sv": "store_random",
+        "rtl/flg_dcache_tags.sv": "store_random",
+        "rtl/flg_dcache_state.sv": "store_evict_min",
+        "rtl/flg_dcache_probe.sv": "store_evict_min",
+        "rtl/flg_way_pred.sv": "load_sv39",
+        "rtl/flg_plru.sv": "load_misses_min",
+        "rtl/flg_bank_arb.sv": "store_random",
+        "rtl/flg_ram_sp.sv": "store_random",
+    },
+    "mshr": {
+        "rtl/flg_mshr.sv": "store_backpressure",
+        "rtl/flg_mshr_entry.sv": "store_backpressure",
+        "rtl/flg_mshr_alloc.sv": "load_misses_min",
+        "rtl/flg_mshr_arb.sv": "store_backpressure",
+        "rtl/flg_mshr_dc_arb.sv": "store_evict_min",
+        "rtl/flg_fill_buffer.sv": "store_backpressure",
+        "rtl/flg_writeback.sv": "store_evict_min",
+        "rtl/flg_snoop.sv": "store_snoops",
+        "rtl/flg_coh_arb.sv": "store_backpressure",
+    },
+    "store": {
+        "rtl/flg_sq.sv": "store_random",
+        "rtl/flg_sta_pipe.sv": "store_faults",
+        "rtl/flg_sb.sv": "store_backpressure",
+        "rtl/flg_stlf.sv": "store_sizes",
+    },
+}
+
+
+def candidate_lines(path):
+    """Lines of logic that one operator can change."""
+    result = []
+    in_block_comment = False
+    with open(os.path.join(ROOT, path)) as handle:
+        for number, text in enumerate(handle, start=1):
+            stripped = text.strip()
+            if in_block_comment:
+                if "*/" in stripped:
+                    in_block_comment = False
+                continue
+            if stripped.startswith("/*"):
+                in_block_comment = "*/" not in stripped
+                continue
+            if not stripped or stripped.startswith("//"):
+                continue
+            if re.match(r"(input|output|logic|parameter|localparam|import|module|"
+                        r"endmodule|typedef|assert|assume|cover|property|\$)", stripped):
+                continue
+            code = stripped.split("//")[0]
+            for name, pattern, replacement in OPERATORS:
+                if re.search(pattern, code):
+                    result.append((number, text.rstrip("\n")))
+                    break
+    return result
+
+
+def mutate(text):
+    code, sep, comment = text.partition("//")
+    for name, pattern, replacement in OPERATORS:
+        if re.search(pattern, code):
+            return name, re.sub(pattern, replacement, code, count=1) + sep + comment
+    return None, None
+
+
+def shuf(lines, count):
+    """Draw count lines with shuf and a fixed random source."""
+    source = os.path.join("/tmp", "flg_mutant_seed")
+    with open(source, "wb") as handle:
+        handle.write((SEED_TEXT * 4096).encode())
+    proc = subprocess.run(
+        ["shuf", "-n", str(count), "--random-source", source],
+        input="\n".join(lines) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return [line for line in proc.stdout.splitlines() if line]
+
+
+def read_table():
+    if not os.path.exists(TABLE):
+        return []
+    with open(TABLE) as handle:
+        return list(csv.DictReader(handle, delimiter="\t"))
+
+
+def draw(args):
+    """Draw the same number of lines from every unit, half of them control lines."""
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    per_unit = args.count // len(UNIT_FILES)
+    next_id = len(rows) + 1
+    for position, (unit, files) in enumerate(UNIT_FILES.items()):
+        pools = {"control": [], "data": []}
+        for path in sorted(files):
+            if not os.path.exists(os.path.join(ROOT, path)):
+                continue
+            for number, text in candidate_lines(path):
+                if (path, str(number)) in taken:
+                    continue
+                kind = "control" if CONTROL_HINT.search(text.split("//")[0]) else "data"
+                pools[kind].append(f"{path}\t{number}")
+        control = (per_unit + 1) // 2 if position % 2 == 0 else per_unit // 2
+        counts = {"control": control, "data": per_unit - control}
+        print(f"draw: {unit}: {len(pools['control'])} control and {len(pools['data'])} data candidate lines")
+        for kind in ("control", "data"):
+            for key in shuf(sorted(pools[kind]), counts[kind]):
+                path, number = key.split("\t")
+                with open(os.path.join(ROOT, path)) as handle:
+                    text = handle.readlines()[int(number) - 1].rstrip("\n")
+                operator, new_text = mutate(text)
+                rows.append({
+                    "id": str(next_id),
+                    "unit": unit,
+                    "file": path,
+                    "line": number,
+                    "kind": kind,
+                    "operator": operator,
+                    "old": text,
+                    "new": new_text,
+                    "test": files[path],
+                })
+                next_id += 1
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"draw: table has {len(rows)} rows")
+
+
+def expand_file_list(path):
+    """Source paths of a file list, relative to the project root."""
+    sources = []
+    with open(path) as handle:
+        for line in handle:
+            line = line.split("//")[0].strip()
+            if line.startswith("-f "):
+                sources += expand_file_list(os.path.join(ROOT, line[3:].strip()))
+            elif line and not line.startswith(("+", "-")):
+                sources.append(line)
+    return sources
+
+
+def run_row(row):
+    work = os.path.join(ROOT, "build", "mutants", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
+    target = os.path.join(work, row["file"])
+    with open(target) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].rstrip("\n") != row["old"]:
+        return row, "line gone"
+    lines[index] = row["new"] + "\n"
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+    file_list = os.path.join(work, "flg_lsu_sim.f")
+    with open(file_list, "w") as handle:
+        for source in expand_file_list(os.path.join(ROOT, "rtl", "flg_lsu_sim.f")):
+            handle.write(os.path.join(work, source) + "\n")
+    proc = subprocess.run(
+        [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"),
+         "--file-list", file_list, "--build-root", os.path.join(work, "build"),
+         "--only", "^" + row["test"] + "$", "--mutant", "--jobs", "2"],
+        capture_output=True,
+        text=True,
+    )
+    with open(os.path.join(work, "run.log"), "w") as handle:
+        handle.write(proc.stdout + proc.stderr)
+    if proc.returncode == 3:
+        return row, "no build"
+    if proc.returncode == 4:
+        return row, "wall-clock limit"
+    if proc.returncode == 0:
+        return row, "survived"
+    return row, "killed"
+
+
+def run(args):
+    rows = read_table()
+    if not rows:
+        print("mutants: the table is empty")
+        return 1
+    units = set()
+    if os.path.exists(CI_UNITS):
+        with open(CI_UNITS) as handle:
+            units = {line.split("#")[0].strip() for line in handle} - {""}
+    selected = [row for row in rows if row["unit"] in units]
+    print(f"mutants: {len(selected)} of {len(rows)} rows belong to units in CI ({', '.join(sorted(units))})")
+    if not selected:
+        print("mutants: no unit is in CI yet")
+        return 0
+    killed = survived = other = 0
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome in pool.map(run_row, selected):
+            print(f"mutant {row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} "
+                  f"{row['operator']:<16} {row['test']:<20} {outcome}", flush=True)
+            if outcome == "killed":
+                killed += 1
+            elif outcome == "survived":
+                survived += 1
+            else:
+                other += 1
+    print(f"mutants: {killed} killed, {survived} survived, {other} not run")
+    return 0 if survived == 0 and other == 0 else 1
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    draw_parser = sub.add_parser("draw")
+    draw_parser.add_argument("--count", type=int, default=30)
+    run_parser = sub.add_parser("run")
+    run_parser.add_argument("--jobs", type=int, default=4)
+    args = parser.parse_args()
+    if args.command == "draw":
+        draw(args)
+        return 0
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
