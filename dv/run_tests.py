@@ -39,6 +39,8 @@ VERILATOR_FLAGS = [
     "-Wno-lint",
     "-Wno-style",
     "--top-module", "flg_tb_top",
+    # Compile the model without optimization, because the C++ build takes far longer than the short tests
+    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
 ]
 
 
@@ -138,7 +140,7 @@ def run_test(test, binary, timeout):
     if not passed and not details:
         details = text.strip().splitlines()[-3:]
     targets = [line[len("TARGET "):] for line in text.splitlines() if line.startswith("TARGET ")]
-    return passed, time.time() - start, details[:4], targets
+    return passed, time.time() - start, details[:4], targets, code == -1
 
 
 def run_suite(name, script):
@@ -198,6 +200,7 @@ def main():
     # Run the tests
     results = {}
     targets = []
+    wall_clock_limited = []
     width = len(str(len(tests)))
     finished = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -212,8 +215,10 @@ def main():
             futures[pool.submit(run_test, test, binary, args.timeout)] = test
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
-            passed, seconds, details, test_targets = future.result()
+            passed, seconds, details, test_targets, timed_out = future.result()
             results[test["name"]] = passed
+            if timed_out:
+                wall_clock_limited.append(test["name"])
             targets += [f"{test['name']}: {line}" for line in test_targets]
             finished += 1
             state = "PASS" if passed else ("KNOWN" if test["name"] in known else "FAIL")
@@ -250,6 +255,9 @@ def main():
         print(f"listed as known failures but passed: {', '.join(sorted(fixed))}")
     if unit_failed:
         print(f"unit suites: {unit_failed} failed")
+    if args.mutant and failed and set(failed) <= set(wall_clock_limited):
+        print(f"{len(passed)} passed, {len(failed)} failed")
+        return 4
     print(f"{len(passed) + unit_passed} passed, {len(failed) + unit_failed} failed")
     return 1 if failed or unit_failed else 0
 

@@ -127,6 +127,7 @@ module flg_l2_model
   int                               snoop_gap_percent = 0;
   int                               agent_per_mille = 0;
   int                               agent_write_percent = 50;
+  int                               agent_change_percent = 25;
   int                               agent_target = -1;
   logic         [     PA_WIDTH-1:0] agent_base = '0;
   int                               agent_lines = 0;
@@ -362,8 +363,9 @@ module flg_l2_model
       change.cycle = cycle;
       change.line = txn.line;
       change.mask = '0;
+      // A zero change rate makes the write a read-for-ownership that changes no byte
       for (int b = 0; b < LINE_BYTES; b++) begin
-        if (chance(25)) begin
+        if (chance(agent_change_percent)) begin
           change.mask[b] = 1'b1;
           data[b*8+:8]   = 8'($urandom);
         end

@@ -179,6 +179,20 @@ module flg_tb_core
   int exact_gap_issues;
   int dispatch_histogram[DISPATCH_WIDTH+1];
   bit trace;
+  int distance_pairs;
+  int distance_hits;
+  longint miss_sent_cycle;
+  int miss_flushes;
+  int flushed_missing_loads;
+  longint store_commit_cycle[logic [PA_WIDTH-1:0]];
+  int timed_total;
+  int timed_committed;
+  bit window_open;
+  rob_entry_t recent_store;
+  int window_ready_low;
+  int window_no_load;
+  int window_lq_full;
+  int window_sq_full;
 
   // Position arithmetic
   function automatic int advance(int position, int count, int entries, int index_width);
@@ -582,6 +596,8 @@ module flg_tb_core
       return 1'b1;
     end
 
+    if (flush_after_miss()) return 1'b1;
+
     if (rob.size() > 0 && int'($urandom_range(999)) < env.knobs.flush_rate) begin
       flush_from(urange(0, rob.size() - 1), 1'b0);
       return 1'b1;
@@ -648,18 +664,29 @@ module flg_tb_core
     int lq_count;
     int sq_count;
     int committed;
+    access_result_t stored;
     lq_count  = 0;
     sq_count  = 0;
     committed = 0;
-    while (committed < 3 && rob.size() > 0) begin
+    // Without holds, retire up to the port limit of each queue so that commit never throttles issue
+    while ((committed < 3 || env.knobs.full_issue != 0) && rob.size() > 0) begin
       bit ready;
       bit blocked;
+      if (rob[0].has_lq && lq_count == 3) break;
+      if (rob[0].has_sq && sq_count == 3) break;
       ready = rob[0].done && rob[0].done_cycle < cycle && !rob[0].fault;
       if (rob[0].op.kind == KIND_STORE) ready &= rob[0].data_issued;
       blocked = flush_req_valid && flush_req_rob_id == rob[0].rob_id;
       foreach (flush_requests[i]) if (flush_requests[i].rob_id == rob[0].rob_id) blocked = 1'b1;
       if (!ready || blocked) break;
       check_commit(0);
+      if (rob[0].op.kind == KIND_STORE) begin
+        stored = env.reference.check(rob[0].op.va, rob[0].op.size, 1'b1);
+        store_commit_cycle[{
+          stored.pa[PA_WIDTH-1:LINE_OFFSET_WIDTH], {LINE_OFFSET_WIDTH{1'b0}}
+        }] = cycle;
+      end
+      if (rob[0].op.timed) timed_committed++;
       lq_count += rob[0].has_lq;
       sq_count += rob[0].has_sq;
       committed++;
@@ -679,7 +706,7 @@ module flg_tb_core
     sq_room = int'(sq_free_count);
     slot_count = 0;
     if (!dispatch_ready || (csr_gate && csr_steps.size() > 0)) return;
-    if (!first_after_reset && !chance(env.knobs.dispatch_pct)) return;
+    if (!first_after_reset && env.knobs.full_issue == 0 && !chance(env.knobs.dispatch_pct)) return;
     while (slot_count < env.knobs.width && fetch_index < env.workload.ops.size() && rob.size() < RobLimit) begin
       rob_entry_t entry;
       prog_op_t   op;
@@ -687,7 +714,7 @@ module flg_tb_core
       if (op.barrier && (rob.size() > 0 || slot_count > 0)) break;
       if (takes_lq(op.kind) && lq_room == 0) break;
       if (takes_sq(op.kind) && sq_room == 0) break;
-      if (slot_count > 0 && !chance(75)) break;
+      if (slot_count > 0 && env.knobs.full_issue == 0 && !chance(75)) break;
       entry = '{op: op, default: '0};
       entry.prog_index = fetch_index;
       entry.rob_id = next_rob_id;
@@ -731,6 +758,10 @@ module flg_tb_core
       slot_count++;
     end
     dispatch_histogram[slot_count]++;
+    if (window_open && slot_count < env.knobs.width) begin
+      window_lq_full += lq_room == 0;
+      window_sq_full += sq_room == 0;
+    end
   endfunction
 
   function automatic bit operand_ready(int slot);
@@ -744,7 +775,8 @@ module flg_tb_core
       if (rob[i].op.kind != KIND_LOAD || rob[i].issued) continue;
       if (rob[i].op.pipe >= 0 && rob[i].op.pipe != pipe) continue;
       if (rob[i].op.issue_gap >= 0) begin
-        if (i == 0 || !rob[i-1].issued || cycle < rob[i-1].issue_cycle + longint'(rob[i].op.issue_gap))
+        // A gap load left at the head after a flush has nothing to follow
+        if (i > 0 && (!rob[i-1].issued || cycle < rob[i-1].issue_cycle + longint'(rob[i].op.issue_gap)))
           continue;
         if (cycle >= rob[i].dispatch_cycle + 1) return i;
         continue;
@@ -753,17 +785,72 @@ module flg_tb_core
       candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
+
+    // Pick oldest first when the core must not hold issue, because a random pick strands old loads and fills the LQ
+    if (env.knobs.full_issue != 0) return candidates[0];
     return candidates[urange(0, candidates.size()-1)];
+  endfunction
+
+  // Classify a store and the load behind it once both have issued
+  function automatic void note_pair(rob_entry_t store, rob_entry_t load);
+    longint distance;
+    bit data_present;
+    bit data_absent;
+    if (env.knobs.test != "store_load_distance" || load.prog_index != store.prog_index + 1) return;
+    distance = load.issue_cycle - store.issue_cycle;
+    data_present = store.data_issued && store.data_cycle < store.issue_cycle &&
+        store.data_cycle < load.issue_cycle;
+    data_absent = !store.data_issued;
+    distance_pairs++;
+    if (distance == longint'(env.knobs.distance) && load.issue_pipe == env.knobs.pipe &&
+        (env.knobs.data_ready != 0 ? data_present : data_absent))
+      distance_hits++;
+    if (trace)
+      $display(
+          "[%0d] pair at distance %0d, data present %0d absent %0d",
+          cycle,
+          distance,
+          data_present,
+          data_absent
+      );
+  endfunction
+
+  // Called by the harness when a Get leaves the block
+  function automatic void note_miss();
+    miss_sent_cycle = cycle;
+  endfunction
+
+  // Flush from the latest issued load still waiting, never the head
+  function automatic bit flush_after_miss();
+    int chosen;
+    if (env.knobs.miss_flush == 0 || miss_sent_cycle == 0 || cycle > miss_sent_cycle + 2)
+      return 1'b0;
+    if (miss_flushes >= env.workload.ops.size() / 4 || !chance(50)) return 1'b0;
+    chosen = -1;
+    for (int i = 1; i < rob.size(); i++) begin
+      if (rob[i].op.kind != KIND_LOAD || !rob[i].issued || rob[i].done) continue;
+      if (cycle < rob[i].issue_cycle + 3) continue;
+      if (chosen < 0 || rob[i].issue_cycle > rob[chosen].issue_cycle) chosen = i;
+    end
+    if (chosen < 0) return 1'b0;
+    for (int i = chosen; i < rob.size(); i++)
+    flushed_missing_loads += rob[i].op.kind == KIND_LOAD && rob[i].issued && !rob[i].done;
+    miss_flushes++;
+    miss_sent_cycle = 0;
+    flush_from(chosen, 1'b0);
+    return 1'b1;
   endfunction
 
   function automatic void issue();
     int slot;
     int candidates[$];
     for (int p = 0; p < LOAD_PIPES; p++) begin
+      if (window_open && !ld_issue_ready[p]) window_ready_low++;
       if (!ld_issue_ready[p]) continue;
       slot = pick_load(p);
+      if (window_open && slot < 0) window_no_load++;
       if (slot < 0) continue;
-      if (rob[slot].op.issue_gap < 0 && !chance(80)) continue;
+      if (rob[slot].op.issue_gap < 0 && env.knobs.full_issue == 0 && !chance(80)) continue;
       rob[slot].issued = 1'b1;
       rob[slot].issue_cycle = cycle;
       rob[slot].issue_pipe = p;
@@ -773,6 +860,8 @@ module flg_tb_core
         rob[slot].paired   = 1'b1;
         rob[slot-1].paired = 1'b1;
       end
+      if (rob[slot].op.timed) window_open = 1'b1;
+      if (recent_store.issued) note_pair(recent_store, rob[slot]);
       if (trace)
         $display("[%0d] issue pipe %0d %s lq %0h", cycle, p, describe(slot), rob[slot].lq_pos);
       ld_issue_valid[p] = 1'b1;
@@ -784,21 +873,32 @@ module flg_tb_core
     // Store address
     if (sta_issue_ready) begin
       candidates.delete();
+      slot = -1;
       foreach (rob[i]) begin
         if (!(rob[i].op.kind inside {KIND_STORE, KIND_SFENCE}) || rob[i].issued || !operand_ready(
                 i
             ))
           continue;
+        if (rob[i].op.gap_from_next) begin
+          if (i + 1 < rob.size() && rob[i+1].issued &&
+              cycle >= rob[i+1].issue_cycle + longint'(rob[i].op.issue_gap))
+            slot = i;
+          continue;
+        end
         candidates.push_back(i);
       end
-      if (candidates.size() > 0 && chance(85)) begin
+      if (slot < 0 && candidates.size() > 0 && (env.knobs.full_issue != 0 || chance(85)))
         slot = candidates[urange(0, candidates.size()-1)];
+      if (slot >= 0) begin
         rob[slot].issued = 1'b1;
         rob[slot].issue_cycle = cycle;
         sta_issue_valid = 1'b1;
         sta_issue_sq_index = SqIndexWidth'(rob[slot].sq_pos % (1 << SqIndexWidth));
         sta_issue_base = rob[slot].op.base;
         sta_issue_offset = rob[slot].op.offset;
+        if (rob[slot].op.timed) window_open = 1'b1;
+        recent_store = rob[slot];
+        if (slot + 1 < rob.size() && rob[slot+1].issued) note_pair(rob[slot], rob[slot+1]);
         if (trace)
           $display("[%0d] address issue %s sq %0h", cycle, describe(slot), rob[slot].sq_pos);
       end
@@ -812,10 +912,11 @@ module flg_tb_core
         if (cycle < rob[i].dispatch_cycle + 1 + longint'(rob[i].op.data_delay)) continue;
         candidates.push_back(i);
       end
-      if (candidates.size() > 0 && chance(85)) begin
+      if (candidates.size() > 0 && (env.knobs.full_issue != 0 || chance(85))) begin
         slot = candidates[urange(0, candidates.size()-1)];
         rob[slot].data_issued = 1'b1;
         rob[slot].data_cycle = cycle;
+        if (recent_store.prog_index == rob[slot].prog_index) recent_store = rob[slot];
         std_issue_valid = 1'b1;
         std_issue_sq_index = SqIndexWidth'(rob[slot].sq_pos % (1 << SqIndexWidth));
         std_issue_data = rob[slot].op.data;
@@ -931,12 +1032,14 @@ module flg_tb_core
     was_reset = 1'b1;
     wait (env != null);
     trace = $test$plusargs("trace");
+    foreach (env.workload.ops[i]) timed_total += env.workload.ops[i].timed;
     forever begin
       @(negedge clk);
       cycle++;
       drive();
       #4;
       observe();
+      if (timed_committed >= timed_total) window_open = 1'b0;
       if (!rst && fetch_index >= env.workload.ops.size() && rob.size() == 0 && csr_steps.size() == 0)
         finished = 1'b1;
       else finished = 1'b0;
@@ -993,6 +1096,29 @@ module flg_tb_core
         error("pipe 1 won a bank conflict against a different set");
       if (latency_count[10] > 0 && latency_max[10] != 4) error("pipe 0 did not share its row");
       if (latency_count[11] > 0 && latency_max[11] != 4) error("pipe 1 did not share its row");
+    end
+    if (env.knobs.test == "store_load_distance") begin
+      $display("core: %0d store and load pairs, %0d at distance %0d on pipe %0d with data %0s",
+               distance_pairs, distance_hits, env.knobs.distance, env.knobs.pipe,
+               env.knobs.data_ready != 0 ? "present" : "absent");
+      $display("core: %0d flush requests for %0d rounds", answered_requests, env.knobs.rounds);
+      if (distance_hits < env.knobs.rounds / 3)
+        error($sformatf(
+              "only %0d pairs met the distance, so the scenario was not exercised", distance_hits));
+    end
+    if (timed_total > 0) begin
+      $display(
+          "core: in the timed part, %0d pipe cycles with issue ready low, %0d with no load to offer",
+          window_ready_low, window_no_load);
+      $display("core: in the timed part, dispatch held by a full LQ in %0d cycles, full SQ in %0d",
+               window_lq_full, window_sq_full);
+    end
+    if (env.knobs.miss_flush != 0) begin
+      $display("core: %0d flushes after a miss went out, %0d waiting loads discarded",
+               miss_flushes, flushed_missing_loads);
+      if (flushed_missing_loads < 20)
+        error(
+            "too few loads were flushed with a miss in flight, so the scenario was not exercised");
     end
     if (env.knobs.test == "sfence_younger") begin
       $display("core: %0d completed younger loads discarded by fence flushes",

@@ -59,6 +59,8 @@ package flg_tb_pkg;
     int issue_gap;
     bit barrier;
     int measure;
+    bit gap_from_next;
+    bit timed;
   } prog_op_t;
 
   // Outcome predicted for one access
@@ -119,6 +121,14 @@ package flg_tb_pkg;
     int reset_count;
     int max_cycles;
     int waypred_off;
+    int distance;
+    int pipe;
+    int data_ready;
+    int rounds;
+    int mshrs;
+    int miss_flush;
+    int full_issue;
+    int drain_check;
   } knobs_t;
 
   function automatic logic [7:0] initial_byte(logic [PA_WIDTH-1:0] pa);
@@ -399,6 +409,10 @@ package flg_tb_pkg;
     logic [PA_WIDTH-1:0] data_page[DATA_PAGES];
     bit expect_stale_answer;
     bit expect_miss_across;
+    logic [PA_WIDTH-1:0] agent_base;
+    int agent_lines;
+    logic [PA_WIDTH-1:0] store_lines[$];
+    logic [PA_WIDTH-1:0] conflict_lines[$];
 
     function new(knobs_t knobs_in);
       knobs = knobs_in;
@@ -426,6 +440,13 @@ package flg_tb_pkg;
         "bank_pairs": build_bank_pairs();
         "mispredict_forward", "mispredict_fault": build_mispredict_follow();
         "sfence_younger", "sfence_miss_across", "sfence_stale_l2tlb": build_sfence();
+        "store_load_distance": build_distance();
+        "mshr_handover": build_handover();
+        "sb_snoop": build_sb_snoop();
+        "way_reads": build_way_reads();
+        "resident": build_resident();
+        "streaming": build_streaming();
+        "slow_producer": build_slow_producer();
         default: build_random(knobs.ops);
       endcase
       build_readback();
@@ -884,17 +905,251 @@ package flg_tb_pkg;
       expect_miss_across  = knobs.test == "sfence_miss_across";
     endfunction
 
+    // Issue a store and a younger load of the same bytes a fixed distance apart
+    function void build_distance();
+      logic [VA_WIDTH-1:0] target;
+      prog_op_t op;
+      prog_op_t load;
+      for (int round = 0; round < knobs.rounds; round++) begin
+        target = good_lines[round%good_lines.size()] + VA_WIDTH'(8 * urange(0, 7));
+        ops.push_back(isolated_load(target, -1, 0));
+
+        op = blank_op(KIND_STORE);
+        set_address(op, target);
+        op.data = {$urandom, $urandom};
+        op.barrier = 1'b1;
+        op.data_delay = knobs.data_ready != 0 ? 0 : 40;
+        op.operand_delay = knobs.data_ready != 0 ? 3 : 0;
+        if (knobs.distance <= 0) begin
+          op.gap_from_next = 1'b1;
+          op.issue_gap = -knobs.distance;
+        end
+        stored_words.push_back(target);
+        ops.push_back(op);
+
+        load = blank_op(KIND_LOAD);
+        load.pipe = knobs.pipe;
+        if (round % 2 == 1) begin
+          load.size = SIZE_WORD;
+          load.is_unsigned = chance(50);
+          set_address(load, target + VA_WIDTH'(4 * urange(0, 1)));
+        end else set_address(load, target);
+        if (knobs.distance > 0) load.issue_gap = knobs.distance;
+        else load.operand_delay = knobs.data_ready != 0 ? 4 : 0;
+        ops.push_back(load);
+      end
+    endfunction
+
+    // Load more lines than there are MSHRs in bursts, several loads a line, with stores between
+    function void build_handover();
+      logic [VA_WIDTH-1:0] group[$];
+      prog_op_t burst[$];
+      prog_op_t op;
+      int group_size;
+      int pick;
+      group_size = 2 * knobs.mshrs < good_lines.size() ? 2 * knobs.mshrs : good_lines.size();
+      for (int round = 0; round < knobs.rounds; round++) begin
+        group.delete();
+        burst.delete();
+        for (int i = 0; i < group_size; i++)
+        group.push_back(good_lines[urange(0, good_lines.size()-1)]);
+        foreach (group[i]) begin
+          for (int copy = 0; copy < 3; copy++) begin
+            op = blank_op(KIND_LOAD);
+            op.size = mem_size_e'($urandom_range(3));
+            op.is_unsigned = chance(50);
+            set_address(op, group[i] + VA_WIDTH'(8 * urange(0, 7)));
+            burst.push_back(op);
+          end
+        end
+        for (int i = burst.size() - 1; i > 0; i--) begin
+          pick = urange(0, i);
+          op = burst[i];
+          burst[i] = burst[pick];
+          burst[pick] = op;
+        end
+        foreach (burst[i]) begin
+          ops.push_back(burst[i]);
+          if (i % 5 == 4) begin
+            op = blank_op(KIND_STORE);
+            op.size = mem_size_e'($urandom_range(3));
+            op.data = {$urandom, $urandom};
+            set_address(op, group[urange(0, group.size()-1)] + VA_WIDTH'(8 * urange(0, 7)));
+            stored_words.push_back({op.va[63:3], 3'd0});
+            ops.push_back(op);
+          end
+        end
+      end
+    endfunction
+
+    // Store narrow data to four lines of one page and load other lines of the same sets
+    function void build_sb_snoop();
+      int store_page;
+      int conflict_pages[$];
+      logic [VA_WIDTH-1:0] line_va;
+      prog_op_t op;
+      int roll;
+      if (!translating()) $fatal(1, "%s needs translation", knobs.test);
+      store_page = 2 * urange(0, DATA_PAGES / 2 - 1);
+      for (int page = store_page % 2; page < DATA_PAGES; page += 2)
+      if (page != store_page) conflict_pages.push_back(page);
+      for (int line = 0; line < 4; line++) begin
+        store_lines.push_back(data_page[store_page] + PA_WIDTH'(64 * line));
+        foreach (conflict_pages[i])
+        conflict_lines.push_back(data_page[conflict_pages[i]] + PA_WIDTH'(64 * line));
+      end
+      agent_base  = data_page[store_page];
+      agent_lines = 4;
+
+      for (int i = 0; i < knobs.ops; i++) begin
+        roll = urange(0, 99);
+        if (roll < 40) begin
+          op = blank_op(KIND_STORE);
+          roll = urange(0, 99);
+          op.size = roll < 35 ? SIZE_BYTE : (roll < 70 ? SIZE_HALF : (roll < 85 ? SIZE_WORD : SIZE_DOUBLE));
+          op.data = {$urandom, $urandom};
+          line_va = DATA_VA + VA_WIDTH'(store_page * 4096 + 64 * urange(0, 3));
+          set_address(op, line_va + VA_WIDTH'(8 * urange(0, 7) + urange(
+                      0, 8 / size_bytes(op.size) - 1) * size_bytes(op.size)));
+          stored_words.push_back({op.va[63:3], 3'd0});
+        end else begin
+          op = blank_op(KIND_LOAD);
+          op.size = mem_size_e'($urandom_range(3));
+          op.is_unsigned = chance(50);
+          if (roll < 70) line_va = DATA_VA + VA_WIDTH'(store_page * 4096 + 64 * urange(0, 3));
+          else begin
+            line_va = DATA_VA + VA_WIDTH
+                '(conflict_pages[urange(0, conflict_pages.size()-1)] * 4096 + 64 * urange(0, 3));
+          end
+          set_address(op, line_va + VA_WIDTH'(8 * urange(0, 7) + urange(
+                      0, 8 / size_bytes(op.size) - 1) * size_bytes(op.size)));
+        end
+        ops.push_back(op);
+      end
+    endfunction
+
+    // Weight sizes so that about one store in six is narrower than 32 bits
+    function mem_size_e weighted_store_size();
+      int roll;
+      roll = urange(0, 11);
+      return roll == 0 ? SIZE_BYTE : (roll == 1 ? SIZE_HALF : (roll < 7 ? SIZE_WORD : SIZE_DOUBLE));
+    endfunction
+
+    // Load each resident line once
+    function void warm_lines(int count);
+      prog_op_t op;
+      for (int i = 0; i < count; i++) begin
+        op = blank_op(KIND_LOAD);
+        op.operand_delay = 0;
+        set_address(op, good_lines[i]);
+        ops.push_back(op);
+      end
+    endfunction
+
+    // Mix four loads and one store over resident lines, in random order and banks
+    function void resident_mix(int count, bit timed);
+      prog_op_t op;
+      for (int i = 0; i < count; i++) begin
+        if (urange(0, 4) == 0) begin
+          op = blank_op(KIND_STORE);
+          op.size = weighted_store_size();
+          op.data = {$urandom, $urandom};
+          op.data_delay = 0;
+        end else begin
+          op = blank_op(KIND_LOAD);
+          op.size = SIZE_DOUBLE;
+        end
+        op.operand_delay = 0;
+        set_address(op, good_lines[urange(0, good_lines.size()-1)] + VA_WIDTH'(8 * urange(0, 7
+                    ) + urange(0, 8 / size_bytes(op.size) - 1) * size_bytes(op.size)));
+        if (op.kind == KIND_STORE) stored_words.push_back({op.va[63:3], 3'd0});
+        op.timed   = timed;
+        op.barrier = timed && i == 0;
+        ops.push_back(op);
+      end
+    endfunction
+
+    function void build_way_reads();
+      knobs_t saved;
+      warm_lines(good_lines.size());
+      saved = knobs;
+      knobs.test = "store_sizes";
+      build_sizes();
+      knobs = saved;
+      resident_mix(knobs.ops, 1'b0);
+    endfunction
+
+    function void build_resident();
+      warm_lines(good_lines.size());
+      resident_mix(knobs.ops, 1'b1);
+    endfunction
+
+    // Load one doubleword from each new line, after touching every page once
+    function void build_streaming();
+      prog_op_t op;
+      int count;
+      if (!translating()) $fatal(1, "%s needs translation", knobs.test);
+      for (int page = 0; page < DATA_PAGES; page++) begin
+        op = blank_op(KIND_LOAD);
+        op.operand_delay = 0;
+        set_address(op, DATA_VA + VA_WIDTH'(page * 4096 + 63 * 64));
+        ops.push_back(op);
+      end
+      count = 0;
+      for (int line = 0; line < 63 && count < knobs.ops; line++) begin
+        for (int page = 0; page < DATA_PAGES && count < knobs.ops; page++) begin
+          op = blank_op(KIND_LOAD);
+          op.operand_delay = 0;
+          op.timed = 1'b1;
+          op.barrier = count == 0;
+          set_address(op, DATA_VA + VA_WIDTH'(page * 4096 + line * 64 + 8 * urange(0, 7)));
+          ops.push_back(op);
+          count++;
+        end
+      end
+    endfunction
+
+    // Loop a store whose data comes late and a load of its address
+    function void build_slow_producer();
+      logic [VA_WIDTH-1:0] target;
+      prog_op_t op;
+      target = good_lines[0] + 64'h28;
+      ops.push_back(isolated_load(target, -1, 0));
+      for (int round = 0; round < knobs.rounds; round++) begin
+        op = blank_op(KIND_STORE);
+        set_address(op, target);
+        op.data = {$urandom, $urandom};
+        op.operand_delay = 0;
+        op.data_delay = 20;
+        op.timed = 1'b1;
+        op.barrier = round == 0;
+        ops.push_back(op);
+        op = blank_op(KIND_LOAD);
+        set_address(op, target);
+        op.operand_delay = 0;
+        op.timed = 1'b1;
+        ops.push_back(op);
+      end
+      stored_words.push_back(target);
+    endfunction
+
     // Read back every stored doubleword at the end
     function void build_readback();
       prog_op_t op;
       bit seen[logic [VA_WIDTH-1:0]];
       access_result_t unused;
+      bit timed;
+      timed = 1'b0;
+      foreach (ops[i]) timed |= ops[i].timed;
       foreach (stored_words[i]) begin
         if (seen.exists(stored_words[i])) continue;
         seen[stored_words[i]] = 1'b1;
         op = blank_op(KIND_LOAD);
         op.operand_delay = urange(0, 3);
         set_address(op, stored_words[i]);
+
+        // Keep the read-back out of the timed part
+        op.barrier = timed && seen.size() == 1;
         ops.push_back(op);
       end
     endfunction

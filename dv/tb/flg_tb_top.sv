@@ -257,6 +257,19 @@ module flg_tb_top
   longint full_searches;
   longint store_errors;
   longint busy_mshr_cycles;
+  longint full_mshr_cycles;
+  longint misses_while_full;
+  longint window_cycles;
+  longint window_loads;
+  longint window_busy;
+  longint window_reads;
+  longint window_replays;
+  longint window_mispredicts;
+  int peak_mshr_busy;
+  longint gets_sent;
+  longint conflict_gets;
+  longint buffered_invalidations;
+  longint invalidations;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -273,6 +286,38 @@ module flg_tb_top
       full_searches <= full_searches + longint'(evt_lq_full_search);
       store_errors <= store_errors + longint'(evt_store_error);
       busy_mshr_cycles <= busy_mshr_cycles + longint'(evt_mshr_busy);
+      if (int'(evt_mshr_busy) >= MSHR_COUNT - 1) begin
+        full_mshr_cycles  <= full_mshr_cycles + 1;
+        misses_while_full <= misses_while_full + $countones(evt_l1_miss);
+      end
+      if (core.window_open) begin
+        window_cycles <= window_cycles + 1;
+        window_loads <= window_loads + $countones(evt_load_complete);
+        window_busy <= window_busy + longint'(evt_mshr_busy);
+        window_reads <= window_reads + longint'(evt_data_way_reads);
+        window_replays <= window_replays + $countones(evt_load_replay);
+        window_mispredicts <= window_mispredicts + $countones(evt_way_mispredict);
+        if (int'(evt_mshr_busy) > peak_mshr_busy) peak_mshr_busy <= int'(evt_mshr_busy);
+      end
+    end
+  end
+
+  // Watch Gets and invalidations on the coherence channels
+  always @(posedge clk) begin
+    logic [PA_WIDTH-1:0] line;
+    if (!rst && env != null) begin
+      if (creq_valid && creq_ready && creq_opcode inside {REQ_GET_S, REQ_GET_M}) begin
+        gets_sent++;
+        core.note_miss();
+        foreach (env.workload.conflict_lines[i])
+        if (env.workload.conflict_lines[i] == creq_addr) conflict_gets++;
+      end
+      if (snp_valid && snp_ready && snp_opcode == SNOOP_INVALIDATE) begin
+        invalidations++;
+        line = {snp_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH], {LINE_OFFSET_WIDTH{1'b0}}};
+        if (core.store_commit_cycle.exists(line) && core.cycle - core.store_commit_cycle[line] < 40)
+          buffered_invalidations++;
+      end
     end
   end
 
@@ -297,6 +342,7 @@ module flg_tb_top
     knobs.sfence_delay_max = 8;
     knobs.l2_latency = 20;
     knobs.max_cycles = 200000;
+    knobs.rounds = 12;
     void'($value$plusargs("test=%s", knobs.test));
     void'($value$plusargs("seed=%d", knobs.seed));
     void'($value$plusargs("ops=%d", knobs.ops));
@@ -334,6 +380,14 @@ module flg_tb_top
     void'($value$plusargs("reset_count=%d", knobs.reset_count));
     void'($value$plusargs("max_cycles=%d", knobs.max_cycles));
     void'($value$plusargs("waypred_off=%d", knobs.waypred_off));
+    void'($value$plusargs("distance=%d", knobs.distance));
+    void'($value$plusargs("pipe=%d", knobs.pipe));
+    void'($value$plusargs("data_ready=%d", knobs.data_ready));
+    void'($value$plusargs("rounds=%d", knobs.rounds));
+    void'($value$plusargs("miss_flush=%d", knobs.miss_flush));
+    void'($value$plusargs("full_issue=%d", knobs.full_issue));
+    void'($value$plusargs("drain_check=%d", knobs.drain_check));
+    knobs.mshrs = MSHR_COUNT;
     if (knobs.creq_ready_pct == 0) knobs.creq_ready_pct = 100;
     return knobs;
   endfunction
@@ -358,8 +412,141 @@ module flg_tb_top
     rst <= 1'b0;
   endtask
 
+  function automatic bit l2_quiet();
+    return l2.ack_pending[0] == '0 && l2.pending[0].size() == 0 && l2.responses[0].size() == 0 &&
+        l2.snoops[0].size() == 0 && l2.snooped[0].size() == 0 && l2.get_open.size() == 0;
+  endfunction
+
+  task automatic wait_quiet(output int waited);
+    int quiet;
+    waited = 0;
+    quiet  = 0;
+    while (quiet < 100 && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+      if (evt_mshr_busy == 0 && l2_quiet() && l2.agent_requests.size() == 0) quiet++;
+      else quiet = 0;
+    end
+  endtask
+
+  // Stop the other agent, then wait for the MSHRs and the L2 to empty for a while
+  task automatic check_drained();
+    int waited;
+    logic [2*BEAT_WIDTH-1:0] line_data;
+    int mismatches;
+    l2.agent_per_mille = 0;
+    wait_quiet(waited);
+    $display("[%0d] drain took %0d cycles", cycle, waited);
+
+    // Take every stored line back with an invalidation and compare the L2 memory
+    if (env.workload.store_lines.size() > 0) begin
+      foreach (env.workload.store_lines[i])
+      l2.agent_request(env.workload.store_lines[i][PA_WIDTH-1:LINE_OFFSET_WIDTH], 1'b1);
+      wait_quiet(waited);
+      mismatches = 0;
+      foreach (env.workload.store_lines[i]) begin
+        line_data =
+            l2.backdoor_read_line(env.workload.store_lines[i][PA_WIDTH-1:LINE_OFFSET_WIDTH]);
+        for (int b = 0; b < LINE_BYTES; b++) begin
+          if (line_data[8*b+:8] != env.reference.read_byte(
+                  env.workload.store_lines[i] + PA_WIDTH'(b)
+              )) begin
+            mismatches++;
+            if (mismatches <= 4)
+              env.error($sformatf(
+                        "final memory at %h is %h, expected %h",
+                        env.workload.store_lines[i] + PA_WIDTH'(b),
+                        line_data[8*b+:8],
+                        env.reference.read_byte(
+                            env.workload.store_lines[i] + PA_WIDTH'(b)
+                        )
+                        ));
+          end
+        end
+      end
+      $display("[%0d] final memory of %0d stored lines compared, %0d bytes differ", cycle,
+               env.workload.store_lines.size(), mismatches);
+    end
+    if (evt_mshr_busy != 0)
+      env.error($sformatf("%0d MSHRs still busy after the drain", evt_mshr_busy));
+    if (l2.ack_pending[0] != '0)
+      env.error($sformatf("grants not acknowledged at the end: ids %h", l2.ack_pending[0]));
+    if (l2.pending[0].size() != 0 || l2.responses[0].size() != 0 || l2.snoops[0].size() != 0 ||
+        l2.snooped[0].size() != 0)
+      env.error($sformatf(
+                "the L2 still holds %0d requests, %0d responses and %0d snoops for the block",
+                l2.pending[0].size(),
+                l2.responses[0].size(),
+                l2.snoops[0].size() + l2.snooped[0].size()
+                ));
+    if (l2.get_open.size() != 0)
+      env.error($sformatf("%0d Gets still open in the L2", l2.get_open.size()));
+  endtask
+
+  function automatic string per_load(longint count, longint loads);
+    return loads > 0 ? $sformatf("%0.3f", real'(count) / real'(loads)) : "not measured";
+  endfunction
+
+  // Check that the directed scenario ran, then print figures, which never decide a result
+  function automatic void print_figures();
+    string test;
+    test = env.knobs.test;
+    if (test == "mshr_handover") begin
+      $display("mshr: %0d cycles with the load MSHRs full, %0d misses in them", full_mshr_cycles,
+               misses_while_full);
+      if (full_mshr_cycles == 0 || misses_while_full == 0)
+        env.error("the MSHRs never filled under misses, so the scenario was not exercised");
+    end
+    if (test == "sb_snoop") begin
+      $display("snoops: %0d invalidations, %0d within 40 cycles of a store to the line",
+               invalidations, buffered_invalidations);
+      $display("fills: %0d Gets, %0d for conflicting lines of the store sets", gets_sent,
+               conflict_gets);
+      if (buffered_invalidations < 10)
+        env.error(
+            "too few invalidations met recently stored lines, so the scenario was not exercised");
+      if (conflict_gets < 10)
+        env.error("too few conflicting fills, so the scenario was not exercised");
+    end
+    if (test == "way_reads" && loads_completed == 0) env.error("no load completed");
+    if (test inside {"resident", "streaming", "slow_producer"} && window_cycles == 0)
+      env.error("the timed part never ran");
+    case (test)
+      "way_reads": begin
+        $display(
+            "TARGET data-way reads per load, directed sizes and resident mix: %s (target at most 1.15)",
+            per_load(way_reads, loads_completed));
+      end
+      "resident": begin
+        $display(
+            "TARGET loads per cycle, L1-resident trace: %s over %0d cycles, issue ready low in %0d and no load offered in %0d pipe cycles (target at least 1.8)",
+            per_load(window_loads, window_cycles), window_cycles, core.window_ready_low,
+            core.window_no_load);
+        $display("TARGET way mispredicts per load, L1-resident trace: %s (no separate target)",
+                 per_load(window_mispredicts, window_loads));
+        $display("TARGET data-way reads per load, L1-resident trace: %s (target at most 1.15)",
+                 per_load(window_reads, window_loads));
+      end
+      "streaming": begin
+        $display(
+            "TARGET misses outstanding, one load per new line, clean victims, L2 latency %0d: %s over %0d cycles, peak %0d (target at least 14)",
+            env.knobs.l2_latency, per_load(window_busy, window_cycles), window_cycles,
+            peak_mshr_busy);
+      end
+      "slow_producer": begin
+        $display(
+            "TARGET replays per load, slow store data: %s (no target, dependence predictor not built)",
+            per_load(window_replays, window_loads));
+        $display("TARGET data-way reads per load, slow store data: %s (target at most 1.15)",
+                 per_load(window_reads, window_loads));
+      end
+      default: ;
+    endcase
+  endfunction
+
   function automatic void finish_run(string reason);
     core.summarize();
+    print_figures();
     $display(
         "events: %0d load passes, %0d completions, %0d replays, %0d bank conflicts, %0d way mispredicts",
         loads_issued, loads_completed, replays, bank_conflicts, mispredicts);
@@ -421,13 +608,20 @@ module flg_tb_top
     l2.resp_gap_percent = knobs.resp_gap_pct;
     l2.snoop_gap_percent = knobs.snoop_gap_pct;
 
-    // Other-agent traffic only reads, so memory stays what the reference model holds
+    // Other-agent traffic changes no byte, so memory stays what the reference model holds
     l2.agent_per_mille = knobs.agent_rate;
     l2.agent_write_percent = 0;
     l2.agent_target = 0;
     l2.agent_base = DATA_BASE;
     l2.agent_lines = DATA_PAGES * 64;
-    l2.error_base = ERROR_BASE;
+    if (env.workload.agent_lines > 0) begin
+      l2.agent_write_percent = 70;
+      l2.agent_change_percent = 0;
+      l2.agent_target = 0;
+      l2.agent_base = env.workload.agent_base;
+      l2.agent_lines = env.workload.agent_lines;
+    end
+    l2.error_base  = ERROR_BASE;
     l2.error_limit = ERROR_LIMIT;
     load_l2_memory();
 
@@ -458,6 +652,7 @@ module flg_tb_top
         repeat (40) @(posedge clk);
         if (wb_valid != 0 || st_done_valid || flush_req_valid)
           env.error("output activity after the workload ended");
+        if (knobs.drain_check != 0) check_drained();
         finish_run("");
       end
       if (core.committed_ops != last_committed) begin
