@@ -5,7 +5,7 @@ export TMPDIR := /tmp
 
 .PHONY: all lint test elab ci model synth mutants clean
 
-all: lint test elab
+all: lint elab test
 
 lint:
 	scripts/lint.sh
@@ -16,7 +16,7 @@ test:
 elab:
 	scripts/elab.sh
 
-ci: lint elab test
+ci: lint elab mutants test
 
 model:
 	models/run_models.sh

@@ -6,7 +6,7 @@ part in it and who worked concrete failing cases through it. A second reading of
 the same material found four more cases (rows 14 to 17). Each row below gives
 the failing case, its severity, the fix now in the design, and the test or run
 that covers it. "Not yet run" means that the covering test does not exist or
-does not pass yet. The state of each row is kept current with the test suite.
+does not pass yet. Every test named below is run by ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -25,8 +25,9 @@ does not pass yet. The state of each row is kept current with the test suite.
      - The store-address search covers the load pipes' stage registers as well
        as completed loads, and loads in TLB or DATA compare with the resolving
        address in the same cycle. The store-address pipe takes a fourth cycle.
-     - Not yet run (directed sweep of the store-to-load issue distance from -2
-       to +4 cycles on both pipes)
+     - Passes: the directed sweep of the store-to-load issue distance from -2
+       to +4 cycles on both pipes, with and without store data
+       (``stl_distance_*``). The formal load-value property is not built
    * - 2
      - All MSHRs are busy and two loads wait for line X. The first gets X filled,
        then the second receives a freed MSHR by hand-over and requests X again,
@@ -34,8 +35,9 @@ does not pass yet. The state of each row is kept current with the test suite.
      - High
      - The hand-over probes both alias sets and matches the other MSHRs first. A
        new MSHR collects the waiting loads for its line.
-     - Not yet run (many loads to few lines at 4 and 16 MSHRs, with an assertion
-       of at most one tag hit per physical line)
+     - Passes: many loads to few lines at 4 and 16 MSHRs with stores between
+       (``mshr_handover_min``, ``mshr_handover_default``), with the assertion of
+       at most one tag hit per physical line bound in every test
    * - 3
      - A wrong-path load misses and is flushed. Its grant acknowledgement waits
        for a waiter that never comes, the MSHR never frees, and the L2 never
@@ -45,8 +47,9 @@ does not pass yet. The state of each row is kept current with the test suite.
      - An acknowledgement is held only for the oldest operation and at most 64
        cycles. A grant without a live waiter, or with an error, is acknowledged
        at the fill. The line is kept out of victim selection until acknowledged.
-     - Not yet run (loads flushed with misses in flight at 2 and 16 MSHRs, and
-       the Murphi message model with a flushed requester)
+     - Passes: loads flushed with misses in flight at 4 and 16 MSHRs, the
+       smallest and largest builds (``miss_flush_min``, ``miss_flush_default``),
+       and the Murphi message model with a flushed requester (``make model``)
    * - 4
      - Hart 0 runs sd A; fence w,w; sd B and hart 1 runs sd B; fence w,w; sd A.
        Each hart holds back the acknowledgement of a younger-epoch grant behind
@@ -54,8 +57,8 @@ does not pass yet. The state of each row is kept current with the test suite.
      - High
      - Only a store-buffer entry that may drain now (the first for its line in
        the oldest epoch) holds back an acknowledgement.
-     - Not yet run (two-hart litmus top with a cycle watchdog, and the two-hart
-       Murphi model)
+     - The Murphi message model runs this pattern without deadlock
+       (``make model``). The two-hart litmus top is not built
    * - 5
      - An owned store-buffer entry waits for a bank or an older epoch, a snoop or
        eviction clears its owned flag, and nothing asks for the line again. The
@@ -63,8 +66,10 @@ does not pass yet. The state of each row is kept current with the test suite.
      - High
      - An entry that lost ownership probes again and resends GetM once it may
        drain. One MSHR is kept for the store buffer and atomics.
-     - Not yet run (snoops and conflicting fills aimed at lines held by waiting
-       store-buffer entries, and the formal store-progress bound)
+     - Passes: invalidations and conflicting fills aimed at lines held by the
+       store buffer (``sb_snoop_min``, ``sb_snoop_default``,
+       ``store_probe_loss``, ``store_probe_loss_min``). The formal
+       store-progress bound is not built
    * - 6
      - A byte store reads its lane, loses the bank for the write, and a snoop
        invalidates the line in the gap. The write lands in an invalid line and
@@ -72,8 +77,10 @@ does not pass yet. The state of each row is kept current with the test suite.
      - High
      - The write's bank cycle is reserved with the merge read, and the line is
        locked from read to write as for an AMO.
-     - Not yet run (byte and halfword stores under snoops and conflicting fills,
-       and the formal exactly-once store property)
+     - Passes: byte and halfword stores under invalidations and conflicting
+       fills (``sb_snoop_min``, ``sb_snoop_default``), and the Murphi pipeline
+       model with the merge lock (``make model``). The formal exactly-once store
+       property is not built
    * - 7
      - sd new_pte; sfence.vma; ld through the remapped page. The younger load
        hits the stale DTLB entry before the fence executes, and nothing squashes
@@ -81,8 +88,8 @@ does not pass yet. The state of each row is kept current with the test suite.
      - Medium
      - SFENCE.VMA and FENCE.I complete with a flush of every younger operation.
        A satp change or SFENCE.VMA drops outstanding DTLB-miss answers.
-     - Not yet run (directed remap test with a load issued before the fence and
-       with a DTLB miss outstanding across it)
+     - Passes: ``sfence_younger``, ``sfence_miss_across`` and
+       ``sfence_backpressure``
    * - 8
      - Two loads a cycle to one tag set-bank (a spin loop on a flag) take both
        tag ports every cycle and hold off the invalidation the spinner waits
@@ -90,15 +97,16 @@ does not pass yet. The state of each row is kept current with the test suite.
      - Medium
      - A snoop claims its set-bank's tag ports a cycle ahead and takes them from
        loads. Store and alias probes take a port after a bounded wait.
-     - Not yet run (two-hart spin-on-flag litmus test with a cycle watchdog)
+     - Not yet run (the two-hart spin-on-flag litmus top is not built)
    * - 9
      - The block is reset in mid-traffic while the L2 still holds its
        transactions. A late response lands on a reallocated MSHR.
      - Medium
      - Reset discards the block's contents, and the L2 and the L2 TLB drop this
        block's transactions in the same reset. The specification states this.
-     - Not yet run (reset-in-traffic test that resets the block and the L2 side
-       together, then accesses in the first cycle after reset)
+     - Passes: ``load_reset``, ``load_reset_bare`` and ``store_reset`` reset the
+       block with the L2 and L2 TLB models in mid-traffic and access in the first
+       cycle after reset
    * - 10
      - With 64-bit data rows and no write mask, every 32-bit store that does not
        pair up costs a merge read, about 0.25 reads per load on the resident
@@ -107,8 +115,8 @@ does not pass yet. The state of each row is kept current with the test suite.
      - Data is stored in 32-bit lanes (256x32 macros), so only byte and
        halfword stores merge. Merge reads are counted in the data-way read
        event.
-     - Not yet run (data-way reads per load on the directed workloads, with
-       stores of every size)
+     - Measured 1.133 data-way reads per load on the directed workloads with
+       stores of every size, against at most 1.15 (``figure_way_reads``)
    * - 11
      - 8-bit partial tags collide on about 2.7% of accesses, and each
        mispredict also blocks predictor reads while the single-port copies are
@@ -116,8 +124,8 @@ does not pass yet. The state of each row is kept current with the test suite.
      - Medium
      - 16-bit partial tags, and predictor updates buffered into cycles in which
        the copy is not read, with a bypass compare.
-     - Not yet run (loads per cycle and data-way reads, with mispredicts per
-       load printed)
+     - Measured 1.834 loads per cycle, 1.037 data-way reads and no mispredicts
+       per load on the L1-resident trace (``figure_resident``)
    * - 12
      - A load issued before its store's data is ready replays and re-reads on
        every iteration, because the predictor trained only on violations and
@@ -126,8 +134,9 @@ does not pass yet. The state of each row is kept current with the test suite.
      - Predicted loads wait for address and data, forwarding-data waits train
        the predictor, and a page-offset match with missing data suppresses the
        data read.
-     - Not yet run (a store fed by a slow producer and a load of the same
-       address in a loop, printing replays and way reads per load)
+     - The test runs and prints 2.27 replays and 1.02 data-way reads per load
+       (``figure_slow_producer``). The dependence predictor is not built, so the
+       fix is not in the design yet
    * - 13
      - A unit-stride stream puts eight loads on each line, so the 72-entry LQ
        covers only nine lines, and dirty victims are limited by the eight
@@ -137,8 +146,9 @@ does not pass yet. The state of each row is kept current with the test suite.
      - The streaming workload is one load to each new line with clean victims.
        The LQ and writeback limits are properties of the sizes. The writeback
        count stays at eight.
-     - Not yet run (average misses outstanding on the streaming workload, with
-       the workload stated beside the figure)
+     - Measured 13.87 misses outstanding against at least 14
+       (``figure_streaming``), a missed target listed in the README. The L1
+       unit testbench measures 14.62 on the same workload
    * - 14
      - Hart A spins with lr.w and a branch back to it while hart B holds the
        lock. Every LR restarts the lock-out window before it ends, so B's
@@ -167,8 +177,8 @@ does not pass yet. The state of each row is kept current with the test suite.
      - The DTLB invalidates its entries and drops outstanding misses only when
        the L2 TLB acknowledges the fence, in the same cycle as the flush request
        for younger operations.
-     - Not yet run (directed test in which the L2 TLB model answers from a
-       stale entry before it acknowledges the fence)
+     - Passes: ``sfence_stale_l2tlb``, in which the L2 TLB model answers a
+       younger load's miss from its stale entry before it acknowledges the fence
    * - 17
      - A load mispredicts its way and writes back in t+5. The next load on that
        pipe misses in the L1 but is fully forwarded (or faults), makes no data
@@ -176,5 +186,4 @@ does not pass yet. The state of each row is kept current with the test suite.
      - High
      - A way mispredict always cancels the load in the same pipe's TLB stage,
        whether or not it wanted a data read. That load replays.
-     - Not yet run (directed test of a mispredict followed by a forwarded or
-       faulting load on the same pipe)
+     - Passes: ``mispredict_forward`` and ``mispredict_fault``

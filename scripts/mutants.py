@@ -19,6 +19,7 @@ from concurrent.futures import ThreadPoolExecutor
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 CI_UNITS = os.path.join(ROOT, "dv", "mutants", "ci_units.txt")
+KNOWN_SURVIVORS = os.path.join(ROOT, "dv", "mutants", "known_survivors.txt")
 SEED_TEXT = "flagler-lsu mutant draw"
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 
@@ -210,7 +211,7 @@ def expand_file_list(path):
     return sources
 
 
-def run_row(row):
+def run_row(row, only=None):
     work = os.path.join(ROOT, "build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
@@ -230,7 +231,7 @@ def run_row(row):
     proc = subprocess.run(
         [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"),
          "--file-list", file_list, "--build-root", os.path.join(work, "build"),
-         "--only", "^" + row["test"] + "$", "--mutant", "--jobs", "2"],
+         "--only", only or ("^" + row["test"] + "$"), "--mutant", "--jobs", "2"],
         capture_output=True,
         text=True,
     )
@@ -259,19 +260,85 @@ def run(args):
     if not selected:
         print("mutants: no unit is in CI yet")
         return 0
-    killed = survived = other = 0
+    known = {}
+    if os.path.exists(KNOWN_SURVIVORS):
+        with open(KNOWN_SURVIVORS) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    number, _, reason = line.partition(" ")
+                    known[number] = reason.strip()
+    killed = survived = listed = other = 0
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome in pool.map(run_row, selected):
+            if outcome == "survived" and row["id"] in known:
+                outcome = "survived (known)"
             print(f"mutant {row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} "
                   f"{row['operator']:<16} {row['test']:<20} {outcome}", flush=True)
             if outcome == "killed":
                 killed += 1
             elif outcome == "survived":
                 survived += 1
+            elif outcome == "survived (known)":
+                listed += 1
             else:
                 other += 1
-    print(f"mutants: {killed} killed, {survived} survived, {other} not run")
+    if listed:
+        print(f"mutants: {listed} known survivors, listed with their reasons in {os.path.relpath(KNOWN_SURVIVORS, ROOT)}:")
+        for number in sorted(known, key=int):
+            print(f"  {number}: {known[number]}")
+    print(f"mutants: {killed} killed, {survived} survived, {listed} known survivors, {other} not run")
     return 0 if survived == 0 and other == 0 else 1
+
+
+def probe(args):
+    """Run chosen rows against the whole top-level suite and list the tests that fail."""
+    rows = [row for row in read_table() if row["id"] in args.ids.split(",")]
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for row, outcome in pool.map(lambda row: run_row(row, "."), rows):
+            log = os.path.join(ROOT, "build", "mutants", row["id"], "run.log")
+            failing = []
+            with open(log) as handle:
+                for line in handle:
+                    match = re.match(r"\[\s*\d+/\d+\] (FAIL|KNOWN)\s+(\S+)", line)
+                    if match:
+                        failing.append(match.group(2))
+            print(f"mutant {row['id']:>3} {row['file']}:{row['line']} {outcome}: "
+                  f"{', '.join(failing) if failing else 'no test fails'}", flush=True)
+    return 0
+
+
+def equiv(args):
+    """Prove a row equivalent to the original module with eqy."""
+    row = next(row for row in read_table() if row["id"] == args.id)
+    work = os.path.join(ROOT, "build", "mutants", "equiv", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    mutated = os.path.join(work, os.path.basename(row["file"]))
+    with open(os.path.join(ROOT, row["file"])) as handle:
+        lines = handle.readlines()
+    if lines[int(row["line"]) - 1].rstrip("\n") != row["old"]:
+        print(f"equiv: row {row['id']}: line gone")
+        return 1
+    lines[int(row["line"]) - 1] = row["new"] + "\n"
+    with open(mutated, "w") as handle:
+        handle.writelines(lines)
+    extra = " ".join(os.path.join(ROOT, path) for path in args.extra)
+    package = os.path.join(ROOT, "rtl", "flg_pkg.sv")
+    original = os.path.join(ROOT, row["file"])
+    config = os.path.join(work, "proof.eqy")
+    with open(config, "w") as handle:
+        handle.write(f"[gold]\nread_slang --top {args.top} {package} {extra} {original}\nprep -top {args.top}\n\n"
+                     f"[gate]\nread_slang --top {args.top} {package} {extra} {mutated}\nprep -top {args.top}\n\n"
+                     "[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
+    print(f"equiv: row {row['id']} ({row['file']}:{row['line']}) against {args.top}", flush=True)
+    proc = subprocess.run(["eqy", "-j", str(args.jobs), "-d", os.path.join(work, "run"), config],
+                          capture_output=True, text=True)
+    with open(os.path.join(work, "eqy.log"), "w") as handle:
+        handle.write(proc.stdout + proc.stderr)
+    proved = proc.returncode == 0 and "Successfully proved designs equivalent" in proc.stdout
+    print(f"equiv: row {row['id']} {'proved equivalent' if proved else 'NOT proved'}")
+    return 0 if proved else 1
 
 
 def main():
@@ -280,8 +347,20 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     run_parser = sub.add_parser("run")
-    run_parser.add_argument("--jobs", type=int, default=4)
+    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    probe_parser = sub.add_parser("probe")
+    probe_parser.add_argument("--ids", required=True)
+    probe_parser.add_argument("--jobs", type=int, default=4)
+    equiv_parser = sub.add_parser("equiv")
+    equiv_parser.add_argument("--id", required=True)
+    equiv_parser.add_argument("--top", required=True)
+    equiv_parser.add_argument("--extra", nargs="*", default=[])
+    equiv_parser.add_argument("--jobs", type=int, default=2)
     args = parser.parse_args()
+    if args.command == "equiv":
+        return equiv(args)
+    if args.command == "probe":
+        return probe(args)
     if args.command == "draw":
         draw(args)
         return 0
