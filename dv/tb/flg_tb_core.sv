@@ -185,6 +185,8 @@ module flg_tb_core
   int miss_flushes;
   int flushed_missing_loads;
   longint store_commit_cycle[logic [PA_WIDTH-1:0]];
+  bit written_lines[logic [PA_WIDTH-1:0]];
+  bit undrained_lines[logic [PA_WIDTH-1:0]];
   int timed_total;
   int timed_committed;
   bit window_open;
@@ -686,6 +688,7 @@ module flg_tb_core
           stored.pa[PA_WIDTH-1:LINE_OFFSET_WIDTH], {LINE_OFFSET_WIDTH{1'b0}}
         }] = cycle;
       end
+      note_written(rob[0].op);
       if (rob[0].op.timed) timed_committed++;
       lq_count += rob[0].has_lq;
       sq_count += rob[0].has_sq;
@@ -813,6 +816,37 @@ module flg_tb_core
           data_present,
           data_absent
       );
+  endfunction
+
+  // Mark the lines a committed operation may write
+  // A drained line stays marked until the block is granted it again. A line whose store may still sit
+  // in the store buffer also stays marked across a grant, because that store can write the new copy.
+  function automatic void note_written(prog_op_t op);
+    access_result_t first;
+    access_result_t last;
+    logic [PA_WIDTH-1:0] line;
+    bit drains;
+
+    // Forget pending stores once a fence has emptied the store buffer
+    drains = op.kind inside {KIND_FENCE_I, KIND_SFENCE} ||
+        (op.kind == KIND_FENCE && !op.tso && (op.pred[0] || op.pred[2]) &&
+         (op.succ[1] || op.succ[3]));
+    if (drains) undrained_lines.delete();
+    if (!(op.kind inside {KIND_STORE, KIND_SC, KIND_AMO})) return;
+
+    // Mark both lines of a split store
+    first = env.reference.check(op.va, op.size, 1'b1);
+    last  = env.reference.check(op.va + VA_WIDTH'(size_bytes(op.size) - 1), SIZE_BYTE, 1'b1);
+    if (!first.fault) begin
+      line = {first.pa[PA_WIDTH-1:LINE_OFFSET_WIDTH], {LINE_OFFSET_WIDTH{1'b0}}};
+      written_lines[line] = 1'b1;
+      undrained_lines[line] = 1'b1;
+    end
+    if (!last.fault) begin
+      line = {last.pa[PA_WIDTH-1:LINE_OFFSET_WIDTH], {LINE_OFFSET_WIDTH{1'b0}}};
+      written_lines[line] = 1'b1;
+      undrained_lines[line] = 1'b1;
+    end
   endfunction
 
   // Called by the harness when a Get leaves the block

@@ -413,6 +413,7 @@ package flg_tb_pkg;
     int agent_lines;
     logic [PA_WIDTH-1:0] store_lines[$];
     logic [PA_WIDTH-1:0] conflict_lines[$];
+    bit expect_evictions;
 
     function new(knobs_t knobs_in);
       knobs = knobs_in;
@@ -443,6 +444,8 @@ package flg_tb_pkg;
         "store_load_distance": build_distance();
         "mshr_handover": build_handover();
         "sb_snoop": build_sb_snoop();
+        "fence_drain": build_fence_drain();
+        "evict_mix": build_evict_mix();
         "way_reads": build_way_reads();
         "resident": build_resident();
         "streaming": build_streaming();
@@ -1024,6 +1027,116 @@ package flg_tb_pkg;
           set_address(op, line_va + VA_WIDTH'(8 * urange(0, 7) + urange(
                       0, 8 / size_bytes(op.size) - 1) * size_bytes(op.size)));
         end
+        ops.push_back(op);
+      end
+    endfunction
+
+    // Store to a few lines, then fence, in rounds that rotate over eight groups of four lines
+    // Each round waits for an empty ROB, so no younger store can reach a line before its snoop.
+    function void build_fence_drain();
+      int store_page;
+      int group;
+      int count;
+      logic [VA_WIDTH-1:0] line_va;
+      prog_op_t op;
+      if (!translating()) $fatal(1, "%s needs translation", knobs.test);
+      store_page = urange(0, DATA_PAGES - 1);
+      for (int line = 0; line < 32; line++)
+      store_lines.push_back(data_page[store_page] + PA_WIDTH'(64 * line));
+
+      // Name the agent lines so that its snoops change no byte
+      agent_base  = data_page[store_page];
+      agent_lines = 32;
+
+      for (int round = 0; round < knobs.rounds; round++) begin
+        group = round % 8;
+        count = urange(4, 10);
+
+        // Store several sizes to the group
+        for (int i = 0; i < count; i++) begin
+          op = blank_op(KIND_STORE);
+          op.size = mem_size_e'($urandom_range(3));
+          op.data = {$urandom, $urandom};
+          line_va = DATA_VA + VA_WIDTH'(store_page * 4096 + 64 * (4 * group + urange(0, 3)));
+          set_address(op, line_va + VA_WIDTH'(8 * urange(0, 7) + urange(
+                      0, 8 / size_bytes(op.size) - 1) * size_bytes(op.size)));
+          op.barrier = i == 0;
+          stored_words.push_back({op.va[63:3], 3'd0});
+          ops.push_back(op);
+        end
+
+        // Pick the fence, with every fifth round a w,w control
+        op = blank_op(KIND_FENCE);
+        case (round % 5)
+          0: begin
+            op.pred = 4'b0011;
+            op.succ = 4'b0011;
+          end
+          1: begin
+            op.pred = 4'b0001;
+            op.succ = 4'b0010;
+          end
+          2: begin
+            op.pred = 4'b0001;
+            op.succ = 4'b1000;
+          end
+          3: begin
+            op.pred = 4'b0100;
+            op.succ = 4'b0010;
+          end
+          default: begin
+            op.pred = 4'b0001;
+            op.succ = 4'b0001;
+          end
+        endcase
+        ops.push_back(op);
+      end
+    endfunction
+
+    // Sweep eight lines through each of two sets, storing to two of them
+    function void build_evict_mix();
+      logic [VA_WIDTH-1:0] set_lines[$];
+      logic [VA_WIDTH-1:0] line_va;
+      prog_op_t op;
+      int pick;
+      if (!translating()) $fatal(1, "%s needs translation", knobs.test);
+      expect_evictions = 1'b1;
+
+      for (int round = 0; round < knobs.rounds; round++) begin
+        for (int set = 0; set < 2; set++) begin
+          // Shuffle the even pages, which share the set index at one line offset
+          set_lines.delete();
+          for (int page = 0; page < 16; page += 2)
+          set_lines.push_back(DATA_VA + VA_WIDTH'(page * 4096 + 64 * set));
+          for (int i = set_lines.size() - 1; i > 0; i--) begin
+            pick = urange(0, i);
+            line_va = set_lines[i];
+            set_lines[i] = set_lines[pick];
+            set_lines[pick] = line_va;
+          end
+
+          // Load every line and store to the first two pages
+          foreach (set_lines[i]) begin
+            op = blank_op(KIND_LOAD);
+            op.size = mem_size_e'($urandom_range(3));
+            op.is_unsigned = chance(50);
+            set_address(op, set_lines[i] + VA_WIDTH'(8 * urange(0, 7)));
+            ops.push_back(op);
+            if (set_lines[i] - DATA_VA < VA_WIDTH'(2 * 4096 + 128)) begin
+              op = blank_op(KIND_STORE);
+              op.size = SIZE_DOUBLE;
+              op.data = {$urandom, $urandom};
+              set_address(op, set_lines[i] + VA_WIDTH'(8 * urange(0, 7)));
+              stored_words.push_back(op.va);
+              ops.push_back(op);
+            end
+          end
+        end
+
+        // End the round with a fence that empties the store buffer
+        op = blank_op(KIND_FENCE);
+        op.pred = 4'b0001;
+        op.succ = 4'b0010;
         ops.push_back(op);
       end
     endfunction

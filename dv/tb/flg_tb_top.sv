@@ -270,6 +270,11 @@ module flg_tb_top
   longint conflict_gets;
   longint buffered_invalidations;
   longint invalidations;
+  longint refetches;
+  longint puts_sent;
+  longint clean_puts;
+  bit fetched_lines[logic [PA_WIDTH-1:0]];
+  logic [PA_WIDTH-1:0] get_lines[int];
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -305,7 +310,44 @@ module flg_tb_top
   // Watch Gets and invalidations on the coherence channels
   always @(posedge clk) begin
     logic [PA_WIDTH-1:0] line;
+    string message;
+    bit granted;
+
+    // Drop every mark in reset, because reset discards every line and store
+    if (rst && env != null) begin
+      core.written_lines.delete();
+      core.undrained_lines.delete();
+      fetched_lines.delete();
+      get_lines.delete();
+    end
+
     if (!rst && env != null) begin
+      // Count Gets to lines fetched before as evictions
+      if (creq_valid && creq_ready && creq_opcode inside {REQ_GET_S, REQ_GET_M}) begin
+        get_lines[int'(creq_id)] = creq_addr;
+        if (fetched_lines.exists(creq_addr)) refetches++;
+        fetched_lines[creq_addr] = 1'b1;
+      end
+
+      // Check that every PutM carries a line a committed store wrote
+      if (creq_valid && creq_ready && creq_opcode == REQ_PUT_M && !creq_beat) begin
+        puts_sent++;
+        if (!core.written_lines.exists(creq_addr)) begin
+          clean_puts++;
+          message = $sformatf("PutM for line %h, which no committed store wrote since its grant",
+                              creq_addr);
+          env.error(message);
+        end
+      end
+
+      // Clear the mark when the block is granted the line with data
+      granted = cresp_valid && cresp_ready && !cresp_error && !cresp_beat;
+      granted &= cresp_opcode inside {RESP_DATA_S, RESP_DATA_E, RESP_DATA_M};
+      if (granted && get_lines.exists(int'(cresp_id))) begin
+        line = get_lines[int'(cresp_id)];
+        if (!core.undrained_lines.exists(line)) core.written_lines.delete(line);
+      end
+
       if (creq_valid && creq_ready && creq_opcode inside {REQ_GET_S, REQ_GET_M}) begin
         gets_sent++;
         core.note_miss();
@@ -483,6 +525,81 @@ module flg_tb_top
       env.error($sformatf("%0d Gets still open in the L2", l2.get_open.size()));
   endtask
 
+  // Fence drain checks
+  typedef struct {
+    logic [PA_WIDTH-1:0] line;
+    logic [LINE_BYTES*8-1:0] expected;
+    longint fence_cycle;
+  } fence_check_t;
+  fence_check_t fence_checks[$];
+  int fence_rounds = 0;
+  int fence_busy_rounds = 0;
+  int fence_controls = 0;
+  int fence_lines_checked = 0;
+  int fence_mismatches = 0;
+
+  always @(posedge clk) begin
+    int slot;
+    prog_op_t op;
+    fence_check_t check;
+    longint last_commit;
+    logic [LINE_BYTES*8-1:0] held;
+    if (rst) fence_checks.delete();
+    else if (env != null && env.knobs.test == "fence_drain") begin
+
+      // Snoop every line an older committed store wrote when a draining fence completes
+      if (st_done_valid) begin
+        slot = core.find_rob(st_done_rob_id);
+        if (slot >= 0 && core.rob[slot].op.kind == KIND_FENCE) begin
+          op = core.rob[slot].op;
+          if ((op.pred[0] || op.pred[2]) && (op.succ[1] || op.succ[3])) begin
+            fence_rounds++;
+            last_commit = -1;
+            foreach (core.undrained_lines[line]) begin
+              check.line = line;
+              for (int b = 0; b < LINE_BYTES; b++)
+              check.expected[8*b+:8] = env.reference.read_byte(line + PA_WIDTH'(b));
+              check.fence_cycle = core.cycle;
+              fence_checks.push_back(check);
+              l2.agent_request(line[PA_WIDTH-1:LINE_OFFSET_WIDTH], 1'b0);
+              if (core.store_commit_cycle.exists(line) &&
+                  core.store_commit_cycle[line] > last_commit)
+                last_commit = core.store_commit_cycle[line];
+            end
+            if (last_commit >= 0 && last_commit >= core.rob[slot].dispatch_cycle)
+              fence_busy_rounds++;
+            $display({"[%0d] fence pred %b succ %b done %0d cycles after the last older store commit, ",
+                      "%0d lines snooped"},
+                     core.cycle, op.pred, op.succ, last_commit >= 0 ? core.cycle - last_commit : -1,
+                     core.undrained_lines.size());
+          end else begin
+            fence_controls++;
+            $display("[%0d] fence pred %b succ %b done with %0d lines possibly still buffered",
+                     core.cycle, op.pred, op.succ, core.undrained_lines.size());
+          end
+        end
+      end
+
+      // Compare each snooped line with the reference once the agent read has finished
+      while (fence_checks.size() > 0 && l2.agent_requests.size() == 0 &&
+             !l2.line_txn.exists(fence_checks[0].line[PA_WIDTH-1:LINE_OFFSET_WIDTH])) begin
+        check = fence_checks.pop_front();
+        held  = l2.backdoor_read_line(check.line[PA_WIDTH-1:LINE_OFFSET_WIDTH]);
+        fence_lines_checked++;
+        if (held != check.expected) begin
+          fence_mismatches++;
+          env.error($sformatf(
+                    "line %h after the fence of cycle %0d holds %h in the L2, expected %h",
+                    check.line,
+                    check.fence_cycle,
+                    held,
+                    check.expected
+                    ));
+        end
+      end
+    end
+  end
+
   function automatic string per_load(longint count, longint loads);
     return loads > 0 ? $sformatf("%0.3f", real'(count) / real'(loads)) : "not measured";
   endfunction
@@ -507,6 +624,16 @@ module flg_tb_top
             "too few invalidations met recently stored lines, so the scenario was not exercised");
       if (conflict_gets < 10)
         env.error("too few conflicting fills, so the scenario was not exercised");
+    end
+    if (test == "fence_drain") begin
+      $display("fences: %0d draining, %0d with a store committed after dispatch, %0d w,w controls",
+               fence_rounds, fence_busy_rounds, fence_controls);
+      $display("fences: %0d lines compared after a snoop, %0d differ, %0d still waiting",
+               fence_lines_checked, fence_mismatches, fence_checks.size());
+      if (fence_busy_rounds < 10)
+        env.error({"fewer than 10 fences met a store still being drained, ",
+                   "so the scenario was not exercised"});
+      if (fence_checks.size() > 0) env.error("some snooped lines were never compared");
     end
     if (test == "way_reads" && loads_completed == 0) env.error("no load completed");
     if (test inside {"resident", "streaming", "slow_producer"} && window_cycles == 0)
@@ -545,6 +672,7 @@ module flg_tb_top
   endfunction
 
   function automatic void finish_run(string reason);
+    longint clean_evictions;
     core.summarize();
     print_figures();
     $display(
@@ -561,6 +689,13 @@ module flg_tb_top
              l2tlb.requests, l2tlb.answers, l2tlb.stale_answers, l2tlb.answers_across_fence,
              l2tlb.fences);
     $display("l2: %0d gets, %0d puts, %0d snoops", l2.gets_served, l2.puts_served, l2.snoops_sent);
+    $display("evictions: %0d refetched lines, %0d PutMs, %0d PutMs of unwritten lines", refetches,
+             puts_sent, clean_puts);
+    if (env.workload.expect_evictions) begin
+      clean_evictions = refetches - puts_sent;
+      if (clean_evictions < 20) env.error($sformatf("only %0d clean evictions", clean_evictions));
+      if (puts_sent < 5) env.error($sformatf("only %0d dirty evictions", puts_sent));
+    end
     if (l2tlb.errors > 0) env.error($sformatf("%0d L2 TLB port errors", l2tlb.errors));
     if (l2.protocol_errors > 0)
       env.error($sformatf("%0d coherence protocol errors", l2.protocol_errors));
