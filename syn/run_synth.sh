@@ -10,17 +10,26 @@ mkdir -p "$work"
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk"
       WORK_HOME="$work" FLOW_VARIANT=full NUM_CORES="$(nproc)")
 
-echo "synth: running yosys through the flow"
-"${flow[@]}" synth
-
-netlist=$(ls "$work"/results/asap7/flg_lsu/full/1_synth.v 2>/dev/null || ls "$work"/results/asap7/flg_lsu/full/1_2_yosys.v)
-echo "synth: timing $netlist at the WC corner"
-"${flow[@]}" print-LIB_FILES >/dev/null 2>&1 || true
-libs=$("${flow[@]}" --no-print-directory -s print-WC_LIB_FILES 2>/dev/null | sed -n 's/^WC_LIB_FILES = //p')
-if [ -z "$libs" ]; then
-  echo "synth: could not read the WC Liberty list from the flow"
-  exit 1
+# Synthesize unless only the timing report is asked for
+if [ "${1:-}" != "--sta-only" ]; then
+  echo "synth: running yosys through the flow"
+  "${flow[@]}" synth
 fi
+
+netlist=$work/results/asap7/flg_lsu/full/1_2_yosys.v
+[ -f "$netlist" ] || { echo "synth: no netlist at $netlist"; exit 1; }
+
+# Collect the slow-corner Liberty files of the RVT cells and the macros
+platform=$FLOW_HOME/platforms/asap7
+libs=""
+for group in AO INVBUF OA SIMPLE; do
+  libs="$libs $(ls "$platform"/lib/NLDM/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib* | head -1)"
+done
+libs="$libs $(ls "$platform"/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib | head -1)"
+for macro in $(cat syn/macros.txt); do
+  libs="$libs $platform/lib/NLDM/$macro.lib"
+done
+echo "synth: timing $netlist at the WC corner"
 
 cat >"$work/sta.tcl" <<TCL
 foreach lib {$libs} { read_liberty \$lib }

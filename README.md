@@ -1,0 +1,188 @@
+# Flagler-LSU
+
+Flagler-LSU is an out-of-order load-store unit for an RV64GC efficiency core
+under the RISC-V weak memory model. It has two load pipes, a store-address pipe
+and a store-data port, a 48-entry DTLB, a 64 KiB 8-way L1 data cache on ASAP7
+SRAM macros with a way predictor, a 72-entry load queue, a 48-entry store queue
+with a 16-entry committed store buffer, store-to-load forwarding, and 16 MSHRs
+on a MESI coherence interface. It is written in SystemVerilog and targets
+360 MHz with a 4-cycle load-to-use latency.
+
+```
+             dispatch x3   issue: ld0 ld1 sta std        commit, flush
+                  |             |    |    |   |               |
+        +---------v-------------v----v----v---v---------------v---------+
+        |  +------------+   +-----------+ +-----------+   +-----------+  |
+        |  | load queue |<->| load pipe | | load pipe |   | store     |  |
+        |  | and replay |   |     0     | |     1     |   | queue and |  |
+        |  +------------+   +--+--+--+--+ +--+--+--+--+   | sta pipe  |  |
+        |        ^  ordering   |  |  |       |  |  |      +-----+-----+  |
+        |        +-------------|--|--|-------|--|--|------------+        |
+        |  +--------+          |  |  |       |  |  |   forwarding|        |
+        |  |  DTLB  |<---------+  |  +-------|--|--+-->+----------v-----+ |
+        |  | 48 ent |<------------|----------+  |      | store buffer   | |
+        |  +---+----+             v             v      | 16 lines       | |
+        |      |          +--------------------------+ +--------+-------+ |
+        |      |          | L1 data cache: tags,     |<---------+         |
+        |      |          | 8 banks, way predictor,  |                    |
+        |      |          | line state, PLRU         |<--+                |
+        |      |          +--------------------------+   |                |
+        |      |          +--------------------------+   |                |
+        |      |          | MSHRs, fill buffer,      |---+                |
+        |      |          | writeback, snoops        |                    |
+        |      |          +------------+-------------+                    |
+        +------|-----------------------|----------------------------------+
+               v                       v
+           L2 TLB           request / response / snoop / snoop response
+```
+
+The ports, timing, faults and registers are specified in
+[doc/interface.rst](doc/interface.rst), and the coherence protocol in
+[doc/coherence.rst](doc/coherence.rst). The design review table is
+[doc/design_review.rst](doc/design_review.rst) and the test plan
+[doc/test_plan.rst](doc/test_plan.rst). The CSR addresses and fields are in the
+C header [sw/flg_lsu_regs.h](sw/flg_lsu_regs.h).
+
+## Features that work
+
+- Three-wide dispatch into the load and store queues, out-of-order issue on two
+  load pipes, in-order commit, flush with tail restore and flush requests.
+- Address generation with Sv39 and Sv48 canonical checks, bank selection and
+  bank arbitration with same-line sharing.
+- DTLB with 4 KiB, 2 MiB and 1 GiB pages, ASIDs and global entries, four
+  outstanding misses to the L2 TLB, SUM, MXR, MPRV, Svade A and D faults and
+  SFENCE.VMA that takes effect only after the L2 TLB has applied it.
+- L1 data cache with single-way reads through a 16-bit partial-tag way
+  predictor, a one-cycle way mispredict, pseudo-LRU replacement, alias probes
+  and the 32-bit-lane data layout.
+- Miss handling with line-tracking MSHRs, secondary-miss merging, direct MSHR
+  hand-over, dirty writebacks, a fill buffer, in-order snoops and held grant
+  acknowledgements with a 64-cycle bound.
+- Load queue with replay states, wake events, a starvation bound, and the
+  store-address ordering check over completed loads and loads in the pipes.
+- Store queue, store-address pipe, byte-granular store-to-load forwarding from
+  the store queue and store buffer, and a coalescing store buffer that drains in
+  M state with fence epochs, FENCE, FENCE.TSO, FENCE.I and SFENCE.VMA.
+- The CSRs pmpcfg0, pmpcfg2, pmpaddr0 to 15 and the block's control register.
+
+## Build and test
+
+The test command is `make ci`. It runs three targets:
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the default build and at both ends of every parameter range. Every waiver is in `lint/verilator_waivers.vlt` with its reason |
+| `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
+| `make test` | The top-level testbench on three builds (default, the minimum and the maximum of every range), the L1 and miss-handling unit testbench, and the L2 model's self-test. It ends with a line `N passed, N failed` |
+
+Targets outside CI:
+
+| Target | What it runs |
+|---|---|
+| `make model` | The Murphi models of the coherence messages and of the L1 pipeline with rumur (Debian package `rumur`) |
+| `make synth` | The OpenROAD flow's synthesis of the full block on ASAP7, and a setup-timing report at the slow corner |
+| `make mutants` | The one-line RTL mutants of `dv/mutants/table.tsv` for the units listed in `dv/mutants/ci_units.txt` |
+
+The tools are those of the machine image: Verilator 5.052, slang, Yosys with
+`read_slang`, and the OpenROAD flow scripts in `$FLOW_HOME`.
+
+## Measured results
+
+| Figure | Target | Measured | Make target |
+|---|---|---|---|
+| Load-to-use latency, way-predicted hit | 4 cycles | 4 | `make test` (test `latency`) |
+| Load-to-use latency, way mispredict | 5 cycles | 5 | `make test` (test `latency`) |
+| Load-to-use latency, forwarded load | 4 cycles | 4 | `make test` (test `latency`) |
+| Loads per cycle, L1-resident trace (one store per four loads, random banks) | at least 1.8 | 1.834 | `make test` (test `figure_resident`) |
+| Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.133 | `make test` (test `figure_way_reads`) |
+| Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 13.87 (missed) | `make test` (test `figure_streaming`) |
+| Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 14.62 | `make test` (unit suite `unit_l1`) |
+| Full LQ searches per snoop | at most 25% | not measured (the filters are not built) | |
+| Murphi models, message model states | | 380,183, no error | `make model` |
+| Mutants killed by their test | all but at most two waived | 24 of 29 killed, 2 proved equivalent, 3 unproven survivors | `make mutants` |
+| Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | -4.82 ns (missed), 677,784 cells | `make synth` |
+
+## Known issues
+
+Features not built yet. The ports exist at their final widths and are held
+idle or documented as unused:
+
+- Atomics (LR, SC, AMO) are not built. The core must not dispatch them, and
+  `ctrl_lockout_window` and `dispatch_amo_op` are unused. The forwarding rule
+  that SC and AMO entries never forward is built.
+- The misaligned split path is not built. An access that crosses an 8-byte
+  boundary raises an address-misaligned exception instead of being split.
+- The uncached and I/O path and the PMA table are not built. Every access is
+  treated as cacheable memory, and `creq_mask` is always zero.
+- The PMP check is not built. The PMP registers are stored and read back, and
+  no access is checked against them.
+- The memory dependence predictor (SSIT and LFST) is not built.
+  `lsuctrl.MDP_CLEAR` and `lsuctrl.MDP_EN` have no effect.
+- Loads are not marked when their line is invalidated or evicted before commit,
+  so read-read order between two harts (CoRR) is not enforced yet.
+- The address filters of the load queue and the store queue are not built.
+  Every snoop and store address makes a full search, so the target of full
+  searches on at most 25% of snoops is not met.
+- The store buffer sends its GetM requests through the one reserved MSHR, so
+  its misses are serialized.
+
+Verification not done yet:
+
+- No SymbiYosys proof, coverage run or formal target exists yet.
+- The two- and four-hart litmus tops, compiled test programs checked against an
+  ISA simulator's commit trace, and the two-hart Murphi litmus checks
+  (message passing, store buffering, LR/SC) are not built.
+- `make pnr` (layout) has not been run.
+
+Figures and measured weaknesses:
+
+- The streaming workload keeps 13.87 misses outstanding at the top level
+  against the target of 14 (`make test`, test `figure_streaming`). One MSHR is
+  kept for the store buffer, so loads can hold at most 15, and each MSHR is held
+  about 53 cycles at a 40-cycle L2. The unit testbench reaches 14.62 on the same
+  workload.
+- A load issued one cycle after the address of an older store to the same bytes
+  is always flushed and re-executed, even when the store data is present
+  (`stl_distance_p1_*`). Values are correct. It costs a flush.
+- Without the dependence predictor, a load behind a store with a slow data
+  producer replays 2.27 times on average (test `figure_slow_producer`).
+- The way predictor's update buffer drops updates when both pipes leave it few
+  free cycles. Predictions stay correct, only their accuracy falls.
+- Timing at 2.78 ns is not closed. After synthesis of the full block
+  (`make synth`, slow corner, ideal clock, no placement) the worst setup slack
+  is -4.82 ns. The worst paths start at the L1 tag probe's answer register and
+  run through the MSHR's victim choice, the victim take, the gate that holds
+  store-buffer writes off a line being taken, bank arbitration and the load
+  pipe's bank grant, into the load pipe's stage registers and the
+  `evt_data_way_reads` output. The victim take in the probe-answer cycle and the
+  same-cycle store-write gate must be registered to break this chain. Only one
+  synthesis run was made.
+
+Known corner cases in the design, found by reading and not yet covered by a
+failing test:
+
+- A store-address check can raise a flush request for a load that a flush
+  discards in the same cycle. The core then receives a request for a ROB id it
+  has already flushed.
+- A DTLB fault kept for a page can be claimed by a wrong-path load. The real
+  load then walks again and takes the fault later, which is slower but correct.
+- The MSHR's answer to an upgrade grant without data is not exercised at the top
+  level, because the L2 model answers every GetM with data.
+- An error response to a PutM is not reported on `evt_store_error`.
+- The direct MSHR hand-over of a load whose alias flip is set is covered by
+  reasoning only. No test fills every MSHR with aliased loads.
+
+Verification gaps:
+
+- The mutant table has 29 rows. Row 18 was removed because it does not
+  elaborate. Rows 9 and 10 survive their tests and are proved equivalent with
+  eqy. Rows 15, 19 and 28 survive and are judged equivalent by reading only,
+  which is one more waiver than the limit of two
+  (`dv/mutants/known_survivors.txt` gives each reason).
+- The flushed-miss and hand-over tests run at 4 and 16 MSHRs, the ends of the
+  parameter range. The formal size of 2 MSHRs is not simulated.
+- The Murphi message model lets only hart 0 issue loads, because the model with
+  loads on both harts took 294 s, too close to the five-minute limit.
+- Lint waivers are listed with their reasons in `lint/verilator_waivers.vlt`.
+  The bound checkers, which hold the concurrent assertions, are not read by
+  `make elab`, because Yosys does not take concurrent assertions.
