@@ -67,12 +67,13 @@ C header [sw/flg_lsu_regs.h](sw/flg_lsu_regs.h).
 
 ## Build and test
 
-The test command is `make ci`. It runs three targets:
+The test command is `make ci`. It runs four targets, and took about 12 minutes on 8 cores:
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and at both ends of every parameter range. Every waiver is in `lint/verilator_waivers.vlt` with its reason |
 | `make elab` | Yosys reads the whole design and checks for latches, combinational loops, undriven and multiply driven nets |
+| `make mutants` | The one-line RTL mutants of `dv/mutants/table.tsv` for the units listed in `dv/mutants/ci_units.txt`, each applied to a copy and run against its test. It fails on a survivor that is not listed in `dv/mutants/known_survivors.txt` |
 | `make test` | The top-level testbench on three builds (default, the minimum and the maximum of every range), the L1 and miss-handling unit testbench, and the L2 model's self-test. It ends with a line `N passed, N failed` |
 
 Targets outside CI:
@@ -81,7 +82,6 @@ Targets outside CI:
 |---|---|
 | `make model` | The Murphi models of the coherence messages and of the L1 pipeline with rumur (Debian package `rumur`) |
 | `make synth` | The OpenROAD flow's synthesis of the full block on ASAP7, and a setup-timing report at the slow corner |
-| `make mutants` | The one-line RTL mutants of `dv/mutants/table.tsv` for the units listed in `dv/mutants/ci_units.txt` |
 
 The tools are those of the machine image: Verilator 5.052, slang, Yosys with
 `read_slang`, and the OpenROAD flow scripts in `$FLOW_HOME`.
@@ -141,6 +141,10 @@ Figures and measured weaknesses:
   kept for the store buffer, so loads can hold at most 15, and each MSHR is held
   about 53 cycles at a 40-cycle L2. The unit testbench reaches 14.62 on the same
   workload.
+- The resident-trace figure of 1.834 loads per cycle is measured with the core
+  model issuing the oldest ready load first. With the core model's random pick
+  the oldest load waits long enough to fill the LQ, and the figure is 1.75 to
+  1.78.
 - A load issued one cycle after the address of an older store to the same bytes
   is always flushed and re-executed, even when the store data is present
   (`stl_distance_p1_*`). Values are correct. It costs a flush.
