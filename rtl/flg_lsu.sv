@@ -7,6 +7,9 @@ module flg_lsu
     parameter int SQ_ENTRIES = 48,
     parameter int MSHR_COUNT = 16,
     parameter int L1_WAYS = 8,
+    parameter logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] PMA_BASE = PMA_BASE_DEFAULT,
+    parameter logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] PMA_LIMIT = PMA_LIMIT_DEFAULT,
+    parameter logic [PMA_REGIONS-1:0][PMA_CLASS_WIDTH-1:0] PMA_CLASS = PMA_CLASS_DEFAULT,
     localparam int LqIndexWidth = $clog2(LQ_ENTRIES),
     localparam int SqIndexWidth = $clog2(SQ_ENTRIES),
     localparam int LqCountWidth = $clog2(LQ_ENTRIES + 1),
@@ -17,169 +20,178 @@ module flg_lsu
     input logic rst,
 
     // Dispatch
-    output logic                                            dispatch_ready,
-    input  logic [DISPATCH_WIDTH-1:0]                       dispatch_valid,
-    input  logic [DISPATCH_WIDTH-1:0][KIND_WIDTH-1:0]       dispatch_kind,
-    input  logic [DISPATCH_WIDTH-1:0][ROB_ID_WIDTH-1:0]     dispatch_rob_id,
-    input  logic [DISPATCH_WIDTH-1:0][DEST_WIDTH-1:0]       dispatch_dest,
-    input  logic [DISPATCH_WIDTH-1:0][SIZE_WIDTH-1:0]       dispatch_size,
-    input  logic [DISPATCH_WIDTH-1:0]                       dispatch_unsigned,
-    input  logic [DISPATCH_WIDTH-1:0][AMO_OP_WIDTH-1:0]     dispatch_amo_op,
-    input  logic [DISPATCH_WIDTH-1:0]                       dispatch_aq,
-    input  logic [DISPATCH_WIDTH-1:0]                       dispatch_rl,
-    input  logic [DISPATCH_WIDTH-1:0][FENCE_SET_WIDTH-1:0]  dispatch_fence_pred,
-    input  logic [DISPATCH_WIDTH-1:0][FENCE_SET_WIDTH-1:0]  dispatch_fence_succ,
-    input  logic [DISPATCH_WIDTH-1:0]                       dispatch_fence_tso,
-    output logic [LqIndexWidth:0]                           lq_tail,
-    output logic [LqCountWidth-1:0]                         lq_free_count,
-    output logic [SqIndexWidth:0]                           sq_tail,
-    output logic [SqCountWidth-1:0]                         sq_free_count,
+    output logic                                           dispatch_ready,
+    input  logic [DISPATCH_WIDTH-1:0]                      dispatch_valid,
+    input  logic [DISPATCH_WIDTH-1:0][     KIND_WIDTH-1:0] dispatch_kind,
+    input  logic [DISPATCH_WIDTH-1:0][   ROB_ID_WIDTH-1:0] dispatch_rob_id,
+    input  logic [DISPATCH_WIDTH-1:0][     DEST_WIDTH-1:0] dispatch_dest,
+    input  logic [DISPATCH_WIDTH-1:0][     SIZE_WIDTH-1:0] dispatch_size,
+    input  logic [DISPATCH_WIDTH-1:0]                      dispatch_unsigned,
+    input  logic [DISPATCH_WIDTH-1:0][   AMO_OP_WIDTH-1:0] dispatch_amo_op,
+    input  logic [DISPATCH_WIDTH-1:0]                      dispatch_aq,
+    input  logic [DISPATCH_WIDTH-1:0]                      dispatch_rl,
+    input  logic [DISPATCH_WIDTH-1:0][FENCE_SET_WIDTH-1:0] dispatch_fence_pred,
+    input  logic [DISPATCH_WIDTH-1:0][FENCE_SET_WIDTH-1:0] dispatch_fence_succ,
+    input  logic [DISPATCH_WIDTH-1:0]                      dispatch_fence_tso,
+    input  logic [DISPATCH_WIDTH-1:0][           XLEN-1:0] dispatch_pc,
+    output logic [    LqIndexWidth:0]                      lq_tail,
+    output logic [  LqCountWidth-1:0]                      lq_free_count,
+    output logic [    SqIndexWidth:0]                      sq_tail,
+    output logic [  SqCountWidth-1:0]                      sq_free_count,
 
     // Load issue
-    input  logic [LOAD_PIPES-1:0]                           ld_issue_valid,
-    output logic [LOAD_PIPES-1:0]                           ld_issue_ready,
-    input  logic [LOAD_PIPES-1:0][LqIndexWidth-1:0]         ld_issue_lq_index,
-    input  logic [LOAD_PIPES-1:0][XLEN-1:0]                 ld_issue_base,
-    input  logic [LOAD_PIPES-1:0][OFFSET_IMM_WIDTH-1:0]     ld_issue_offset,
+    input  logic [LOAD_PIPES-1:0]                       ld_issue_valid,
+    output logic [LOAD_PIPES-1:0]                       ld_issue_ready,
+    input  logic [LOAD_PIPES-1:0][    LqIndexWidth-1:0] ld_issue_lq_index,
+    input  logic [LOAD_PIPES-1:0][            XLEN-1:0] ld_issue_base,
+    input  logic [LOAD_PIPES-1:0][OFFSET_IMM_WIDTH-1:0] ld_issue_offset,
 
     // Store-address issue
-    input  logic                                            sta_issue_valid,
-    output logic                                            sta_issue_ready,
-    input  logic [SqIndexWidth-1:0]                         sta_issue_sq_index,
-    input  logic [XLEN-1:0]                                 sta_issue_base,
-    input  logic [OFFSET_IMM_WIDTH-1:0]                     sta_issue_offset,
+    input  logic                        sta_issue_valid,
+    output logic                        sta_issue_ready,
+    input  logic [    SqIndexWidth-1:0] sta_issue_sq_index,
+    input  logic [            XLEN-1:0] sta_issue_base,
+    input  logic [OFFSET_IMM_WIDTH-1:0] sta_issue_offset,
 
     // Store-data issue
-    input  logic                                            std_issue_valid,
-    output logic                                            std_issue_ready,
-    input  logic [SqIndexWidth-1:0]                         std_issue_sq_index,
-    input  logic [XLEN-1:0]                                 std_issue_data,
+    input  logic                    std_issue_valid,
+    output logic                    std_issue_ready,
+    input  logic [SqIndexWidth-1:0] std_issue_sq_index,
+    input  logic [        XLEN-1:0] std_issue_data,
 
     // Load writeback
-    output logic [LOAD_PIPES-1:0]                           wb_valid,
-    output logic [LOAD_PIPES-1:0][LqIndexWidth-1:0]         wb_lq_index,
-    output logic [LOAD_PIPES-1:0][ROB_ID_WIDTH-1:0]         wb_rob_id,
-    output logic [LOAD_PIPES-1:0][DEST_WIDTH-1:0]           wb_dest,
-    output logic [LOAD_PIPES-1:0][XLEN-1:0]                 wb_data,
-    output logic [LOAD_PIPES-1:0]                           wb_exception,
-    output logic [LOAD_PIPES-1:0][CAUSE_WIDTH-1:0]          wb_cause,
-    output logic [LOAD_PIPES-1:0][XLEN-1:0]                 wb_tval,
+    output logic [LOAD_PIPES-1:0]                   wb_valid,
+    output logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] wb_lq_index,
+    output logic [LOAD_PIPES-1:0][ROB_ID_WIDTH-1:0] wb_rob_id,
+    output logic [LOAD_PIPES-1:0][  DEST_WIDTH-1:0] wb_dest,
+    output logic [LOAD_PIPES-1:0][        XLEN-1:0] wb_data,
+    output logic [LOAD_PIPES-1:0]                   wb_exception,
+    output logic [LOAD_PIPES-1:0][ CAUSE_WIDTH-1:0] wb_cause,
+    output logic [LOAD_PIPES-1:0][        XLEN-1:0] wb_tval,
 
     // Store completion
-    output logic                                            st_done_valid,
-    output logic [SqIndexWidth-1:0]                         st_done_sq_index,
-    output logic [ROB_ID_WIDTH-1:0]                         st_done_rob_id,
-    output logic                                            st_done_exception,
-    output logic [CAUSE_WIDTH-1:0]                          st_done_cause,
-    output logic [XLEN-1:0]                                 st_done_tval,
+    output logic                    st_done_valid,
+    output logic [SqIndexWidth-1:0] st_done_sq_index,
+    output logic [ROB_ID_WIDTH-1:0] st_done_rob_id,
+    output logic                    st_done_exception,
+    output logic [ CAUSE_WIDTH-1:0] st_done_cause,
+    output logic [        XLEN-1:0] st_done_tval,
 
     // Speculative wakeup and cancel
-    output logic [LOAD_PIPES-1:0]                           wakeup_valid,
-    output logic [LOAD_PIPES-1:0][DEST_WIDTH-1:0]           wakeup_dest,
-    output logic [LOAD_PIPES-1:0]                           cancel_valid,
-    output logic [LOAD_PIPES-1:0][DEST_WIDTH-1:0]           cancel_dest,
+    output logic [LOAD_PIPES-1:0]                 wakeup_valid,
+    output logic [LOAD_PIPES-1:0][DEST_WIDTH-1:0] wakeup_dest,
+    output logic [LOAD_PIPES-1:0]                 cancel_valid,
+    output logic [LOAD_PIPES-1:0][DEST_WIDTH-1:0] cancel_dest,
 
     // Commit
-    input  logic [COMMIT_COUNT_WIDTH-1:0]                   commit_lq_count,
-    input  logic [COMMIT_COUNT_WIDTH-1:0]                   commit_sq_count,
-    input  logic [ROB_ID_WIDTH-1:0]                         oldest_rob_id,
+    input logic [COMMIT_COUNT_WIDTH-1:0] commit_lq_count,
+    input logic [COMMIT_COUNT_WIDTH-1:0] commit_sq_count,
+    input logic [      ROB_ID_WIDTH-1:0] oldest_rob_id,
 
     // Flush in and flush request out
-    input  logic                                            flush_valid,
-    input  logic [ROB_ID_WIDTH-1:0]                         flush_rob_id,
-    input  logic [LqIndexWidth:0]                           flush_lq_tail,
-    input  logic [SqIndexWidth:0]                           flush_sq_tail,
-    output logic                                            flush_req_valid,
-    output logic [ROB_ID_WIDTH-1:0]                         flush_req_rob_id,
-    output logic                                            flush_req_younger_only,
-    output logic                                            nonspec_busy,
+    input  logic                    flush_valid,
+    input  logic [ROB_ID_WIDTH-1:0] flush_rob_id,
+    input  logic [  LqIndexWidth:0] flush_lq_tail,
+    input  logic [  SqIndexWidth:0] flush_sq_tail,
+    output logic                    flush_req_valid,
+    output logic [ROB_ID_WIDTH-1:0] flush_req_rob_id,
+    output logic                    flush_req_younger_only,
+    output logic                    nonspec_busy,
 
     // Translation state
-    input  logic [PRIV_WIDTH-1:0]                           priv,
-    input  logic [SATP_MODE_WIDTH-1:0]                      satp_mode,
-    input  logic [ASID_WIDTH-1:0]                           satp_asid,
-    input  logic                                            status_sum,
-    input  logic                                            status_mxr,
-    input  logic                                            status_mprv,
-    input  logic [PRIV_WIDTH-1:0]                           status_mpp,
+    input logic [     PRIV_WIDTH-1:0] priv,
+    input logic [SATP_MODE_WIDTH-1:0] satp_mode,
+    input logic [     ASID_WIDTH-1:0] satp_asid,
+    input logic                       status_sum,
+    input logic                       status_mxr,
+    input logic                       status_mprv,
+    input logic [     PRIV_WIDTH-1:0] status_mpp,
 
     // CSR access
-    input  logic                                            csr_valid,
-    input  logic                                            csr_write,
-    input  logic [CSR_ADDR_WIDTH-1:0]                       csr_addr,
-    input  logic [XLEN-1:0]                                 csr_wdata,
-    output logic                                            csr_resp_valid,
-    output logic [XLEN-1:0]                                 csr_resp_rdata,
-    output logic                                            csr_resp_error,
+    input  logic                      csr_valid,
+    input  logic                      csr_write,
+    input  logic [CSR_ADDR_WIDTH-1:0] csr_addr,
+    input  logic [          XLEN-1:0] csr_wdata,
+    output logic                      csr_resp_valid,
+    output logic [          XLEN-1:0] csr_resp_rdata,
+    output logic                      csr_resp_error,
 
     // L2 TLB
-    output logic                                            ptw_req_valid,
-    input  logic                                            ptw_req_ready,
-    output logic [DTLB_MISS_ID_WIDTH-1:0]                   ptw_req_id,
-    output logic [VPN_WIDTH-1:0]                            ptw_req_vpn,
-    output logic [ASID_WIDTH-1:0]                           ptw_req_asid,
-    input  logic                                            ptw_resp_valid,
-    input  logic [DTLB_MISS_ID_WIDTH-1:0]                   ptw_resp_id,
-    input  logic [PPN_WIDTH-1:0]                            ptw_resp_ppn,
-    input  logic [PAGE_LEVEL_WIDTH-1:0]                     ptw_resp_level,
-    input  logic [PTE_FLAGS_WIDTH-1:0]                      ptw_resp_flags,
-    input  logic                                            ptw_resp_page_fault,
-    input  logic                                            ptw_resp_access_fault,
-    output logic                                            sfence_req_valid,
-    input  logic                                            sfence_req_ready,
-    output logic                                            sfence_req_has_vaddr,
-    output logic [VPN_WIDTH-1:0]                            sfence_req_vpn,
-    output logic                                            sfence_req_has_asid,
-    output logic [ASID_WIDTH-1:0]                           sfence_req_asid,
-    input  logic                                            sfence_done,
+    output logic                          ptw_req_valid,
+    input  logic                          ptw_req_ready,
+    output logic [DTLB_MISS_ID_WIDTH-1:0] ptw_req_id,
+    output logic [         VPN_WIDTH-1:0] ptw_req_vpn,
+    output logic [        ASID_WIDTH-1:0] ptw_req_asid,
+    input  logic                          ptw_resp_valid,
+    input  logic [DTLB_MISS_ID_WIDTH-1:0] ptw_resp_id,
+    input  logic [         PPN_WIDTH-1:0] ptw_resp_ppn,
+    input  logic [  PAGE_LEVEL_WIDTH-1:0] ptw_resp_level,
+    input  logic [   PTE_FLAGS_WIDTH-1:0] ptw_resp_flags,
+    input  logic                          ptw_resp_page_fault,
+    input  logic                          ptw_resp_access_fault,
+    output logic                          sfence_req_valid,
+    input  logic                          sfence_req_ready,
+    output logic                          sfence_req_has_vaddr,
+    output logic [         VPN_WIDTH-1:0] sfence_req_vpn,
+    output logic                          sfence_req_has_asid,
+    output logic [        ASID_WIDTH-1:0] sfence_req_asid,
+    input  logic                          sfence_done,
 
     // Coherence request channel
-    output logic                                            creq_valid,
-    input  logic                                            creq_ready,
-    output logic [REQ_OPCODE_WIDTH-1:0]                     creq_opcode,
-    output logic [COH_ID_WIDTH-1:0]                         creq_id,
-    output logic [PA_WIDTH-1:0]                             creq_addr,
-    output logic                                            creq_beat,
-    output logic [BEAT_WIDTH-1:0]                           creq_data,
-    output logic [BEAT_BYTES-1:0]                           creq_mask,
+    output logic                        creq_valid,
+    input  logic                        creq_ready,
+    output logic [REQ_OPCODE_WIDTH-1:0] creq_opcode,
+    output logic [    COH_ID_WIDTH-1:0] creq_id,
+    output logic [        PA_WIDTH-1:0] creq_addr,
+    output logic                        creq_beat,
+    output logic [      BEAT_WIDTH-1:0] creq_data,
+    output logic [      BEAT_BYTES-1:0] creq_mask,
 
     // Coherence response channel
-    input  logic                                            cresp_valid,
-    output logic                                            cresp_ready,
-    input  logic [RESP_OPCODE_WIDTH-1:0]                    cresp_opcode,
-    input  logic [COH_ID_WIDTH-1:0]                         cresp_id,
-    input  logic                                            cresp_beat,
-    input  logic [BEAT_WIDTH-1:0]                           cresp_data,
-    input  logic                                            cresp_error,
+    input  logic                         cresp_valid,
+    output logic                         cresp_ready,
+    input  logic [RESP_OPCODE_WIDTH-1:0] cresp_opcode,
+    input  logic [     COH_ID_WIDTH-1:0] cresp_id,
+    input  logic                         cresp_beat,
+    input  logic [       BEAT_WIDTH-1:0] cresp_data,
+    input  logic                         cresp_error,
 
     // Coherence snoop channel
-    input  logic                                            snp_valid,
-    output logic                                            snp_ready,
-    input  logic [SNOOP_OPCODE_WIDTH-1:0]                   snp_opcode,
-    input  logic [PA_WIDTH-1:0]                             snp_addr,
+    input  logic                          snp_valid,
+    output logic                          snp_ready,
+    input  logic [SNOOP_OPCODE_WIDTH-1:0] snp_opcode,
+    input  logic [          PA_WIDTH-1:0] snp_addr,
 
     // Coherence snoop response channel
-    output logic                                            srsp_valid,
-    input  logic                                            srsp_ready,
-    output logic [SRESP_OPCODE_WIDTH-1:0]                   srsp_opcode,
-    output logic [COH_ID_WIDTH-1:0]                         srsp_id,
-    output logic [PA_WIDTH-1:0]                             srsp_addr,
-    output logic                                            srsp_beat,
-    output logic [BEAT_WIDTH-1:0]                           srsp_data,
+    output logic                          srsp_valid,
+    input  logic                          srsp_ready,
+    output logic [SRESP_OPCODE_WIDTH-1:0] srsp_opcode,
+    output logic [      COH_ID_WIDTH-1:0] srsp_id,
+    output logic [          PA_WIDTH-1:0] srsp_addr,
+    output logic                          srsp_beat,
+    output logic [        BEAT_WIDTH-1:0] srsp_data,
 
     // Events
-    output logic [LOAD_PIPES-1:0]                           evt_load_issue,
-    output logic [LOAD_PIPES-1:0]                           evt_load_complete,
-    output logic [LOAD_PIPES-1:0]                           evt_load_replay,
-    output logic [LOAD_PIPES-1:0]                           evt_bank_conflict,
-    output logic [LOAD_PIPES-1:0]                           evt_way_mispredict,
-    output logic [LOAD_PIPES-1:0]                           evt_dtlb_miss,
-    output logic [LOAD_PIPES-1:0]                           evt_l1_miss,
-    output logic [2:0]                                      evt_data_way_reads,
-    output logic [MshrCountWidth-1:0]                       evt_mshr_busy,
-    output logic                                            evt_snoop,
-    output logic                                            evt_lq_full_search,
-    output logic                                            evt_store_error
+    output logic [    LOAD_PIPES-1:0] evt_load_issue,
+    output logic [    LOAD_PIPES-1:0] evt_load_complete,
+    output logic [    LOAD_PIPES-1:0] evt_load_replay,
+    output logic [    LOAD_PIPES-1:0] evt_bank_conflict,
+    output logic [    LOAD_PIPES-1:0] evt_way_mispredict,
+    output logic [    LOAD_PIPES-1:0] evt_dtlb_miss,
+    output logic [    LOAD_PIPES-1:0] evt_l1_miss,
+    output logic [               2:0] evt_data_way_reads,
+    output logic [MshrCountWidth-1:0] evt_mshr_busy,
+    output logic                      evt_snoop,
+    output logic                      evt_lq_full_search,
+    output logic                      evt_store_error,
+    output logic                      evt_sb_full_search,
+    output logic                      evt_lq_mark,
+    output logic                      evt_atomic,
+    output logic                      evt_sc_fail,
+    output logic                      evt_snoop_wait,
+    output logic                      evt_uncached,
+    output logic [               1:0] evt_split,
+    output logic [               1:0] evt_mdp_wait
 );
 
   // Unit interfaces
@@ -192,30 +204,61 @@ module flg_lsu
   flg_dc_store_if dc_store ();
   flg_miss_if miss0 ();
   flg_miss_if miss1 ();
-  flg_lq_pipe_if #(.LQ_ENTRIES(LQ_ENTRIES), .SQ_ENTRIES(SQ_ENTRIES)) lq_pipe0 ();
-  flg_lq_pipe_if #(.LQ_ENTRIES(LQ_ENTRIES), .SQ_ENTRIES(SQ_ENTRIES)) lq_pipe1 ();
+  flg_lq_pipe_if #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) lq_pipe0 ();
+  flg_lq_pipe_if #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) lq_pipe1 ();
   flg_stlf_if #(.SQ_ENTRIES(SQ_ENTRIES)) stlf0 ();
   flg_stlf_if #(.SQ_ENTRIES(SQ_ENTRIES)) stlf1 ();
   flg_lq_wake_if lq_wake ();
   flg_handover_if #(.LQ_ENTRIES(LQ_ENTRIES)) handover ();
-  flg_order_if #(.LQ_ENTRIES(LQ_ENTRIES), .SQ_ENTRIES(SQ_ENTRIES)) order ();
+  flg_order_if #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) order ();
   flg_sb_coh_if sb_coh ();
   flg_sfence_if sfence ();
 
-  logic [XLATE_WIDTH-1:0] xlate_mode;
-  logic                   lq_dispatch_ready;
-  logic                   sq_dispatch_ready;
-  logic                   lq_nonspec_busy;
-  logic                   sq_nonspec_busy;
-  logic [CTRL_LOCKOUT_WIDTH-1:0] ctrl_lockout_window;
+  logic [         XLATE_WIDTH-1:0] xlate_mode;
+  logic                            lq_dispatch_ready;
+  logic                            sq_dispatch_ready;
+  logic                            lq_nonspec_busy;
+  logic                            sq_nonspec_busy;
+  logic [  CTRL_LOCKOUT_WIDTH-1:0] ctrl_lockout_window;
   logic [CTRL_MDP_CLEAR_WIDTH-1:0] ctrl_mdp_clear_interval;
-  logic                   ctrl_waypred_enable;
-  logic                   ctrl_mdp_enable;
-  logic [LOAD_PIPES-1:0]  pipe_issue_ready;
+  logic                            ctrl_waypred_enable;
+  logic                            ctrl_mdp_enable;
+  logic [          LOAD_PIPES-1:0] pipe_issue_ready;
 
   assign dispatch_ready = lq_dispatch_ready & sq_dispatch_ready;
   assign nonspec_busy   = lq_nonspec_busy | sq_nonspec_busy;
   assign ld_issue_ready = pipe_issue_ready;
+
+  // Ports of units not built yet
+  // verilator lint_off UNUSEDSIGNAL
+  // verilator lint_off UNUSEDPARAM
+  logic [DISPATCH_WIDTH-1:0][XLEN-1:0] unbuilt_dispatch_pc;
+  logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] unbuilt_pma_base;
+  logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] unbuilt_pma_limit;
+  logic [PMA_REGIONS-1:0][PMA_CLASS_WIDTH-1:0] unbuilt_pma_class;
+  // verilator lint_on UNUSEDPARAM
+  // verilator lint_on UNUSEDSIGNAL
+  assign unbuilt_dispatch_pc = dispatch_pc;
+  assign unbuilt_pma_base = PMA_BASE;
+  assign unbuilt_pma_limit = PMA_LIMIT;
+  assign unbuilt_pma_class = PMA_CLASS;
+  assign evt_sb_full_search = 1'b0;
+  assign evt_lq_mark = 1'b0;
+  assign evt_atomic = 1'b0;
+  assign evt_sc_fail = 1'b0;
+  assign evt_snoop_wait = 1'b0;
+  assign evt_uncached = 1'b0;
+  assign evt_split = '0;
+  assign evt_mdp_wait = '0;
 
   // Load pipes
   flg_load_pipe #(
@@ -305,30 +348,30 @@ module flg_lsu
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES)
   ) u_lq (
-      .clk                (clk),
-      .rst                (rst),
-      .dispatch_ready     (lq_dispatch_ready),
-      .dispatch_valid     (dispatch_valid),
-      .dispatch_kind      (dispatch_kind),
-      .dispatch_rob_id    (dispatch_rob_id),
-      .dispatch_dest      (dispatch_dest),
-      .dispatch_size      (dispatch_size),
-      .dispatch_unsigned  (dispatch_unsigned),
-      .dispatch_aq        (dispatch_aq),
-      .lq_tail            (lq_tail),
-      .lq_free_count      (lq_free_count),
-      .sq_tail            (sq_tail),
-      .commit_lq_count    (commit_lq_count),
-      .oldest_rob_id      (oldest_rob_id),
-      .flush_valid        (flush_valid),
-      .flush_lq_tail      (flush_lq_tail),
-      .pipe0              (lq_pipe0),
-      .pipe1              (lq_pipe1),
-      .wake               (lq_wake),
-      .handover           (handover),
-      .order              (order),
-      .nonspec_busy       (lq_nonspec_busy),
-      .evt_lq_full_search (evt_lq_full_search)
+      .clk               (clk),
+      .rst               (rst),
+      .dispatch_ready    (lq_dispatch_ready),
+      .dispatch_valid    (dispatch_valid),
+      .dispatch_kind     (dispatch_kind),
+      .dispatch_rob_id   (dispatch_rob_id),
+      .dispatch_dest     (dispatch_dest),
+      .dispatch_size     (dispatch_size),
+      .dispatch_unsigned (dispatch_unsigned),
+      .dispatch_aq       (dispatch_aq),
+      .lq_tail           (lq_tail),
+      .lq_free_count     (lq_free_count),
+      .sq_tail           (sq_tail),
+      .commit_lq_count   (commit_lq_count),
+      .oldest_rob_id     (oldest_rob_id),
+      .flush_valid       (flush_valid),
+      .flush_lq_tail     (flush_lq_tail),
+      .pipe0             (lq_pipe0),
+      .pipe1             (lq_pipe1),
+      .wake              (lq_wake),
+      .handover          (handover),
+      .order             (order),
+      .nonspec_busy      (lq_nonspec_busy),
+      .evt_lq_full_search(evt_lq_full_search)
   );
 
   // Store queue, store buffer and forwarding
@@ -425,19 +468,19 @@ module flg_lsu
 
   // CSRs
   flg_lsu_csr u_csr (
-      .clk                   (clk),
-      .rst                   (rst),
-      .csr_valid             (csr_valid),
-      .csr_write             (csr_write),
-      .csr_addr              (csr_addr),
-      .csr_wdata             (csr_wdata),
-      .csr_resp_valid        (csr_resp_valid),
-      .csr_resp_rdata        (csr_resp_rdata),
-      .csr_resp_error        (csr_resp_error),
-      .ctrl_lockout_window   (ctrl_lockout_window),
+      .clk                    (clk),
+      .rst                    (rst),
+      .csr_valid              (csr_valid),
+      .csr_write              (csr_write),
+      .csr_addr               (csr_addr),
+      .csr_wdata              (csr_wdata),
+      .csr_resp_valid         (csr_resp_valid),
+      .csr_resp_rdata         (csr_resp_rdata),
+      .csr_resp_error         (csr_resp_error),
+      .ctrl_lockout_window    (ctrl_lockout_window),
       .ctrl_mdp_clear_interval(ctrl_mdp_clear_interval),
-      .ctrl_waypred_enable   (ctrl_waypred_enable),
-      .ctrl_mdp_enable       (ctrl_mdp_enable)
+      .ctrl_waypred_enable    (ctrl_waypred_enable),
+      .ctrl_mdp_enable        (ctrl_mdp_enable)
   );
 
   // L1 data cache arrays

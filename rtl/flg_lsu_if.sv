@@ -6,7 +6,7 @@ interface flg_tlb_lookup_if;
 
   // Request, combinational in the TLB stage
   logic                          valid;
-  logic [VA_WIDTH-1:0]           va;
+  logic [          VA_WIDTH-1:0] va;
   logic                          is_store;
 
   // Result in the same cycle
@@ -16,7 +16,7 @@ interface flg_tlb_lookup_if;
   logic [DTLB_MISS_ID_WIDTH-1:0] miss_id;
   logic                          page_fault;
   logic                          access_fault;
-  logic [PPN_WIDTH-1:0]          ppn;
+  logic [         PPN_WIDTH-1:0] ppn;
 
   modport requester(
       output valid,
@@ -50,29 +50,29 @@ interface flg_dc_load_if;
   import flg_pkg::*;
 
   // AG stage: bank request, tag and way-predictor read launch
-  logic                         ag_valid;
-  logic [SET_WIDTH-1:0]         ag_set;
-  logic [BANK_WIDTH-1:0]        ag_bank;
-  logic [LANES_PER_BANK-1:0]    ag_lane_mask;
-  logic                         ag_grant;
+  logic                      ag_valid;
+  logic [     SET_WIDTH-1:0] ag_set;
+  logic [    BANK_WIDTH-1:0] ag_bank;
+  logic [LANES_PER_BANK-1:0] ag_lane_mask;
+  logic                      ag_grant;
 
   // TLB stage: way prediction and single-way data read
-  logic                         tlb_valid;
-  logic [VA_WIDTH-1:0]          tlb_va;
-  logic                         tlb_no_read;
-  logic                         tlb_cancel;
+  logic                      tlb_valid;
+  logic [      VA_WIDTH-1:0] tlb_va;
+  logic                      tlb_no_read;
+  logic                      tlb_cancel;
 
   // DATA stage: tag compare against the translated address
-  logic                         data_valid;
-  logic [TAG_WIDTH-1:0]         data_ptag;
-  logic                         data_hit;
-  logic [WAY_WIDTH-1:0]         data_way;
-  logic                         data_mispredict;
-  logic [2:0]                   data_state;
+  logic                      data_valid;
+  logic [     TAG_WIDTH-1:0] data_ptag;
+  logic                      data_hit;
+  logic [     WAY_WIDTH-1:0] data_way;
+  logic                      data_mispredict;
+  logic [               2:0] data_state;
 
   // WB stage: read data, one cycle later after a mispredict
-  logic                         wb_data_valid;
-  logic [WORD_WIDTH-1:0]        wb_data;
+  logic                      wb_data_valid;
+  logic [    WORD_WIDTH-1:0] wb_data;
 
   modport pipe(
       output ag_valid,
@@ -120,18 +120,18 @@ interface flg_miss_if;
   import flg_pkg::*;
 
   // DATA stage: a live load with its translated line, and whether the tags missed
-  logic                       lookup_valid;
-  logic                       lookup_miss;
-  logic [LINE_ADDR_WIDTH-1:0] lookup_line;
-  logic [SET_WIDTH-1:0]       lookup_set;
+  logic                         lookup_valid;
+  logic                         lookup_miss;
+  logic [  LINE_ADDR_WIDTH-1:0] lookup_line;
+  logic [        SET_WIDTH-1:0] lookup_set;
   logic [PARTIAL_TAG_WIDTH-1:0] lookup_va_hash;
 
   // WB stage: registered answer for a miss
-  logic                       result_valid;
-  logic                       result_allocated;
-  logic                       result_merged;
-  logic                       result_full;
-  logic [MSHR_ID_WIDTH-1:0]   result_mshr_id;
+  logic                         result_valid;
+  logic                         result_allocated;
+  logic                         result_merged;
+  logic                         result_full;
+  logic [    MSHR_ID_WIDTH-1:0] result_mshr_id;
 
   modport pipe(
       output lookup_valid,
@@ -170,43 +170,43 @@ interface flg_lq_pipe_if #(
   localparam int SqPosWidth = $clog2(SQ_ENTRIES) + 1;
 
   // AG stage: entry fields read by index
-  logic [LqIndexWidth-1:0]   ag_lq_index;
-  logic                      ag_lq_wrap;
-  logic [SIZE_WIDTH-1:0]     ag_size;
-  logic                      ag_unsigned;
-  logic [DEST_WIDTH-1:0]     ag_dest;
-  logic [ROB_ID_WIDTH-1:0]   ag_rob_id;
-  logic [SqPosWidth-1:0]   ag_sq_tail;
+  logic [      LqIndexWidth-1:0]                      ag_lq_index;
+  logic                                               ag_lq_wrap;
+  logic [        SIZE_WIDTH-1:0]                      ag_size;
+  logic                                               ag_unsigned;
+  logic [        DEST_WIDTH-1:0]                      ag_dest;
+  logic [      ROB_ID_WIDTH-1:0]                      ag_rob_id;
+  logic [        SqPosWidth-1:0]                      ag_sq_tail;
 
   // Replay: claim the pipe for the next cycle, then present the load
-  logic                      replay_claim;
-  logic                      replay_valid;
-  logic [LqIndexWidth-1:0]   replay_lq_index;
-  logic [VA_WIDTH-1:0]       replay_va;
-  logic                      replay_alias_flip;
-  logic                      replay_fault;
-  logic [CAUSE_WIDTH-1:0]    replay_cause;
+  logic                                               replay_claim;
+  logic                                               replay_valid;
+  logic [      LqIndexWidth-1:0]                      replay_lq_index;
+  logic [          VA_WIDTH-1:0]                      replay_va;
+  logic                                               replay_alias_flip;
+  logic                                               replay_fault;
+  logic [       CAUSE_WIDTH-1:0]                      replay_cause;
 
   // WB stage: outcome of one pass
-  logic                      wb_valid;
-  logic [LqIndexWidth-1:0]   wb_lq_index;
-  logic [LOAD_OUTCOME_WIDTH-1:0] wb_outcome;
-  logic [MSHR_ID_WIDTH-1:0]  wb_wait_id;
-  logic                      wb_wait_any;
-  logic [SqPosWidth-1:0]   wb_wait_sq_pos;
-  logic [VA_WIDTH-1:0]       wb_va;
-  logic [PA_WIDTH-1:0]       wb_pa;
-  logic                      wb_alias_flip;
-  logic                      wb_fwd_any;
-  logic [SqPosWidth-1:0]   wb_fwd_oldest;
-  logic [BYTES_PER_WORD-1:0] wb_fwd_mask;
-  logic [BYTES_PER_WORD-1:0] wb_byte_mask;
+  logic                                               wb_valid;
+  logic [      LqIndexWidth-1:0]                      wb_lq_index;
+  logic [LOAD_OUTCOME_WIDTH-1:0]                      wb_outcome;
+  logic [     MSHR_ID_WIDTH-1:0]                      wb_wait_id;
+  logic                                               wb_wait_any;
+  logic [        SqPosWidth-1:0]                      wb_wait_sq_pos;
+  logic [          VA_WIDTH-1:0]                      wb_va;
+  logic [          PA_WIDTH-1:0]                      wb_pa;
+  logic                                               wb_alias_flip;
+  logic                                               wb_fwd_any;
+  logic [        SqPosWidth-1:0]                      wb_fwd_oldest;
+  logic [    BYTES_PER_WORD-1:0]                      wb_fwd_mask;
+  logic [    BYTES_PER_WORD-1:0]                      wb_byte_mask;
 
   // Loads in the TLB, DATA and WB stages, for the store-address search
-  logic [PIPE_SEARCH_STAGES-1:0]                     stage_valid;
-  logic [PIPE_SEARCH_STAGES-1:0][LqIndexWidth-1:0]   stage_lq_index;
+  logic [PIPE_SEARCH_STAGES-1:0]                      stage_valid;
+  logic [PIPE_SEARCH_STAGES-1:0][   LqIndexWidth-1:0] stage_lq_index;
   logic [PIPE_SEARCH_STAGES-1:0][WORD_ADDR_WIDTH-1:0] stage_word;
-  logic [PIPE_SEARCH_STAGES-1:0][BYTES_PER_WORD-1:0] stage_byte_mask;
+  logic [PIPE_SEARCH_STAGES-1:0][ BYTES_PER_WORD-1:0] stage_byte_mask;
 
   modport pipe(
       output ag_lq_index,
@@ -287,19 +287,16 @@ interface flg_lq_wake_if;
 
   // MSHR line readable, or MSHR cancelled; waiters replay
   logic                          fill_valid;
-  logic [MSHR_ID_WIDTH-1:0]      fill_mshr_id;
+  logic [     MSHR_ID_WIDTH-1:0] fill_mshr_id;
   logic                          fill_error;
   logic                          fill_alias;
 
   // New MSHR, so waiting loads for its line join it
   logic                          alloc_valid;
-  logic [MSHR_ID_WIDTH-1:0]      alloc_mshr_id;
-  logic [LINE_ADDR_WIDTH-1:0]    alloc_line;
+  logic [     MSHR_ID_WIDTH-1:0] alloc_mshr_id;
+  logic [   LINE_ADDR_WIDTH-1:0] alloc_line;
 
-  modport tlb(
-      output tlb_refill_valid,
-      output tlb_refill_id
-  );
+  modport tlb(output tlb_refill_valid, output tlb_refill_id);
 
   modport mshr(
       output fill_valid,
@@ -331,21 +328,21 @@ interface flg_handover_if #(
   import flg_pkg::*;
   localparam int LqIndexWidth = $clog2(LQ_ENTRIES);
 
-  logic                       valid;
-  logic [LqIndexWidth-1:0]    lq_index;
-  logic [LINE_ADDR_WIDTH-1:0] line;
-  logic [SET_WIDTH-1:0]       set;
+  logic                         valid;
+  logic [     LqIndexWidth-1:0] lq_index;
+  logic [  LINE_ADDR_WIDTH-1:0] line;
+  logic [        SET_WIDTH-1:0] set;
   logic [PARTIAL_TAG_WIDTH-1:0] va_hash;
-  logic                       accept;
+  logic                         accept;
 
-  logic                       done_valid;
-  logic [LqIndexWidth-1:0]    done_lq_index;
-  logic                       done_present;
-  logic [MSHR_ID_WIDTH-1:0]   done_mshr_id;
+  logic                         done_valid;
+  logic [     LqIndexWidth-1:0] done_lq_index;
+  logic                         done_present;
+  logic [    MSHR_ID_WIDTH-1:0] done_mshr_id;
 
   // ROB-oldest load waiting on an MSHR, for the held grant acknowledgement
-  logic                       oldest_valid;
-  logic [MSHR_ID_WIDTH-1:0]   oldest_mshr_id;
+  logic                         oldest_valid;
+  logic [    MSHR_ID_WIDTH-1:0] oldest_mshr_id;
 
   modport lq(
       output valid,
@@ -383,59 +380,59 @@ interface flg_dc_fill_if;
   import flg_pkg::*;
 
   // Tag probe of both alias sets (ready this cycle, result next cycle)
-  logic                       probe_valid;
-  logic                       probe_snoop;
-  logic [SET_WIDTH-1:0]       probe_set;
-  logic [TAG_WIDTH-1:0]       probe_ptag;
-  logic                       probe_ready;
-  logic                       probe_resp_valid;
-  logic                       probe_resp_hit;
-  logic [SET_WIDTH-1:0]       probe_resp_set;
-  logic [WAY_WIDTH-1:0]       probe_resp_way;
-  logic [2:0]                 probe_resp_state;
-  logic                       probe_resp_locked;
+  logic                         probe_valid;
+  logic                         probe_snoop;
+  logic [        SET_WIDTH-1:0] probe_set;
+  logic [        TAG_WIDTH-1:0] probe_ptag;
+  logic                         probe_ready;
+  logic                         probe_resp_valid;
+  logic                         probe_resp_hit;
+  logic [        SET_WIDTH-1:0] probe_resp_set;
+  logic [        WAY_WIDTH-1:0] probe_resp_way;
+  logic [                  2:0] probe_resp_state;
+  logic                         probe_resp_locked;
 
   // Victim choice for a new MSHR (same cycle); the way turns fill-pending when taken
-  logic                       victim_valid;
-  logic [SET_WIDTH-1:0]       victim_set;
-  logic                       victim_take;
-  logic                       victim_ready;
-  logic [WAY_WIDTH-1:0]       victim_way;
-  logic [2:0]                 victim_state;
-  logic [TAG_WIDTH-1:0]       victim_ptag;
+  logic                         victim_valid;
+  logic [        SET_WIDTH-1:0] victim_set;
+  logic                         victim_take;
+  logic                         victim_ready;
+  logic [        WAY_WIDTH-1:0] victim_way;
+  logic [                  2:0] victim_state;
+  logic [        TAG_WIDTH-1:0] victim_ptag;
 
   // Line state, tag and lock update
-  logic                       state_valid;
-  logic [SET_WIDTH-1:0]       state_set;
-  logic [WAY_WIDTH-1:0]       state_way;
-  logic [2:0]                 state_value;
-  logic                       state_write_tag;
-  logic                       state_write_state;
-  logic [TAG_WIDTH-1:0]       state_ptag;
+  logic                         state_valid;
+  logic [        SET_WIDTH-1:0] state_set;
+  logic [        WAY_WIDTH-1:0] state_way;
+  logic [                  2:0] state_value;
+  logic                         state_write_tag;
+  logic                         state_write_state;
+  logic [        TAG_WIDTH-1:0] state_ptag;
   logic [PARTIAL_TAG_WIDTH-1:0] state_va_hash;
-  logic                       state_lock_set;
-  logic                       state_lock_clear;
-  logic                       state_ready;
+  logic                         state_lock_set;
+  logic                         state_lock_clear;
+  logic                         state_ready;
 
   // Fill data write, one beat of four banks
-  logic                       fill_valid;
-  logic [SET_WIDTH-1:0]       fill_set;
-  logic [WAY_WIDTH-1:0]       fill_way;
-  logic                       fill_beat;
-  logic [BEAT_WIDTH-1:0]      fill_data;
-  logic                       fill_urgent;
-  logic                       fill_ready;
+  logic                         fill_valid;
+  logic [        SET_WIDTH-1:0] fill_set;
+  logic [        WAY_WIDTH-1:0] fill_way;
+  logic                         fill_beat;
+  logic [       BEAT_WIDTH-1:0] fill_data;
+  logic                         fill_urgent;
+  logic                         fill_ready;
 
   // Line read for writebacks and snoop data, one beat of four banks
-  logic                       read_valid;
-  logic                       read_snoop;
-  logic [SET_WIDTH-1:0]       read_set;
-  logic [WAY_WIDTH-1:0]       read_way;
-  logic                       read_beat;
-  logic                       read_ready;
-  logic                       read_resp_valid;
-  logic                       read_resp_beat;
-  logic [BEAT_WIDTH-1:0]      read_resp_data;
+  logic                         read_valid;
+  logic                         read_snoop;
+  logic [        SET_WIDTH-1:0] read_set;
+  logic [        WAY_WIDTH-1:0] read_way;
+  logic                         read_beat;
+  logic                         read_ready;
+  logic                         read_resp_valid;
+  logic                         read_resp_beat;
+  logic [       BEAT_WIDTH-1:0] read_resp_data;
 
   modport mshr(
       output probe_valid,
@@ -539,36 +536,36 @@ interface flg_dc_store_if;
   import flg_pkg::*;
 
   // Tag probe of both alias sets (ready this cycle, result next cycle)
-  logic                       probe_valid;
-  logic [SET_WIDTH-1:0]       probe_set;
-  logic [TAG_WIDTH-1:0]       probe_ptag;
-  logic                       probe_urgent;
-  logic                       probe_ready;
-  logic                       probe_resp_valid;
-  logic                       probe_resp_hit;
-  logic [SET_WIDTH-1:0]       probe_resp_set;
-  logic [WAY_WIDTH-1:0]       probe_resp_way;
-  logic [2:0]                 probe_resp_state;
+  logic                      probe_valid;
+  logic [     SET_WIDTH-1:0] probe_set;
+  logic [     TAG_WIDTH-1:0] probe_ptag;
+  logic                      probe_urgent;
+  logic                      probe_ready;
+  logic                      probe_resp_valid;
+  logic                      probe_resp_hit;
+  logic [     SET_WIDTH-1:0] probe_resp_set;
+  logic [     WAY_WIDTH-1:0] probe_resp_way;
+  logic [               2:0] probe_resp_state;
 
   // Whole-lane write into a line held in M or E (E becomes M)
-  logic                       write_valid;
-  logic [SET_WIDTH-1:0]       write_set;
-  logic [WAY_WIDTH-1:0]       write_way;
-  logic [BANK_WIDTH-1:0]      write_bank;
-  logic [LANES_PER_BANK-1:0]  write_lane_mask;
-  logic [WORD_WIDTH-1:0]      write_data;
-  logic                       write_urgent;
-  logic                       write_ready;
+  logic                      write_valid;
+  logic [     SET_WIDTH-1:0] write_set;
+  logic [     WAY_WIDTH-1:0] write_way;
+  logic [    BANK_WIDTH-1:0] write_bank;
+  logic [LANES_PER_BANK-1:0] write_lane_mask;
+  logic [    WORD_WIDTH-1:0] write_data;
+  logic                      write_urgent;
+  logic                      write_ready;
 
   // Merge read of one lane pair; the write slot two cycles later is reserved with it
-  logic                       merge_valid;
-  logic [SET_WIDTH-1:0]       merge_set;
-  logic [WAY_WIDTH-1:0]       merge_way;
-  logic [BANK_WIDTH-1:0]      merge_bank;
-  logic                       merge_urgent;
-  logic                       merge_ready;
-  logic                       merge_resp_valid;
-  logic [WORD_WIDTH-1:0]      merge_resp_data;
+  logic                      merge_valid;
+  logic [     SET_WIDTH-1:0] merge_set;
+  logic [     WAY_WIDTH-1:0] merge_way;
+  logic [    BANK_WIDTH-1:0] merge_bank;
+  logic                      merge_urgent;
+  logic                      merge_ready;
+  logic                      merge_resp_valid;
+  logic [    WORD_WIDTH-1:0] merge_resp_data;
 
   modport store(
       output probe_valid,
@@ -637,23 +634,23 @@ interface flg_stlf_if #(
   localparam int SqPosWidth = $clog2(SQ_ENTRIES) + 1;
 
   // TLB stage: page-offset match against older stores
-  logic                          tlb_valid;
-  logic [PAGE_OFFSET_WIDTH-1:0]  tlb_page_offset;
-  logic [SIZE_WIDTH-1:0]         tlb_size;
-  logic [SqPosWidth-1:0]         tlb_sq_tail;
-  logic                          tlb_no_read;
+  logic                         tlb_valid;
+  logic [PAGE_OFFSET_WIDTH-1:0] tlb_page_offset;
+  logic [       SIZE_WIDTH-1:0] tlb_size;
+  logic [       SqPosWidth-1:0] tlb_sq_tail;
+  logic                         tlb_no_read;
 
   // DATA stage: physical match and per-byte selection
-  logic                          data_valid;
-  logic [PA_WIDTH-1:0]           data_pa;
+  logic                         data_valid;
+  logic [         PA_WIDTH-1:0] data_pa;
 
   // WB stage: registered forwarding result
-  logic [BYTES_PER_WORD-1:0]     wb_fwd_mask;
-  logic [WORD_WIDTH-1:0]         wb_fwd_data;
-  logic                          wb_fwd_any;
-  logic [SqPosWidth-1:0]         wb_fwd_oldest;
-  logic                          wb_wait;
-  logic [SqPosWidth-1:0]         wb_wait_sq_pos;
+  logic [   BYTES_PER_WORD-1:0] wb_fwd_mask;
+  logic [       WORD_WIDTH-1:0] wb_fwd_data;
+  logic                         wb_fwd_any;
+  logic [       SqPosWidth-1:0] wb_fwd_oldest;
+  logic                         wb_wait;
+  logic [       SqPosWidth-1:0] wb_wait_sq_pos;
 
   modport pipe(
       output tlb_valid,
@@ -698,22 +695,22 @@ interface flg_order_if #(
   localparam int SqPosWidth = $clog2(SQ_ENTRIES) + 1;
 
   // Store-address pipe, third cycle
-  logic                          search_valid;
-  logic [WORD_ADDR_WIDTH-1:0]    search_word;
-  logic [BYTES_PER_WORD-1:0]     search_byte_mask;
-  logic [SqPosWidth-1:0]         search_sq_pos;
+  logic                       search_valid;
+  logic [WORD_ADDR_WIDTH-1:0] search_word;
+  logic [ BYTES_PER_WORD-1:0] search_byte_mask;
+  logic [     SqPosWidth-1:0] search_sq_pos;
 
   // Fourth cycle: oldest violating load
-  logic                          violation_valid;
-  logic [LqIndexWidth-1:0]       violation_lq_index;
-  logic [ROB_ID_WIDTH-1:0]       violation_rob_id;
+  logic                       violation_valid;
+  logic [   LqIndexWidth-1:0] violation_lq_index;
+  logic [   ROB_ID_WIDTH-1:0] violation_rob_id;
 
   // Store data written, so loads waiting for it can replay
-  logic                          data_ready_valid;
-  logic [SqPosWidth-1:0]         data_ready_sq_pos;
+  logic                       data_ready_valid;
+  logic [     SqPosWidth-1:0] data_ready_sq_pos;
 
   // SQ head position, so the LQ knows which stores have left the SQ
-  logic [SqPosWidth-1:0]         sq_head;
+  logic [     SqPosWidth-1:0] sq_head;
 
   modport sq(
       output search_valid,
@@ -747,29 +744,29 @@ interface flg_sb_coh_if;
   import flg_pkg::*;
 
   // GetM through the reserved MSHR for a line in S or absent
-  logic                          getm_valid;
-  logic [LINE_ADDR_WIDTH-1:0]    getm_line;
-  logic [SET_WIDTH-1:0]          getm_set;
-  logic                          getm_oldest;
-  logic                          getm_ready;
+  logic                       getm_valid;
+  logic [LINE_ADDR_WIDTH-1:0] getm_line;
+  logic [      SET_WIDTH-1:0] getm_set;
+  logic                       getm_oldest;
+  logic                       getm_ready;
 
   // Line now held in M at this set and way
-  logic                          grant_valid;
-  logic [LINE_ADDR_WIDTH-1:0]    grant_line;
-  logic [SET_WIDTH-1:0]          grant_set;
-  logic [WAY_WIDTH-1:0]          grant_way;
-  logic                          grant_error;
+  logic                       grant_valid;
+  logic [LINE_ADDR_WIDTH-1:0] grant_line;
+  logic [      SET_WIDTH-1:0] grant_set;
+  logic [      WAY_WIDTH-1:0] grant_way;
+  logic                       grant_error;
 
   // Line lost to a snoop or an eviction
-  logic                          lost_valid;
-  logic [LINE_ADDR_WIDTH-1:0]    lost_line;
+  logic                       lost_valid;
+  logic [LINE_ADDR_WIDTH-1:0] lost_line;
 
   // Oldest entry for a granted line has drained, so its acknowledgement can go
-  logic                          used_valid;
-  logic [LINE_ADDR_WIDTH-1:0]    used_line;
+  logic                       used_valid;
+  logic [LINE_ADDR_WIDTH-1:0] used_line;
 
   // Buffer state for fences and snoop matching
-  logic                          sb_empty;
+  logic                       sb_empty;
 
   modport sb(
       output getm_valid,
@@ -814,7 +811,7 @@ interface flg_sfence_if;
 
   logic                  req_valid;
   logic                  req_has_vaddr;
-  logic [VPN_WIDTH-1:0]  req_vpn;
+  logic [ VPN_WIDTH-1:0] req_vpn;
   logic                  req_has_asid;
   logic [ASID_WIDTH-1:0] req_asid;
   logic                  req_ready;

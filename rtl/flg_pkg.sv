@@ -190,6 +190,51 @@ package flg_pkg;
   localparam int SSIT_ENTRIES = 2048;
   localparam int LFST_ENTRIES = 64;
 
+  // Store sets
+  localparam int SSIT_INDEX_WIDTH = 11;
+  localparam int STORE_SET_WIDTH = 6;
+
+  // Atomics: SC result on failure
+  localparam logic [XLEN-1:0] SC_FAIL_CODE = 64'd1;
+
+  // PMP
+  localparam int PMP_ENTRIES = 16;
+  localparam int PMP_CFG_R = 0;
+  localparam int PMP_CFG_W = 1;
+  localparam int PMP_CFG_X = 2;
+  localparam int PMP_CFG_A_LSB = 3;
+  localparam int PMP_CFG_L = 7;
+  localparam logic [1:0] PMP_A_OFF = 2'd0;
+  localparam logic [1:0] PMP_A_TOR = 2'd1;
+  localparam logic [1:0] PMP_A_NA4 = 2'd2;
+  localparam logic [1:0] PMP_A_NAPOT = 2'd3;
+
+  // Physical memory attributes: region classes and the default map
+  localparam int PMA_CLASS_WIDTH = 2;
+  typedef enum logic [PMA_CLASS_WIDTH-1:0] {
+    PMA_NONE         = 2'd0,
+    PMA_MEMORY       = 2'd1,
+    PMA_NONCACHEABLE = 2'd2,
+    PMA_IO           = 2'd3
+  } pma_class_e;
+
+  localparam int PMA_REGIONS = 4;
+  localparam logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] PMA_BASE_DEFAULT = {
+    56'h0000_0000_4000_0000,
+    56'h0000_0000_2000_0000,
+    56'h0000_0000_1000_0000,
+    56'h0000_0000_0000_0000
+  };
+  localparam logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] PMA_LIMIT_DEFAULT = {
+    56'h0001_0000_0000_0000,
+    56'h0000_0000_3000_0000,
+    56'h0000_0000_2000_0000,
+    56'h0000_0000_1000_0000
+  };
+  localparam logic [PMA_REGIONS-1:0][PMA_CLASS_WIDTH-1:0] PMA_CLASS_DEFAULT = {
+    PMA_MEMORY, PMA_NONCACHEABLE, PMA_IO, PMA_MEMORY
+  };
+
   // Load outcome at the end of the pipe
   localparam int LOAD_OUTCOME_WIDTH = 4;
   typedef enum logic [LOAD_OUTCOME_WIDTH-1:0] {

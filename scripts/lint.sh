@@ -9,7 +9,7 @@ configs=(
   "max:LQ_ENTRIES=96 SQ_ENTRIES=64 MSHR_COUNT=16 L1_WAYS=8"
 )
 
-for tool in verilator slang; do
+for tool in verilator slang verible-verilog-format; do
   command -v "$tool" >/dev/null || { echo "lint: $tool not found"; exit 1; }
 done
 
@@ -46,6 +46,15 @@ for entry in "${configs[@]}"; do
     failed=1
   fi
 done
+
+# Check that every SystemVerilog file is in the formatter's output form
+echo "lint: verible format"
+while IFS= read -r source; do
+  if ! verible-verilog-format "$source" | cmp -s - "$source"; then
+    echo "lint: $source differs from verible-verilog-format output"
+    failed=1
+  fi
+done < <(find rtl dv -name '*.sv' | sort)
 
 if [ "$failed" -ne 0 ]; then
   echo "lint: FAILED"

@@ -211,6 +211,15 @@ def expand_file_list(path):
     return sources
 
 
+def locate(lines, row):
+    """Index of the row's line: its recorded number, or the one line elsewhere with the same text."""
+    index = int(row["line"]) - 1
+    if index < len(lines) and lines[index].rstrip("\n") == row["old"]:
+        return index
+    matches = [number for number, text in enumerate(lines) if text.rstrip("\n") == row["old"]]
+    return matches[0] if len(matches) == 1 else None
+
+
 def run_row(row, only=None):
     work = os.path.join(ROOT, "build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
@@ -218,9 +227,11 @@ def run_row(row, only=None):
     target = os.path.join(work, row["file"])
     with open(target) as handle:
         lines = handle.readlines()
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].rstrip("\n") != row["old"]:
+    # Follow a line that edits above it have moved, as long as its text is unique in the file
+    index = locate(lines, row)
+    if index is None:
         return row, "line gone"
+    row = dict(row, line=str(index + 1))
     lines[index] = row["new"] + "\n"
     with open(target, "w") as handle:
         handle.writelines(lines)
@@ -317,10 +328,11 @@ def equiv(args):
     mutated = os.path.join(work, os.path.basename(row["file"]))
     with open(os.path.join(ROOT, row["file"])) as handle:
         lines = handle.readlines()
-    if lines[int(row["line"]) - 1].rstrip("\n") != row["old"]:
+    index = locate(lines, row)
+    if index is None:
         print(f"equiv: row {row['id']}: line gone")
         return 1
-    lines[int(row["line"]) - 1] = row["new"] + "\n"
+    lines[index] = row["new"] + "\n"
     with open(mutated, "w") as handle:
         handle.writelines(lines)
     extra = " ".join(os.path.join(ROOT, path) for path in args.extra)

@@ -16,162 +16,175 @@ module flg_tb_top
   localparam int SqCountWidth = $clog2(SQ_ENTRIES + 1);
   localparam int MshrCountWidth = $clog2(MAX_MSHRS + 1);
 
-  logic                                                  clk;
-  logic                                                  rst;
-  longint                                                cycle;
+  logic                                             clk;
+  logic                                             rst;
+  longint                                           cycle;
 
   // Dispatch
-  logic                                                  dispatch_ready;
-  logic   [    DISPATCH_WIDTH-1:0]                       dispatch_valid;
-  logic   [    DISPATCH_WIDTH-1:0][      KIND_WIDTH-1:0] dispatch_kind;
-  logic   [    DISPATCH_WIDTH-1:0][    ROB_ID_WIDTH-1:0] dispatch_rob_id;
-  logic   [    DISPATCH_WIDTH-1:0][      DEST_WIDTH-1:0] dispatch_dest;
-  logic   [    DISPATCH_WIDTH-1:0][      SIZE_WIDTH-1:0] dispatch_size;
-  logic   [    DISPATCH_WIDTH-1:0]                       dispatch_unsigned;
-  logic   [    DISPATCH_WIDTH-1:0][    AMO_OP_WIDTH-1:0] dispatch_amo_op;
-  logic   [    DISPATCH_WIDTH-1:0]                       dispatch_aq;
-  logic   [    DISPATCH_WIDTH-1:0]                       dispatch_rl;
-  logic   [    DISPATCH_WIDTH-1:0][ FENCE_SET_WIDTH-1:0] dispatch_fence_pred;
-  logic   [    DISPATCH_WIDTH-1:0][ FENCE_SET_WIDTH-1:0] dispatch_fence_succ;
-  logic   [    DISPATCH_WIDTH-1:0]                       dispatch_fence_tso;
-  logic   [        LqIndexWidth:0]                       lq_tail;
-  logic   [      LqCountWidth-1:0]                       lq_free_count;
-  logic   [        SqIndexWidth:0]                       sq_tail;
-  logic   [      SqCountWidth-1:0]                       sq_free_count;
+  logic                                             dispatch_ready;
+  logic   [DISPATCH_WIDTH-1:0]                      dispatch_valid;
+  logic   [DISPATCH_WIDTH-1:0][     KIND_WIDTH-1:0] dispatch_kind;
+  logic   [DISPATCH_WIDTH-1:0][   ROB_ID_WIDTH-1:0] dispatch_rob_id;
+  logic   [DISPATCH_WIDTH-1:0][     DEST_WIDTH-1:0] dispatch_dest;
+  logic   [DISPATCH_WIDTH-1:0][     SIZE_WIDTH-1:0] dispatch_size;
+  logic   [DISPATCH_WIDTH-1:0]                      dispatch_unsigned;
+  logic   [DISPATCH_WIDTH-1:0][   AMO_OP_WIDTH-1:0] dispatch_amo_op;
+  logic   [DISPATCH_WIDTH-1:0]                      dispatch_aq;
+  logic   [DISPATCH_WIDTH-1:0]                      dispatch_rl;
+  logic   [DISPATCH_WIDTH-1:0][FENCE_SET_WIDTH-1:0] dispatch_fence_pred;
+  logic   [DISPATCH_WIDTH-1:0][FENCE_SET_WIDTH-1:0] dispatch_fence_succ;
+  logic   [DISPATCH_WIDTH-1:0]                      dispatch_fence_tso;
+  logic   [DISPATCH_WIDTH-1:0][           XLEN-1:0] dispatch_pc;
+
+  // The core model gives no instruction addresses yet
+  assign dispatch_pc = '0;
+
+  logic [        LqIndexWidth:0]                       lq_tail;
+  logic [      LqCountWidth-1:0]                       lq_free_count;
+  logic [        SqIndexWidth:0]                       sq_tail;
+  logic [      SqCountWidth-1:0]                       sq_free_count;
 
   // Issue
-  logic   [        LOAD_PIPES-1:0]                       ld_issue_valid;
-  logic   [        LOAD_PIPES-1:0]                       ld_issue_ready;
-  logic   [        LOAD_PIPES-1:0][    LqIndexWidth-1:0] ld_issue_lq_index;
-  logic   [        LOAD_PIPES-1:0][            XLEN-1:0] ld_issue_base;
-  logic   [        LOAD_PIPES-1:0][OFFSET_IMM_WIDTH-1:0] ld_issue_offset;
-  logic                                                  sta_issue_valid;
-  logic                                                  sta_issue_ready;
-  logic   [      SqIndexWidth-1:0]                       sta_issue_sq_index;
-  logic   [              XLEN-1:0]                       sta_issue_base;
-  logic   [  OFFSET_IMM_WIDTH-1:0]                       sta_issue_offset;
-  logic                                                  std_issue_valid;
-  logic                                                  std_issue_ready;
-  logic   [      SqIndexWidth-1:0]                       std_issue_sq_index;
-  logic   [              XLEN-1:0]                       std_issue_data;
+  logic [        LOAD_PIPES-1:0]                       ld_issue_valid;
+  logic [        LOAD_PIPES-1:0]                       ld_issue_ready;
+  logic [        LOAD_PIPES-1:0][    LqIndexWidth-1:0] ld_issue_lq_index;
+  logic [        LOAD_PIPES-1:0][            XLEN-1:0] ld_issue_base;
+  logic [        LOAD_PIPES-1:0][OFFSET_IMM_WIDTH-1:0] ld_issue_offset;
+  logic                                                sta_issue_valid;
+  logic                                                sta_issue_ready;
+  logic [      SqIndexWidth-1:0]                       sta_issue_sq_index;
+  logic [              XLEN-1:0]                       sta_issue_base;
+  logic [  OFFSET_IMM_WIDTH-1:0]                       sta_issue_offset;
+  logic                                                std_issue_valid;
+  logic                                                std_issue_ready;
+  logic [      SqIndexWidth-1:0]                       std_issue_sq_index;
+  logic [              XLEN-1:0]                       std_issue_data;
 
   // Writeback, completion, wakeup
-  logic   [        LOAD_PIPES-1:0]                       wb_valid;
-  logic   [        LOAD_PIPES-1:0][    LqIndexWidth-1:0] wb_lq_index;
-  logic   [        LOAD_PIPES-1:0][    ROB_ID_WIDTH-1:0] wb_rob_id;
-  logic   [        LOAD_PIPES-1:0][      DEST_WIDTH-1:0] wb_dest;
-  logic   [        LOAD_PIPES-1:0][            XLEN-1:0] wb_data;
-  logic   [        LOAD_PIPES-1:0]                       wb_exception;
-  logic   [        LOAD_PIPES-1:0][     CAUSE_WIDTH-1:0] wb_cause;
-  logic   [        LOAD_PIPES-1:0][            XLEN-1:0] wb_tval;
-  logic                                                  st_done_valid;
-  logic   [      SqIndexWidth-1:0]                       st_done_sq_index;
-  logic   [      ROB_ID_WIDTH-1:0]                       st_done_rob_id;
-  logic                                                  st_done_exception;
-  logic   [       CAUSE_WIDTH-1:0]                       st_done_cause;
-  logic   [              XLEN-1:0]                       st_done_tval;
-  logic   [        LOAD_PIPES-1:0]                       wakeup_valid;
-  logic   [        LOAD_PIPES-1:0][      DEST_WIDTH-1:0] wakeup_dest;
-  logic   [        LOAD_PIPES-1:0]                       cancel_valid;
-  logic   [        LOAD_PIPES-1:0][      DEST_WIDTH-1:0] cancel_dest;
+  logic [        LOAD_PIPES-1:0]                       wb_valid;
+  logic [        LOAD_PIPES-1:0][    LqIndexWidth-1:0] wb_lq_index;
+  logic [        LOAD_PIPES-1:0][    ROB_ID_WIDTH-1:0] wb_rob_id;
+  logic [        LOAD_PIPES-1:0][      DEST_WIDTH-1:0] wb_dest;
+  logic [        LOAD_PIPES-1:0][            XLEN-1:0] wb_data;
+  logic [        LOAD_PIPES-1:0]                       wb_exception;
+  logic [        LOAD_PIPES-1:0][     CAUSE_WIDTH-1:0] wb_cause;
+  logic [        LOAD_PIPES-1:0][            XLEN-1:0] wb_tval;
+  logic                                                st_done_valid;
+  logic [      SqIndexWidth-1:0]                       st_done_sq_index;
+  logic [      ROB_ID_WIDTH-1:0]                       st_done_rob_id;
+  logic                                                st_done_exception;
+  logic [       CAUSE_WIDTH-1:0]                       st_done_cause;
+  logic [              XLEN-1:0]                       st_done_tval;
+  logic [        LOAD_PIPES-1:0]                       wakeup_valid;
+  logic [        LOAD_PIPES-1:0][      DEST_WIDTH-1:0] wakeup_dest;
+  logic [        LOAD_PIPES-1:0]                       cancel_valid;
+  logic [        LOAD_PIPES-1:0][      DEST_WIDTH-1:0] cancel_dest;
 
   // Commit and flush
-  logic   [COMMIT_COUNT_WIDTH-1:0]                       commit_lq_count;
-  logic   [COMMIT_COUNT_WIDTH-1:0]                       commit_sq_count;
-  logic   [      ROB_ID_WIDTH-1:0]                       oldest_rob_id;
-  logic                                                  flush_valid;
-  logic   [      ROB_ID_WIDTH-1:0]                       flush_rob_id;
-  logic   [        LqIndexWidth:0]                       flush_lq_tail;
-  logic   [        SqIndexWidth:0]                       flush_sq_tail;
-  logic                                                  flush_req_valid;
-  logic   [      ROB_ID_WIDTH-1:0]                       flush_req_rob_id;
-  logic                                                  flush_req_younger_only;
-  logic                                                  nonspec_busy;
+  logic [COMMIT_COUNT_WIDTH-1:0]                       commit_lq_count;
+  logic [COMMIT_COUNT_WIDTH-1:0]                       commit_sq_count;
+  logic [      ROB_ID_WIDTH-1:0]                       oldest_rob_id;
+  logic                                                flush_valid;
+  logic [      ROB_ID_WIDTH-1:0]                       flush_rob_id;
+  logic [        LqIndexWidth:0]                       flush_lq_tail;
+  logic [        SqIndexWidth:0]                       flush_sq_tail;
+  logic                                                flush_req_valid;
+  logic [      ROB_ID_WIDTH-1:0]                       flush_req_rob_id;
+  logic                                                flush_req_younger_only;
+  logic                                                nonspec_busy;
 
   // Translation state and CSR port
-  logic   [        PRIV_WIDTH-1:0]                       priv;
-  logic   [   SATP_MODE_WIDTH-1:0]                       satp_mode;
-  logic   [        ASID_WIDTH-1:0]                       satp_asid;
-  logic                                                  status_sum;
-  logic                                                  status_mxr;
-  logic                                                  status_mprv;
-  logic   [        PRIV_WIDTH-1:0]                       status_mpp;
-  logic                                                  csr_valid;
-  logic                                                  csr_write;
-  logic   [    CSR_ADDR_WIDTH-1:0]                       csr_addr;
-  logic   [              XLEN-1:0]                       csr_wdata;
-  logic                                                  csr_resp_valid;
-  logic   [              XLEN-1:0]                       csr_resp_rdata;
-  logic                                                  csr_resp_error;
+  logic [        PRIV_WIDTH-1:0]                       priv;
+  logic [   SATP_MODE_WIDTH-1:0]                       satp_mode;
+  logic [        ASID_WIDTH-1:0]                       satp_asid;
+  logic                                                status_sum;
+  logic                                                status_mxr;
+  logic                                                status_mprv;
+  logic [        PRIV_WIDTH-1:0]                       status_mpp;
+  logic                                                csr_valid;
+  logic                                                csr_write;
+  logic [    CSR_ADDR_WIDTH-1:0]                       csr_addr;
+  logic [              XLEN-1:0]                       csr_wdata;
+  logic                                                csr_resp_valid;
+  logic [              XLEN-1:0]                       csr_resp_rdata;
+  logic                                                csr_resp_error;
 
   // L2 TLB
-  logic                                                  ptw_req_valid;
-  logic                                                  ptw_req_ready;
-  logic   [DTLB_MISS_ID_WIDTH-1:0]                       ptw_req_id;
-  logic   [         VPN_WIDTH-1:0]                       ptw_req_vpn;
-  logic   [        ASID_WIDTH-1:0]                       ptw_req_asid;
-  logic                                                  ptw_resp_valid;
-  logic   [DTLB_MISS_ID_WIDTH-1:0]                       ptw_resp_id;
-  logic   [         PPN_WIDTH-1:0]                       ptw_resp_ppn;
-  logic   [  PAGE_LEVEL_WIDTH-1:0]                       ptw_resp_level;
-  logic   [   PTE_FLAGS_WIDTH-1:0]                       ptw_resp_flags;
-  logic                                                  ptw_resp_page_fault;
-  logic                                                  ptw_resp_access_fault;
-  logic                                                  sfence_req_valid;
-  logic                                                  sfence_req_ready;
-  logic                                                  sfence_req_has_vaddr;
-  logic   [         VPN_WIDTH-1:0]                       sfence_req_vpn;
-  logic                                                  sfence_req_has_asid;
-  logic   [        ASID_WIDTH-1:0]                       sfence_req_asid;
-  logic                                                  sfence_done;
+  logic                                                ptw_req_valid;
+  logic                                                ptw_req_ready;
+  logic [DTLB_MISS_ID_WIDTH-1:0]                       ptw_req_id;
+  logic [         VPN_WIDTH-1:0]                       ptw_req_vpn;
+  logic [        ASID_WIDTH-1:0]                       ptw_req_asid;
+  logic                                                ptw_resp_valid;
+  logic [DTLB_MISS_ID_WIDTH-1:0]                       ptw_resp_id;
+  logic [         PPN_WIDTH-1:0]                       ptw_resp_ppn;
+  logic [  PAGE_LEVEL_WIDTH-1:0]                       ptw_resp_level;
+  logic [   PTE_FLAGS_WIDTH-1:0]                       ptw_resp_flags;
+  logic                                                ptw_resp_page_fault;
+  logic                                                ptw_resp_access_fault;
+  logic                                                sfence_req_valid;
+  logic                                                sfence_req_ready;
+  logic                                                sfence_req_has_vaddr;
+  logic [         VPN_WIDTH-1:0]                       sfence_req_vpn;
+  logic                                                sfence_req_has_asid;
+  logic [        ASID_WIDTH-1:0]                       sfence_req_asid;
+  logic                                                sfence_done;
 
   // Coherence channels
-  logic                                                  creq_valid;
-  logic                                                  creq_ready;
-  logic   [  REQ_OPCODE_WIDTH-1:0]                       creq_opcode;
-  logic   [      COH_ID_WIDTH-1:0]                       creq_id;
-  logic   [          PA_WIDTH-1:0]                       creq_addr;
-  logic                                                  creq_beat;
-  logic   [        BEAT_WIDTH-1:0]                       creq_data;
-  logic   [        BEAT_BYTES-1:0]                       creq_mask;
-  logic                                                  cresp_valid;
-  logic                                                  cresp_ready;
-  logic   [ RESP_OPCODE_WIDTH-1:0]                       cresp_opcode;
-  logic   [      COH_ID_WIDTH-1:0]                       cresp_id;
-  logic                                                  cresp_beat;
-  logic   [        BEAT_WIDTH-1:0]                       cresp_data;
-  logic                                                  cresp_error;
-  logic                                                  snp_valid;
-  logic                                                  snp_ready;
-  logic   [SNOOP_OPCODE_WIDTH-1:0]                       snp_opcode;
-  logic   [          PA_WIDTH-1:0]                       snp_addr;
-  logic                                                  srsp_valid;
-  logic                                                  srsp_ready;
-  logic   [SRESP_OPCODE_WIDTH-1:0]                       srsp_opcode;
-  logic   [      COH_ID_WIDTH-1:0]                       srsp_id;
-  logic   [          PA_WIDTH-1:0]                       srsp_addr;
-  logic                                                  srsp_beat;
-  logic   [        BEAT_WIDTH-1:0]                       srsp_data;
-  logic                                                  l2_srsp_valid;
-  logic                                                  l2_srsp_ready;
-  logic                                                  srsp_open;
-  int                                                    srsp_closed_cycles;
+  logic                                                creq_valid;
+  logic                                                creq_ready;
+  logic [  REQ_OPCODE_WIDTH-1:0]                       creq_opcode;
+  logic [      COH_ID_WIDTH-1:0]                       creq_id;
+  logic [          PA_WIDTH-1:0]                       creq_addr;
+  logic                                                creq_beat;
+  logic [        BEAT_WIDTH-1:0]                       creq_data;
+  logic [        BEAT_BYTES-1:0]                       creq_mask;
+  logic                                                cresp_valid;
+  logic                                                cresp_ready;
+  logic [ RESP_OPCODE_WIDTH-1:0]                       cresp_opcode;
+  logic [      COH_ID_WIDTH-1:0]                       cresp_id;
+  logic                                                cresp_beat;
+  logic [        BEAT_WIDTH-1:0]                       cresp_data;
+  logic                                                cresp_error;
+  logic                                                snp_valid;
+  logic                                                snp_ready;
+  logic [SNOOP_OPCODE_WIDTH-1:0]                       snp_opcode;
+  logic [          PA_WIDTH-1:0]                       snp_addr;
+  logic                                                srsp_valid;
+  logic                                                srsp_ready;
+  logic [SRESP_OPCODE_WIDTH-1:0]                       srsp_opcode;
+  logic [      COH_ID_WIDTH-1:0]                       srsp_id;
+  logic [          PA_WIDTH-1:0]                       srsp_addr;
+  logic                                                srsp_beat;
+  logic [        BEAT_WIDTH-1:0]                       srsp_data;
+  logic                                                l2_srsp_valid;
+  logic                                                l2_srsp_ready;
+  logic                                                srsp_open;
+  int                                                  srsp_closed_cycles;
 
   // Events
-  logic   [        LOAD_PIPES-1:0]                       evt_load_issue;
-  logic   [        LOAD_PIPES-1:0]                       evt_load_complete;
-  logic   [        LOAD_PIPES-1:0]                       evt_load_replay;
-  logic   [        LOAD_PIPES-1:0]                       evt_bank_conflict;
-  logic   [        LOAD_PIPES-1:0]                       evt_way_mispredict;
-  logic   [        LOAD_PIPES-1:0]                       evt_dtlb_miss;
-  logic   [        LOAD_PIPES-1:0]                       evt_l1_miss;
-  logic   [                   2:0]                       evt_data_way_reads;
-  logic   [    MshrCountWidth-1:0]                       evt_mshr_busy;
-  logic                                                  evt_snoop;
-  logic                                                  evt_lq_full_search;
-  logic                                                  evt_store_error;
+  logic [        LOAD_PIPES-1:0]                       evt_load_issue;
+  logic [        LOAD_PIPES-1:0]                       evt_load_complete;
+  logic [        LOAD_PIPES-1:0]                       evt_load_replay;
+  logic [        LOAD_PIPES-1:0]                       evt_bank_conflict;
+  logic [        LOAD_PIPES-1:0]                       evt_way_mispredict;
+  logic [        LOAD_PIPES-1:0]                       evt_dtlb_miss;
+  logic [        LOAD_PIPES-1:0]                       evt_l1_miss;
+  logic [                   2:0]                       evt_data_way_reads;
+  logic [    MshrCountWidth-1:0]                       evt_mshr_busy;
+  logic                                                evt_snoop;
+  logic                                                evt_lq_full_search;
+  logic                                                evt_store_error;
+  logic                                                evt_sb_full_search;
+  logic                                                evt_lq_mark;
+  logic                                                evt_atomic;
+  logic                                                evt_sc_fail;
+  logic                                                evt_snoop_wait;
+  logic                                                evt_uncached;
+  logic [                   1:0]                       evt_split;
+  logic [                   1:0]                       evt_mdp_wait;
 
-  logic                                                  finished;
+  logic                                                finished;
 
   flg_lsu #(
       .LQ_ENTRIES(LQ_ENTRIES),
@@ -562,16 +575,17 @@ module flg_tb_top
               check.fence_cycle = core.cycle;
               fence_checks.push_back(check);
               l2.agent_request(line[PA_WIDTH-1:LINE_OFFSET_WIDTH], 1'b0);
-              if (core.store_commit_cycle.exists(line) &&
-                  core.store_commit_cycle[line] > last_commit)
+              if (core.store_commit_cycle.exists(
+                      line
+                  ) && core.store_commit_cycle[line] > last_commit)
                 last_commit = core.store_commit_cycle[line];
             end
             if (last_commit >= 0 && last_commit >= core.rob[slot].dispatch_cycle)
               fence_busy_rounds++;
-            $display({"[%0d] fence pred %b succ %b done %0d cycles after the last older store commit, ",
-                      "%0d lines snooped"},
-                     core.cycle, op.pred, op.succ, last_commit >= 0 ? core.cycle - last_commit : -1,
-                     core.undrained_lines.size());
+            $display(
+                {"[%0d] fence pred %b succ %b done %0d cycles after the last older store commit, ",
+                 "%0d lines snooped"}, core.cycle, op.pred, op.succ,
+                  last_commit >= 0 ? core.cycle - last_commit : -1, core.undrained_lines.size());
           end else begin
             fence_controls++;
             $display("[%0d] fence pred %b succ %b done with %0d lines possibly still buffered",
@@ -581,8 +595,9 @@ module flg_tb_top
       end
 
       // Compare each snooped line with the reference once the agent read has finished
-      while (fence_checks.size() > 0 && l2.agent_requests.size() == 0 &&
-             !l2.line_txn.exists(fence_checks[0].line[PA_WIDTH-1:LINE_OFFSET_WIDTH])) begin
+      while (fence_checks.size() > 0 && l2.agent_requests.size() == 0 && !l2.line_txn.exists(
+          fence_checks[0].line[PA_WIDTH-1:LINE_OFFSET_WIDTH]
+      )) begin
         check = fence_checks.pop_front();
         held  = l2.backdoor_read_line(check.line[PA_WIDTH-1:LINE_OFFSET_WIDTH]);
         fence_lines_checked++;
@@ -631,8 +646,10 @@ module flg_tb_top
       $display("fences: %0d lines compared after a snoop, %0d differ, %0d still waiting",
                fence_lines_checked, fence_mismatches, fence_checks.size());
       if (fence_busy_rounds < 10)
-        env.error({"fewer than 10 fences met a store still being drained, ",
-                   "so the scenario was not exercised"});
+        env.error({
+                  "fewer than 10 fences met a store still being drained, ",
+                  "so the scenario was not exercised"
+                  });
       if (fence_checks.size() > 0) env.error("some snooped lines were never compared");
     end
     if (test == "way_reads" && loads_completed == 0) env.error("no load completed");
