@@ -10,13 +10,17 @@ const
   -- Let a held acknowledgement go at any time, as the 64-cycle bound does
   HOLD_TIMEOUT: false;
   ERRORS: 1;
-  -- Only hart 0 issues a load, which keeps the run under five minutes
-  LOAD_HARTS: 1;
 
 type
-  hart_t: 0..HARTS-1;
-  addr_t: 0..LINES-1;
-  value_t: 0..4;
+  -- A hart and the line that it writes first share an id, so that swapping
+  -- two harts together with their lines is a symmetry of the model. Every
+  -- hart and line index is of this one type, because rumur permutes only
+  -- arrays indexed by the scalarset itself.
+  id_t: scalarset(HARTS);
+  position_t: 0..LINES-1;
+  -- Values are named per line: the first store by the line's own hart, then
+  -- the second store by the other hart
+  value_t: enum { VALUE_ZERO, VALUE_OWN, VALUE_OTHER };
   slot_t: 0..SB_SLOTS-1;
   count_t: 0..QUEUE;
   index_t: 0..QUEUE-1;
@@ -32,7 +36,7 @@ type
 
   message_t: record
     kind: kind_t;
-    addr: addr_t;
+    addr: id_t;
     value: value_t;
     failed: boolean;
   end;
@@ -61,15 +65,15 @@ type
 
   load_t: record
     phase: load_phase_t;
-    addr: addr_t;
+    addr: id_t;
   end;
 
   l1_t: record
-    state: array [addr_t] of line_state_t;
-    data: array [addr_t] of value_t;
-    mshr: array [addr_t] of mshr_t;
-    writeback: array [addr_t] of boolean;
-    writeback_data: array [addr_t] of value_t;
+    state: array [id_t] of line_state_t;
+    data: array [id_t] of value_t;
+    mshr: array [id_t] of mshr_t;
+    writeback: array [id_t] of boolean;
+    writeback_data: array [id_t] of value_t;
     store: array [slot_t] of store_t;
     load: load_t;
   end;
@@ -78,10 +82,10 @@ type
 
   dir_t: record
     owned: boolean;
-    owner: hart_t;
-    sharers: array [hart_t] of boolean;
+    owner: id_t;
+    sharers: array [id_t] of boolean;
     phase: dir_phase_t;
-    requester: hart_t;
+    requester: id_t;
     grant: kind_t;
     pending: 0..HARTS;
     failed: boolean;
@@ -89,33 +93,42 @@ type
 
   snooped_t: record
     count: 0..LINES;
-    addrs: array [addr_t] of addr_t;
-    owner: array [addr_t] of boolean;
+    addrs: array [position_t] of id_t;
+    owner: array [position_t] of boolean;
   end;
 
 var
-  l1: array [hart_t] of l1_t;
-  dir: array [addr_t] of dir_t;
-  memory: array [addr_t] of value_t;
-  latest: array [addr_t] of value_t;
-  put_permitted: array [hart_t] of array [addr_t] of boolean;
-  writeback_answers: array [hart_t] of array [addr_t] of boolean;
-  snooped: array [hart_t] of snooped_t;
-  request: array [hart_t] of channel_t;
-  response: array [hart_t] of channel_t;
-  snoop: array [hart_t] of channel_t;
-  snoop_response: array [hart_t] of channel_t;
+  l1: array [id_t] of l1_t;
+  dir: array [id_t] of dir_t;
+  memory: array [id_t] of value_t;
+  latest: array [id_t] of value_t;
+  put_permitted: array [id_t] of array [id_t] of boolean;
+  writeback_answers: array [id_t] of array [id_t] of boolean;
+  snooped: array [id_t] of snooped_t;
+  request: array [id_t] of channel_t;
+  response: array [id_t] of channel_t;
+  snoop: array [id_t] of channel_t;
+  snoop_response: array [id_t] of channel_t;
   errors_left: 0..ERRORS;
 
--- Store program: hart 0 writes A then B, hart 1 writes B then A, a fence between
-function store_addr(h: hart_t; s: slot_t): addr_t;
+function other(h: id_t): id_t;
 begin
-  if h = 0 then return s; else return 1 - s; endif;
+  for k: id_t do
+    if k != h then return k; endif;
+  endfor;
+  error "one hart only";
+  return h;
 end;
 
-function store_value(h: hart_t; s: slot_t): value_t;
+-- Store program: each hart writes its own line, then a fence, then the other line
+function store_addr(h: id_t; s: slot_t): id_t;
 begin
-  return h * 2 + s + 1;
+  if s = 0 then return h; else return other(h); endif;
+end;
+
+function store_value(h: id_t; s: slot_t): value_t;
+begin
+  if s = 0 then return VALUE_OWN; else return VALUE_OTHER; endif;
 end;
 
 procedure push(var c: channel_t; m: message_t);
@@ -134,7 +147,7 @@ begin
   undefine c.slots[c.count];
 end;
 
-procedure send(var c: channel_t; kind: kind_t; a: addr_t; v: value_t; with_value: boolean; err: boolean);
+procedure send(var c: channel_t; kind: kind_t; a: id_t; v: value_t; with_value: boolean; err: boolean);
 var m: message_t;
 begin
   m.kind := kind;
@@ -145,7 +158,7 @@ begin
 end;
 
 -- A store may drain when every older epoch has drained
-function may_drain(h: hart_t; s: slot_t): boolean;
+function may_drain(h: id_t; s: slot_t): boolean;
 begin
   if l1[h].store[s].drained then return false; endif;
   for t: slot_t do
@@ -154,7 +167,7 @@ begin
   return true;
 end;
 
-function store_slot(h: hart_t; a: addr_t): slot_t;
+function store_slot(h: id_t; a: id_t): slot_t;
 begin
   for s: slot_t do
     if store_addr(h, s) = a then return s; endif;
@@ -164,7 +177,7 @@ begin
 end;
 
 -- Whether the oldest operation still waits on a granted line
-function holds_ack(h: hart_t; a: addr_t): boolean;
+function holds_ack(h: id_t; a: id_t): boolean;
 var s: slot_t;
 begin
   s := store_slot(h, a);
@@ -175,7 +188,7 @@ begin
   return false;
 end;
 
-procedure free_mshr(h: hart_t; a: addr_t);
+procedure free_mshr(h: id_t; a: id_t);
 begin
   l1[h].mshr[a].phase := MSHR_IDLE;
   undefine l1[h].mshr[a].want_m;
@@ -183,53 +196,53 @@ begin
   undefine l1[h].mshr[a].store_waits;
 end;
 
-procedure acknowledge(h: hart_t; a: addr_t);
+procedure acknowledge(h: id_t; a: id_t);
 begin
-  send(snoop_response[h], GRANT_ACK, a, 0, false, false);
+  send(snoop_response[h], GRANT_ACK, a, VALUE_ZERO, false, false);
   free_mshr(h, a);
 end;
 
-procedure lose_ownership(h: hart_t; a: addr_t);
+procedure lose_ownership(h: id_t; a: id_t);
 begin
   for s: slot_t do
     if store_addr(h, s) = a then l1[h].store[s].owned := false; endif;
   endfor;
 end;
 
-procedure drop_line(h: hart_t; a: addr_t);
+procedure drop_line(h: id_t; a: id_t);
 begin
   l1[h].state[a] := LINE_I;
   undefine l1[h].data[a];
   lose_ownership(h, a);
 end;
 
-procedure open_mshr(h: hart_t; a: addr_t; want_m: boolean; load: boolean; store: boolean);
+procedure open_mshr(h: id_t; a: id_t; want_m: boolean; load: boolean; store: boolean);
 begin
   l1[h].mshr[a].phase := MSHR_WAIT;
   l1[h].mshr[a].want_m := want_m;
   l1[h].mshr[a].load_waits := load;
   l1[h].mshr[a].store_waits := store;
   if want_m then
-    send(request[h], GET_M, a, 0, false, false);
+    send(request[h], GET_M, a, VALUE_ZERO, false, false);
   else
-    send(request[h], GET_S, a, 0, false, false);
+    send(request[h], GET_S, a, VALUE_ZERO, false, false);
   endif;
 end;
 
-procedure snoop_hart(h: hart_t; kind: kind_t; a: addr_t; owner: boolean);
+procedure snoop_hart(h: id_t; kind: kind_t; a: id_t; owner: boolean);
 begin
-  send(snoop[h], kind, a, 0, false, false);
+  send(snoop[h], kind, a, VALUE_ZERO, false, false);
   snooped[h].addrs[snooped[h].count] := a;
   snooped[h].owner[snooped[h].count] := owner;
   snooped[h].count := snooped[h].count + 1;
 end;
 
-procedure grant(a: addr_t);
-var h: hart_t;
+procedure grant(a: id_t);
+var h: id_t;
 begin
   h := dir[a].requester;
   if dir[a].failed then
-    send(response[h], DATA_S, a, 0, false, true);
+    send(response[h], DATA_S, a, VALUE_ZERO, false, true);
   else
     send(response[h], dir[a].grant, a, memory[a], true, false);
   endif;
@@ -237,15 +250,28 @@ begin
   undefine dir[a].pending;
 end;
 
-function holds_line(h: hart_t; a: addr_t): boolean;
+-- Clear the permission to answer with data once no writeback entry or data
+-- answer for the line is left, so that stale flags do not split states
+procedure forget_writeback(h: id_t; a: id_t);
+begin
+  if !l1[h].writeback[a] &
+     !exists i: index_t do
+       i < snoop_response[h].count & snoop_response[h].slots[i].kind = SRSP_ACK_DATA &
+       snoop_response[h].slots[i].addr = a
+     endexists then
+    writeback_answers[h][a] := false;
+  endif;
+end;
+
+function holds_line(h: id_t; a: id_t): boolean;
 begin
   return (dir[a].owned & dir[a].owner = h) | dir[a].sharers[h];
 end;
 
 startstate
 begin
-  for h: hart_t do
-    for a: addr_t do
+  for h: id_t do
+    for a: id_t do
       l1[h].state[a] := LINE_I;
       undefine l1[h].data[a];
       free_mshr(h, a);
@@ -273,17 +299,17 @@ begin
     snoop_response[h].count := 0;
     undefine snoop_response[h].slots;
   endfor;
-  for a: addr_t do
+  for a: id_t do
     dir[a].owned := false;
     undefine dir[a].owner;
-    for h: hart_t do dir[a].sharers[h] := false; endfor;
+    for h: id_t do dir[a].sharers[h] := false; endfor;
     dir[a].phase := DIR_IDLE;
     undefine dir[a].requester;
     undefine dir[a].grant;
     undefine dir[a].pending;
     undefine dir[a].failed;
-    memory[a] := 0;
-    latest[a] := 0;
+    memory[a] := VALUE_ZERO;
+    latest[a] := VALUE_ZERO;
   endfor;
   errors_left := ERRORS;
 end;
@@ -291,10 +317,10 @@ end;
 ------------------------------------------------------------------------------
 -- L1 side
 
-ruleset h: hart_t; a: addr_t do
+ruleset h: id_t; a: id_t do
 
   rule "load issues"
-    h < LOAD_HARTS & l1[h].load.phase = LOAD_IDLE
+    l1[h].load.phase = LOAD_IDLE
   ==>
   begin
     l1[h].load.addr := a;
@@ -398,13 +424,13 @@ ruleset h: hart_t; a: addr_t do
 
 endruleset;
 
-ruleset h: hart_t do
+ruleset h: id_t do
 
   rule "L1 takes a response"
     response[h].count > 0
   ==>
   var m: message_t;
-  var a: addr_t;
+  var a: id_t;
   begin
     m := response[h].slots[0];
     a := m.addr;
@@ -414,6 +440,7 @@ ruleset h: hart_t do
       if !l1[h].writeback[a] then error "Put acknowledgement without a writeback"; endif;
       l1[h].writeback[a] := false;
       undefine l1[h].writeback_data[a];
+      forget_writeback(h, a);
     case DATA_S, DATA_E, DATA_M:
       if l1[h].mshr[a].phase != MSHR_WAIT then error "grant without a waiting MSHR"; endif;
       if m.failed then
@@ -445,7 +472,7 @@ ruleset h: hart_t do
     snoop[h].count > 0 & snoop_response[h].count < QUEUE
   ==>
   var m: message_t;
-  var a: addr_t;
+  var a: id_t;
   begin
     m := snoop[h].slots[0];
     a := m.addr;
@@ -457,7 +484,7 @@ ruleset h: hart_t do
     elsif l1[h].state[a] = LINE_I & l1[h].writeback[a] then
       send(snoop_response[h], SRSP_ACK_DATA, a, l1[h].writeback_data[a], true, false);
     else
-      send(snoop_response[h], SRSP_ACK, a, 0, false, false);
+      send(snoop_response[h], SRSP_ACK, a, VALUE_ZERO, false, false);
     endif;
     if l1[h].state[a] != LINE_I then
       if m.kind = SNOOP_INV then
@@ -474,7 +501,7 @@ endruleset;
 ------------------------------------------------------------------------------
 -- Directory side
 
-ruleset h: hart_t; i: index_t do
+ruleset h: id_t; i: index_t do
 
   rule "L2 serves a request"
     i < request[h].count &
@@ -482,7 +509,7 @@ ruleset h: hart_t; i: index_t do
     forall j: index_t do j < i -> request[h].slots[j].addr != request[h].slots[i].addr endforall
   ==>
   var m: message_t;
-  var a: addr_t;
+  var a: id_t;
   var err: boolean;
   begin
     m := request[h].slots[i];
@@ -500,7 +527,7 @@ ruleset h: hart_t; i: index_t do
       else
         error "PutM from a hart that is not the owner";
       endif;
-      send(response[h], PUT_ACK, a, 0, false, false);
+      send(response[h], PUT_ACK, a, VALUE_ZERO, false, false);
     case GET_S, GET_M:
       put_permitted[h][a] := false;
       writeback_answers[h][a] := false;
@@ -521,7 +548,7 @@ ruleset h: hart_t; i: index_t do
           dir[a].owned := false;
           undefine dir[a].owner;
         endif;
-        if exists k: hart_t do dir[a].sharers[k] endexists then
+        if exists k: id_t do dir[a].sharers[k] endexists then
           dir[a].sharers[h] := true;
           dir[a].grant := DATA_S;
         else
@@ -530,7 +557,7 @@ ruleset h: hart_t; i: index_t do
           dir[a].grant := DATA_E;
         endif;
       else
-        for k: hart_t do
+        for k: id_t do
           if dir[a].sharers[k] then
             snoop_hart(k, SNOOP_INV, a, false);
             dir[a].pending := dir[a].pending + 1;
@@ -554,13 +581,13 @@ ruleset h: hart_t; i: index_t do
 endruleset;
 
 -- A failing Get grants nothing and leaves the directory as it was
-ruleset h: hart_t do
+ruleset h: id_t do
 
   rule "L2 fails a read"
     errors_left > 0 & request[h].count > 0 & request[h].slots[0].kind = GET_S &
     dir[request[h].slots[0].addr].phase = DIR_IDLE
   ==>
-  var a: addr_t;
+  var a: id_t;
   begin
     a := request[h].slots[0].addr;
     remove(request[h], 0);
@@ -581,7 +608,7 @@ ruleset h: hart_t do
     snoop_response[h].count > 0
   ==>
   var m: message_t;
-  var a: addr_t;
+  var a: id_t;
   var owner: boolean;
   begin
     m := snoop_response[h].slots[0];
@@ -610,10 +637,11 @@ ruleset h: hart_t do
         if !owner & !writeback_answers[h][a] then error "snoop data without ownership"; endif;
         if owner then
           memory[a] := m.value;
-          put_permitted[h][a] := true;
-          writeback_answers[h][a] := true;
+          put_permitted[h][a] := l1[h].writeback[a];
+          writeback_answers[h][a] := l1[h].writeback[a];
         endif;
       endif;
+      forget_writeback(h, a);
       if dir[a].phase != DIR_SNOOPING then error "snoop response for an idle line"; endif;
       dir[a].pending := dir[a].pending - 1;
       if dir[a].pending = 0 then grant(a); endif;
@@ -625,9 +653,9 @@ ruleset h: hart_t do
 endruleset;
 
 rule "every store has drained"
-  forall h: hart_t do forall s: slot_t do l1[h].store[s].drained endforall endforall &
-  forall h: hart_t do l1[h].load.phase = LOAD_DONE | l1[h].load.phase = LOAD_IDLE endforall &
-  forall h: hart_t do request[h].count = 0 & response[h].count = 0 & snoop[h].count = 0 & snoop_response[h].count = 0 endforall
+  forall h: id_t do forall s: slot_t do l1[h].store[s].drained endforall endforall &
+  forall h: id_t do l1[h].load.phase = LOAD_DONE | l1[h].load.phase = LOAD_IDLE endforall &
+  forall h: id_t do request[h].count = 0 & response[h].count = 0 & snoop[h].count = 0 & snoop_response[h].count = 0 endforall
 ==>
 begin
   -- Quiescent end state
@@ -637,32 +665,32 @@ end;
 -- Properties
 
 invariant "single writer or multiple readers"
-  forall a: addr_t do
-    forall h: hart_t do
-      forall k: hart_t do
+  forall a: id_t do
+    forall h: id_t do
+      forall k: id_t do
         h != k & (l1[h].state[a] = LINE_M | l1[h].state[a] = LINE_E) -> l1[k].state[a] = LINE_I
       endforall
     endforall
   endforall;
 
 invariant "every valid copy holds the latest value"
-  forall a: addr_t do
-    forall h: hart_t do
+  forall a: id_t do
+    forall h: id_t do
       l1[h].state[a] != LINE_I -> l1[h].data[a] = latest[a]
     endforall
   endforall;
 
 invariant "memory is current when no hart owns the line"
-  forall a: addr_t do
-    (forall h: hart_t do l1[h].state[a] != LINE_M & !l1[h].writeback[a] endforall &
-     forall h: hart_t do snoop_response[h].count = 0 endforall)
+  forall a: id_t do
+    (forall h: id_t do l1[h].state[a] != LINE_M & !l1[h].writeback[a] endforall &
+     forall h: id_t do snoop_response[h].count = 0 endforall)
     -> memory[a] = latest[a]
   endforall;
 
--- 2+2W with fence w,w on both harts: A = 1 and B = 3 at the end is forbidden
+-- 2+2W with fence w,w on both harts: each line ending with its own hart's store is forbidden
 invariant "stores keep fence order"
-  (forall h: hart_t do forall s: slot_t do l1[h].store[s].drained endforall endforall)
-  -> !(latest[0] = 1 & latest[1] = 3);
+  (forall h: id_t do forall s: slot_t do l1[h].store[s].drained endforall endforall)
+  -> !forall a: id_t do latest[a] = VALUE_OWN endforall;
 
 liveness "every store drains"
-  forall h: hart_t do forall s: slot_t do l1[h].store[s].drained endforall endforall;
+  forall h: id_t do forall s: slot_t do l1[h].store[s].drained endforall endforall;
