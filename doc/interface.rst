@@ -49,8 +49,10 @@ The load queue (LQ) and the store queue (SQ) are circular. A queue *position*
 is ``{wrap, index}``: the index counts from 0 to N-1, and the wrap bit toggles
 every time the index wraps from N-1 to 0. Position a is older than position b
 when the wrap bits are equal and a's index is smaller, or when the wrap bits
-differ and a's index is larger. Tails, flush tails and the SQ tail that a load
-records are positions. Issue and writeback ports carry only the index.
+differ and a's index is larger or equal. Equal indices with different wrap bits
+occur only for the head of a full queue compared with its tail, and the head
+is older. Tails, flush tails and the SQ tail that a load records are
+positions. Issue and writeback ports carry only the index.
 
 Every LQ entry records the SQ tail at its dispatch, and every SQ entry the LQ
 tail. A store is older than a load when the store's position is older than the

@@ -41,7 +41,7 @@ module flg_agu
   assign va = replay_select ? replay_va : sum;
 
   // Select set and bank from the low bits
-  assign set = {va[PAGE_OFFSET_WIDTH] ^ alias_flip, va[PAGE_OFFSET_WIDTH-1:LINE_OFFSET_WIDTH]};
+  assign set = l1_set(va, alias_flip);
   assign bank = va[LINE_OFFSET_WIDTH-1:ByteOffsetWidth];
   assign byte_offset = va[ByteOffsetWidth-1:0];
 

@@ -55,7 +55,6 @@ module flg_dcache_probe
 );
 
   localparam int SetBankWidth = $clog2(TAG_SET_BANKS);
-  localparam logic [SET_WIDTH-1:0] AliasBit = SET_WIDTH'(1) << (SET_WIDTH - 1);
 
   function automatic logic line_valid(input logic [2:0] state);
     return state == LINE_SHARED || state == LINE_EXCLUSIVE || state == LINE_MODIFIED;
@@ -118,7 +117,7 @@ module flg_dcache_probe
       for (int copy = 0; copy < TagCopies; copy++) begin
         for (int way = 0; way < L1_WAYS; way++) begin
           probe_hits[source][copy][way] =
-              line_valid(line_state[probe_set_q[source]^(copy==1?AliasBit : '0)][way]) &&
+              line_valid(line_state[alias_set(probe_set_q[source], copy==1)][way]) &&
               tag_rdata[probe_set_q[source][SetBankWidth-1:0]][copy][way] == probe_tag_q[source];
         end
       end
@@ -128,7 +127,7 @@ module flg_dcache_probe
       for (int copy = TagCopies - 1; copy >= 0; copy--) begin
         for (int way = L1_WAYS - 1; way >= 0; way--) begin
           if (probe_hits[source][copy][way]) begin
-            resp_set[source] = probe_set_q[source] ^ (copy == 1 ? AliasBit : '0);
+            resp_set[source] = alias_set(probe_set_q[source], copy == 1);
             resp_way[source] = WAY_WIDTH'(way);
           end
         end

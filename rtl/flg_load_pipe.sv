@@ -103,8 +103,12 @@ module flg_load_pipe
 
   function automatic logic position_older(input logic [LqPosWidth-1:0] a,
                                           input logic [LqPosWidth-1:0] b);
-    if (a[LqPosWidth-1] == b[LqPosWidth-1]) return a[LqIndexWidth-1:0] < b[LqIndexWidth-1:0];
-    return a[LqIndexWidth-1:0] >= b[LqIndexWidth-1:0];  // equal: head of a full queue
+    return queue_older(
+        a[LqIndexWidth],
+        QUEUE_INDEX_MAX_WIDTH'(a[LqIndexWidth-1:0]),
+        b[LqIndexWidth],
+        QUEUE_INDEX_MAX_WIDTH'(b[LqIndexWidth-1:0])
+    );
   endfunction
 
   function automatic logic flushed(input logic flush, input logic [LqPosWidth-1:0] tail,

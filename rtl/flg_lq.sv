@@ -51,6 +51,11 @@ module flg_lq
   localparam logic [SqIndexWidth:0] SqEntriesWide = SqPosWidth'(SQ_ENTRIES);
   localparam logic [ReplayCountWidth-1:0] ReplayCountMax = ReplayCountWidth'(REPLAY_STARVE_LIMIT + 1);
 
+  // Check that positions fit the shared age compare
+  if (LqIndexWidth > QUEUE_INDEX_MAX_WIDTH || SqIndexWidth > QUEUE_INDEX_MAX_WIDTH) begin : g_bad_depth
+    $error("flg_lq: LQ_ENTRIES and SQ_ENTRIES must fit QUEUE_INDEX_MAX_WIDTH index bits");
+  end
+
   typedef enum logic [2:0] {
     ENTRY_FREE  = 3'd0,
     ENTRY_ISSUE = 3'd1,
@@ -223,17 +228,21 @@ module flg_lq
   // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic lq_older(input logic [LqPosWidth-1:0] a, input logic [LqPosWidth-1:0] b);
-    if (a[LqIndexWidth] == b[LqIndexWidth]) begin
-      return a[LqIndexWidth-1:0] < b[LqIndexWidth-1:0];
-    end
-    return a[LqIndexWidth-1:0] > b[LqIndexWidth-1:0];
+    return queue_older(
+        a[LqIndexWidth],
+        QUEUE_INDEX_MAX_WIDTH'(a[LqIndexWidth-1:0]),
+        b[LqIndexWidth],
+        QUEUE_INDEX_MAX_WIDTH'(b[LqIndexWidth-1:0])
+    );
   endfunction
 
   function automatic logic sq_older(input logic [SqPosWidth-1:0] a, input logic [SqPosWidth-1:0] b);
-    if (a[SqIndexWidth] == b[SqIndexWidth]) begin
-      return a[SqIndexWidth-1:0] < b[SqIndexWidth-1:0];
-    end
-    return a[SqIndexWidth-1:0] > b[SqIndexWidth-1:0];
+    return queue_older(
+        a[SqIndexWidth],
+        QUEUE_INDEX_MAX_WIDTH'(a[SqIndexWidth-1:0]),
+        b[SqIndexWidth],
+        QUEUE_INDEX_MAX_WIDTH'(b[SqIndexWidth-1:0])
+    );
   endfunction
 
   function automatic logic [LqPosWidth-1:0] lq_advance(input logic [LqPosWidth-1:0] pos,

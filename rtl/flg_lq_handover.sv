@@ -74,8 +74,7 @@ module flg_lq_handover
   // Read the offered load
   assign offer_va = entry_va[offer_index];
   assign offer_line = entry_line[offer_index];
-  assign offer_set = offer_va[LINE_OFFSET_WIDTH+:SET_WIDTH]
-      ^ {entry_alias_flip[offer_index], {(SET_WIDTH - 1) {1'b0}}};
+  assign offer_set = l1_set(offer_va, entry_alias_flip[offer_index]);
   assign offer_va_hash = waypred_hash(offer_va);
 
 endmodule

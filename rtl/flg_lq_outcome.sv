@@ -58,10 +58,12 @@ module flg_lq_outcome
   logic [WakeHistory:0][        SqPosWidth-1:0] store_window_pos;
 
   function automatic logic sq_older(input logic [SqPosWidth-1:0] a, input logic [SqPosWidth-1:0] b);
-    if (a[SqPosWidth-1] == b[SqPosWidth-1]) begin
-      return a[SqPosWidth-2:0] < b[SqPosWidth-2:0];
-    end
-    return a[SqPosWidth-2:0] > b[SqPosWidth-2:0];
+    return queue_older(
+        a[SqPosWidth-1],
+        QUEUE_INDEX_MAX_WIDTH'(a[SqPosWidth-2:0]),
+        b[SqPosWidth-1],
+        QUEUE_INDEX_MAX_WIDTH'(b[SqPosWidth-2:0])
+    );
   endfunction
 
   assign tlb_window_valid[0] = tlb_refill_valid;

@@ -50,20 +50,12 @@ module flg_lq_search
   logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0] stage_hit;
 
   function automatic logic sq_older(input logic [SqPosWidth-1:0] a, input logic [SqPosWidth-1:0] b);
-    if (a[SqPosWidth-1] == b[SqPosWidth-1]) begin
-      return a[SqPosWidth-2:0] < b[SqPosWidth-2:0];
-    end
-    return a[SqPosWidth-2:0] > b[SqPosWidth-2:0];
-  endfunction
-
-  // A store a whole ring behind the recorded tail is older. It happens when the
-  // load was dispatched with the SQ full, and the plain compare misses it.
-  function automatic logic store_before_tail(input logic [SqPosWidth-1:0] store,
-                                             input logic [SqPosWidth-1:0] tail);
-    if (store[SqPosWidth-2:0] == tail[SqPosWidth-2:0]) begin
-      return store[SqPosWidth-1] != tail[SqPosWidth-1];
-    end
-    return sq_older(store, tail);
+    return queue_older(
+        a[SqPosWidth-1],
+        QUEUE_INDEX_MAX_WIDTH'(a[SqPosWidth-2:0]),
+        b[SqPosWidth-1],
+        QUEUE_INDEX_MAX_WIDTH'(b[SqPosWidth-2:0])
+    );
   endfunction
 
   // Compare completed loads
@@ -76,7 +68,7 @@ module flg_lq_search
       overlap = entry_byte_mask[e] & search_byte_mask;
       covered = entry_fwd_any[e] && ((overlap & ~entry_fwd_mask[e]) == '0) &&
           !sq_older(entry_fwd_oldest[e], search_sq_pos);
-      younger[e] = store_before_tail(search_sq_pos, entry_sq_tail[e]);
+      younger[e] = sq_older(search_sq_pos, entry_sq_tail[e]);
       completed_match[e] = completed[e] && (entry_word[e] == search_word) && (|overlap) && !covered;
     end
   end

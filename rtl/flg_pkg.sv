@@ -268,6 +268,29 @@ package flg_pkg;
   localparam logic [CTRL_LOCKOUT_WIDTH-1:0] CTRL_LOCKOUT_RESET = 8'd64;
   localparam logic [CTRL_MDP_CLEAR_WIDTH-1:0] CTRL_MDP_CLEAR_RESET = 8'd16;
 
+  // Queue positions: wrap bit and index, with the index zero-extended to the widest queue
+  localparam int QUEUE_INDEX_MAX_WIDTH = 7;
+
+  // Order two queue positions, returning whether a is older than b. With the wrap bits
+  // different an equal index is the head of a full queue against its tail, so it counts as older.
+  function automatic logic queue_older(
+      input logic a_wrap, input logic [QUEUE_INDEX_MAX_WIDTH-1:0] a_index, input logic b_wrap,
+      input logic [QUEUE_INDEX_MAX_WIDTH-1:0] b_index);
+    if (a_wrap == b_wrap) return a_index < b_index;
+    return a_index >= b_index;
+  endfunction
+
+  // Invert the alias bit of an L1 set index, which is VA bit 12
+  function automatic logic [SET_WIDTH-1:0] alias_set(input logic [SET_WIDTH-1:0] set,
+                                                     input logic flip);
+    return {set[SET_WIDTH-1] ^ flip, set[SET_WIDTH-2:0]};
+  endfunction
+
+  // Take the L1 set from VA[12:6], in the alias set when flip is set
+  function automatic logic [SET_WIDTH-1:0] l1_set(input logic [VA_WIDTH-1:0] va, input logic flip);
+    return alias_set(va[LINE_OFFSET_WIDTH+:SET_WIDTH], flip);
+  endfunction
+
   // Way-predictor partial tag: XOR fold of the virtual address above the set index
   function automatic logic [PARTIAL_TAG_WIDTH-1:0] waypred_hash(input logic [VA_WIDTH-1:0] va);
     logic [63:0] upper;

@@ -81,18 +81,14 @@ module flg_sq
     SFENCE_WAIT
   } sfence_state_e;
 
-  function automatic logic pos_older(input logic [SqPosWidth-1:0] a,
-                                     input logic [SqPosWidth-1:0] b);
-    if (a[SqIndexWidth] == b[SqIndexWidth]) return a[SqIndexWidth-1:0] < b[SqIndexWidth-1:0];
-    return a[SqIndexWidth-1:0] > b[SqIndexWidth-1:0];
-  endfunction
-
-  // A position a whole ring behind a tail is older than it, which happens when the SQ is full
   function automatic logic older_than_tail(input logic [SqPosWidth-1:0] pos,
                                            input logic [SqPosWidth-1:0] tail);
-    if (pos[SqIndexWidth-1:0] == tail[SqIndexWidth-1:0])
-      return pos[SqIndexWidth] != tail[SqIndexWidth];
-    return pos_older(pos, tail);
+    return queue_older(
+        pos[SqIndexWidth],
+        QUEUE_INDEX_MAX_WIDTH'(pos[SqIndexWidth-1:0]),
+        tail[SqIndexWidth],
+        QUEUE_INDEX_MAX_WIDTH'(tail[SqIndexWidth-1:0])
+    );
   endfunction
 
   function automatic logic [SqPosWidth-1:0] pos_add(input logic [SqPosWidth-1:0] pos,

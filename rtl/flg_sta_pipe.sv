@@ -61,17 +61,13 @@ module flg_sta_pipe
     logic [CAUSE_WIDTH-1:0] cause;
   } sta_op_t;
 
-  function automatic logic pos_older(input logic [SqPosWidth-1:0] a,
-                                     input logic [SqPosWidth-1:0] b);
-    if (a[SqIndexWidth] == b[SqIndexWidth]) return a[SqIndexWidth-1:0] < b[SqIndexWidth-1:0];
-    return a[SqIndexWidth-1:0] > b[SqIndexWidth-1:0];
-  endfunction
-
-  // A flush to the tail of a full SQ keeps the head entry, a whole ring behind that tail
   function automatic logic discarded(input logic [SqPosWidth-1:0] pos);
-    if (pos[SqIndexWidth-1:0] == flush_sq_tail[SqIndexWidth-1:0])
-      return flush_valid && pos[SqIndexWidth] == flush_sq_tail[SqIndexWidth];
-    return flush_valid && !pos_older(pos, flush_sq_tail);
+    return flush_valid && !queue_older(
+        pos[SqIndexWidth],
+        QUEUE_INDEX_MAX_WIDTH'(pos[SqIndexWidth-1:0]),
+        flush_sq_tail[SqIndexWidth],
+        QUEUE_INDEX_MAX_WIDTH'(flush_sq_tail[SqIndexWidth-1:0])
+    );
   endfunction
 
   function automatic logic [BYTES_PER_WORD-1:0] size_mask(input logic [2:0] offset,

@@ -34,19 +34,14 @@ module flg_stlf
   localparam int PageWordWidth = PAGE_OFFSET_WIDTH - 3;
   localparam int WideEntries = 2 * SQ_ENTRIES;
 
-  function automatic logic pos_older(input logic [SqPosWidth-1:0] a,
-                                     input logic [SqPosWidth-1:0] b);
-    if (a[SqIndexWidth] == b[SqIndexWidth]) return a[SqIndexWidth-1:0] < b[SqIndexWidth-1:0];
-    return a[SqIndexWidth-1:0] > b[SqIndexWidth-1:0];
-  endfunction
-
-  // A store a whole ring behind the recorded tail is older, because the load was dispatched
-  // with the SQ full
   function automatic logic older_than_tail(input logic [SqPosWidth-1:0] pos,
                                            input logic [SqPosWidth-1:0] tail);
-    if (pos[SqIndexWidth-1:0] == tail[SqIndexWidth-1:0])
-      return pos[SqIndexWidth] != tail[SqIndexWidth];
-    return pos_older(pos, tail);
+    return queue_older(
+        pos[SqIndexWidth],
+        QUEUE_INDEX_MAX_WIDTH'(pos[SqIndexWidth-1:0]),
+        tail[SqIndexWidth],
+        QUEUE_INDEX_MAX_WIDTH'(tail[SqIndexWidth-1:0])
+    );
   endfunction
 
   function automatic logic [BYTES_PER_WORD-1:0] size_mask(input logic [2:0] offset,

@@ -38,8 +38,12 @@ module flg_load_pipe_checker #(
 
   function automatic logic position_older(input logic [LqPosWidth-1:0] a,
                                           input logic [LqPosWidth-1:0] b);
-    if (a[LqPosWidth-1] == b[LqPosWidth-1]) return a[LqIndexWidth-1:0] < b[LqIndexWidth-1:0];
-    return a[LqIndexWidth-1:0] > b[LqIndexWidth-1:0];
+    return flg_pkg::queue_older(
+        a[LqIndexWidth],
+        flg_pkg::QUEUE_INDEX_MAX_WIDTH'(a[LqIndexWidth-1:0]),
+        b[LqIndexWidth],
+        flg_pkg::QUEUE_INDEX_MAX_WIDTH'(b[LqIndexWidth-1:0])
+    );
   endfunction
 
   logic report_complete;
