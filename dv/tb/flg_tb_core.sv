@@ -183,6 +183,9 @@ module flg_tb_core
   int distance_hits;
   longint miss_sent_cycle;
   int miss_flushes;
+  int violation_flushes;
+  int violation_flushed_loads;
+  longint discarded_at[logic [ROB_ID_WIDTH-1:0]];
   int flushed_missing_loads;
   longint store_commit_cycle[logic [PA_WIDTH-1:0]];
   bit written_lines[logic [PA_WIDTH-1:0]];
@@ -244,6 +247,7 @@ module flg_tb_core
   // Reset state
   function automatic void clear_state();
     if (rob.size() > 0) fetch_index = rob[0].prog_index;
+    foreach (rob[i]) discarded_at[rob[i].rob_id] = cycle;
     rob.delete();
     foreach (wakes[p]) wakes[p].delete();
     flush_requests.delete();
@@ -440,10 +444,21 @@ module flg_tb_core
     if (flush_req_valid) begin
       flush_request_t request;
       slot = find_rob(flush_req_rob_id);
-      if (slot < 0) error($sformatf("flush request for rob %0d, not in flight", flush_req_rob_id));
+      if (discarded_at.exists(flush_req_rob_id)) begin
+        error($sformatf(
+              "flush request for rob %0d, discarded in cycle %0d",
+              flush_req_rob_id,
+              discarded_at[flush_req_rob_id]
+              ));
+      end else if (slot < 0)
+        error($sformatf("flush request for rob %0d, not in flight", flush_req_rob_id));
       else begin
         if (!flush_req_younger_only && rob[slot].op.kind != KIND_LOAD)
           error($sformatf("re-execute request for %s", describe(slot)));
+
+        // A load that has not issued can only be named for a discarded one with the same ROB id
+        if (!flush_req_younger_only && !rob[slot].issued)
+          error($sformatf("re-execute request for %s before its issue", describe(slot)));
         if (flush_req_younger_only && !(rob[slot].op.kind inside {KIND_SFENCE, KIND_FENCE_I})) begin
           error($sformatf("younger-only flush request for %s", describe(slot)));
         end
@@ -548,6 +563,7 @@ module flg_tb_core
         for (int r = flush_requests.size() - 1; r >= 0; r--) begin
           if (flush_requests[r].rob_id == rob[i].rob_id) flush_requests.delete(r);
         end
+        discarded_at[rob[i].rob_id] = cycle;
         rob.delete(i);
       end
     end
@@ -597,6 +613,8 @@ module flg_tb_core
       flush_from(0, 1'b1);
       return 1'b1;
     end
+
+    if (flush_at_violation()) return 1'b1;
 
     if (flush_after_miss()) return 1'b1;
 
@@ -745,6 +763,7 @@ module flg_tb_core
       dispatch_fence_succ[slot_count] = op.succ;
       dispatch_fence_tso[slot_count] = op.tso;
       rob.push_back(entry);
+      discarded_at.delete(entry.rob_id);
       if (trace)
         $display(
             "[%0d] dispatch slot %0d %s lq %0h sq %0h",
@@ -873,6 +892,34 @@ module flg_tb_core
     miss_sent_cycle = 0;
     flush_from(chosen, 1'b0);
     return 1'b1;
+  endfunction
+
+  function automatic bit overlapping(prog_op_t first, prog_op_t second);
+    return first.va < second.va + VA_WIDTH'(size_bytes(second.size)) &&
+        second.va < first.va + VA_WIDTH'(size_bytes(first.size));
+  endfunction
+
+  // Flush younger loads in the cycle an older store address completes, when one of them
+  // has read the store's bytes, so the flush meets the ordering check of that store
+  function automatic bit flush_at_violation();
+    if (env.knobs.violation_flush == 0) return 1'b0;
+    for (int i = 0; i < rob.size(); i++) begin
+      if (rob[i].op.kind != KIND_STORE || !rob[i].issued || cycle != rob[i].issue_cycle + 3)
+        continue;
+      for (int j = i + 1; j < rob.size(); j++) begin
+        if (rob[j].op.kind != KIND_LOAD || !rob[j].issued || !overlapping(rob[i].op, rob[j].op))
+          continue;
+        if (!chance(env.knobs.violation_flush)) return 1'b0;
+        violation_flushes++;
+        for (int k = j; k < rob.size(); k++) begin
+          violation_flushed_loads += rob[k].op.kind == KIND_LOAD && rob[k].issued &&
+              overlapping(rob[i].op, rob[k].op);
+        end
+        flush_from(urange(i + 1, j), 1'b0);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic void issue();
@@ -1146,6 +1193,14 @@ module flg_tb_core
           window_ready_low, window_no_load);
       $display("core: in the timed part, dispatch held by a full LQ in %0d cycles, full SQ in %0d",
                window_lq_full, window_sq_full);
+    end
+    if (env.knobs.violation_flush != 0) begin
+      $display(
+          "core: %0d flushes as a store address completed, %0d overlapping younger loads discarded",
+          violation_flushes, violation_flushed_loads);
+      if (violation_flushed_loads < 20)
+        error(
+            "too few overlapping loads were flushed as their store completed, so the scenario was not exercised");
     end
     if (env.knobs.miss_flush != 0) begin
       $display("core: %0d flushes after a miss went out, %0d waiting loads discarded",

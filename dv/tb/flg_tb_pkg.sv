@@ -127,6 +127,7 @@ package flg_tb_pkg;
     int rounds;
     int mshrs;
     int miss_flush;
+    int violation_flush;
     int full_issue;
     int drain_check;
   } knobs_t;

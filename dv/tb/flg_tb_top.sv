@@ -440,6 +440,7 @@ module flg_tb_top
     void'($value$plusargs("data_ready=%d", knobs.data_ready));
     void'($value$plusargs("rounds=%d", knobs.rounds));
     void'($value$plusargs("miss_flush=%d", knobs.miss_flush));
+    void'($value$plusargs("violation_flush=%d", knobs.violation_flush));
     void'($value$plusargs("full_issue=%d", knobs.full_issue));
     void'($value$plusargs("drain_check=%d", knobs.drain_check));
     knobs.mshrs = MSHR_COUNT;

@@ -165,9 +165,6 @@ Figures and measured weaknesses:
 Known corner cases in the design, found by reading and not yet covered by a
 failing test:
 
-- A store-address check can raise a flush request for a load that a flush
-  discards in the same cycle. The core then receives a request for a ROB id it
-  has already flushed.
 - A DTLB fault kept for a page can be claimed by a wrong-path load. The real
   load then walks again and takes the fault later, which is slower but correct.
 - The MSHR's answer to an upgrade grant without data is not exercised at the top
