@@ -38,8 +38,10 @@ Parameters
      - 4 to 8
      - L1 data cache ways at 128 sets of 64 bytes (64 KiB at 8 ways, 32 KiB at 4)
 
-The store buffer has 16 entries, the writeback buffer 8 and the DTLB 48. These
-are fixed. Widths below use ``LQI = $clog2(LQ_ENTRIES)`` and
+The physical memory attribute (PMA) map is set by three more parameters,
+``PMA_BASE``, ``PMA_LIMIT`` and ``PMA_CLASS``, each an array of four regions.
+They are described under `Physical memory attributes`_. The store buffer has 16
+entries, the writeback buffer 8 and the DTLB 48. These are fixed. Widths below use ``LQI = $clog2(LQ_ENTRIES)`` and
 ``SQI = $clog2(SQ_ENTRIES)``. Other widths come from the package ``flg_pkg``.
 
 Queue positions
@@ -115,8 +117,12 @@ R, bit 2 for O and bit 3 for I. For ``KIND_SFENCE`` the predecessor field is
 reused: bit 0 is set when rs1 is not x0 (an address is given) and bit 1 when
 rs2 is not x0 (an ASID is given).
 
-The atomics (LR, SC, AMO) are not built in this release, and the core must not
-dispatch them. See the README's known issues.
+An LR is issued on load pipe 0 like a load. An SC or AMO is issued like a store,
+its address on the store-address port and its data (the rs2 value) on the
+store-data port. Its address pass reports completion on the store completion
+port, with any fault. Its result, or the same fault, comes later on load
+writeback port 0 with its LQ index. The core commits an SC or AMO after both.
+The section `Atomics`_ gives the rules.
 
 Ports
 -----
@@ -196,6 +202,10 @@ Up to three memory operations a cycle, in program order, slot 0 oldest.
      - in
      - 3
      - FENCE.TSO
+   * - ``dispatch_pc``
+     - in
+     - 3 x 64
+     - Address of the instruction, used only by the dependence predictor
    * - ``lq_tail``
      - out
      - LQI+1
@@ -803,10 +813,34 @@ core's performance counters add them up.
      - A snoop was accepted
    * - ``evt_lq_full_search``
      - 1
-     - A full LQ search was made for a store address or a snoop
+     - The LQ made a full search for a snoop (a snoop that its filter let skip the search is not counted)
    * - ``evt_store_error``
      - 1
-     - A committed store met an error response and was dropped
+     - A committed store, uncached store or writeback met an error response
+   * - ``evt_sb_full_search``
+     - 1
+     - The store buffer made a full search for a snoop
+   * - ``evt_lq_mark``
+     - 1
+     - An invalidation or eviction marked at least one completed load
+   * - ``evt_atomic``
+     - 1
+     - An LR, SC or AMO completed (wrote back without an exception)
+   * - ``evt_sc_fail``
+     - 1
+     - An SC failed
+   * - ``evt_snoop_wait``
+     - 1
+     - An accepted snoop is held, this cycle, by a lock-out window or an atomic in progress
+   * - ``evt_uncached``
+     - 1
+     - An uncached read or write was sent
+   * - ``evt_split``
+     - 2
+     - Accesses split into two parts this cycle (load pipes and store-address pipe)
+   * - ``evt_mdp_wait``
+     - 2
+     - Loads dispatched this cycle that the dependence predictor ties to an older store
 
 Load timing
 -----------
@@ -846,6 +880,14 @@ a replayed load takes the same stages.
      - none
      - none
      - t+4 with the exception
+   * - Split load, both parts hit in their predicted ways or are forwarded
+     - t+3
+     - none
+     - t+5
+   * - Split load, any other outcome of either part
+     - t+3
+     - t+4
+     - after a later pass
 
 A cancel in cycle c revokes the wakeup of cycle c-1 on the same pipe and nothing
 else. A mispredicted load whose forwarding check ends in a wait (its older store
@@ -930,17 +972,20 @@ found by translation.
    * - Address misaligned
      - 4
      - 6
-     - The access crosses an 8-byte boundary (until the misaligned split path is built)
+     - An LR, SC or AMO whose address is not a multiple of its size
    * - Access fault
      - 5
      - 7
-     - Translation off and VA bits 63:56 not zero; the L2 TLB reports an access fault; an error response on a load's miss
+     - Translation off and VA bits 63:56 not zero; the L2 TLB reports an access fault; the PA is in no PMA region; the PMP denies the access; an atomic to a region that is not cacheable memory; a split access with a part that is not cacheable memory; an error response to a load's miss, an uncached load or an atomic's request
    * - Page fault
      - 13
      - 15
      - Non-canonical address (Sv39: bits 63:39 differ from bit 38; Sv48: bits 63:48 differ from bit 47); no valid leaf; permission failure; A clear; D clear on a store
 
-The tval of every fault is the virtual address of the access. Permission checks
+The tval of a fault is the virtual address of the access. For a split access
+whose second part faults, tval is the virtual address of the second part's
+first byte (the access address rounded up to the next multiple of 8). An LR
+reports load causes, and an SC or AMO reports store causes. Permission checks
 follow the RISC-V privileged specification: a load needs R, or X with MXR; a
 store needs W; a U page is accessible from U, and from S only with SUM; a page
 without U is not accessible from U. A and D are never set by hardware (Svade).
@@ -988,32 +1033,217 @@ The block implements RVWMO for one hart.
   the store buffer is empty. FENCE.TSO starts a new epoch. I and O count as R
   and W. FENCE.I drains the store buffer, completes and requests a flush of
   younger operations.
+- Loads execute out of order and speculatively, so the block keeps read-read
+  order by marking loads. A load that has its data and has not committed is
+  marked when its physical line is invalidated by a snoop or evicted from the L1
+  (in either alias set), or when an invalidation or eviction of its line meets
+  it in the DATA or WB stage of a load pipe. A load is exposed while any of
+  these older operations has not completed: a load to an overlapping byte, a
+  fence whose successor set contains R (or I), or an atomic with aq set. When
+  such an operation completes, the block raises a flush request for the oldest
+  marked load that it exposed, no later than the operation's own writeback or
+  completion, and that load re-executes. A fence whose predecessor set contains
+  R completes only after every older load has written back. This gives
+  coherent read-read order (CoRR), fence ordering of loads and acquire
+  ordering.
+- An unmarked load may complete before an older load to the same byte, and a
+  marked load that nothing older exposes keeps its value. Both are allowed by
+  RVWMO.
 
 Atomics
 -------
 
-This section states the rules that the atomics follow. The atomics are not built
-in this release.
+An LR, SC or AMO executes when its ROB id equals ``oldest_rob_id``, the store
+buffer is empty and, for SC and AMO, its data has been issued. Until then the
+block holds it, and ``nonspec_busy`` rises when it sends a request outside the
+block or starts to change the L1. An atomic must be naturally aligned and must
+address cacheable memory. Otherwise it raises the exception of the table below
+and touches nothing.
 
-LR executes when it is the oldest operation and the store buffer is empty. It
-obtains the line in M or E, reads it, records a reservation for the line and
-opens the lock-out window of ``lsuctrl.LOCKOUT`` cycles. While the window is
-open the line is not chosen as a victim and snoops to it wait. An LR never
-restarts or extends a window that is open, so a hart spinning on LR cannot hold
-off another hart's store. When a window closes, a snoop that waits for that line
-is served before another window can open. After the window the line can be
-evicted or snooped, and either clears the reservation. SC executes when it is
-oldest and the store buffer is empty. It succeeds and writes only if the
-reservation is valid and the line is still held in M or E. Every SC clears the
-reservation.
+An LR whose line is not held in E or M sends a GetM. It then reads the line, records the reservation and writes back the value, sign-extended
+for LR.W. An SC writes and succeeds only if the reservation is valid, its
+physical line is the SC's line and the line is held in E or M. It then writes
+back 0, and otherwise writes back 1 (``SC_FAIL_CODE``) and leaves memory
+unchanged. An AMO obtains the line in M, reads the old value, writes
+``op(old, rs2)`` and writes back the old value, sign-extended for word AMOs.
+Word AMOs operate on the 32 bits at the address. MIN and MAX compare signed,
+MINU and MAXU unsigned. The aq and rl bits need no action beyond these rules,
+because an atomic runs only when every older operation has completed and the
+store buffer is empty, and younger loads are exposed to an aq atomic until it
+completes.
 
-An AMO executes when it is oldest and the store buffer is empty. It obtains the
-line in M, reads the word, computes, and writes the result while snoops to the
-line wait. SC and AMO entries in the SQ never forward data to younger loads. A
-younger load that needs a byte of one waits until the atomic completes, then
-replays and reads the L1. A misaligned LR, SC or AMO raises an
-address-misaligned exception, and one to a non-cacheable region raises an
-access fault.
+The reservation is one line address and a valid bit. An LR sets it. It is
+cleared by every SC (successful or not), by a snoop of either kind to the
+reserved line, by the eviction of the reserved line, and by reset. A flush does
+not clear it. A store from the store buffer to the reserved line does not clear
+it.
+
+The lock-out window opens when an LR writes back and lasts ``lsuctrl.LOCKOUT``
+cycles (0 opens no window). While it is open the reserved line is not chosen as
+a victim and a snoop to it waits. The window closes early at the next SC. An
+LR that finds a window open records its reservation but neither restarts nor
+extends the window, so a hart spinning on LR cannot hold off another hart's
+store. When a window closes, a snoop that waited for it is answered before
+another window can open. An AMO or SC holds a snoop to its line from its read
+to its write, which takes at most 8 cycles once the line is held in M. A snoop
+to the line of an atomic therefore waits at most ``lsuctrl.LOCKOUT`` plus 8
+cycles longer than an ordinary snoop, and ``evt_snoop_wait`` counts those
+cycles.
+
+.. list-table:: Faults of atomics
+   :header-rows: 1
+
+   * - Case
+     - LR cause
+     - SC and AMO cause
+     - tval
+   * - Address not a multiple of the size
+     - 4
+     - 6
+     - The address
+   * - Page fault in translation (store rules for SC and AMO: W and D needed)
+     - 13
+     - 15
+     - The address
+   * - PA in non-cacheable memory, I/O or no region, or PMP denies it
+     - 5
+     - 7
+     - The address
+   * - Error response to the atomic's GetS or GetM
+     - 5
+     - 7
+     - The address
+
+SC and AMO entries in the SQ never forward data to younger loads. A younger
+load that needs a byte of one waits until the atomic completes, then replays
+and reads the L1.
+
+Misaligned accesses
+-------------------
+
+A load or store whose bytes cross an 8-byte boundary is split into two parts.
+The first part holds the bytes below the boundary and the second part the bytes
+above it. Each part is translated, checked against the PMA map and the PMP,
+ordered and forwarded on its own, so the parts may lie in different lines and
+different pages. A split load takes its pipe for two cycles (``ld_issue_ready``
+of that pipe is low in the cycle after the issue) and writes back once, with the
+merged value, in t+5 when both parts hit in their predicted ways or are served by
+forwarding. In every other case the whole load replays. A split store takes the
+store-address pipe for two cycles (``sta_issue_ready`` is low in the cycle after
+the issue), occupies one SQ entry and completes in t+4. Its two parts enter the
+store buffer as two entries of one epoch. The ordering check and forwarding see
+both parts, so a younger load that overlaps either part is checked.
+
+If the first part faults, the access reports the first part's fault. Otherwise
+a fault of the second part is reported, with the tval given under `Faults`_. A
+faulting split access sends no request outside the block for either part. A
+split access with a part outside cacheable memory raises an access fault.
+LR, SC and AMO are never split. They raise address-misaligned instead.
+
+Physical memory attributes
+--------------------------
+
+Every physical address is classed by the PMA map, four regions set by the top
+parameters. Region i covers ``PMA_BASE[i]`` up to, but not including,
+``PMA_LIMIT[i]``, with the class ``PMA_CLASS[i]``. Regions must not overlap. An
+address in no region, or in a region of class ``PMA_NONE``, is an access fault.
+
+.. list-table:: Default PMA map
+   :header-rows: 1
+
+   * - Region
+     - Base
+     - Limit
+     - Class
+   * - 0
+     - 0x0000_0000
+     - 0x1000_0000
+     - Cacheable memory (``PMA_MEMORY``)
+   * - 1
+     - 0x1000_0000
+     - 0x2000_0000
+     - Non-idempotent I/O (``PMA_IO``)
+   * - 2
+     - 0x2000_0000
+     - 0x3000_0000
+     - Non-cacheable memory (``PMA_NONCACHEABLE``)
+   * - 3
+     - 0x4000_0000
+     - 0x1_0000_0000_0000
+     - Cacheable memory
+
+Accesses to non-cacheable memory and I/O never allocate in the L1. They use
+``REQ_UNCACHED_READ`` and ``REQ_UNCACHED_WRITE`` with id 24, one at a time,
+with ``creq_mask`` selecting the bytes of the access within its aligned 32-byte
+block.
+
+A load from I/O executes only when its ROB id equals ``oldest_rob_id`` and the
+store buffer holds no older store. It is never executed speculatively and never
+twice. ``nonspec_busy`` is high from its request to its writeback. Non-cacheable
+memory is idempotent, so a load from it could be executed speculatively and more
+than once. This block executes it under the same rule as an I/O load.
+
+Stores to non-cacheable memory and I/O pass through the SQ and the store buffer
+like other stores, but they never coalesce, never forward to a load, and reach
+the L2 in program order among themselves, one write each, each waiting for the
+acknowledgement of the one before. A FENCE, FENCE.TSO or a fence with W in its
+predecessor set orders them with cacheable stores as it orders cacheable
+stores. A load from non-cacheable memory or I/O that overlaps an older store
+waits until that store has been acknowledged.
+
+An error response to an uncached load is a precise access fault on the load. An
+error response to an uncached store arrives after the store has committed. The
+store is dropped and ``evt_store_error`` pulses.
+
+Physical memory protection
+--------------------------
+
+The block checks every load, store, atomic and each part of a split access
+against the 16 PMP entries of ``pmpcfg0``, ``pmpcfg2`` and ``pmpaddr0`` to
+``pmpaddr15``, following the RISC-V privileged specification with a
+granularity of 4 bytes. The check is made on the physical address in the DATA
+stage and adds no latency.
+
+- The address-matching modes are OFF, TOR, NA4 and NAPOT. Entry 0 in TOR mode
+  matches from address 0.
+- The lowest-numbered entry that matches any byte of the access decides. If it
+  does not cover every byte of the access, the access fails.
+- A load needs R and a store, SC or AMO needs W (an AMO or LR needs R as well).
+  In M mode an entry applies only when its L bit is set.
+- When no entry matches, an M-mode access succeeds and an S-mode or U-mode
+  access fails.
+- The privilege checked is the effective privilege (``status_mpp`` when
+  ``priv`` is M and ``status_mprv`` is set).
+- A failed check is an access fault (5 for a load or LR, 7 for a store, SC or
+  AMO) with the access's tval.
+
+``pmpcfg`` bytes are WARL. A write that would give R=0 and W=1 stores W as 0.
+Writes to the configuration byte and the address register of a locked entry
+are ignored, and so are writes to ``pmpaddr(i-1)`` while entry i is locked in
+TOR mode. The X bit is stored and read back but never checked, because the
+block makes no instruction fetches.
+
+Dependence predictor
+--------------------
+
+A store-set predictor keeps loads that have caused ordering violations from
+running ahead of their stores. A 2,048-entry store-set identifier table (SSIT)
+is indexed by a hash of ``dispatch_pc``. A 64-entry last-fetched-store table
+(LFST) holds, for each store set, the SQ position of the last store of that set
+dispatched and not yet issued with both address and data. A dispatched load
+whose set has such a store waits until that store's address and data have both
+been issued, then executes and may forward from it. Stores are not ordered
+among themselves by the predictor, because the address and data of a store have
+no effect outside the block before commit. An older store of the same set that
+resolves later is still caught by the ordering check.
+
+The predictor trains on every ordering violation: the store that raised the
+flush request and the flushed load are put in one set. If neither has a set, a
+new set is allocated. If one has a set, the other joins it. If both have sets,
+both take the smaller set number. The SSIT is cleared every ``lsuctrl.MDP_CLEAR``
+times 1,024 cycles (0 never clears it), and in the cycle after any write to
+``lsuctrl``. With ``lsuctrl.MDP_EN`` clear no load waits for the predictor.
+The predictor changes only timing, never a loaded value.
 
 Where requests meet
 -------------------
@@ -1051,6 +1281,16 @@ Where requests meet
      - The writeback is suppressed if the load is discarded
    * - A flush and a dispatch in the same cycle
      - Not allowed (the core never does it)
+   * - A snoop to the reserved line while the lock-out window is open
+     - The snoop waits until the window closes, then is answered before another window can open
+   * - A snoop to the line of an AMO or SC between its read and its write
+     - The snoop waits for the write
+   * - An invalidation of a line that a completed, uncommitted load read, while an older load to an overlapping byte has not completed
+     - The younger load is flushed (flush request) and re-executes
+   * - An I/O load and an older store in the store buffer
+     - The load waits until the store buffer holds no older store
+   * - Two split-access parts to one bank in one cycle
+     - They cannot meet, because the parts of one access take consecutive cycles
    * - Reset and any traffic
      - Reset wins. Everything in flight is dropped, and the L2 and L2 TLB drop their side
 
@@ -1108,5 +1348,4 @@ also listed in the register header ``sw/flg_lsu_regs.h``.
      - 1
      - Dependence predictor enable
 
-The PMP registers are stored and read back. The PMP check itself is not built
-in this release (see the README's known issues).
+The PMP registers are checked as described under `Physical memory protection`_.
