@@ -157,9 +157,11 @@ def draw(args):
     """Draw the same number of lines from every unit, half of them control lines."""
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
-    per_unit = args.count // len(UNIT_FILES)
-    next_id = len(rows) + 1
-    for position, (unit, files) in enumerate(UNIT_FILES.items()):
+    units = args.units.split(",") if args.units else list(UNIT_FILES)
+    per_unit = args.count // len(units)
+    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    for position, unit in enumerate(units):
+        files = UNIT_FILES[unit]
         pools = {"control": [], "data": []}
         for path in sorted(files):
             if not os.path.exists(os.path.join(ROOT, path)):
@@ -358,6 +360,7 @@ def main():
     sub = parser.add_subparsers(dest="command", required=True)
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
+    draw_parser.add_argument("--units", help="comma-separated units to draw from (default: every unit)")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     probe_parser = sub.add_parser("probe")
