@@ -395,9 +395,12 @@ L2 can accept its requests.
 Model checking
 --------------
 
-Two Murphi models are checked with rumur (``make model``, which runs
-``models/run_models.sh``). Each is run at the smallest size at which requests
-collide and finishes in well under five minutes. Both check the single-writer,
+Two Murphi models of the protocol are checked with rumur (``make model``, which
+runs ``models/run_models.sh``). A third model, of two harts with their load
+queues, store buffers and L1s, checks the RVWMO litmus outcomes and is
+described in the Flagler-LSU memory ordering model. Each model is run
+single-threaded at the smallest size at which requests collide and finishes in
+under five minutes. The two protocol models check the single-writer,
 multiple-reader invariant, the value of every copy and every read, store order
 and progress. Progress is a liveness property (from every reachable state, a
 state in which every store has drained can be reached), and a state with no
@@ -411,14 +414,17 @@ expect it is an error.
      - Contents
      - States
      - Result
+     - Time
    * - ``flg_coherence.m``
      - Two L1s, the directory, four channels per L1, two lines
-     - 380,183
+     - 1,237,634
      - No error
+     - 99 s
    * - ``flg_l1_pipeline.m``
      - One L1 with its tables, an L2 and a second agent, two lines in one way
      - 15,354
      - No error
+     - under 1 s
 
 The script also runs one variant of a model for each rule that the models
 showed to be needed. Each variant drops the rule and must produce its
@@ -431,11 +437,18 @@ Each L1 has one MSHR per line, one writeback entry per line and a store buffer
 of two entries in two fence epochs. Hart 0 runs ``sd A; fence w,w; sd B`` and
 hart 1 runs ``sd B; fence w,w; sd A``. Every store asks for its line when it
 enters the buffer, and a store that has lost its line asks again only when it
-may drain. Hart 0 also issues one load to either line, which can be flushed
+may drain. Each hart also issues one load to either line, which can be flushed
 while its miss is outstanding. The L2 fails at most one GetS with an error.
 Clean lines and dirty lines are evicted at any time outside the held window.
-The final values of A and B must not be 1 and 3, the outcome that the fences
-forbid.
+The final values must not be hart 0's store to A and hart 1's store to B, the
+outcome that the fences forbid.
+
+Each line is named after the hart that writes it first, and each value after
+its place among the stores to its line (first or second). Swapping the two
+harts together with their lines then maps the model onto itself, and rumur's
+symmetry reduction explores one state of each mirrored pair. The ghost flags
+that let a hart answer a snoop with data are cleared as soon as no writeback
+or data answer for the line is left, so that stale flags do not split states.
 
 The pipeline model
 ~~~~~~~~~~~~~~~~~~
@@ -466,12 +479,16 @@ What the models leave out
   the L2 model in simulation.
 - Uncached accesses, Put errors and reset.
 - Alias sets, more than one way per set, tag port and data bank arbitration.
-- LR, SC, AMOs, the lock-out window and the load queue's ordering marks.
+- AMOs. LR, SC, the lock-out window and the load queue's ordering marks are
+  in the memory ordering model.
 - The 64-cycle bound on a held acknowledgement. A variant in which a held
   acknowledgement can be released at any time (``HOLD_TIMEOUT``) is available,
   but the checked models do without it, so progress never depends on the
   bound. With it, the ``HOLD_ANY_WAITER`` variant no longer deadlocks, because
-  the bound breaks the cycle, at the cost of 64 cycles each time.
+  the bound breaks the cycle, at the cost of 64 cycles each time. With loads
+  on both harts, that combination reaches 6.5 million states with no deadlock
+  or invariant failure in about five minutes, and its liveness check then runs
+  far longer, so it is not part of ``make model``.
 - ``RESP_UPGRADE``, which the L2 never sends (see Races and special cases).
 
 What the models found

@@ -5,61 +5,16 @@ The block keeps RVWMO order between harts with three mechanisms. Loads execute
 out of order and speculatively, and the load queue repairs any order that
 another hart could observe. Stores leave the store buffer only into a line held
 in M, in fence epochs. LR and SC hold their line with a reservation and a
-lock-out window. The Murphi model ``models/flg_ordering.m`` checks these rules
-with two harts and a directory, on the litmus shapes whose outcomes RVWMO
-forbids. The coherence messages and the L1 pipeline have models of their own,
-described in the Flagler-LSU coherence protocol under Model checking.
+lock-out window. The rules are given in the Memory ordering and Atomics
+sections of the interface specification. The Murphi model
+``models/flg_ordering.m`` checks them, except those for AMOs, with two harts
+and a directory on the litmus shapes whose outcomes RVWMO forbids. The
+coherence messages and the L1 pipeline have models of their own, described in
+the Flagler-LSU coherence protocol under Model checking.
 
 This document is written for you as a designer or verifier of the load queue,
 the store buffer or the atomics, and for the writer of the multi-hart litmus
 tests.
-
-Ordering rules
---------------
-
-The model checks these rules, except the ones for AMOs. They complete the
-Memory ordering and Atomics sections of the interface specification.
-
-Load queue
-~~~~~~~~~~
-
-A load that has read its data and has not committed is marked when its line is
-invalidated or evicted. A load still between its data read and its completion
-is marked in the same way. A snoop invalidation searches the load queue whether
-or not the line is in the L1.
-
-A load is exposed while one of these older operations has not completed:
-
-- a load or LR to an overlapping address,
-- a fence whose successor set contains R,
-- an LR or AMO with aq set.
-
-When such an operation completes, the block requests a flush from the oldest
-marked load in its scope, which is the younger loads to an overlapping address
-for a load and every younger load for a fence or an aq atomic. A fence
-completes when it reaches the head of the ROB (with the store buffer empty when
-its predecessor set contains W and its successor set contains R). An LR
-completes when it reads its line. A marked load that is no longer exposed
-commits normally, because no store that it could have missed is ordered
-before it.
-
-Store buffer
-~~~~~~~~~~~~
-
-A store drains only into a line held in M or E (E becomes M). A fence with W in
-both sets starts a new epoch, and no entry drains ahead of an older epoch or
-ahead of an older entry for its line. A fence with W in its predecessor set and
-R in its successor set completes only when the store buffer is empty.
-
-LR and SC
-~~~~~~~~~
-
-LR executes at the head of the ROB with the store buffer empty. It obtains its
-line in M or E with a GetM, reads it, sets the reservation and opens the
-lock-out window. While the window is open, snoops to the line wait and the line
-is never a victim. SC succeeds only if the reservation is valid and the line is
-held in M or E. An eviction or a snoop of the line clears the reservation, and
-every SC clears it and closes the window.
 
 The model
 ---------
@@ -134,7 +89,8 @@ Results
 ~~~~~~~
 
 ``make model`` runs each shape as its own copy of the model (the ``SHAPE``
-constant), single-threaded.
+constant), single-threaded. The times were measured by ``make model`` on a
+shared eight-core machine under load.
 
 .. list-table::
    :header-rows: 1
@@ -152,12 +108,12 @@ constant), single-threaded.
    * - CoRR
      - 116,812
      - 540,872
-     - 8 s
+     - 10 s
      - No error
    * - SB
      - 136,634
      - 651,476
-     - 10 s
+     - 11 s
      - No error
    * - LR/SC
      - 535
@@ -168,6 +124,11 @@ constant), single-threaded.
      - 45,497
      - 179,959
      - 3 s
+     - No error
+   * - CoRR on an own line
+     - 55,134
+     - 231,611
+     - 5 s
      - No error
 
 Each variant below drops one rule and must reach the forbidden outcome, so
@@ -248,15 +209,14 @@ What the model leaves out
 Decisions
 ~~~~~~~~~
 
-These choices were made where the architecture leaves the behavior open, and
-the model follows them:
+These choices were made where the specification leaves the behavior open,
+and the model follows them:
 
 - An eviction marks the loads of its line, and a snoop invalidation marks them
-  whether or not the line is present. The second is redundant (see above), so
-  the filter that skips load-queue searches may also skip a snoop that misses
-  in the L1.
-- A load in flight between its data read and its completion is marked like a
-  completed load.
+  whether or not the line is present. The second is not needed (see above), so
+  the load queue's search may be skipped for a snoop that misses in both alias
+  sets, provided that every eviction, a fill's replacement included, marks the
+  completed loads and the loads in the pipe.
 - The grant acknowledgement is held only for an operation that can use the
   granted state. The oldest load is satisfied by any grant, and an LR or a
   store-buffer entry only by M or E. An LR holds it only once the store buffer
@@ -264,8 +224,5 @@ the model follows them:
   line of the other hart's store could each hold the line that the other's
   store buffer needs. This case is argued and not checked, because the model
   sends the LR's GetM only once the store buffer is empty.
-- LR asks for its line with a GetM.
-- An LR does not open a window while a snoop to its line waits, which is how
-  the waiting snoop is served before another window opens.
-- An SC closes the lock-out window, so snoops that waited on it go ahead at
-  once.
+- An LR does not open a window while a snoop to its line waits. This is how
+  the model serves a waiting snoop before another window opens.

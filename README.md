@@ -80,7 +80,7 @@ Targets outside CI:
 
 | Target | What it runs |
 |---|---|
-| `make model` | The Murphi models of the coherence messages and of the L1 pipeline with rumur (Debian package `rumur`) |
+| `make model` | The Murphi models of the coherence messages, of the L1 pipeline and of two-hart memory ordering with rumur (Debian package `rumur`) |
 | `make synth` | The OpenROAD flow's synthesis of the full block on ASAP7, and a setup-timing report at the slow corner |
 
 The tools are those of the machine image: Verilator 5.052, slang, Yosys with
@@ -98,7 +98,8 @@ The tools are those of the machine image: Verilator 5.052, slang, Yosys with
 | Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 13.87 (missed) | `make test` (test `figure_streaming`) |
 | Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 14.62 | `make test` (unit suite `unit_l1`) |
 | Full LQ searches per snoop | at most 25% | not measured (the filters are not built) | |
-| Murphi models, message model states | | 380,183, no error | `make model` |
+| Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
+| Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 6 of 6 shapes, no error | `make model` |
 | Mutants killed by their test | all but at most two waived | 24 of 29 killed, 2 proved equivalent, 3 unproven survivors | `make mutants` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | -4.82 ns (missed), 677,784 cells | `make synth` |
 
@@ -129,9 +130,8 @@ idle or documented as unused:
 Verification not done yet:
 
 - No SymbiYosys proof, coverage run or formal target exists yet.
-- The two- and four-hart litmus tops, compiled test programs checked against an
-  ISA simulator's commit trace, and the two-hart Murphi litmus checks
-  (message passing, store buffering, LR/SC) are not built.
+- The two- and four-hart litmus tops and compiled test programs checked
+  against an ISA simulator's commit trace are not built.
 - `make pnr` (layout) has not been run.
 
 Figures and measured weaknesses:
@@ -182,8 +182,6 @@ Verification gaps:
   (`dv/mutants/known_survivors.txt` gives each reason).
 - The flushed-miss and hand-over tests run at 4 and 16 MSHRs, the ends of the
   parameter range. The formal size of 2 MSHRs is not simulated.
-- The Murphi message model lets only hart 0 issue loads, because the model with
-  loads on both harts took 294 s, too close to the five-minute limit.
 - Lint waivers are listed with their reasons in `lint/verilator_waivers.vlt`.
   The bound checkers, which hold the concurrent assertions, are not read by
   `make elab`, because Yosys does not take concurrent assertions.
