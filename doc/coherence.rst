@@ -212,6 +212,12 @@ line:
 - a store-buffer entry that may drain now (the first entry for its line in the
   oldest fence epoch).
 
+An LR, SC or AMO counts only once the store buffer is empty, and an LR, AMO or
+store-buffer entry only for a grant of E or M, because none of them can use
+the line before that. Otherwise two harts that each have a store waiting in the
+store buffer and then an LR to the line of the other hart's store could each
+hold the line that the other needs.
+
 The L1 sends the acknowledgement once that operation has used the line, and at
 the latest 64 cycles after the fill is written. Every other grant is
 acknowledged as soon as the fill is written. This includes a grant whose
@@ -419,7 +425,7 @@ expect it is an error.
      - Two L1s, the directory, four channels per L1, two lines
      - 1,237,634
      - No error
-     - 99 s
+     - 55 to 118 s
    * - ``flg_l1_pipeline.m``
      - One L1 with its tables, an L2 and a second agent, two lines in one way
      - 15,354

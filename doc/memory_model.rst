@@ -65,6 +65,10 @@ harts.
      - sd x=2
      - sd x=1; ld y; ld x; ld x
      - the second ld x older in coherence order than the first
+   * - MP with FENCE.TSO
+     - sd x=1; fence.tso; sd y=1
+     - ld y; fence.tso; ld x
+     - y = 1 and x = 0
 
 In every shape the model also checks that a line held in M or E by one hart is
 invalid in the other (single writer, multiple readers), that every valid copy
@@ -81,16 +85,19 @@ the younger load, and the load queue is never needed. The load of y keeps the
 first load of x from being the oldest, so the flush rule is exercised. A
 litmus test of CoRR needs the same older operation.
 
-The model has no store-to-load forwarding. A load with an older store of its
-own hart to its line waits until that store has drained, which is one of the
-orders that forwarding allows.
+A load with an older store of its own hart to its line that has not drained
+takes that store's value, as forwarding does. It is marked like any other load,
+and the CoRR shape on an own line shows that it must be: a load that forwarded
+can still return a value older in coherence order than an older load of the
+same line.
 
 Results
 ~~~~~~~
 
 ``make model`` runs each shape as its own copy of the model (the ``SHAPE``
 constant), single-threaded. The times were measured by ``make model`` on a
-shared eight-core machine under load.
+shared eight-core machine under load, where the whole target took 3.5 to 5.5
+minutes and the message model alone 55 to 118 s.
 
 .. list-table::
    :header-rows: 1
@@ -103,17 +110,17 @@ shared eight-core machine under load.
    * - MP
      - 85,711
      - 363,559
-     - 5 s
+     - 4 s
      - No error
    * - CoRR
      - 116,812
      - 540,872
-     - 10 s
+     - 8 s
      - No error
    * - SB
      - 136,634
      - 651,476
-     - 11 s
+     - 8 s
      - No error
    * - LR/SC
      - 535
@@ -123,12 +130,17 @@ shared eight-core machine under load.
    * - MP with aq
      - 45,497
      - 179,959
-     - 3 s
+     - 2 s
      - No error
    * - CoRR on an own line
-     - 55,134
-     - 231,611
-     - 5 s
+     - 65,566
+     - 280,723
+     - 4 s
+     - No error
+   * - MP with FENCE.TSO
+     - 85,711
+     - 363,559
+     - 4 s
      - No error
 
 Each variant below drops one rule and must reach the forbidden outcome, so
@@ -152,9 +164,17 @@ counterexample that the model printed.
      - CoRR
      - As above, but the invalidation arrives after the second ld x has read 0
        and before it completes, so it completes unmarked.
+   * - A completing load flushes from the oldest marked younger load to its
+       line (``LOAD_ORDER``)
+     - CoRR on an own line
+     - Hart 1's second ld x forwards 1 from sd x=1 while the store is still in
+       the store queue, and completes. The store drains. Hart 0's GetM
+       invalidates x in hart 1 and marks the load, and hart 0 drains x=2.
+       Hart 1's first ld x misses and reads 2. Without the flush, the loads
+       return 2 then 1.
    * - An eviction marks the loads of the line (``EVICTION_MARKS``)
      - CoRR on an own line
-     - Hart 1's sd x=1 drains, its second ld x reads 1 and completes, and x
+     - Hart 1's second ld x forwards 1 and completes. The store drains, and x
        is evicted dirty with a PutM, which removes hart 1 from the directory.
        Hart 0 obtains x with no snoop to hart 1 and drains x=2. Hart 1's first
        ld x misses and reads 2. Without a mark, the loads return 2 then 1.
@@ -192,9 +212,9 @@ follows.
 What the model leaves out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- Store-to-load forwarding and the store-address ordering check. A load waits
-  for an older store of its own hart to its line to drain instead.
-- AMOs, FENCE.TSO, FENCE.I, I/O accesses and misaligned splits.
+- The store-address ordering check, because every address is known at
+  dispatch, and byte granularity, because a line holds one value.
+- AMOs, FENCE.I, I/O accesses and misaligned splits.
 - Errors, reset, alias sets, MSHR and writeback limits and bank and tag-port
   arbitration. The coherence models cover errors, the pipeline and the
   message order.
@@ -217,12 +237,9 @@ and the model follows them:
   the load queue's search may be skipped for a snoop that misses in both alias
   sets, provided that every eviction, a fill's replacement included, marks the
   completed loads and the loads in the pipe.
-- The grant acknowledgement is held only for an operation that can use the
-  granted state. The oldest load is satisfied by any grant, and an LR or a
-  store-buffer entry only by M or E. An LR holds it only once the store buffer
-  is empty. Otherwise two harts that each run a store and then an LR to the
-  line of the other hart's store could each hold the line that the other's
-  store buffer needs. This case is argued and not checked, because the model
-  sends the LR's GetM only once the store buffer is empty.
+- A grant acknowledgement is held only for an operation that can use the
+  grant, as the Flagler-LSU coherence protocol states under The grant
+  acknowledgement. The two-hart case given there is argued and not checked,
+  because the model sends an LR's GetM only once the store buffer is empty.
 - An LR does not open a window while a snoop to its line waits. This is how
   the model serves a waiting snoop before another window opens.

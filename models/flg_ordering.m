@@ -2,7 +2,7 @@
 
 const
   -- Litmus shape: 0 MP, 1 CoRR, 2 SB, 3 LR/SC increment, 4 MP with LR.aq,
-  -- 5 CoRR on a line the reader wrote
+  -- 5 CoRR on a line the reader wrote, 6 MP with FENCE.TSO
   SHAPE: 0;
   LOCKOUT: 2;
   -- Rules that the variants drop one at a time
@@ -35,7 +35,7 @@ type
   window_t: 0..LOCKOUT;
 
   op_kind_t: enum {
-    OP_NONE, OP_LOAD, OP_STORE, OP_FENCE_WW, OP_FENCE_RR, OP_FENCE_WR,
+    OP_NONE, OP_LOAD, OP_STORE, OP_FENCE_WW, OP_FENCE_RR, OP_FENCE_WR, OP_FENCE_TSO,
     OP_LR, OP_LR_AQ, OP_SC
   };
 
@@ -89,7 +89,7 @@ type
     epoch: epoch_t;
     reserved: boolean;
     window: window_t;
-    broken: boolean;
+    written_since_lr: boolean;
   end;
 
   dir_phase_t: enum { DIR_IDLE, DIR_SNOOPING, DIR_GRANTED };
@@ -124,7 +124,13 @@ end;
 function op_kind(h: hart_t; i: op_t): op_kind_t;
 begin
   if i >= program_length(h) then return OP_NONE; endif;
-  if SHAPE = 0 | SHAPE = 4 then
+  if SHAPE = 6 then
+    -- sd x; fence.tso; sd y || ld y; fence.tso; ld x
+    if i = 1 then return OP_FENCE_TSO;
+    elsif h = 0 then return OP_STORE;
+    else return OP_LOAD;
+    endif;
+  elsif SHAPE = 0 | SHAPE = 4 then
     -- sd x; fence w,w; sd y || ld y; fence r,r; ld x (or lr.aq y; ld x)
     if h = 0 then
       if i = 1 then return OP_FENCE_WW; else return OP_STORE; endif;
@@ -157,7 +163,7 @@ end;
 
 function op_addr(h: hart_t; i: op_t): addr_t;
 begin
-  if SHAPE = 0 | SHAPE = 4 then
+  if SHAPE = 0 | SHAPE = 4 | SHAPE = 6 then
     if (h = 0) = (i = 0) then return LINE_X; else return LINE_Y; endif;
   elsif SHAPE = 2 then
     if (h = 0) = (i = 0) then return LINE_X; else return LINE_Y; endif;
@@ -179,8 +185,7 @@ begin
   return op_kind(h, i) = OP_LOAD;
 end;
 
--- A load waits for an older store of its own hart to its line to drain, in
--- place of forwarding
+-- Whether an older store of the load's own hart to its line has not drained
 function store_ahead(h: hart_t; i: op_t): boolean;
 begin
   for j: op_t do
@@ -192,6 +197,29 @@ begin
     if s < hart[h].sb_count & hart[h].sb[s].addr = op_addr(h, i) then return true; endif;
   endfor;
   return false;
+end;
+
+-- Value of the youngest older store to the load's line, from the store buffer
+-- or the store queue
+function forwarded(h: hart_t; i: op_t): value_t;
+var found: boolean;
+var v: value_t;
+begin
+  found := false;
+  for s: slot_t do
+    if s < hart[h].sb_count & hart[h].sb[s].addr = op_addr(h, i) then
+      v := hart[h].sb[s].value;
+      found := true;
+    endif;
+  endfor;
+  for j: op_t do
+    if j >= hart[h].head & j < i & op_kind(h, j) = OP_STORE & op_addr(h, j) = op_addr(h, i) then
+      v := op_data(h, j);
+      found := true;
+    endif;
+  endfor;
+  if !found then error "nothing to forward"; endif;
+  return v;
 end;
 
 -- Position of a value of a line in its coherence order
@@ -330,13 +358,15 @@ begin
   if a = op_addr(h, 0) then hart[h].reserved := false; endif;
 end;
 
--- Every other hart's LR on the line loses its claim to atomicity
+-- Record a write in coherence order and against every other hart's LR
 procedure performed(h: hart_t; a: addr_t; v: value_t);
 begin
   latest[a] := v;
   if isundefined(first_value[a]) then first_value[a] := v; endif;
   for k: hart_t do
-    if k != h & !isundefined(hart[k].broken) & op_addr(k, 0) = a then hart[k].broken := true; endif;
+    if k != h & !isundefined(hart[k].written_since_lr) & op_addr(k, 0) = a then
+      hart[k].written_since_lr := true;
+    endif;
   endfor;
 end;
 
@@ -398,7 +428,7 @@ begin
     hart[h].epoch := 0;
     hart[h].reserved := false;
     hart[h].window := 0;
-    undefine hart[h].broken;
+    undefine hart[h].written_since_lr;
   endfor;
   for a: addr_t do
     dir[a].owned := false;
@@ -426,6 +456,16 @@ ruleset h: hart_t; i: op_t do
   begin
     hart[h].load[i].phase := LOAD_PIPE;
     hart[h].load[i].value := hart[h].line[op_addr(h, i)].data;
+    hart[h].load[i].marked := false;
+  end;
+
+  rule "load forwards from an older store"
+    i >= hart[h].head & is_load(h, i) & hart[h].load[i].phase = LOAD_IDLE &
+    store_ahead(h, i)
+  ==>
+  begin
+    hart[h].load[i].phase := LOAD_PIPE;
+    hart[h].load[i].value := forwarded(h, i);
     hart[h].load[i].marked := false;
   end;
 
@@ -502,6 +542,17 @@ ruleset h: hart_t do
     hart[h].head := hart[h].head + 1;
   end;
 
+  -- FENCE.TSO starts an epoch with no drain, and R in its successor set exposes
+  -- younger loads as above
+  rule "fence.tso completes"
+    hart[h].head < program_length(h) & op_kind(h, hart[h].head) = OP_FENCE_TSO
+  ==>
+  begin
+    if FENCE_EPOCHS then hart[h].epoch := hart[h].epoch + 1; endif;
+    if FENCE_ORDER then flush_marked(h, hart[h].head, 0, true); endif;
+    hart[h].head := hart[h].head + 1;
+  end;
+
   rule "LR asks for the line"
     hart[h].head < program_length(h) & is_lr(op_kind(h, hart[h].head)) &
     hart[h].sb_count = 0 & !owns(h, op_addr(h, hart[h].head)) &
@@ -525,7 +576,7 @@ ruleset h: hart_t do
     hart[h].load[i].phase := LOAD_DONE;
     hart[h].load[i].value := hart[h].line[a].data;
     hart[h].reserved := true;
-    hart[h].broken := false;
+    hart[h].written_since_lr := false;
     if hart[h].window = 0 then hart[h].window := LOCKOUT; endif;
     if op_kind(h, i) = OP_LR_AQ then
       if ACQUIRE_ORDER then flush_marked(h, i, a, true); endif;
@@ -543,7 +594,7 @@ ruleset h: hart_t do
   begin
     a := op_addr(h, hart[h].head);
     if hart[h].reserved & owns(h, a) then
-      if hart[h].broken then error "SC succeeds after another hart wrote the line"; endif;
+      if hart[h].written_since_lr then error "SC succeeds after another hart wrote the line"; endif;
       hart[h].line[a].state := LINE_M;
       hart[h].line[a].data := hart[h].load[0].value + 1;
       performed(h, a, hart[h].load[0].value + 1);
@@ -555,7 +606,7 @@ ruleset h: hart_t do
     endif;
     hart[h].reserved := false;
     hart[h].window := 0;
-    undefine hart[h].broken;
+    undefine hart[h].written_since_lr;
   end;
 
   rule "lock-out window counts down"
@@ -797,13 +848,14 @@ invariant "every valid copy holds the latest value"
   endforall endforall;
 
 invariant "MP: a fenced reader that sees y = 1 sees x = 1"
-  (SHAPE = 0 & hart[1].head = 3 -> !(hart[1].load[0].value = 1 & hart[1].load[2].value = 0)) &
+  ((SHAPE = 0 | SHAPE = 6) & hart[1].head = 3 ->
+    !(hart[1].load[0].value = 1 & hart[1].load[2].value = 0)) &
   (SHAPE = 4 & hart[1].head = 2 -> !(hart[1].load[0].value = 1 & hart[1].load[1].value = 0));
 
 invariant "CoRR: two loads of x never see its values backwards"
   (SHAPE = 1 & hart[1].head = 3 ->
     position(LINE_X, hart[1].load[1].value) <= position(LINE_X, hart[1].load[2].value)) &
-  (SHAPE = 5 & hart[1].head = 4 ->
+  (SHAPE = 5 & hart[1].head = 4 & hart[1].sb_count = 0 ->
     position(LINE_X, hart[1].load[2].value) <= position(LINE_X, hart[1].load[3].value));
 
 invariant "SB: the two fenced loads never both see 0"

@@ -75,7 +75,7 @@ check coherence "${coherence}" pass
 check l1_pipeline "${pipeline}" pass
 
 # Run each litmus shape of the ordering model
-shapes=(mp corr sb lr_sc mp_aq corr_own_line)
+shapes=(mp corr sb lr_sc mp_aq corr_own_line mp_tso)
 for shape in "${!shapes[@]}"; do
   variant "${ordering}" "${out}/ordering_${shapes[shape]}.m" "SHAPE=${shape}"
   check "ordering_${shapes[shape]}" "${out}/ordering_${shapes[shape]}.m" pass
@@ -92,6 +92,8 @@ variant "${pipeline}" "${out}/pipeline_upgrade_readable.m" UPGRADE_FILL_PENDING=
 check pipeline_upgrade_readable "${out}/pipeline_upgrade_readable.m" "way.tag"
 variant "${ordering}" "${out}/ordering_no_load_order.m" SHAPE=1 LOAD_ORDER=false
 check ordering_no_load_order "${out}/ordering_no_load_order.m" "CoRR"
+variant "${ordering}" "${out}/ordering_no_load_order_forwarded.m" SHAPE=5 LOAD_ORDER=false
+check ordering_no_load_order_forwarded "${out}/ordering_no_load_order_forwarded.m" "CoRR"
 variant "${ordering}" "${out}/ordering_no_pipe_marks.m" SHAPE=1 PIPE_MARKS=false
 check ordering_no_pipe_marks "${out}/ordering_no_pipe_marks.m" "CoRR"
 variant "${ordering}" "${out}/ordering_no_eviction_marks.m" SHAPE=5 EVICTION_MARKS=false

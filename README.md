@@ -99,7 +99,7 @@ The tools are those of the machine image: Verilator 5.052, slang, Yosys with
 | Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 14.62 | `make test` (unit suite `unit_l1`) |
 | Full LQ searches per snoop | at most 25% | not measured (the filters are not built) | |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
-| Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 6 of 6 shapes, no error | `make model` |
+| Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
 | Mutants killed by their test | all but at most two waived | 24 of 29 killed, 2 proved equivalent, 3 unproven survivors | `make mutants` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | -4.82 ns (missed), 677,784 cells | `make synth` |
 
