@@ -92,7 +92,11 @@ Planned tests for parts not built
        the memory value and never the operand.
    * - Two-hart litmus tests
      - Message passing with fences, CoRR, store buffering with fences, LR/SC,
-       the two-hart epoch case and spin-on-flag under a cycle watchdog.
+       the two-hart epoch case and spin-on-flag under a cycle watchdog, and
+       every counterexample in the variant table of the Flagler-LSU memory
+       ordering model. A CoRR test puts a slow older load ahead of the two
+       loads of one line, because the held grant acknowledgement otherwise
+       hides the load queue's flush.
    * - Misaligned and uncached accesses
      - Splits across lines and pages with the second half faulting, and I/O in
        order at commit.
