@@ -1084,10 +1084,17 @@ a victim and a snoop to it waits. The window closes early at the next SC. An
 LR that finds a window open records its reservation but neither restarts nor
 extends the window, so a hart spinning on LR cannot hold off another hart's
 store. When a window closes, a snoop that waited for it is answered before
-another window can open. An AMO or SC holds a snoop to its line from its read
-to its write, which takes at most 8 cycles once the line is held in M. A snoop
-to the line of an atomic therefore waits at most ``lsuctrl.LOCKOUT`` plus 8
-cycles longer than an ordinary snoop, and ``evt_snoop_wait`` counts those
+another window can open: an LR or AMO does not start while a snoop that a held
+line turned away is waiting, and an SC does.
+
+An atomic holds its line against snoops and victim choice from the tag probe
+that finds the line in E or M (or from the grant of its GetM) until its write,
+and an LR until its writeback, where the window takes over. An SC that starts
+while the window on its line is open keeps the line held without a gap. Outside
+a window one atomic holds its line for at most 12 cycles
+(``ATOMIC_HOLD_BOUND``). A snoop to the line of an atomic therefore waits at
+most ``lsuctrl.LOCKOUT`` plus 24 cycles longer than an ordinary snoop (the LR's
+hold, the window and the SC's hold), and ``evt_snoop_wait`` counts those
 cycles.
 
 .. list-table:: Faults of atomics

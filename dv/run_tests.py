@@ -20,6 +20,7 @@ KNOWN_FAILURES = ROOT / "dv" / "tests" / "known_failures.txt"
 BUILD_ROOT = ROOT / "build" / "vtop"
 UNIT_SUITES = [
     ("unit_l1", ROOT / "dv" / "unit" / "l1" / "run.sh"),
+    ("unit_amo", ROOT / "dv" / "unit" / "amo" / "run.sh"),
     ("l2_model", ROOT / "dv" / "models" / "run_l2_model_test.sh"),
 ]
 

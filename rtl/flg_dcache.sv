@@ -13,6 +13,7 @@ module flg_dcache
     flg_dc_load_if.dcache  load1,
     flg_dc_fill_if.dcache  fill,
     flg_dc_store_if.dcache store,
+    flg_amo_lock_if.dcache amo_lock,
 
     output logic [2:0] evt_data_way_reads
 );
@@ -643,9 +644,9 @@ module flg_dcache
       .line_state      (line_state),
       .line_lock       (line_lock),
       .tag_rdata       (tag_rdata),
-      .merge_valid     ({reserve_now_valid_q, reserve_next_valid_q}),
-      .merge_set       ({reserve_now_set_q, reserve_next_set_q}),
-      .merge_way       ({reserve_now_way_q, reserve_next_way_q}),
+      .merge_valid     ({amo_lock.valid, reserve_now_valid_q, reserve_next_valid_q}),
+      .merge_set       ({amo_lock.set, reserve_now_set_q, reserve_next_set_q}),
+      .merge_way       ({amo_lock.way, reserve_now_way_q, reserve_next_way_q}),
       .fill_take       (fill.probe_valid && fill.probe_ready),
       .fill_set        (fill.probe_set),
       .fill_ptag       (fill.probe_ptag),

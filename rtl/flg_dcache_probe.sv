@@ -5,7 +5,7 @@ module flg_dcache_probe
 #(
     parameter int L1_WAYS = 8,
     localparam int TagCopies = 2,
-    localparam int MergeSlots = 2
+    localparam int MergeSlots = 3
 ) (
     input logic clk,
     input logic rst,
@@ -14,7 +14,7 @@ module flg_dcache_probe
     input logic [      L1_SETS-1:0][  L1_WAYS-1:0]                             line_lock,
     input logic [TAG_SET_BANKS-1:0][TagCopies-1:0][L1_WAYS-1:0][TAG_WIDTH-1:0] tag_rdata,
 
-    // Lines between a merge read and its write
+    // Lines between a merge read and its write, and the line an atomic holds
     input logic [MergeSlots-1:0]                merge_valid,
     input logic [MergeSlots-1:0][SET_WIDTH-1:0] merge_set,
     input logic [MergeSlots-1:0][WAY_WIDTH-1:0] merge_way,

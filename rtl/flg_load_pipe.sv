@@ -30,6 +30,9 @@ module flg_load_pipe
     flg_lq_pipe_if.pipe         lq,
     flg_stlf_if.pipe            stlf,
 
+    // Atomic results share the writeback register
+    flg_atomic_wb_if.pipe atomic_wb,
+
     // Writeback
     output logic                    wb_valid,
     output logic [LqIndexWidth-1:0] wb_lq_index,
@@ -74,6 +77,7 @@ module flg_load_pipe
     logic                      alias_flip;
     logic [SET_WIDTH-1:0]      set;
     logic [BYTES_PER_WORD-1:0] byte_mask;
+    logic                      atomic;
   } load_info_t;
 
   typedef struct packed {
@@ -160,6 +164,7 @@ module flg_load_pipe
 
   // Writeback and wakeup registers
   logic out_valid_q;
+  logic out_atomic_q;
   logic [LqPosWidth-1:0] out_pos_q;
   logic [ROB_ID_WIDTH-1:0] out_rob_id_q;
   logic [DEST_WIDTH-1:0] out_dest_q;
@@ -185,6 +190,7 @@ module flg_load_pipe
   logic ag_fault;
   logic [CAUSE_WIDTH-1:0] ag_cause;
   logic ag_alias_flip;
+  logic ag_atomic_misaligned;
   load_info_t ag_info;
   pass_status_t ag_status;
 
@@ -194,7 +200,7 @@ module flg_load_pipe
       ready_q   <= 1'b1;
       claimed_q <= 1'b0;
     end else begin
-      ready_q   <= !lq.replay_claim;
+      ready_q   <= !lq.replay_claim && !atomic_wb.valid;
       claimed_q <= lq.replay_claim;
     end
   end
@@ -226,8 +232,8 @@ module flg_load_pipe
       .cause        (ag_cause)
   );
 
-  // Request the bank and tag read
-  assign dc.ag_valid = ag_take && !ag_replay_fault;
+  // Request the bank and tag read; an LR only translates here
+  assign dc.ag_valid = ag_take && !ag_replay_fault && !lq.ag_atomic;
   assign dc.ag_set = ag_set;
   assign dc.ag_bank = ag_bank;
   assign dc.ag_lane_mask = ag_lane_mask;
@@ -243,11 +249,24 @@ module flg_load_pipe
     ag_info.alias_flip  = ag_alias_flip;
     ag_info.set         = ag_set;
     ag_info.byte_mask   = ag_byte_mask;
+    ag_info.atomic      = lq.ag_atomic;
+  end
+
+  // An LR must be naturally aligned
+  always_comb begin
+    unique case (lq.ag_size)
+      SIZE_BYTE: ag_atomic_misaligned = 1'b0;
+      SIZE_HALF: ag_atomic_misaligned = ag_va[0];
+      SIZE_WORD: ag_atomic_misaligned = |ag_va[1:0];
+      default:   ag_atomic_misaligned = |ag_va[2:0];
+    endcase
   end
 
   // Record an address fault, a forced replay fault first
   always_comb begin
     if (ag_replay_fault) ag_status = resolve(OUTCOME_FAULT, lq.replay_cause);
+    else if (lq.ag_atomic && ag_atomic_misaligned)
+      ag_status = resolve(OUTCOME_FAULT, CAUSE_LOAD_MISALIGNED);
     else if (ag_fault) ag_status = resolve(OUTCOME_FAULT, ag_cause);
     else ag_status = StatusOpen;
   end
@@ -316,6 +335,8 @@ module flg_load_pipe
         tlb_status_next = resolve(OUTCOME_TLB_MISS, '0);
         tlb_status_next.wait_id = MSHR_ID_WIDTH'(tlb.miss_id);
         tlb_status_next.wait_any = !tlb.miss_id_valid;
+      end else if (tlb_info_q.atomic) begin
+        tlb_status_next = resolve(OUTCOME_ATOMIC, '0);
       end else if (!tlb_granted_q || dc.tlb_cancel) begin
         tlb_status_next = resolve(OUTCOME_BANK_CONFLICT, '0);
       end
@@ -503,13 +524,32 @@ module flg_load_pipe
 
   assign wb_fault = wb_outcome == OUTCOME_FAULT;
 
+  // Take an atomic result in a cycle that no load writes back
+  logic atomic_writes;
+
+  assign atomic_wb.ready = !rst && !wb_writes_now && !reread_writes;
+  assign atomic_writes   = atomic_wb.valid && atomic_wb.ready;
+
   always_ff @(posedge clk) begin
-    if (rst) out_valid_q <= 1'b0;
-    else out_valid_q <= wb_writes_now || reread_writes;
+    if (rst) begin
+      out_valid_q  <= 1'b0;
+      out_atomic_q <= 1'b0;
+    end else begin
+      out_valid_q  <= wb_writes_now || reread_writes || atomic_writes;
+      out_atomic_q <= atomic_writes;
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (reread_writes) begin
+    if (atomic_writes) begin
+      out_pos_q       <= atomic_wb.pos;
+      out_rob_id_q    <= atomic_wb.rob_id;
+      out_dest_q      <= atomic_wb.dest;
+      out_data_q      <= atomic_wb.data;
+      out_exception_q <= atomic_wb.exception;
+      out_cause_q     <= atomic_wb.cause;
+      out_tval_q      <= atomic_wb.tval;
+    end else if (reread_writes) begin
       out_pos_q       <= reread_info_q.pos;
       out_rob_id_q    <= reread_info_q.rob_id;
       out_dest_q      <= reread_info_q.dest;
@@ -581,8 +621,8 @@ module flg_load_pipe
   // Events
 
   assign evt_issue = ag_take;
-  assign evt_complete = wb_valid && !wb_exception;
-  assign evt_replay = wb_report && !wb_done && !wb_fault;
+  assign evt_complete = wb_valid && !wb_exception && !out_atomic_q;
+  assign evt_replay = wb_report && !wb_done && !wb_fault && wb_outcome != OUTCOME_ATOMIC;
   assign evt_bank_conflict = wb_report && wb_outcome == OUTCOME_BANK_CONFLICT;
   assign evt_way_mispredict = data_mispredict;
   assign evt_dtlb_miss = tlb_open && tlb.miss;
@@ -592,6 +632,6 @@ module flg_load_pipe
   // The way and state of a hit are for the cache's own use, and both pipes
   // share this module, so they and the pipe number are not read here.
   logic unused_inputs;
-  assign unused_inputs = ^{dc.data_way, dc.data_state, PIPE_INDEX[0]};
+  assign unused_inputs = ^{dc.data_way, dc.data_state, PIPE_INDEX[0], data_info_q.atomic};
 
 endmodule

@@ -21,6 +21,7 @@ module flg_lq
     input  logic [DISPATCH_WIDTH-1:0][  SIZE_WIDTH-1:0] dispatch_size,
     input  logic [DISPATCH_WIDTH-1:0]                   dispatch_unsigned,
     input  logic [DISPATCH_WIDTH-1:0]                   dispatch_aq,
+    input  logic [DISPATCH_WIDTH-1:0][AMO_OP_WIDTH-1:0] dispatch_amo_op,
     output logic [    LqIndexWidth:0]                   lq_tail,
     output logic [  LqCountWidth-1:0]                   lq_free_count,
     input  logic [    SqIndexWidth:0]                   sq_tail,
@@ -37,9 +38,11 @@ module flg_lq
     flg_lq_wake_if.lq  wake,
     flg_handover_if.lq handover,
     flg_order_if.lq    order,
+    flg_atomic_if.lq   atomic,
 
     output logic nonspec_busy,
-    output logic evt_lq_full_search
+    output logic evt_lq_full_search,
+    output logic evt_lq_mark
 );
 
   localparam int LqPosWidth = LqIndexWidth + 1;
@@ -52,12 +55,13 @@ module flg_lq
   localparam logic [ReplayCountWidth-1:0] ReplayCountMax = ReplayCountWidth'(REPLAY_STARVE_LIMIT + 1);
 
   typedef enum logic [2:0] {
-    ENTRY_FREE  = 3'd0,
-    ENTRY_ISSUE = 3'd1,
-    ENTRY_PIPE  = 3'd2,
-    ENTRY_WAIT  = 3'd3,
-    ENTRY_READY = 3'd4,
-    ENTRY_DONE  = 3'd5
+    ENTRY_FREE   = 3'd0,
+    ENTRY_ISSUE  = 3'd1,
+    ENTRY_PIPE   = 3'd2,
+    ENTRY_WAIT   = 3'd3,
+    ENTRY_READY  = 3'd4,
+    ENTRY_DONE   = 3'd5,
+    ENTRY_ATOMIC = 3'd6
   } entry_state_e;
 
   typedef enum logic [2:0] {
@@ -76,6 +80,7 @@ module flg_lq
     logic [SIZE_WIDTH-1:0]   size;
     logic                    is_unsigned;
     logic                    aq;
+    logic [AMO_OP_WIDTH-1:0] amo_op;
     logic [SqPosWidth-1:0]   sq_tail;
   } entry_static_t;
 
@@ -104,6 +109,7 @@ module flg_lq
     logic                        alias_flip;
     logic                        fault;
     logic                        checked;
+    logic                        marked;
     logic [ReplayCountWidth-1:0] replay_count;
   } entry_control_t;
 
@@ -170,6 +176,11 @@ module flg_lq
   logic [LQ_ENTRIES-1:0] picked;
   logic [LQ_ENTRIES-1:0] accept_hit;
   logic [LQ_ENTRIES-1:0] done_hit;
+  logic [LQ_ENTRIES-1:0] atomic_resolved_hit;
+  logic [LQ_ENTRIES-1:0] atomic_done_hit;
+  logic [LQ_ENTRIES-1:0][CAUSE_WIDTH-1:0] atomic_cause_q;
+  logic [LQ_ENTRIES-1:0] mark_set;
+  logic [LOAD_PIPES-1:0] wb_mark;
 
   // Resolved outcomes, one per pipe and one for the hand-over
   logic [Sources-1:0] resolved_complete;
@@ -319,6 +330,8 @@ module flg_lq
   assign pipe1.ag_dest = static_q[ag_lq_index[1]].dest;
   assign pipe1.ag_rob_id = static_q[ag_lq_index[1]].rob_id;
   assign pipe1.ag_sq_tail = static_q[ag_lq_index[1]].sq_tail;
+  assign pipe0.ag_atomic = mem_kind_e'(static_q[ag_lq_index[0]].kind) == KIND_LR;
+  assign pipe1.ag_atomic = mem_kind_e'(static_q[ag_lq_index[1]].kind) == KIND_LR;
 
   // Place the dispatch slots
   always_comb begin
@@ -351,6 +364,7 @@ module flg_lq
       slot_static[s].size = dispatch_size[s];
       slot_static[s].is_unsigned = dispatch_unsigned[s];
       slot_static[s].aq = dispatch_aq[s];
+      slot_static[s].amo_op = dispatch_amo_op[s];
       slot_static[s].sq_tail = slot_sq_pos[s];
     end
     alloc_count = lq_count;
@@ -502,8 +516,11 @@ module flg_lq
       for (int p = 0; p < LOAD_PIPES; p++) begin
         wb_hit[p][i] = wb_valid[p] && wb_lq_index[p] == LqIndexWidth'(i);
       end
-      picked[i]   = pick_onehot[0][i] | pick_onehot[1][i];
+      picked[i] = pick_onehot[0][i] | pick_onehot[1][i];
       done_hit[i] = handover.done_valid && handover.done_lq_index == LqIndexWidth'(i);
+      atomic_resolved_hit[i] = atomic.resolved_valid &&
+          atomic.resolved_lq_index == LqIndexWidth'(i);
+      atomic_done_hit[i] = atomic.done_valid && atomic.done_index == LqIndexWidth'(i);
     end
   end
 
@@ -513,13 +530,18 @@ module flg_lq
       entry_control_t current;
       entry_update_t  pass_update;
       logic           pass_alias;
+      logic           pass_atomic;
+      logic           pass_marked;
       logic           store_gone;
       current = control_q[i];
       store_gone = sq_older(current.wait_for.sq_pos, order.sq_head);
       pass_update = wb_hit[1][i] ? update[1] : update[0];
       pass_alias = wb_hit[1][i] ? wb_alias_flip[1] : wb_alias_flip[0];
+      pass_atomic = wb_hit[1][i] ? wb_outcome[1] == OUTCOME_ATOMIC :
+          wb_outcome[0] == OUTCOME_ATOMIC;
       control_next[i] = current;
       control_enable[i] = 1'b0;
+      pass_marked = wb_hit[1][i] ? wb_mark[1] : wb_mark[0];
       result_enable[i] = 1'b0;
       result_next[i] = wb_hit[1][i] ? pass_result[1] : pass_result[0];
 
@@ -531,14 +553,28 @@ module flg_lq
         control_next[i].state = ENTRY_ISSUE;
         control_next[i].wrap = alloc_wrap[i];
         control_enable[i] = 1'b1;
+      end else if (atomic_done_hit[i]) begin
+        control_next[i].state = ENTRY_DONE;
+        control_enable[i] = 1'b1;
+      end else if (atomic_resolved_hit[i]) begin
+        control_next[i].state = ENTRY_ATOMIC;
+        control_next[i].fault = atomic.resolved_fault;
+        control_enable[i] = 1'b1;
+        result_enable[i] = 1'b1;
+        result_next[i].va = atomic.resolved_va;
+        result_next[i].word = atomic.resolved_word;
       end else if (wb_hit[0][i] || wb_hit[1][i]) begin
-        control_next[i].state = pass_update.state;
+        control_next[i].state = pass_atomic ? ENTRY_ATOMIC : pass_update.state;
         control_next[i].wait_for = pass_update.wait_for;
         control_next[i].fault = pass_update.fault;
         control_next[i].checked = pass_update.checked;
         control_next[i].alias_flip = pass_alias ^ pass_update.alias_toggle;
+        control_next[i].marked = pass_marked;
         control_enable[i] = 1'b1;
         result_enable[i] = 1'b1;
+      end else if (mark_set[i]) begin
+        control_next[i].marked = 1'b1;
+        control_enable[i] = 1'b1;
       end else if (picked[i]) begin
         control_next[i].state = ENTRY_PIPE;
         if (current.replay_count != ReplayCountMax) begin
@@ -613,8 +649,29 @@ module flg_lq
       if (result_enable[i]) begin
         result_q[i] <= result_next[i];
       end
+      if (atomic_resolved_hit[i]) begin
+        atomic_cause_q[i] <= atomic.resolved_cause;
+      end
     end
   end
+
+  // Offer the head atomic once its address is known
+  logic [LqIndexWidth-1:0] head_index;
+
+  assign head_index = head_q[LqIndexWidth-1:0];
+  assign atomic.head_valid = head_q != tail_q && control_q[head_index].state == ENTRY_ATOMIC;
+  assign atomic.head_pos = head_q;
+  assign atomic.head_kind = static_q[head_index].kind;
+  assign atomic.head_rob_id = static_q[head_index].rob_id;
+  assign atomic.head_dest = static_q[head_index].dest;
+  assign atomic.head_size = static_q[head_index].size;
+  assign atomic.head_amo_op = static_q[head_index].amo_op;
+  assign atomic.head_aq = static_q[head_index].aq;
+  assign atomic.head_fault = control_q[head_index].fault;
+  assign atomic.head_cause = atomic_cause_q[head_index];
+  assign atomic.head_va = result_q[head_index].va;
+  assign atomic.head_pa = {result_q[head_index].word, result_q[head_index].va[2:0]};
+  assign atomic.head_sq_index = static_q[head_index].sq_tail[SqIndexWidth-1:0];
 
   // Select replays
   always_comb begin
@@ -744,6 +801,62 @@ module flg_lq
       .violation_rob_id  (order.violation_rob_id),
       .flagged           (violation_flagged),
       .evt_full_search   (evt_lq_full_search)
+  );
+
+  // Mark completed loads whose line leaves the L1, and find the ones that must re-execute
+  logic [LQ_ENTRIES-1:0] mark_completed;
+  logic [LQ_ENTRIES-1:0] mark_current;
+  logic [LQ_ENTRIES-1:0] entry_wrap;
+  logic [LOAD_PIPES-1:0] mark_wb_valid;
+  logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] mark_wb_index;
+  logic [LOAD_PIPES-1:0] mark_wb_wrap;
+  logic [LOAD_PIPES-1:0][WORD_ADDR_WIDTH-1:0] mark_wb_word;
+  logic [LOAD_PIPES-1:0][BYTES_PER_WORD-1:0] mark_wb_byte_mask;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      mark_completed[i] = mem_kind_e'(static_q[i].kind) == KIND_LOAD &&
+          control_q[i].state == ENTRY_DONE && !control_q[i].fault;
+      mark_current[i] = control_q[i].marked;
+      entry_wrap[i] = control_q[i].wrap;
+    end
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      mark_wb_valid[p] = stage_valid[p][PIPE_SEARCH_STAGES-1] && wb_valid[p];
+      mark_wb_index[p] = stage_lq_index[p][PIPE_SEARCH_STAGES-1];
+      mark_wb_wrap[p] = control_q[mark_wb_index[p]].wrap;
+      mark_wb_word[p] = stage_word[p][PIPE_SEARCH_STAGES-1];
+      mark_wb_byte_mask[p] = stage_byte_mask[p][PIPE_SEARCH_STAGES-1];
+    end
+  end
+
+  flg_lq_mark #(
+      .LQ_ENTRIES(LQ_ENTRIES)
+  ) u_mark (
+      .clk            (clk),
+      .rst            (rst),
+      .flush_valid    (flush_valid),
+      .lost_valid     (wake.lost_valid),
+      .lost_line      (wake.lost_line),
+      .completed      (mark_completed),
+      .marked         (mark_current),
+      .wrap           (entry_wrap),
+      .entry_word     (entry_word),
+      .entry_byte_mask(entry_byte_mask),
+      .entry_rob_id   (entry_rob_id),
+      .kill           (kill),
+      .head           (head_q[LqIndexWidth-1:0]),
+      .wb_valid       (mark_wb_valid),
+      .wb_lq_index    (mark_wb_index),
+      .wb_wrap        (mark_wb_wrap),
+      .wb_word        (mark_wb_word),
+      .wb_byte_mask   (mark_wb_byte_mask),
+      .mark_set       (mark_set),
+      .wb_mark        (wb_mark),
+      .expose_valid   (order.expose_valid),
+      .expose_rob_id  (order.expose_rob_id),
+      .oldest_valid   (order.marked_valid),
+      .oldest_rob_id  (order.marked_rob_id),
+      .evt_mark       (evt_lq_mark)
   );
 
   // Non-speculative operations are not executed here yet

@@ -1,6 +1,10 @@
 rtl/flg_pkg.sv
 rtl/flg_lsu_if.sv
 rtl/flg_agu.sv
+rtl/flg_amo.sv
+rtl/flg_amo_alu.sv
+rtl/flg_amo_mux.sv
+rtl/flg_amo_pma.sv
 rtl/flg_bank_arb.sv
 rtl/flg_coh_arb.sv
 rtl/flg_dcache.sv
@@ -15,6 +19,7 @@ rtl/flg_load_pipe.sv
 rtl/flg_load_pipe_align.sv
 rtl/flg_lq.sv
 rtl/flg_lq_handover.sv
+rtl/flg_lq_mark.sv
 rtl/flg_lq_outcome.sv
 rtl/flg_lq_pick.sv
 rtl/flg_lq_search.sv

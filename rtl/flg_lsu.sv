@@ -222,12 +222,22 @@ module flg_lsu
   ) order ();
   flg_sb_coh_if sb_coh ();
   flg_sfence_if sfence ();
+  flg_dc_store_if sb_dc ();
+  flg_sb_coh_if sb_coh_local ();
+  flg_atomic_if #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) atomic ();
+  flg_atomic_wb_if #(.LQ_ENTRIES(LQ_ENTRIES)) atomic_wb0 ();
+  flg_atomic_wb_if #(.LQ_ENTRIES(LQ_ENTRIES)) atomic_wb1 ();
+  flg_amo_lock_if amo_lock ();
 
   logic [         XLATE_WIDTH-1:0] xlate_mode;
   logic                            lq_dispatch_ready;
   logic                            sq_dispatch_ready;
   logic                            lq_nonspec_busy;
   logic                            sq_nonspec_busy;
+  logic                            amo_nonspec_busy;
   logic [  CTRL_LOCKOUT_WIDTH-1:0] ctrl_lockout_window;
   logic [CTRL_MDP_CLEAR_WIDTH-1:0] ctrl_mdp_clear_interval;
   logic                            ctrl_waypred_enable;
@@ -235,7 +245,7 @@ module flg_lsu
   logic [          LOAD_PIPES-1:0] pipe_issue_ready;
 
   assign dispatch_ready = lq_dispatch_ready & sq_dispatch_ready;
-  assign nonspec_busy   = lq_nonspec_busy | sq_nonspec_busy;
+  assign nonspec_busy   = lq_nonspec_busy | sq_nonspec_busy | amo_nonspec_busy;
   assign ld_issue_ready = pipe_issue_ready;
 
   // Ports of units not built yet
@@ -252,10 +262,6 @@ module flg_lsu
   assign unbuilt_pma_limit = PMA_LIMIT;
   assign unbuilt_pma_class = PMA_CLASS;
   assign evt_sb_full_search = 1'b0;
-  assign evt_lq_mark = 1'b0;
-  assign evt_atomic = 1'b0;
-  assign evt_sc_fail = 1'b0;
-  assign evt_snoop_wait = 1'b0;
   assign evt_uncached = 1'b0;
   assign evt_split = '0;
   assign evt_mdp_wait = '0;
@@ -281,6 +287,7 @@ module flg_lsu
       .miss              (miss0),
       .lq                (lq_pipe0),
       .stlf              (stlf0),
+      .atomic_wb         (atomic_wb0),
       .wb_valid          (wb_valid[0]),
       .wb_lq_index       (wb_lq_index[0]),
       .wb_rob_id         (wb_rob_id[0]),
@@ -322,6 +329,7 @@ module flg_lsu
       .miss              (miss1),
       .lq                (lq_pipe1),
       .stlf              (stlf1),
+      .atomic_wb         (atomic_wb1),
       .wb_valid          (wb_valid[1]),
       .wb_lq_index       (wb_lq_index[1]),
       .wb_rob_id         (wb_rob_id[1]),
@@ -343,6 +351,16 @@ module flg_lsu
       .evt_l1_miss       (evt_l1_miss[1])
   );
 
+  // Atomic results use load pipe 0 only
+  assign atomic_wb1.valid     = 1'b0;
+  assign atomic_wb1.pos       = '0;
+  assign atomic_wb1.rob_id    = '0;
+  assign atomic_wb1.dest      = '0;
+  assign atomic_wb1.data      = '0;
+  assign atomic_wb1.exception = 1'b0;
+  assign atomic_wb1.cause     = '0;
+  assign atomic_wb1.tval      = '0;
+
   // Load queue and replay
   flg_lq #(
       .LQ_ENTRIES(LQ_ENTRIES),
@@ -358,6 +376,7 @@ module flg_lsu
       .dispatch_size     (dispatch_size),
       .dispatch_unsigned (dispatch_unsigned),
       .dispatch_aq       (dispatch_aq),
+      .dispatch_amo_op   (dispatch_amo_op),
       .lq_tail           (lq_tail),
       .lq_free_count     (lq_free_count),
       .sq_tail           (sq_tail),
@@ -370,14 +389,19 @@ module flg_lsu
       .wake              (lq_wake),
       .handover          (handover),
       .order             (order),
+      .atomic            (atomic),
       .nonspec_busy      (lq_nonspec_busy),
-      .evt_lq_full_search(evt_lq_full_search)
+      .evt_lq_full_search(evt_lq_full_search),
+      .evt_lq_mark       (evt_lq_mark)
   );
 
   // Store queue, store buffer and forwarding
   flg_sq #(
       .LQ_ENTRIES(LQ_ENTRIES),
-      .SQ_ENTRIES(SQ_ENTRIES)
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .PMA_BASE  (PMA_BASE),
+      .PMA_LIMIT (PMA_LIMIT),
+      .PMA_CLASS (PMA_CLASS)
   ) u_sq (
       .clk                   (clk),
       .rst                   (rst),
@@ -422,10 +446,36 @@ module flg_lsu
       .order                 (order),
       .stlf0                 (stlf0),
       .stlf1                 (stlf1),
-      .dc                    (dc_store),
-      .coh                   (sb_coh),
+      .dc                    (sb_dc),
+      .coh                   (sb_coh_local),
       .sfence                (sfence),
+      .atomic                (atomic),
       .evt_store_error       (evt_store_error)
+  );
+
+  // Atomics
+  flg_amo #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .PMA_BASE  (PMA_BASE),
+      .PMA_LIMIT (PMA_LIMIT),
+      .PMA_CLASS (PMA_CLASS)
+  ) u_amo (
+      .clk           (clk),
+      .rst           (rst),
+      .oldest_rob_id (oldest_rob_id),
+      .flush_valid   (flush_valid),
+      .lockout_window(ctrl_lockout_window),
+      .atomic        (atomic),
+      .wb            (atomic_wb0),
+      .sb_dc         (sb_dc),
+      .sb_coh        (sb_coh_local),
+      .dc            (dc_store),
+      .coh           (sb_coh),
+      .lock          (amo_lock),
+      .nonspec_busy  (amo_nonspec_busy),
+      .evt_atomic    (evt_atomic),
+      .evt_sc_fail   (evt_sc_fail),
+      .evt_snoop_wait(evt_snoop_wait)
   );
 
   // DTLB
@@ -494,6 +544,7 @@ module flg_lsu
       .load1             (dc_load1),
       .fill              (dc_fill),
       .store             (dc_store),
+      .amo_lock          (amo_lock),
       .evt_data_way_reads(evt_data_way_reads)
   );
 

@@ -177,6 +177,7 @@ interface flg_lq_pipe_if #(
   logic [        DEST_WIDTH-1:0]                      ag_dest;
   logic [      ROB_ID_WIDTH-1:0]                      ag_rob_id;
   logic [        SqPosWidth-1:0]                      ag_sq_tail;
+  logic                                               ag_atomic;
 
   // Replay: claim the pipe for the next cycle, then present the load
   logic                                               replay_claim;
@@ -216,6 +217,7 @@ interface flg_lq_pipe_if #(
       input ag_dest,
       input ag_rob_id,
       input ag_sq_tail,
+      input ag_atomic,
       input replay_claim,
       input replay_valid,
       input replay_lq_index,
@@ -250,6 +252,7 @@ interface flg_lq_pipe_if #(
       output ag_dest,
       output ag_rob_id,
       output ag_sq_tail,
+      output ag_atomic,
       output replay_claim,
       output replay_valid,
       output replay_lq_index,
@@ -296,6 +299,10 @@ interface flg_lq_wake_if;
   logic [     MSHR_ID_WIDTH-1:0] alloc_mshr_id;
   logic [   LINE_ADDR_WIDTH-1:0] alloc_line;
 
+  // Line invalidated or evicted, so completed loads of it are marked
+  logic                          lost_valid;
+  logic [   LINE_ADDR_WIDTH-1:0] lost_line;
+
   modport tlb(output tlb_refill_valid, output tlb_refill_id);
 
   modport mshr(
@@ -305,7 +312,9 @@ interface flg_lq_wake_if;
       output fill_alias,
       output alloc_valid,
       output alloc_mshr_id,
-      output alloc_line
+      output alloc_line,
+      output lost_valid,
+      output lost_line
   );
 
   modport lq(
@@ -317,7 +326,9 @@ interface flg_lq_wake_if;
       input fill_alias,
       input alloc_valid,
       input alloc_mshr_id,
-      input alloc_line
+      input alloc_line,
+      input lost_valid,
+      input lost_line
   );
 endinterface
 
@@ -712,6 +723,12 @@ interface flg_order_if #(
   // SQ head position, so the LQ knows which stores have left the SQ
   logic [     SqPosWidth-1:0] sq_head;
 
+  // Marked loads: one exposed by a load completing now, and the oldest one
+  logic                       expose_valid;
+  logic [   ROB_ID_WIDTH-1:0] expose_rob_id;
+  logic                       marked_valid;
+  logic [   ROB_ID_WIDTH-1:0] marked_rob_id;
+
   modport sq(
       output search_valid,
       output search_word,
@@ -722,7 +739,11 @@ interface flg_order_if #(
       input violation_rob_id,
       output data_ready_valid,
       output data_ready_sq_pos,
-      output sq_head
+      output sq_head,
+      input expose_valid,
+      input expose_rob_id,
+      input marked_valid,
+      input marked_rob_id
   );
 
   modport lq(
@@ -735,7 +756,11 @@ interface flg_order_if #(
       output violation_rob_id,
       input data_ready_valid,
       input data_ready_sq_pos,
-      input sq_head
+      input sq_head,
+      output expose_valid,
+      output expose_rob_id,
+      output marked_valid,
+      output marked_rob_id
   );
 endinterface
 
@@ -768,6 +793,10 @@ interface flg_sb_coh_if;
   // Buffer state for fences and snoop matching
   logic                       sb_empty;
 
+  // Snoop retrying a locked line, for the atomics
+  logic                       snoop_waiting;
+  logic [LINE_ADDR_WIDTH-1:0] snoop_line;
+
   modport sb(
       output getm_valid,
       output getm_line,
@@ -783,7 +812,9 @@ interface flg_sb_coh_if;
       input lost_line,
       output used_valid,
       output used_line,
-      output sb_empty
+      output sb_empty,
+      input snoop_waiting,
+      input snoop_line
   );
 
   modport mshr(
@@ -801,7 +832,9 @@ interface flg_sb_coh_if;
       output lost_line,
       input used_valid,
       input used_line,
-      input sb_empty
+      input sb_empty,
+      output snoop_waiting,
+      output snoop_line
   );
 endinterface
 
@@ -835,5 +868,162 @@ interface flg_sfence_if;
       input req_asid,
       output req_ready,
       output done
+  );
+endinterface
+
+// Atomic at the LQ head, its SQ entry and its address pass
+interface flg_atomic_if #(
+    parameter int LQ_ENTRIES = 72,
+    parameter int SQ_ENTRIES = 48
+);
+  import flg_pkg::*;
+  localparam int LqIndexWidth = $clog2(LQ_ENTRIES);
+  localparam int SqIndexWidth = $clog2(SQ_ENTRIES);
+
+  // LQ head entry holding an LR, SC or AMO whose address is known
+  logic                       head_valid;
+  logic [     LqIndexWidth:0] head_pos;
+  logic [     KIND_WIDTH-1:0] head_kind;
+  logic [   ROB_ID_WIDTH-1:0] head_rob_id;
+  logic [     DEST_WIDTH-1:0] head_dest;
+  logic [     SIZE_WIDTH-1:0] head_size;
+  logic [   AMO_OP_WIDTH-1:0] head_amo_op;
+  logic                       head_aq;
+  logic                       head_fault;
+  logic [    CAUSE_WIDTH-1:0] head_cause;
+  logic [       VA_WIDTH-1:0] head_va;
+  logic [       PA_WIDTH-1:0] head_pa;
+  logic [   SqIndexWidth-1:0] head_sq_index;
+
+  // The head atomic has written back, and whether it was an acquire
+  logic                       done_valid;
+  logic [   LqIndexWidth-1:0] done_index;
+  logic                       aq_done;
+
+  // SQ entry of an SC or AMO, and whether every older store has reached the L1
+  logic                       sq_data_valid;
+  logic [     WORD_WIDTH-1:0] sq_data;
+  logic                       sq_drained;
+
+  // Address pass of an SC or AMO, written into its LQ entry
+  logic                       resolved_valid;
+  logic [   LqIndexWidth-1:0] resolved_lq_index;
+  logic [       VA_WIDTH-1:0] resolved_va;
+  logic [WORD_ADDR_WIDTH-1:0] resolved_word;
+  logic                       resolved_fault;
+  logic [    CAUSE_WIDTH-1:0] resolved_cause;
+
+  modport lq(
+      output head_valid,
+      output head_pos,
+      output head_kind,
+      output head_rob_id,
+      output head_dest,
+      output head_size,
+      output head_amo_op,
+      output head_aq,
+      output head_fault,
+      output head_cause,
+      output head_va,
+      output head_pa,
+      output head_sq_index,
+      input done_valid,
+      input done_index,
+      input resolved_valid,
+      input resolved_lq_index,
+      input resolved_va,
+      input resolved_word,
+      input resolved_fault,
+      input resolved_cause
+  );
+
+  modport sq(
+      input head_sq_index,
+      input aq_done,
+      output sq_data_valid,
+      output sq_data,
+      output sq_drained,
+      output resolved_valid,
+      output resolved_lq_index,
+      output resolved_va,
+      output resolved_word,
+      output resolved_fault,
+      output resolved_cause
+  );
+
+  modport amo(
+      input head_valid,
+      input head_pos,
+      input head_kind,
+      input head_rob_id,
+      input head_dest,
+      input head_size,
+      input head_amo_op,
+      input head_aq,
+      input head_fault,
+      input head_cause,
+      input head_va,
+      input head_pa,
+      output done_valid,
+      output done_index,
+      output aq_done,
+      input sq_data_valid,
+      input sq_data,
+      input sq_drained
+  );
+endinterface
+
+// Line held by an atomic or a lock-out window: snoops retry and victim choice skips it
+interface flg_amo_lock_if;
+  import flg_pkg::*;
+
+  logic                 valid;
+  logic [SET_WIDTH-1:0] set;
+  logic [WAY_WIDTH-1:0] way;
+
+  modport amo(output valid, output set, output way);
+
+  modport dcache(input valid, input set, input way);
+endinterface
+
+// Atomic result into the writeback register of load pipe 0
+interface flg_atomic_wb_if #(
+    parameter int LQ_ENTRIES = 72
+);
+  import flg_pkg::*;
+  localparam int LqIndexWidth = $clog2(LQ_ENTRIES);
+
+  logic                    valid;
+  logic                    ready;
+  logic [  LqIndexWidth:0] pos;
+  logic [ROB_ID_WIDTH-1:0] rob_id;
+  logic [  DEST_WIDTH-1:0] dest;
+  logic [        XLEN-1:0] data;
+  logic                    exception;
+  logic [ CAUSE_WIDTH-1:0] cause;
+  logic [        XLEN-1:0] tval;
+
+  modport amo(
+      output valid,
+      input ready,
+      output pos,
+      output rob_id,
+      output dest,
+      output data,
+      output exception,
+      output cause,
+      output tval
+  );
+
+  modport pipe(
+      input valid,
+      output ready,
+      input pos,
+      input rob_id,
+      input dest,
+      input data,
+      input exception,
+      input cause,
+      input tval
   );
 endinterface

@@ -478,7 +478,9 @@ module flg_mshr
       .touch_valid        (snoop_touch_valid),
       .touch_line         (snoop_touch_line),
       .lost_valid         (snoop_lost_valid),
-      .hold               (snoop_hold)
+      .hold               (snoop_hold),
+      .waiting            (sb.snoop_waiting),
+      .waiting_line       (sb.snoop_line)
   );
 
   // Send wakeups, store-buffer grants and announcements
@@ -518,6 +520,8 @@ module flg_mshr
     wake.alloc_valid = !rst && announce_pick_valid;
     wake.alloc_mshr_id = MSHR_ID_WIDTH'(announce_pick);
     wake.alloc_line = entry_line[announce_pick];
+    wake.lost_valid = sb.lost_valid;
+    wake.lost_line = sb.lost_line;
     for (int m = 0; m < MSHR_COUNT; m++) begin
       wake_grant[m] = wake.fill_valid && (wake_pick == EntryIdWidth'(m));
       announce_grant[m] = wake.alloc_valid && (announce_pick == EntryIdWidth'(m));

@@ -197,6 +197,9 @@ package flg_pkg;
   // Atomics: SC result on failure
   localparam logic [XLEN-1:0] SC_FAIL_CODE = 64'd1;
 
+  // Atomics: cycles an atomic holds its line outside the lock-out window, once held in M
+  localparam int ATOMIC_HOLD_BOUND = 12;
+
   // PMP
   localparam int PMP_ENTRIES = 16;
   localparam int PMP_CFG_R = 0;
@@ -248,7 +251,8 @@ package flg_pkg;
     OUTCOME_FWD_WAIT      = 4'd7,
     OUTCOME_DEPENDENCE    = 4'd8,
     OUTCOME_SPLIT         = 4'd9,
-    OUTCOME_CANCELLED     = 4'd10
+    OUTCOME_CANCELLED     = 4'd10,
+    OUTCOME_ATOMIC        = 4'd11
   } load_outcome_e;
 
   // Control and PMP CSR addresses

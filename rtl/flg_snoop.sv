@@ -66,7 +66,11 @@ module flg_snoop
     output logic                       lost_valid,
 
     // Victim takes and upgrade marks must wait
-    output logic hold
+    output logic hold,
+
+    // The head snoop found its line locked and retries
+    output logic                       waiting,
+    output logic [LINE_ADDR_WIDTH-1:0] waiting_line
 );
 
   localparam int QueueIndexWidth = (QUEUE_DEPTH > 1) ? $clog2(QUEUE_DEPTH) : 1;
@@ -168,7 +172,11 @@ module flg_snoop
       beat_present <= '0;
       with_data <= 1'b0;
       lose_ownership <= 1'b0;
+      waiting <= 1'b0;
     end else begin
+      if (step == SNOOP_PROBE_WAIT && probe_resp_valid) begin
+        waiting <= present && probe_resp_locked;
+      end
       case (step)
         SNOOP_IDLE: begin
           if (queue_count != '0) begin
@@ -303,6 +311,7 @@ module flg_snoop
     touch_line = line;
     lost_valid = touch_valid && lose_ownership;
 
+    waiting_line = line;
     hold = (step == SNOOP_PROBE) || (step == SNOOP_PROBE_WAIT) || (step == SNOOP_STATE) ||
         (step == SNOOP_READ);
   end

@@ -3,13 +3,16 @@
 module flg_sq
   import flg_pkg::*;
 #(
-    parameter  int LQ_ENTRIES   = 72,
-    parameter  int SQ_ENTRIES   = 48,
+    parameter int LQ_ENTRIES = 72,
+    parameter int SQ_ENTRIES = 48,
+    parameter logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] PMA_BASE = PMA_BASE_DEFAULT,
+    parameter logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] PMA_LIMIT = PMA_LIMIT_DEFAULT,
+    parameter logic [PMA_REGIONS-1:0][PMA_CLASS_WIDTH-1:0] PMA_CLASS = PMA_CLASS_DEFAULT,
     localparam int LqIndexWidth = $clog2(LQ_ENTRIES),
     localparam int SqIndexWidth = $clog2(SQ_ENTRIES),
     localparam int SqCountWidth = $clog2(SQ_ENTRIES + 1),
-    localparam int SqPosWidth   = SqIndexWidth + 1,
-    localparam int LqPosWidth   = LqIndexWidth + 1
+    localparam int SqPosWidth = SqIndexWidth + 1,
+    localparam int LqPosWidth = LqIndexWidth + 1
 ) (
     input logic clk,
     input logic rst,
@@ -69,6 +72,7 @@ module flg_sq
     flg_dc_store_if.store       dc,
     flg_sb_coh_if.sb            coh,
     flg_sfence_if.sq            sfence,
+    flg_atomic_if.sq            atomic,
 
     output logic evt_store_error
 );
@@ -136,7 +140,7 @@ module flg_sq
   logic [  SQ_ENTRIES-1:0][     KIND_WIDTH-1:0] entry_kind;
   logic [  SQ_ENTRIES-1:0][   ROB_ID_WIDTH-1:0] entry_rob_id;
   logic [  SQ_ENTRIES-1:0][     SIZE_WIDTH-1:0] entry_size;
-  // Ordering bits and the LQ tail are kept for the atomics, which do not use them yet
+  // The aq and rl bits need no action here, because atomics run only when oldest
   /* verilator lint_off UNUSEDSIGNAL */
   logic [  SQ_ENTRIES-1:0]                      entry_aq;
   logic [  SQ_ENTRIES-1:0]                      entry_rl;
@@ -206,40 +210,66 @@ module flg_sq
   flg_sta_pipe #(
       .SQ_ENTRIES(SQ_ENTRIES)
   ) u_sta_pipe (
-      .clk               (clk),
-      .rst               (rst),
-      .issue_valid       (sta_issue_valid),
-      .issue_ready       (sta_issue_ready),
-      .issue_sq_index    (sta_issue_sq_index),
-      .issue_base        (sta_issue_base),
-      .issue_offset      (sta_issue_offset),
-      .issue_block       (sta_block),
-      .issue_entry_wrap  (entry_wrap[sta_issue_sq_index]),
-      .issue_entry_size  (entry_size[sta_issue_sq_index]),
+      .clk(clk),
+      .rst(rst),
+      .issue_valid(sta_issue_valid),
+      .issue_ready(sta_issue_ready),
+      .issue_sq_index(sta_issue_sq_index),
+      .issue_base(sta_issue_base),
+      .issue_offset(sta_issue_offset),
+      .issue_block(sta_block),
+      .issue_entry_wrap(entry_wrap[sta_issue_sq_index]),
+      .issue_entry_size(entry_size[sta_issue_sq_index]),
       .issue_entry_sfence(entry_kind[sta_issue_sq_index] == KIND_SFENCE),
-      .xlate_mode        (xlate_mode),
-      .flush_valid       (flush_valid),
-      .flush_sq_tail     (flush_sq_tail),
-      .tlb               (tlb),
-      .resolve_valid     (resolve_valid),
-      .resolve_pos       (resolve_pos),
-      .resolve_sfence    (resolve_sfence),
-      .resolve_fault     (resolve_fault),
-      .resolve_word      (resolve_word),
-      .resolve_byte_mask (resolve_byte_mask),
-      .resolve_offset    (resolve_offset),
-      .resolve_va_bit    (resolve_va_bit),
-      .done_valid        (sta_done_valid),
-      .done_sq_index     (sta_done_index),
-      .done_exception    (sta_done_exception),
-      .done_cause        (sta_done_cause),
-      .done_tval         (sta_done_tval),
-      .busy              (sta_busy)
+      .issue_entry_atomic(entry_kind[sta_issue_sq_index] == KIND_SC ||
+                          entry_kind[sta_issue_sq_index] == KIND_AMO),
+      .xlate_mode(xlate_mode),
+      .flush_valid(flush_valid),
+      .flush_sq_tail(flush_sq_tail),
+      .tlb(tlb),
+      .resolve_valid(resolve_valid),
+      .resolve_pos(resolve_pos),
+      .resolve_sfence(resolve_sfence),
+      .resolve_fault(resolve_fault),
+      .resolve_word(resolve_word),
+      .resolve_byte_mask(resolve_byte_mask),
+      .resolve_offset(resolve_offset),
+      .resolve_va_bit(resolve_va_bit),
+      .done_valid(sta_done_valid),
+      .done_sq_index(sta_done_index),
+      .done_exception(sta_done_exception),
+      .done_cause(sta_done_cause),
+      .done_tval(sta_done_tval),
+      .busy(sta_busy)
   );
 
   logic [SqIndexWidth-1:0] resolve_index;
 
-  assign resolve_index          = resolve_pos[SqIndexWidth-1:0];
+  assign resolve_index = resolve_pos[SqIndexWidth-1:0];
+
+  // Check that an SC or AMO addresses cacheable memory, for the fourth cycle
+  logic resolve_atomic;
+  logic resolve_cacheable;
+  logic pma_fault_q;
+
+  assign resolve_atomic = entry_kind[resolve_index] == KIND_SC ||
+      entry_kind[resolve_index] == KIND_AMO;
+
+  flg_amo_pma #(
+      .PMA_BASE (PMA_BASE),
+      .PMA_LIMIT(PMA_LIMIT),
+      .PMA_CLASS(PMA_CLASS)
+  ) u_pma (
+      .pa       ({resolve_word, resolve_offset}),
+      .cacheable(resolve_cacheable)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst) pma_fault_q <= 1'b0;
+    else
+      pma_fault_q <= resolve_valid && !resolve_fault && !resolve_sfence && resolve_atomic &&
+          !resolve_cacheable;
+  end
 
   // Search younger loads with the resolved address
   assign order.search_valid     = resolve_valid && !resolve_fault && !resolve_sfence;
@@ -330,13 +360,49 @@ module flg_sq
 
   assign sta_done_live = sta_done_valid && !fence_complete;
 
+  // Re-execute the oldest load that an ordering check names. A resolving store, a load that
+  // completes, a fence with R after it and an acquire atomic can each name one in a cycle.
+  logic                    fence_acquire;
+  logic                    marked_flush;
+  logic                    load_flush_valid;
+  logic [ROB_ID_WIDTH-1:0] load_flush_rob_id;
+
+  function automatic logic rob_before(input logic [ROB_ID_WIDTH-1:0] a,
+                                      input logic [ROB_ID_WIDTH-1:0] b);
+    return ROB_ID_WIDTH'(a - oldest_rob_id) < ROB_ID_WIDTH'(b - oldest_rob_id);
+  endfunction
+
+  always_comb begin
+    fence_acquire = fence_complete && head_kind == KIND_FENCE &&
+        (entry_succ[head_index][FENCE_BIT_R] || entry_succ[head_index][FENCE_BIT_I]);
+    marked_flush = order.marked_valid && (fence_acquire || atomic.aq_done);
+
+    load_flush_valid = 1'b0;
+    load_flush_rob_id = order.violation_rob_id;
+    if (sta_done_live && order.violation_valid) begin
+      load_flush_valid = 1'b1;
+    end
+    if (order.expose_valid && (!load_flush_valid || rob_before(
+            order.expose_rob_id, load_flush_rob_id
+        ))) begin
+      load_flush_valid  = 1'b1;
+      load_flush_rob_id = order.expose_rob_id;
+    end
+    if (marked_flush && (!load_flush_valid || rob_before(
+            order.marked_rob_id, load_flush_rob_id
+        ))) begin
+      load_flush_valid  = 1'b1;
+      load_flush_rob_id = order.marked_rob_id;
+    end
+  end
+
   // Outputs from flops are masked in reset, which covers the cycle before the first reset edge
   always_comb begin
     st_done_valid          = !rst && (fence_complete || sta_done_live);
     st_done_sq_index       = fence_complete ? head_index : sta_done_index;
     st_done_rob_id         = entry_rob_id[st_done_sq_index];
-    st_done_exception      = !fence_complete && sta_done_exception;
-    st_done_cause          = sta_done_cause;
+    st_done_exception      = !fence_complete && (sta_done_exception || pma_fault_q);
+    st_done_cause          = pma_fault_q ? CAUSE_STORE_ACCESS : sta_done_cause;
     st_done_tval           = sta_done_tval;
 
     flush_req_valid        = 1'b0;
@@ -344,9 +410,9 @@ module flg_sq
     flush_req_younger_only = 1'b1;
     if (rst) flush_req_valid = 1'b0;
     else if (fence_complete && head_kind != KIND_FENCE) flush_req_valid = 1'b1;
-    else if (sta_done_live && order.violation_valid) begin
+    else if (load_flush_valid) begin
       flush_req_valid = 1'b1;
-      flush_req_rob_id = order.violation_rob_id;
+      flush_req_rob_id = load_flush_rob_id;
       flush_req_younger_only = 1'b0;
     end
   end
@@ -491,6 +557,23 @@ module flg_sq
 
   assign order.sq_head = head;
 
+  // Report the address pass of an SC or AMO to its LQ entry
+  logic done_atomic;
+
+  assign done_atomic = entry_kind[sta_done_index] == KIND_SC ||
+      entry_kind[sta_done_index] == KIND_AMO;
+  assign atomic.resolved_valid = !rst && sta_done_live && done_atomic;
+  assign atomic.resolved_lq_index = entry_lq_tail[sta_done_index][LqIndexWidth-1:0];
+  assign atomic.resolved_va = sta_done_tval;
+  assign atomic.resolved_word = entry_word[sta_done_index];
+  assign atomic.resolved_fault = st_done_exception;
+  assign atomic.resolved_cause = st_done_cause;
+
+  // Show the atomic's data, and whether every older store has reached the L1
+  assign atomic.sq_data_valid = entry_data_valid[atomic.head_sq_index];
+  assign atomic.sq_data = entry_data[atomic.head_sq_index];
+  assign atomic.sq_drained = head == commit_pos && sb_empty;
+
   // Update the entries
   logic [SQ_ENTRIES-1:0] entry_alloc;
 
@@ -555,6 +638,10 @@ module flg_sq
         entry_data_valid[entry] <= 1'b1;
         entry_data[entry] <= std_aligned ? std_issue_data << {std_offset, 3'b000} : std_issue_data;
       end
+
+      // Fault an SC or AMO outside cacheable memory
+      if (sta_done_live && pma_fault_q && sta_done_index == SqIndexWidth'(entry))
+        entry_fault[entry] <= 1'b1;
 
       // Mark completion
       if ((sta_done_live && sta_done_index == SqIndexWidth'(entry)) ||

@@ -23,6 +23,7 @@ module flg_sta_pipe
     input logic                  issue_entry_wrap,
     input logic [SIZE_WIDTH-1:0] issue_entry_size,
     input logic                  issue_entry_sfence,
+    input logic                  issue_entry_atomic,
 
     input logic [XLATE_WIDTH-1:0] xlate_mode,
     input logic                   flush_valid,
@@ -85,10 +86,17 @@ module flg_sta_pipe
   sta_op_t        ag_op;
   logic    [63:0] ag_va;
   logic    [ 3:0] ag_end;
+  logic           ag_unaligned;
 
   always_comb begin
-    ag_va = issue_base + XLEN'($signed(issue_offset));
+    ag_va  = issue_base + XLEN'($signed(issue_offset));
     ag_end = {1'b0, ag_va[2:0]} + (4'd1 << issue_entry_size);
+    unique case (issue_entry_size)
+      SIZE_BYTE: ag_unaligned = 1'b0;
+      SIZE_HALF: ag_unaligned = ag_va[0];
+      SIZE_WORD: ag_unaligned = |ag_va[1:0];
+      default:   ag_unaligned = |ag_va[2:0];
+    endcase
 
     ag_op = '0;
     ag_op.pos = {issue_entry_wrap, issue_sq_index};
@@ -97,8 +105,9 @@ module flg_sta_pipe
     ag_op.sfence = issue_entry_sfence;
 
     // Check alignment, then the canonical form for the current mode
+    // An SC or AMO must be naturally aligned
     if (!issue_entry_sfence) begin
-      if (ag_end > 4'd8) begin
+      if (ag_end > 4'd8 || (issue_entry_atomic && ag_unaligned)) begin
         ag_op.fault = 1'b1;
         ag_op.cause = CAUSE_STORE_MISALIGNED;
       end else if (xlate_mode == XLATE_SV39 && ag_va[63:38] != {26{ag_va[38]}}) begin

@@ -26,6 +26,7 @@ module flg_load_pipe_checker #(
     input logic [flg_pkg::DEST_WIDTH-1:0] wb_dest,
     input logic                           wb_writes_now,
     input logic                           reread_writes,
+    input logic                           atomic_writes,
     input logic                           reread_needs_l1,
     input logic                           dc_wb_data_valid,
 
@@ -89,7 +90,7 @@ module flg_load_pipe_checker #(
   else $error("load pipe: mispredicted pass did not write back in t+5");
 
   assert property (@(posedge clk) disable iff (rst || !past_valid) wb_valid |-> $past(
-      wb_writes_now || reread_writes
+      wb_writes_now || reread_writes || atomic_writes
   ))
   else $error("load pipe: writeback without a completed pass");
 
@@ -112,6 +113,10 @@ module flg_load_pipe_checker #(
   // One writeback slot
   assert property (@(posedge clk) disable iff (rst) !(wb_writes_now && reread_writes))
   else $error("load pipe: two loads want the writeback port");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   !(atomic_writes && (wb_writes_now || reread_writes)))
+  else $error("load pipe: an atomic result took a load's writeback slot");
 
   // Cancel follows a wakeup
   assert property (@(posedge clk) disable iff (rst || !past_valid) cancel_valid |-> $past(
@@ -156,6 +161,7 @@ bind flg_load_pipe flg_load_pipe_checker #(
     .wb_dest          (wb_dest),
     .wb_writes_now    (wb_writes_now),
     .reread_writes    (reread_writes),
+    .atomic_writes    (atomic_writes),
     .reread_needs_l1  (wb_to_reread && wb_done && !wb_full_forward),
     .dc_wb_data_valid (dc.wb_data_valid),
     .wakeup_valid     (wakeup_valid),

@@ -69,6 +69,12 @@ module flg_l1_tb
   flg_lq_wake_if wake ();
   flg_handover_if #(.LQ_ENTRIES(LQ_ENTRIES)) handover ();
   flg_sb_coh_if sb ();
+  flg_amo_lock_if amo_lock ();
+
+  // No atomic holds a line in this bench
+  assign amo_lock.valid = 1'b0;
+  assign amo_lock.set   = '0;
+  assign amo_lock.way   = '0;
 
   logic [                   2:0] evt_data_way_reads;
   logic [    MshrCountWidth-1:0] evt_mshr_busy;
@@ -111,6 +117,7 @@ module flg_l1_tb
       .load1             (load1.dcache),
       .fill              (fill.dcache),
       .store             (store.dcache),
+      .amo_lock          (amo_lock.dcache),
       .evt_data_way_reads(evt_data_way_reads)
   );
 

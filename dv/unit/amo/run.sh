@@ -1,0 +1,39 @@
+#!/usr/bin/env bash
+# Atomics directed test on the whole block at the minimum sizes
+set -u
+root="$(cd "$(dirname "${BASH_SOURCE[0]}")/../../.." && pwd)"
+cd "${root}"
+
+build="build/unit_amo"
+seeds=(1 2)
+passed=0
+failed=0
+mkdir -p "${build}"
+
+# Build with assertions on, from random initial state
+echo "unit amo: building"
+if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+    --x-initial unique --x-assign unique -f rtl/flg_lsu_sim.f dv/tb/flg_tb_pkg.sv \
+    dv/models/flg_l2_model.sv dv/models/flg_l2tlb_model.sv dv/unit/amo/flg_amo_tb.sv \
+    --top-module flg_amo_tb -Mdir "${build}" -o flg_amo_tb -j 4 \
+    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" >"${build}/build.log" 2>&1; then
+  echo "unit amo: build FAILED, see ${build}/build.log"
+  echo "0 passed, ${#seeds[@]} failed"
+  exit 1
+fi
+
+for seed in "${seeds[@]}"; do
+  log="${build}/seed_${seed}.log"
+  timeout 600 "${build}/flg_amo_tb" +verilator+rand+reset+2 "+seed=${seed}" >"${log}" 2>&1
+  grep -E '^phase|checks' "${log}" | sed "s/^/unit amo: seed ${seed}: /"
+  if grep -q '^1 passed, 0 failed' "${log}"; then
+    passed=$((passed + 1))
+  else
+    echo "unit amo: seed ${seed} FAILED, see ${log}"
+    grep -m8 -E 'FAIL|Error|Assert' "${log}"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "${passed} passed, ${failed} failed"
+[[ ${failed} -eq 0 ]]

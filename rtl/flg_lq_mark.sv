@@ -1,0 +1,151 @@
+// Load queue invalidation marks and read-read exposure
+
+module flg_lq_mark
+  import flg_pkg::*;
+#(
+    parameter  int LQ_ENTRIES   = 72,
+    localparam int LqIndexWidth = $clog2(LQ_ENTRIES)
+) (
+    input logic clk,
+    input logic rst,
+    input logic flush_valid,
+
+    // Line invalidated or evicted
+    input logic                       lost_valid,
+    input logic [LINE_ADDR_WIDTH-1:0] lost_line,
+
+    // Completed loads and their marks
+    input logic [  LQ_ENTRIES-1:0]                      completed,
+    input logic [  LQ_ENTRIES-1:0]                      marked,
+    input logic [  LQ_ENTRIES-1:0]                      wrap,
+    input logic [  LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word,
+    input logic [  LQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_byte_mask,
+    input logic [  LQ_ENTRIES-1:0][   ROB_ID_WIDTH-1:0] entry_rob_id,
+    input logic [  LQ_ENTRIES-1:0]                      kill,
+    input logic [LqIndexWidth-1:0]                      head,
+
+    // Loads completing in the WB stage of each pipe
+    input logic [LOAD_PIPES-1:0]                      wb_valid,
+    input logic [LOAD_PIPES-1:0][   LqIndexWidth-1:0] wb_lq_index,
+    input logic [LOAD_PIPES-1:0]                      wb_wrap,
+    input logic [LOAD_PIPES-1:0][WORD_ADDR_WIDTH-1:0] wb_word,
+    input logic [LOAD_PIPES-1:0][ BYTES_PER_WORD-1:0] wb_byte_mask,
+
+    // Marks to set
+    output logic [LQ_ENTRIES-1:0] mark_set,
+    output logic [LOAD_PIPES-1:0] wb_mark,
+
+    // Oldest marked load that a load completing last cycle exposed
+    output logic                    expose_valid,
+    output logic [ROB_ID_WIDTH-1:0] expose_rob_id,
+
+    // Oldest marked load, for fences and acquire atomics, which run only when oldest
+    output logic                    oldest_valid,
+    output logic [ROB_ID_WIDTH-1:0] oldest_rob_id,
+
+    output logic evt_mark
+);
+
+  localparam int LqPosWidth = LqIndexWidth + 1;
+  localparam int LineShift = WORD_ADDR_WIDTH - LINE_ADDR_WIDTH;
+
+  function automatic logic lq_older(input logic [LqPosWidth-1:0] a, input logic [LqPosWidth-1:0] b);
+    if (a[LqIndexWidth] == b[LqIndexWidth]) begin
+      return a[LqIndexWidth-1:0] < b[LqIndexWidth-1:0];
+    end
+    return a[LqIndexWidth-1:0] > b[LqIndexWidth-1:0];
+  endfunction
+
+  // Register the loss, then compare it with completed loads and the WB stages
+  logic                       loss_q;
+  logic [LINE_ADDR_WIDTH-1:0] loss_line_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) loss_q <= 1'b0;
+    else loss_q <= lost_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (lost_valid) loss_line_q <= lost_line;
+  end
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      mark_set[i] = loss_q && completed[i] && !marked[i] &&
+          entry_word[i][WORD_ADDR_WIDTH-1:LineShift] == loss_line_q;
+    end
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      wb_mark[p] = loss_q && wb_valid[p] && wb_word[p][WORD_ADDR_WIDTH-1:LineShift] == loss_line_q;
+    end
+  end
+
+  // Find marked younger loads that overlap a completing load
+  logic [LQ_ENTRIES-1:0] exposed;
+  logic [LQ_ENTRIES-1:0] exposed_q;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      exposed[i] = 1'b0;
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        if (wb_valid[p] && completed[i] && marked[i] && lq_older(
+                {wb_wrap[p], wb_lq_index[p]}, {wrap[i], LqIndexWidth'(i)}
+            ) && entry_word[i] == wb_word[p] && |(entry_byte_mask[i] & wb_byte_mask[p])) begin
+          exposed[i] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) exposed_q <= '0;
+    else exposed_q <= exposed & ~kill;
+  end
+
+  // Pick the oldest exposed load in the writeback cycle of the load that exposed it
+  logic [  LQ_ENTRIES-1:0] expose_onehot;
+  logic [LqIndexWidth-1:0] expose_index;
+  logic                    expose_any;
+
+  flg_lq_pick #(
+      .ENTRIES(LQ_ENTRIES)
+  ) u_expose_pick (
+      .request(exposed_q & ~kill),
+      .head   (head),
+      .valid  (expose_any),
+      .onehot (expose_onehot),
+      .index  (expose_index)
+  );
+
+  assign expose_valid  = !rst && expose_any;
+  assign expose_rob_id = entry_rob_id[expose_index];
+
+  // Keep the oldest marked load in a register
+  logic [  LQ_ENTRIES-1:0] oldest_onehot;
+  logic [LqIndexWidth-1:0] oldest_index;
+  logic                    oldest_any;
+
+  flg_lq_pick #(
+      .ENTRIES(LQ_ENTRIES)
+  ) u_oldest_pick (
+      .request(completed & marked & ~kill),
+      .head   (head),
+      .valid  (oldest_any),
+      .onehot (oldest_onehot),
+      .index  (oldest_index)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst || flush_valid) oldest_valid <= 1'b0;
+    else oldest_valid <= oldest_any;
+    oldest_rob_id <= entry_rob_id[oldest_index];
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) evt_mark <= 1'b0;
+    else evt_mark <= |mark_set || |wb_mark;
+  end
+
+  logic unused_onehots;
+  assign unused_onehots = ^{expose_onehot, oldest_onehot};
+
+endmodule
