@@ -11,6 +11,7 @@ module flg_amo_checker
 
     input logic                          active,
     input logic                          start,
+    input logic                          flush_valid,
     input logic                          sc_done,
     input logic                          lr_read,
     input logic                          hold,
@@ -53,7 +54,7 @@ module flg_amo_checker
   always_ff @(posedge clk) begin
     if (rst) finished_valid <= 1'b0;
     else if (wb_valid && wb_ready) finished_valid <= 1'b1;
-    else if (head_pos != finished_pos) finished_valid <= 1'b0;
+    else if (flush_valid || head_pos != finished_pos) finished_valid <= 1'b0;
     if (wb_valid && wb_ready) finished_pos <= op_pos;
   end
 
@@ -99,6 +100,7 @@ bind flg_amo flg_amo_checker #(
     .rst           (rst),
     .active        (active),
     .start         (start),
+    .flush_valid   (flush_valid),
     .sc_done       (sc_done),
     .lr_read       (merge_fire && op_lr),
     .hold          (hold),

@@ -600,6 +600,7 @@ module flg_amo_tb;
     sta_issue_valid = 1'b0;
     std_issue_valid = 1'b0;
     wait_store_done(amo_sq[SqIndexWidth-1:0], done_exception, done_cause);
+    step();
     while (!ld_issue_ready[1]) step();
     ld_issue_valid[1] = 1'b1;
     ld_issue_lq_index[1] = load_lq[LqIndexWidth-1:0];
