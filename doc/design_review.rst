@@ -157,8 +157,11 @@ does not pass yet. Every test named below is run by ``make test``.
      - High
      - An LR never restarts or extends an open window. When a window ends, a
        snoop waiting for that line is served before another window can open.
-     - Not yet run (atomics are not built. The rule is part of the atomics
-       specification and the case is in the test plan)
+     - Passes: the atomics unit suite (``dv/unit/amo``, phase ``lr spin``), in
+       which one hart spins on LR while the L2 model's second agent stores to
+       the line. The snoop is answered within the bound and a later LR and SC
+       pair succeeds. The bound checker asserts the snoop wait bound in every
+       run. Not yet run on the two-hart top
    * - 15
      - An SC that will fail, or an AMO, sits in the SQ with its data. A younger
        load of the same address forwards the SC or AMO operand and commits a
@@ -166,8 +169,10 @@ does not pass yet. Every test named below is run by ``make test``.
      - High
      - SC and AMO entries never forward. A load that matches one waits until
        the atomic has completed, then replays and reads the L1.
-     - Not yet run (atomics are not built. The forwarding rule is built and
-       stated in the specification)
+     - Passes: the atomics unit suite (``dv/unit/amo``, phase ``younger
+       load``), in which a younger load of an AMO's doubleword issues after the
+       AMO's address and data. It does not write back before the AMO, and it
+       returns the AMO's result. The SC case is not run
    * - 16
      - SFENCE.VMA invalidates the DTLB and then forwards the fence to the L2 TLB.
        A younger load misses meanwhile and the L2 TLB answers from its stale

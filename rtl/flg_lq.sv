@@ -844,6 +844,7 @@ module flg_lq
       .entry_byte_mask(entry_byte_mask),
       .entry_rob_id   (entry_rob_id),
       .kill           (kill),
+      .retire         (commit_hit),
       .head           (head_q[LqIndexWidth-1:0]),
       .wb_valid       (mark_wb_valid),
       .wb_lq_index    (mark_wb_index),

@@ -22,6 +22,7 @@ module flg_lq_mark
     input logic [  LQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_byte_mask,
     input logic [  LQ_ENTRIES-1:0][   ROB_ID_WIDTH-1:0] entry_rob_id,
     input logic [  LQ_ENTRIES-1:0]                      kill,
+    input logic [  LQ_ENTRIES-1:0]                      retire,
     input logic [LqIndexWidth-1:0]                      head,
 
     // Loads completing in the WB stage of each pipe
@@ -109,7 +110,7 @@ module flg_lq_mark
   flg_lq_pick #(
       .ENTRIES(LQ_ENTRIES)
   ) u_expose_pick (
-      .request(exposed_q & ~kill),
+      .request(exposed_q & ~kill & ~retire),
       .head   (head),
       .valid  (expose_any),
       .onehot (expose_onehot),
@@ -119,7 +120,8 @@ module flg_lq_mark
   assign expose_valid  = !rst && expose_any;
   assign expose_rob_id = entry_rob_id[expose_index];
 
-  // Keep the oldest marked load in a register
+  // Keep the oldest marked load in a register. Leave out loads committed now, because a fence
+  // or atomic behind them can complete in the next cycle.
   logic [  LQ_ENTRIES-1:0] oldest_onehot;
   logic [LqIndexWidth-1:0] oldest_index;
   logic                    oldest_any;
@@ -127,7 +129,7 @@ module flg_lq_mark
   flg_lq_pick #(
       .ENTRIES(LQ_ENTRIES)
   ) u_oldest_pick (
-      .request(completed & marked & ~kill),
+      .request(completed & marked & ~kill & ~retire),
       .head   (head),
       .valid  (oldest_any),
       .onehot (oldest_onehot),

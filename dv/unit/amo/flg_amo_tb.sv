@@ -455,8 +455,12 @@ module flg_amo_tb;
     cause = done_cause;
     if (kind != KIND_STORE) begin
       wait_writeback(lq_pos[LqIndexWidth-1:0], 1'b1, data, exception, cause, tval);
-      check("atomic fault agrees with completion", {exception, exception ? cause : 5'd0}, {
-            done_exception, done_exception ? done_cause : 5'd0});
+      // A fault found at completion comes again with the result. An error response to the
+      // atomic's own request is found only when it runs, so it appears in the result alone.
+      if (done_exception) begin
+        check("atomic fault agrees with completion", {exception, cause}, {done_exception, done_cause
+              });
+      end
       if (exception) check("atomic tval", tval, addr);
     end
     if (exception) flush_from(lq_pos, sq_pos);
@@ -631,9 +635,11 @@ module flg_amo_tb;
   localparam logic [63:0] Base = 64'h0000_0000_0040_0000;
 
   initial begin
+    int seed;
     int snoop_mark;
     int atomics_mark;
     logic [63:0] value;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     idle_inputs();
     priv          = PRIV_M;
     satp_mode     = SATP_MODE_BARE;
@@ -744,8 +750,12 @@ module flg_amo_tb;
     check("spinning LR lets the snoop through", 64'(snoop_start.size()), 64'd0);
     check("snoop answered within the bound while spinning", 64'(longest_snoop <= 64 + 24 + 40),
           64'd1);
-    sc_check(Base + 64'h42000, SIZE_DOUBLE, 64'h7171, 1'b0);
+
+    // The line now holds the other agent's store, and a new LR and SC pair succeeds on it
     shadow.delete((Base + 64'h42000) >> 3);
+    lr_check(Base + 64'h42000, SIZE_DOUBLE);
+    sc_check(Base + 64'h42000, SIZE_DOUBLE, 64'h7171, 1'b1);
+    load_check(Base + 64'h42000, SIZE_DOUBLE);
 
     // Evicting the reserved line after its window clears the reservation
     $display("phase eviction");
