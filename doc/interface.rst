@@ -1039,7 +1039,8 @@ The block implements RVWMO for one hart.
   order by marking loads. A load that has its data and has not committed is
   marked when its physical line is invalidated by a snoop or evicted from the L1
   (in either alias set), or when an invalidation or eviction of its line meets
-  it in the DATA or WB stage of a load pipe. A load is exposed while any of
+  it in the DATA or WB stage of a load pipe. A snoop that downgrades a line held
+  in E or M marks the same loads, which can only add a re-execution. A load is exposed while any of
   these older operations has not completed: a load to an overlapping byte, a
   fence whose successor set contains R (or I), or an atomic with aq set. When
   such an operation completes, the block raises a flush request for the oldest

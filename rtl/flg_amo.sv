@@ -34,7 +34,6 @@ module flg_amo
 );
 
   localparam int HalfWidth = XLEN / 2;
-  localparam int AliasBit = PAGE_OFFSET_WIDTH;
 
   typedef enum logic [3:0] {
     STEP_IDLE,
@@ -166,7 +165,7 @@ module flg_amo
 
   assign active = step != STEP_IDLE;
   assign op_line = op_pa[PA_WIDTH-1:LINE_OFFSET_WIDTH];
-  assign op_set = {op_va[AliasBit], op_pa[PAGE_OFFSET_WIDTH-1:LINE_OFFSET_WIDTH]};
+  assign op_set = l1_set(op_va, 1'b0);
   assign probe_fire = step == STEP_PROBE && dc.probe_ready;
   assign merge_fire = step == STEP_READ && dc.merge_ready;
   assign write_fire = step == STEP_WRITE && dc.write_ready;

@@ -51,10 +51,12 @@ module flg_lq_mark
   localparam int LineShift = WORD_ADDR_WIDTH - LINE_ADDR_WIDTH;
 
   function automatic logic lq_older(input logic [LqPosWidth-1:0] a, input logic [LqPosWidth-1:0] b);
-    if (a[LqIndexWidth] == b[LqIndexWidth]) begin
-      return a[LqIndexWidth-1:0] < b[LqIndexWidth-1:0];
-    end
-    return a[LqIndexWidth-1:0] > b[LqIndexWidth-1:0];
+    return queue_older(
+        a[LqIndexWidth],
+        QUEUE_INDEX_MAX_WIDTH'(a[LqIndexWidth-1:0]),
+        b[LqIndexWidth],
+        QUEUE_INDEX_MAX_WIDTH'(b[LqIndexWidth-1:0])
+    );
   endfunction
 
   // Register the loss, then compare it with completed loads and the WB stages
