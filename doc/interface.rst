@@ -1040,7 +1040,10 @@ The block implements RVWMO for one hart.
   marked when its physical line is invalidated by a snoop or evicted from the L1
   (in either alias set), or when an invalidation or eviction of its line meets
   it in the DATA or WB stage of a load pipe. A snoop that downgrades a line held
-  in E or M marks the same loads, which can only add a re-execution. A load is exposed while any of
+  in E or M marks the same loads, which can only add a re-execution. An LR
+  counts as an older load. Because its address is not compared with the marked
+  loads, its completion names the oldest marked load, whatever that load's
+  address. A load is exposed while any of
   these older operations has not completed: a load to an overlapping byte, a
   fence whose successor set contains R (or I), or an atomic with aq set. When
   such an operation completes, the block raises a flush request for the oldest

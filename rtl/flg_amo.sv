@@ -427,8 +427,10 @@ module flg_amo
   assign atomic.done_valid = done_q && !rst;
   assign atomic.done_index = done_index_q;
 
-  // An acquire exposes younger loads until it completes, which is the writeback cycle
-  assign atomic.aq_done = done_q && !rst && op_aq && !result_exception;
+  // An acquire exposes younger loads until it completes, which is the writeback cycle. An LR
+  // reads like an older load of its address, and younger loads of it may have completed, so
+  // it exposes them too.
+  assign atomic.exposer_done = done_q && !rst && (op_aq || op_lr) && !result_exception;
 
   // The access is aligned, so the two low address bits select nothing
   logic unused_bits;

@@ -895,10 +895,10 @@ interface flg_atomic_if #(
   logic [       PA_WIDTH-1:0] head_pa;
   logic [   SqIndexWidth-1:0] head_sq_index;
 
-  // The head atomic has written back, and whether it was an acquire
+  // The head atomic has written back, and whether it exposes younger marked loads
   logic                       done_valid;
   logic [   LqIndexWidth-1:0] done_index;
-  logic                       aq_done;
+  logic                       exposer_done;
 
   // SQ entry of an SC or AMO, and whether every older store has reached the L1
   logic                       sq_data_valid;
@@ -939,7 +939,7 @@ interface flg_atomic_if #(
 
   modport sq(
       input head_sq_index,
-      input aq_done,
+      input exposer_done,
       output sq_data_valid,
       output sq_data,
       output sq_drained,
@@ -966,7 +966,7 @@ interface flg_atomic_if #(
       input head_pa,
       output done_valid,
       output done_index,
-      output aq_done,
+      output exposer_done,
       input sq_data_valid,
       input sq_data,
       input sq_drained

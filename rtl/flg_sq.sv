@@ -371,7 +371,7 @@ module flg_sq
   always_comb begin
     fence_acquire = fence_complete && head_kind == KIND_FENCE &&
         (entry_succ[head_index][FENCE_BIT_R] || entry_succ[head_index][FENCE_BIT_I]);
-    marked_flush = order.marked_valid && (fence_acquire || atomic.aq_done);
+    marked_flush = order.marked_valid && (fence_acquire || atomic.exposer_done);
 
     load_flush_valid = 1'b0;
     load_flush_rob_id = order.violation_rob_id;

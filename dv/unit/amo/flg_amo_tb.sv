@@ -208,6 +208,7 @@ module flg_amo_tb;
   int atomics_done = 0;
   int sc_failures = 0;
   int snoop_wait_cycles = 0;
+  int marks = 0;
   int longest_snoop = 0;
   int snoop_age = 0;
   int snoops_open = 0;
@@ -218,6 +219,7 @@ module flg_amo_tb;
       atomics_done <= atomics_done + int'(evt_atomic);
       sc_failures <= sc_failures + int'(evt_sc_fail);
       snoop_wait_cycles <= snoop_wait_cycles + int'(evt_snoop_wait);
+      marks <= marks + int'(evt_lq_mark);
     end
   end
 
@@ -231,6 +233,19 @@ module flg_amo_tb;
       if (cycle - snoop_start[0] > longest_snoop) longest_snoop = cycle - snoop_start[0];
       void'(snoop_start.pop_front());
     end
+  end
+
+  // Record flush requests with the cycle they appear in
+  typedef struct {
+    int cycle;
+    logic [ROB_ID_WIDTH-1:0] rob_id;
+    logic younger_only;
+  } flush_request_t;
+  flush_request_t flush_requests[$];
+
+  always @(posedge clk) begin
+    if (!rst && flush_req_valid)
+      flush_requests.push_back('{cycle, flush_req_rob_id, flush_req_younger_only});
   end
 
   // Results
@@ -632,6 +647,118 @@ module flg_amo_tb;
     commit(1'b1, 1'b0);
   endtask
 
+  // A younger load of X completes, X is invalidated and written by the other agent, then an
+  // older load of X, a fence or an acquire AMO of another line completes. The younger load must be named for re-execution
+  // no later than that completion, and returns the new value when run again.
+  typedef enum int {
+    EXPOSER_LOAD,
+    EXPOSER_FENCE,
+    EXPOSER_AMO
+  } exposer_e;
+
+  task automatic read_read(input exposer_e kind, input logic [63:0] addr);
+    logic [LqIndexWidth:0] older_lq;
+    logic [SqIndexWidth:0] older_sq;
+    logic [LqIndexWidth:0] young_lq;
+    logic [SqIndexWidth:0] young_sq;
+    logic [ROB_ID_WIDTH-1:0] older_rob;
+    logic [ROB_ID_WIDTH-1:0] young_rob;
+    logic [63:0] data;
+    logic exception;
+    logic [4:0] cause;
+    logic [63:0] tval;
+    logic done_exception;
+    logic [4:0] done_cause;
+    int marks_before;
+    int exposer_cycle;
+    bit named;
+
+    // Bring the line in, then dispatch the older operation and the younger load
+    load_check(addr, SIZE_DOUBLE);
+    older_rob = rob;
+    if (kind == EXPOSER_LOAD) dispatch(KIND_LOAD, SIZE_DOUBLE, AMO_SWAP, older_lq, older_sq);
+    else if (kind == EXPOSER_FENCE) begin
+      dispatch_fence_pred[0] = 4'b0010;
+      dispatch_fence_succ[0] = 4'b0010;
+      dispatch(KIND_FENCE, SIZE_DOUBLE, AMO_SWAP, older_lq, older_sq);
+      dispatch_fence_pred[0] = '0;
+      dispatch_fence_succ[0] = '0;
+    end else dispatch(KIND_AMO, SIZE_DOUBLE, AMO_OR, older_lq, older_sq);
+    hold_oldest = 1'b1;
+    oldest_rob_id = older_rob - 1'b1;
+    young_rob = rob;
+    dispatch(KIND_LOAD, SIZE_DOUBLE, AMO_SWAP, young_lq, young_sq);
+    while (!ld_issue_ready[1]) step();
+    ld_issue_valid[1] = 1'b1;
+    ld_issue_lq_index[1] = young_lq[LqIndexWidth-1:0];
+    ld_issue_base[1] = addr;
+    step();
+    ld_issue_valid[1] = 1'b0;
+    wait_writeback(young_lq[LqIndexWidth-1:0], 1'b0, data, exception, cause, tval);
+    check("younger load before the store", data, shadow_read(addr));
+
+    // The other agent stores to the line
+    marks_before = marks;
+    l2.agent_request(PA_WIDTH'(addr) >> LINE_OFFSET_WIDTH, 1'b1);
+    wait_cycles(60);
+    check("invalidation marked the younger load", 64'(marks > marks_before), 64'd1);
+    shadow.delete(addr >> 3);
+    flush_requests.delete();
+
+    // Complete the older operation
+    oldest_rob_id = older_rob;
+    if (kind == EXPOSER_LOAD) begin
+      while (!ld_issue_ready[0]) step();
+      ld_issue_valid[0] = 1'b1;
+      ld_issue_lq_index[0] = older_lq[LqIndexWidth-1:0];
+      ld_issue_base[0] = addr;
+      step();
+      ld_issue_valid[0] = 1'b0;
+      wait_writeback(older_lq[LqIndexWidth-1:0], 1'b0, data, exception, cause, tval);
+      exposer_cycle = cycle - 1;
+      check("older load reads the new value", data, shadow_read(addr));
+    end else if (kind == EXPOSER_FENCE) begin
+      wait_store_done(older_sq[SqIndexWidth-1:0], done_exception, done_cause);
+      exposer_cycle = cycle;
+      step();
+    end else begin
+      while (!sta_issue_ready || !std_issue_ready) step();
+      sta_issue_valid = 1'b1;
+      sta_issue_sq_index = older_sq[SqIndexWidth-1:0];
+      sta_issue_base = addr + 64'h100;
+      std_issue_valid = 1'b1;
+      std_issue_sq_index = older_sq[SqIndexWidth-1:0];
+      std_issue_data = 64'h8000_0000_0000_0000;
+      step();
+      sta_issue_valid = 1'b0;
+      std_issue_valid = 1'b0;
+      wait_store_done(older_sq[SqIndexWidth-1:0], done_exception, done_cause);
+      wait_writeback(older_lq[LqIndexWidth-1:0], 1'b1, data, exception, cause, tval);
+      exposer_cycle = cycle - 1;
+      check("acquire amo old value", data, shadow_read(addr + 64'h100));
+      shadow_write(addr + 64'h100, data | 64'h8000_0000_0000_0000, 8);
+    end
+
+    // The younger load is named no later than the completion
+    named = 1'b0;
+    foreach (flush_requests[i]) begin
+      if (flush_requests[i].rob_id == young_rob && !flush_requests[i].younger_only &&
+          flush_requests[i].cycle <= exposer_cycle)
+        named = 1'b1;
+    end
+    check($sformatf("%s names the marked younger load", kind.name()), 64'(named), 64'd1);
+
+    // Commit the older operation, flush the younger load and run it again
+    if (kind == EXPOSER_LOAD) commit(1'b1, 1'b0);
+    else if (kind == EXPOSER_FENCE) commit(1'b0, 1'b1);
+    else commit(1'b1, 1'b1);
+    oldest_rob_id = young_rob;
+    flush_from(young_lq, young_sq);
+    hold_oldest = 1'b0;
+    rob = young_rob;
+    load_check(addr, SIZE_DOUBLE);
+  endtask
+
   localparam logic [63:0] Base = 64'h0000_0000_0040_0000;
 
   initial begin
@@ -756,6 +883,12 @@ module flg_amo_tb;
     lr_check(Base + 64'h42000, SIZE_DOUBLE);
     sc_check(Base + 64'h42000, SIZE_DOUBLE, 64'h7171, 1'b1);
     load_check(Base + 64'h42000, SIZE_DOUBLE);
+
+    // Coherent read-read order
+    $display("phase read-read order");
+    read_read(EXPOSER_LOAD, Base + 64'h60000);
+    read_read(EXPOSER_FENCE, Base + 64'h61000);
+    read_read(EXPOSER_AMO, Base + 64'h62000);
 
     // Evicting the reserved line after its window clears the reservation
     $display("phase eviction");
