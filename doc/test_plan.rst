@@ -73,6 +73,15 @@ Unit suites
        every line-state write, and the final memory.
    * - ``l2_model``
      - The L2 model with two behavioral L1s, including each forbidden message.
+   * - ``unit_amo``
+     - The whole block at the minimum sizes with the L2 model and a directed
+       core that runs one operation at a time: every AMO operation on words and
+       doublewords against a reference, LR and SC pairs and SCs without a
+       reservation, a younger load of an AMO's address, every fault of the
+       atomics table, a snoop held by the lock-out window and the same snoop
+       with no window, LR spinning against the other agent's store, read-read
+       order exposed by an older load, a fence and an acquire AMO, and the
+       eviction of a reserved line.
 
 Planned tests for parts not built
 ---------------------------------
@@ -83,18 +92,20 @@ Planned tests for parts not built
 
    * - Test
      - What it must show
-   * - LR spin against a store
+   * - LR spin against a store on two harts
      - Hart A spins on lr.w and a branch back while hart B releases the lock
        with a store. B's store completes within a bound and A then sees the lock
-       free.
-   * - SC and AMO forwarding
-     - A younger load of the address of an SC that fails, or of an AMO, returns
-       the memory value and never the operand.
+       free. ``unit_amo`` runs the single-hart form against the L2 model's
+       second agent.
+   * - SC forwarding
+     - A younger load of the address of an SC that fails returns the memory
+       value and never the operand. ``unit_amo`` runs the AMO form.
    * - Two-hart litmus tests
      - Message passing with fences, CoRR, store buffering with fences, LR/SC,
        the two-hart epoch case and spin-on-flag under a cycle watchdog.
    * - Misaligned and uncached accesses
      - Splits across lines and pages with the second half faulting, and I/O in
        order at commit.
-   * - An invalidation between a load's data and its commit
-     - A younger same-address load already done is replayed.
+   * - An invalidation between a load's data and its commit, at the top level
+     - A younger same-address load already done is replayed. ``unit_amo`` runs
+       it with a directed core.

@@ -424,8 +424,8 @@ module flg_amo
     if (wb_fire) done_index_q <= op_pos[LqIndexWidth-1:0];
   end
 
-  assign atomic.done_valid = done_q && !rst;
-  assign atomic.done_index = done_index_q;
+  assign atomic.done_valid   = done_q && !rst;
+  assign atomic.done_index   = done_index_q;
 
   // An acquire exposes younger loads until it completes, which is the writeback cycle. An LR
   // reads like an older load of its address, and younger loads of it may have completed, so

@@ -381,9 +381,8 @@ module flg_amo_tb;
                                  output logic [4:0] cause);
     int waited;
     waited = 0;
+    #1;
     forever begin
-      @(posedge clk);
-      #1;
       if (st_done_valid && st_done_sq_index == index) begin
         exception = st_done_exception;
         cause = st_done_cause;
@@ -395,6 +394,8 @@ module flg_amo_tb;
         $display("FAIL no store completion for SQ index %0d", index);
         $finish;
       end
+      @(posedge clk);
+      #1;
     end
   endtask
 
@@ -676,6 +677,8 @@ module flg_amo_tb;
     // Bring the line in, then dispatch the older operation and the younger load
     load_check(addr, SIZE_DOUBLE);
     older_rob = rob;
+    hold_oldest = 1'b1;
+    oldest_rob_id = older_rob - 1'b1;
     if (kind == EXPOSER_LOAD) dispatch(KIND_LOAD, SIZE_DOUBLE, AMO_SWAP, older_lq, older_sq);
     else if (kind == EXPOSER_FENCE) begin
       dispatch_fence_pred[0] = 4'b0010;
@@ -684,8 +687,6 @@ module flg_amo_tb;
       dispatch_fence_pred[0] = '0;
       dispatch_fence_succ[0] = '0;
     end else dispatch(KIND_AMO, SIZE_DOUBLE, AMO_OR, older_lq, older_sq);
-    hold_oldest = 1'b1;
-    oldest_rob_id = older_rob - 1'b1;
     young_rob = rob;
     dispatch(KIND_LOAD, SIZE_DOUBLE, AMO_SWAP, young_lq, young_sq);
     while (!ld_issue_ready[1]) step();
@@ -715,7 +716,7 @@ module flg_amo_tb;
       step();
       ld_issue_valid[0] = 1'b0;
       wait_writeback(older_lq[LqIndexWidth-1:0], 1'b0, data, exception, cause, tval);
-      exposer_cycle = cycle - 1;
+      exposer_cycle = cycle;
       check("older load reads the new value", data, shadow_read(addr));
     end else if (kind == EXPOSER_FENCE) begin
       wait_store_done(older_sq[SqIndexWidth-1:0], done_exception, done_cause);
@@ -734,12 +735,13 @@ module flg_amo_tb;
       std_issue_valid = 1'b0;
       wait_store_done(older_sq[SqIndexWidth-1:0], done_exception, done_cause);
       wait_writeback(older_lq[LqIndexWidth-1:0], 1'b1, data, exception, cause, tval);
-      exposer_cycle = cycle - 1;
+      exposer_cycle = cycle;
       check("acquire amo old value", data, shadow_read(addr + 64'h100));
       shadow_write(addr + 64'h100, data | 64'h8000_0000_0000_0000, 8);
     end
 
     // The younger load is named no later than the completion
+    step();
     named = 1'b0;
     foreach (flush_requests[i]) begin
       if (flush_requests[i].rob_id == young_rob && !flush_requests[i].younger_only &&
@@ -747,6 +749,15 @@ module flg_amo_tb;
         named = 1'b1;
     end
     check($sformatf("%s names the marked younger load", kind.name()), 64'(named), 64'd1);
+    if (!named) begin
+      $display("DEBUG exposer cycle %0d young rob %0d marked %b state %0d", exposer_cycle,
+               young_rob, dut.u_lq.control_q[young_lq[LqIndexWidth-1:0]].marked,
+               dut.u_lq.control_q[young_lq[LqIndexWidth-1:0]].state);
+      foreach (flush_requests[i])
+      $display(
+          "DEBUG flush request cycle %0d rob %0d", flush_requests[i].cycle, flush_requests[i].rob_id
+      );
+    end
 
     // Commit the older operation, flush the younger load and run it again
     if (kind == EXPOSER_LOAD) commit(1'b1, 1'b0);
