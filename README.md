@@ -55,6 +55,11 @@ C header [sw/flg_lsu_regs.h](sw/flg_lsu_regs.h).
 - L1 data cache with single-way reads through a 16-bit partial-tag way
   predictor, a one-cycle way mispredict, pseudo-LRU replacement, alias probes
   and the 32-bit-lane data layout.
+- LR, SC and AMO at the L1 with a line reservation and a lock-out window from
+  `lsuctrl.LOCKOUT`, the nine AMO operations on words and doublewords, and the
+  faults of the atomics table. Loads whose line is invalidated or evicted before
+  commit are marked and re-executed when an older load, a fence with R after it,
+  an acquire atomic or an LR completes.
 - Miss handling with line-tracking MSHRs, secondary-miss merging, direct MSHR
   hand-over, dirty writebacks, a fill buffer, in-order snoops and held grant
   acknowledgements with a 64-cycle bound.
@@ -107,19 +112,24 @@ The tools are those of the machine image: Verilator 5.052, slang, Yosys with
 Features not built yet. The ports exist at their final widths and are held
 idle or documented as unused:
 
-- Atomics (LR, SC, AMO) are not built. The core must not dispatch them, and
-  `ctrl_lockout_window` and `dispatch_amo_op` are unused. The forwarding rule
-  that SC and AMO entries never forward is built.
+- Atomics run only in the directed atomics unit suite (`unit_amo`). The
+  top-level behavioral core and reference model do not dispatch them yet, and
+  no two-hart run exists.
 - The misaligned split path is not built. An access that crosses an 8-byte
   boundary raises an address-misaligned exception instead of being split.
-- The uncached and I/O path and the PMA table are not built. Every access is
-  treated as cacheable memory, and `creq_mask` is always zero.
+- The uncached and I/O path and the PMA table are not built. Every load and
+  store is treated as cacheable memory, and `creq_mask` is always zero. Only
+  LR, SC and AMO check the PMA map, through a minimal class lookup
+  (`flg_amo_pma`).
 - The PMP check is not built. The PMP registers are stored and read back, and
   no access is checked against them.
 - The memory dependence predictor (SSIT and LFST) is not built.
   `lsuctrl.MDP_CLEAR` and `lsuctrl.MDP_EN` have no effect.
-- Loads are not marked when their line is invalidated or evicted before commit,
-  so read-read order between two harts (CoRR) is not enforced yet.
+- Invalidation marks and the read-read order flushes run only in `unit_amo` and
+  in the single-hart top-level tests, which meet them only through evictions.
+  An LR completion names the oldest marked load whatever its address, and a
+  downgrade of an owned line marks loads as an invalidation does, so both can
+  cause re-executions that the rule does not need.
 - The address filters of the load queue and the store queue are not built.
   Every snoop and store address makes a full search, so the target of full
   searches on at most 25% of snoops is not met.
