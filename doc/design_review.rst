@@ -171,8 +171,9 @@ does not pass yet. Every test named below is run by ``make test``.
        the atomic has completed, then replays and reads the L1.
      - Passes: the atomics unit suite (``dv/unit/amo``, phase ``younger
        load``), in which a younger load of an AMO's doubleword issues after the
-       AMO's address and data. It does not write back before the AMO, and it
-       returns the AMO's result. The SC case is not run
+       AMO's address and data, or after a failing SC's. It does not write
+       back before the atomic, and it returns the AMO's result or the memory
+       value, never the operand
    * - 16
      - SFENCE.VMA invalidates the DTLB and then forwards the fence to the L2 TLB.
        A younger load misses meanwhile and the L2 TLB answers from its stale

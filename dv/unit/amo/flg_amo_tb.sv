@@ -587,9 +587,11 @@ module flg_amo_tb;
     repeat (count) step();
   endtask
 
-  // A younger load of an AMO's address waits for the AMO, then reads its result. The AMO is
-  // held back (the core shows an older ROB id as oldest) until the load has had its chance.
-  task automatic amo_then_load(input logic [63:0] addr, input logic [63:0] value);
+  // A younger load of an AMO's or SC's address waits for it, then reads the L1, never the
+  // operand. The atomic is held back (the core shows an older ROB id as oldest) until the load
+  // has had its chance.
+  task automatic amo_then_load(input mem_kind_e kind, input logic [63:0] addr,
+                               input logic [63:0] value);
     logic [LqIndexWidth:0] amo_lq;
     logic [SqIndexWidth:0] amo_sq;
     logic [LqIndexWidth:0] load_lq;
@@ -605,9 +607,9 @@ module flg_amo_tb;
     bit early;
     old = shadow_read(addr);
     amo_rob = rob;
-    dispatch(KIND_AMO, SIZE_DOUBLE, AMO_ADD, amo_lq, amo_sq);
-    hold_oldest   = 1'b1;
+    hold_oldest = 1'b1;
     oldest_rob_id = amo_rob - 1'b1;
+    dispatch(kind, SIZE_DOUBLE, AMO_ADD, amo_lq, amo_sq);
     dispatch(KIND_LOAD, SIZE_DOUBLE, AMO_SWAP, load_lq, load_sq);
     while (!sta_issue_ready || !std_issue_ready) step();
     sta_issue_valid = 1'b1;
@@ -638,8 +640,12 @@ module flg_amo_tb;
     step();
     oldest_rob_id = amo_rob;
     wait_writeback(amo_lq[LqIndexWidth-1:0], 1'b1, data, exception, cause, tval);
-    check("amo ahead of a younger load", {exception, data}, {1'b0, old});
-    shadow_write(addr, old + value, 8);
+    if (kind == KIND_SC) begin
+      check("failing sc ahead of a younger load", {exception, data}, {1'b0, SC_FAIL_CODE});
+    end else begin
+      check("amo ahead of a younger load", {exception, data}, {1'b0, old});
+      shadow_write(addr, old + value, 8);
+    end
     commit(1'b1, 1'b1);
     oldest_rob_id = amo_rob + 1'b1;
     hold_oldest   = 1'b0;
@@ -831,9 +837,12 @@ module flg_amo_tb;
 
     // A younger load of the same doubleword never takes the AMO operand
     $display("phase younger load");
-    amo_then_load(Base + 64'h18000, 64'h0000_0100_0000_0001);
+    amo_then_load(KIND_AMO, Base + 64'h18000, 64'h0000_0100_0000_0001);
     load_check(Base + 64'h18040, SIZE_DOUBLE);
-    amo_then_load(Base + 64'h18040, 64'h0000_0000_0000_0003);
+    amo_then_load(KIND_AMO, Base + 64'h18040, 64'h0000_0000_0000_0003);
+    amo_then_load(KIND_SC, Base + 64'h18080, 64'h0000_0000_dead_0003);
+    load_check(Base + 64'h180c0, SIZE_DOUBLE);
+    amo_then_load(KIND_SC, Base + 64'h180c0, 64'h0000_0000_dead_0004);
 
     // Faults of atomics
     $display("phase faults");
