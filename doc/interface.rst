@@ -1296,8 +1296,14 @@ Where requests meet
      - Not allowed (the core never does it)
    * - A snoop to the reserved line while the lock-out window is open
      - The snoop waits until the window closes, then is answered before another window can open
-   * - A snoop to the line of an AMO or SC between its read and its write
+   * - A snoop to the line of an atomic between the tag probe that finds the line in E or M and its write (its writeback for an LR)
      - The snoop waits for the write
+   * - An LR or AMO that can start while a snoop turned away by a held line waits
+     - The LR or AMO waits until that snoop has been answered. An SC does not wait
+   * - An invalidation or eviction of a line in the same cycle as a load of that line in the DATA or WB stage
+     - The load is marked if it completes with data read before the invalidation, and misses if it reads after it
+   * - A loss of a line, a store-buffer entry owning it, a pending fill of it and the reservation in one cycle
+     - One broadcast of the loss reaches every queue in the same cycle: the store buffer drops ownership, the MSHR marks its probe answer stale, the reservation clears and the LQ marks its loads a cycle later
    * - An invalidation of a line that a completed, uncommitted load read, while an older load to an overlapping byte has not completed
      - The younger load is flushed (flush request) and re-executes
    * - An I/O load and an older store in the store buffer
