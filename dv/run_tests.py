@@ -17,6 +17,8 @@ DESIGN_LIST = ROOT / "rtl" / "flg_lsu_sim.f"
 BENCH_LIST = ROOT / "dv" / "tb" / "flg_tb.f"
 TEST_LIST = ROOT / "dv" / "tests" / "cases" / "top_tests.txt"
 KNOWN_FAILURES = ROOT / "dv" / "tests" / "known_failures.txt"
+MULTI_HART_BENCH_LIST = ROOT / "dv" / "tb" / "flg_tb_mh.f"
+MULTI_HART_TEST_LIST = ROOT / "dv" / "tests" / "cases" / "mh_tests.txt"
 BUILD_ROOT = ROOT / "build" / "vtop"
 UNIT_SUITES = [
     ("unit_l1", ROOT / "dv" / "unit" / "l1" / "run.sh"),
@@ -27,7 +29,16 @@ CONFIGS = {
     "default": {"LQ_ENTRIES": 72, "SQ_ENTRIES": 48, "MSHR_COUNT": 16, "L1_WAYS": 8},
     "min": {"LQ_ENTRIES": 32, "SQ_ENTRIES": 24, "MSHR_COUNT": 4, "L1_WAYS": 4},
     "max": {"LQ_ENTRIES": 96, "SQ_ENTRIES": 64, "MSHR_COUNT": 16, "L1_WAYS": 8},
+    "harts4": {"NUM_HARTS": 4, "LQ_ENTRIES": 72, "SQ_ENTRIES": 48, "MSHR_COUNT": 16, "L1_WAYS": 8},
 }
+
+# The multi-hart top compiles its fast path with -O1, because its litmus loops run long enough
+# that simulation speed (about nine times that of -O0) outweighs the longer compile
+MULTI_HART_CONFIGS = {"harts4"}
+MULTI_HART_FLAGS = [
+    "--top-module", "flg_tb_mh_top",
+    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1",
+]
 
 VERILATOR_FLAGS = [
     "--binary",
@@ -87,14 +98,30 @@ def list_sources(file_list):
     return sources
 
 
+def multi_hart_command(command):
+    """Swap the single-hart top and its compile options for the multi-hart ones."""
+    result = []
+    skip = 0
+    for part in command:
+        if skip:
+            skip -= 1
+            continue
+        if part in ("--top-module", "-MAKEFLAGS"):
+            skip = 1
+            continue
+        result.append(part)
+    return result + MULTI_HART_FLAGS
+
+
 def build(config, jobs, design_list):
     """Build one configuration and return (binary or None, message)."""
     directory = BUILD_ROOT / config
-    binary = directory / "Vflg_tb_top"
+    binary = directory / ("Vflg_tb_mh_top" if config in MULTI_HART_CONFIGS else "Vflg_tb_top")
     log = directory / "build.log"
     if not design_list.exists():
         return None, f"{design_list} is missing"
-    sources = [design_list] + list_sources(design_list) + list_sources(BENCH_LIST) + [Path(__file__)]
+    bench_list = MULTI_HART_BENCH_LIST if config in MULTI_HART_CONFIGS else BENCH_LIST
+    sources = [design_list] + list_sources(design_list) + list_sources(bench_list) + [Path(__file__)]
     # The stamp names the file list and the newest source seen when the build started
     newest = max((source.stat().st_mtime for source in sources if source.exists()), default=0)
     stamp = directory / "sources.stamp"
@@ -103,8 +130,10 @@ def build(config, jobs, design_list):
         return binary, "up to date"
     directory.mkdir(parents=True, exist_ok=True)
     command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "-Mdir", str(directory)]
+    if config in MULTI_HART_CONFIGS:
+        command = multi_hart_command(command)
     command += [f"-G{name}={value}" for name, value in CONFIGS[config].items()]
-    command += ["-f", str(design_list), "-f", str(BENCH_LIST.relative_to(ROOT))]
+    command += ["-f", str(design_list), "-f", str(bench_list.relative_to(ROOT))]
     stamp.unlink(missing_ok=True)
     start = time.time()
     with open(log, "w") as output:
@@ -172,7 +201,7 @@ def main():
     args = parser.parse_args()
     BUILD_ROOT = args.build_root
 
-    tests = read_test_list(TEST_LIST)
+    tests = read_test_list(TEST_LIST) + read_test_list(MULTI_HART_TEST_LIST)
     if args.only:
         tests = [test for test in tests if re.search(args.only, test["name"])]
     known = read_known_failures(KNOWN_FAILURES)

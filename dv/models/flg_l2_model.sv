@@ -120,6 +120,13 @@ module flg_l2_model
     line_data_t            data;
   } agent_write_t;
 
+  typedef struct packed {
+    logic [63:0]          cycle;
+    logic [HartWidth-1:0] hart;
+    line_t                line;
+    line_data_t           data;
+  } owner_write_t;
+
   // Knobs, written by tests before or during a run
   int                               latency = LATENCY;
   int                               creq_stall_percent = 0;
@@ -144,6 +151,7 @@ module flg_l2_model
   int                               snoops_sent = 0;
   int                               uncached_served = 0;
   agent_write_t                     agent_log                         [          $];
+  owner_write_t                     owner_log                         [          $];
   logic         [LINE_ADDR_WIDTH:0] agent_requests                    [          $];
 
   // Memory and directory
@@ -249,6 +257,16 @@ module flg_l2_model
     line_data_t contents;
     contents = read_line(addr[PA_WIDTH-1:LINE_OFFSET_WIDTH]);
     return contents[int'(addr[LINE_OFFSET_WIDTH-1:3])*WORD_WIDTH+:WORD_WIDTH];
+  endfunction
+
+  // Record memory written with an owner's data, in the order the L2 serialized it
+  function automatic void log_owner_write(input int hart, input line_t line);
+    owner_write_t change;
+    change.cycle = cycle;
+    change.hart = hart[HartWidth-1:0];
+    change.line = line;
+    change.data = memory[line];
+    owner_log.push_back(change);
   endfunction
 
   function automatic int agent_log_size();
@@ -433,6 +451,7 @@ module flg_l2_model
         entry = lookup(line);
         if (entry.owned && int'(entry.owner) == hart) begin
           memory[line] = request.data;
+          log_owner_write(hart, line);
           entry.owned = 1'b0;
           directory[line] = entry;
           puts_served++;
@@ -609,6 +628,7 @@ module flg_l2_model
           // Keep data only from the owner, because a writeback entry answers every snoop with data
           if (head.owner) begin
             memory[head.line] = {srsp_data[hart], srsp_first[hart]};
+            log_owner_write(hart, head.line);
             put_permitted[key(hart, head.line)] = 1'b1;
             writeback_answers[key(hart, head.line)] = 1'b1;
           end
