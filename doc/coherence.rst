@@ -587,7 +587,11 @@ it from every directory entry.
 
 Every agent write is appended to ``agent_log`` with its cycle, line, byte mask
 and the new line data, so a reference model can follow memory changes made
-outside the block. ``+seed=N`` sets the random seed.
+outside the block. Every time memory takes a line from its owner, with a
+snoop response or a PutM, the line is appended to ``owner_log`` with its cycle
+and the owner's number. The order of that log is the L2's serialization of the
+line, from which the multi-hart tests rebuild the coherence order of every
+location. ``+seed=N`` sets the random seed.
 
 The checker reports each forbidden message with ``$error`` and counts it in
 ``protocol_errors``, which every test must read. Run the simulation with

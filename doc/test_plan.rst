@@ -57,6 +57,143 @@ Top-level tests
        on the streaming workload (target at least 14), and replays per load
        behind a slow store. A figure never decides a test result.
 
+Multi-hart tests
+----------------
+
+The multi-hart top (``dv/tb/flg_tb_mh_top.sv``) instantiates four copies of the
+block, each with its own behavioral core and L2 TLB model, around one shared L2
+model. Every channel of the L2 model has random stalls and gaps, and the snoop
+response channel of each hart is closed now and then for up to 8 cycles. A test
+uses one to four of the harts. The list is ``dv/tests/cases/mh_tests.txt``, and
+every test also fails on a protocol error flagged by the L2 model, an L2 TLB
+port error, or a core check (a writeback or completion that does not match an
+operation in flight, a wrong tail, a result on the wrong port).
+
+A litmus test is a case file in ``dv/tests/cases/litmus/``. The file names its
+harts and locations, gives each hart a short program, and lists the allowed
+outcomes, written from the RVWMO rules. Each iteration puts every location in a
+fresh line, re-initialized through the L2 (the line is first taken from every
+L1), loads some locations into some harts' L1s, then starts every hart after a
+random skew. Every program ends with an implicit ``fence rw,rw``, after which
+hart 0 reads the final value of every location. Nothing else is reset between
+iterations. The test prints the count of each outcome, so you can see whether
+the relaxed outcomes appear, and fails on any outcome outside the allowed set
+or when an iteration does not finish within the file's cycle watchdog.
+
+.. list-table:: Litmus file keywords
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Keyword
+     - Meaning
+   * - ``litmus``, ``harts``, ``locations``, ``init``
+     - Name, hart count, location names (initial value 0 unless ``init``)
+   * - ``hart N`` then instructions
+     - The program of hart N: ``ld``/``lw``/``lwu``/``lh``/``lb``,
+       ``sd``/``sw``/``sh``/``sb``, ``fence PRED SUCC``, ``fence.tso``,
+       ``lr.{w,d}``, ``sc.{w,d}``, the nine AMOs with ``.aq``/``.rl``,
+       ``bnez``/``beqz`` to a ``label:``, and ``repeat N`` ... ``end``
+   * - Instruction options
+     - ``addr=rN`` (address dependency), ``data=rN`` (data dependency),
+       ``pipe=N``, ``delay=N`` (extra cycles before issue); a branch is
+       predicted taken unless marked ``nottaken``
+   * - ``observe``, ``allow``
+     - Observed registers (``hart:rN``) and final location values, and each
+       allowed outcome, with ``*`` for any value
+   * - ``iterations``, ``skew``, ``warm``, ``watchdog``, ``latency``, ``sweep H MIN MAX``
+     - Iteration count, maximum start skew, percentage of locations loaded
+       before the start, cycle limit per iteration, L2 latency range, and a
+       start delay of hart H that steps from MIN to MAX over the iterations
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Test
+     - What it covers
+     - Pass criterion
+   * - ``litmus_mp_plain``, ``litmus_sb_plain``, ``litmus_lb_plain``, ``litmus_two_plus_two_w``
+     - Message passing, store buffering, load buffering and 2+2W without
+       ordering, to show which relaxed outcomes the block produces
+     - Every value one that was written (all four outcomes allowed)
+   * - ``litmus_mp_fence_rw``, ``litmus_mp_fence_ww_rr``
+     - Message passing with FENCE RW,RW, and with FENCE W,W in the writer and
+       FENCE R,R in the reader
+     - Flag seen but data missed never occurs
+   * - ``litmus_mp_rel_acq``
+     - Message passing with ``amoswap.d.rl`` and ``amoor.d.aq``
+     - As above
+   * - ``litmus_corr``, ``litmus_corr_inval``
+     - Two loads of one address, the older held back; in the second, an
+       invalidation swept across two completed loads that an older miss keeps
+       from committing
+     - The younger load never reads an older value than the older load
+   * - ``litmus_sb_fence``
+     - Store buffering with FENCE RW,RW
+     - Both loads reading 0 never occurs
+   * - ``litmus_lb_data``
+     - Load buffering with a data dependency to each store
+     - Both loads reading 1 never occurs
+   * - ``litmus_fence_epoch_ww``, ``litmus_fence_epoch_tso``
+     - ``sd A; fence w,w; sd B`` against ``sd B; fence w,w; sd A``, and the
+       same with FENCE.TSO
+     - Final A=1, B=3 never occurs, every iteration within 5,000 cycles
+   * - ``litmus_wrc_fence``
+     - Write-to-read causality on three harts with FENCE RW,RW
+     - The forbidden WRC outcome never occurs
+   * - ``litmus_iriw_fence``
+     - Independent reads of independent writes on four harts with FENCE R,R
+     - The two readers never disagree on the order of the writes
+   * - ``litmus_load_spin``
+     - A spin on a flag with plain loads on both pipes while the other hart's
+       store to the flag waits for its invalidation
+     - The spin ends and reads the data, within 4,000 cycles
+   * - ``litmus_lr_spin``
+     - A spin on ``lr.d`` against another hart's unlocking store, then SC
+     - The spin ends within 4,000 cycles. The worst snoop answer to the lock
+       line is printed and is at most ``LOCKOUT`` plus 8 cycles longer than the
+       worst ordinary snoop answer
+   * - ``litmus_sc_snoop_sweep``
+     - Another hart's store to the reserved line, swept across every cycle of
+       an LR/SC sequence
+     - Only the four atomic outcomes occur (the store is never lost or split
+       the pair)
+   * - ``litmus_lrsc_counter``, ``litmus_amo_counter``
+     - Four harts increment one counter with LR/SC retry loops, and with
+       doubleword and word AMOs
+     - The final count is exact
+   * - ``coherence_2h``, ``coherence_4h``, ``coherence_4h_amo``
+     - Random loads, stores, fences (and AMO swaps) of doublewords on a few
+       shared lines from two and four harts, every store with a value unique to
+       its location
+     - Every load reads a value written to its location or the initial value.
+       Two loads of one hart to one location never read in the reverse of the
+       coherence order, which is rebuilt from the L2 model's record of the data
+       it took from each owner. A load never reads a value older than its own
+       hart's earlier store, and a store is never ordered before a value its
+       hart read earlier
+   * - ``atomics_random``
+     - Single-hart LR.W/D, SC.W/D, every AMO in both widths with random aq and
+       rl, SC without a reservation, stores between LR and SC, and loads right
+       behind SC and AMO
+     - Every result equals the reference model's (A extension and the
+       reservation rules of the specification), and so does the final memory
+   * - ``atomic_faults``
+     - Misaligned atomics, atomics to a read-only page, a page with D clear, an
+       unmapped page, non-cacheable memory, I/O, and a line whose GetM gets an
+       error response
+     - Cause and tval as the specification's table, and the hart goes on
+   * - ``sc_evict``
+     - An SC whose dirty reserved line is evicted by 16 conflicting fills after
+       the lock-out window
+     - The SC fails when a PutM or snoop of the line came before it, and the
+       scenario must see at least one such eviction
+   * - ``amo_full_sb``
+     - An aq AMO (rl in two of three rounds) behind 20 committed stores to
+       missing lines, more than the store buffer holds
+     - The AMO's GetM follows the grants of every older store's line, and
+       results and memory match the reference model
+
 Unit suites
 -----------
 
@@ -83,18 +220,7 @@ Planned tests for parts not built
 
    * - Test
      - What it must show
-   * - LR spin against a store
-     - Hart A spins on lr.w and a branch back while hart B releases the lock
-       with a store. B's store completes within a bound and A then sees the lock
-       free.
-   * - SC and AMO forwarding
-     - A younger load of the address of an SC that fails, or of an AMO, returns
-       the memory value and never the operand.
-   * - Two-hart litmus tests
-     - Message passing with fences, CoRR, store buffering with fences, LR/SC,
-       the two-hart epoch case and spin-on-flag under a cycle watchdog.
    * - Misaligned and uncached accesses
      - Splits across lines and pages with the second half faulting, and I/O in
        order at commit.
-   * - An invalidation between a load's data and its commit
-     - A younger same-address load already done is replayed.
+

@@ -263,9 +263,9 @@ module flg_l2_model
   function automatic void log_owner_write(input int hart, input line_t line);
     owner_write_t change;
     change.cycle = cycle;
-    change.hart = hart[HartWidth-1:0];
-    change.line = line;
-    change.data = memory[line];
+    change.hart  = hart[HartWidth-1:0];
+    change.line  = line;
+    change.data  = memory[line];
     owner_log.push_back(change);
   endfunction
 

@@ -111,6 +111,10 @@ module flg_tb_mh_core
     bit done;
     longint done_cycle;
     bit completed;
+    longint completed_cycle;
+    bit completion_fault;
+    logic [CAUSE_WIDTH-1:0] completion_cause;
+    logic [XLEN-1:0] completion_tval;
     bit fault;
     logic [CAUSE_WIDTH-1:0] cause;
     logic [XLEN-1:0] tval;
@@ -184,6 +188,33 @@ module flg_tb_mh_core
     mh.error(text);
   endfunction
 
+  // An SC or AMO has finished once both its completion and its writeback have arrived
+  function automatic bit finished(int slot);
+    if (!rob[slot].done || rob[slot].done_cycle >= cycle) return 1'b0;
+    if (!(rob[slot].op.kind inside {KIND_SC, KIND_AMO})) return 1'b1;
+    return rob[slot].completed && rob[slot].completed_cycle < cycle;
+  endfunction
+
+  // Check that the completion and the writeback of an SC or AMO report the same fault
+  function automatic void check_atomic_fault(int slot);
+    if (!(rob[slot].op.kind inside {KIND_SC, KIND_AMO})) return;
+    if (rob[slot].completion_fault != rob[slot].fault ||
+        (rob[slot].fault && (rob[slot].completion_cause != rob[slot].cause ||
+                             rob[slot].completion_tval != rob[slot].tval)))
+      error($sformatf(
+            "%s completed with fault %0d cause %0d tval %h but wrote back fault %0d cause %0d tval %h",
+            describe(
+                slot
+            ),
+            rob[slot].completion_fault,
+            rob[slot].completion_cause,
+            rob[slot].completion_tval,
+            rob[slot].fault,
+            rob[slot].cause,
+            rob[slot].tval
+            ));
+  endfunction
+
   // Value of a register as the operation at slot sees it, when known
   function automatic bit register_value(int slot, int index, output logic [XLEN-1:0] value);
     value = '0;
@@ -244,8 +275,8 @@ module flg_tb_mh_core
       if (!wb_valid[p]) continue;
       slot = find_rob(wb_rob_id[p]);
       if (slot < 0) begin
-        error($sformatf("hart %0d pipe %0d writeback for rob %0d, not in flight", HART, p,
-                        wb_rob_id[p]));
+        error($sformatf(
+              "hart %0d pipe %0d writeback for rob %0d, not in flight", HART, p, wb_rob_id[p]));
         continue;
       end
       if (!takes_lq(rob[slot].op.kind)) error($sformatf("writeback for %s", describe(slot)));
@@ -275,14 +306,13 @@ module flg_tb_mh_core
         if (int'(st_done_sq_index) != rob[slot].sq_pos % (1 << SqIndexWidth))
           error($sformatf("completion SQ index %0d for %s", st_done_sq_index, describe(slot)));
         rob[slot].completed = 1'b1;
+        rob[slot].completed_cycle = cycle;
+        rob[slot].completion_fault = st_done_exception;
+        rob[slot].completion_cause = st_done_cause;
+        rob[slot].completion_tval = st_done_tval;
         if (rob[slot].op.kind inside {KIND_SC, KIND_AMO}) begin
-          if (st_done_exception && !rob[slot].done) begin
-            rob[slot].done = 1'b1;
-            rob[slot].done_cycle = cycle;
-            rob[slot].fault = 1'b1;
-            rob[slot].cause = st_done_cause;
-            rob[slot].tval = st_done_tval;
-          end
+          if (rob[slot].done)
+            error($sformatf("completion after the writeback of %s", describe(slot)));
         end else begin
           rob[slot].done = 1'b1;
           rob[slot].done_cycle = cycle;
@@ -301,10 +331,10 @@ module flg_tb_mh_core
               ));
       else begin
         if (flush_req_younger_only || rob[slot].op.kind != KIND_LOAD)
-          error($sformatf("flush request for %s, younger only %0d", describe(slot),
-                          flush_req_younger_only));
-        flush_requests.push_back('{rob_id: flush_req_rob_id, answer_cycle: cycle + longint'(urange
-                                 (1, 4))});
+          error($sformatf(
+                "flush request for %s, younger only %0d", describe(slot), flush_req_younger_only));
+        flush_requests.push_back('{rob_id: flush_req_rob_id,
+                                 answer_cycle: cycle + longint'(urange(1, 4))});
         ctl.flush_requests++;
       end
     end
@@ -317,7 +347,7 @@ module flg_tb_mh_core
     logic [ROB_ID_WIDTH-1:0] first_id;
     lq_restore = lq_expect;
     sq_restore = sq_expect;
-    first_id = next_rob_id;
+    first_id   = next_rob_id;
     for (int i = rob.size() - 1; i >= slot; i--) begin
       if (rob[i].has_lq) lq_restore = rob[i].lq_pos;
       if (rob[i].has_sq) sq_restore = rob[i].sq_pos;
@@ -391,7 +421,8 @@ module flg_tb_mh_core
     end
 
     // Trap on a faulting head and go on after it
-    if (rob.size() > 0 && rob[0].done && rob[0].done_cycle < cycle && rob[0].fault) begin
+    if (rob.size() > 0 && !rob[0].op.is_branch && finished(0) && rob[0].fault) begin
+      check_atomic_fault(0);
       report(0);
       ctl.traps++;
       flush_from(0, rob[0].pc + 1);
@@ -433,11 +464,12 @@ module flg_tb_mh_core
       end
       if (rob[0].has_lq && lq_count == 3) break;
       if (rob[0].has_sq && sq_count == 3) break;
-      ready = rob[0].done && rob[0].done_cycle < cycle && !rob[0].fault;
+      ready = finished(0) && !rob[0].fault;
       if (rob[0].op.kind inside {KIND_STORE, KIND_SC, KIND_AMO}) ready &= rob[0].data_issued;
       if (flush_req_valid && flush_req_rob_id == rob[0].rob_id) ready = 1'b0;
       foreach (flush_requests[r]) if (flush_requests[r].rob_id == rob[0].rob_id) ready = 1'b0;
       if (!ready) break;
+      check_atomic_fault(0);
       report(0);
       if (rob[0].op.dest != NO_REGISTER) ctl.registers[rob[0].op.dest] = rob[0].data;
       lq_count += rob[0].has_lq;
@@ -646,8 +678,7 @@ module flg_tb_mh_core
     issue();
 
     // Report an idle core once its code has committed
-    if (ctl.run && cycle >= start_cycle && fetch_pc >= ctl.code.size() && rob.size() == 0)
-    begin
+    if (ctl.run && cycle >= start_cycle && fetch_pc >= ctl.code.size() && rob.size() == 0) begin
       ctl.run  = 1'b0;
       ctl.busy = 1'b0;
     end

@@ -113,7 +113,7 @@ package flg_tb_mh_pkg;
       start_delay = delay;
       generation++;
       busy = 1'b1;
-      run = 1'b1;
+      run  = 1'b1;
     endfunction
   endclass
 
@@ -123,6 +123,7 @@ package flg_tb_mh_pkg;
     string name;
     int harts;
     string locations[$];
+    bit atomic_location[$];
     logic [XLEN-1:0] initial_values[$];
     mh_op_t programs[MAX_HARTS][$];
     string observables[$];
@@ -189,7 +190,8 @@ package flg_tb_mh_pkg;
       value = text.atoi();
       if (text.len() > 9) begin
         value = 0;
-        for (int i = (text[0] == "-" ? 1 : 0); i < text.len(); i++) value = value * 10 + (text[i] - "0");
+        for (int i = (text[0] == "-" ? 1 : 0); i < text.len(); i++)
+        value = value * 10 + (text[i] - "0");
         if (text[0] == "-") value = -value;
       end
       return value;
@@ -216,10 +218,10 @@ package flg_tb_mh_pkg;
       for (int i = 0; i < text.len(); i++) if (text[i] == "+") plus = i;
       if (plus < 0) begin
         op.location = location_index(text);
-        op.offset = 0;
+        op.offset   = 0;
       end else begin
         op.location = location_index(text.substr(0, plus - 1));
-        op.offset = int'(number(text.substr(plus + 1, text.len() - 1)));
+        op.offset   = int'(number(text.substr(plus + 1, text.len() - 1)));
       end
     endfunction
 
@@ -339,7 +341,7 @@ package flg_tb_mh_pkg;
         "fence": begin
           op.kind = KIND_FENCE;
           if (width == "tso") begin
-            op.tso  = 1'b1;
+            op.tso = 1'b1;
             op.pred = 4'b0011;
             op.succ = 4'b0011;
             first_option = 1;
@@ -354,8 +356,8 @@ package flg_tb_mh_pkg;
           if (tokens.size() < 3) fail("lr needs a register and a location");
           op.kind = KIND_LR;
           op.size = width_size(width);
-          op.aq = aq;
-          op.rl = rl;
+          op.aq   = aq;
+          op.rl   = rl;
           op.dest = register_index(tokens[1]);
           parse_address(tokens[2], op);
           first_option = 3;
@@ -364,8 +366,8 @@ package flg_tb_mh_pkg;
           if (tokens.size() < 4) fail("sc needs a register, a location and a value");
           op.kind = KIND_SC;
           op.size = width_size(width);
-          op.aq = aq;
-          op.rl = rl;
+          op.aq   = aq;
+          op.rl   = rl;
           op.dest = register_index(tokens[1]);
           parse_address(tokens[2], op);
           parse_source(tokens[3], op);
@@ -375,18 +377,18 @@ package flg_tb_mh_pkg;
           if (tokens.size() < 4) fail("AMO needs a register, a location and a value");
           op.kind = KIND_AMO;
           op.size = width_size(width);
-          op.aq = aq;
-          op.rl = rl;
+          op.aq   = aq;
+          op.rl   = rl;
           case (base)
             "amoswap": op.amo_op = AMO_SWAP;
-            "amoadd": op.amo_op = AMO_ADD;
-            "amoand": op.amo_op = AMO_AND;
-            "amoor": op.amo_op = AMO_OR;
-            "amoxor": op.amo_op = AMO_XOR;
-            "amomin": op.amo_op = AMO_MIN;
-            "amomax": op.amo_op = AMO_MAX;
+            "amoadd":  op.amo_op = AMO_ADD;
+            "amoand":  op.amo_op = AMO_AND;
+            "amoor":   op.amo_op = AMO_OR;
+            "amoxor":  op.amo_op = AMO_XOR;
+            "amomin":  op.amo_op = AMO_MIN;
+            "amomax":  op.amo_op = AMO_MAX;
             "amominu": op.amo_op = AMO_MINU;
-            default: op.amo_op = AMO_MAXU;
+            default:   op.amo_op = AMO_MAXU;
           endcase
           op.dest = register_index(tokens[1]);
           parse_address(tokens[2], op);
@@ -422,9 +424,9 @@ package flg_tb_mh_pkg;
         key   = tokens[i].substr(0, equals - 1);
         value = tokens[i].substr(equals + 1, tokens[i].len() - 1);
         case (key)
-          "addr": op.address_dependence = register_index(value);
-          "data": op.data_dependence = register_index(value);
-          "pipe": op.pipe = int'(number(value));
+          "addr":  op.address_dependence = register_index(value);
+          "data":  op.data_dependence = register_index(value);
+          "pipe":  op.pipe = int'(number(value));
           "delay": op.delay = int'(number(value));
           default: fail($sformatf("bad option '%s'", tokens[i]));
         endcase
@@ -533,8 +535,10 @@ package flg_tb_mh_pkg;
             harts = int'(number(tokens[1]));
             if (harts < 1 || harts > MAX_HARTS) fail("hart count out of range");
           end
-          "locations": for (int i = 1; i < tokens.size(); i++) begin
+          "locations":
+          for (int i = 1; i < tokens.size(); i++) begin
             locations.push_back(tokens[i]);
+            atomic_location.push_back(1'b0);
             initial_values.push_back('0);
           end
           "init": initial_values[location_index(tokens[1])] = XLEN'(number(tokens[2]));
@@ -586,6 +590,8 @@ package flg_tb_mh_pkg;
         return;
       end
       programs[hart].push_back(parse_op(hart, tokens));
+      if (programs[hart][$].kind inside {KIND_LR, KIND_SC, KIND_AMO} && !programs[hart][$].is_branch)
+        atomic_location[programs[hart][$].location] = 1'b1;
       if (programs[hart][$].is_branch && suffix != "")
         pending_labels[hart][$] = {pending_labels[hart][$], suffix};
     endfunction
@@ -727,23 +733,40 @@ package flg_tb_mh_pkg;
           store_id_t id;
           if (line_of(addresses[location]) != {log[i].line, {LINE_OFFSET_WIDTH{1'b0}}}) continue;
           value = log[i].data[64*int'(addresses[location][5:3])+:64];
-          if (value == initial_values[location] && !(writer.exists(location) &&
-                                                     writer[location].exists(value)))
+          if (value == initial_values[location] && !(writer.exists(
+                  location
+              ) && writer[location].exists(
+                  value
+              )))
             continue;
           if (!writer.exists(location) || !writer[location].exists(value)) begin
-            error($sformatf("L2 received %h for %h, which no committed store wrote", value,
-                            addresses[location]));
+            error(
+                $sformatf(
+                "L2 received %h for %h, which no committed store wrote", value, addresses[location]
+                ));
             continue;
           end
           id = writer[location][value];
+
+          // Another hart's value comes back with the rest of the line, after its writer gave it up
           if (id.hart != log[i].hart) begin
-            error($sformatf("hart %0d wrote back %h to %h, a store of hart %0d", log[i].hart, value,
-                            addresses[location], id.hart));
+            if (placed[location][id.hart] <= id.index)
+              error($sformatf(
+                    "hart %0d wrote back %h to %h before hart %0d, which stored it, did",
+                    log[i].hart,
+                    value,
+                    addresses[location],
+                    id.hart
+                    ));
             continue;
           end
           if (id.index + 1 < placed[location][id.hart]) begin
-            error($sformatf("hart %0d wrote back %h to %h after a later store of its own",
-                            id.hart, value, addresses[location]));
+            error($sformatf(
+                  "hart %0d wrote back %h to %h after a later store of its own",
+                  id.hart,
+                  value,
+                  addresses[location]
+                  ));
             continue;
           end
           while (placed[location][id.hart] <= id.index) begin
@@ -785,8 +808,11 @@ package flg_tb_mh_pkg;
               continue;
             end
             seen = position[location][load.value];
-            if (writer.exists(location) && writer[location].exists(load.value) &&
-                writer[location][load.value].hart != hart)
+            if (writer.exists(
+                    location
+                ) && writer[location].exists(
+                    load.value
+                ) && writer[location][load.value].hart != hart)
               foreign_reads++;
 
             // CoRR: a later load never reads an earlier value
@@ -821,6 +847,7 @@ package flg_tb_mh_pkg;
           foreach (chain[location][hart][i]) begin
             if (!store_after_read[location][hart][i]) continue;
             if (!position[location].exists(read_before_store[location][hart][i])) continue;
+            if (!position[location].exists(chain[location][hart][i])) continue;
             if (position[location][chain[location][hart][i]] <
                 position[location][read_before_store[location][hart][i]])
               error($sformatf(
@@ -864,8 +891,9 @@ package flg_tb_mh_pkg;
       end
       result = check(va, size, !is_lr);
       if (result.fault) return result;
-      if (region_class(result.pa) != PMA_MEMORY ||
-          (result.pa >= ERROR_BASE && result.pa < ERROR_LIMIT)) begin
+      if (region_class(
+              result.pa
+          ) != PMA_MEMORY || (result.pa >= ERROR_BASE && result.pa < ERROR_LIMIT)) begin
         result.fault = 1'b1;
         result.cause = is_lr ? CAUSE_LOAD_ACCESS : CAUSE_STORE_ACCESS;
       end
@@ -956,6 +984,7 @@ package flg_tb_mh_pkg;
     int error_prints;
     longint cycle;
     bit lost_lines[logic [PA_WIDTH-1:0]];
+    bit atomic_lines[logic [PA_WIDTH-1:0]];
     int reference_checks;
     int atomics_checked;
     int lines_lost_before_sc;
@@ -986,10 +1015,12 @@ package flg_tb_mh_pkg;
       // Coherence checker, doublewords of tracked locations only
       if (coherence != null && !item.fault && item.op.size == SIZE_DOUBLE &&
           item.op.kind inside {KIND_LOAD, KIND_STORE, KIND_LR, KIND_SC, KIND_AMO} &&
-          coherence.tracked(physical(item.op.va))) begin
+          coherence.tracked(
+              physical(item.op.va)
+          )) begin
         case (item.op.kind)
-          KIND_LOAD, KIND_LR: coherence.note_load(item.hart, physical(item.op.va), item.result,
-                                                  item.cycle);
+          KIND_LOAD, KIND_LR:
+          coherence.note_load(item.hart, physical(item.op.va), item.result, item.cycle);
           KIND_STORE: coherence.note_store(item.hart, physical(item.op.va), item.store_value);
           KIND_SC:
           if (item.result == '0)

@@ -17,6 +17,7 @@ module flg_tb_mh_top
   localparam int LqCountWidth = $clog2(LQ_ENTRIES + 1);
   localparam int SqCountWidth = $clog2(SQ_ENTRIES + 1);
   localparam int MshrCountWidth = $clog2(MAX_MSHRS + 1);
+  localparam int AtomicHoldLimit = 8;
 
   logic clk;
   logic rst;
@@ -47,200 +48,202 @@ module flg_tb_mh_top
     int max_cycles;
   } mh_knobs_t;
 
-  mh_knobs_t knobs;
+  mh_knobs_t                                         knobs;
 
   // Coherence channels of every hart, as the L2 model takes them
-  logic [NUM_HARTS-1:0]                         l2_rst;
-  logic [NUM_HARTS-1:0]                         l2_creq_valid;
-  logic [NUM_HARTS-1:0]                         l2_creq_ready;
-  logic [NUM_HARTS-1:0][  REQ_OPCODE_WIDTH-1:0] l2_creq_opcode;
-  logic [NUM_HARTS-1:0][      COH_ID_WIDTH-1:0] l2_creq_id;
-  logic [NUM_HARTS-1:0][          PA_WIDTH-1:0] l2_creq_addr;
-  logic [NUM_HARTS-1:0]                         l2_creq_beat;
-  logic [NUM_HARTS-1:0][        BEAT_WIDTH-1:0] l2_creq_data;
-  logic [NUM_HARTS-1:0][        BEAT_BYTES-1:0] l2_creq_mask;
-  logic [NUM_HARTS-1:0]                         l2_cresp_valid;
-  logic [NUM_HARTS-1:0]                         l2_cresp_ready;
-  logic [NUM_HARTS-1:0][ RESP_OPCODE_WIDTH-1:0] l2_cresp_opcode;
-  logic [NUM_HARTS-1:0][      COH_ID_WIDTH-1:0] l2_cresp_id;
-  logic [NUM_HARTS-1:0]                         l2_cresp_beat;
-  logic [NUM_HARTS-1:0][        BEAT_WIDTH-1:0] l2_cresp_data;
-  logic [NUM_HARTS-1:0]                         l2_cresp_error;
-  logic [NUM_HARTS-1:0]                         l2_snp_valid;
-  logic [NUM_HARTS-1:0]                         l2_snp_ready;
-  logic [NUM_HARTS-1:0][SNOOP_OPCODE_WIDTH-1:0] l2_snp_opcode;
-  logic [NUM_HARTS-1:0][          PA_WIDTH-1:0] l2_snp_addr;
-  logic [NUM_HARTS-1:0]                         l2_srsp_valid;
-  logic [NUM_HARTS-1:0]                         l2_srsp_ready;
-  logic [NUM_HARTS-1:0][SRESP_OPCODE_WIDTH-1:0] l2_srsp_opcode;
-  logic [NUM_HARTS-1:0][      COH_ID_WIDTH-1:0] l2_srsp_id;
-  logic [NUM_HARTS-1:0][          PA_WIDTH-1:0] l2_srsp_addr;
-  logic [NUM_HARTS-1:0]                         l2_srsp_beat;
-  logic [NUM_HARTS-1:0][        BEAT_WIDTH-1:0] l2_srsp_data;
+  logic      [NUM_HARTS-1:0]                         l2_rst;
+  logic      [NUM_HARTS-1:0]                         l2_creq_valid;
+  logic      [NUM_HARTS-1:0]                         l2_creq_ready;
+  logic      [NUM_HARTS-1:0][  REQ_OPCODE_WIDTH-1:0] l2_creq_opcode;
+  logic      [NUM_HARTS-1:0][      COH_ID_WIDTH-1:0] l2_creq_id;
+  logic      [NUM_HARTS-1:0][          PA_WIDTH-1:0] l2_creq_addr;
+  logic      [NUM_HARTS-1:0]                         l2_creq_beat;
+  logic      [NUM_HARTS-1:0][        BEAT_WIDTH-1:0] l2_creq_data;
+  logic      [NUM_HARTS-1:0][        BEAT_BYTES-1:0] l2_creq_mask;
+  logic      [NUM_HARTS-1:0]                         l2_cresp_valid;
+  logic      [NUM_HARTS-1:0]                         l2_cresp_ready;
+  logic      [NUM_HARTS-1:0][ RESP_OPCODE_WIDTH-1:0] l2_cresp_opcode;
+  logic      [NUM_HARTS-1:0][      COH_ID_WIDTH-1:0] l2_cresp_id;
+  logic      [NUM_HARTS-1:0]                         l2_cresp_beat;
+  logic      [NUM_HARTS-1:0][        BEAT_WIDTH-1:0] l2_cresp_data;
+  logic      [NUM_HARTS-1:0]                         l2_cresp_error;
+  logic      [NUM_HARTS-1:0]                         l2_snp_valid;
+  logic      [NUM_HARTS-1:0]                         l2_snp_ready;
+  logic      [NUM_HARTS-1:0][SNOOP_OPCODE_WIDTH-1:0] l2_snp_opcode;
+  logic      [NUM_HARTS-1:0][          PA_WIDTH-1:0] l2_snp_addr;
+  logic      [NUM_HARTS-1:0]                         l2_srsp_valid;
+  logic      [NUM_HARTS-1:0]                         l2_srsp_ready;
+  logic      [NUM_HARTS-1:0][SRESP_OPCODE_WIDTH-1:0] l2_srsp_opcode;
+  logic      [NUM_HARTS-1:0][      COH_ID_WIDTH-1:0] l2_srsp_id;
+  logic      [NUM_HARTS-1:0][          PA_WIDTH-1:0] l2_srsp_addr;
+  logic      [NUM_HARTS-1:0]                         l2_srsp_beat;
+  logic      [NUM_HARTS-1:0][        BEAT_WIDTH-1:0] l2_srsp_data;
 
   // Snoop channel figures per hart
-  int                                           snoop_accept_worst    [NUM_HARTS];
-  int                                           snoop_answer_worst    [NUM_HARTS];
-  int                                           snoops_seen           [NUM_HARTS];
-  int                                           l2tlb_errors          [NUM_HARTS];
+  int                                                snoop_accept_worst[NUM_HARTS];
+  int                                                snoop_answer_worst[NUM_HARTS];
+  int                                                atomic_snoop_worst[NUM_HARTS];
+  int                                                atomic_snoops     [NUM_HARTS];
+  int                                                snoops_seen       [NUM_HARTS];
+  int                                                l2tlb_errors      [NUM_HARTS];
 
   // GetM grants and requests of hart 0, for the ordering checks of directed tests
-  longint                                       grant_cycle           [logic [PA_WIDTH-1:0]];
-  longint                                       get_m_cycle           [logic [PA_WIDTH-1:0]];
-  int                                           puts_of_hart0         [logic [PA_WIDTH-1:0]];
+  longint                                            grant_cycle       [logic       [PA_WIDTH-1:0]];
+  longint                                            get_m_cycle       [logic       [PA_WIDTH-1:0]];
+  int                                                puts_of_hart0     [logic       [PA_WIDTH-1:0]];
 
   assign l2_rst = {NUM_HARTS{rst}};
 
   for (genvar h = 0; h < NUM_HARTS; h++) begin : hart
-    logic                                           dispatch_ready;
-    logic [DISPATCH_WIDTH-1:0]                      dispatch_valid;
-    logic [DISPATCH_WIDTH-1:0][     KIND_WIDTH-1:0] dispatch_kind;
-    logic [DISPATCH_WIDTH-1:0][   ROB_ID_WIDTH-1:0] dispatch_rob_id;
-    logic [DISPATCH_WIDTH-1:0][     DEST_WIDTH-1:0] dispatch_dest;
-    logic [DISPATCH_WIDTH-1:0][     SIZE_WIDTH-1:0] dispatch_size;
-    logic [DISPATCH_WIDTH-1:0]                      dispatch_unsigned;
-    logic [DISPATCH_WIDTH-1:0][   AMO_OP_WIDTH-1:0] dispatch_amo_op;
-    logic [DISPATCH_WIDTH-1:0]                      dispatch_aq;
-    logic [DISPATCH_WIDTH-1:0]                      dispatch_rl;
-    logic [DISPATCH_WIDTH-1:0][FENCE_SET_WIDTH-1:0] dispatch_fence_pred;
-    logic [DISPATCH_WIDTH-1:0][FENCE_SET_WIDTH-1:0] dispatch_fence_succ;
-    logic [DISPATCH_WIDTH-1:0]                      dispatch_fence_tso;
-    logic [DISPATCH_WIDTH-1:0][           XLEN-1:0] dispatch_pc;
-    logic [    LqIndexWidth:0]                      lq_tail;
-    logic [  LqCountWidth-1:0]                      lq_free_count;
-    logic [    SqIndexWidth:0]                      sq_tail;
-    logic [  SqCountWidth-1:0]                      sq_free_count;
+    logic                                                dispatch_ready;
+    logic [    DISPATCH_WIDTH-1:0]                       dispatch_valid;
+    logic [    DISPATCH_WIDTH-1:0][      KIND_WIDTH-1:0] dispatch_kind;
+    logic [    DISPATCH_WIDTH-1:0][    ROB_ID_WIDTH-1:0] dispatch_rob_id;
+    logic [    DISPATCH_WIDTH-1:0][      DEST_WIDTH-1:0] dispatch_dest;
+    logic [    DISPATCH_WIDTH-1:0][      SIZE_WIDTH-1:0] dispatch_size;
+    logic [    DISPATCH_WIDTH-1:0]                       dispatch_unsigned;
+    logic [    DISPATCH_WIDTH-1:0][    AMO_OP_WIDTH-1:0] dispatch_amo_op;
+    logic [    DISPATCH_WIDTH-1:0]                       dispatch_aq;
+    logic [    DISPATCH_WIDTH-1:0]                       dispatch_rl;
+    logic [    DISPATCH_WIDTH-1:0][ FENCE_SET_WIDTH-1:0] dispatch_fence_pred;
+    logic [    DISPATCH_WIDTH-1:0][ FENCE_SET_WIDTH-1:0] dispatch_fence_succ;
+    logic [    DISPATCH_WIDTH-1:0]                       dispatch_fence_tso;
+    logic [    DISPATCH_WIDTH-1:0][            XLEN-1:0] dispatch_pc;
+    logic [        LqIndexWidth:0]                       lq_tail;
+    logic [      LqCountWidth-1:0]                       lq_free_count;
+    logic [        SqIndexWidth:0]                       sq_tail;
+    logic [      SqCountWidth-1:0]                       sq_free_count;
 
-    logic [LOAD_PIPES-1:0]                       ld_issue_valid;
-    logic [LOAD_PIPES-1:0]                       ld_issue_ready;
-    logic [LOAD_PIPES-1:0][    LqIndexWidth-1:0] ld_issue_lq_index;
-    logic [LOAD_PIPES-1:0][            XLEN-1:0] ld_issue_base;
-    logic [LOAD_PIPES-1:0][OFFSET_IMM_WIDTH-1:0] ld_issue_offset;
-    logic                                        sta_issue_valid;
-    logic                                        sta_issue_ready;
-    logic [    SqIndexWidth-1:0]                 sta_issue_sq_index;
-    logic [            XLEN-1:0]                 sta_issue_base;
-    logic [OFFSET_IMM_WIDTH-1:0]                 sta_issue_offset;
-    logic                                        std_issue_valid;
-    logic                                        std_issue_ready;
-    logic [    SqIndexWidth-1:0]                 std_issue_sq_index;
-    logic [            XLEN-1:0]                 std_issue_data;
+    logic [        LOAD_PIPES-1:0]                       ld_issue_valid;
+    logic [        LOAD_PIPES-1:0]                       ld_issue_ready;
+    logic [        LOAD_PIPES-1:0][    LqIndexWidth-1:0] ld_issue_lq_index;
+    logic [        LOAD_PIPES-1:0][            XLEN-1:0] ld_issue_base;
+    logic [        LOAD_PIPES-1:0][OFFSET_IMM_WIDTH-1:0] ld_issue_offset;
+    logic                                                sta_issue_valid;
+    logic                                                sta_issue_ready;
+    logic [      SqIndexWidth-1:0]                       sta_issue_sq_index;
+    logic [              XLEN-1:0]                       sta_issue_base;
+    logic [  OFFSET_IMM_WIDTH-1:0]                       sta_issue_offset;
+    logic                                                std_issue_valid;
+    logic                                                std_issue_ready;
+    logic [      SqIndexWidth-1:0]                       std_issue_sq_index;
+    logic [              XLEN-1:0]                       std_issue_data;
 
-    logic [LOAD_PIPES-1:0]                   wb_valid;
-    logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] wb_lq_index;
-    logic [LOAD_PIPES-1:0][ROB_ID_WIDTH-1:0] wb_rob_id;
-    logic [LOAD_PIPES-1:0][  DEST_WIDTH-1:0] wb_dest;
-    logic [LOAD_PIPES-1:0][        XLEN-1:0] wb_data;
-    logic [LOAD_PIPES-1:0]                   wb_exception;
-    logic [LOAD_PIPES-1:0][ CAUSE_WIDTH-1:0] wb_cause;
-    logic [LOAD_PIPES-1:0][        XLEN-1:0] wb_tval;
-    logic                                    st_done_valid;
-    logic [    SqIndexWidth-1:0]             st_done_sq_index;
-    logic [    ROB_ID_WIDTH-1:0]             st_done_rob_id;
-    logic                                    st_done_exception;
-    logic [     CAUSE_WIDTH-1:0]             st_done_cause;
-    logic [            XLEN-1:0]             st_done_tval;
-    logic [LOAD_PIPES-1:0]                   wakeup_valid;
-    logic [LOAD_PIPES-1:0][  DEST_WIDTH-1:0] wakeup_dest;
-    logic [LOAD_PIPES-1:0]                   cancel_valid;
-    logic [LOAD_PIPES-1:0][  DEST_WIDTH-1:0] cancel_dest;
+    logic [        LOAD_PIPES-1:0]                       wb_valid;
+    logic [        LOAD_PIPES-1:0][    LqIndexWidth-1:0] wb_lq_index;
+    logic [        LOAD_PIPES-1:0][    ROB_ID_WIDTH-1:0] wb_rob_id;
+    logic [        LOAD_PIPES-1:0][      DEST_WIDTH-1:0] wb_dest;
+    logic [        LOAD_PIPES-1:0][            XLEN-1:0] wb_data;
+    logic [        LOAD_PIPES-1:0]                       wb_exception;
+    logic [        LOAD_PIPES-1:0][     CAUSE_WIDTH-1:0] wb_cause;
+    logic [        LOAD_PIPES-1:0][            XLEN-1:0] wb_tval;
+    logic                                                st_done_valid;
+    logic [      SqIndexWidth-1:0]                       st_done_sq_index;
+    logic [      ROB_ID_WIDTH-1:0]                       st_done_rob_id;
+    logic                                                st_done_exception;
+    logic [       CAUSE_WIDTH-1:0]                       st_done_cause;
+    logic [              XLEN-1:0]                       st_done_tval;
+    logic [        LOAD_PIPES-1:0]                       wakeup_valid;
+    logic [        LOAD_PIPES-1:0][      DEST_WIDTH-1:0] wakeup_dest;
+    logic [        LOAD_PIPES-1:0]                       cancel_valid;
+    logic [        LOAD_PIPES-1:0][      DEST_WIDTH-1:0] cancel_dest;
 
-    logic [COMMIT_COUNT_WIDTH-1:0] commit_lq_count;
-    logic [COMMIT_COUNT_WIDTH-1:0] commit_sq_count;
-    logic [      ROB_ID_WIDTH-1:0] oldest_rob_id;
-    logic                          flush_valid;
-    logic [      ROB_ID_WIDTH-1:0] flush_rob_id;
-    logic [        LqIndexWidth:0] flush_lq_tail;
-    logic [        SqIndexWidth:0] flush_sq_tail;
-    logic                          flush_req_valid;
-    logic [      ROB_ID_WIDTH-1:0] flush_req_rob_id;
-    logic                          flush_req_younger_only;
-    logic                          nonspec_busy;
+    logic [COMMIT_COUNT_WIDTH-1:0]                       commit_lq_count;
+    logic [COMMIT_COUNT_WIDTH-1:0]                       commit_sq_count;
+    logic [      ROB_ID_WIDTH-1:0]                       oldest_rob_id;
+    logic                                                flush_valid;
+    logic [      ROB_ID_WIDTH-1:0]                       flush_rob_id;
+    logic [        LqIndexWidth:0]                       flush_lq_tail;
+    logic [        SqIndexWidth:0]                       flush_sq_tail;
+    logic                                                flush_req_valid;
+    logic [      ROB_ID_WIDTH-1:0]                       flush_req_rob_id;
+    logic                                                flush_req_younger_only;
+    logic                                                nonspec_busy;
 
-    logic [     PRIV_WIDTH-1:0] priv;
-    logic [SATP_MODE_WIDTH-1:0] satp_mode;
-    logic [     ASID_WIDTH-1:0] satp_asid;
-    logic                       status_sum;
-    logic                       status_mxr;
-    logic                       status_mprv;
-    logic [     PRIV_WIDTH-1:0] status_mpp;
-    logic                       csr_valid;
-    logic                       csr_write;
-    logic [ CSR_ADDR_WIDTH-1:0] csr_addr;
-    logic [           XLEN-1:0] csr_wdata;
-    logic                       csr_resp_valid;
-    logic [           XLEN-1:0] csr_resp_rdata;
-    logic                       csr_resp_error;
+    logic [        PRIV_WIDTH-1:0]                       priv;
+    logic [   SATP_MODE_WIDTH-1:0]                       satp_mode;
+    logic [        ASID_WIDTH-1:0]                       satp_asid;
+    logic                                                status_sum;
+    logic                                                status_mxr;
+    logic                                                status_mprv;
+    logic [        PRIV_WIDTH-1:0]                       status_mpp;
+    logic                                                csr_valid;
+    logic                                                csr_write;
+    logic [    CSR_ADDR_WIDTH-1:0]                       csr_addr;
+    logic [              XLEN-1:0]                       csr_wdata;
+    logic                                                csr_resp_valid;
+    logic [              XLEN-1:0]                       csr_resp_rdata;
+    logic                                                csr_resp_error;
 
-    logic                          ptw_req_valid;
-    logic                          ptw_req_ready;
-    logic [DTLB_MISS_ID_WIDTH-1:0] ptw_req_id;
-    logic [         VPN_WIDTH-1:0] ptw_req_vpn;
-    logic [        ASID_WIDTH-1:0] ptw_req_asid;
-    logic                          ptw_resp_valid;
-    logic [DTLB_MISS_ID_WIDTH-1:0] ptw_resp_id;
-    logic [         PPN_WIDTH-1:0] ptw_resp_ppn;
-    logic [  PAGE_LEVEL_WIDTH-1:0] ptw_resp_level;
-    logic [   PTE_FLAGS_WIDTH-1:0] ptw_resp_flags;
-    logic                          ptw_resp_page_fault;
-    logic                          ptw_resp_access_fault;
-    logic                          sfence_req_valid;
-    logic                          sfence_req_ready;
-    logic                          sfence_req_has_vaddr;
-    logic [         VPN_WIDTH-1:0] sfence_req_vpn;
-    logic                          sfence_req_has_asid;
-    logic [        ASID_WIDTH-1:0] sfence_req_asid;
-    logic                          sfence_done;
+    logic                                                ptw_req_valid;
+    logic                                                ptw_req_ready;
+    logic [DTLB_MISS_ID_WIDTH-1:0]                       ptw_req_id;
+    logic [         VPN_WIDTH-1:0]                       ptw_req_vpn;
+    logic [        ASID_WIDTH-1:0]                       ptw_req_asid;
+    logic                                                ptw_resp_valid;
+    logic [DTLB_MISS_ID_WIDTH-1:0]                       ptw_resp_id;
+    logic [         PPN_WIDTH-1:0]                       ptw_resp_ppn;
+    logic [  PAGE_LEVEL_WIDTH-1:0]                       ptw_resp_level;
+    logic [   PTE_FLAGS_WIDTH-1:0]                       ptw_resp_flags;
+    logic                                                ptw_resp_page_fault;
+    logic                                                ptw_resp_access_fault;
+    logic                                                sfence_req_valid;
+    logic                                                sfence_req_ready;
+    logic                                                sfence_req_has_vaddr;
+    logic [         VPN_WIDTH-1:0]                       sfence_req_vpn;
+    logic                                                sfence_req_has_asid;
+    logic [        ASID_WIDTH-1:0]                       sfence_req_asid;
+    logic                                                sfence_done;
 
-    logic                          creq_valid;
-    logic                          creq_ready;
-    logic [  REQ_OPCODE_WIDTH-1:0] creq_opcode;
-    logic [      COH_ID_WIDTH-1:0] creq_id;
-    logic [          PA_WIDTH-1:0] creq_addr;
-    logic                          creq_beat;
-    logic [        BEAT_WIDTH-1:0] creq_data;
-    logic [        BEAT_BYTES-1:0] creq_mask;
-    logic                          cresp_valid;
-    logic                          cresp_ready;
-    logic [ RESP_OPCODE_WIDTH-1:0] cresp_opcode;
-    logic [      COH_ID_WIDTH-1:0] cresp_id;
-    logic                          cresp_beat;
-    logic [        BEAT_WIDTH-1:0] cresp_data;
-    logic                          cresp_error;
-    logic                          snp_valid;
-    logic                          snp_ready;
-    logic [SNOOP_OPCODE_WIDTH-1:0] snp_opcode;
-    logic [          PA_WIDTH-1:0] snp_addr;
-    logic                          srsp_valid;
-    logic                          srsp_ready;
-    logic [SRESP_OPCODE_WIDTH-1:0] srsp_opcode;
-    logic [      COH_ID_WIDTH-1:0] srsp_id;
-    logic [          PA_WIDTH-1:0] srsp_addr;
-    logic                          srsp_beat;
-    logic [        BEAT_WIDTH-1:0] srsp_data;
-    logic                          srsp_open;
-    int                            srsp_closed_cycles;
+    logic                                                creq_valid;
+    logic                                                creq_ready;
+    logic [  REQ_OPCODE_WIDTH-1:0]                       creq_opcode;
+    logic [      COH_ID_WIDTH-1:0]                       creq_id;
+    logic [          PA_WIDTH-1:0]                       creq_addr;
+    logic                                                creq_beat;
+    logic [        BEAT_WIDTH-1:0]                       creq_data;
+    logic [        BEAT_BYTES-1:0]                       creq_mask;
+    logic                                                cresp_valid;
+    logic                                                cresp_ready;
+    logic [ RESP_OPCODE_WIDTH-1:0]                       cresp_opcode;
+    logic [      COH_ID_WIDTH-1:0]                       cresp_id;
+    logic                                                cresp_beat;
+    logic [        BEAT_WIDTH-1:0]                       cresp_data;
+    logic                                                cresp_error;
+    logic                                                snp_valid;
+    logic                                                snp_ready;
+    logic [SNOOP_OPCODE_WIDTH-1:0]                       snp_opcode;
+    logic [          PA_WIDTH-1:0]                       snp_addr;
+    logic                                                srsp_valid;
+    logic                                                srsp_ready;
+    logic [SRESP_OPCODE_WIDTH-1:0]                       srsp_opcode;
+    logic [      COH_ID_WIDTH-1:0]                       srsp_id;
+    logic [          PA_WIDTH-1:0]                       srsp_addr;
+    logic                                                srsp_beat;
+    logic [        BEAT_WIDTH-1:0]                       srsp_data;
+    logic                                                srsp_open;
+    int                                                  srsp_closed_cycles;
 
-    logic [    LOAD_PIPES-1:0] evt_load_issue;
-    logic [    LOAD_PIPES-1:0] evt_load_complete;
-    logic [    LOAD_PIPES-1:0] evt_load_replay;
-    logic [    LOAD_PIPES-1:0] evt_bank_conflict;
-    logic [    LOAD_PIPES-1:0] evt_way_mispredict;
-    logic [    LOAD_PIPES-1:0] evt_dtlb_miss;
-    logic [    LOAD_PIPES-1:0] evt_l1_miss;
-    logic [               2:0] evt_data_way_reads;
-    logic [MshrCountWidth-1:0] evt_mshr_busy;
-    logic                      evt_snoop;
-    logic                      evt_lq_full_search;
-    logic                      evt_store_error;
-    logic                      evt_sb_full_search;
-    logic                      evt_lq_mark;
-    logic                      evt_atomic;
-    logic                      evt_sc_fail;
-    logic                      evt_snoop_wait;
-    logic                      evt_uncached;
-    logic [               1:0] evt_split;
-    logic [               1:0] evt_mdp_wait;
+    logic [        LOAD_PIPES-1:0]                       evt_load_issue;
+    logic [        LOAD_PIPES-1:0]                       evt_load_complete;
+    logic [        LOAD_PIPES-1:0]                       evt_load_replay;
+    logic [        LOAD_PIPES-1:0]                       evt_bank_conflict;
+    logic [        LOAD_PIPES-1:0]                       evt_way_mispredict;
+    logic [        LOAD_PIPES-1:0]                       evt_dtlb_miss;
+    logic [        LOAD_PIPES-1:0]                       evt_l1_miss;
+    logic [                   2:0]                       evt_data_way_reads;
+    logic [    MshrCountWidth-1:0]                       evt_mshr_busy;
+    logic                                                evt_snoop;
+    logic                                                evt_lq_full_search;
+    logic                                                evt_store_error;
+    logic                                                evt_sb_full_search;
+    logic                                                evt_lq_mark;
+    logic                                                evt_atomic;
+    logic                                                evt_sc_fail;
+    logic                                                evt_snoop_wait;
+    logic                                                evt_uncached;
+    logic [                   1:0]                       evt_split;
+    logic [                   1:0]                       evt_mdp_wait;
 
     assign dispatch_pc = '0;
 
@@ -310,12 +313,16 @@ module flg_tb_mh_top
     end
 
     // Measure how long each snoop waits for acceptance and for its answer
+    // Snoops to lines that atomics use are counted apart from ordinary ones
     longint snoop_offered;
     longint snoop_taken[$];
+    logic [PA_WIDTH-1:0] snoop_line[$];
     always @(posedge clk) begin
+      int waited;
       if (rst) begin
-        snoop_offered <= 0;
+        snoop_offered = 0;
         snoop_taken.delete();
+        snoop_line.delete();
       end else begin
         if (snp_valid && snoop_offered == 0) snoop_offered = cycle;
         if (snp_valid && snp_ready) begin
@@ -323,13 +330,18 @@ module flg_tb_mh_top
             snoop_accept_worst[h] = int'(cycle - snoop_offered);
           snoop_offered = 0;
           snoop_taken.push_back(cycle);
+          snoop_line.push_back({snp_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH], {LINE_OFFSET_WIDTH{1'b0}}});
           snoops_seen[h]++;
         end
         if (srsp_valid && srsp_ready && srsp_opcode != SRESP_GRANT_ACK && !srsp_beat &&
             snoop_taken.size() > 0) begin
-          if (int'(cycle - snoop_taken[0]) > snoop_answer_worst[h])
-            snoop_answer_worst[h] = int'(cycle - snoop_taken[0]);
+          waited = int'(cycle - snoop_taken[0]);
+          if (mh != null && mh.atomic_lines.exists(snoop_line[0])) begin
+            atomic_snoops[h]++;
+            if (waited > atomic_snoop_worst[h]) atomic_snoop_worst[h] = waited;
+          end else if (waited > snoop_answer_worst[h]) snoop_answer_worst[h] = waited;
           void'(snoop_taken.pop_front());
+          void'(snoop_line.pop_front());
         end
       end
     end
@@ -341,7 +353,7 @@ module flg_tb_mh_top
         if (!rst && creq_valid && creq_ready) begin
           if (creq_opcode == REQ_GET_M) begin
             get_line[int'(creq_id)] = creq_addr;
-            get_m_cycle[creq_addr] = cycle;
+            get_m_cycle[creq_addr]  = cycle;
           end
           if (creq_opcode == REQ_GET_S) get_line[int'(creq_id)] = creq_addr;
           if (creq_opcode == REQ_PUT_M && !creq_beat) begin
@@ -350,7 +362,9 @@ module flg_tb_mh_top
           end
         end
         if (!rst && cresp_valid && cresp_ready && !cresp_beat &&
-            cresp_opcode == RESP_DATA_M && get_line.exists(int'(cresp_id)))
+            cresp_opcode == RESP_DATA_M && get_line.exists(
+                int'(cresp_id)
+            ))
           grant_cycle[get_line[int'(cresp_id)]] = cycle;
         if (!rst && snp_valid && snp_ready && mh != null)
           mh.lost_lines[{snp_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH], {LINE_OFFSET_WIDTH{1'b0}}}] = 1'b1;
@@ -412,7 +426,7 @@ module flg_tb_mh_top
     values.rounds = 8;
     values.issue_delay = 4;
     values.l2_latency_min = 4;
-    values.l2_latency_max = 30;
+    values.l2_latency_max = 24;
     values.creq_ready_pct = 80;
     values.resp_gap_pct = 20;
     values.snoop_gap_pct = 20;
@@ -466,7 +480,8 @@ module flg_tb_mh_top
     env.tables.map(IO_VA, IO_PA, 0, FLAGS_RW);
     env.tables.map(ERROR_VA, ERROR_BASE + 56'h800, 0, FLAGS_RW);
     foreach (env.tables.ptes[pa]) begin
-      for (int i = 0; i < 8; i++) env.reference.write_byte(pa + PA_WIDTH'(i), env.tables.ptes[pa][8*i+:8]);
+      for (int i = 0; i < 8; i++)
+      env.reference.write_byte(pa + PA_WIDTH'(i), env.tables.ptes[pa][8*i+:8]);
     end
     mh = new();
   endfunction
@@ -475,7 +490,8 @@ module flg_tb_mh_top
   task automatic load_tables();
     logic [2*BEAT_WIDTH-1:0] line_data;
     for (logic [PA_WIDTH-1:0] pa = TABLE_BASE; pa < env.tables.next_table; pa += 64) begin
-      for (int b = 0; b < LINE_BYTES; b++) line_data[8*b+:8] = env.reference.read_byte(pa + PA_WIDTH'(b));
+      for (int b = 0; b < LINE_BYTES; b++)
+      line_data[8*b+:8] = env.reference.read_byte(pa + PA_WIDTH'(b));
       l2.backdoor_write_line(pa[PA_WIDTH-1:LINE_OFFSET_WIDTH], line_data);
     end
   endtask
@@ -497,7 +513,9 @@ module flg_tb_mh_top
     waited  = 0;
     expired = 1'b0;
     @(posedge clk);
-    while (!all_idle(harts)) begin
+    while (!all_idle(
+        harts
+    )) begin
       @(posedge clk);
       waited++;
       if (waited >= limit) begin
@@ -505,8 +523,13 @@ module flg_tb_mh_top
         mh.error($sformatf("watchdog: %s not finished after %0d cycles", what, limit));
         for (int h = 0; h < harts; h++) begin
           if (mh.harts[h].busy)
-            $display("hart %0d busy: %0d committed, %0d flushes, %0d traps", h,
-                     mh.harts[h].committed, mh.harts[h].flushes, mh.harts[h].traps);
+            $display(
+                "hart %0d busy: %0d committed, %0d flushes, %0d traps",
+                h,
+                mh.harts[h].committed,
+                mh.harts[h].flushes,
+                mh.harts[h].traps
+            );
         end
         expired = 1'b1;
         return;
@@ -515,24 +538,25 @@ module flg_tb_mh_top
   endtask
 
   // Take a line from every L1 through the L2 and wait until the L2 is done with it
-  task automatic reclaim_line(logic [PA_WIDTH-1:0] pa);
+  task automatic reclaim_lines(logic [PA_WIDTH-1:0] pas[$]);
     int waited;
+    bit busy;
     l2.agent_change_percent = 0;
-    l2.agent_request(pa[PA_WIDTH-1:LINE_OFFSET_WIDTH], 1'b1);
+    foreach (pas[i]) l2.agent_request(pas[i][PA_WIDTH-1:LINE_OFFSET_WIDTH], 1'b1);
     waited = 0;
     do begin
       @(posedge clk);
       waited++;
-    end while ((l2.agent_requests.size() > 0 || l2.line_txn.exists(
-        pa[PA_WIDTH-1:LINE_OFFSET_WIDTH]
-    )) && waited < 5000);
-    if (waited >= 5000) mh.error($sformatf("line %h was not reclaimed in 5000 cycles", pa));
+      busy = l2.agent_requests.size() > 0;
+      foreach (pas[i]) busy |= l2.line_txn.exists(pas[i][PA_WIDTH-1:LINE_OFFSET_WIDTH]);
+    end while (busy && waited < 5000);
+    if (busy) mh.error($sformatf("%0d lines were not reclaimed in 5000 cycles", pas.size()));
   endtask
 
-  // Re-initialize one doubleword location through the coherent path
-  task automatic init_location(logic [PA_WIDTH-1:0] pa, logic [XLEN-1:0] value);
-    reclaim_line(pa);
-    l2.backdoor_write_word(pa, value, '1);
+  task automatic reclaim_line(logic [PA_WIDTH-1:0] pa);
+    logic [PA_WIDTH-1:0] pas[$];
+    pas.push_back(pa);
+    reclaim_lines(pas);
   endtask
 
   function automatic mh_op_t load_op(int location, int dest);
@@ -587,17 +611,23 @@ module flg_tb_mh_top
 
     for (int iteration = 0; iteration < iterations; iteration++) begin
       logic [VA_WIDTH-1:0] vas[$];
+      logic [PA_WIDTH-1:0] pas[$];
       logic [XLEN-1:0] values[$];
       logic [XLEN-1:0] saved[MAX_HARTS][REGISTERS];
       mh_op_t code[$];
       string key;
 
       // Fresh lines for the locations, re-initialized through the L2
+      mh.atomic_lines.delete();
+      pas.delete();
       foreach (test.locations[i]) begin
         next_line = (next_line + 37) % SHARED_LINES;
         vas.push_back(SHARED_VA + VA_WIDTH'(next_line * 64));
-        init_location(physical(vas[i]), test.initial_values[i]);
+        pas.push_back(physical(vas[i]));
+        if (test.atomic_location[i]) mh.atomic_lines[line_of(pas[i])] = 1'b1;
       end
+      reclaim_lines(pas);
+      foreach (pas[i]) l2.backdoor_write_word(pas[i], test.initial_values[i], '1);
       shake_l2();
       if (test.latency_min >= 0) l2.latency = urange(test.latency_min, test.latency_max);
 
@@ -625,17 +655,13 @@ module flg_tb_mh_top
       if (expired) break;
       for (int h = 0; h < test.harts; h++) saved[h] = mh.harts[h].registers;
 
-      // Read the final value of every location from hart 0
-      code.delete();
-      foreach (vas[i]) code.push_back(load_op(i, i));
-      mh.harts[0].launch(code, vas, 0);
-      wait_idle(1, test.watchdog, "final read", expired);
-      if (expired) break;
+      // Take the lines back from every L1, which leaves the final values in the L2
+      reclaim_lines(pas);
 
       // Classify the outcome
       foreach (test.observables[o]) begin
         if (test.observe_location[o] >= 0)
-          values.push_back(mh.harts[0].registers[test.observe_location[o]]);
+          values.push_back(l2.backdoor_read_word(pas[test.observe_location[o]]));
         else values.push_back(saved[test.observe_hart[o]][test.observe_register[o]]);
       end
       key = test.describe(values);
@@ -668,13 +694,15 @@ module flg_tb_mh_top
     // Lines spread over a few sets, every doubleword a location
     for (int line = 0; line < knobs.lines; line++) begin
       logic [VA_WIDTH-1:0] line_va;
-      line_va = SHARED_VA + VA_WIDTH'((line % 2) * 8192 * urange(1, 8) + 64 * (line / 2) + 4096 * 31);
+      line_va = SHARED_VA +
+          VA_WIDTH'((line % 2) * 8192 * urange(1, 8) + 64 * (line / 2) + 4096 * 31);
       foreach (lines[i]) if (lines[i] == physical(line_va)) line_va += 64'h2000_0;
       lines.push_back(physical(line_va));
       for (int word = 0; word < 8; word++) begin
         vas.push_back(line_va + VA_WIDTH'(8 * word));
         mh.coherence.add_location(physical(vas[$]), {8'hF0, 24'd0, 32'(vas.size())});
-        init_location(physical(vas[$]), {8'hF0, 24'd0, 32'(vas.size())});
+        reclaim_line(physical(vas[$]));
+        l2.backdoor_write_word(physical(vas[$]), {8'hF0, 24'd0, 32'(vas.size())}, '1);
       end
     end
     shake_l2();
@@ -686,7 +714,7 @@ module flg_tb_mh_top
         mh_op_t op;
         int roll;
         roll = urange(0, 99);
-        op = load_op(urange(0, locations - 1), urange(0, 7));
+        op   = load_op(urange(0, locations - 1), urange(0, 7));
         if (roll < knobs.store_pct) begin
           op.kind = KIND_STORE;
           op.dest = NO_REGISTER;
@@ -702,6 +730,7 @@ module flg_tb_mh_top
         if (chance(10)) op.delay = urange(5, 30);
         code.push_back(op);
       end
+      code.push_back(fence_op(4'b0011, 4'b0011));
       mh.harts[h].launch(code, vas, urange(0, 20));
     end
     wait_idle(knobs.harts, knobs.max_cycles, "random traffic", expired);
@@ -713,19 +742,19 @@ module flg_tb_mh_top
       foreach (l2.owner_log[i]) begin
         memory_write_t entry;
         entry.cycle = longint'(l2.owner_log[i].cycle);
-        entry.hart = int'(l2.owner_log[i].hart);
-        entry.line = l2.owner_log[i].line;
-        entry.data = l2.owner_log[i].data;
+        entry.hart  = int'(l2.owner_log[i].hart);
+        entry.line  = l2.owner_log[i].line;
+        entry.data  = l2.owner_log[i].data;
         log.push_back(entry);
       end
       mh.coherence.check(log);
-      $display("coherence: %0d loads checked, %0d same-location pairs, %0d read another hart's store, %0d L2 writes",
-               mh.coherence.checked_loads, mh.coherence.checked_pairs, mh.coherence.foreign_reads,
-               log.size());
+      $display(
+          "coherence: %0d loads checked, %0d same-location pairs, %0d read another hart's store, %0d L2 writes",
+          mh.coherence.checked_loads, mh.coherence.checked_pairs, mh.coherence.foreign_reads,
+          log.size());
       if (mh.coherence.foreign_reads == 0)
         mh.error("no load read another hart's store, so the traffic did not share");
-      if (mh.coherence.errors > 0)
-        mh.error($sformatf("%0d coherence errors", mh.coherence.errors));
+      if (mh.coherence.errors > 0) mh.error($sformatf("%0d coherence errors", mh.coherence.errors));
     end
   endtask
 
@@ -755,7 +784,7 @@ module flg_tb_mh_top
     logic [2*BEAT_WIDTH-1:0] line_data;
     reclaim_line(pa);
     for (int b = 0; b < LINE_BYTES; b++)
-    line_data[8*b+:8] = mh.reference.read_byte(line_of(pa) + PA_WIDTH'(b));
+      line_data[8*b+:8] = mh.reference.read_byte(line_of(pa) + PA_WIDTH'(b));
     l2.backdoor_write_line(pa[PA_WIDTH-1:LINE_OFFSET_WIDTH], line_data);
   endtask
 
@@ -773,7 +802,9 @@ module flg_tb_mh_top
           if (differ <= 4)
             mh.error($sformatf(
                      "final memory at %h is %h, expected %h",
-                     line_of(lines[i]) + PA_WIDTH'(b),
+                     line_of(
+                         lines[i]
+                     ) + PA_WIDTH'(b),
                      line_data[8*b+:8],
                      mh.reference.read_byte(
                          line_of(lines[i]) + PA_WIDTH'(b)
@@ -820,28 +851,56 @@ module flg_tb_mh_top
         code.push_back(make_op(KIND_LOAD, size, location, offset, urange(1, 7), '0));
         code[$].is_unsigned = size == SIZE_WORD && chance(50);
       end else if (roll < 35) begin
-        code.push_back(make_op(KIND_STORE, size, location, offset, NO_REGISTER, {$urandom, $urandom}));
+        code.push_back(make_op(KIND_STORE, size, location, offset, NO_REGISTER, {$urandom, $urandom}
+                       ));
       end else if (roll < 55) begin
         // LR, sometimes a store to the line, then SC to the same address
         code.push_back(atomic_op(KIND_LR, size, location, offset, urange(1, 7), '0, AMO_SWAP));
         if (chance(15)) begin
-          code.push_back(make_op(KIND_STORE, SIZE_DOUBLE, location / 8 * 8 + urange(0, 7), 0,
-                                 NO_REGISTER, {$urandom, $urandom}));
+          code.push_back(make_op(
+                         KIND_STORE,
+                         SIZE_DOUBLE,
+                         location / 8 * 8 + urange(
+                             0, 7
+                         ),
+                         0,
+                         NO_REGISTER,
+                         {
+                           $urandom, $urandom
+                         }
+                         ));
         end
         if (chance(85))
-          code.push_back(atomic_op(KIND_SC, size, location, offset, urange(1, 7), {$urandom, $urandom},
-                                   AMO_SWAP));
+          code.push_back(
+              atomic_op(
+              KIND_SC, size, location, offset, urange(1, 7), {$urandom, $urandom}, AMO_SWAP));
+        // A younger load of the address must see memory, never the SC operand
+        if (chance(30)) code.push_back(make_op(KIND_LOAD, SIZE_DOUBLE, location, 0, 6, '0));
       end else if (roll < 62) begin
         // SC with no reservation
-        code.push_back(atomic_op(KIND_SC, size, location, offset, urange(1, 7), {$urandom, $urandom},
-                                 AMO_SWAP));
+        code.push_back(atomic_op(
+                       KIND_SC, size, location, offset, urange(1, 7), {$urandom, $urandom}, AMO_SWAP
+                       ));
       end else if (roll < 95) begin
-        code.push_back(atomic_op(KIND_AMO, size, location, offset, urange(1, 7), chance(20) ?
-                                 {{32{1'b1}}, $urandom} : {$urandom, $urandom}, random_amo()));
+        code.push_back(atomic_op(
+                       KIND_AMO,
+                       size,
+                       location,
+                       offset,
+                       urange(
+                           1, 7
+                       ),
+                       chance(
+                           20
+                       ) ? {{32{1'b1}}, $urandom} : {$urandom, $urandom},
+                       random_amo()
+                       ));
+        if (chance(30)) code.push_back(make_op(KIND_LOAD, SIZE_DOUBLE, location, 0, 6, '0));
       end else begin
         code.push_back(fence_op(FENCE_SET_WIDTH'(urange(1, 3)), FENCE_SET_WIDTH'(urange(1, 3))));
       end
     end
+    code.push_back(fence_op(4'b0011, 4'b0011));
     mh.harts[0].launch(code, vas, 0);
     wait_idle(1, knobs.max_cycles, "atomics", expired);
     compare_memory(lines);
@@ -888,19 +947,30 @@ module flg_tb_mh_top
               op.va = targets[t];
               code.push_back(op);
             end
-            op = atomic_op(kind, width == 0 ? SIZE_WORD : SIZE_DOUBLE, -1, 0, 1, {$urandom, $urandom},
-                           random_amo());
+            op = atomic_op(
+                kind,
+                width == 0 ? SIZE_WORD : SIZE_DOUBLE,
+                -1,
+                0,
+                1,
+                {
+                  $urandom, $urandom
+                },
+                random_amo()
+            );
             op.va = targets[t];
             code.push_back(op);
 
             // Check the hart goes on with a good access and a good LR/SC pair
             code.push_back(make_op(KIND_LOAD, SIZE_DOUBLE, 0, 0, 3, '0));
             code.push_back(atomic_op(KIND_LR, SIZE_DOUBLE, 0, 0, 4, '0, AMO_SWAP));
-            code.push_back(atomic_op(KIND_SC, SIZE_DOUBLE, 0, 0, 5, {$urandom, $urandom}, AMO_SWAP));
+            code.push_back(atomic_op(KIND_SC, SIZE_DOUBLE, 0, 0, 5, {$urandom, $urandom}, AMO_SWAP
+                           ));
           end
         end
       end
     end
+    code.push_back(fence_op(4'b0011, 4'b0011));
     mh.harts[0].launch(code, vas, 0);
     wait_idle(1, knobs.max_cycles, "atomic faults", expired);
     lines.push_back(READ_ONLY_PA + 56'h40);
@@ -941,6 +1011,7 @@ module flg_tb_mh_top
       code.push_back(atomic_op(KIND_SC, SIZE_DOUBLE, base, 0, 3, {$urandom, $urandom}, AMO_SWAP));
       code.push_back(make_op(KIND_LOAD, SIZE_DOUBLE, base, 0, 4, '0));
     end
+    code.push_back(fence_op(4'b0011, 4'b0011));
     mh.harts[0].launch(code, vas, 0);
     wait_idle(1, knobs.max_cycles, "SC after eviction", expired);
     compare_memory(lines);
@@ -997,20 +1068,28 @@ module flg_tb_mh_top
     late = 0;
     foreach (amo_lines[round]) begin
       if (!get_m_cycle.exists(amo_lines[round])) begin
-        mh.error($sformatf("round %0d: the AMO line %h was never requested", round, amo_lines[round]));
+        mh.error($sformatf("round %0d: the AMO line %h was never requested", round, amo_lines[round]
+                 ));
         continue;
       end
       foreach (store_lines[round][k]) begin
-        if (!grant_cycle.exists(store_lines[round][k]) ||
-            grant_cycle[store_lines[round][k]] > get_m_cycle[amo_lines[round]]) begin
+        if (!grant_cycle.exists(
+                store_lines[round][k]
+            ) || grant_cycle[store_lines[round][k]] > get_m_cycle[amo_lines[round]]) begin
           late++;
-          mh.error($sformatf("round %0d: AMO requested line %h in cycle %0d before the older store to %h had its grant",
-                             round, amo_lines[round], get_m_cycle[amo_lines[round]], store_lines[round][k]));
+          mh.error($sformatf(
+                   "round %0d: AMO requested line %h in cycle %0d before the older store to %h had its grant",
+                   round,
+                   amo_lines[round],
+                   get_m_cycle[amo_lines[round]],
+                   store_lines[round][k]
+                   ));
         end
       end
     end
     compare_memory(lines);
-    $display("amo full sb: %0d rounds, %0d older stores granted after the AMO asked", knobs.rounds, late);
+    $display("amo full sb: %0d rounds, %0d older stores granted after the AMO asked", knobs.rounds,
+             late);
   endtask
 
   function automatic void summarize();
@@ -1021,6 +1100,18 @@ module flg_tb_mh_top
           mh.harts[h].mispredicts, mh.harts[h].traps);
       $display("hart %0d: %0d snoops, worst wait %0d cycles to accept and %0d cycles to answer", h,
                snoops_seen[h], snoop_accept_worst[h], snoop_answer_worst[h]);
+      if (atomic_snoops[h] > 0) begin
+        $display("hart %0d: %0d snoops to lines of atomics, worst %0d cycles to answer (limit %0d)",
+                 h, atomic_snoops[h], atomic_snoop_worst[h],
+                 snoop_answer_worst[h] + int'(CTRL_LOCKOUT_RESET) + AtomicHoldLimit);
+        // The specification lets such a snoop wait the lock-out window plus the AMO or SC hold
+        if (atomic_snoop_worst[h] > snoop_answer_worst[h] + int'(CTRL_LOCKOUT_RESET) + AtomicHoldLimit)
+          mh.error($sformatf(
+                   "hart %0d held a snoop to a line of an atomic for %0d cycles",
+                   h,
+                   atomic_snoop_worst[h]
+                   ));
+      end
     end
     $display("l2: %0d gets, %0d puts, %0d snoops, %0d protocol errors", l2.gets_served,
              l2.puts_served, l2.snoops_sent, l2.protocol_errors);
@@ -1033,7 +1124,8 @@ module flg_tb_mh_top
     for (int h = 0; h < NUM_HARTS; h++) tlb_errors += l2tlb_errors[h];
     mh.cycle = cycle;
     if (tlb_errors > 0) mh.error($sformatf("%0d L2 TLB port errors", tlb_errors));
-    if (l2.protocol_errors > 0) mh.error($sformatf("%0d coherence protocol errors", l2.protocol_errors));
+    if (l2.protocol_errors > 0)
+      mh.error($sformatf("%0d coherence protocol errors", l2.protocol_errors));
     if (mh.errors == 0) $display("RESULT PASS %s after %0d cycles", knobs.test, cycle);
     else $display("RESULT FAIL %s with %0d errors after %0d cycles", knobs.test, mh.errors, cycle);
     $finish;
