@@ -1039,7 +1039,11 @@ The block implements RVWMO for one hart.
   order by marking loads. A load that has its data and has not committed is
   marked when its physical line is invalidated by a snoop or evicted from the L1
   (in either alias set), or when an invalidation or eviction of its line meets
-  it in the DATA or WB stage of a load pipe. A load is exposed while any of
+  it in the DATA or WB stage of a load pipe. A snoop that downgrades a line held
+  in E or M marks the same loads, which can only add a re-execution. An LR
+  counts as an older load. Because its address is not compared with the marked
+  loads, its completion names the oldest marked load, whatever that load's
+  address. A load is exposed while any of
   these older operations has not completed: a load to an overlapping byte, a
   fence whose successor set contains R (or I), or an atomic with aq set. When
   such an operation completes, the block raises a flush request for the oldest
@@ -1086,10 +1090,17 @@ a victim and a snoop to it waits. The window closes early at the next SC. An
 LR that finds a window open records its reservation but neither restarts nor
 extends the window, so a hart spinning on LR cannot hold off another hart's
 store. When a window closes, a snoop that waited for it is answered before
-another window can open. An AMO or SC holds a snoop to its line from its read
-to its write, which takes at most 8 cycles once the line is held in M. A snoop
-to the line of an atomic therefore waits at most ``lsuctrl.LOCKOUT`` plus 8
-cycles longer than an ordinary snoop, and ``evt_snoop_wait`` counts those
+another window can open: an LR or AMO does not start while a snoop that a held
+line turned away is waiting, and an SC does.
+
+An atomic holds its line against snoops and victim choice from the tag probe
+that finds the line in E or M (or from the grant of its GetM) until its write,
+and an LR until its writeback, where the window takes over. An SC that starts
+while the window on its line is open keeps the line held without a gap. Outside
+a window one atomic holds its line for at most 12 cycles
+(``ATOMIC_HOLD_BOUND``). A snoop to the line of an atomic therefore waits at
+most ``lsuctrl.LOCKOUT`` plus 24 cycles longer than an ordinary snoop (the LR's
+hold, the window and the SC's hold), and ``evt_snoop_wait`` counts those
 cycles.
 
 .. list-table:: Faults of atomics
@@ -1285,8 +1296,14 @@ Where requests meet
      - Not allowed (the core never does it)
    * - A snoop to the reserved line while the lock-out window is open
      - The snoop waits until the window closes, then is answered before another window can open
-   * - A snoop to the line of an AMO or SC between its read and its write
+   * - A snoop to the line of an atomic between the tag probe that finds the line in E or M and its write (its writeback for an LR)
      - The snoop waits for the write
+   * - An LR or AMO that can start while a snoop turned away by a held line waits
+     - The LR or AMO waits until that snoop has been answered. An SC does not wait
+   * - An invalidation or eviction of a line in the same cycle as a load of that line in the DATA or WB stage
+     - The load is marked if it completes with data read before the invalidation, and misses if it reads after it
+   * - A loss of a line, a store-buffer entry owning it, a pending fill of it and the reservation in one cycle
+     - One broadcast of the loss reaches every queue in the same cycle: the store buffer drops ownership, the MSHR marks its probe answer stale, the reservation clears and the LQ marks its loads a cycle later
    * - An invalidation of a line that a completed, uncommitted load read, while an older load to an overlapping byte has not completed
      - The younger load is flushed (flush request) and re-executes
    * - An I/O load and an older store in the store buffer
