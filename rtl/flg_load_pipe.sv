@@ -95,6 +95,7 @@ module flg_load_pipe
     logic [CAUSE_WIDTH-1:0]   cause;
     logic [MSHR_ID_WIDTH-1:0] wait_id;
     logic                     wait_any;
+    logic [SqPosWidth-1:0]    wait_sq_pos;
   } pass_status_t;
 
   localparam pass_status_t StatusOpen = '{
@@ -102,7 +103,8 @@ module flg_load_pipe
       outcome: OUTCOME_DONE,
       cause: '0,
       wait_id: '0,
-      wait_any: 1'b0
+      wait_any: 1'b0,
+      wait_sq_pos: '0
   };
 
   function automatic logic position_older(input logic [LqPosWidth-1:0] a,
@@ -294,6 +296,7 @@ module flg_load_pipe
   logic tlb_live;
   logic tlb_open;
   logic tlb_read;
+  logic tlb_dependence;
   logic tlb_kill;
   logic data_open;
   logic data_mispredict;
@@ -303,11 +306,15 @@ module flg_load_pipe
 
   assign tlb_live = tlb_valid_q && !rst;
   assign tlb_open = tlb_live && !tlb_status_q.resolved;
-  assign tlb_read = tlb_open && tlb_granted_q;
+  assign tlb_read = tlb_open && tlb_granted_q && !tlb_dependence;
+
+  // Hold a load that the predictor ties to an older store, before the DTLB and data read
+  assign lq.tlb_lq_index = tlb_info_q.pos[LqIndexWidth-1:0];
+  assign tlb_dependence = tlb_open && lq.tlb_dependence;
   assign tlb_kill = flushed(flush_valid, flush_lq_tail, tlb_info_q.pos);
 
   // Look up the DTLB
-  assign tlb.valid = tlb_open;
+  assign tlb.valid = tlb_open && !tlb_dependence;
   assign tlb.va = tlb_info_q.va;
   assign tlb.is_store = 1'b0;
 
@@ -330,6 +337,9 @@ module flg_load_pipe
     tlb_status_next = tlb_status_q;
     if (data_mispredict) begin
       tlb_status_next = resolve(OUTCOME_CANCELLED, '0);
+    end else if (tlb_dependence) begin
+      tlb_status_next = resolve(OUTCOME_DEPENDENCE, '0);
+      tlb_status_next.wait_sq_pos = lq.tlb_dependence_sq_pos;
     end else if (!tlb_status_q.resolved) begin
       if (tlb.page_fault) begin
         tlb_status_next = resolve(OUTCOME_FAULT, CAUSE_LOAD_PAGE_FAULT);
@@ -474,7 +484,7 @@ module flg_load_pipe
   assign lq.wb_outcome = wb_outcome;
   assign lq.wb_wait_id = wb_wait_id;
   assign lq.wb_wait_any = !wb_open && wb_status_q.wait_any;
-  assign lq.wb_wait_sq_pos = stlf.wb_wait_sq_pos;
+  assign lq.wb_wait_sq_pos = wb_open ? stlf.wb_wait_sq_pos : wb_status_q.wait_sq_pos;
   assign lq.wb_va = wb_info_q.va;
   assign lq.wb_pa = {wb_ppn_q, wb_info_q.va[PAGE_OFFSET_WIDTH-1:0]};
   assign lq.wb_alias_flip = wb_alias_flip_q;
@@ -629,7 +639,7 @@ module flg_load_pipe
   assign evt_replay = wb_report && !wb_done && !wb_fault && wb_outcome != OUTCOME_ATOMIC;
   assign evt_bank_conflict = wb_report && wb_outcome == OUTCOME_BANK_CONFLICT;
   assign evt_way_mispredict = data_mispredict;
-  assign evt_dtlb_miss = tlb_open && tlb.miss;
+  assign evt_dtlb_miss = tlb.valid && tlb.miss;
   assign evt_l1_miss = wb_report &&
       (wb_outcome == OUTCOME_L1_MISS || wb_outcome == OUTCOME_NO_MSHR);
 

@@ -38,6 +38,7 @@ module flg_lq
     flg_lq_wake_if.lq  wake,
     flg_handover_if.lq handover,
     flg_order_if.lq    order,
+    flg_mdp_if.lq      mdp,
     flg_atomic_if.lq   atomic,
 
     output logic nonspec_busy,
@@ -288,6 +289,12 @@ module flg_lq
     return LqCountWidth'(span);
   endfunction
 
+  // Match a store whose address and data have both arrived
+  function automatic logic store_ready(input logic [SqPosWidth-1:0] pos);
+    return (order.data_ready_valid && order.data_ready_sq_pos == pos) ||
+        (order.addr_ready_valid && order.addr_ready_sq_pos == pos);
+  endfunction
+
   // Gather the pipe ports
   assign ag_lq_index[0] = pipe0.ag_lq_index;
   assign ag_lq_index[1] = pipe1.ag_lq_index;
@@ -460,6 +467,8 @@ module flg_lq
       .fill_alias       (wake.fill_alias),
       .data_ready_valid (order.data_ready_valid),
       .data_ready_sq_pos(order.data_ready_sq_pos),
+      .addr_ready_valid (order.addr_ready_valid),
+      .addr_ready_sq_pos(order.addr_ready_sq_pos),
       .sq_head          (order.sq_head),
       .complete         (resolved_complete),
       .checked          (resolved_checked),
@@ -627,8 +636,7 @@ module flg_lq
             end
           end
           WAIT_STORE: begin
-            if (store_gone || (order.data_ready_valid
-                && order.data_ready_sq_pos == current.wait_for.sq_pos)) begin
+            if (store_gone || store_ready(current.wait_for.sq_pos)) begin
               control_next[i].state = ENTRY_READY;
               control_enable[i] = 1'b1;
             end
@@ -681,6 +689,67 @@ module flg_lq
   assign atomic.head_va = result_q[head_index].va;
   assign atomic.head_pa = {result_q[head_index].word, result_q[head_index].va[2:0]};
   assign atomic.head_sq_index = static_q[head_index].sq_tail[SqIndexWidth-1:0];
+
+  // Tie predicted loads to their store until its address and data arrive
+  logic [LQ_ENTRIES-1:0] dep_valid_q;
+  logic [LQ_ENTRIES-1:0][SqPosWidth-1:0] dep_pos_q;
+  logic [LQ_ENTRIES-1:0] dep_set;
+  logic [LQ_ENTRIES-1:0][SqPosWidth-1:0] dep_set_pos;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      dep_set[i] = 1'b0;
+      dep_set_pos[i] = mdp.predict_sq_pos[0];
+      for (int s = 0; s < DISPATCH_WIDTH; s++) begin
+        if (mdp.predict_valid[s] && mdp.predict_lq_index[s] == LqIndexWidth'(i)) begin
+          dep_set[i] = 1'b1;
+          dep_set_pos[i] = mdp.predict_sq_pos[s];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      if (rst || !mdp.enable || alloc_hit[i] || kill[i]) begin
+        dep_valid_q[i] <= 1'b0;
+      end else if (dep_set[i]) begin
+        dep_valid_q[i] <= !store_ready(dep_set_pos[i]) && !sq_older(dep_set_pos[i], order.sq_head);
+      end else if (dep_valid_q[i] && store_ready(dep_pos_q[i])) begin
+        dep_valid_q[i] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      if (dep_set[i]) dep_pos_q[i] <= dep_set_pos[i];
+    end
+  end
+
+  // Answer the TLB stages, taking a prediction that arrives in this cycle directly
+  always_comb begin
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      logic [LqIndexWidth-1:0] index;
+      logic                    tied;
+      logic [  SqPosWidth-1:0] pos;
+      index = p == 0 ? pipe0.tlb_lq_index : pipe1.tlb_lq_index;
+      tied  = dep_valid_q[index];
+      pos   = dep_pos_q[index];
+      if (dep_set[index]) begin
+        tied = 1'b1;
+        pos  = dep_set_pos[index];
+      end
+      tied = tied && mdp.enable && !sq_older(pos, order.sq_head);
+      if (p == 0) begin
+        pipe0.tlb_dependence = tied;
+        pipe0.tlb_dependence_sq_pos = pos;
+      end else begin
+        pipe1.tlb_dependence = tied;
+        pipe1.tlb_dependence_sq_pos = pos;
+      end
+    end
+  end
 
   // Select replays
   always_comb begin

@@ -29,6 +29,8 @@ module flg_lq_outcome
     input logic                          fill_alias,
     input logic                          data_ready_valid,
     input logic [        SqPosWidth-1:0] data_ready_sq_pos,
+    input logic                          addr_ready_valid,
+    input logic [        SqPosWidth-1:0] addr_ready_sq_pos,
     input logic [        SqPosWidth-1:0] sq_head,
 
     // Resolved result, one per pipe and one for the hand-over
@@ -56,6 +58,8 @@ module flg_lq_outcome
   logic [FillHistory:0]                         fill_window_alias;
   logic [WakeHistory:0]                         store_window_valid;
   logic [WakeHistory:0][        SqPosWidth-1:0] store_window_pos;
+  logic [WakeHistory:0]                         addr_window_valid;
+  logic [WakeHistory:0][        SqPosWidth-1:0] addr_window_pos;
 
   function automatic logic sq_older(input logic [SqPosWidth-1:0] a, input logic [SqPosWidth-1:0] b);
     return queue_older(
@@ -74,6 +78,8 @@ module flg_lq_outcome
   assign fill_window_alias[0] = fill_alias;
   assign store_window_valid[0] = data_ready_valid;
   assign store_window_pos[0] = data_ready_sq_pos;
+  assign addr_window_valid[0] = addr_ready_valid;
+  assign addr_window_pos[0] = addr_ready_sq_pos;
 
   // Keep recent wake events
   // A fill two cycles before WB came before the MSHR lookup of that pass, so
@@ -83,10 +89,12 @@ module flg_lq_outcome
       tlb_window_valid[WakeHistory:1]   <= '0;
       fill_window_valid[FillHistory:1]  <= '0;
       store_window_valid[WakeHistory:1] <= '0;
+      addr_window_valid[WakeHistory:1]  <= '0;
     end else begin
       tlb_window_valid[WakeHistory:1]   <= tlb_window_valid[WakeHistory-1:0];
       fill_window_valid[FillHistory:1]  <= fill_window_valid[FillHistory-1:0];
       store_window_valid[WakeHistory:1] <= store_window_valid[WakeHistory-1:0];
+      addr_window_valid[WakeHistory:1]  <= addr_window_valid[WakeHistory-1:0];
     end
   end
 
@@ -96,6 +104,7 @@ module flg_lq_outcome
     fill_window_error[FillHistory:1] <= fill_window_error[FillHistory-1:0];
     fill_window_alias[FillHistory:1] <= fill_window_alias[FillHistory-1:0];
     store_window_pos[WakeHistory:1] <= store_window_pos[WakeHistory-1:0];
+    addr_window_pos[WakeHistory:1] <= addr_window_pos[WakeHistory-1:0];
   end
 
   // Resolve each pass outcome and the hand-over answer
@@ -158,6 +167,9 @@ module flg_lq_outcome
           seen = 1'b1;
         end
         if (wait_store[src] && store_window_valid[w] && store_window_pos[w] == sq_pos) begin
+          seen = 1'b1;
+        end
+        if (wait_store[src] && addr_window_valid[w] && addr_window_pos[w] == sq_pos) begin
           seen = 1'b1;
         end
       end

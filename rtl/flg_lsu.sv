@@ -231,6 +231,10 @@ module flg_lsu
   flg_atomic_wb_if #(.LQ_ENTRIES(LQ_ENTRIES)) atomic_wb0 ();
   flg_atomic_wb_if #(.LQ_ENTRIES(LQ_ENTRIES)) atomic_wb1 ();
   flg_amo_lock_if amo_lock ();
+  flg_mdp_if #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) mdp ();
 
   logic [         XLATE_WIDTH-1:0] xlate_mode;
   logic                            lq_dispatch_ready;
@@ -242,6 +246,7 @@ module flg_lsu
   logic [CTRL_MDP_CLEAR_WIDTH-1:0] ctrl_mdp_clear_interval;
   logic                            ctrl_waypred_enable;
   logic                            ctrl_mdp_enable;
+  logic                            ctrl_write;
   logic [          LOAD_PIPES-1:0] pipe_issue_ready;
 
   assign dispatch_ready = lq_dispatch_ready & sq_dispatch_ready;
@@ -251,20 +256,17 @@ module flg_lsu
   // Ports of units not built yet
   // verilator lint_off UNUSEDSIGNAL
   // verilator lint_off UNUSEDPARAM
-  logic [DISPATCH_WIDTH-1:0][XLEN-1:0] unbuilt_dispatch_pc;
   logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] unbuilt_pma_base;
   logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] unbuilt_pma_limit;
   logic [PMA_REGIONS-1:0][PMA_CLASS_WIDTH-1:0] unbuilt_pma_class;
   // verilator lint_on UNUSEDPARAM
   // verilator lint_on UNUSEDSIGNAL
-  assign unbuilt_dispatch_pc = dispatch_pc;
   assign unbuilt_pma_base = PMA_BASE;
   assign unbuilt_pma_limit = PMA_LIMIT;
   assign unbuilt_pma_class = PMA_CLASS;
   assign evt_sb_full_search = 1'b0;
   assign evt_uncached = 1'b0;
   assign evt_split = '0;
-  assign evt_mdp_wait = '0;
 
   // Load pipes
   flg_load_pipe #(
@@ -389,6 +391,7 @@ module flg_lsu
       .wake              (lq_wake),
       .handover          (handover),
       .order             (order),
+      .mdp               (mdp),
       .atomic            (atomic),
       .nonspec_busy      (lq_nonspec_busy),
       .evt_lq_full_search(evt_lq_full_search),
@@ -450,6 +453,7 @@ module flg_lsu
       .coh                   (sb_coh_local),
       .sfence                (sfence),
       .atomic                (atomic),
+      .mdp                   (mdp),
       .evt_store_error       (evt_store_error)
   );
 
@@ -516,6 +520,29 @@ module flg_lsu
       .sfence_done          (sfence_done)
   );
 
+  // Dependence predictor
+  flg_mdp #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_mdp (
+      .clk                (clk),
+      .rst                (rst),
+      .dispatch_valid     (dispatch_valid),
+      .dispatch_kind      (dispatch_kind),
+      .dispatch_pc        (dispatch_pc),
+      .lq_tail            (lq_tail),
+      .sq_tail            (sq_tail),
+      .flush_valid        (flush_valid),
+      .flush_lq_tail      (flush_lq_tail),
+      .flush_sq_tail      (flush_sq_tail),
+      .ctrl_write         (ctrl_write),
+      .ctrl_clear_interval(ctrl_mdp_clear_interval),
+      .ctrl_enable        (ctrl_mdp_enable),
+      .port               (mdp),
+      .order              (order),
+      .evt_wait           (evt_mdp_wait)
+  );
+
   // CSRs
   flg_lsu_csr u_csr (
       .clk                    (clk),
@@ -530,7 +557,8 @@ module flg_lsu
       .ctrl_lockout_window    (ctrl_lockout_window),
       .ctrl_mdp_clear_interval(ctrl_mdp_clear_interval),
       .ctrl_waypred_enable    (ctrl_waypred_enable),
-      .ctrl_mdp_enable        (ctrl_mdp_enable)
+      .ctrl_mdp_enable        (ctrl_mdp_enable),
+      .ctrl_write             (ctrl_write)
   );
 
   // L1 data cache arrays

@@ -19,7 +19,8 @@ module flg_lsu_csr
     output logic [  CTRL_LOCKOUT_WIDTH-1:0] ctrl_lockout_window,
     output logic [CTRL_MDP_CLEAR_WIDTH-1:0] ctrl_mdp_clear_interval,
     output logic                            ctrl_waypred_enable,
-    output logic                            ctrl_mdp_enable
+    output logic                            ctrl_mdp_enable,
+    output logic                            ctrl_write
 );
 
   localparam int PmpEntries = 16;
@@ -142,6 +143,8 @@ module flg_lsu_csr
   end
 
   // Write the control register
+  assign ctrl_write = write_enable && select_ctrl;
+
   always_ff @(posedge clk) begin
     if (rst) begin
       ctrl_lockout_window     <= CTRL_LOCKOUT_RESET;

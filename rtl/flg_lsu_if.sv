@@ -203,6 +203,11 @@ interface flg_lq_pipe_if #(
   logic [    BYTES_PER_WORD-1:0]                      wb_fwd_mask;
   logic [    BYTES_PER_WORD-1:0]                      wb_byte_mask;
 
+  // TLB stage: predicted dependence of the load in the stage
+  logic [      LqIndexWidth-1:0]                      tlb_lq_index;
+  logic                                               tlb_dependence;
+  logic [        SqPosWidth-1:0]                      tlb_dependence_sq_pos;
+
   // Loads in the TLB, DATA and WB stages, for the store-address search
   logic [PIPE_SEARCH_STAGES-1:0]                      stage_valid;
   logic [PIPE_SEARCH_STAGES-1:0][   LqIndexWidth-1:0] stage_lq_index;
@@ -238,6 +243,9 @@ interface flg_lq_pipe_if #(
       output wb_fwd_oldest,
       output wb_fwd_mask,
       output wb_byte_mask,
+      output tlb_lq_index,
+      input tlb_dependence,
+      input tlb_dependence_sq_pos,
       output stage_valid,
       output stage_lq_index,
       output stage_word,
@@ -273,6 +281,9 @@ interface flg_lq_pipe_if #(
       input wb_fwd_oldest,
       input wb_fwd_mask,
       input wb_byte_mask,
+      input tlb_lq_index,
+      output tlb_dependence,
+      output tlb_dependence_sq_pos,
       input stage_valid,
       input stage_lq_index,
       input stage_word,
@@ -716,9 +727,13 @@ interface flg_order_if #(
   logic [   LqIndexWidth-1:0] violation_lq_index;
   logic [   ROB_ID_WIDTH-1:0] violation_rob_id;
 
-  // Store data written, so loads waiting for it can replay
+  // Store data written while its address was known, so loads waiting for it can replay
   logic                       data_ready_valid;
   logic [     SqPosWidth-1:0] data_ready_sq_pos;
+
+  // Store address resolved while its data was already written, or faulted
+  logic                       addr_ready_valid;
+  logic [     SqPosWidth-1:0] addr_ready_sq_pos;
 
   // SQ head position, so the LQ knows which stores have left the SQ
   logic [     SqPosWidth-1:0] sq_head;
@@ -739,6 +754,8 @@ interface flg_order_if #(
       input violation_rob_id,
       output data_ready_valid,
       output data_ready_sq_pos,
+      output addr_ready_valid,
+      output addr_ready_sq_pos,
       output sq_head,
       input expose_valid,
       input expose_rob_id,
@@ -756,12 +773,58 @@ interface flg_order_if #(
       output violation_rob_id,
       input data_ready_valid,
       input data_ready_sq_pos,
+      input addr_ready_valid,
+      input addr_ready_sq_pos,
       input sq_head,
       output expose_valid,
       output expose_rob_id,
       output marked_valid,
       output marked_rob_id
   );
+
+  modport mdp(
+      input data_ready_valid,
+      input data_ready_sq_pos,
+      input addr_ready_valid,
+      input addr_ready_sq_pos,
+      input sq_head
+  );
+endinterface
+
+// Dependence predictor: training from the SQ and predictions for the LQ
+interface flg_mdp_if #(
+    parameter int LQ_ENTRIES = 72,
+    parameter int SQ_ENTRIES = 48
+);
+  import flg_pkg::*;
+  localparam int LqIndexWidth = $clog2(LQ_ENTRIES);
+  localparam int SqIndexWidth = $clog2(SQ_ENTRIES);
+  localparam int SqPosWidth = SqIndexWidth + 1;
+
+  // Store-address check found a violation (fourth cycle)
+  logic                                        train_valid;
+  logic [  LqIndexWidth-1:0]                   train_lq_index;
+  logic [  SqIndexWidth-1:0]                   train_sq_index;
+
+  // Loads tied to an older store, two cycles after their dispatch
+  logic [DISPATCH_WIDTH-1:0]                   predict_valid;
+  logic [DISPATCH_WIDTH-1:0][LqIndexWidth-1:0] predict_lq_index;
+  logic [DISPATCH_WIDTH-1:0][  SqPosWidth-1:0] predict_sq_pos;
+  logic                                        enable;
+
+  modport mdp(
+      input train_valid,
+      input train_lq_index,
+      input train_sq_index,
+      output predict_valid,
+      output predict_lq_index,
+      output predict_sq_pos,
+      output enable
+  );
+
+  modport sq(output train_valid, output train_lq_index, output train_sq_index);
+
+  modport lq(input predict_valid, input predict_lq_index, input predict_sq_pos, input enable);
 endinterface
 
 // Store buffer to miss handling: ownership requests and losses

@@ -73,6 +73,7 @@ module flg_sq
     flg_sb_coh_if.sb            coh,
     flg_sfence_if.sq            sfence,
     flg_atomic_if.sq            atomic,
+    flg_mdp_if.sq               mdp,
 
     output logic evt_store_error
 );
@@ -537,19 +538,40 @@ module flg_sq
     end
   end
 
-  // Announce data to waiting loads
+  // Announce a store whose address and data have both arrived, from whichever came last
+  logic data_completes;
+  logic addr_completes;
+
+  assign data_completes = std_fire && entry_kind[std_index] == KIND_STORE &&
+      (entry_addr_valid[std_index] || (resolve_valid && resolve_index == std_index)) &&
+      !(flush_valid && !older_than_tail(
+      {entry_wrap[std_index], std_index}, flush_sq_tail
+  ));
+  assign addr_completes = resolve_valid && entry_kind[resolve_index] == KIND_STORE &&
+      (resolve_fault || entry_data_valid[resolve_index]) &&
+      !(flush_valid && !older_than_tail(
+      resolve_pos, flush_sq_tail
+  ));
+
   always_ff @(posedge clk) begin
-    if (rst) order.data_ready_valid <= 1'b0;
-    else
-      order.data_ready_valid <= std_fire && entry_kind[std_index] == KIND_STORE &&
-        !(flush_valid && !older_than_tail(
-          {entry_wrap[std_index], std_index}, flush_sq_tail
-      ));
+    if (rst) begin
+      order.data_ready_valid <= 1'b0;
+      order.addr_ready_valid <= 1'b0;
+    end else begin
+      order.data_ready_valid <= data_completes;
+      order.addr_ready_valid <= addr_completes;
+    end
   end
 
   always_ff @(posedge clk) begin
     if (std_fire) order.data_ready_sq_pos <= {entry_wrap[std_index], std_index};
+    if (resolve_valid) order.addr_ready_sq_pos <= resolve_pos;
   end
+
+  // Train the dependence predictor on every violation of a resolving store
+  assign mdp.train_valid = !rst && sta_done_live && order.violation_valid;
+  assign mdp.train_lq_index = order.violation_lq_index;
+  assign mdp.train_sq_index = sta_done_index;
 
   assign order.sq_head = head;
 
