@@ -18,6 +18,7 @@ BENCH_LIST = ROOT / "dv" / "tb" / "flg_tb.f"
 TEST_LIST = ROOT / "dv" / "tests" / "cases" / "top_tests.txt"
 KNOWN_FAILURES = ROOT / "dv" / "tests" / "known_failures.txt"
 BUILD_ROOT = ROOT / "build" / "vtop"
+PROGRAM_TRACES = ROOT / "scripts" / "program_traces.py"
 UNIT_SUITES = [
     ("unit_l1", ROOT / "dv" / "unit" / "l1" / "run.sh"),
     ("l2_model", ROOT / "dv" / "models" / "run_l2_model_test.sh"),
@@ -181,6 +182,12 @@ def main():
             knobs = " ".join(f"{name}={value}" for name, value in test["knobs"].items())
             print(f"{test['name']:28} {test['config']:8} {test['scenario']:20} {knobs}")
         return 0
+
+    # Generate the traces that the program tests replay
+    if any(test["scenario"] == "program" for test in tests):
+        command = [sys.executable, str(PROGRAM_TRACES), "--jobs", str(max(1, min(args.jobs, 4)))]
+        if subprocess.run(command, cwd=ROOT).returncode != 0:
+            print("program traces incomplete, so the program tests without one will fail", flush=True)
 
     # Build every configuration the tests need
     configs = sorted({test["config"] for test in tests})

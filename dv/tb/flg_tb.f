@@ -1,4 +1,5 @@
 dv/tb/flg_tb_pkg.sv
+dv/tb/flg_tb_program.sv
 dv/models/flg_l2tlb_model.sv
 dv/models/flg_l2_model.sv
 dv/tb/flg_tb_core.sv

@@ -611,6 +611,11 @@ module flg_tb_core
   function automatic void check_commit(int slot);
     access_result_t expected;
     prog_op_t op;
+    if (flg_tb_program_pkg::program_trace != null) begin
+      env.cycle = cycle;
+      flg_tb_program_pkg::program_trace.check_commit(env, rob[slot].prog_index, rob[slot].fault,
+                                                     rob[slot].cause, rob[slot].data);
+    end
     op = rob[slot].op;
     case (op.kind)
       KIND_LOAD: expected = env.reference.load(op);

@@ -61,6 +61,9 @@ package flg_tb_pkg;
     int measure;
     bit gap_from_next;
     bit timed;
+    logic [AMO_OP_WIDTH-1:0] amo_op;
+    bit aq;
+    bit rl;
   } prog_op_t;
 
   // Outcome predicted for one access

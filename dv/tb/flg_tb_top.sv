@@ -538,6 +538,41 @@ module flg_tb_top
       env.error($sformatf("%0d Gets still open in the L2", l2.get_open.size()));
   endtask
 
+  // Read the program's data region back with snoops and compare it with the trace's final memory
+  task automatic check_program_memory();
+    flg_tb_program_pkg::flg_program_trace trace;
+    logic [2*BEAT_WIDTH-1:0] held;
+    int waited;
+    int mismatches;
+    trace = flg_tb_program_pkg::program_trace;
+    if (trace == null || !trace.loaded) return;
+    env.cycle = cycle;
+    l2.agent_per_mille = 0;
+    foreach (trace.final_lines[line]) l2.agent_request(line[PA_WIDTH-1:LINE_OFFSET_WIDTH], 1'b0);
+    wait_quiet(waited);
+    if (l2.agent_requests.size() != 0 || !l2_quiet())
+      env.error($sformatf("the read-back of the data region did not finish in %0d cycles", waited));
+    mismatches = 0;
+    foreach (trace.final_lines[line]) begin
+      held = l2.backdoor_read_line(line[PA_WIDTH-1:LINE_OFFSET_WIDTH]);
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (held[8*b+:8] != trace.final_lines[line][8*b+:8]) begin
+          mismatches++;
+          if (mismatches <= 4)
+            env.error($sformatf(
+                      "final memory at %h is %h, the trace has %h",
+                      line + PA_WIDTH'(b),
+                      held[8*b+:8],
+                      trace.final_lines[line][8*b+:8]
+                      ));
+        end
+      end
+    end
+    env.cycle = cycle;
+    $display("[%0d] program final memory: %0d lines read back in %0d cycles, %0d bytes differ",
+             cycle, trace.final_lines.size(), waited, mismatches);
+  endtask
+
   // Fence drain checks
   typedef struct {
     logic [PA_WIDTH-1:0] line;
@@ -691,6 +726,7 @@ module flg_tb_top
   function automatic void finish_run(string reason);
     longint clean_evictions;
     core.summarize();
+    if (flg_tb_program_pkg::program_trace != null) flg_tb_program_pkg::program_trace.summarize(env);
     print_figures();
     $display(
         "events: %0d load passes, %0d completions, %0d replays, %0d bank conflicts, %0d way mispredicts",
@@ -743,6 +779,10 @@ module flg_tb_top
     $display("test %s seed %0d, LQ %0d SQ %0d MSHR %0d ways %0d", knobs.test, knobs.seed,
              LQ_ENTRIES, SQ_ENTRIES, MSHR_COUNT, L1_WAYS);
     env = new(knobs);
+    if (knobs.test == "program") begin
+      flg_tb_program_pkg::program_trace = new();
+      if (flg_tb_program_pkg::program_trace.load(env)) flg_tb_program_pkg::program_trace.apply(env);
+    end
     $display("workload of %0d operations over %0d lines", env.workload.ops.size(),
              env.workload.touched_lines.size());
 
@@ -805,6 +845,7 @@ module flg_tb_top
         if (wb_valid != 0 || st_done_valid || flush_req_valid)
           env.error("output activity after the workload ended");
         if (knobs.drain_check != 0) check_drained();
+        if (knobs.test == "program") check_program_memory();
         finish_run("");
       end
       if (core.committed_ops != last_committed) begin
