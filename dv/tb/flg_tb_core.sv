@@ -682,7 +682,7 @@ module flg_tb_core
       if (rob[0].has_lq && lq_count == 3) break;
       if (rob[0].has_sq && sq_count == 3) break;
       ready = rob[0].done && rob[0].done_cycle < cycle && !rob[0].fault;
-      if (rob[0].op.kind == KIND_STORE) ready &= rob[0].data_issued;
+      if (rob[0].op.kind inside {KIND_STORE, KIND_SC, KIND_AMO}) ready &= rob[0].data_issued;
       blocked = flush_req_valid && flush_req_rob_id == rob[0].rob_id;
       foreach (flush_requests[i]) if (flush_requests[i].rob_id == rob[0].rob_id) blocked = 1'b1;
       if (!ready || blocked) break;
@@ -749,6 +749,9 @@ module flg_tb_core
       dispatch_fence_pred[slot_count] = op.pred;
       dispatch_fence_succ[slot_count] = op.succ;
       dispatch_fence_tso[slot_count] = op.tso;
+      dispatch_amo_op[slot_count] = op.amo_op;
+      dispatch_aq[slot_count] = op.aq;
+      dispatch_rl[slot_count] = op.rl;
       rob.push_back(entry);
       if (trace)
         $display(
@@ -780,8 +783,9 @@ module flg_tb_core
   function automatic int pick_load(int pipe);
     int candidates[$];
     foreach (rob[i]) begin
-      if (rob[i].op.kind != KIND_LOAD || rob[i].issued) continue;
+      if (!(rob[i].op.kind inside {KIND_LOAD, KIND_LR}) || rob[i].issued) continue;
       if (rob[i].op.pipe >= 0 && rob[i].op.pipe != pipe) continue;
+      if (rob[i].op.kind == KIND_LR && pipe != 0) continue;
       if (rob[i].op.issue_gap >= 0) begin
         // A gap load left at the head after a flush has nothing to follow
         if (i > 0 && (!rob[i-1].issued || cycle < rob[i-1].issue_cycle + longint'(rob[i].op.issue_gap)))
@@ -914,7 +918,7 @@ module flg_tb_core
       candidates.delete();
       slot = -1;
       foreach (rob[i]) begin
-        if (!(rob[i].op.kind inside {KIND_STORE, KIND_SFENCE}) || rob[i].issued || !operand_ready(
+        if (!(rob[i].op.kind inside {KIND_STORE, KIND_SFENCE, KIND_SC, KIND_AMO}) || rob[i].issued || !operand_ready(
                 i
             ))
           continue;
@@ -947,7 +951,8 @@ module flg_tb_core
     if (std_issue_ready) begin
       candidates.delete();
       foreach (rob[i]) begin
-        if (!(rob[i].op.kind inside {KIND_STORE, KIND_SFENCE}) || rob[i].data_issued) continue;
+        if (!(rob[i].op.kind inside {KIND_STORE, KIND_SFENCE, KIND_SC, KIND_AMO}) || rob[i].data_issued)
+          continue;
         if (cycle < rob[i].dispatch_cycle + 1 + longint'(rob[i].op.data_delay)) continue;
         candidates.push_back(i);
       end
