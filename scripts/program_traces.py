@@ -31,7 +31,10 @@ MASK64 = (1 << 64) - 1
 KIND_LOAD, KIND_STORE, KIND_LR, KIND_SC, KIND_AMO, KIND_FENCE = 0, 1, 2, 3, 4, 5
 AMO_CODES = {0b00001: 0, 0b00000: 1, 0b00100: 2, 0b01100: 3, 0b01000: 4,
              0b10000: 5, 0b10100: 6, 0b11000: 7, 0b11100: 8}
-AMO_NAMES = {0: "swap", 1: "add", 2: "xor", 3: "and", 4: "or", 5: "min", 6: "max", 7: "minu", 8: "maxu"}
+
+# Mnemonics of memory instructions in objdump's listing, which cross-checks the decoder
+MEMORY_MNEMONIC = re.compile(r"^(c\.)?([ls][bhwd]u?|[ls][wd]sp|f[ls][wd](sp)?|lr\.[wd]|sc\.[wd]|amo\w+\.[wd]|"
+                             r"fence(\.tso|\.i)?)(\.aq|\.rl|\.aqrl)?$")
 
 
 class TraceError(Exception):
@@ -177,6 +180,18 @@ def read_elf(path):
     return segments, symbols
 
 
+def read_listing(path):
+    """Return the mnemonic at each instruction address, from objdump."""
+    listing = subprocess.run(["riscv64-unknown-elf-objdump", "-d", "-M", "no-aliases", str(path)],
+                             capture_output=True, text=True, check=True)
+    mnemonics = {}
+    for line in listing.stdout.splitlines():
+        match = re.match(r"^\s+([0-9a-f]+):\s+[0-9a-f]+\s+(\S+)", line)
+        if match:
+            mnemonics[int(match.group(1), 16)] = match.group(2)
+    return mnemonics
+
+
 def fetch(segments, pc):
     for vaddr, image in segments:
         if vaddr <= pc < vaddr + len(image) - 1:
@@ -232,6 +247,7 @@ def trace_in(source, scratch, elf, gcc_version, qemu_version):
         raise TraceError("compile failed:\n" + result.stderr.strip())
 
     segments, symbols = read_elf(elf)
+    mnemonics = read_listing(elf)
     base, end = symbols.get("__data_start"), symbols.get("__data_end")
     if base is None or end is None or base % LINE or end % LINE:
         raise TraceError("the data region symbols are missing or not line-aligned")
@@ -259,11 +275,11 @@ def trace_in(source, scratch, elf, gcc_version, qemu_version):
     for pc, regs in read_states(log):
         instructions += 1
         if previous is not None:
-            operations += step(previous, regs, segments, decoded, memory)
+            operations += step(previous, regs, segments, decoded, memory, mnemonics)
         previous = (pc, regs)
     if previous is None:
         raise TraceError("the CPU log is empty")
-    operations += step(previous, None, segments, decoded, memory)
+    operations += step(previous, None, segments, decoded, memory, mnemonics)
 
     if bytes(memory.bytes) != run.stdout:
         first = next(i for i in range(len(run.stdout)) if run.stdout[i] != memory.bytes[i])
@@ -291,11 +307,14 @@ def trace_in(source, scratch, elf, gcc_version, qemu_version):
             f"{kinds[3]} SC, {kinds[4]} AMO, {kinds[5]} fences) in {instructions} instructions")
 
 
-def step(state, after, segments, decoded, memory):
+def step(state, after, segments, decoded, memory, mnemonics):
     """Turn one executed instruction into its memory operation, checked against the registers."""
     pc, before = state
     if pc not in decoded:
         decoded[pc] = decode(fetch(segments, pc))
+        mnemonic = mnemonics.get(pc, "")
+        if (decoded[pc] is not None) != bool(MEMORY_MNEMONIC.match(mnemonic)):
+            raise TraceError(f"the decoder and objdump disagree on {mnemonic or 'the instruction'} at {pc:x}")
     inst = decoded[pc]
     if inst is None:
         return []

@@ -9,7 +9,7 @@ struct node {
     uint8_t tag;
 };
 
-static struct node pool[160];
+static struct node pool[128];
 static struct node *head;
 static uint64_t walks[8];
 

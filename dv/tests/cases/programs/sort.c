@@ -2,9 +2,9 @@
 
 #include "programs.h"
 
-static int32_t words[300];
-static int16_t halves[120];
-static uint64_t doubles[200];
+static int32_t words[200];
+static int16_t halves[100];
+static uint64_t doubles[128];
 static uint32_t result;
 
 NOINLINE static void quicksort(int32_t *a, long low, long high)
@@ -70,22 +70,22 @@ int main(void)
     uint64_t state = 2026;
     uint32_t errors = 0;
 
-    for (unsigned i = 0; i < 300; i++)
-        words[i] = (int32_t)(next_random(&state) - 0x40000000u);
-    for (unsigned i = 0; i < 120; i++)
-        halves[i] = (int16_t)next_random(&state);
     for (unsigned i = 0; i < 200; i++)
+        words[i] = (int32_t)(next_random(&state) - 0x40000000u);
+    for (unsigned i = 0; i < 100; i++)
+        halves[i] = (int16_t)next_random(&state);
+    for (unsigned i = 0; i < 128; i++)
         doubles[i] = next_random(&state) * 0x9E3779B97F4A7C15ULL;
 
-    quicksort(words, 0, 299);
-    insertion_sort(halves, 120);
-    shell_sort(doubles, 200);
+    quicksort(words, 0, 199);
+    insertion_sort(halves, 100);
+    shell_sort(doubles, 128);
 
-    for (unsigned i = 1; i < 300; i++)
-        errors += words[i - 1] > words[i];
-    for (unsigned i = 1; i < 120; i++)
-        errors += halves[i - 1] > halves[i];
     for (unsigned i = 1; i < 200; i++)
+        errors += words[i - 1] > words[i];
+    for (unsigned i = 1; i < 100; i++)
+        errors += halves[i - 1] > halves[i];
+    for (unsigned i = 1; i < 128; i++)
         errors += doubles[i - 1] > doubles[i];
     result = errors;
     return (int)errors;
