@@ -51,11 +51,48 @@ Top-level tests
      - Invalidations and conflicting fills aimed at lines that the store buffer
        holds, with byte and halfword stores. The final L2 memory is compared with
        the reference model.
+   * - ``program_*``
+     - Freestanding RV64GC programs in C and assembly: copies, overlapping
+       moves and fills of odd sizes and alignments, string length and
+       comparison, a sorted linked list with inserts, three sorts, a hash table
+       with deletes, deep recursion, byte and halfword packing, misaligned
+       accesses, and LR/SC and AMO loops. The core model replays each program's
+       memory operations in bare M mode, out of order with random delays, also
+       on the minimum and maximum builds, under backpressure, snoops, flushes
+       and resets. Every committed load, LR, SC and AMO result must match the
+       trace, and so must the final memory of the data region.
    * - ``figure_*``
      - Printed figures: data-way reads per load (target at most 1.15), loads per
        cycle on the L1-resident trace (target at least 1.8), misses outstanding
        on the streaming workload (target at least 14), and replays per load
        behind a slow store. A figure never decides a test result.
+
+Program traces
+--------------
+
+The programs are in ``dv/tests/cases/programs``. They share one start code and
+one memory map: code at 0x8000_0000, and data, read-only data and a 32 KiB
+stack in one region from 0x8010_0000, which the default PMA map treats as
+cacheable memory. Spike is not served by any package registry reachable here,
+so QEMU's RISC-V user-mode emulator (Debian package ``qemu-user``) stands in
+for it. ``scripts/program_traces.py`` compiles each program with
+``gcc-riscv64-unknown-elf``, runs it in ``qemu-riscv64`` one instruction per
+translation block with the register log on, and decodes each memory
+instruction from the ELF. The address comes from the registers before the
+instruction and the result from the registers after it. The script replays
+every store and AMO on its own copy of the data region, checks every loaded
+value against that copy, and checks the copy against the region that the
+program writes to standard output before it exits. ``make test`` runs the
+script first, and it rebuilds only the traces whose sources have changed.
+
+A trace (``build/programs/NAME.trace``) lists the data region, its initial
+contents line by line, one line per memory operation in program order, and the
+final contents. The testbench loads the initial contents into the L2 model and
+the reference model, dispatches the operations in program order with a random
+base and offset that add up to the traced address, and appends a full fence.
+After the last commit it reads every line of the region back from the block
+with snoops and compares it with the trace. An operation that faults is an
+error, because the simulator executed it.
 
 Unit suites
 -----------
