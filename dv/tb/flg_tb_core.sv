@@ -125,6 +125,9 @@ module flg_tb_core
     logic [XLEN-1:0] data;
     bit mispredicted;
     bit paired;
+    bit address_done;
+    bit address_fault;
+    logic [CAUSE_WIDTH-1:0] address_cause;
   } rob_entry_t;
 
   typedef struct {
@@ -371,6 +374,24 @@ module flg_tb_core
       else if (rob[slot].done) error($sformatf("second writeback for %s", describe(slot)));
       if (wb_dest[p] != rob[slot].rob_id)
         error($sformatf("writeback dest %0d for %s", wb_dest[p], describe(slot)));
+      if (rob[slot].op.kind inside {KIND_LR, KIND_SC, KIND_AMO} && p != 0)
+        error($sformatf("result of %s on writeback port %0d", describe(slot), p));
+      if (rob[slot].op.kind inside {KIND_SC, KIND_AMO}) begin
+        if (!rob[slot].address_done)
+          error($sformatf("result of %s before its address completion", describe(slot)));
+        else if (wb_exception[p] != rob[slot].address_fault ||
+                 (wb_exception[p] && wb_cause[p] != rob[slot].address_cause))
+          error($sformatf(
+                "%s completed with exception %0d cause %0d, wrote back %0d cause %0d",
+                describe(
+                    slot
+                ),
+                rob[slot].address_fault,
+                rob[slot].address_cause,
+                wb_exception[p],
+                wb_cause[p]
+                ));
+      end
       if (int'(wb_lq_index[p]) != rob[slot].lq_pos % (1 << LqIndexWidth)) begin
         error($sformatf(
               "writeback LQ index %0d for %s at position %0d",
@@ -428,11 +449,21 @@ module flg_tb_core
         end
         if (trace)
           $display("[%0d] completion %s exception %0d", cycle, describe(slot), st_done_exception);
-        rob[slot].done = 1'b1;
-        rob[slot].done_cycle = cycle;
-        rob[slot].fault = st_done_exception;
-        rob[slot].cause = st_done_cause;
-        rob[slot].tval = st_done_tval;
+
+        // An SC or AMO completes its address pass here and brings its result on writeback port 0
+        if (rob[slot].op.kind inside {KIND_SC, KIND_AMO}) begin
+          if (rob[slot].address_done)
+            error($sformatf("second address completion for %s", describe(slot)));
+          rob[slot].address_done  = 1'b1;
+          rob[slot].address_fault = st_done_exception;
+          rob[slot].address_cause = st_done_cause;
+        end else begin
+          rob[slot].done = 1'b1;
+          rob[slot].done_cycle = cycle;
+          rob[slot].fault = st_done_exception;
+          rob[slot].cause = st_done_cause;
+          rob[slot].tval = st_done_tval;
+        end
       end
     end
 
@@ -683,6 +714,7 @@ module flg_tb_core
       if (rob[0].has_sq && sq_count == 3) break;
       ready = rob[0].done && rob[0].done_cycle < cycle && !rob[0].fault;
       if (rob[0].op.kind inside {KIND_STORE, KIND_SC, KIND_AMO}) ready &= rob[0].data_issued;
+      if (rob[0].op.kind inside {KIND_SC, KIND_AMO}) ready &= rob[0].address_done;
       blocked = flush_req_valid && flush_req_rob_id == rob[0].rob_id;
       foreach (flush_requests[i]) if (flush_requests[i].rob_id == rob[0].rob_id) blocked = 1'b1;
       if (!ready || blocked) break;
