@@ -55,7 +55,8 @@ Top-level tests
      - Freestanding RV64GC programs in C and assembly: copies, overlapping
        moves and fills of odd sizes and alignments, string length and
        comparison, a sorted linked list with inserts, three sorts, a hash table
-       with deletes, deep recursion, byte and halfword packing, misaligned
+       with deletes, deep recursion, column walks over rows one L1 set apart
+       that evict dirty lines, byte and halfword packing, misaligned
        accesses, and LR/SC and AMO loops. The core model replays each program's
        memory operations in bare M mode, out of order with random delays, also
        on the minimum and maximum builds, under backpressure, snoops, flushes

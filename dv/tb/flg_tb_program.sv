@@ -114,7 +114,7 @@ package flg_tb_program_pkg;
         number++;
         if (line.len() > 0 && line[line.len()-1] == "\n") line = line.substr(0, line.len() - 2);
         if (line.len() == 0 || line[0] == "#") continue;
-        fields = $sscanf(line, "%s", word);
+        void'($sscanf(line, "%s", word));
         if (word == "program") begin
           fields = $sscanf(line, "program %s %d", word, declared_ops);
           if (fields != 2) break;
@@ -191,7 +191,6 @@ package flg_tb_program_pkg;
     // Replace the workload with the program's operations and its memory image
     function void apply(flg_tb_env env);
       prog_op_t op;
-      int bytes;
       env.workload.ops.delete();
       env.workload.stored_words.delete();
       foreach (ops[i]) begin
@@ -229,9 +228,8 @@ package flg_tb_program_pkg;
         env.workload.touched_lines.push_back(line);
         env.workload.store_lines.push_back(line);
       end
-      bytes = region_bytes;
       $display("program %s: %0d operations, data region %h of %0d bytes", name, ops.size(),
-               region_base, bytes);
+               region_base, region_bytes);
     endfunction
 
     function string describe(int index);
