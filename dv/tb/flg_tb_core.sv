@@ -737,6 +737,8 @@ module flg_tb_core
       foreach (flush_requests[i]) if (flush_requests[i].rob_id == rob[0].rob_id) blocked = 1'b1;
       if (!ready || blocked) break;
       check_commit(0);
+      if (flg_tb_program_pkg::program_trace != null)
+        flg_tb_program_pkg::program_trace.update_reference(env, rob[0].prog_index);
       if (rob[0].op.kind == KIND_STORE) begin
         stored = env.reference.check(rob[0].op.va, rob[0].op.size, 1'b1);
         store_commit_cycle[{

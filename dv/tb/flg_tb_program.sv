@@ -184,8 +184,69 @@ package flg_tb_program_pkg;
                   ));
         return 1'b0;
       end
-      loaded = 1'b1;
-      return 1'b1;
+      loaded = replay(env);
+      return loaded;
+    endfunction
+
+    // Replay the trace on the initial image, so that a parse or AMO fault here is not blamed on the block
+    function bit replay(flg_tb_env env);
+      logic [7:0] memory[logic [PA_WIDTH-1:0]];
+      logic [XLEN-1:0] raw;
+      logic [XLEN-1:0] expected;
+      logic [PA_WIDTH-1:0] pa;
+      int bytes;
+      int mismatches;
+      foreach (initial_lines[line])
+      for (int b = 0; b < LINE_BYTES; b++) memory[line+PA_WIDTH'(b)] = initial_lines[line][8*b+:8];
+      mismatches = 0;
+      foreach (ops[i]) begin
+        if (ops[i].kind == KIND_FENCE) continue;
+        pa = PA_WIDTH'(ops[i].addr);
+        bytes = size_bytes(ops[i].size);
+        raw = '0;
+        for (int b = 0; b < bytes; b++) begin
+          if (!memory.exists(pa + PA_WIDTH'(b))) begin
+            env.error($sformatf("%s leaves the data region", describe(i)));
+            return 1'b0;
+          end
+          raw[8*b+:8] = memory[pa+PA_WIDTH'(b)];
+        end
+        expected = raw;
+        if (!ops[i].is_unsigned && bytes < 8 && raw[8*bytes-1])
+          expected = raw | ~((64'd1 << (8 * bytes)) - 1);
+        if (ops[i].kind inside {KIND_LOAD, KIND_LR, KIND_AMO} && expected != ops[i].value) begin
+          mismatches++;
+          if (mismatches <= 4)
+            env.error($sformatf(
+                      "%s reads %h in the replayed trace, which lists %h",
+                      describe(
+                          i
+                      ),
+                      expected,
+                      ops[i].value
+                      ));
+        end
+        if (ops[i].kind == KIND_STORE || (ops[i].kind == KIND_SC && ops[i].value == 0))
+          for (int b = 0; b < bytes; b++) memory[pa+PA_WIDTH'(b)] = ops[i].data[8*b+:8];
+        if (ops[i].kind == KIND_AMO) begin
+          raw = amo_result(ops[i].amo_op, ops[i].size, expected, ops[i].data);
+          for (int b = 0; b < bytes; b++) memory[pa+PA_WIDTH'(b)] = raw[8*b+:8];
+        end
+      end
+      foreach (final_lines[line])
+      for (int b = 0; b < LINE_BYTES; b++) begin
+        if (memory[line+PA_WIDTH'(b)] != final_lines[line][8*b+:8]) begin
+          mismatches++;
+          if (mismatches <= 4)
+            env.error($sformatf(
+                      "the replayed trace leaves %h at %h, its final memory has %h",
+                      memory[line+PA_WIDTH'(b)],
+                      line + PA_WIDTH'(b),
+                      final_lines[line][8*b+:8]
+                      ));
+        end
+      end
+      return mismatches == 0;
     endfunction
 
     // Replace the workload with the program's operations and its memory image
@@ -247,9 +308,6 @@ package flg_tb_program_pkg;
     // Check one operation at the head of the ROB against the trace
     function void check_commit(flg_tb_env env, int index, bit fault, logic [CAUSE_WIDTH-1:0] cause,
                                logic [XLEN-1:0] data);
-      logic [XLEN-1:0] old;
-      logic [XLEN-1:0] written;
-      int bytes;
       if (!loaded) return;
       if (fault) begin
         faults++;
@@ -273,14 +331,19 @@ package flg_tb_program_pkg;
                     "%s returned %h, the trace has %h", describe(index), data, ops[index].value));
       end
 
-      // Keep the reference memory in step for the atomics it does not model
-      bytes = size_bytes(ops[index].size);
+    endfunction
+
+    // Write what a committed SC or AMO stored into the reference memory
+    // The value comes from the trace, not from the reference memory, so that writing it again after
+    // a reference model that applies atomics itself changes nothing.
+    function void update_reference(flg_tb_env env, int index);
+      logic [XLEN-1:0] written;
+      if (!loaded || index >= ops.size()) return;
       if (ops[index].kind == KIND_SC && ops[index].value == 0) written = ops[index].data;
-      else if (ops[index].kind == KIND_AMO) begin
-        old = env.reference.read_dword(PA_WIDTH'(ops[index].addr));
-        written = amo_result(ops[index].amo_op, ops[index].size, old, ops[index].data);
-      end else return;
-      for (int b = 0; b < bytes; b++)
+      else if (ops[index].kind == KIND_AMO)
+        written = amo_result(ops[index].amo_op, ops[index].size, ops[index].value, ops[index].data);
+      else return;
+      for (int b = 0; b < size_bytes(ops[index].size); b++)
       env.reference.write_byte(PA_WIDTH'(ops[index].addr) + PA_WIDTH'(b), written[8*b+:8]);
     endfunction
 
