@@ -88,7 +88,10 @@ script first, and it rebuilds only the traces whose sources have changed.
 
 A trace (``build/programs/NAME.trace``) lists the data region, its initial
 contents line by line, one line per memory operation in program order, and the
-final contents. The testbench loads the initial contents into the L2 model and
+final contents. The testbench first replays the trace on its initial contents
+and checks every value and the final contents, so that a fault in a trace or in
+its reader is not reported as a fault of the block. It then loads the initial
+contents into the L2 model and
 the reference model, dispatches the operations in program order with a random
 base and offset that add up to the traced address, and appends a full fence.
 After the last commit it reads every line of the region back from the block
