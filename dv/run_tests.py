@@ -20,6 +20,7 @@ KNOWN_FAILURES = ROOT / "dv" / "tests" / "known_failures.txt"
 MULTI_HART_BENCH_LIST = ROOT / "dv" / "tb" / "flg_tb_mh.f"
 MULTI_HART_TEST_LIST = ROOT / "dv" / "tests" / "cases" / "mh_tests.txt"
 BUILD_ROOT = ROOT / "build" / "vtop"
+PROGRAM_TRACES = ROOT / "scripts" / "program_traces.py"
 UNIT_SUITES = [
     ("unit_l1", ROOT / "dv" / "unit" / "l1" / "run.sh"),
     ("unit_amo", ROOT / "dv" / "unit" / "amo" / "run.sh"),
@@ -211,6 +212,12 @@ def main():
             knobs = " ".join(f"{name}={value}" for name, value in test["knobs"].items())
             print(f"{test['name']:28} {test['config']:8} {test['scenario']:20} {knobs}")
         return 0
+
+    # Generate the traces that the program tests replay
+    if any(test["scenario"] == "program" for test in tests):
+        command = [sys.executable, str(PROGRAM_TRACES), "--jobs", str(max(1, min(args.jobs, 4)))]
+        if subprocess.run(command, cwd=ROOT).returncode != 0:
+            print("program traces incomplete, so the program tests without one will fail", flush=True)
 
     # Build every configuration the tests need
     configs = sorted({test["config"] for test in tests})
