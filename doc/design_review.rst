@@ -131,12 +131,13 @@ does not pass yet. Every test named below is run by ``make test``.
        every iteration, because the predictor trained only on violations and
        waited only for the address.
      - Medium
-     - Predicted loads wait for address and data, forwarding-data waits train
-       the predictor, and a page-offset match with missing data suppresses the
-       data read.
-     - The test runs and prints 2.27 replays and 1.02 data-way reads per load
-       (``figure_slow_producer``). The dependence predictor is not built, so the
-       fix is not in the design yet
+     - Predicted loads wait for address and data, and a page-offset match with
+       missing data suppresses the data read. The specification trains the
+       predictor on ordering violations only, so forwarding-data waits do not
+       train it.
+     - Measured 1.07 replays and 0.63 data-way reads per load with the
+       predictor, against 2.27 and 1.02 before it was built
+       (``figure_slow_producer``)
    * - 13
      - A unit-stride stream puts eight loads on each line, so the 72-entry LQ
        covers only nine lines, and dirty victims are limited by the eight

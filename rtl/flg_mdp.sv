@@ -155,12 +155,15 @@ module flg_mdp
   end
 
   // Training writes, one a cycle to every SSIT copy
-  ssit_write_t [1:0] pending;
-  logic [1:0] pending_valid;
+  localparam int PendingDepth = 4;
+  localparam int PendingCountWidth = $clog2(PendingDepth + 1);
+
+  ssit_write_t [PendingDepth-1:0] pending;
+  logic [PendingCountWidth-1:0] pending_count;
   logic write_now;
   ssit_write_t write_entry;
 
-  assign write_now   = pending_valid[0];
+  assign write_now   = pending_count != '0;
   assign write_entry = pending[0];
 
   // Read the SSIT copies and valid bits in the dispatch cycle
@@ -368,26 +371,45 @@ module flg_mdp
     end
   end
 
-  // Queue the writes; a violation that finds the queue busy is not trained
-  always_ff @(posedge clk) begin
-    if (rst || clear_q) begin
-      pending_valid <= '0;
-      next_set <= '0;
-    end else if (train_q && pending_valid == '0 && train_write_valid != '0) begin
-      pending_valid <= train_write_valid[0] ? train_write_valid : 2'b01;
-      if (!train_load.set_valid && !train_store.set_valid) next_set <= next_set + 1'b1;
-    end else if (write_now) begin
-      pending_valid <= {1'b0, pending_valid[1]};
+  // Queue the writes; a violation that finds no room for its writes is not trained
+  ssit_write_t [PendingDepth-1:0] pending_next;
+  logic [PendingCountWidth-1:0] pending_count_next;
+  logic [PendingCountWidth-1:0] train_count;
+  logic train_accept;
+
+  always_comb begin
+    train_count = PendingCountWidth'(train_write_valid[0]) + PendingCountWidth'(train_write_valid[1]);
+    pending_next = pending;
+    pending_count_next = pending_count;
+    if (write_now) begin
+      for (int k = 0; k < PendingDepth - 1; k++) pending_next[k] = pending[k+1];
+      pending_count_next = pending_count - 1'b1;
+    end
+    train_accept = train_q && train_count != '0 &&
+        pending_count_next + train_count <= PendingCountWidth'(PendingDepth);
+    if (train_accept) begin
+      for (int w = 0; w < 2; w++) begin
+        if (train_write_valid[w]) begin
+          pending_next[pending_count_next[PendingCountWidth-2:0]] = train_write[w];
+          pending_count_next = pending_count_next + 1'b1;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (train_q && pending_valid == '0) begin
-      pending[0] <= train_write_valid[0] ? train_write[0] : train_write[1];
-      pending[1] <= train_write[1];
-    end else if (write_now) begin
-      pending[0] <= pending[1];
+    if (rst || clear_q) begin
+      pending_count <= '0;
+      next_set <= '0;
+    end else begin
+      pending_count <= pending_count_next;
+      if (train_accept && !train_load.set_valid && !train_store.set_valid)
+        next_set <= next_set + 1'b1;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_now || train_accept) pending <= pending_next;
   end
 
   // Keep the SSIT valid bits in flops, so a clear takes one cycle
