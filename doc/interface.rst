@@ -821,7 +821,7 @@ core's performance counters add them up.
      - A committed store, uncached store or writeback met an error response
    * - ``evt_sb_full_search``
      - 1
-     - The store buffer made a full search for a snoop
+     - The store buffer made a full search for a snoop (a snoop that its filter let skip the search is not counted)
    * - ``evt_lq_mark``
      - 1
      - An invalidation or eviction marked at least one completed load
@@ -842,7 +842,16 @@ core's performance counters add them up.
      - Accesses split into two parts this cycle (load pipes and store-address pipe)
    * - ``evt_mdp_wait``
      - 2
-     - Loads dispatched this cycle that the dependence predictor ties to an older store
+     - Loads dispatched two cycles earlier that the dependence predictor ties to an older store
+
+The LQ searches its completed loads for a snoop only when the snoop takes the
+line from the L1 (an invalidation of a present line, or a downgrade of a line
+held in E or M). A load that read a line which is no longer present was marked
+when the line was evicted, so a snoop to an absent line has nothing to mark. The
+LQ and the store buffer each keep a filter of the line addresses of their
+entries, and skip the full search when no entry can hold the line. A filter
+never skips a search that would find an entry. The LQ filter also screens the
+store-address ordering check against completed loads.
 
 Load timing
 -----------
@@ -1248,15 +1257,36 @@ whose set has such a store waits until that store's address and data have both
 been issued, then executes and may forward from it. Stores are not ordered
 among themselves by the predictor, because the address and data of a store have
 no effect outside the block before commit. An older store of the same set that
-resolves later is still caught by the ordering check.
+resolves later is still caught by the ordering check. Only loads and stores
+(``KIND_LOAD`` and ``KIND_STORE``) take part.
+
+The SSIT index is the XOR of the 11-bit fields of ``dispatch_pc`` bits 63:1
+(bits 11:1, 22:12, 33:23, 44:34, 55:45 and 63:56). The SSIT is read in the
+dispatch cycle and the LFST in the next, and the tie of a load to its store is
+recorded two cycles after its dispatch. Every pass of a load checks the tie in
+its TLB stage, so a load issued in the cycle after its dispatch is held as
+well. A held pass makes no DTLB lookup and no data read, and it counts as a
+replay (``evt_load_replay``). The load replays in the cycle after both of
+these have happened: the store's address pass has reached its third cycle, and
+its data has been issued. A load also stops waiting when its store faults or
+leaves the SQ.
 
 The predictor trains on every ordering violation: the store that raised the
 flush request and the flushed load are put in one set. If neither has a set, a
-new set is allocated. If one has a set, the other joins it. If both have sets,
-both take the smaller set number. The SSIT is cleared every ``lsuctrl.MDP_CLEAR``
-times 1,024 cycles (0 never clears it), and in the cycle after any write to
-``lsuctrl``. With ``lsuctrl.MDP_EN`` clear no load waits for the predictor.
-The predictor changes only timing, never a loaded value.
+new set is allocated (set numbers are handed out in turn, so a new set can take
+the number of an old one). If one has a set, the other joins it. If both have
+sets, both take the smaller set number. The sets of the store and the load are
+those their SSIT entries held at their dispatch. Training writes the SSIT one
+entry a cycle, and up to four writes wait. A violation whose writes do not fit
+is not trained. A load or store dispatched in a cycle in which the SSIT is
+written finds no set.
+
+The SSIT and the LFST are cleared every ``lsuctrl.MDP_CLEAR`` times 1,024 cycles
+(0 never clears them), and in the cycle after any write to ``lsuctrl``, which
+also restarts the interval. A load or store dispatched in that cycle finds no
+set. With ``lsuctrl.MDP_EN`` clear no load is tied, and a load that was waiting
+for its store when the bit was cleared replays at once. The predictor changes
+only timing, never a loaded value.
 
 Where requests meet
 -------------------

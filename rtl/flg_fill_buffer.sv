@@ -90,9 +90,15 @@ module flg_fill_buffer
   end
 
   // Store beat data
+  logic [SLOTS-1:0] slot_write;
+
+  always_comb begin
+    for (int i = 0; i < SLOTS; i++) slot_write[i] = write_enable && (write_slot == SlotWidth'(i));
+  end
+
   always_ff @(posedge clk) begin
     for (int i = 0; i < SLOTS; i++) begin
-      if (write_enable && (write_slot == SlotWidth'(i))) begin
+      if (slot_write[i]) begin
         if (!resp_beat) begin
           slot_owner[i] <= resp_id;
         end

@@ -289,6 +289,8 @@ module flg_lq
     return LqCountWidth'(span);
   endfunction
 
+  logic mdp_disabled;
+
   // Match a store whose address and data have both arrived
   function automatic logic store_ready(input logic [SqPosWidth-1:0] pos);
     return (order.data_ready_valid && order.data_ready_sq_pos == pos) ||
@@ -636,7 +638,7 @@ module flg_lq
             end
           end
           WAIT_STORE: begin
-            if (store_gone || store_ready(current.wait_for.sq_pos)) begin
+            if (store_gone || store_ready(current.wait_for.sq_pos) || mdp_disabled) begin
               control_next[i].state = ENTRY_READY;
               control_enable[i] = 1'b1;
             end
@@ -689,6 +691,17 @@ module flg_lq
   assign atomic.head_va = result_q[head_index].va;
   assign atomic.head_pa = {result_q[head_index].word, result_q[head_index].va[2:0]};
   assign atomic.head_sq_index = static_q[head_index].sq_tail[SqIndexWidth-1:0];
+
+  // Release waiting loads once when the predictor is switched off
+  // A load waiting for forwarding data is released too, and waits again on its next pass.
+  logic mdp_enable_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) mdp_enable_q <= 1'b0;
+    else mdp_enable_q <= mdp.enable;
+  end
+
+  assign mdp_disabled = mdp_enable_q && !mdp.enable;
 
   // Tie predicted loads to their store until its address and data arrive
   logic [LQ_ENTRIES-1:0] dep_valid_q;
@@ -831,6 +844,56 @@ module flg_lq
       && control_q[head_q[LqIndexWidth-1:0]].wait_for.cause == WAIT_FILL;
   assign handover.oldest_mshr_id = control_q[head_q[LqIndexWidth-1:0]].wait_for.id;
 
+  // Filter the searches by the lines of completed loads
+  localparam int FilterLoss = 0;
+  localparam int FilterStore = 1;
+
+  logic [LQ_ENTRIES-1:0] filter_entry;
+  logic [LQ_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] filter_entry_line;
+  logic [LOAD_PIPES-1:0][LINE_ADDR_WIDTH-1:0] filter_fill_line;
+  logic [1:0] filter_query;
+  logic [1:0][LINE_ADDR_WIDTH-1:0] filter_query_line;
+  logic [1:0] filter_search;
+  logic loss_valid;
+  logic loss_snoop;
+  logic [LINE_ADDR_WIDTH-1:0] loss_line;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      filter_entry[i] = mem_kind_e'(static_q[i].kind) == KIND_LOAD && control_q[i].state == ENTRY_DONE;
+      filter_entry_line[i] = entry_line[i];
+    end
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      filter_fill_line[p] = wb_pa[p][PA_WIDTH-1:LINE_OFFSET_WIDTH];
+    end
+    filter_query[FilterLoss] = loss_valid;
+    filter_query_line[FilterLoss] = loss_line;
+    filter_query[FilterStore] = order.search_valid;
+    filter_query_line[FilterStore] = order.search_word[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
+  end
+
+  flg_line_filter #(
+      .ENTRIES(LQ_ENTRIES),
+      .FILLS  (LOAD_PIPES),
+      .QUERIES(2)
+  ) u_filter (
+      .clk         (clk),
+      .rst         (rst),
+      .entry_valid (filter_entry),
+      .entry_line  (filter_entry_line),
+      .fill_valid  (wb_valid),
+      .fill_line   (filter_fill_line),
+      .query_valid (filter_query),
+      .query_line  (filter_query_line),
+      .query_search(filter_search)
+  );
+
+  // Count the full searches made for snoops
+  always_ff @(posedge clk) begin
+    if (rst) evt_lq_full_search <= 1'b0;
+    else evt_lq_full_search <= loss_snoop && filter_search[FilterLoss];
+  end
+
   // Search younger loads for a resolving store
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
@@ -859,7 +922,7 @@ module flg_lq
       .search_word       (order.search_word),
       .search_byte_mask  (order.search_byte_mask),
       .search_sq_pos     (order.search_sq_pos),
-      .completed         (search_completed),
+      .completed         (search_completed & {LQ_ENTRIES{filter_search[FilterStore]}}),
       .in_flight         (search_in_flight),
       .entry_word        (entry_word),
       .entry_byte_mask   (entry_byte_mask),
@@ -877,8 +940,7 @@ module flg_lq
       .violation_valid   (order.violation_valid),
       .violation_lq_index(order.violation_lq_index),
       .violation_rob_id  (order.violation_rob_id),
-      .flagged           (violation_flagged),
-      .evt_full_search   (evt_lq_full_search)
+      .flagged           (violation_flagged)
   );
 
   // Mark completed loads whose line leaves the L1, and find the ones that must re-execute
@@ -914,7 +976,12 @@ module flg_lq
       .rst            (rst),
       .flush_valid    (flush_valid),
       .lost_valid     (wake.lost_valid),
+      .lost_snoop     (wake.lost_snoop),
       .lost_line      (wake.lost_line),
+      .loss_valid     (loss_valid),
+      .loss_snoop     (loss_snoop),
+      .loss_line      (loss_line),
+      .loss_search    (filter_search[FilterLoss]),
       .completed      (mark_completed),
       .marked         (mark_current),
       .wrap           (entry_wrap),

@@ -12,7 +12,14 @@ module flg_lq_mark
 
     // Line invalidated or evicted
     input logic                       lost_valid,
+    input logic                       lost_snoop,
     input logic [LINE_ADDR_WIDTH-1:0] lost_line,
+
+    // Registered loss, and whether the filter lets it search the entries
+    output logic                       loss_valid,
+    output logic                       loss_snoop,
+    output logic [LINE_ADDR_WIDTH-1:0] loss_line,
+    input  logic                       loss_search,
 
     // Completed loads and their marks
     input logic [  LQ_ENTRIES-1:0]                      completed,
@@ -62,6 +69,7 @@ module flg_lq_mark
   // Register the loss, then compare it with completed loads and the WB stages
   logic                       loss_q;
   logic [LINE_ADDR_WIDTH-1:0] loss_line_q;
+  logic                       loss_snoop_q;
 
   always_ff @(posedge clk) begin
     if (rst) loss_q <= 1'b0;
@@ -69,12 +77,19 @@ module flg_lq_mark
   end
 
   always_ff @(posedge clk) begin
-    if (lost_valid) loss_line_q <= lost_line;
+    if (lost_valid) begin
+      loss_line_q  <= lost_line;
+      loss_snoop_q <= lost_snoop;
+    end
   end
+
+  assign loss_valid = loss_q;
+  assign loss_snoop = loss_snoop_q;
+  assign loss_line  = loss_line_q;
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      mark_set[i] = loss_q && completed[i] && !marked[i] &&
+      mark_set[i] = loss_q && loss_search && completed[i] && !marked[i] &&
           entry_word[i][WORD_ADDR_WIDTH-1:LineShift] == loss_line_q;
     end
     for (int p = 0; p < LOAD_PIPES; p++) begin

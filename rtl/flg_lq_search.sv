@@ -37,8 +37,7 @@ module flg_lq_search
     output logic                    violation_valid,
     output logic [LqIndexWidth-1:0] violation_lq_index,
     output logic [ROB_ID_WIDTH-1:0] violation_rob_id,
-    output logic [  LQ_ENTRIES-1:0] flagged,
-    output logic                    evt_full_search
+    output logic [  LQ_ENTRIES-1:0] flagged
 );
 
   logic [LQ_ENTRIES-1:0] younger;
@@ -105,10 +104,8 @@ module flg_lq_search
   always_ff @(posedge clk) begin
     if (rst) begin
       flagged <= '0;
-      evt_full_search <= 1'b0;
     end else begin
       flagged <= flag_next;
-      evt_full_search <= search_valid;
     end
   end
 

@@ -18,6 +18,7 @@ rtl/flg_fill_buffer.sv
 rtl/flg_load_pipe.sv
 rtl/flg_load_pipe_align.sv
 rtl/flg_mdp.sv
+rtl/flg_line_filter.sv
 rtl/flg_lq.sv
 rtl/flg_lq_handover.sv
 rtl/flg_lq_mark.sv

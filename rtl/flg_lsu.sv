@@ -264,7 +264,6 @@ module flg_lsu
   assign unbuilt_pma_base = PMA_BASE;
   assign unbuilt_pma_limit = PMA_LIMIT;
   assign unbuilt_pma_class = PMA_CLASS;
-  assign evt_sb_full_search = 1'b0;
   assign evt_uncached = 1'b0;
   assign evt_split = '0;
 
@@ -454,7 +453,8 @@ module flg_lsu
       .sfence                (sfence),
       .atomic                (atomic),
       .mdp                   (mdp),
-      .evt_store_error       (evt_store_error)
+      .evt_store_error       (evt_store_error),
+      .evt_sb_full_search    (evt_sb_full_search)
   );
 
   // Atomics

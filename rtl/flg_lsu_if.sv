@@ -312,6 +312,7 @@ interface flg_lq_wake_if;
 
   // Line invalidated or evicted, so completed loads of it are marked
   logic                          lost_valid;
+  logic                          lost_snoop;
   logic [   LINE_ADDR_WIDTH-1:0] lost_line;
 
   modport tlb(output tlb_refill_valid, output tlb_refill_id);
@@ -325,6 +326,7 @@ interface flg_lq_wake_if;
       output alloc_mshr_id,
       output alloc_line,
       output lost_valid,
+      output lost_snoop,
       output lost_line
   );
 
@@ -339,6 +341,7 @@ interface flg_lq_wake_if;
       input alloc_mshr_id,
       input alloc_line,
       input lost_valid,
+      input lost_snoop,
       input lost_line
   );
 endinterface
@@ -847,6 +850,7 @@ interface flg_sb_coh_if;
 
   // Line lost to a snoop or an eviction
   logic                       lost_valid;
+  logic                       lost_snoop;
   logic [LINE_ADDR_WIDTH-1:0] lost_line;
 
   // Oldest entry for a granted line has drained, so its acknowledgement can go
@@ -872,6 +876,7 @@ interface flg_sb_coh_if;
       input grant_way,
       input grant_error,
       input lost_valid,
+      input lost_snoop,
       input lost_line,
       output used_valid,
       output used_line,
@@ -892,6 +897,7 @@ interface flg_sb_coh_if;
       output grant_way,
       output grant_error,
       output lost_valid,
+      output lost_snoop,
       output lost_line,
       input used_valid,
       input used_line,

@@ -8,6 +8,8 @@ rtl/checkers/flg_amo_checker.sv
 rtl/checkers/flg_dcache_checker.sv
 rtl/checkers/flg_dtlb_checker.sv
 rtl/checkers/flg_load_pipe_checker.sv
+rtl/checkers/flg_hold_checker.sv
+rtl/checkers/flg_line_filter_checker.sv
 rtl/checkers/flg_lq_checker.sv
 rtl/checkers/flg_lsu_csr_checker.sv
 rtl/checkers/flg_mshr_checker.sv

@@ -521,7 +521,9 @@ module flg_mshr
     wake.alloc_mshr_id = MSHR_ID_WIDTH'(announce_pick);
     wake.alloc_line = entry_line[announce_pick];
     wake.lost_valid = sb.lost_valid;
+    wake.lost_snoop = snoop_lost_valid;
     wake.lost_line = sb.lost_line;
+    sb.lost_snoop = snoop_lost_valid;
     for (int m = 0; m < MSHR_COUNT; m++) begin
       wake_grant[m] = wake.fill_valid && (wake_pick == EntryIdWidth'(m));
       announce_grant[m] = wake.alloc_valid && (announce_pick == EntryIdWidth'(m));

@@ -31,7 +31,8 @@ module flg_sb
     flg_dc_store_if.store dc,
     flg_sb_coh_if.sb      coh,
 
-    output logic evt_store_error
+    output logic evt_store_error,
+    output logic evt_full_search
 );
 
   localparam int ProbeCountWidth = $clog2(PROBE_BOUND + 1);
@@ -126,10 +127,11 @@ module flg_sb
 
   // Compare broadcast lines with every entry
   logic [LINE_ADDR_WIDTH-1:0] push_line;
-  logic [   BANK_WIDTH-1:0] push_bank;
-  logic [SB_ENTRIES-1:0] push_line_hit;
-  logic [SB_ENTRIES-1:0] grant_hit;
-  logic [SB_ENTRIES-1:0] lost_hit;
+  logic [     BANK_WIDTH-1:0] push_bank;
+  logic [     SB_ENTRIES-1:0] push_line_hit;
+  logic [     SB_ENTRIES-1:0] grant_hit;
+  logic [     SB_ENTRIES-1:0] lost_hit;
+  logic                       lost_search;
 
   assign push_line = push_word[WORD_ADDR_WIDTH-1:BANK_WIDTH];
   assign push_bank = push_word[BANK_WIDTH-1:0];
@@ -139,8 +141,31 @@ module flg_sb
       push_line_hit[entry] = entry_valid[entry] && entry_line[entry] == push_line;
       grant_hit[entry] = coh.grant_valid && entry_valid[entry] &&
           entry_line[entry] == coh.grant_line;
-      lost_hit[entry] = coh.lost_valid && entry_valid[entry] && entry_line[entry] == coh.lost_line;
+      lost_hit[entry] = lost_search && entry_valid[entry] && entry_line[entry] == coh.lost_line;
     end
+  end
+
+  // Skip the line compare when no entry can hold the lost line
+  flg_line_filter #(
+      .ENTRIES(SB_ENTRIES),
+      .FILLS  (1),
+      .QUERIES(1),
+      .BUCKETS(32)
+  ) u_filter (
+      .clk         (clk),
+      .rst         (rst),
+      .entry_valid (entry_valid),
+      .entry_line  (entry_line),
+      .fill_valid  (push_alloc),
+      .fill_line   (push_line),
+      .query_valid (coh.lost_valid),
+      .query_line  (coh.lost_line),
+      .query_search(lost_search)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst) evt_full_search <= 1'b0;
+    else evt_full_search <= coh.lost_snoop && lost_search;
   end
 
   // Request ownership
@@ -379,6 +404,13 @@ module flg_sb
     if (retire[entry]) coh.used_line = coh.used_line | entry_line[entry];
   end
 
+  // Name the payload write enables
+  logic [SB_ENTRIES-1:0] line_enable;
+  logic [SB_ENTRIES-1:0] data_enable;
+
+  assign line_enable = alloc_onehot & {SB_ENTRIES{push_alloc}};
+  assign data_enable = line_enable | (coalesce_hit & {SB_ENTRIES{push_coalesce}});
+
   // Drop waiting entries on a grant error
   logic [SB_ENTRIES-1:0] entry_drop;
   logic [SB_ENTRIES-1:0] first_for_line;
@@ -470,7 +502,7 @@ module flg_sb
         entry_granted[entry] <= 1'b1;
 
       // Write bytes, data and epoch
-      if (push_alloc && alloc_onehot[entry]) begin
+      if (line_enable[entry]) begin
         entry_line[entry]        <= push_line;
         entry_byte_mask[entry]   <= LINE_BYTES'(push_byte_mask) << (BYTES_PER_WORD * push_bank);
         entry_data[entry]        <= LineBits'(push_data) << (WORD_WIDTH * push_bank);
@@ -478,7 +510,7 @@ module flg_sb
         entry_current[entry]     <= 1'b1;
         entry_barrier[entry]     <= barrier_pending;
       end else begin
-        if (push_coalesce && coalesce_hit[entry]) begin
+        if (data_enable[entry]) begin
           for (int b = 0; b < BYTES_PER_WORD; b++)
           if (push_byte_mask[b]) begin
             entry_byte_mask[entry][BYTES_PER_WORD*push_bank+b] <= 1'b1;

@@ -75,7 +75,8 @@ module flg_sq
     flg_atomic_if.sq            atomic,
     flg_mdp_if.sq               mdp,
 
-    output logic evt_store_error
+    output logic evt_store_error,
+    output logic evt_sb_full_search
 );
 
   localparam int LineBits = LINE_BYTES * 8;
@@ -455,7 +456,8 @@ module flg_sq
       .fwd_older      (sb_fwd_older),
       .dc             (dc),
       .coh            (coh),
-      .evt_store_error(evt_store_error)
+      .evt_store_error(evt_store_error),
+      .evt_full_search(evt_sb_full_search)
   );
 
   // Forward to both load pipes
@@ -616,46 +618,80 @@ module flg_sq
     end
   end
 
+  // Decode the per-entry write enables, so an idle entry's fields never load
+  logic [SQ_ENTRIES-1:0] resolve_enable;
+  logic [SQ_ENTRIES-1:0] data_enable;
+  logic [SQ_ENTRIES-1:0][WORD_WIDTH-1:0] data_next;
+  logic [SQ_ENTRIES-1:0][DISPATCH_WIDTH-1:0] alloc_slot;
+
+  always_comb begin
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      logic std_here;
+      for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+        alloc_slot[entry][slot] = slot_take[slot] &&
+            slot_pos[slot][SqIndexWidth-1:0] == SqIndexWidth'(entry);
+      end
+      std_here = std_fire && std_index == SqIndexWidth'(entry);
+      resolve_enable[entry] = resolve_valid && resolve_index == SqIndexWidth'(entry);
+
+      // Shift data that came before its address into its bytes
+      data_enable[entry] = std_here || (resolve_enable[entry] && entry_data_valid[entry] &&
+          !resolve_sfence && !resolve_fault);
+      if (std_here) begin
+        data_next[entry] = std_aligned ? std_issue_data << {std_offset, 3'b000} : std_issue_data;
+      end else begin
+        data_next[entry] = entry_data[entry] << {resolve_offset, 3'b000};
+      end
+    end
+  end
+
+  // Allocate at dispatch
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
-      // Allocate at dispatch
       for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
-        if (slot_take[slot] && slot_pos[slot][SqIndexWidth-1:0] == SqIndexWidth'(entry)) begin
-          entry_wrap[entry]       <= slot_pos[slot][SqIndexWidth];
-          entry_kind[entry]       <= dispatch_kind[slot];
-          entry_rob_id[entry]     <= dispatch_rob_id[slot];
-          entry_size[entry]       <= dispatch_size[slot];
-          entry_aq[entry]         <= dispatch_aq[slot];
-          entry_rl[entry]         <= dispatch_rl[slot];
-          entry_pred[entry]       <= dispatch_fence_pred[slot];
-          entry_succ[entry]       <= dispatch_fence_succ[slot];
-          entry_tso[entry]        <= dispatch_fence_tso[slot];
-          entry_lq_tail[entry]    <= slot_lq_tail[slot];
-          entry_addr_valid[entry] <= 1'b0;
-          entry_fault[entry]      <= 1'b0;
-          entry_data_valid[entry] <= 1'b0;
-          entry_done[entry]       <= 1'b0;
+        if (alloc_slot[entry][slot]) begin
+          entry_wrap[entry]    <= slot_pos[slot][SqIndexWidth];
+          entry_kind[entry]    <= dispatch_kind[slot];
+          entry_rob_id[entry]  <= dispatch_rob_id[slot];
+          entry_size[entry]    <= dispatch_size[slot];
+          entry_aq[entry]      <= dispatch_aq[slot];
+          entry_rl[entry]      <= dispatch_rl[slot];
+          entry_pred[entry]    <= dispatch_fence_pred[slot];
+          entry_succ[entry]    <= dispatch_fence_succ[slot];
+          entry_tso[entry]     <= dispatch_fence_tso[slot];
+          entry_lq_tail[entry] <= slot_lq_tail[slot];
         end
       end
+    end
+  end
 
-      // Resolve the address in the third cycle
-      if (resolve_valid && resolve_index == SqIndexWidth'(entry)) begin
+  // Resolve the address in the third cycle
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      if (resolve_enable[entry]) begin
+        entry_word[entry]      <= resolve_word;
+        entry_byte_mask[entry] <= resolve_byte_mask;
+        entry_offset[entry]    <= resolve_offset;
+        entry_va_bit[entry]    <= resolve_va_bit;
+      end
+      if (data_enable[entry]) entry_data[entry] <= data_next[entry];
+    end
+  end
+
+  // Track the entry flags
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      if (entry_alloc[entry]) begin
+        entry_addr_valid[entry] <= 1'b0;
+        entry_fault[entry]      <= 1'b0;
+        entry_data_valid[entry] <= 1'b0;
+        entry_done[entry]       <= 1'b0;
+      end
+      if (resolve_enable[entry]) begin
         entry_addr_valid[entry] <= 1'b1;
         entry_fault[entry]      <= resolve_fault;
-        entry_word[entry]       <= resolve_word;
-        entry_byte_mask[entry]  <= resolve_byte_mask;
-        entry_offset[entry]     <= resolve_offset;
-        entry_va_bit[entry]     <= resolve_va_bit;
-        if (entry_data_valid[entry] && !resolve_sfence && !resolve_fault &&
-            !(std_fire && std_index == SqIndexWidth'(entry)))
-          entry_data[entry] <= entry_data[entry] << {resolve_offset, 3'b000};
       end
-
-      // Take the data
-      if (std_fire && std_index == SqIndexWidth'(entry)) begin
-        entry_data_valid[entry] <= 1'b1;
-        entry_data[entry] <= std_aligned ? std_issue_data << {std_offset, 3'b000} : std_issue_data;
-      end
+      if (std_fire && std_index == SqIndexWidth'(entry)) entry_data_valid[entry] <= 1'b1;
 
       // Fault an SC or AMO outside cacheable memory
       if (sta_done_live && pma_fault_q && sta_done_index == SqIndexWidth'(entry))

@@ -170,18 +170,24 @@ module flg_writeback
   end
 
   // Capture fields and data
+  logic [WRITEBACK_ENTRIES-1:0] field_enable;
+  logic [WRITEBACK_ENTRIES-1:0] data_enable;
+
+  always_comb begin
+    for (int i = 0; i < WRITEBACK_ENTRIES; i++) begin
+      field_enable[i] = alloc_valid && (free_id == IdWidth'(i));
+      data_enable[i]  = read_resp_valid && (read_resp_id == IdWidth'(i));
+    end
+  end
+
   always_ff @(posedge clk) begin
     for (int i = 0; i < WRITEBACK_ENTRIES; i++) begin
-      if (alloc_valid && (free_id == IdWidth'(i))) begin
+      if (field_enable[i]) begin
         entry_line[i] <= alloc_line;
         entry_set[i]  <= alloc_set;
         entry_way[i]  <= alloc_way;
       end
-      for (int b = 0; b < BEATS_PER_LINE; b++) begin
-        if (read_resp_valid && (read_resp_id == IdWidth'(i)) && (read_resp_beat == b[0])) begin
-          entry_data[i][b] <= read_resp_data;
-        end
-      end
+      if (data_enable[i]) entry_data[i][read_resp_beat] <= read_resp_data;
     end
   end
 

@@ -204,3 +204,36 @@ bind flg_dtlb flg_dtlb_checker u_checker (
     .sfence_req_has_asid (sfence_req_has_asid),
     .sfence_req_asid     (sfence_req_asid)
 );
+
+bind flg_dtlb flg_hold_checker #(
+    .NAME   ("flg_dtlb tag"),
+    .ENTRIES(DTLB_ENTRIES),
+    .WIDTH  (36)
+) u_tag_hold (
+    .clk    (clk),
+    .rst    (rst),
+    .enable (install_write),
+    .payload(entry_tag)
+);
+
+bind flg_dtlb flg_hold_checker #(
+    .NAME   ("flg_dtlb translation"),
+    .ENTRIES(DTLB_ENTRIES),
+    .WIDTH  (PPN_WIDTH)
+) u_ppn_hold (
+    .clk    (clk),
+    .rst    (rst),
+    .enable (install_write),
+    .payload(entry_ppn)
+);
+
+bind flg_dtlb flg_hold_checker #(
+    .NAME   ("flg_dtlb flags"),
+    .ENTRIES(DTLB_ENTRIES),
+    .WIDTH  (PTE_FLAGS_WIDTH)
+) u_flags_hold (
+    .clk    (clk),
+    .rst    (rst),
+    .enable (install_write),
+    .payload(entry_flags)
+);

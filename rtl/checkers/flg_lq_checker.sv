@@ -218,3 +218,47 @@ bind flg_lq flg_lq_checker #(
     .accept_hit       (accept_hit),
     .violation_flagged(violation_flagged)
 );
+
+bind flg_lq flg_hold_checker #(
+    .NAME   ("flg_lq static fields"),
+    .ENTRIES(LQ_ENTRIES),
+    .WIDTH  ($bits(static_q) / LQ_ENTRIES)
+) u_static_hold (
+    .clk    (clk),
+    .rst    (rst),
+    .enable (static_enable),
+    .payload(static_q)
+);
+
+bind flg_lq flg_hold_checker #(
+    .NAME   ("flg_lq pass results"),
+    .ENTRIES(LQ_ENTRIES),
+    .WIDTH  ($bits(result_q) / LQ_ENTRIES)
+) u_result_hold (
+    .clk    (clk),
+    .rst    (rst),
+    .enable (result_enable),
+    .payload(result_q)
+);
+
+bind flg_lq flg_hold_checker #(
+    .NAME   ("flg_lq control"),
+    .ENTRIES(LQ_ENTRIES),
+    .WIDTH  ($bits(control_q) / LQ_ENTRIES)
+) u_control_hold (
+    .clk    (clk),
+    .rst    (rst),
+    .enable (control_enable),
+    .payload(control_q)
+);
+
+bind flg_lq flg_hold_checker #(
+    .NAME   ("flg_lq dependence store"),
+    .ENTRIES(LQ_ENTRIES),
+    .WIDTH  ($bits(dep_pos_q) / LQ_ENTRIES)
+) u_dependence_hold (
+    .clk    (clk),
+    .rst    (rst),
+    .enable (dep_set),
+    .payload(dep_pos_q)
+);

@@ -285,3 +285,47 @@ bind flg_mshr flg_mshr_checker #(
     .ack_pending (ack_pending),
     .ack_request (ack_request)
 );
+
+bind flg_mshr_entry flg_hold_checker #(
+    .NAME   ("flg_mshr_entry request"),
+    .ENTRIES(1),
+    .WIDTH  (LINE_ADDR_WIDTH + SET_WIDTH + PARTIAL_TAG_WIDTH)
+) u_request_hold (
+    .clk    (clk),
+    .rst    (rst),
+    .enable (alloc_valid && step == STEP_IDLE),
+    .payload({line, request_set, va_hash})
+);
+
+bind flg_fill_buffer flg_hold_checker #(
+    .NAME   ("flg_fill_buffer data"),
+    .ENTRIES(SLOTS),
+    .WIDTH  (BEATS_PER_LINE * BEAT_WIDTH)
+) u_data_hold (
+    .clk    (clk),
+    .rst    (rst),
+    .enable (slot_write),
+    .payload(slot_data)
+);
+
+bind flg_writeback flg_hold_checker #(
+    .NAME   ("flg_writeback line"),
+    .ENTRIES(WRITEBACK_ENTRIES),
+    .WIDTH  (LINE_ADDR_WIDTH)
+) u_line_hold (
+    .clk    (clk),
+    .rst    (rst),
+    .enable (field_enable),
+    .payload(entry_line)
+);
+
+bind flg_writeback flg_hold_checker #(
+    .NAME   ("flg_writeback data"),
+    .ENTRIES(WRITEBACK_ENTRIES),
+    .WIDTH  (BEATS_PER_LINE * BEAT_WIDTH)
+) u_data_hold (
+    .clk    (clk),
+    .rst    (rst),
+    .enable (data_enable),
+    .payload(entry_data)
+);

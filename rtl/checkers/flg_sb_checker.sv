@@ -323,3 +323,36 @@ bind flg_sb flg_sb_checker u_sb_checker (
     .coh_lost_valid     (coh.lost_valid),
     .coh_lost_line      (coh.lost_line)
 );
+
+bind flg_sb flg_hold_checker #(
+    .NAME   ("flg_sb line"),
+    .ENTRIES(SB_ENTRIES),
+    .WIDTH  (LINE_ADDR_WIDTH)
+) u_line_hold (
+    .clk    (clk),
+    .rst    (rst),
+    .enable (line_enable),
+    .payload(entry_line)
+);
+
+bind flg_sb flg_hold_checker #(
+    .NAME   ("flg_sb bytes"),
+    .ENTRIES(SB_ENTRIES),
+    .WIDTH  (LINE_BYTES)
+) u_mask_hold (
+    .clk    (clk),
+    .rst    (rst),
+    .enable (data_enable),
+    .payload(entry_byte_mask)
+);
+
+bind flg_sb flg_hold_checker #(
+    .NAME   ("flg_sb data"),
+    .ENTRIES(SB_ENTRIES),
+    .WIDTH  (LINE_BYTES * 8)
+) u_data_hold (
+    .clk    (clk),
+    .rst    (rst),
+    .enable (data_enable),
+    .payload(entry_data)
+);

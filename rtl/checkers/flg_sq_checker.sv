@@ -209,3 +209,58 @@ bind flg_sq flg_sq_checker #(
     .sfence_req_vpn  (sfence.req_vpn),
     .nonspec_busy    (nonspec_busy)
 );
+
+bind flg_sq flg_hold_checker #(
+    .NAME   ("flg_sq ROB id"),
+    .ENTRIES(SQ_ENTRIES),
+    .WIDTH  (ROB_ID_WIDTH)
+) u_rob_id_hold (
+    .clk    (clk),
+    .rst    (rst),
+    .enable (entry_alloc),
+    .payload(entry_rob_id)
+);
+
+bind flg_sq flg_hold_checker #(
+    .NAME   ("flg_sq kind"),
+    .ENTRIES(SQ_ENTRIES),
+    .WIDTH  (KIND_WIDTH)
+) u_kind_hold (
+    .clk    (clk),
+    .rst    (rst),
+    .enable (entry_alloc),
+    .payload(entry_kind)
+);
+
+bind flg_sq flg_hold_checker #(
+    .NAME   ("flg_sq address"),
+    .ENTRIES(SQ_ENTRIES),
+    .WIDTH  (WORD_ADDR_WIDTH)
+) u_word_hold (
+    .clk    (clk),
+    .rst    (rst),
+    .enable (resolve_enable),
+    .payload(entry_word)
+);
+
+bind flg_sq flg_hold_checker #(
+    .NAME   ("flg_sq byte mask"),
+    .ENTRIES(SQ_ENTRIES),
+    .WIDTH  (BYTES_PER_WORD)
+) u_mask_hold (
+    .clk    (clk),
+    .rst    (rst),
+    .enable (resolve_enable),
+    .payload(entry_byte_mask)
+);
+
+bind flg_sq flg_hold_checker #(
+    .NAME   ("flg_sq data"),
+    .ENTRIES(SQ_ENTRIES),
+    .WIDTH  (WORD_WIDTH)
+) u_data_hold (
+    .clk    (clk),
+    .rst    (rst),
+    .enable (data_enable),
+    .payload(entry_data)
+);
