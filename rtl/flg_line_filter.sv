@@ -6,7 +6,8 @@ module flg_line_filter
     parameter int ENTRIES = 72,
     parameter int FILLS   = 2,
     parameter int QUERIES = 2,
-    parameter int BUCKETS = 64
+    parameter int HASHES  = 3,
+    parameter int BUCKETS = 128
 ) (
     input logic clk,
     input logic rst,
@@ -25,24 +26,28 @@ module flg_line_filter
 
   localparam int BucketWidth = $clog2(BUCKETS);
 
-  // Fold the line address into a bucket number
-  function automatic logic [BucketWidth-1:0] bucket_of(input logic [LINE_ADDR_WIDTH-1:0] line);
+  // Fold the line address into a bucket of each map, skewing the fold per map so that
+  // lines that share one bucket seldom share the others
+  function automatic logic [BucketWidth-1:0] bucket_of(input logic [LINE_ADDR_WIDTH-1:0] line,
+                                                       input int map);
     logic [BucketWidth-1:0] folded;
     folded = '0;
     for (int bit_index = 0; bit_index < LINE_ADDR_WIDTH; bit_index++) begin
-      folded[bit_index%BucketWidth] = folded[bit_index%BucketWidth] ^ line[bit_index];
+      folded[(bit_index+map*(bit_index/BucketWidth))%BucketWidth] ^= line[bit_index];
     end
     return folded;
   endfunction
 
-  // Recompute the occupied buckets from the entries every cycle
-  logic [BUCKETS-1:0] occupied;
-  logic [BUCKETS-1:0] occupied_q;
+  // Recompute the occupied buckets of every map from the entries each cycle
+  logic [HASHES-1:0][BUCKETS-1:0] occupied;
+  logic [HASHES-1:0][BUCKETS-1:0] occupied_q;
 
   always_comb begin
     occupied = '0;
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (entry_valid[e]) occupied[bucket_of(entry_line[e])] = 1'b1;
+    for (int map = 0; map < HASHES; map++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (entry_valid[e]) occupied[map][bucket_of(entry_line[e], map)] = 1'b1;
+      end
     end
   end
 
@@ -66,15 +71,20 @@ module flg_line_filter
     end
   end
 
-  // Search when the bucket is occupied or a fresh entry has the line
+  // Search when the line's bucket is occupied in every map, or a fresh entry has the line
   always_comb begin
     for (int q = 0; q < QUERIES; q++) begin
       logic fresh;
+      logic all_occupied;
       fresh = 1'b0;
       for (int f = 0; f < FILLS; f++) begin
         if (fill_valid_q[f] && fill_line_q[f] == query_line[q]) fresh = 1'b1;
       end
-      query_search[q] = query_valid[q] && (occupied_q[bucket_of(query_line[q])] || fresh);
+      all_occupied = 1'b1;
+      for (int map = 0; map < HASHES; map++) begin
+        if (!occupied_q[map][bucket_of(query_line[q], map)]) all_occupied = 1'b0;
+      end
+      query_search[q] = query_valid[q] && (all_occupied || fresh);
     end
   end
 

@@ -150,7 +150,7 @@ module flg_sb
       .ENTRIES(SB_ENTRIES),
       .FILLS  (1),
       .QUERIES(1),
-      .BUCKETS(32)
+      .BUCKETS(64)
   ) u_filter (
       .clk         (clk),
       .rst         (rst),

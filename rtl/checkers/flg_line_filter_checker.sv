@@ -29,6 +29,33 @@ module flg_line_filter_checker
     end
   end
 
+  // Count queries, searches and true matches for the end-of-run report
+  longint queries[QUERIES];
+  longint searches[QUERIES];
+  longint match_count[QUERIES];
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < QUERIES; q++) begin
+      if (rst) begin
+        queries[q] <= 0;
+        searches[q] <= 0;
+        match_count[q] <= 0;
+      end else if (query_valid[q]) begin
+        queries[q] <= queries[q] + 1;
+        searches[q] <= searches[q] + longint'(query_search[q]);
+        match_count[q] <= match_count[q] + longint'(full_match[q]);
+      end
+    end
+  end
+
+  final begin
+    for (int q = 0; q < QUERIES; q++) begin
+      $display(
+          "line filter %m query %0d: %0d lookups, %0d full searches, %0d with a matching entry", q,
+          queries[q], searches[q], match_count[q]);
+    end
+  end
+
   for (genvar q = 0; q < QUERIES; q++) begin : g_query
     a_never_skips_match :
     assert property (@(posedge clk) disable iff (rst)

@@ -111,7 +111,7 @@ The tools are those of the machine image: Verilator 5.052, slang, Yosys with
 | Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.133 | `make test` (test `figure_way_reads`) |
 | Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 13.87 (missed) | `make test` (test `figure_streaming`) |
 | Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 14.62 | `make test` (unit suite `unit_l1`) |
-| Full LQ searches per snoop | at most 25% | not measured (the filters are not built) | |
+| Full LQ searches per snoop, other agents snooping held and dropped lines | at most 25% | 0.193 (see below) | `make test` (test `figure_snoop_filter`, with the single-hart testbench) |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
 | Mutants killed by their test | all but at most two waived | 24 of 29 killed, 2 proved equivalent, 3 unproven survivors | `make mutants` |
