@@ -1084,8 +1084,8 @@ reserved line, by the eviction of the reserved line, and by reset. A flush does
 not clear it. A store from the store buffer to the reserved line does not clear
 it.
 
-The lock-out window opens when an LR writes back and lasts ``lsuctrl.LOCKOUT``
-cycles (0 opens no window). While it is open the reserved line is not chosen as
+The lock-out window opens when an LR reads its line and records the
+reservation, and lasts ``lsuctrl.LOCKOUT`` cycles (0 opens no window). While it is open the reserved line is not chosen as
 a victim and a snoop to it waits. The window closes early at the next SC. An
 LR that finds a window open records its reservation but neither restarts nor
 extends the window, so a hart spinning on LR cannot hold off another hart's
@@ -1095,9 +1095,10 @@ line turned away is waiting, and an SC does.
 
 An atomic holds its line against snoops and victim choice from the tag probe
 that finds the line in E or M (or from the grant of its GetM) until its write,
-and an LR until its writeback, where the window takes over. An SC that starts
-while the window on its line is open keeps the line held without a gap. Outside
-a window one atomic holds its line for at most 12 cycles
+and an LR until its writeback if that comes after the end of the window. An SC
+that starts while the window on its line is open keeps the line held without a
+gap and writes without a new tag probe, because the window has kept the line in
+E or M. Outside a window one atomic holds its line for at most 12 cycles
 (``ATOMIC_HOLD_BOUND``). A snoop to the line of an atomic therefore waits at
 most ``lsuctrl.LOCKOUT`` plus 24 cycles longer than an ordinary snoop (the LR's
 hold, the window and the SC's hold), and ``evt_snoop_wait`` counts those

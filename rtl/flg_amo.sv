@@ -222,6 +222,9 @@ module flg_amo
               step <= STEP_RESULT;
             end else if (head_sc && !head_reserved) begin
               step <= STEP_RESULT;
+            end else if (head_sc && window_open && lock_line == head_line) begin
+              // The window has kept the line in E or M since the LR, so write at once
+              step <= STEP_WRITE;
             end else begin
               step <= STEP_PROBE;
             end
@@ -326,6 +329,7 @@ module flg_amo
         result_sc_fail <= 1'b1;
         result_data    <= SC_FAIL_CODE;
       end
+      new_word <= atomic.sq_data;
     end
 
     // An SC that does not find its line owned and reserved fails
@@ -377,10 +381,8 @@ module flg_amo
   end
 
   // Track the reservation and the lock-out window
-  logic lr_done;
   logic sc_done;
 
-  assign lr_done = wb_fire && op_lr && !result_exception;
   assign sc_done = wb_fire && op_sc;
 
   always_ff @(posedge clk) begin
@@ -392,9 +394,9 @@ module flg_amo
       if (merge_fire && op_lr) reserve_valid <= 1'b1;
       else if (sc_done || reserve_lost) reserve_valid <= 1'b0;
 
-      // Open at an LR's writeback unless a window is open; close at an SC or a move
+      // Open at an LR's read unless a window is open; close at an SC or a move
       if (start && (head_sc || (window_open && lock_line != head_line))) window_count <= '0;
-      else if (lr_done && !window_open) window_count <= lockout_window;
+      else if (merge_fire && op_lr && !window_open) window_count <= lockout_window;
       else if (window_open) window_count <= window_count - 1'b1;
     end
   end

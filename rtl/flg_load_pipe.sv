@@ -152,6 +152,7 @@ module flg_load_pipe
   logic wb_stage_valid_q;
   logic wb_woken_q;
   logic wb_hit_q;
+  logic wb_atomic_q;
   logic wb_mispredict_q;
   held_load_t wb_info_q;
   logic wb_alias_flip_q;
@@ -413,6 +414,7 @@ module flg_load_pipe
       wb_ppn_q <= data_ppn_q;
       wb_woken_q <= data_woken_q;
       wb_hit_q <= dc.data_hit;
+      wb_atomic_q <= data_info_q.atomic;
       wb_mispredict_q <= data_mispredict;
     end
   end
@@ -445,7 +447,9 @@ module flg_load_pipe
     wb_outcome = OUTCOME_CANCELLED;
     wb_wait_id = wb_status_q.wait_id;
     if (!wb_open) begin
-      wb_outcome = wb_status_q.outcome;
+      // An LR's fault goes back through the atomics unit with its result, on pipe 0
+      wb_outcome = wb_atomic_q && wb_status_q.outcome == OUTCOME_FAULT ? OUTCOME_ATOMIC :
+          wb_status_q.outcome;
     end else if (stlf.wb_wait) begin
       wb_outcome = OUTCOME_FWD_WAIT;
     end else if (wb_full_forward) begin
@@ -482,6 +486,8 @@ module flg_load_pipe
   assign lq.wb_fwd_oldest = stlf.wb_fwd_oldest;
   assign lq.wb_fwd_mask = wb_open ? stlf.wb_fwd_mask : '0;
   assign lq.wb_byte_mask = wb_byte_mask_q;
+  assign lq.wb_atomic_fault = wb_atomic_q && !wb_open && wb_status_q.outcome == OUTCOME_FAULT;
+  assign lq.wb_cause = wb_status_q.cause;
 
   // Hold a mispredicted load for the re-read
   always_ff @(posedge clk) begin
@@ -636,6 +642,6 @@ module flg_load_pipe
   // The way and state of a hit are for the cache's own use, and both pipes
   // share this module, so they and the pipe number are not read here.
   logic unused_inputs;
-  assign unused_inputs = ^{dc.data_way, dc.data_state, PIPE_INDEX[0], data_info_q.atomic};
+  assign unused_inputs = ^{dc.data_way, dc.data_state, PIPE_INDEX[0]};
 
 endmodule

@@ -184,6 +184,8 @@ module flg_lq
   logic [LQ_ENTRIES-1:0] atomic_resolved_hit;
   logic [LQ_ENTRIES-1:0] atomic_done_hit;
   logic [LQ_ENTRIES-1:0][CAUSE_WIDTH-1:0] atomic_cause_q;
+  logic [LOAD_PIPES-1:0] wb_atomic_fault;
+  logic [LOAD_PIPES-1:0][CAUSE_WIDTH-1:0] wb_cause;
   logic [LQ_ENTRIES-1:0] mark_set;
   logic [LOAD_PIPES-1:0] wb_mark;
 
@@ -317,6 +319,10 @@ module flg_lq
   assign wb_fwd_mask[1] = pipe1.wb_fwd_mask;
   assign wb_byte_mask[0] = pipe0.wb_byte_mask;
   assign wb_byte_mask[1] = pipe1.wb_byte_mask;
+  assign wb_atomic_fault[0] = pipe0.wb_atomic_fault;
+  assign wb_atomic_fault[1] = pipe1.wb_atomic_fault;
+  assign wb_cause[0] = pipe0.wb_cause;
+  assign wb_cause[1] = pipe1.wb_cause;
   assign stage_valid[0] = pipe0.stage_valid;
   assign stage_valid[1] = pipe1.stage_valid;
   assign stage_lq_index[0] = pipe0.stage_lq_index;
@@ -541,6 +547,7 @@ module flg_lq
       logic           pass_alias;
       logic           pass_atomic;
       logic           pass_marked;
+      logic           pass_atomic_fault;
       logic           store_gone;
       current = control_q[i];
       store_gone = sq_older(current.wait_for.sq_pos, order.sq_head);
@@ -551,6 +558,7 @@ module flg_lq
       control_next[i] = current;
       control_enable[i] = 1'b0;
       pass_marked = wb_hit[1][i] ? wb_mark[1] : wb_mark[0];
+      pass_atomic_fault = wb_hit[1][i] ? wb_atomic_fault[1] : wb_atomic_fault[0];
       result_enable[i] = 1'b0;
       result_next[i] = wb_hit[1][i] ? pass_result[1] : pass_result[0];
 
@@ -575,7 +583,7 @@ module flg_lq
       end else if (wb_hit[0][i] || wb_hit[1][i]) begin
         control_next[i].state = pass_atomic ? ENTRY_ATOMIC : pass_update.state;
         control_next[i].wait_for = pass_update.wait_for;
-        control_next[i].fault = pass_update.fault;
+        control_next[i].fault = pass_atomic ? pass_atomic_fault : pass_update.fault;
         control_next[i].checked = pass_update.checked;
         control_next[i].alias_flip = pass_alias ^ pass_update.alias_toggle;
         control_next[i].marked = pass_marked;
@@ -660,6 +668,10 @@ module flg_lq
       end
       if (atomic_resolved_hit[i]) begin
         atomic_cause_q[i] <= atomic.resolved_cause;
+      end else if (wb_hit[1][i] && wb_atomic_fault[1]) begin
+        atomic_cause_q[i] <= wb_cause[1];
+      end else if (wb_hit[0][i] && wb_atomic_fault[0]) begin
+        atomic_cause_q[i] <= wb_cause[0];
       end
     end
   end

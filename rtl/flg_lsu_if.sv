@@ -202,6 +202,8 @@ interface flg_lq_pipe_if #(
   logic [        SqPosWidth-1:0]                      wb_fwd_oldest;
   logic [    BYTES_PER_WORD-1:0]                      wb_fwd_mask;
   logic [    BYTES_PER_WORD-1:0]                      wb_byte_mask;
+  logic                                               wb_atomic_fault;
+  logic [       CAUSE_WIDTH-1:0]                      wb_cause;
 
   // Loads in the TLB, DATA and WB stages, for the store-address search
   logic [PIPE_SEARCH_STAGES-1:0]                      stage_valid;
@@ -238,6 +240,8 @@ interface flg_lq_pipe_if #(
       output wb_fwd_oldest,
       output wb_fwd_mask,
       output wb_byte_mask,
+      output wb_atomic_fault,
+      output wb_cause,
       output stage_valid,
       output stage_lq_index,
       output stage_word,
@@ -273,6 +277,8 @@ interface flg_lq_pipe_if #(
       input wb_fwd_oldest,
       input wb_fwd_mask,
       input wb_byte_mask,
+      input wb_atomic_fault,
+      input wb_cause,
       input stage_valid,
       input stage_lq_index,
       input stage_word,
