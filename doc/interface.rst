@@ -123,7 +123,9 @@ An LR is issued on load pipe 0 like a load. An SC or AMO is issued like a store,
 its address on the store-address port and its data (the rs2 value) on the
 store-data port. Its address pass reports completion on the store completion
 port, with any fault. Its result, or the same fault, comes later on load
-writeback port 0 with its LQ index. The core commits an SC or AMO after both.
+writeback port 0 with its LQ index. The one exception is an error response to
+the atomic's own GetM, which arrives only when the atomic runs: the completion
+then reports no fault and the writeback reports the access fault. The core commits an SC or AMO after both.
 The section `Atomics`_ gives the rules.
 
 Ports
@@ -1084,8 +1086,9 @@ reserved line, by the eviction of the reserved line, and by reset. A flush does
 not clear it. A store from the store buffer to the reserved line does not clear
 it.
 
-The lock-out window opens when an LR reads its line and records the
-reservation, and lasts ``lsuctrl.LOCKOUT`` cycles (0 opens no window). While it is open the reserved line is not chosen as
+The lock-out window opens when an LR holds its line in E or M, just before it
+reads the line and records the reservation, and lasts ``lsuctrl.LOCKOUT``
+cycles (0 opens no window). While it is open the reserved line is not chosen as
 a victim and a snoop to it waits. The window closes early at the next SC. An
 LR that finds a window open records its reservation but neither restarts nor
 extends the window, so a hart spinning on LR cannot hold off another hart's
@@ -1127,6 +1130,11 @@ cycles.
      - 5
      - 7
      - The address
+
+The first three rows are found by the address pass, so an SC or AMO reports
+them on its completion and again on its writeback, and an LR on its writeback,
+which comes on load pipe 0 when the LR is the oldest operation. The last row is
+found only when the atomic runs, and is reported on the writeback alone.
 
 SC and AMO entries in the SQ never forward data to younger loads. A younger
 load that needs a byte of one waits until the atomic completes, then replays

@@ -382,8 +382,11 @@ module flg_amo
 
   // Track the reservation and the lock-out window
   logic sc_done;
+  logic lr_holds;
 
   assign sc_done = wb_fire && op_sc;
+  assign lr_holds = op_lr && ((step == STEP_SETTLE && !line_lost) ||
+                              (step == STEP_GRANT_WAIT && grant_mine && !coh.grant_error));
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -394,9 +397,9 @@ module flg_amo
       if (merge_fire && op_lr) reserve_valid <= 1'b1;
       else if (sc_done || reserve_lost) reserve_valid <= 1'b0;
 
-      // Open at an LR's read unless a window is open; close at an SC or a move
+      // Open once an LR holds its line, unless a window is open; close at an SC or a move
       if (start && (head_sc || (window_open && lock_line != head_line))) window_count <= '0;
-      else if (merge_fire && op_lr && !window_open) window_count <= lockout_window;
+      else if (lr_holds && !window_open) window_count <= lockout_window;
       else if (window_open) window_count <= window_count - 1'b1;
     end
   end
