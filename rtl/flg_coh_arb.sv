@@ -21,6 +21,14 @@ module flg_coh_arb
     input  logic                    put_beat,
     input  logic [  BEAT_WIDTH-1:0] put_data,
 
+    // Uncached reads and writes
+    input  logic                  uncached_valid,
+    output logic                  uncached_ready,
+    input  logic                  uncached_write,
+    input  logic [  PA_WIDTH-1:0] uncached_addr,
+    input  logic [BEAT_WIDTH-1:0] uncached_data,
+    input  logic [BEAT_BYTES-1:0] uncached_mask,
+
     // Request channel
     output logic                        creq_valid,
     input  logic                        creq_ready,
@@ -61,18 +69,23 @@ module flg_coh_arb
   logic prefer_put;
   logic choose_put;
   logic choose_get;
+  logic choose_uncached;
 
   logic response_full;
   logic response_load;
   logic snoop_open;
 
   // Pick the next request
+  // An uncached access goes first between messages. It has one request in
+  // flight at most, so it cannot hold Gets and PutMs off.
   always_comb begin
     request_load = !request_full || creq_ready;
-    choose_put = put_valid && (put_open || prefer_put || !get_valid);
-    choose_get = get_valid && !put_open && !choose_put;
+    choose_uncached = uncached_valid && !put_open;
+    choose_put = put_valid && (put_open || (!choose_uncached && (prefer_put || !get_valid)));
+    choose_get = get_valid && !put_open && !choose_put && !choose_uncached;
     put_ready = request_load && choose_put;
     get_ready = request_load && choose_get;
+    uncached_ready = request_load && choose_uncached;
   end
 
   // Hold the request until the L2 takes it
@@ -82,7 +95,7 @@ module flg_coh_arb
       put_open <= 1'b0;
       prefer_put <= 1'b0;
     end else if (request_load) begin
-      request_full <= put_ready || get_ready;
+      request_full <= put_ready || get_ready || uncached_ready;
       if (put_ready) begin
         put_open   <= !put_beat;
         prefer_put <= put_beat ? 1'b0 : prefer_put;
@@ -105,11 +118,22 @@ module flg_coh_arb
       creq_addr <= get_addr;
       creq_beat <= 1'b0;
       creq_data <= '0;
+    end else if (request_load && uncached_ready) begin
+      creq_opcode <= uncached_write ? REQ_UNCACHED_WRITE : REQ_UNCACHED_READ;
+      creq_id <= COH_ID_UNCACHED;
+      creq_addr <= uncached_addr;
+      creq_beat <= 1'b0;
+      creq_data <= uncached_data;
     end
   end
 
+  // Carry a byte mask only on uncached accesses
+  always_ff @(posedge clk) begin
+    if (request_load && (put_ready || get_ready)) creq_mask <= '0;
+    else if (request_load && uncached_ready) creq_mask <= uncached_mask;
+  end
+
   assign creq_valid = request_full && !rst;
-  assign creq_mask  = '0;
 
   // Pick the next snoop response, ahead of acknowledgements
   always_comb begin

@@ -3,9 +3,12 @@
 module flg_load_pipe
   import flg_pkg::*;
 #(
-    parameter  int LQ_ENTRIES   = 72,
-    parameter  int SQ_ENTRIES   = 48,
-    parameter  int PIPE_INDEX   = 0,
+    parameter int LQ_ENTRIES = 72,
+    parameter int SQ_ENTRIES = 48,
+    parameter int PIPE_INDEX = 0,
+    parameter logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] PMA_BASE = PMA_BASE_DEFAULT,
+    parameter logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] PMA_LIMIT = PMA_LIMIT_DEFAULT,
+    parameter logic [PMA_REGIONS-1:0][PMA_CLASS_WIDTH-1:0] PMA_CLASS = PMA_CLASS_DEFAULT,
     localparam int LqIndexWidth = $clog2(LQ_ENTRIES)
 ) (
     input logic clk,
@@ -29,6 +32,7 @@ module flg_load_pipe
     flg_miss_if.pipe            miss,
     flg_lq_pipe_if.pipe         lq,
     flg_stlf_if.pipe            stlf,
+    flg_uncached_load_if.pipe   uncached,
 
     // Writeback
     output logic                    wb_valid,
@@ -91,6 +95,7 @@ module flg_load_pipe
     logic [CAUSE_WIDTH-1:0]   cause;
     logic [MSHR_ID_WIDTH-1:0] wait_id;
     logic                     wait_any;
+    logic                     uncached_data;
   } pass_status_t;
 
   localparam pass_status_t StatusOpen = '{
@@ -98,7 +103,8 @@ module flg_load_pipe
       outcome: OUTCOME_DONE,
       cause: '0,
       wait_id: '0,
-      wait_any: 1'b0
+      wait_any: 1'b0,
+      uncached_data: 1'b0
   };
 
   function automatic logic position_older(input logic [LqPosWidth-1:0] a,
@@ -175,6 +181,7 @@ module flg_load_pipe
 
   logic ag_take;
   logic ag_replay_fault;
+  logic ag_uncached_data;
   logic [LqIndexWidth-1:0] ag_index;
   logic [LqPosWidth-1:0] ag_pos;
   logic [VA_WIDTH-1:0] ag_va;
@@ -206,6 +213,8 @@ module flg_load_pipe
   assign ag_index = claimed_q ? lq.replay_lq_index : issue_lq_index;
   assign ag_alias_flip = claimed_q && lq.replay_alias_flip;
   assign ag_replay_fault = claimed_q && lq.replay_fault;
+  assign ag_uncached_data = claimed_q && uncached.data_valid
+      && uncached.data_lq_index == lq.replay_lq_index;
   assign lq.ag_lq_index = ag_index;
   assign ag_pos = {lq.ag_lq_wrap, ag_index};
 
@@ -227,7 +236,7 @@ module flg_load_pipe
   );
 
   // Request the bank and tag read
-  assign dc.ag_valid = ag_take && !ag_replay_fault;
+  assign dc.ag_valid = ag_take && !ag_replay_fault && !ag_uncached_data;
   assign dc.ag_set = ag_set;
   assign dc.ag_bank = ag_bank;
   assign dc.ag_lane_mask = ag_lane_mask;
@@ -248,7 +257,11 @@ module flg_load_pipe
   // Record an address fault, a forced replay fault first
   always_comb begin
     if (ag_replay_fault) ag_status = resolve(OUTCOME_FAULT, lq.replay_cause);
-    else if (ag_fault) ag_status = resolve(OUTCOME_FAULT, ag_cause);
+    else if (ag_uncached_data) begin
+      // Complete with the word that the uncached read returned
+      ag_status = resolve(OUTCOME_DONE, '0);
+      ag_status.uncached_data = 1'b1;
+    end else if (ag_fault) ag_status = resolve(OUTCOME_FAULT, ag_cause);
     else ag_status = StatusOpen;
   end
 
@@ -346,18 +359,42 @@ module flg_load_pipe
   logic data_live;
   logic data_kill;
   logic [PA_WIDTH-1:0] data_pa;
+  logic pma_cacheable;
+  logic pma_uncached;
+  logic pma_fault;
+  pass_status_t data_status_next;
 
   assign data_live = data_valid_q && !rst;
   assign data_open = data_live && !data_status_q.resolved;
   assign data_kill = flushed(flush_valid, flush_lq_tail, data_info_q.pos);
-  assign data_pa = {data_ppn_q, data_info_q.va[PAGE_OFFSET_WIDTH-1:0]};
+  assign data_pa   = {data_ppn_q, data_info_q.va[PAGE_OFFSET_WIDTH-1:0]};
+
+  // Class the physical address
+  flg_pma #(
+      .PMA_BASE (PMA_BASE),
+      .PMA_LIMIT(PMA_LIMIT),
+      .PMA_CLASS(PMA_CLASS)
+  ) u_pma (
+      .pa          (data_pa),
+      .cacheable   (pma_cacheable),
+      .access_fault(pma_fault)
+  );
+
+  assign pma_uncached = !pma_cacheable && !pma_fault;
+
+  // Fault outside the map and hand uncached loads to the LQ
+  always_comb begin
+    data_status_next = data_status_q;
+    if (data_open && pma_fault) data_status_next = resolve(OUTCOME_FAULT, CAUSE_LOAD_ACCESS);
+    else if (data_open && pma_uncached) data_status_next = resolve(OUTCOME_UNCACHED, '0);
+  end
 
   // Compare tags
   assign dc.data_valid = data_open;
   assign dc.data_ptag = data_ppn_q;
 
   // Look up the MSHRs, straight from the tag compare
-  assign miss.lookup_valid = data_open && !data_kill;
+  assign miss.lookup_valid = data_open && !data_kill && pma_cacheable;
   assign miss.lookup_miss = !dc.data_hit;
   assign miss.lookup_line = data_pa[PA_WIDTH-1:LINE_OFFSET_WIDTH];
   assign miss.lookup_set = data_info_q.set;
@@ -384,7 +421,7 @@ module flg_load_pipe
       };
       wb_alias_flip_q <= data_info_q.alias_flip;
       wb_byte_mask_q <= data_info_q.byte_mask;
-      wb_status_q <= data_status_q;
+      wb_status_q <= data_status_next;
       wb_ppn_q <= data_ppn_q;
       wb_woken_q <= data_woken_q;
       wb_hit_q <= dc.data_hit;
@@ -484,11 +521,17 @@ module flg_load_pipe
   // Merge and align
 
   logic [XLEN-1:0] load_value;
+  logic [BYTES_PER_WORD-1:0] wb_fwd_mask;
+  logic [WORD_WIDTH-1:0] wb_fwd_data;
+
+  // Feed an uncached word in through the forwarding inputs
+  assign wb_fwd_mask = wb_status_q.uncached_data ? '1 : stlf.wb_fwd_mask;
+  assign wb_fwd_data = wb_status_q.uncached_data ? uncached.data_word : stlf.wb_fwd_data;
 
   // Share one aligner between the WB stage and the re-read
   flg_load_pipe_align u_align (
-      .fwd_mask(reread_live ? reread_fwd_mask_q : stlf.wb_fwd_mask),
-      .fwd_data(reread_live ? reread_fwd_data_q : stlf.wb_fwd_data),
+      .fwd_mask(reread_live ? reread_fwd_mask_q : wb_fwd_mask),
+      .fwd_data(reread_live ? reread_fwd_data_q : wb_fwd_data),
       .l1_word(dc.wb_data),
       .byte_offset(reread_live ? reread_info_q.va[ByteOffsetWidth-1:0] :
           wb_info_q.va[ByteOffsetWidth-1:0]),

@@ -38,6 +38,8 @@ module flg_lq
     flg_handover_if.lq handover,
     flg_order_if.lq    order,
 
+    flg_uncached_load_if.lq uncached,
+
     output logic nonspec_busy,
     output logic evt_lq_full_search
 );
@@ -65,7 +67,8 @@ module flg_lq
     WAIT_FILL     = 3'd1,
     WAIT_MSHR     = 3'd2,
     WAIT_HANDOVER = 3'd3,
-    WAIT_STORE    = 3'd4
+    WAIT_STORE    = 3'd4,
+    WAIT_UNCACHED = 3'd5
   } wait_cause_e;
 
   // Written at dispatch
@@ -179,6 +182,7 @@ module flg_lq
   logic [Sources-1:0] resolved_wait_fill;
   logic [Sources-1:0] resolved_wait_mshr;
   logic [Sources-1:0] resolved_wait_store;
+  logic [Sources-1:0] resolved_wait_uncached;
   logic [Sources-1:0] resolved_fault;
   logic [Sources-1:0] resolved_alias_toggle;
 
@@ -445,6 +449,7 @@ module flg_lq
       .wait_fill        (resolved_wait_fill),
       .wait_mshr        (resolved_wait_mshr),
       .wait_store       (resolved_wait_store),
+      .wait_uncached    (resolved_wait_uncached),
       .fault            (resolved_fault),
       .alias_toggle     (resolved_alias_toggle)
   );
@@ -467,6 +472,8 @@ module flg_lq
         update[src].wait_for.cause = WAIT_MSHR;
       end else if (resolved_wait_store[src]) begin
         update[src].wait_for.cause = WAIT_STORE;
+      end else if (resolved_wait_uncached[src]) begin
+        update[src].wait_for.cause = WAIT_UNCACHED;
       end else begin
         update[src].wait_for.cause = WAIT_TLB;
       end
@@ -585,6 +592,13 @@ module flg_lq
             if (store_gone || (order.data_ready_valid
                 && order.data_ready_sq_pos == current.wait_for.sq_pos)) begin
               control_next[i].state = ENTRY_READY;
+              control_enable[i] = 1'b1;
+            end
+          end
+          WAIT_UNCACHED: begin
+            if (uncached.done_valid && uncached.done_lq_index == LqIndexWidth'(i)) begin
+              control_next[i].state = ENTRY_READY;
+              control_next[i].fault = uncached.done_error;
               control_enable[i] = 1'b1;
             end
           end
@@ -745,6 +759,31 @@ module flg_lq
       .flagged           (violation_flagged),
       .evt_full_search   (evt_lq_full_search)
   );
+
+  // Offer the ROB-oldest load that waits for an uncached read
+  localparam int ByteOffsetWidth = $clog2(BYTES_PER_WORD);
+
+  logic [LqIndexWidth-1:0] head_index;
+  logic head_uncached;
+
+  assign head_index = head_q[LqIndexWidth-1:0];
+  assign head_uncached = head_rob_oldest && control_q[head_index].state == ENTRY_WAIT
+      && control_q[head_index].wait_for.cause == WAIT_UNCACHED && !kill[head_index];
+
+  always_ff @(posedge clk) begin
+    if (rst) uncached.offer_valid <= 1'b0;
+    else uncached.offer_valid <= head_uncached;
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_uncached) begin
+      uncached.offer_pos <= {control_q[head_index].wrap, head_index};
+      uncached.offer_pa <= {
+        result_q[head_index].word, result_q[head_index].va[ByteOffsetWidth-1:0]
+      };
+      uncached.offer_byte_mask <= result_q[head_index].byte_mask;
+    end
+  end
 
   // Non-speculative operations are not executed here yet
   assign nonspec_busy = 1'b0;

@@ -39,6 +39,7 @@ module flg_lq_outcome
     output logic [Sources-1:0] wait_fill,
     output logic [Sources-1:0] wait_mshr,
     output logic [Sources-1:0] wait_store,
+    output logic [Sources-1:0] wait_uncached,
     output logic [Sources-1:0] fault,
     output logic [Sources-1:0] alias_toggle
 );
@@ -114,6 +115,7 @@ module flg_lq_outcome
       wait_fill[src] = 1'b0;
       wait_mshr[src] = 1'b0;
       wait_store[src] = 1'b0;
+      wait_uncached[src] = 1'b0;
       alias_toggle[src] = 1'b0;
       ready_now = 1'b0;
       if (src < LOAD_PIPES) begin
@@ -130,6 +132,7 @@ module flg_lq_outcome
           OUTCOME_L1_MISS: wait_fill[src] = 1'b1;
           OUTCOME_NO_MSHR: wait_mshr[src] = 1'b1;
           OUTCOME_FWD_WAIT, OUTCOME_DEPENDENCE: wait_store[src] = 1'b1;
+          OUTCOME_UNCACHED: wait_uncached[src] = 1'b1;
           OUTCOME_ALIAS: begin
             ready_now = 1'b1;
             alias_toggle[src] = 1'b1;

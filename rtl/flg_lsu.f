@@ -26,6 +26,7 @@ rtl/flg_mshr_arb.sv
 rtl/flg_mshr_dc_arb.sv
 rtl/flg_mshr_entry.sv
 rtl/flg_plru.sv
+rtl/flg_pma.sv
 rtl/flg_ram_sp.sv
 rtl/flg_replay.sv
 rtl/flg_sb.sv
@@ -33,5 +34,6 @@ rtl/flg_snoop.sv
 rtl/flg_sq.sv
 rtl/flg_sta_pipe.sv
 rtl/flg_stlf.sv
+rtl/flg_uncached.sv
 rtl/flg_way_pred.sv
 rtl/flg_writeback.sv

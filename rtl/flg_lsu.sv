@@ -222,12 +222,18 @@ module flg_lsu
   ) order ();
   flg_sb_coh_if sb_coh ();
   flg_sfence_if sfence ();
+  flg_uncached_load_if #(.LQ_ENTRIES(LQ_ENTRIES)) uncached_load ();
+  flg_uncached_store_if uncached_store ();
+  flg_uncached_req_if uncached_req ();
 
   logic [         XLATE_WIDTH-1:0] xlate_mode;
   logic                            lq_dispatch_ready;
   logic                            sq_dispatch_ready;
   logic                            lq_nonspec_busy;
   logic                            sq_nonspec_busy;
+  logic                            uncached_nonspec_busy;
+  logic                            sb_store_error;
+  logic                            uncached_store_error;
   logic [  CTRL_LOCKOUT_WIDTH-1:0] ctrl_lockout_window;
   logic [CTRL_MDP_CLEAR_WIDTH-1:0] ctrl_mdp_clear_interval;
   logic                            ctrl_waypred_enable;
@@ -235,28 +241,22 @@ module flg_lsu
   logic [          LOAD_PIPES-1:0] pipe_issue_ready;
 
   assign dispatch_ready = lq_dispatch_ready & sq_dispatch_ready;
-  assign nonspec_busy   = lq_nonspec_busy | sq_nonspec_busy;
+  assign nonspec_busy = lq_nonspec_busy | sq_nonspec_busy | uncached_nonspec_busy;
+  assign evt_store_error = sb_store_error | uncached_store_error;
   assign ld_issue_ready = pipe_issue_ready;
 
   // Ports of units not built yet
   // verilator lint_off UNUSEDSIGNAL
   // verilator lint_off UNUSEDPARAM
   logic [DISPATCH_WIDTH-1:0][XLEN-1:0] unbuilt_dispatch_pc;
-  logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] unbuilt_pma_base;
-  logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] unbuilt_pma_limit;
-  logic [PMA_REGIONS-1:0][PMA_CLASS_WIDTH-1:0] unbuilt_pma_class;
   // verilator lint_on UNUSEDPARAM
   // verilator lint_on UNUSEDSIGNAL
   assign unbuilt_dispatch_pc = dispatch_pc;
-  assign unbuilt_pma_base = PMA_BASE;
-  assign unbuilt_pma_limit = PMA_LIMIT;
-  assign unbuilt_pma_class = PMA_CLASS;
   assign evt_sb_full_search = 1'b0;
   assign evt_lq_mark = 1'b0;
   assign evt_atomic = 1'b0;
   assign evt_sc_fail = 1'b0;
   assign evt_snoop_wait = 1'b0;
-  assign evt_uncached = 1'b0;
   assign evt_split = '0;
   assign evt_mdp_wait = '0;
 
@@ -264,7 +264,10 @@ module flg_lsu
   flg_load_pipe #(
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES),
-      .PIPE_INDEX(0)
+      .PIPE_INDEX(0),
+      .PMA_BASE  (PMA_BASE),
+      .PMA_LIMIT (PMA_LIMIT),
+      .PMA_CLASS (PMA_CLASS)
   ) u_load_pipe0 (
       .clk               (clk),
       .rst               (rst),
@@ -281,6 +284,7 @@ module flg_lsu
       .miss              (miss0),
       .lq                (lq_pipe0),
       .stlf              (stlf0),
+      .uncached          (uncached_load),
       .wb_valid          (wb_valid[0]),
       .wb_lq_index       (wb_lq_index[0]),
       .wb_rob_id         (wb_rob_id[0]),
@@ -305,7 +309,10 @@ module flg_lsu
   flg_load_pipe #(
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES),
-      .PIPE_INDEX(1)
+      .PIPE_INDEX(1),
+      .PMA_BASE  (PMA_BASE),
+      .PMA_LIMIT (PMA_LIMIT),
+      .PMA_CLASS (PMA_CLASS)
   ) u_load_pipe1 (
       .clk               (clk),
       .rst               (rst),
@@ -322,6 +329,7 @@ module flg_lsu
       .miss              (miss1),
       .lq                (lq_pipe1),
       .stlf              (stlf1),
+      .uncached          (uncached_load),
       .wb_valid          (wb_valid[1]),
       .wb_lq_index       (wb_lq_index[1]),
       .wb_rob_id         (wb_rob_id[1]),
@@ -370,6 +378,7 @@ module flg_lsu
       .wake              (lq_wake),
       .handover          (handover),
       .order             (order),
+      .uncached          (uncached_load),
       .nonspec_busy      (lq_nonspec_busy),
       .evt_lq_full_search(evt_lq_full_search)
   );
@@ -377,7 +386,10 @@ module flg_lsu
   // Store queue, store buffer and forwarding
   flg_sq #(
       .LQ_ENTRIES(LQ_ENTRIES),
-      .SQ_ENTRIES(SQ_ENTRIES)
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .PMA_BASE  (PMA_BASE),
+      .PMA_LIMIT (PMA_LIMIT),
+      .PMA_CLASS (PMA_CLASS)
   ) u_sq (
       .clk                   (clk),
       .rst                   (rst),
@@ -425,7 +437,8 @@ module flg_lsu
       .dc                    (dc_store),
       .coh                   (sb_coh),
       .sfence                (sfence),
-      .evt_store_error       (evt_store_error)
+      .uncached              (uncached_store),
+      .evt_store_error       (sb_store_error)
   );
 
   // DTLB
@@ -511,6 +524,7 @@ module flg_lsu
       .handover     (handover),
       .dc           (dc_fill),
       .sb           (sb_coh),
+      .uncached     (uncached_req),
       .creq_valid   (creq_valid),
       .creq_ready   (creq_ready),
       .creq_opcode  (creq_opcode),
@@ -539,6 +553,30 @@ module flg_lsu
       .srsp_data    (srsp_data),
       .evt_mshr_busy(evt_mshr_busy),
       .evt_snoop    (evt_snoop)
+  );
+
+  // Uncached and I/O accesses
+  flg_uncached #(
+      .LQ_ENTRIES(LQ_ENTRIES)
+  ) u_uncached (
+      .clk            (clk),
+      .rst            (rst),
+      .load           (uncached_load),
+      .store          (uncached_store),
+      .req            (uncached_req),
+      .cresp_valid    (cresp_valid),
+      .cresp_ready    (cresp_ready),
+      .cresp_id       (cresp_id),
+      .cresp_data     (cresp_data),
+      .cresp_error    (cresp_error),
+      .cresp_opcode   (cresp_opcode),
+      .wb_valid       (wb_valid),
+      .wb_lq_index    (wb_lq_index),
+      .flush_valid    (flush_valid),
+      .flush_lq_tail  (flush_lq_tail),
+      .nonspec_busy   (uncached_nonspec_busy),
+      .evt_uncached   (evt_uncached),
+      .evt_store_error(uncached_store_error)
   );
 
 endmodule

@@ -837,3 +837,113 @@ interface flg_sfence_if;
       output done
   );
 endinterface
+
+// Uncached loads: the load queue offers its head, the load pipes take the held data
+interface flg_uncached_load_if #(
+    parameter int LQ_ENTRIES = 72
+);
+  import flg_pkg::*;
+  localparam int LqIndexWidth = $clog2(LQ_ENTRIES);
+
+  // Registered offer of the ROB-oldest load waiting for an uncached read
+  logic                      offer_valid;
+  logic [    LqIndexWidth:0] offer_pos;
+  logic [      PA_WIDTH-1:0] offer_pa;
+  logic [BYTES_PER_WORD-1:0] offer_byte_mask;
+
+  // Answer of the read, one cycle
+  logic                      done_valid;
+  logic [  LqIndexWidth-1:0] done_lq_index;
+  logic                      done_error;
+
+  // Word held until the load writes back
+  logic                      data_valid;
+  logic [  LqIndexWidth-1:0] data_lq_index;
+  logic [    WORD_WIDTH-1:0] data_word;
+
+  modport lq(
+      output offer_valid,
+      output offer_pos,
+      output offer_pa,
+      output offer_byte_mask,
+      input done_valid,
+      input done_lq_index,
+      input done_error
+  );
+
+  modport pipe(input data_valid, input data_lq_index, input data_word);
+
+  modport unit(
+      input offer_valid,
+      input offer_pos,
+      input offer_pa,
+      input offer_byte_mask,
+      output done_valid,
+      output done_lq_index,
+      output done_error,
+      output data_valid,
+      output data_lq_index,
+      output data_word
+  );
+endinterface
+
+// Uncached stores: the store buffer offers its oldest uncached entry
+interface flg_uncached_store_if;
+  import flg_pkg::*;
+  localparam int SbIndexWidth = $clog2(SB_ENTRIES);
+
+  // Registered offer, taken in the cycle of accept
+  logic                      offer_valid;
+  logic [  SbIndexWidth-1:0] offer_index;
+  logic [      PA_WIDTH-1:0] offer_pa;
+  logic [BYTES_PER_WORD-1:0] offer_byte_mask;
+  logic [    WORD_WIDTH-1:0] offer_data;
+  logic                      accept;
+
+  // Acknowledgement, one cycle, after which the entry leaves the buffer
+  logic                      done_valid;
+  logic [  SbIndexWidth-1:0] done_index;
+
+  // No committed store is left in the SQ or the store buffer
+  logic                      quiet;
+
+  modport sb(
+      output offer_valid,
+      output offer_index,
+      output offer_pa,
+      output offer_byte_mask,
+      output offer_data,
+      input accept,
+      input done_valid,
+      input done_index,
+      output quiet
+  );
+
+  modport unit(
+      input offer_valid,
+      input offer_index,
+      input offer_pa,
+      input offer_byte_mask,
+      input offer_data,
+      output accept,
+      output done_valid,
+      output done_index,
+      input quiet
+  );
+endinterface
+
+// Uncached requests to the coherence request arbiter
+interface flg_uncached_req_if;
+  import flg_pkg::*;
+
+  logic                  valid;
+  logic                  ready;
+  logic                  write;
+  logic [  PA_WIDTH-1:0] addr;
+  logic [BEAT_WIDTH-1:0] data;
+  logic [BEAT_BYTES-1:0] mask;
+
+  modport unit(output valid, input ready, output write, output addr, output data, output mask);
+
+  modport arb(input valid, output ready, input write, input addr, input data, input mask);
+endinterface

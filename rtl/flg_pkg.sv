@@ -248,7 +248,8 @@ package flg_pkg;
     OUTCOME_FWD_WAIT      = 4'd7,
     OUTCOME_DEPENDENCE    = 4'd8,
     OUTCOME_SPLIT         = 4'd9,
-    OUTCOME_CANCELLED     = 4'd10
+    OUTCOME_CANCELLED     = 4'd10,
+    OUTCOME_UNCACHED      = 4'd11
   } load_outcome_e;
 
   // Control and PMP CSR addresses

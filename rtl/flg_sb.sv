@@ -18,6 +18,7 @@ module flg_sb
     input  logic [ BYTES_PER_WORD-1:0] push_byte_mask,
     input  logic [     WORD_WIDTH-1:0] push_data,
     input  logic                       push_va_bit,
+    input  logic                       push_uncached,
     input  logic                       epoch_start,
     output logic                       empty,
 
@@ -30,6 +31,10 @@ module flg_sb
 
     flg_dc_store_if.store dc,
     flg_sb_coh_if.sb      coh,
+
+    // Uncached stores, and whether the SQ holds no committed store after this cycle
+          flg_uncached_store_if.sb uncached,
+    input logic                    sq_drained,
 
     output logic evt_store_error
 );
@@ -45,7 +50,9 @@ module flg_sb
     SB_GETM,
     SB_WAIT_GRANT,
     SB_OWNED,
-    SB_LOST
+    SB_LOST,
+    SB_UNCACHED,
+    SB_UNCACHED_SENT
   } sb_state_e;
 
   // Entry state
@@ -61,6 +68,7 @@ module flg_sb
   logic      [SB_ENTRIES-1:0]                      entry_barrier;
   logic      [SB_ENTRIES-1:0]                      entry_granted;
   logic      [SB_ENTRIES-1:0]                      entry_lost_seen;
+  logic      [SB_ENTRIES-1:0]                      entry_uncached;
   logic      [SB_ENTRIES-1:0][     SB_ENTRIES-1:0] older;
   logic      [SB_ENTRIES-1:0][     SB_ENTRIES-1:0] depends;
   logic                                            barrier_pending;
@@ -136,10 +144,12 @@ module flg_sb
 
   always_comb begin
     for (int entry = 0; entry < SB_ENTRIES; entry++) begin
-      push_line_hit[entry] = entry_valid[entry] && entry_line[entry] == push_line;
-      grant_hit[entry] = coh.grant_valid && entry_valid[entry] &&
+      push_line_hit[entry] = entry_valid[entry] && !entry_uncached[entry] && !push_uncached &&
+          entry_line[entry] == push_line;
+      grant_hit[entry] = coh.grant_valid && entry_valid[entry] && !entry_uncached[entry] &&
           entry_line[entry] == coh.grant_line;
-      lost_hit[entry] = coh.lost_valid && entry_valid[entry] && entry_line[entry] == coh.lost_line;
+      lost_hit[entry] = coh.lost_valid && entry_valid[entry] && !entry_uncached[entry] &&
+          entry_line[entry] == coh.lost_line;
     end
   end
 
@@ -379,6 +389,54 @@ module flg_sb
     if (retire[entry]) coh.used_line = coh.used_line | entry_line[entry];
   end
 
+  // Offer the oldest uncached entry once it may drain
+  // An entry accepted this cycle turns SENT at the edge, so it is kept out of
+  // the next offer here rather than by its state.
+  logic [SB_ENTRIES-1:0] uncached_oldest;
+  logic [SB_ENTRIES-1:0] uncached_pick;
+  logic [SB_ENTRIES-1:0] uncached_retire;
+  logic [SbIndexWidth-1:0] uncached_index;
+  logic [BANK_WIDTH-1:0] uncached_bank;
+  logic [BYTES_PER_WORD-1:0] uncached_byte_mask;
+  logic [$clog2(BYTES_PER_WORD)-1:0] uncached_offset;
+
+  always_comb begin
+    uncached_oldest = oldest_of(entry_valid & entry_uncached);
+    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+      uncached_pick[entry] = uncached_oldest[entry] && eligible[entry] &&
+          entry_state[entry] == SB_UNCACHED;
+      uncached_retire[entry] = uncached.done_valid && uncached.done_index == SbIndexWidth'(entry);
+    end
+    uncached_index = encode(uncached_pick);
+    uncached_bank  = '0;
+    for (int bank = 0; bank < DATA_BANKS; bank++)
+    if (|entry_byte_mask[uncached_index][BYTES_PER_WORD*bank+:BYTES_PER_WORD])
+      uncached_bank = BANK_WIDTH'(bank);
+    uncached_byte_mask = entry_byte_mask[uncached_index][BYTES_PER_WORD*uncached_bank+:BYTES_PER_WORD];
+    uncached_offset = '0;
+    for (int b = BYTES_PER_WORD - 1; b >= 0; b--)
+    if (uncached_byte_mask[b]) uncached_offset = $clog2(BYTES_PER_WORD)'(b);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      uncached.offer_valid <= 1'b0;
+      uncached.quiet <= 1'b0;
+    end else begin
+      uncached.offer_valid <= |uncached_pick && !uncached.accept;
+      uncached.quiet <= sq_drained && empty && !push_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|uncached_pick) begin
+      uncached.offer_index <= uncached_index;
+      uncached.offer_pa <= {entry_line[uncached_index], uncached_bank, uncached_offset};
+      uncached.offer_byte_mask <= uncached_byte_mask;
+      uncached.offer_data <= entry_data[uncached_index][WORD_WIDTH*uncached_bank+:WORD_WIDTH];
+    end
+  end
+
   // Drop waiting entries on a grant error
   logic [SB_ENTRIES-1:0] entry_drop;
   logic [SB_ENTRIES-1:0] first_for_line;
@@ -404,7 +462,8 @@ module flg_sb
       if (epoch_start) barrier_pending <= 1'b1;
       else if (push_alloc) barrier_pending <= 1'b0;
       for (int entry = 0; entry < SB_ENTRIES; entry++) begin
-        if (retire[entry] || entry_drop[entry]) entry_valid[entry] <= 1'b0;
+        if (retire[entry] || entry_drop[entry] || uncached_retire[entry])
+          entry_valid[entry] <= 1'b0;
         else if (push_alloc && alloc_onehot[entry]) entry_valid[entry] <= 1'b1;
       end
     end
@@ -417,7 +476,9 @@ module flg_sb
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < SB_ENTRIES; entry++) begin
       // Track ownership
-      if (push_alloc && alloc_onehot[entry]) begin
+      if (push_alloc && alloc_onehot[entry] && push_uncached) begin
+        entry_state[entry] <= SB_UNCACHED;
+      end else if (push_alloc && alloc_onehot[entry]) begin
         if (coh.grant_valid && !coh.grant_error && coh.grant_line == push_line &&
             !(coh.lost_valid && coh.lost_line == push_line)) begin
           entry_state[entry] <= SB_OWNED;
@@ -456,6 +517,8 @@ module flg_sb
         end else if (entry_state[entry] == SB_LOST && eligible[entry] &&
                      |pending_banks[entry]) begin
           entry_state[entry] <= SB_PROBE;
+        end else if (uncached.accept && uncached.offer_index == SbIndexWidth'(entry)) begin
+          entry_state[entry] <= SB_UNCACHED_SENT;
         end
       end
 
@@ -477,6 +540,7 @@ module flg_sb
         entry_bank_issued[entry] <= '0;
         entry_current[entry]     <= 1'b1;
         entry_barrier[entry]     <= barrier_pending;
+        entry_uncached[entry]    <= push_uncached;
       end else begin
         if (push_coalesce && coalesce_hit[entry]) begin
           for (int b = 0; b < BYTES_PER_WORD; b++)
@@ -503,7 +567,7 @@ module flg_sb
 
   assign empty         = entry_valid == '0;
   assign coh.sb_empty  = empty;
-  assign fwd_valid     = entry_valid;
+  assign fwd_valid     = entry_valid & ~entry_uncached;
   assign fwd_line      = entry_line;
   assign fwd_byte_mask = entry_byte_mask;
   assign fwd_data      = entry_data;

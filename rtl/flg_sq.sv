@@ -3,13 +3,16 @@
 module flg_sq
   import flg_pkg::*;
 #(
-    parameter  int LQ_ENTRIES   = 72,
-    parameter  int SQ_ENTRIES   = 48,
+    parameter int LQ_ENTRIES = 72,
+    parameter int SQ_ENTRIES = 48,
+    parameter logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] PMA_BASE = PMA_BASE_DEFAULT,
+    parameter logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] PMA_LIMIT = PMA_LIMIT_DEFAULT,
+    parameter logic [PMA_REGIONS-1:0][PMA_CLASS_WIDTH-1:0] PMA_CLASS = PMA_CLASS_DEFAULT,
     localparam int LqIndexWidth = $clog2(LQ_ENTRIES),
     localparam int SqIndexWidth = $clog2(SQ_ENTRIES),
     localparam int SqCountWidth = $clog2(SQ_ENTRIES + 1),
-    localparam int SqPosWidth   = SqIndexWidth + 1,
-    localparam int LqPosWidth   = LqIndexWidth + 1
+    localparam int SqPosWidth = SqIndexWidth + 1,
+    localparam int LqPosWidth = LqIndexWidth + 1
 ) (
     input logic clk,
     input logic rst,
@@ -69,6 +72,7 @@ module flg_sq
     flg_dc_store_if.store       dc,
     flg_sb_coh_if.sb            coh,
     flg_sfence_if.sq            sfence,
+    flg_uncached_store_if.sb    uncached,
 
     output logic evt_store_error
 );
@@ -154,11 +158,16 @@ module flg_sq
   logic [  SQ_ENTRIES-1:0]                      entry_data_valid;
   logic [  SQ_ENTRIES-1:0][     WORD_WIDTH-1:0] entry_data;
   logic [  SQ_ENTRIES-1:0]                      entry_done;
+  logic [  SQ_ENTRIES-1:0]                      entry_uncached;
 
   logic [  SqPosWidth-1:0]                      head;
   logic [  SqPosWidth-1:0]                      tail;
   logic [  SqPosWidth-1:0]                      commit_pos;
   logic [SqIndexWidth-1:0]                      head_index;
+  logic [  SqPosWidth-1:0]                      head_next;
+  logic [  SqPosWidth-1:0]                      tail_next;
+  logic [  SqPosWidth-1:0]                      commit_pos_next;
+  logic                                         sq_drained;
 
   assign head_index = head[SqIndexWidth-1:0];
 
@@ -196,6 +205,7 @@ module flg_sq
   logic [ BYTES_PER_WORD-1:0] resolve_byte_mask;
   logic [                2:0] resolve_offset;
   logic                       resolve_va_bit;
+  logic                       resolve_uncached;
   logic                       sta_done_valid;
   logic [   SqIndexWidth-1:0] sta_done_index;
   logic                       sta_done_exception;
@@ -204,7 +214,10 @@ module flg_sq
   logic                       sta_busy;
 
   flg_sta_pipe #(
-      .SQ_ENTRIES(SQ_ENTRIES)
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .PMA_BASE  (PMA_BASE),
+      .PMA_LIMIT (PMA_LIMIT),
+      .PMA_CLASS (PMA_CLASS)
   ) u_sta_pipe (
       .clk               (clk),
       .rst               (rst),
@@ -229,6 +242,7 @@ module flg_sq
       .resolve_byte_mask (resolve_byte_mask),
       .resolve_offset    (resolve_offset),
       .resolve_va_bit    (resolve_va_bit),
+      .resolve_uncached  (resolve_uncached),
       .done_valid        (sta_done_valid),
       .done_sq_index     (sta_done_index),
       .done_exception    (sta_done_exception),
@@ -383,6 +397,7 @@ module flg_sq
       .push_byte_mask (entry_byte_mask[head_index]),
       .push_data      (entry_data[head_index]),
       .push_va_bit    (entry_va_bit[head_index]),
+      .push_uncached  (entry_uncached[head_index]),
       .epoch_start    (epoch_start),
       .empty          (sb_empty),
       .fwd_valid      (sb_fwd_valid),
@@ -392,6 +407,8 @@ module flg_sq
       .fwd_older      (sb_fwd_older),
       .dc             (dc),
       .coh            (coh),
+      .uncached       (uncached),
+      .sq_drained     (sq_drained),
       .evt_store_error(evt_store_error)
   );
 
@@ -402,6 +419,7 @@ module flg_sq
   always_comb begin
     for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
       fwd_addr_valid[entry] = entry_addr_valid[entry] && !entry_fault[entry] &&
+          !entry_uncached[entry] &&
           (entry_kind[entry] == KIND_STORE || entry_kind[entry] == KIND_SC ||
            entry_kind[entry] == KIND_AMO);
       fwd_data_ready[entry] = entry_data_valid[entry] && entry_kind[entry] == KIND_STORE;
@@ -451,11 +469,11 @@ module flg_sq
   );
 
   // Advance the pointers and counts
-  logic [SqPosWidth-1:0] head_next;
-  logic [SqPosWidth-1:0] tail_next;
 
   assign head_next = depart ? pos_add(head, 2'd1) : head;
   assign tail_next = flush_valid ? flush_sq_tail : pos_add(tail, alloc_count);
+  assign commit_pos_next = pos_add(commit_pos, commit_sq_count);
+  assign sq_drained = head_next == commit_pos_next;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -468,7 +486,7 @@ module flg_sq
     end else begin
       head          <= head_next;
       tail          <= tail_next;
-      commit_pos    <= pos_add(commit_pos, commit_sq_count);
+      commit_pos    <= commit_pos_next;
       sq_tail       <= tail_next;
       sq_free_count <= SqCountWidth'(SQ_ENTRIES) - occupancy(head_next, tail_next);
       ready_q       <= 1'b1;
@@ -545,6 +563,7 @@ module flg_sq
         entry_byte_mask[entry]  <= resolve_byte_mask;
         entry_offset[entry]     <= resolve_offset;
         entry_va_bit[entry]     <= resolve_va_bit;
+        entry_uncached[entry]   <= resolve_uncached;
         if (entry_data_valid[entry] && !resolve_sfence && !resolve_fault &&
             !(std_fire && std_index == SqIndexWidth'(entry)))
           entry_data[entry] <= entry_data[entry] << {resolve_offset, 3'b000};

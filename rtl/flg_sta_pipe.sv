@@ -3,10 +3,13 @@
 module flg_sta_pipe
   import flg_pkg::*;
 #(
-    parameter  int SQ_ENTRIES   = 48,
-    parameter  int RETRY_WAIT   = 4,
+    parameter int SQ_ENTRIES = 48,
+    parameter int RETRY_WAIT = 4,
+    parameter logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] PMA_BASE = PMA_BASE_DEFAULT,
+    parameter logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] PMA_LIMIT = PMA_LIMIT_DEFAULT,
+    parameter logic [PMA_REGIONS-1:0][PMA_CLASS_WIDTH-1:0] PMA_CLASS = PMA_CLASS_DEFAULT,
     localparam int SqIndexWidth = $clog2(SQ_ENTRIES),
-    localparam int SqPosWidth   = SqIndexWidth + 1
+    localparam int SqPosWidth = SqIndexWidth + 1
 ) (
     input logic clk,
     input logic rst,
@@ -39,6 +42,7 @@ module flg_sta_pipe
     output logic [ BYTES_PER_WORD-1:0] resolve_byte_mask,
     output logic [                2:0] resolve_offset,
     output logic                       resolve_va_bit,
+    output logic                       resolve_uncached,
 
     // Fourth cycle
     output logic                    done_valid,
@@ -124,6 +128,8 @@ module flg_sta_pipe
   logic                      third_valid;
   sta_op_t                   third_op;
   logic    [  PPN_WIDTH-1:0] third_ppn;
+  logic                      third_fault;
+  logic    [CAUSE_WIDTH-1:0] third_cause;
   logic                      fourth_valid;
   logic    [ SqPosWidth-1:0] fourth_pos;
   logic                      fourth_sfence;
@@ -233,26 +239,45 @@ module flg_sta_pipe
     if (third_valid) begin
       fourth_pos    <= third_op.pos;
       fourth_sfence <= third_op.sfence;
-      fourth_fault  <= third_op.fault;
-      fourth_cause  <= third_op.cause;
+      fourth_fault  <= third_fault;
+      fourth_cause  <= third_cause;
       fourth_va     <= third_op.va;
     end
   end
 
   // Resolve in the third cycle
   logic [WORD_ADDR_WIDTH-1:0] third_word;
+  logic                       third_pma_checked;
+  logic                       third_pma_fault;
+  logic                       third_pma_cacheable;
 
   assign third_word = {third_ppn, third_op.va[PAGE_OFFSET_WIDTH-1:3]};
+
+  // Class the physical address, which fails outside the map
+  flg_pma #(
+      .PMA_BASE (PMA_BASE),
+      .PMA_LIMIT(PMA_LIMIT),
+      .PMA_CLASS(PMA_CLASS)
+  ) u_pma (
+      .pa          ({third_ppn, third_op.va[PAGE_OFFSET_WIDTH-1:0]}),
+      .cacheable   (third_pma_cacheable),
+      .access_fault(third_pma_fault)
+  );
+
+  assign third_pma_checked = !third_op.fault && !third_op.sfence;
+  assign third_fault = third_op.fault || (third_pma_checked && third_pma_fault);
+  assign third_cause = third_op.fault ? third_op.cause : CAUSE_STORE_ACCESS;
   assign resolve_valid = third_valid && !discarded(third_op.pos);
   assign resolve_pos = third_op.pos;
   assign resolve_sfence = third_op.sfence;
-  assign resolve_fault = third_op.fault;
+  assign resolve_fault = third_fault;
   // Keep the VPN of an SFENCE.VMA operand in the word field
   assign resolve_word = third_op.sfence ?
       WORD_ADDR_WIDTH'(third_op.va[VA_WIDTH-1:PAGE_OFFSET_WIDTH]) : third_word;
   assign resolve_byte_mask = size_mask(third_op.va[2:0], third_op.size);
   assign resolve_offset = third_op.va[2:0];
   assign resolve_va_bit = third_op.va[SET_WIDTH+LINE_OFFSET_WIDTH-1];
+  assign resolve_uncached = third_pma_checked && !third_pma_cacheable && !third_pma_fault;
 
   // Complete in the fourth cycle
   assign done_valid = fourth_valid && !fourth_sfence && !discarded(fourth_pos);
