@@ -11,3 +11,4 @@ rtl/checkers/flg_lsu_csr_checker.sv
 rtl/checkers/flg_mshr_checker.sv
 rtl/checkers/flg_sb_checker.sv
 rtl/checkers/flg_sq_checker.sv
+rtl/checkers/flg_uncached_checker.sv

@@ -147,7 +147,7 @@ module flg_lq_checker
 
     a_outcome_known :
     assert property (@(posedge clk) disable iff (rst)
-        wb_valid[p] |-> wb_outcome[p] <= LOAD_OUTCOME_WIDTH'(OUTCOME_CANCELLED))
+        wb_valid[p] |-> wb_outcome[p] <= LOAD_OUTCOME_WIDTH'(OUTCOME_UNCACHED))
     else $error("flg_lq: pipe %0d unknown outcome %0d", p, wb_outcome[p]);
   end
 
