@@ -231,8 +231,13 @@ Uncached accesses
 ~~~~~~~~~~~~~~~~~
 
 Uncached reads and writes bypass the directory and go straight to memory or
-the device. They are used for non-idempotent I/O, one at a time, in program
-order. The L2 must perform each one exactly once.
+the device. They are used for non-cacheable memory and non-idempotent I/O. An
+L1 has at most one outstanding, so its uncached accesses reach the L2 one at a
+time and in program order, each write after the acknowledgement of the one
+before. The L2 must perform each one exactly once. ``creq_addr`` names the first
+byte, and ``creq_mask`` has that byte and the following bytes of the access
+set. Every uncached address lies in a non-cacheable or I/O region of the PMA
+map, and no Get or PutM names a line outside cacheable memory.
 
 Directory
 ---------
@@ -589,6 +594,16 @@ Every agent write is appended to ``agent_log`` with its cycle, line, byte mask
 and the new line data, so a reference model can follow memory changes made
 outside the block. ``+seed=N`` sets the random seed.
 
+The model takes the block's PMA map as the parameters ``PMA_BASE``,
+``PMA_LIMIT`` and ``PMA_CLASS``, with the same defaults. It serves uncached
+accesses to both uncached classes from its memory, without side effects, so a
+read returns what the last write left. Each uncached access to an I/O region is
+a device access. It is appended to ``device_log`` when the model performs it,
+with its cycle, hart, direction (``write``), address, byte mask and, for a
+write, the data in its 32-byte block, and it is counted in ``device_reads`` or
+``device_writes``. A test compares the log with the I/O accesses that its
+program commits, which catches a wrong-path, repeated or reordered access.
+
 The checker reports each forbidden message with ``$error`` and counts it in
 ``protocol_errors``, which every test must read. Run the simulation with
 ``+verilator+error+limit+N`` to continue past the first one.
@@ -606,6 +621,10 @@ The checker reports each forbidden message with ``$error`` and counts it in
        is not yet acknowledged
    * - Addresses
      - A Get or PutM address that is not line-aligned
+   * - Regions
+     - A Get or PutM outside cacheable memory, an uncached access outside
+       non-cacheable memory and I/O, or an uncached byte mask whose lowest set
+       byte is not the one that the address names
    * - Ownership
      - A PutM from an L1 that is neither the owner nor permitted (see Snoops
        that meet a writeback), or snoop data from an L1 that was not the owner
@@ -624,8 +643,9 @@ The checker reports each forbidden message with ``$error`` and counts it in
 
 ``dv/models/flg_l2_model_tb.sv`` tests the model with two behavioral L1s.
 It runs random coherent traffic with backpressure and the agent, a reset of
-one L1 under traffic, a streaming phase at the 40-cycle latency, and each
-forbidden message above once, and checks every fill and the final memory
+one L1 under traffic, a streaming phase at the 40-cycle latency, uncached
+writes and reads to I/O and non-cacheable memory checked against the device
+log, and each forbidden message above once, and checks every fill and the final memory
 against a golden copy. With an L1 that has no limits of its own, the streaming
 phase keeps 15.2 misses outstanding on average.
 

@@ -880,6 +880,14 @@ a replayed load takes the same stages.
      - none
      - none
      - t+4 with the exception
+   * - Fault found by the PMA check (no region or ``PMA_NONE``)
+     - t+2
+     - t+3
+     - t+4 with the exception
+   * - Load from non-cacheable memory or I/O
+     - t+2
+     - t+3
+     - after its uncached read, without a wakeup
    * - Split load, both parts hit in their predicted ways or are forwarded
      - t+3
      - none
@@ -1145,8 +1153,12 @@ Physical memory attributes
 
 Every physical address is classed by the PMA map, four regions set by the top
 parameters. Region i covers ``PMA_BASE[i]`` up to, but not including,
-``PMA_LIMIT[i]``, with the class ``PMA_CLASS[i]``. Regions must not overlap. An
-address in no region, or in a region of class ``PMA_NONE``, is an access fault.
+``PMA_LIMIT[i]``, with the class ``PMA_CLASS[i]``. Regions must not overlap, and
+every base and limit must be a multiple of 64 bytes, so a line never spans two
+regions. An address in no region, or in a region of class ``PMA_NONE``, is an
+access fault. The map is checked on the physical address in the DATA stage of
+a load pipe and in the third cycle of the store-address pipe, and adds no
+latency.
 
 .. list-table:: Default PMA map
    :header-rows: 1
@@ -1175,13 +1187,20 @@ address in no region, or in a region of class ``PMA_NONE``, is an access fault.
 Accesses to non-cacheable memory and I/O never allocate in the L1. They use
 ``REQ_UNCACHED_READ`` and ``REQ_UNCACHED_WRITE`` with id 24, one at a time,
 with ``creq_mask`` selecting the bytes of the access within its aligned 32-byte
-block.
+block. ``creq_addr`` is the address of the first byte of the access.
 
 A load from I/O executes only when its ROB id equals ``oldest_rob_id`` and the
 store buffer holds no older store. It is never executed speculatively and never
 twice. ``nonspec_busy`` is high from its request to its writeback. Non-cacheable
 memory is idempotent, so a load from it could be executed speculatively and more
 than once. This block executes it under the same rule as an I/O load.
+
+Every store older than the oldest load is committed, so the load waits until no
+committed store is left in the SQ or the store buffer. An uncached write stays
+in the store buffer until its acknowledgement. The load's first pass through its
+pipe finds the class in the DATA stage and is cancelled like a miss. The load
+then waits in the LQ, sends its read, and writes back on a later pass without a
+wakeup, with the value or with the access fault of an error response.
 
 Stores to non-cacheable memory and I/O pass through the SQ and the store buffer
 like other stores, but they never coalesce, never forward to a load, and reach
@@ -1289,6 +1308,12 @@ Where requests meet
      - The younger load is flushed (flush request) and re-executes
    * - An I/O load and an older store in the store buffer
      - The load waits until the store buffer holds no older store
+   * - Two uncached stores
+     - Sent in program order, the second after the acknowledgement of the first
+   * - An uncached store, a fence with W in both sets, then a cacheable store
+     - The cacheable store reaches the L1 only after the uncached store's acknowledgement
+   * - An uncached request and a Get or PutM ready in the same cycle
+     - The uncached request is sent first, except between the two beats of a PutM
    * - Two split-access parts to one bank in one cycle
      - They cannot meet, because the parts of one access take consecutive cycles
    * - Reset and any traffic

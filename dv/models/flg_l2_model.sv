@@ -12,7 +12,10 @@ module flg_l2_model
     parameter int LATENCY = 40,
     parameter int SEED = 1,
     parameter int GRANT_ACK_LIMIT = 128,
-    parameter int STALL_LIMIT = 256
+    parameter int STALL_LIMIT = 256,
+    parameter logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] PMA_BASE = PMA_BASE_DEFAULT,
+    parameter logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] PMA_LIMIT = PMA_LIMIT_DEFAULT,
+    parameter logic [PMA_REGIONS-1:0][PMA_CLASS_WIDTH-1:0] PMA_CLASS = PMA_CLASS_DEFAULT
 ) (
     input logic                 clk,
     input logic [NUM_HARTS-1:0] rst,
@@ -120,66 +123,78 @@ module flg_l2_model
     line_data_t            data;
   } agent_write_t;
 
+  typedef struct packed {
+    logic [63:0]           cycle;
+    int                    hart;
+    logic                  write;
+    logic [PA_WIDTH-1:0]   addr;
+    logic [BEAT_BYTES-1:0] mask;
+    logic [BEAT_WIDTH-1:0] data;
+  } device_access_t;
+
   // Knobs, written by tests before or during a run
-  int                               latency = LATENCY;
-  int                               creq_stall_percent = 0;
-  int                               resp_gap_percent = 0;
-  int                               snoop_gap_percent = 0;
-  int                               agent_per_mille = 0;
-  int                               agent_write_percent = 50;
-  int                               agent_change_percent = 25;
-  int                               agent_target = -1;
-  logic         [     PA_WIDTH-1:0] agent_base = '0;
-  int                               agent_lines = 0;
-  logic         [     PA_WIDTH-1:0] error_base = '0;
-  logic         [     PA_WIDTH-1:0] error_limit = '0;
-  int                               grant_ack_limit = GRANT_ACK_LIMIT;
-  int                               stall_limit = STALL_LIMIT;
+  int                                 latency = LATENCY;
+  int                                 creq_stall_percent = 0;
+  int                                 resp_gap_percent = 0;
+  int                                 snoop_gap_percent = 0;
+  int                                 agent_per_mille = 0;
+  int                                 agent_write_percent = 50;
+  int                                 agent_change_percent = 25;
+  int                                 agent_target = -1;
+  logic           [     PA_WIDTH-1:0] agent_base = '0;
+  int                                 agent_lines = 0;
+  logic           [     PA_WIDTH-1:0] error_base = '0;
+  logic           [     PA_WIDTH-1:0] error_limit = '0;
+  int                                 grant_ack_limit = GRANT_ACK_LIMIT;
+  int                                 stall_limit = STALL_LIMIT;
 
   // Results read by tests
-  int                               protocol_errors = 0;
-  int                               gets_served = 0;
-  int                               puts_served = 0;
-  int                               stale_puts = 0;
-  int                               snoops_sent = 0;
-  int                               uncached_served = 0;
-  agent_write_t                     agent_log                         [          $];
-  logic         [LINE_ADDR_WIDTH:0] agent_requests                    [          $];
+  int                                 protocol_errors = 0;
+  int                                 gets_served = 0;
+  int                                 puts_served = 0;
+  int                                 stale_puts = 0;
+  int                                 snoops_sent = 0;
+  int                                 uncached_served = 0;
+  agent_write_t                       agent_log                         [          $];
+  device_access_t                     device_log                        [          $];
+  int                                 device_reads = 0;
+  int                                 device_writes = 0;
+  logic           [LINE_ADDR_WIDTH:0] agent_requests                    [          $];
 
   // Memory and directory
-  line_data_t                       memory                            [     line_t];
-  dir_entry_t                       directory                         [     line_t];
-  int                               line_txn                          [     line_t];
-  transaction_t                     transactions                      [int];
-  int                               next_txn = 1;
+  line_data_t                         memory                            [     line_t];
+  dir_entry_t                         directory                         [     line_t];
+  int                                 line_txn                          [     line_t];
+  transaction_t                       transactions                      [int];
+  int                                 next_txn = 1;
 
   // Per-hart traffic
-  request_t                         pending                           [  NUM_HARTS] [     $];
-  response_t                        responses                         [  NUM_HARTS] [     $];
-  snoop_t                           snoops                            [  NUM_HARTS] [     $];
-  snoop_t                           snooped                           [  NUM_HARTS] [     $];
-  logic                             response_second                   [  NUM_HARTS];
-  logic                             put_half                          [  NUM_HARTS];
-  request_t                         put_first                         [  NUM_HARTS];
-  logic                             srsp_half                         [  NUM_HARTS];
-  logic         [   BEAT_WIDTH-1:0] srsp_first                        [  NUM_HARTS];
-  logic         [             31:0] ids_in_use                        [  NUM_HARTS];
-  logic         [       GetIds-1:0] ack_pending                       [  NUM_HARTS];
-  line_t                            ack_line                          [  NUM_HARTS] [GetIds];
-  int                               ack_txn                           [  NUM_HARTS] [GetIds];
-  logic         [             63:0] ack_since                         [  NUM_HARTS] [GetIds];
-  int                               get_open                          [hart_line_t];
-  int                               put_open                          [hart_line_t];
-  bit                               put_permitted                     [hart_line_t];
-  bit                               writeback_answers                 [hart_line_t];
-  int                               snoop_stall                       [  NUM_HARTS];
-  int                               resp_stall                        [  NUM_HARTS];
-  logic         [             63:0] cycle;
+  request_t                           pending                           [  NUM_HARTS] [     $];
+  response_t                          responses                         [  NUM_HARTS] [     $];
+  snoop_t                             snoops                            [  NUM_HARTS] [     $];
+  snoop_t                             snooped                           [  NUM_HARTS] [     $];
+  logic                               response_second                   [  NUM_HARTS];
+  logic                               put_half                          [  NUM_HARTS];
+  request_t                           put_first                         [  NUM_HARTS];
+  logic                               srsp_half                         [  NUM_HARTS];
+  logic           [   BEAT_WIDTH-1:0] srsp_first                        [  NUM_HARTS];
+  logic           [             31:0] ids_in_use                        [  NUM_HARTS];
+  logic           [       GetIds-1:0] ack_pending                       [  NUM_HARTS];
+  line_t                              ack_line                          [  NUM_HARTS] [GetIds];
+  int                                 ack_txn                           [  NUM_HARTS] [GetIds];
+  logic           [             63:0] ack_since                         [  NUM_HARTS] [GetIds];
+  int                                 get_open                          [hart_line_t];
+  int                                 put_open                          [hart_line_t];
+  bit                                 put_permitted                     [hart_line_t];
+  bit                                 writeback_answers                 [hart_line_t];
+  int                                 snoop_stall                       [  NUM_HARTS];
+  int                                 resp_stall                        [  NUM_HARTS];
+  logic           [             63:0] cycle;
 
   // Previous request-channel sample for the stability check
-  logic                             creq_held                         [  NUM_HARTS];
-  request_t                         creq_last                         [  NUM_HARTS];
-  logic                             creq_last_beat                    [  NUM_HARTS];
+  logic                               creq_held                         [  NUM_HARTS];
+  request_t                           creq_last                         [  NUM_HARTS];
+  logic                               creq_last_beat                    [  NUM_HARTS];
 
   initial begin
     int seed;
@@ -257,6 +272,37 @@ module flg_l2_model
 
   function automatic bit in_error_region(input logic [PA_WIDTH-1:0] addr);
     return addr >= error_base && addr < error_limit;
+  endfunction
+
+  // Class an address by the PMA map of the block
+  function automatic pma_class_e region_class(input logic [PA_WIDTH-1:0] addr);
+    for (int r = 0; r < PMA_REGIONS; r++) begin
+      if (addr >= PMA_BASE[r] && addr < PMA_LIMIT[r]) return pma_class_e'(PMA_CLASS[r]);
+    end
+    return PMA_NONE;
+  endfunction
+
+  // Log an access that reaches a device
+  function automatic void device_access(input int hart, input request_t request);
+    device_access_t access;
+    access.cycle = cycle;
+    access.hart  = hart;
+    access.write = request.opcode == REQ_UNCACHED_WRITE;
+    access.addr  = request.addr;
+    access.mask  = request.mask;
+    access.data  = request.data[BEAT_WIDTH-1:0];
+    device_log.push_back(access);
+    if (access.write) device_writes++;
+    else device_reads++;
+  endfunction
+
+  // Check that the bytes of an uncached access start at its address
+  function automatic bit uncached_mask_ok(input request_t request);
+    int first;
+    first = int'(request.addr[BeatSelectBit-1:0]);
+    if (!request.mask[first]) return 1'b0;
+    for (int b = 0; b < first; b++) if (request.mask[b]) return 1'b0;
+    return 1'b1;
   endfunction
 
   function automatic dir_entry_t lookup(input line_t line);
@@ -447,6 +493,7 @@ module flg_l2_model
       end
 
       REQ_UNCACHED_READ: begin
+        if (region_class(request.addr) == PMA_IO) device_access(hart, request);
         contents = read_line(line);
         response.opcode = RESP_UNCACHED_DATA;
         response.error = in_error_region(request.addr);
@@ -457,6 +504,7 @@ module flg_l2_model
       end
 
       REQ_UNCACHED_WRITE: begin
+        if (region_class(request.addr) == PMA_IO) device_access(hart, request);
         response.opcode = RESP_UNCACHED_ACK;
         response.error  = in_error_region(request.addr);
         if (!response.error) begin
@@ -494,6 +542,8 @@ module flg_l2_model
         if (put_open.exists(slot))
           violation(hart, $sformatf("Get for line %h while its PutM is pending", line));
         if (get_open.exists(slot)) violation(hart, $sformatf("second Get for line %h", line));
+        if (region_class(request.addr) != PMA_MEMORY)
+          violation(hart, $sformatf("Get for line %h outside cacheable memory", line));
         get_open[slot] = 1;
         if (put_permitted.exists(slot)) put_permitted.delete(slot);
         if (writeback_answers.exists(slot)) writeback_answers.delete(slot);
@@ -504,12 +554,20 @@ module flg_l2_model
         if (request.addr[LINE_OFFSET_WIDTH-1:0] != '0)
           violation(hart, "PutM address not line-aligned");
         if (put_open.exists(slot)) violation(hart, $sformatf("second PutM for line %h", line));
+        if (region_class(request.addr) != PMA_MEMORY)
+          violation(hart, $sformatf("PutM for line %h outside cacheable memory", line));
         put_open[slot] = int'(request.id);
         writeback_answers[slot] = 1'b1;
       end
       REQ_UNCACHED_READ, REQ_UNCACHED_WRITE: begin
         if (request.id != COH_ID_UNCACHED)
           violation(hart, $sformatf("uncached access with id %0d", request.id));
+        if (!(region_class(request.addr) inside {PMA_NONCACHEABLE, PMA_IO}))
+          violation(hart, $sformatf("uncached access to %h outside uncached regions", request.addr
+                    ));
+        if (!uncached_mask_ok(request))
+          violation(hart, $sformatf(
+                    "uncached access to %h with byte mask %h", request.addr, request.mask));
       end
       default: violation(hart, $sformatf("unknown request opcode %0d", request.opcode));
     endcase

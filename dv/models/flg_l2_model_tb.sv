@@ -34,6 +34,7 @@ module flg_l2_model_tb
     logic [PA_WIDTH-1:0]         addr;
     logic                        beat;
     logic [BEAT_WIDTH-1:0]       data;
+    logic [BEAT_BYTES-1:0]       mask;
   } request_beat_t;
 
   typedef struct packed {
@@ -132,24 +133,27 @@ module flg_l2_model_tb
   end
 
   // Behavioral L1 state
-  cached_t              cache                 [NUM_HARTS] [           line_t];
-  mshr_t                mshrs                 [NUM_HARTS] [              Ids];
-  writeback_t           writebacks            [NUM_HARTS] [WRITEBACK_ENTRIES];
-  request_beat_t        to_send               [NUM_HARTS] [                $];
-  snoop_beat_t          answers               [NUM_HARTS] [                $];
-  line_data_t           golden                [   line_t];
-  int                   agent_seen;
-  int                   failures = 0;
-  int                   error_grants = 0;
-  int                   generate_percent = 0;
-  bit                   streaming = 1'b0;
-  bit                   checking = 1'b0;
-  int                   stream_next;
-  int                   stream_done = 0;
-  longint               outstanding_sum;
-  longint               outstanding_cycles;
-  int                   min_latency = 1 << 30;
-  logic          [63:0] now;
+  cached_t                        cache                 [NUM_HARTS] [           line_t];
+  mshr_t                          mshrs                 [NUM_HARTS] [              Ids];
+  writeback_t                     writebacks            [NUM_HARTS] [WRITEBACK_ENTRIES];
+  request_beat_t                  to_send               [NUM_HARTS] [                $];
+  snoop_beat_t                    answers               [NUM_HARTS] [                $];
+  line_data_t                     golden                [   line_t];
+  int                             agent_seen;
+  int                             failures = 0;
+  int                             error_grants = 0;
+  int                             generate_percent = 0;
+  bit                             streaming = 1'b0;
+  bit                             checking = 1'b0;
+  int                             uncached_answers = 0;
+  logic                           uncached_error;
+  logic          [BEAT_WIDTH-1:0] uncached_data;
+  int                             stream_next;
+  int                             stream_done = 0;
+  longint                         outstanding_sum;
+  longint                         outstanding_cycles;
+  int                             min_latency = 1 << 30;
+  logic          [          63:0] now;
 
   function automatic void fail(input string message);
     failures++;
@@ -313,6 +317,11 @@ module flg_l2_model_tb
       RESP_PUT_ACK: begin
         writebacks[hart][id-int'(COH_ID_WRITEBACK_BASE)].busy = 1'b0;
       end
+      RESP_UNCACHED_DATA, RESP_UNCACHED_ACK: begin
+        uncached_answers++;
+        uncached_error = cresp_error[hart];
+        uncached_data  = cresp_data[hart];
+      end
       RESP_DATA_S, RESP_DATA_E, RESP_DATA_M, RESP_UPGRADE: begin
         if (checking) return;
         if (!mshrs[hart][id].busy || mshrs[hart][id].filled || mshrs[hart][id].acking) begin
@@ -440,7 +449,7 @@ module flg_l2_model_tb
           creq_addr[hart] <= request.addr;
           creq_beat[hart] <= request.beat;
           creq_data[hart] <= request.data;
-          creq_mask[hart] <= '0;
+          creq_mask[hart] <= request.mask;
         end
       end
       if (answers[hart].size() > 0) begin
@@ -511,6 +520,16 @@ module flg_l2_model_tb
         fail($sformatf("%s: memory of line %h differs", phase, line));
     end
     $display("%s: memory checked", phase);
+  endtask
+
+  // Send one uncached access on hart 0 and wait for its answer
+  task automatic uncached_access(input request_beat_t request);
+    int answers_at_start;
+    answers_at_start = uncached_answers;
+    to_send[0].push_back(request);
+    repeat (l2.latency + 20) @(posedge clk);
+    if (uncached_answers != answers_at_start + 1) fail("uncached access not answered");
+    else if (uncached_error) fail("uncached access answered with an error");
   endtask
 
   task automatic expect_violation(input string name, input int hart, input snoop_beat_t answer,
@@ -617,8 +636,42 @@ module flg_l2_model_tb
     if (l2.protocol_errors != 0)
       fail($sformatf("%0d protocol errors in legal traffic", l2.protocol_errors));
 
+    // Uncached accesses to I/O and non-cacheable memory
+    $display("phase 4: uncached accesses");
+    request = '0;
+    request.opcode = REQ_UNCACHED_WRITE;
+    request.id = COH_ID_UNCACHED;
+    request.addr = 56'h1000_0048;
+    request.mask = 32'h0000_0F00;
+    request.data = BEAT_WIDTH'(64'h5A5A_1234) << 64;
+    uncached_access(request);
+    request.opcode = REQ_UNCACHED_READ;
+    request.data   = '0;
+    uncached_access(request);
+    if (uncached_data[64+:32] != 32'h5A5A_1234)
+      fail($sformatf("device read returned %h", uncached_data[64+:32]));
+    if (l2.device_writes != 1 || l2.device_reads != 1 || l2.device_log.size() != 2)
+      fail($sformatf(
+           "device log has %0d writes, %0d reads and %0d entries",
+           l2.device_writes,
+           l2.device_reads,
+           l2.device_log.size()
+           ));
+    else if (!l2.device_log[0].write || l2.device_log[1].write ||
+             l2.device_log[0].addr != request.addr || l2.device_log[0].mask != request.mask ||
+             l2.device_log[0].data[64+:32] != 32'h5A5A_1234)
+      fail("device log entries differ from the accesses");
+    request.opcode = REQ_UNCACHED_WRITE;
+    request.addr   = 56'h2000_0004;
+    request.mask   = 32'h0000_00F0;
+    request.data   = BEAT_WIDTH'(64'h7777_8888) << 32;
+    uncached_access(request);
+    if (l2.device_log.size() != 2) fail("non-cacheable write logged as a device access");
+    if (l2.protocol_errors != 0)
+      fail($sformatf("%0d protocol errors in legal uncached traffic", l2.protocol_errors));
+
     // Forbidden messages
-    $display("phase 4: checker");
+    $display("phase 5: checker");
     checking = 1'b1;
     answer = '0;
     request = '0;
@@ -646,6 +699,17 @@ module flg_l2_model_tb
     request.addr = 56'hB000;
     to_send[1].push_back(request);
     expect_violation("Get with an id in use", 1, answer, 1'b1, request);
+    request.id   = 5'd6;
+    request.addr = 56'h1000_0000;
+    expect_violation("Get outside cacheable memory", 1, answer, 1'b1, request);
+    request.opcode = REQ_UNCACHED_READ;
+    request.id = COH_ID_UNCACHED;
+    request.addr = 56'hC000;
+    request.mask = 32'h0000_0001;
+    expect_violation("uncached access to cacheable memory", 1, answer, 1'b1, request);
+    request.addr = 56'h1000_0010;
+    request.mask = 32'h0000_00FF;
+    expect_violation("uncached byte mask below the address", 1, answer, 1'b1, request);
 
     if (failures == 0) $display("1 passed, 0 failed");
     else $display("0 passed, 1 failed");
