@@ -50,11 +50,12 @@ module flg_uncached
 
   // A full LQ keeps its head a whole ring behind a flush to its tail
   function automatic logic discarded(input logic [LqPosWidth-1:0] pos);
-    logic older;
-    if (pos[LqIndexWidth] == flush_lq_tail[LqIndexWidth])
-      older = pos[LqIndexWidth-1:0] < flush_lq_tail[LqIndexWidth-1:0];
-    else older = pos[LqIndexWidth-1:0] >= flush_lq_tail[LqIndexWidth-1:0];
-    return flush_valid && !older;
+    return flush_valid && !queue_older(
+        pos[LqIndexWidth],
+        QUEUE_INDEX_MAX_WIDTH'(pos[LqIndexWidth-1:0]),
+        flush_lq_tail[LqIndexWidth],
+        QUEUE_INDEX_MAX_WIDTH'(flush_lq_tail[LqIndexWidth-1:0])
+    );
   endfunction
 
   unc_state_e                       state_q;

@@ -40,11 +40,12 @@ module flg_uncached_checker #(
 
   // A full LQ keeps its head a whole ring behind a flush to its tail
   function automatic logic discarded(input logic [LqPosWidth-1:0] pos);
-    logic older;
-    if (pos[LqIndexWidth] == flush_lq_tail[LqIndexWidth])
-      older = pos[LqIndexWidth-1:0] < flush_lq_tail[LqIndexWidth-1:0];
-    else older = pos[LqIndexWidth-1:0] >= flush_lq_tail[LqIndexWidth-1:0];
-    return flush_valid && !older;
+    return flush_valid && !flg_pkg::queue_older(
+        pos[LqIndexWidth],
+        flg_pkg::QUEUE_INDEX_MAX_WIDTH'(pos[LqIndexWidth-1:0]),
+        flush_lq_tail[LqIndexWidth],
+        flg_pkg::QUEUE_INDEX_MAX_WIDTH'(flush_lq_tail[LqIndexWidth-1:0])
+    );
   endfunction
 
   logic                           request_sent;
