@@ -112,8 +112,10 @@ idle or documented as unused:
   that SC and AMO entries never forward is built.
 - The misaligned split path is not built. An access that crosses an 8-byte
   boundary raises an address-misaligned exception instead of being split.
-- The uncached and I/O path and the PMA table are not built. Every access is
-  treated as cacheable memory, and `creq_mask` is always zero.
+- No top-level test addresses a non-cacheable or I/O region yet. The uncached
+  path was run only with the test addresses remapped into such regions in a
+  scratch copy of the package. Until atomics are built, an LR to such a region
+  is executed as an uncached load instead of raising an access fault.
 - The PMP check is not built. The PMP registers are stored and read back, and
   no access is checked against them.
 - The memory dependence predictor (SSIT and LFST) is not built.
