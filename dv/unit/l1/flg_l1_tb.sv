@@ -69,6 +69,7 @@ module flg_l1_tb
   flg_lq_wake_if wake ();
   flg_handover_if #(.LQ_ENTRIES(LQ_ENTRIES)) handover ();
   flg_sb_coh_if sb ();
+  flg_uncached_req_if uncached ();
 
   logic [                   2:0] evt_data_way_reads;
   logic [    MshrCountWidth-1:0] evt_mshr_busy;
@@ -127,6 +128,7 @@ module flg_l1_tb
       .handover     (handover.mshr),
       .dc           (fill.mshr),
       .sb           (sb.mshr),
+      .uncached     (uncached.arb),
       .creq_valid   (creq_valid),
       .creq_ready   (creq_ready),
       .creq_opcode  (creq_opcode),
@@ -156,6 +158,13 @@ module flg_l1_tb
       .evt_mshr_busy(evt_mshr_busy),
       .evt_snoop    (evt_snoop)
   );
+
+  // Send no uncached requests
+  assign uncached.valid = 1'b0;
+  assign uncached.write = 1'b0;
+  assign uncached.addr  = '0;
+  assign uncached.data  = '0;
+  assign uncached.mask  = '0;
 
   flg_l2_model #(
       .NUM_HARTS(1),
