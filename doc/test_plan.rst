@@ -72,7 +72,8 @@ Unit suites
        stores with snoops and aliases, a check for a second copy of a line after
        every line-state write, and the final memory.
    * - ``l2_model``
-     - The L2 model with two behavioral L1s, including each forbidden message.
+     - The L2 model with two behavioral L1s, including uncached accesses
+       checked against the device log and each forbidden message.
 
 Planned tests for parts not built
 ---------------------------------
