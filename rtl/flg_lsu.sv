@@ -247,9 +247,7 @@ module flg_lsu
 
   // Ports of units not built yet
   // verilator lint_off UNUSEDSIGNAL
-  // verilator lint_off UNUSEDPARAM
   logic [DISPATCH_WIDTH-1:0][XLEN-1:0] unbuilt_dispatch_pc;
-  // verilator lint_on UNUSEDPARAM
   // verilator lint_on UNUSEDSIGNAL
   assign unbuilt_dispatch_pc = dispatch_pc;
   assign evt_sb_full_search = 1'b0;
