@@ -14,6 +14,8 @@ module flg_uncached_checker #(
     input logic [flg_pkg::REQ_OPCODE_WIDTH-1:0]                            creq_opcode,
     input logic [    flg_pkg::COH_ID_WIDTH-1:0]                            creq_id,
     input logic [      flg_pkg::BEAT_BYTES-1:0]                            creq_mask,
+    input logic [        flg_pkg::PA_WIDTH-1:0]                            creq_addr,
+    input logic [      flg_pkg::BEAT_WIDTH-1:0]                            creq_data,
     input logic                                                            cresp_valid,
     input logic                                                            cresp_ready,
     input logic [    flg_pkg::COH_ID_WIDTH-1:0]                            cresp_id,
@@ -29,11 +31,14 @@ module flg_uncached_checker #(
     input logic [LqPosWidth-1:0] read_pos,
 
     // Store buffer pushes
-    input logic                           sb_push_fire,
-    input logic                           sb_push_uncached,
-    input logic                           sb_push_alloc,
-    input logic [flg_pkg::SB_ENTRIES-1:0] sb_coalesce_hit,
-    input logic [flg_pkg::SB_ENTRIES-1:0] sb_entry_uncached
+    input logic                                sb_push_fire,
+    input logic                                sb_push_uncached,
+    input logic                                sb_push_alloc,
+    input logic [flg_pkg::WORD_ADDR_WIDTH-1:0] sb_push_word,
+    input logic [ flg_pkg::BYTES_PER_WORD-1:0] sb_push_byte_mask,
+    input logic [     flg_pkg::WORD_WIDTH-1:0] sb_push_data,
+    input logic [     flg_pkg::SB_ENTRIES-1:0] sb_coalesce_hit,
+    input logic [     flg_pkg::SB_ENTRIES-1:0] sb_entry_uncached
 );
 
   import flg_pkg::*;
@@ -48,17 +53,27 @@ module flg_uncached_checker #(
     );
   endfunction
 
-  logic                           request_sent;
-  logic                           read_sent;
-  logic                           write_sent;
-  logic                           answered;
-  logic                           outstanding;
-  logic                           read_open;
-  logic        [ROB_ID_WIDTH-1:0] read_rob;
-  logic                           read_written;
-  logic        [ROB_ID_WIDTH-1:0] written_rob;
-  int unsigned                    pushed;
-  int unsigned                    written;
+  logic                    request_sent;
+  logic                    read_sent;
+  logic                    write_sent;
+  logic                    answered;
+  logic                    outstanding;
+  logic                    read_open;
+  logic [ROB_ID_WIDTH-1:0] read_rob;
+  logic                    read_written;
+  logic [ROB_ID_WIDTH-1:0] written_rob;
+
+  typedef struct packed {
+    logic [PA_WIDTH-1:0]   addr;
+    logic [BEAT_BYTES-1:0] mask;
+    logic [BEAT_WIDTH-1:0] data;
+  } expected_write_t;
+
+  localparam int WordSelectWidth = $clog2(BEAT_BYTES / BYTES_PER_WORD);
+
+  expected_write_t expected      [$];
+  expected_write_t pushed_write;
+  logic            write_matches;
 
   assign request_sent = creq_valid && creq_ready && creq_id == COH_ID_UNCACHED;
   assign read_sent = request_sent && creq_opcode == REQ_UNCACHED_READ;
@@ -81,9 +96,7 @@ module flg_uncached_checker #(
   always_ff @(posedge clk) begin
     if (rst) begin
       outstanding <= 1'b0;
-      read_open <= 1'b0;
-      pushed <= 0;
-      written <= 0;
+      read_open   <= 1'b0;
     end else begin
       if (request_sent) outstanding <= 1'b1;
       else if (answered) outstanding <= 1'b0;
@@ -93,8 +106,40 @@ module flg_uncached_checker #(
       end else if (read_open && read_written) begin
         read_open <= 1'b0;
       end
-      if (sb_push_fire && sb_push_uncached) pushed <= pushed + 1;
-      if (write_sent) written <= written + 1;
+    end
+  end
+
+  // Expect one write for each uncached store, in push order
+  always_comb begin
+    logic [WordSelectWidth-1:0] select;
+    logic [$clog2(BYTES_PER_WORD)-1:0] first;
+    select = sb_push_word[WordSelectWidth-1:0];
+    first  = '0;
+    for (int b = BYTES_PER_WORD - 1; b >= 0; b--) begin
+      if (sb_push_byte_mask[b]) first = $clog2(BYTES_PER_WORD)'(b);
+    end
+    pushed_write.addr = {sb_push_word, first};
+    pushed_write.mask = BEAT_BYTES'(sb_push_byte_mask) << (BYTES_PER_WORD * select);
+    pushed_write.data = BEAT_WIDTH'(sb_push_data) << (WORD_WIDTH * select);
+  end
+
+  always_comb begin
+    write_matches = 1'b0;
+    if (expected.size() > 0) begin
+      write_matches = creq_addr == expected[0].addr && creq_mask == expected[0].mask;
+      for (int b = 0; b < BEAT_BYTES; b++) begin
+        if (expected[0].mask[b] && creq_data[8*b+:8] != expected[0].data[8*b+:8])
+          write_matches = 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst) begin
+      expected.delete();
+    end else begin
+      if (write_sent && expected.size() > 0) void'(expected.pop_front());
+      if (sb_push_fire && sb_push_uncached) expected.push_back(pushed_write);
     end
   end
 
@@ -144,9 +189,12 @@ module flg_uncached_checker #(
       sb_push_fire |-> (sb_coalesce_hit & sb_entry_uncached) == '0)
   else $error("uncached: store merged into an uncached entry");
 
-  a_writes_bounded :
-  assert property (@(posedge clk) disable iff (rst) write_sent |-> written < pushed)
-  else $error("uncached: more writes than uncached stores");
+  a_write_in_order :
+  assert property (@(posedge clk) disable iff (rst) write_sent |-> write_matches)
+  else
+    $error(
+        "uncached: write to %h differs from the next uncached store in program order", creq_addr
+    );
 
 endmodule
 
@@ -160,6 +208,8 @@ bind flg_lsu flg_uncached_checker #(
     .creq_opcode      (creq_opcode),
     .creq_id          (creq_id),
     .creq_mask        (creq_mask),
+    .creq_addr        (creq_addr),
+    .creq_data        (creq_data),
     .cresp_valid      (cresp_valid),
     .cresp_ready      (cresp_ready),
     .cresp_id         (cresp_id),
@@ -174,6 +224,9 @@ bind flg_lsu flg_uncached_checker #(
     .sb_push_fire     (u_sq.u_sb.push_fire),
     .sb_push_uncached (u_sq.u_sb.push_uncached),
     .sb_push_alloc    (u_sq.u_sb.push_alloc),
+    .sb_push_word     (u_sq.u_sb.push_word),
+    .sb_push_byte_mask(u_sq.u_sb.push_byte_mask),
+    .sb_push_data     (u_sq.u_sb.push_data),
     .sb_coalesce_hit  (u_sq.u_sb.coalesce_hit),
     .sb_entry_uncached(u_sq.u_sb.entry_uncached)
 );
