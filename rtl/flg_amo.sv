@@ -87,6 +87,7 @@ module flg_amo
   logic                               head_lr;
   logic                               head_sc;
   logic                               head_cacheable;
+  logic                               head_outside;
   logic      [   LINE_ADDR_WIDTH-1:0] head_line;
   logic                               head_reserved;
   logic                               start;
@@ -96,13 +97,14 @@ module flg_amo
   assign head_line = atomic.head_pa[PA_WIDTH-1:LINE_OFFSET_WIDTH];
   assign head_reserved = reserve_valid && reserve_line == head_line;
 
-  flg_amo_pma #(
+  flg_pma #(
       .PMA_BASE (PMA_BASE),
       .PMA_LIMIT(PMA_LIMIT),
       .PMA_CLASS(PMA_CLASS)
   ) u_pma (
-      .pa       (atomic.head_pa),
-      .cacheable(head_cacheable)
+      .pa          (atomic.head_pa),
+      .cacheable   (head_cacheable),
+      .access_fault(head_outside)
   );
 
   // Start when oldest, every older store is in the L1 and the data is here. An LR or AMO
@@ -437,9 +439,10 @@ module flg_amo
   // it exposes them too.
   assign atomic.exposer_done = done_q && !rst && (op_aq || op_lr) && !result_exception;
 
-  // The access is aligned, so the two low address bits select nothing
+  // The access is aligned, so the two low address bits select nothing, and an address outside
+  // the map is not cacheable either
   logic unused_bits;
-  assign unused_bits = ^op_pa[1:0];
+  assign unused_bits = ^{op_pa[1:0], head_outside};
 
   // Status and events
   always_ff @(posedge clk) begin

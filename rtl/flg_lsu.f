@@ -4,7 +4,6 @@ rtl/flg_agu.sv
 rtl/flg_amo.sv
 rtl/flg_amo_alu.sv
 rtl/flg_amo_mux.sv
-rtl/flg_amo_pma.sv
 rtl/flg_bank_arb.sv
 rtl/flg_coh_arb.sv
 rtl/flg_dcache.sv
@@ -31,6 +30,7 @@ rtl/flg_mshr_arb.sv
 rtl/flg_mshr_dc_arb.sv
 rtl/flg_mshr_entry.sv
 rtl/flg_plru.sv
+rtl/flg_pma.sv
 rtl/flg_ram_sp.sv
 rtl/flg_replay.sv
 rtl/flg_sb.sv
@@ -38,5 +38,6 @@ rtl/flg_snoop.sv
 rtl/flg_sq.sv
 rtl/flg_sta_pipe.sv
 rtl/flg_stlf.sv
+rtl/flg_uncached.sv
 rtl/flg_way_pred.sv
 rtl/flg_writeback.sv

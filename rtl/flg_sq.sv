@@ -73,6 +73,7 @@ module flg_sq
     flg_sb_coh_if.sb            coh,
     flg_sfence_if.sq            sfence,
     flg_atomic_if.sq            atomic,
+    flg_uncached_store_if.sb    uncached,
 
     output logic evt_store_error
 );
@@ -154,11 +155,16 @@ module flg_sq
   logic [  SQ_ENTRIES-1:0]                      entry_data_valid;
   logic [  SQ_ENTRIES-1:0][     WORD_WIDTH-1:0] entry_data;
   logic [  SQ_ENTRIES-1:0]                      entry_done;
+  logic [  SQ_ENTRIES-1:0]                      entry_uncached;
 
   logic [  SqPosWidth-1:0]                      head;
   logic [  SqPosWidth-1:0]                      tail;
   logic [  SqPosWidth-1:0]                      commit_pos;
   logic [SqIndexWidth-1:0]                      head_index;
+  logic [  SqPosWidth-1:0]                      head_next;
+  logic [  SqPosWidth-1:0]                      tail_next;
+  logic [  SqPosWidth-1:0]                      commit_pos_next;
+  logic                                         sq_drained;
 
   assign head_index = head[SqIndexWidth-1:0];
 
@@ -196,6 +202,7 @@ module flg_sq
   logic [ BYTES_PER_WORD-1:0] resolve_byte_mask;
   logic [                2:0] resolve_offset;
   logic                       resolve_va_bit;
+  logic                       resolve_uncached;
   logic                       sta_done_valid;
   logic [   SqIndexWidth-1:0] sta_done_index;
   logic                       sta_done_exception;
@@ -204,7 +211,10 @@ module flg_sq
   logic                       sta_busy;
 
   flg_sta_pipe #(
-      .SQ_ENTRIES(SQ_ENTRIES)
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .PMA_BASE  (PMA_BASE),
+      .PMA_LIMIT (PMA_LIMIT),
+      .PMA_CLASS (PMA_CLASS)
   ) u_sta_pipe (
       .clk(clk),
       .rst(rst),
@@ -231,6 +241,7 @@ module flg_sq
       .resolve_byte_mask(resolve_byte_mask),
       .resolve_offset(resolve_offset),
       .resolve_va_bit(resolve_va_bit),
+      .resolve_uncached(resolve_uncached),
       .done_valid(sta_done_valid),
       .done_sq_index(sta_done_index),
       .done_exception(sta_done_exception),
@@ -241,31 +252,7 @@ module flg_sq
 
   logic [SqIndexWidth-1:0] resolve_index;
 
-  assign resolve_index = resolve_pos[SqIndexWidth-1:0];
-
-  // Check that an SC or AMO addresses cacheable memory, for the fourth cycle
-  logic resolve_atomic;
-  logic resolve_cacheable;
-  logic pma_fault_q;
-
-  assign resolve_atomic = entry_kind[resolve_index] == KIND_SC ||
-      entry_kind[resolve_index] == KIND_AMO;
-
-  flg_amo_pma #(
-      .PMA_BASE (PMA_BASE),
-      .PMA_LIMIT(PMA_LIMIT),
-      .PMA_CLASS(PMA_CLASS)
-  ) u_pma (
-      .pa       ({resolve_word, resolve_offset}),
-      .cacheable(resolve_cacheable)
-  );
-
-  always_ff @(posedge clk) begin
-    if (rst) pma_fault_q <= 1'b0;
-    else
-      pma_fault_q <= resolve_valid && !resolve_fault && !resolve_sfence && resolve_atomic &&
-          !resolve_cacheable;
-  end
+  assign resolve_index          = resolve_pos[SqIndexWidth-1:0];
 
   // Search younger loads with the resolved address
   assign order.search_valid     = resolve_valid && !resolve_fault && !resolve_sfence;
@@ -397,8 +384,8 @@ module flg_sq
     st_done_valid          = !rst && (fence_complete || sta_done_live);
     st_done_sq_index       = fence_complete ? head_index : sta_done_index;
     st_done_rob_id         = entry_rob_id[st_done_sq_index];
-    st_done_exception      = !fence_complete && (sta_done_exception || pma_fault_q);
-    st_done_cause          = pma_fault_q ? CAUSE_STORE_ACCESS : sta_done_cause;
+    st_done_exception      = !fence_complete && sta_done_exception;
+    st_done_cause          = sta_done_cause;
     st_done_tval           = sta_done_tval;
 
     flush_req_valid        = 1'b0;
@@ -445,6 +432,7 @@ module flg_sq
       .push_byte_mask (entry_byte_mask[head_index]),
       .push_data      (entry_data[head_index]),
       .push_va_bit    (entry_va_bit[head_index]),
+      .push_uncached  (entry_uncached[head_index]),
       .epoch_start    (epoch_start),
       .empty          (sb_empty),
       .fwd_valid      (sb_fwd_valid),
@@ -454,6 +442,8 @@ module flg_sq
       .fwd_older      (sb_fwd_older),
       .dc             (dc),
       .coh            (coh),
+      .uncached       (uncached),
+      .sq_drained     (sq_drained),
       .evt_store_error(evt_store_error)
   );
 
@@ -464,6 +454,7 @@ module flg_sq
   always_comb begin
     for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
       fwd_addr_valid[entry] = entry_addr_valid[entry] && !entry_fault[entry] &&
+          !entry_uncached[entry] &&
           (entry_kind[entry] == KIND_STORE || entry_kind[entry] == KIND_SC ||
            entry_kind[entry] == KIND_AMO);
       fwd_data_ready[entry] = entry_data_valid[entry] && entry_kind[entry] == KIND_STORE;
@@ -513,11 +504,11 @@ module flg_sq
   );
 
   // Advance the pointers and counts
-  logic [SqPosWidth-1:0] head_next;
-  logic [SqPosWidth-1:0] tail_next;
 
   assign head_next = depart ? pos_add(head, 2'd1) : head;
   assign tail_next = flush_valid ? flush_sq_tail : pos_add(tail, alloc_count);
+  assign commit_pos_next = pos_add(commit_pos, commit_sq_count);
+  assign sq_drained = head_next == commit_pos_next;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -530,7 +521,7 @@ module flg_sq
     end else begin
       head          <= head_next;
       tail          <= tail_next;
-      commit_pos    <= pos_add(commit_pos, commit_sq_count);
+      commit_pos    <= commit_pos_next;
       sq_tail       <= tail_next;
       sq_free_count <= SqCountWidth'(SQ_ENTRIES) - occupancy(head_next, tail_next);
       ready_q       <= 1'b1;
@@ -624,6 +615,7 @@ module flg_sq
         entry_byte_mask[entry]  <= resolve_byte_mask;
         entry_offset[entry]     <= resolve_offset;
         entry_va_bit[entry]     <= resolve_va_bit;
+        entry_uncached[entry]   <= resolve_uncached;
         if (entry_data_valid[entry] && !resolve_sfence && !resolve_fault &&
             !(std_fire && std_index == SqIndexWidth'(entry)))
           entry_data[entry] <= entry_data[entry] << {resolve_offset, 3'b000};
@@ -634,10 +626,6 @@ module flg_sq
         entry_data_valid[entry] <= 1'b1;
         entry_data[entry] <= std_aligned ? std_issue_data << {std_offset, 3'b000} : std_issue_data;
       end
-
-      // Fault an SC or AMO outside cacheable memory
-      if (sta_done_live && pma_fault_q && sta_done_index == SqIndexWidth'(entry))
-        entry_fault[entry] <= 1'b1;
 
       // Mark completion
       if ((sta_done_live && sta_done_index == SqIndexWidth'(entry)) ||
