@@ -691,6 +691,9 @@ module flg_lq
   end
 
   // Offer the head atomic once its address is known
+  logic [LqIndexWidth-1:0] head_index;
+
+  assign head_index = head_q[LqIndexWidth-1:0];
   assign atomic.head_valid = head_q != tail_q && control_q[head_index].state == ENTRY_ATOMIC;
   assign atomic.head_pos = head_q;
   assign atomic.head_kind = static_q[head_index].kind;
@@ -896,10 +899,8 @@ module flg_lq
   // Offer the ROB-oldest load that waits for an uncached read
   localparam int ByteOffsetWidth = $clog2(BYTES_PER_WORD);
 
-  logic [LqIndexWidth-1:0] head_index;
   logic head_uncached;
 
-  assign head_index = head_q[LqIndexWidth-1:0];
   assign head_uncached = head_rob_oldest && control_q[head_index].state == ENTRY_WAIT
       && control_q[head_index].wait_for.cause == WAIT_UNCACHED && !kill[head_index];
 
