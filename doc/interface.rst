@@ -123,7 +123,9 @@ An LR is issued on load pipe 0 like a load. An SC or AMO is issued like a store,
 its address on the store-address port and its data (the rs2 value) on the
 store-data port. Its address pass reports completion on the store completion
 port, with any fault. Its result, or the same fault, comes later on load
-writeback port 0 with its LQ index. The core commits an SC or AMO after both.
+writeback port 0 with its LQ index. The one exception is an error response to
+the atomic's own GetM, which arrives only when the atomic runs: the completion
+then reports no fault and the writeback reports the access fault. The core commits an SC or AMO after both.
 The section `Atomics`_ gives the rules.
 
 Ports
@@ -891,6 +893,14 @@ a replayed load takes the same stages.
      - none
      - none
      - t+4 with the exception
+   * - Fault found by the PMA check (no region or ``PMA_NONE``)
+     - t+2
+     - t+3
+     - t+4 with the exception
+   * - Load from non-cacheable memory or I/O
+     - t+2
+     - t+3
+     - after its uncached read, without a wakeup
    * - Split load, both parts hit in their predicted ways or are forwarded
      - t+3
      - none
@@ -1093,7 +1103,8 @@ reserved line, by the eviction of the reserved line, and by reset. A flush does
 not clear it. A store from the store buffer to the reserved line does not clear
 it.
 
-The lock-out window opens when an LR writes back and lasts ``lsuctrl.LOCKOUT``
+The lock-out window opens when an LR holds its line in E or M, just before it
+reads the line and records the reservation, and lasts ``lsuctrl.LOCKOUT``
 cycles (0 opens no window). While it is open the reserved line is not chosen as
 a victim and a snoop to it waits. The window closes early at the next SC. An
 LR that finds a window open records its reservation but neither restarts nor
@@ -1104,9 +1115,10 @@ line turned away is waiting, and an SC does.
 
 An atomic holds its line against snoops and victim choice from the tag probe
 that finds the line in E or M (or from the grant of its GetM) until its write,
-and an LR until its writeback, where the window takes over. An SC that starts
-while the window on its line is open keeps the line held without a gap. Outside
-a window one atomic holds its line for at most 12 cycles
+and an LR until its writeback if that comes after the end of the window. An SC
+that starts while the window on its line is open keeps the line held without a
+gap and writes without a new tag probe, because the window has kept the line in
+E or M. Outside a window one atomic holds its line for at most 12 cycles
 (``ATOMIC_HOLD_BOUND``). A snoop to the line of an atomic therefore waits at
 most ``lsuctrl.LOCKOUT`` plus 24 cycles longer than an ordinary snoop (the LR's
 hold, the window and the SC's hold), and ``evt_snoop_wait`` counts those
@@ -1135,6 +1147,11 @@ cycles.
      - 5
      - 7
      - The address
+
+The first three rows are found by the address pass, so an SC or AMO reports
+them on its completion and again on its writeback, and an LR on its writeback,
+which comes on load pipe 0 when the LR is the oldest operation. The last row is
+found only when the atomic runs, and is reported on the writeback alone.
 
 SC and AMO entries in the SQ never forward data to younger loads. A younger
 load that needs a byte of one waits until the atomic completes, then replays
@@ -1167,8 +1184,12 @@ Physical memory attributes
 
 Every physical address is classed by the PMA map, four regions set by the top
 parameters. Region i covers ``PMA_BASE[i]`` up to, but not including,
-``PMA_LIMIT[i]``, with the class ``PMA_CLASS[i]``. Regions must not overlap. An
-address in no region, or in a region of class ``PMA_NONE``, is an access fault.
+``PMA_LIMIT[i]``, with the class ``PMA_CLASS[i]``. Regions must not overlap, and
+every base and limit must be a multiple of 64 bytes, so a line never spans two
+regions. An address in no region, or in a region of class ``PMA_NONE``, is an
+access fault. The map is checked on the physical address in the DATA stage of
+a load pipe and in the third cycle of the store-address pipe, and adds no
+latency.
 
 .. list-table:: Default PMA map
    :header-rows: 1
@@ -1197,13 +1218,20 @@ address in no region, or in a region of class ``PMA_NONE``, is an access fault.
 Accesses to non-cacheable memory and I/O never allocate in the L1. They use
 ``REQ_UNCACHED_READ`` and ``REQ_UNCACHED_WRITE`` with id 24, one at a time,
 with ``creq_mask`` selecting the bytes of the access within its aligned 32-byte
-block.
+block. ``creq_addr`` is the address of the first byte of the access.
 
 A load from I/O executes only when its ROB id equals ``oldest_rob_id`` and the
 store buffer holds no older store. It is never executed speculatively and never
 twice. ``nonspec_busy`` is high from its request to its writeback. Non-cacheable
 memory is idempotent, so a load from it could be executed speculatively and more
 than once. This block executes it under the same rule as an I/O load.
+
+Every store older than the oldest load is committed, so the load waits until no
+committed store is left in the SQ or the store buffer. An uncached write stays
+in the store buffer until its acknowledgement. The load's first pass through its
+pipe finds the class in the DATA stage and is cancelled like a miss. The load
+then waits in the LQ, sends its read, and writes back on a later pass without a
+wakeup, with the value or with the access fault of an error response.
 
 Stores to non-cacheable memory and I/O pass through the SQ and the store buffer
 like other stores, but they never coalesce, never forward to a load, and reach
@@ -1338,6 +1366,12 @@ Where requests meet
      - The younger load is flushed (flush request) and re-executes
    * - An I/O load and an older store in the store buffer
      - The load waits until the store buffer holds no older store
+   * - Two uncached stores
+     - Sent in program order, the second after the acknowledgement of the first
+   * - An uncached store, a fence with W in both sets, then a cacheable store
+     - The cacheable store reaches the L1 only after the uncached store's acknowledgement
+   * - An uncached request and a Get or PutM ready in the same cycle
+     - The uncached request is sent first, except between the two beats of a PutM
    * - Two split-access parts to one bank in one cycle
      - They cannot meet, because the parts of one access take consecutive cycles
    * - Reset and any traffic

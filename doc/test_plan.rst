@@ -250,7 +250,8 @@ Unit suites
        stores with snoops and aliases, a check for a second copy of a line after
        every line-state write, and the final memory.
    * - ``l2_model``
-     - The L2 model with two behavioral L1s, including each forbidden message.
+     - The L2 model with two behavioral L1s, including uncached accesses
+       checked against the device log and each forbidden message.
    * - ``unit_amo``
      - The whole block at the minimum sizes with the L2 model and a directed
        core that runs one operation at a time: every AMO operation on words and
@@ -270,20 +271,6 @@ Planned tests for parts not built
 
    * - Test
      - What it must show
-   * - LR spin against a store
-     - Hart A spins on lr.w and a branch back while hart B releases the lock
-       with a store. B's store completes within a bound and A then sees the lock
-       free.
-   * - SC and AMO forwarding
-     - A younger load of the address of an SC that fails, or of an AMO, returns
-       the memory value and never the operand.
-   * - Two-hart litmus tests
-     - Message passing with fences, CoRR, store buffering with fences, LR/SC,
-       the two-hart epoch case and spin-on-flag under a cycle watchdog, and
-       every counterexample in the variant table of the Flagler-LSU memory
-       ordering model. A CoRR test puts a slow older load ahead of the two
-       loads of one line, because the held grant acknowledgement otherwise
-       hides the load queue's flush.
    * - Misaligned and uncached accesses
      - Splits across lines and pages with the second half faulting, and I/O in
        order at commit.

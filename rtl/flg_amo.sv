@@ -87,6 +87,7 @@ module flg_amo
   logic                               head_lr;
   logic                               head_sc;
   logic                               head_cacheable;
+  logic                               head_outside;
   logic      [   LINE_ADDR_WIDTH-1:0] head_line;
   logic                               head_reserved;
   logic                               start;
@@ -96,13 +97,14 @@ module flg_amo
   assign head_line = atomic.head_pa[PA_WIDTH-1:LINE_OFFSET_WIDTH];
   assign head_reserved = reserve_valid && reserve_line == head_line;
 
-  flg_amo_pma #(
+  flg_pma #(
       .PMA_BASE (PMA_BASE),
       .PMA_LIMIT(PMA_LIMIT),
       .PMA_CLASS(PMA_CLASS)
   ) u_pma (
-      .pa       (atomic.head_pa),
-      .cacheable(head_cacheable)
+      .pa          (atomic.head_pa),
+      .cacheable   (head_cacheable),
+      .access_fault(head_outside)
   );
 
   // Start when oldest, every older store is in the L1 and the data is here. An LR or AMO
@@ -222,6 +224,9 @@ module flg_amo
               step <= STEP_RESULT;
             end else if (head_sc && !head_reserved) begin
               step <= STEP_RESULT;
+            end else if (head_sc && window_open && lock_line == head_line) begin
+              // The window has kept the line in E or M since the LR, so write at once
+              step <= STEP_WRITE;
             end else begin
               step <= STEP_PROBE;
             end
@@ -326,6 +331,7 @@ module flg_amo
         result_sc_fail <= 1'b1;
         result_data    <= SC_FAIL_CODE;
       end
+      new_word <= atomic.sq_data;
     end
 
     // An SC that does not find its line owned and reserved fails
@@ -377,11 +383,12 @@ module flg_amo
   end
 
   // Track the reservation and the lock-out window
-  logic lr_done;
   logic sc_done;
+  logic lr_holds;
 
-  assign lr_done = wb_fire && op_lr && !result_exception;
   assign sc_done = wb_fire && op_sc;
+  assign lr_holds = op_lr && ((step == STEP_SETTLE && !line_lost) ||
+                              (step == STEP_GRANT_WAIT && grant_mine && !coh.grant_error));
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -392,9 +399,9 @@ module flg_amo
       if (merge_fire && op_lr) reserve_valid <= 1'b1;
       else if (sc_done || reserve_lost) reserve_valid <= 1'b0;
 
-      // Open at an LR's writeback unless a window is open; close at an SC or a move
+      // Open once an LR holds its line, unless a window is open; close at an SC or a move
       if (start && (head_sc || (window_open && lock_line != head_line))) window_count <= '0;
-      else if (lr_done && !window_open) window_count <= lockout_window;
+      else if (lr_holds && !window_open) window_count <= lockout_window;
       else if (window_open) window_count <= window_count - 1'b1;
     end
   end
@@ -432,9 +439,10 @@ module flg_amo
   // it exposes them too.
   assign atomic.exposer_done = done_q && !rst && (op_aq || op_lr) && !result_exception;
 
-  // The access is aligned, so the two low address bits select nothing
+  // The access is aligned, so the two low address bits select nothing, and an address outside
+  // the map is not cacheable either
   logic unused_bits;
-  assign unused_bits = ^op_pa[1:0];
+  assign unused_bits = ^{op_pa[1:0], head_outside};
 
   // Status and events
   always_ff @(posedge clk) begin

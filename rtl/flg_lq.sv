@@ -41,6 +41,8 @@ module flg_lq
     flg_mdp_if.lq      mdp,
     flg_atomic_if.lq   atomic,
 
+    flg_uncached_load_if.lq uncached,
+
     output logic nonspec_busy,
     output logic evt_lq_full_search,
     output logic evt_lq_mark
@@ -75,7 +77,8 @@ module flg_lq
     WAIT_FILL     = 3'd1,
     WAIT_MSHR     = 3'd2,
     WAIT_HANDOVER = 3'd3,
-    WAIT_STORE    = 3'd4
+    WAIT_STORE    = 3'd4,
+    WAIT_UNCACHED = 3'd5
   } wait_cause_e;
 
   // Written at dispatch
@@ -185,6 +188,8 @@ module flg_lq
   logic [LQ_ENTRIES-1:0] atomic_resolved_hit;
   logic [LQ_ENTRIES-1:0] atomic_done_hit;
   logic [LQ_ENTRIES-1:0][CAUSE_WIDTH-1:0] atomic_cause_q;
+  logic [LOAD_PIPES-1:0] wb_atomic_fault;
+  logic [LOAD_PIPES-1:0][CAUSE_WIDTH-1:0] wb_cause;
   logic [LQ_ENTRIES-1:0] mark_set;
   logic [LOAD_PIPES-1:0] wb_mark;
 
@@ -196,6 +201,7 @@ module flg_lq
   logic [Sources-1:0] resolved_wait_fill;
   logic [Sources-1:0] resolved_wait_mshr;
   logic [Sources-1:0] resolved_wait_store;
+  logic [Sources-1:0] resolved_wait_uncached;
   logic [Sources-1:0] resolved_fault;
   logic [Sources-1:0] resolved_alias_toggle;
 
@@ -326,6 +332,10 @@ module flg_lq
   assign wb_fwd_mask[1] = pipe1.wb_fwd_mask;
   assign wb_byte_mask[0] = pipe0.wb_byte_mask;
   assign wb_byte_mask[1] = pipe1.wb_byte_mask;
+  assign wb_atomic_fault[0] = pipe0.wb_atomic_fault;
+  assign wb_atomic_fault[1] = pipe1.wb_atomic_fault;
+  assign wb_cause[0] = pipe0.wb_cause;
+  assign wb_cause[1] = pipe1.wb_cause;
   assign stage_valid[0] = pipe0.stage_valid;
   assign stage_valid[1] = pipe1.stage_valid;
   assign stage_lq_index[0] = pipe0.stage_lq_index;
@@ -479,6 +489,7 @@ module flg_lq
       .wait_fill        (resolved_wait_fill),
       .wait_mshr        (resolved_wait_mshr),
       .wait_store       (resolved_wait_store),
+      .wait_uncached    (resolved_wait_uncached),
       .fault            (resolved_fault),
       .alias_toggle     (resolved_alias_toggle)
   );
@@ -501,6 +512,8 @@ module flg_lq
         update[src].wait_for.cause = WAIT_MSHR;
       end else if (resolved_wait_store[src]) begin
         update[src].wait_for.cause = WAIT_STORE;
+      end else if (resolved_wait_uncached[src]) begin
+        update[src].wait_for.cause = WAIT_UNCACHED;
       end else begin
         update[src].wait_for.cause = WAIT_TLB;
       end
@@ -552,6 +565,7 @@ module flg_lq
       logic           pass_alias;
       logic           pass_atomic;
       logic           pass_marked;
+      logic           pass_atomic_fault;
       logic           store_gone;
       current = control_q[i];
       store_gone = sq_older(current.wait_for.sq_pos, order.sq_head);
@@ -562,6 +576,7 @@ module flg_lq
       control_next[i] = current;
       control_enable[i] = 1'b0;
       pass_marked = wb_hit[1][i] ? wb_mark[1] : wb_mark[0];
+      pass_atomic_fault = wb_hit[1][i] ? wb_atomic_fault[1] : wb_atomic_fault[0];
       result_enable[i] = 1'b0;
       result_next[i] = wb_hit[1][i] ? pass_result[1] : pass_result[0];
 
@@ -586,7 +601,7 @@ module flg_lq
       end else if (wb_hit[0][i] || wb_hit[1][i]) begin
         control_next[i].state = pass_atomic ? ENTRY_ATOMIC : pass_update.state;
         control_next[i].wait_for = pass_update.wait_for;
-        control_next[i].fault = pass_update.fault;
+        control_next[i].fault = pass_atomic ? pass_atomic_fault : pass_update.fault;
         control_next[i].checked = pass_update.checked;
         control_next[i].alias_flip = pass_alias ^ pass_update.alias_toggle;
         control_next[i].marked = pass_marked;
@@ -643,6 +658,13 @@ module flg_lq
               control_enable[i] = 1'b1;
             end
           end
+          WAIT_UNCACHED: begin
+            if (uncached.done_valid && uncached.done_lq_index == LqIndexWidth'(i)) begin
+              control_next[i].state = ENTRY_READY;
+              control_next[i].fault = uncached.done_error;
+              control_enable[i] = 1'b1;
+            end
+          end
           default: ;
         endcase
       end
@@ -670,6 +692,10 @@ module flg_lq
       end
       if (atomic_resolved_hit[i]) begin
         atomic_cause_q[i] <= atomic.resolved_cause;
+      end else if (wb_hit[1][i] && wb_atomic_fault[1]) begin
+        atomic_cause_q[i] <= wb_cause[1];
+      end else if (wb_hit[0][i] && wb_atomic_fault[0]) begin
+        atomic_cause_q[i] <= wb_cause[0];
       end
     end
   end
@@ -1004,6 +1030,30 @@ module flg_lq
       .oldest_rob_id  (order.marked_rob_id),
       .evt_mark       (evt_lq_mark)
   );
+
+
+  // Offer the ROB-oldest load that waits for an uncached read
+  localparam int ByteOffsetWidth = $clog2(BYTES_PER_WORD);
+
+  logic head_uncached;
+
+  assign head_uncached = head_rob_oldest && control_q[head_index].state == ENTRY_WAIT
+      && control_q[head_index].wait_for.cause == WAIT_UNCACHED && !kill[head_index];
+
+  always_ff @(posedge clk) begin
+    if (rst) uncached.offer_valid <= 1'b0;
+    else uncached.offer_valid <= head_uncached;
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_uncached) begin
+      uncached.offer_pos <= {control_q[head_index].wrap, head_index};
+      uncached.offer_pa <= {
+        result_q[head_index].word, result_q[head_index].va[ByteOffsetWidth-1:0]
+      };
+      uncached.offer_byte_mask <= result_q[head_index].byte_mask;
+    end
+  end
 
   // Non-speculative operations are not executed here yet
   assign nonspec_busy = 1'b0;

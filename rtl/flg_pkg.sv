@@ -252,7 +252,8 @@ package flg_pkg;
     OUTCOME_DEPENDENCE    = 4'd8,
     OUTCOME_SPLIT         = 4'd9,
     OUTCOME_CANCELLED     = 4'd10,
-    OUTCOME_ATOMIC        = 4'd11
+    OUTCOME_UNCACHED      = 4'd11,
+    OUTCOME_ATOMIC        = 4'd12
   } load_outcome_e;
 
   // Control and PMP CSR addresses

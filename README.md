@@ -127,10 +127,9 @@ idle or documented as unused:
   no two-hart run exists.
 - The misaligned split path is not built. An access that crosses an 8-byte
   boundary raises an address-misaligned exception instead of being split.
-- The uncached and I/O path and the PMA table are not built. Every load and
-  store is treated as cacheable memory, and `creq_mask` is always zero. Only
-  LR, SC and AMO check the PMA map, through a minimal class lookup
-  (`flg_amo_pma`).
+- No top-level test addresses a non-cacheable or I/O region yet. The uncached
+  path was run only with the test addresses remapped into such regions in a
+  scratch copy of the package.
 - The PMP check is not built. The PMP registers are stored and read back, and
   no access is checked against them.
 - Invalidation marks and the read-read order flushes run only in `unit_amo` and
