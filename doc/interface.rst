@@ -1338,6 +1338,8 @@ Where requests meet
      - The load is flushed and re-executes (flush request), unless every overlapping byte came from this store or a younger one
    * - A load and an older store with the same address whose data is missing
      - The load waits and replays when the data arrives
+   * - A load that the dependence predictor ties to an older store, issued before that store's address and data
+     - The load is held in its TLB stage and replays once both have arrived (see `Dependence predictor`_)
    * - Two misses to one line
      - One MSHR. Both loads wait on it
    * - A miss to a line whose alias (other value of VA bit 12) is in the L1

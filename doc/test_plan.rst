@@ -10,6 +10,12 @@ runs on a fixed seed from random initial state with assertions on, and
 ``dv/tests/cases/top_tests.txt``, and a test that fails on the design is listed
 with its reason in ``dv/tests/known_failures.txt`` and in the README.
 
+The bound checkers in ``rtl/checkers/`` run in every test. Among their
+assertions, a line filter of the load queue or the store buffer must never skip
+a search that the full compare would match, and a queue entry's payload must
+hold in every cycle after one without its write enable. At the end of a run
+each line filter prints its lookups, full searches and true matches.
+
 Top-level tests
 ---------------
 

@@ -754,7 +754,11 @@ module flg_lq
         dep_valid_q[i] <= 1'b0;
       end else if (dep_set[i]) begin
         dep_valid_q[i] <= !store_ready(dep_set_pos[i]) && !sq_older(dep_set_pos[i], order.sq_head);
-      end else if (dep_valid_q[i] && store_ready(dep_pos_q[i])) begin
+      end else if (dep_valid_q[i] && (store_ready(
+              dep_pos_q[i]
+          ) || sq_older(
+              dep_pos_q[i], order.sq_head
+          ))) begin
         dep_valid_q[i] <= 1'b0;
       end
     end
@@ -766,7 +770,9 @@ module flg_lq
     end
   end
 
-  // Answer the TLB stages, taking a prediction that arrives in this cycle directly
+  // Answer the TLB stages, taking a prediction that arrives in this cycle directly.
+  // The entry bit already excludes a store that has left the SQ, which keeps the
+  // head compare off this path, and a fresh prediction was checked by the predictor.
   always_comb begin
     for (int p = 0; p < LOAD_PIPES; p++) begin
       logic [LqIndexWidth-1:0] index;
@@ -779,7 +785,7 @@ module flg_lq
         tied = 1'b1;
         pos  = dep_set_pos[index];
       end
-      tied = tied && mdp.enable && !sq_older(pos, order.sq_head);
+      tied = tied && mdp.enable;
       if (p == 0) begin
         pipe0.tlb_dependence = tied;
         pipe0.tlb_dependence_sq_pos = pos;

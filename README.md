@@ -111,7 +111,7 @@ The tools are those of the machine image: Verilator 5.052, slang, Yosys with
 | Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.133 | `make test` (test `figure_way_reads`) |
 | Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 13.87 (missed) | `make test` (test `figure_streaming`) |
 | Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 14.62 | `make test` (unit suite `unit_l1`) |
-| Full LQ searches per snoop, other agents snooping held and dropped lines | at most 25% | 0.193 (see below) | `make test` (test `figure_snoop_filter`, with the single-hart testbench) |
+| Full LQ searches per snoop, other agents snooping held and dropped lines | at most 25% | 0.193 | `make test` (test `figure_snoop_filter` of the single-hart testbench) |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
 | Mutants killed by their test | all but at most two waived | 24 of 29 killed, 2 proved equivalent, 3 unproven survivors | `make mutants` |
@@ -169,6 +169,13 @@ Figures and measured weaknesses:
   four-entry write queue full, and a load dispatched in a cycle in which the
   SSIT is written finds no set. The SSIT macros are 2,048 x 39, of which 6 bits
   are used, because no narrower 2,048-row ASAP7 macro exists.
+- The line filters recompute three maps of 128 bucket bits (64 in the store
+  buffer) from every entry each cycle, which costs logic of about the size of a
+  decoder per entry. A snoop to a line that a completed load holds still
+  searches, so workloads whose snoops hit the hart's recent loads search on
+  most snoops (144 of 162 on `sb_snoop_min`, where 208 of the 210 full searches
+  for line losses found a load).
+- Synthesis has not been run since the predictor and the filters were added.
 - The way predictor's update buffer drops updates when both pipes leave it few
   free cycles. Predictions stay correct, only their accuracy falls.
 - Timing at 2.78 ns is not closed. After synthesis of the full block
