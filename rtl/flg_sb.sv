@@ -155,29 +155,6 @@ module flg_sb
     end
   end
 
-  // Skip the line compare when no entry can hold the lost line
-  flg_line_filter #(
-      .ENTRIES(SB_ENTRIES),
-      .FILLS  (1),
-      .QUERIES(1),
-      .BUCKETS(64)
-  ) u_filter (
-      .clk         (clk),
-      .rst         (rst),
-      .entry_valid (entry_valid),
-      .entry_line  (entry_line),
-      .fill_valid  (push_alloc),
-      .fill_line   (push_line),
-      .query_valid (coh.lost_valid),
-      .query_line  (coh.lost_line),
-      .query_search(lost_search)
-  );
-
-  always_ff @(posedge clk) begin
-    if (rst) evt_full_search <= 1'b0;
-    else evt_full_search <= coh.lost_snoop && lost_search;
-  end
-
   // Request ownership
   logic [SB_ENTRIES-1:0] getm_pick;
   logic                  getm_fire;
@@ -412,6 +389,29 @@ module flg_sb
     coh.used_line  = '0;
     for (int entry = 0; entry < SB_ENTRIES; entry++)
     if (retire[entry]) coh.used_line = coh.used_line | entry_line[entry];
+  end
+
+  // Skip the line compare when no entry can hold the lost line
+  flg_line_filter #(
+      .ENTRIES(SB_ENTRIES),
+      .FILLS  (1),
+      .QUERIES(1),
+      .BUCKETS(64)
+  ) u_filter (
+      .clk         (clk),
+      .rst         (rst),
+      .entry_valid (entry_valid),
+      .entry_line  (entry_line),
+      .fill_valid  (push_alloc),
+      .fill_line   (push_line),
+      .query_valid (coh.lost_valid),
+      .query_line  (coh.lost_line),
+      .query_search(lost_search)
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst) evt_full_search <= 1'b0;
+    else evt_full_search <= coh.lost_snoop && lost_search;
   end
 
   // Name the payload write enables
