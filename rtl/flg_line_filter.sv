@@ -38,6 +38,19 @@ module flg_line_filter
     return folded;
   endfunction
 
+  // Hash every entry and every query once per map
+  logic [HASHES-1:0][ENTRIES-1:0][BucketWidth-1:0] entry_bucket;
+  logic [HASHES-1:0][QUERIES-1:0][BucketWidth-1:0] query_bucket;
+
+  for (genvar map = 0; map < HASHES; map++) begin : g_map
+    for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
+      assign entry_bucket[map][e] = bucket_of(entry_line[e], map);
+    end
+    for (genvar q = 0; q < QUERIES; q++) begin : g_query
+      assign query_bucket[map][q] = bucket_of(query_line[q], map);
+    end
+  end
+
   // Recompute the occupied buckets of every map from the entries each cycle
   logic [HASHES-1:0][BUCKETS-1:0] occupied;
   logic [HASHES-1:0][BUCKETS-1:0] occupied_q;
@@ -46,7 +59,7 @@ module flg_line_filter
     occupied = '0;
     for (int map = 0; map < HASHES; map++) begin
       for (int e = 0; e < ENTRIES; e++) begin
-        if (entry_valid[e]) occupied[map][bucket_of(entry_line[e], map)] = 1'b1;
+        if (entry_valid[e]) occupied[map][entry_bucket[map][e]] = 1'b1;
       end
     end
   end
@@ -82,7 +95,7 @@ module flg_line_filter
       end
       all_occupied = 1'b1;
       for (int map = 0; map < HASHES; map++) begin
-        if (!occupied_q[map][bucket_of(query_line[q], map)]) all_occupied = 1'b0;
+        if (!occupied_q[map][query_bucket[map][q]]) all_occupied = 1'b0;
       end
       query_search[q] = query_valid[q] && (all_occupied || fresh);
     end
