@@ -270,6 +270,10 @@ def run(args):
             units = {line.split("#")[0].strip() for line in handle} - {""}
     selected = [row for row in rows if row["unit"] in units]
     print(f"mutants: {len(selected)} of {len(rows)} rows belong to units in CI ({', '.join(sorted(units))})")
+    if args.ids:
+        chosen = set(args.ids.split(","))
+        selected = [row for row in selected if row["id"] in chosen]
+        print(f"mutants: running only rows {', '.join(row['id'] for row in selected)}")
     if not selected:
         print("mutants: no unit is in CI yet")
         return 0
@@ -355,6 +359,47 @@ def equiv(args):
     return 0 if proved else 1
 
 
+def prove(args):
+    """Prove a row equivalent with its SymbiYosys miter, or show that the miter catches another row."""
+    rows = {row["id"]: row for row in read_table()}
+    row = rows[args.id]
+    applied = rows[args.control] if args.control else row
+    if applied["file"] != row["file"]:
+        print(f"prove: row {applied['id']} changes {applied['file']}, not {row['file']}")
+        return 1
+    work = os.path.join(ROOT, "build", "mutants", "prove", row["id"])
+    os.makedirs(work, exist_ok=True)
+    with open(os.path.join(ROOT, row["file"])) as handle:
+        lines = handle.readlines()
+    index = locate(lines, applied)
+    if index is None:
+        print(f"prove: row {applied['id']}: line gone")
+        return 1
+    lines[index] = applied["new"] + "\n"
+
+    # Rename the mutated module so that the miter holds both copies
+    module = os.path.splitext(os.path.basename(row["file"]))[0]
+    text = re.sub(rf"^module {module}\b", f"module {module}_gate", "".join(lines), count=1, flags=re.M)
+    with open(os.path.join(work, f"{module}_gate.sv"), "w") as handle:
+        handle.write(text)
+    run_dir = os.path.join(work, "control" if args.control else "proof")
+    print(f"prove: row {row['id']} ({applied['file']}:{index + 1}) with {os.path.relpath(os.path.abspath(args.proof), ROOT)}"
+          + (f", gate carries row {applied['id']} as a control" if args.control else ""), flush=True)
+    # The proof's file list is relative to its own folder
+    proof = os.path.abspath(args.proof)
+    proc = subprocess.run(["sby", "-f", "-d", run_dir, os.path.basename(proof)],
+                          cwd=os.path.dirname(proof), capture_output=True, text=True)
+    with open(os.path.join(work, "sby.log" if not args.control else "control.log"), "w") as handle:
+        handle.write(proc.stdout + proc.stderr)
+    passed = proc.returncode == 0 and "DONE (PASS" in proc.stdout
+    failed = "DONE (FAIL" in proc.stdout
+    if args.control:
+        print(f"prove: control row {applied['id']} {'caught' if failed else 'NOT caught'} by the miter")
+        return 0 if failed else 1
+    print(f"prove: row {row['id']} {'proved equivalent' if passed else 'NOT proved'}")
+    return 0 if passed else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -363,6 +408,7 @@ def main():
     draw_parser.add_argument("--units", help="comma-separated units to draw from (default: every unit)")
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("--ids", help="comma-separated rows to run (default: every row in CI)")
     probe_parser = sub.add_parser("probe")
     probe_parser.add_argument("--ids", required=True)
     probe_parser.add_argument("--jobs", type=int, default=4)
@@ -371,7 +417,13 @@ def main():
     equiv_parser.add_argument("--top", required=True)
     equiv_parser.add_argument("--extra", nargs="*", default=[])
     equiv_parser.add_argument("--jobs", type=int, default=2)
+    prove_parser = sub.add_parser("prove")
+    prove_parser.add_argument("--id", required=True)
+    prove_parser.add_argument("--proof", required=True, help="the row's .sby under dv/mutants/proofs/")
+    prove_parser.add_argument("--control", help="apply this row of the same file instead; the miter must fail")
     args = parser.parse_args()
+    if args.command == "prove":
+        return prove(args)
     if args.command == "equiv":
         return equiv(args)
     if args.command == "probe":
