@@ -201,6 +201,14 @@ module flg_tb_core
   int window_no_load;
   int window_lq_full;
   int window_sq_full;
+  longint walk_fault_cycle[logic [VPN_WIDTH-1:0]];
+  longint rewalk_after[logic [VPN_WIDTH-1:0]];
+  bit fault_flushed[int];
+  bit fault_flush_plan[int];
+  int fault_flushes_waiting;
+  int fault_flushes_claimed;
+  int rewalks;
+  int refetched_faults;
 
   // Position arithmetic
   function automatic int advance(int position, int count, int entries, int index_width);
@@ -639,6 +647,10 @@ module flg_tb_core
 
     // Trap on a faulting head
     if (rob.size() > 0 && rob[0].done && rob[0].done_cycle < cycle && rob[0].fault && flush_requests.size() == 0) begin
+      if (fault_flushed.exists(rob[0].prog_index)) begin
+        refetched_faults++;
+        rewalk_after.delete(rob[0].op.va[VA_WIDTH-1:PAGE_OFFSET_WIDTH]);
+      end
       check_commit(0);
       traps++;
       flush_from(0, 1'b1);
@@ -648,6 +660,8 @@ module flg_tb_core
     if (flush_at_violation()) return 1'b1;
 
     if (flush_after_miss()) return 1'b1;
+
+    if (flush_after_fault()) return 1'b1;
 
     if (rob.size() > 0 && int'($urandom_range(999)) < env.knobs.flush_rate) begin
       flush_from(urange(0, rob.size() - 1), 1'b0);
@@ -935,6 +949,41 @@ module flg_tb_core
     miss_sent_cycle = 0;
     flush_from(chosen, 1'b0);
     return 1'b1;
+  endfunction
+
+  // Called by the harness for each walk request and each faulting walk answer
+  function automatic void note_walk(logic [VPN_WIDTH-1:0] vpn, bit faulted);
+    if (faulted) begin
+      walk_fault_cycle[vpn] = cycle;
+    end else if (rewalk_after.exists(vpn)) begin
+      rewalks++;
+      rewalk_after.delete(vpn);
+    end
+  endfunction
+
+  // Flush a load once the L2 TLB has answered its page with a fault, either while it waits
+  // or after it has claimed the fault, so that the re-fetched load must fault by itself
+  function automatic bit flush_after_fault();
+    logic [VPN_WIDTH-1:0] vpn;
+    if (env.knobs.fault_flush == 0) return 1'b0;
+    for (int i = 1; i < rob.size(); i++) begin
+      if (rob[i].op.kind != KIND_LOAD || !rob[i].issued || fault_flushed.exists(rob[i].prog_index))
+        continue;
+      vpn = rob[i].op.va[VA_WIDTH-1:PAGE_OFFSET_WIDTH];
+      if (!walk_fault_cycle.exists(vpn) || walk_fault_cycle[vpn] < rob[i].issue_cycle) continue;
+
+      // Choose once whether to flush at the answer or after the load has claimed the fault
+      if (!fault_flush_plan.exists(rob[i].prog_index))
+        fault_flush_plan[rob[i].prog_index] = chance(env.knobs.fault_flush);
+      if (!fault_flush_plan[rob[i].prog_index] && !rob[i].done) continue;
+      if (rob[i].done) fault_flushes_claimed++;
+      else fault_flushes_waiting++;
+      fault_flushed[rob[i].prog_index] = 1'b1;
+      rewalk_after[vpn] = cycle;
+      flush_from(i, 1'b0);
+      return 1'b1;
+    end
+    return 1'b0;
   endfunction
 
   function automatic bit overlapping(prog_op_t first, prog_op_t second);
@@ -1252,6 +1301,21 @@ module flg_tb_core
       if (flushed_missing_loads < 20)
         error(
             "too few loads were flushed with a miss in flight, so the scenario was not exercised");
+    end
+    if (env.knobs.fault_flush != 0) begin
+      $display(
+          "core: %0d loads flushed after the walk of their page faulted, %0d of them after claiming the fault",
+          fault_flushes_waiting + fault_flushes_claimed, fault_flushes_claimed);
+      $display(
+          "core: %0d walks of a flushed load's page after its flush, %0d re-fetched loads trapped",
+          rewalks, refetched_faults);
+      if (fault_flushes_claimed == 0 || rewalks == 0)
+        error({
+              "no flushed load had claimed its fault before a new walk of the page, ",
+              "so the scenario was not exercised"
+              });
+      if (refetched_faults != fault_flushes_waiting + fault_flushes_claimed)
+        error("some re-fetched loads did not trap");
     end
     if (env.knobs.test == "sfence_younger") begin
       $display("core: %0d completed younger loads discarded by fence flushes",

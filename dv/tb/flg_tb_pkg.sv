@@ -133,6 +133,7 @@ package flg_tb_pkg;
     int violation_flush;
     int full_issue;
     int drain_check;
+    int fault_flush;
   } knobs_t;
 
   function automatic logic [7:0] initial_byte(logic [PA_WIDTH-1:0] pa);
@@ -454,6 +455,8 @@ package flg_tb_pkg;
         "resident": build_resident();
         "streaming": build_streaming();
         "slow_producer": build_slow_producer();
+        "fault_flush": build_fault_flush();
+        "alias_handover": build_alias_handover();
         default: build_random(knobs.ops);
       endcase
       build_readback();
@@ -982,6 +985,107 @@ package flg_tb_pkg;
             op.size = mem_size_e'($urandom_range(3));
             op.data = {$urandom, $urandom};
             set_address(op, group[urange(0, group.size()-1)] + VA_WIDTH'(8 * urange(0, 7)));
+            stored_words.push_back({op.va[63:3], 3'd0});
+            ops.push_back(op);
+          end
+        end
+      end
+    endfunction
+
+    function bit canonical(logic [VA_WIDTH-1:0] va);
+      if (ctx.mode == SATP_MODE_SV48) return va[63:47] == {17{va[47]}};
+      return va[63:38] == {26{va[38]}};
+    endfunction
+
+    // A slow load holds the head while a younger load walks to a faulting page
+    function void build_fault_flush();
+      logic [VA_WIDTH-1:0] walk_faults[$];
+      walk_result_t walked;
+      prog_op_t op;
+      if (!translating()) $fatal(1, "%s needs translation", knobs.test);
+
+      // Keep the lines whose walk itself faults
+      foreach (fault_lines[i]) begin
+        if (!canonical(fault_lines[i])) continue;
+        walked = tables.walk(fault_lines[i][63:12]);
+        if (walked.page_fault || walked.access_fault) walk_faults.push_back(fault_lines[i]);
+      end
+      if (walk_faults.size() == 0) $fatal(1, "%s found no page whose walk faults", knobs.test);
+
+      for (int round = 0; round < knobs.rounds; round++) begin
+        op = blank_op(KIND_LOAD);
+        set_address(op, good_lines[urange(0, good_lines.size()-1)]);
+        op.operand_delay = urange(30, 60);
+        op.barrier = 1'b1;
+        ops.push_back(op);
+
+        op = blank_op(KIND_LOAD);
+        op.operand_delay = 0;
+        set_address(op, walk_faults[round%walk_faults.size()] + VA_WIDTH'(8 * urange(0, 7)));
+        ops.push_back(op);
+
+        for (int i = 0; i < 2; i++) begin
+          op = blank_op(KIND_LOAD);
+          set_address(op, good_lines[urange(0, good_lines.size()-1)] + VA_WIDTH'(8 * urange(0, 7)));
+          ops.push_back(op);
+        end
+      end
+    endfunction
+
+    // Map each of several physical pages under two names that differ in VA bit 12, and load
+    // more lines than there are MSHRs in bursts through both names, with stores between
+    function void build_alias_handover();
+      logic [VA_WIDTH-1:0] alias_base;
+      logic [VA_WIDTH-1:0] even_lines[$];
+      logic [VA_WIDTH-1:0] group[$];
+      prog_op_t burst[$];
+      prog_op_t op;
+      logic [VA_WIDTH-1:0] name;
+      int pages;
+      int group_size;
+      int pick;
+      if (!translating()) $fatal(1, "%s needs translation", knobs.test);
+      alias_base = DATA_VA + 64'h20_0000;
+      pages = knobs.lines < DATA_PAGES ? knobs.lines : DATA_PAGES;
+      for (int page = 0; page < pages; page++) begin
+        name = alias_base + VA_WIDTH'(page * 8192);
+        tables.map(name, data_page[page], 0, FLAGS_RW | (ctx.priv == PRIV_U ? 8'h10 : 8'h00));
+        tables.map(name + 64'h1000, data_page[page], 0,
+                   FLAGS_RW | (ctx.priv == PRIV_U ? 8'h10 : 8'h00));
+        for (int line = 0; line < (knobs.set_focus > 0 ? knobs.set_focus : 64); line++)
+        even_lines.push_back(name + VA_WIDTH'(line * 64));
+      end
+
+      group_size = 2 * knobs.mshrs < even_lines.size() ? 2 * knobs.mshrs : even_lines.size();
+      for (int round = 0; round < knobs.rounds; round++) begin
+        group.delete();
+        burst.delete();
+        for (int i = 0; i < group_size; i++)
+        group.push_back(even_lines[urange(0, even_lines.size()-1)]);
+        foreach (group[i]) begin
+          for (int copy = 0; copy < 3; copy++) begin
+            op = blank_op(KIND_LOAD);
+            op.size = mem_size_e'($urandom_range(3));
+            op.is_unsigned = chance(50);
+            name = group[i] | (chance(50) ? 64'h1000 : 64'h0);
+            set_address(op, name + VA_WIDTH'(8 * urange(0, 7)));
+            burst.push_back(op);
+          end
+        end
+        for (int i = burst.size() - 1; i > 0; i--) begin
+          pick = urange(0, i);
+          op = burst[i];
+          burst[i] = burst[pick];
+          burst[pick] = op;
+        end
+        foreach (burst[i]) begin
+          ops.push_back(burst[i]);
+          if (i % 5 == 4) begin
+            op = blank_op(KIND_STORE);
+            op.size = mem_size_e'($urandom_range(3));
+            op.data = {$urandom, $urandom};
+            name = group[urange(0, group.size()-1)] | (chance(50) ? 64'h1000 : 64'h0);
+            set_address(op, name + VA_WIDTH'(8 * urange(0, 7)));
             stored_words.push_back({op.va[63:3], 3'd0});
             ops.push_back(op);
           end

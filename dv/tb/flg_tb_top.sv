@@ -376,6 +376,29 @@ module flg_tb_top
     end
   end
 
+  // Watch the walks and the MSHR hand-overs
+  logic [VPN_WIDTH-1:0] walk_vpn[DTLB_MISSES];
+  longint handovers;
+  longint alias_handovers;
+
+  always @(posedge clk) begin
+    if (!rst && env != null) begin
+      if (ptw_req_valid && ptw_req_ready) begin
+        walk_vpn[ptw_req_id] <= ptw_req_vpn;
+        core.note_walk(ptw_req_vpn, 1'b0);
+      end
+      if (ptw_resp_valid && (ptw_resp_page_fault || ptw_resp_access_fault))
+        core.note_walk(walk_vpn[ptw_resp_id], 1'b1);
+
+      // A load taken by a freed MSHR, with the other alias set selected
+      if (dut.u_lq.u_handover.offer_valid && dut.u_lq.u_handover.accept) begin
+        handovers <= handovers + 1;
+        if (dut.u_lq.u_handover.entry_alias_flip[dut.u_lq.u_handover.offer_index])
+          alias_handovers <= alias_handovers + 1;
+      end
+    end
+  end
+
   function automatic knobs_t read_knobs();
     knobs_t knobs;
     knobs = '{test: "load_random", default: 0};
@@ -443,6 +466,7 @@ module flg_tb_top
     void'($value$plusargs("violation_flush=%d", knobs.violation_flush));
     void'($value$plusargs("full_issue=%d", knobs.full_issue));
     void'($value$plusargs("drain_check=%d", knobs.drain_check));
+    void'($value$plusargs("fault_flush=%d", knobs.fault_flush));
     knobs.mshrs = MSHR_COUNT;
     if (knobs.creq_ready_pct == 0) knobs.creq_ready_pct = 100;
     return knobs;
@@ -664,6 +688,15 @@ module flg_tb_top
                misses_while_full);
       if (full_mshr_cycles == 0 || misses_while_full == 0)
         env.error("the MSHRs never filled under misses, so the scenario was not exercised");
+    end
+    if (test == "alias_handover") begin
+      $display("mshr: %0d hand-overs, %0d of a load with its alias flip set", handovers,
+               alias_handovers);
+      $display("mshr: %0d cycles with the load MSHRs full, %0d misses in them", full_mshr_cycles,
+               misses_while_full);
+      if (alias_handovers == 0)
+        env.error(
+            "no hand-over took a load with its alias flip set, so the scenario was not exercised");
     end
     if (test == "sb_snoop") begin
       $display("snoops: %0d invalidations, %0d within 40 cycles of a store to the line",
