@@ -359,6 +359,21 @@ def equiv(args):
     return 0 if proved else 1
 
 
+def write_gate(work, path, row):
+    """Write a copy of the file with the row applied and its module renamed to <module>_gate."""
+    with open(os.path.join(ROOT, path)) as handle:
+        lines = handle.readlines()
+    index = locate(lines, row)
+    if index is None:
+        return None
+    lines[index] = row["new"] + "\n"
+    module = os.path.splitext(os.path.basename(path))[0]
+    text = re.sub(rf"^module {module}\b", f"module {module}_gate", "".join(lines), count=1, flags=re.M)
+    with open(os.path.join(work, f"{module}_gate.sv"), "w") as handle:
+        handle.write(text)
+    return index
+
+
 def prove(args):
     """Prove a row equivalent with its SymbiYosys miter, or show that the miter catches another row."""
     rows = {row["id"]: row for row in read_table()}
@@ -369,31 +384,31 @@ def prove(args):
         return 1
     work = os.path.join(ROOT, "build", "mutants", "prove", row["id"])
     os.makedirs(work, exist_ok=True)
-    with open(os.path.join(ROOT, row["file"])) as handle:
-        lines = handle.readlines()
-    index = locate(lines, applied)
+
+    # The miter reads the gate copy from the row's own folder
+    index = write_gate(work, row["file"], applied)
     if index is None:
         print(f"prove: row {applied['id']}: line gone")
         return 1
-    lines[index] = applied["new"] + "\n"
-
-    # Rename the mutated module so that the miter holds both copies
-    module = os.path.splitext(os.path.basename(row["file"]))[0]
-    text = re.sub(rf"^module {module}\b", f"module {module}_gate", "".join(lines), count=1, flags=re.M)
-    with open(os.path.join(work, f"{module}_gate.sv"), "w") as handle:
-        handle.write(text)
     run_dir = os.path.join(work, "control" if args.control else "proof")
-    print(f"prove: row {row['id']} ({applied['file']}:{index + 1}) with {os.path.relpath(os.path.abspath(args.proof), ROOT)}"
+    print(f"prove: row {row['id']} ({applied['file']}:{index + 1}) with "
+          f"{os.path.relpath(os.path.abspath(args.proof), ROOT)}"
           + (f", gate carries row {applied['id']} as a control" if args.control else ""), flush=True)
+
     # The proof's file list is relative to its own folder
+    # A proof with tasks (a prove and a cover task) passes only when every task passes
     proof = os.path.abspath(args.proof)
-    proc = subprocess.run(["sby", "-f", "-d", run_dir, os.path.basename(proof)],
-                          cwd=os.path.dirname(proof), capture_output=True, text=True)
-    with open(os.path.join(work, "sby.log" if not args.control else "control.log"), "w") as handle:
+    with open(proof) as handle:
+        has_tasks = "[tasks]" in handle.read()
+    command = ["sby", "-f", "--prefix" if has_tasks else "-d", run_dir, os.path.basename(proof)]
+    proc = subprocess.run(command, cwd=os.path.dirname(proof), capture_output=True, text=True)
+    with open(os.path.join(work, "control.log" if args.control else "sby.log"), "w") as handle:
         handle.write(proc.stdout + proc.stderr)
-    passed = proc.returncode == 0 and "DONE (PASS" in proc.stdout
-    failed = "DONE (FAIL" in proc.stdout
+    outcomes = re.findall(r"DONE \((\w+)", proc.stdout)
+    passed = proc.returncode == 0 and len(outcomes) > 0 and all(outcome == "PASS" for outcome in outcomes)
+    failed = "FAIL" in outcomes
     if args.control:
+        write_gate(work, row["file"], row)
         print(f"prove: control row {applied['id']} {'caught' if failed else 'NOT caught'} by the miter")
         return 0 if failed else 1
     print(f"prove: row {row['id']} {'proved equivalent' if passed else 'NOT proved'}")
