@@ -32,6 +32,13 @@ Top-level tests
    * - ``mispredict_forward``, ``mispredict_fault``
      - A way mispredict followed on the same pipe by a fully forwarded or a
        faulting load.
+   * - ``fault_flush_*``
+     - A slow load holds the head while a younger load walks to a page whose
+       walk faults. The younger load is flushed once the L2 TLB has answered,
+       either while it waits or after it has claimed the fault, and the
+       re-fetched load must trap with the cause and tval of the reference model.
+       The test fails unless some flushed load had claimed its fault and its page
+       was walked again.
    * - ``sfence_*``
      - A page remapped through its PTE, then SFENCE.VMA, with a younger load
        issued before the fence, with a DTLB miss outstanding across it, and with
@@ -47,6 +54,10 @@ Top-level tests
      - Many loads to few lines with stores between, and loads flushed right
        after their miss leaves the block, at 4 and 16 MSHRs. Every grant must be
        acknowledged and every MSHR free at the end.
+   * - ``alias_handover_*``
+     - Loads and stores through two names of each page that differ in VA bit
+       12, more lines than MSHRs, at 4 and 16 MSHRs. The test fails unless an
+       MSHR is handed directly to a load whose alias flip is set.
    * - ``sb_snoop_*``, ``store_probe_loss*``
      - Invalidations and conflicting fills aimed at lines that the store buffer
        holds, with byte and halfword stores. The final L2 memory is compared with

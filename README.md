@@ -100,7 +100,7 @@ The tools are those of the machine image: Verilator 5.052, slang, Yosys with
 | Full LQ searches per snoop | at most 25% | not measured (the filters are not built) | |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
-| Mutants killed by their test | all but at most two waived | 24 of 29 killed, 2 proved equivalent, 3 unproven survivors | `make mutants` |
+| Mutants killed by their test | all but at most two waived | 24 of 29 killed, 4 proved equivalent, 1 waived | `make mutants` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | -4.82 ns (missed), 677,784 cells | `make synth` |
 
 ## Known issues
@@ -129,7 +129,9 @@ idle or documented as unused:
 
 Verification not done yet:
 
-- No SymbiYosys proof, coverage run or formal target exists yet.
+- No SymbiYosys proof of the block's properties, coverage run or formal target
+  exists yet. The only SymbiYosys runs are the mutant miters under
+  `dv/mutants/proofs/`, which `make mutants` does not run.
 - The two- and four-hart litmus tops and compiled test programs checked
   against an ISA simulator's commit trace are not built.
 - `make pnr` (layout) has not been run.
@@ -167,19 +169,30 @@ failing test:
 
 - A DTLB fault kept for a page can be claimed by a wrong-path load. The real
   load then walks again and takes the fault later, which is slower but correct.
+  The tests `fault_flush_sv39` and `fault_flush_sv48_min` flush such loads
+  after the L2 TLB has answered with a fault, both before and after they claim
+  it, and check the cause and value of each re-fetched load's trap against the
+  reference model. Every load flushed after its claim walked again.
 - The MSHR's answer to an upgrade grant without data is not exercised at the top
   level, because the L2 model answers every GetM with data.
 - An error response to a PutM is not reported on `evt_store_error`.
-- The direct MSHR hand-over of a load whose alias flip is set is covered by
-  reasoning only. No test fills every MSHR with aliased loads.
+- The direct MSHR hand-over of a load whose alias flip is set is rare. The tests
+  `alias_handover_min` and `alias_handover_default` fill the MSHRs at 4 and 16
+  with loads through two names of each page that differ in VA bit 12, and fail
+  unless such a hand-over happens. It happened in 6 of 366 hand-overs at 4
+  MSHRs and in 12 of 180 at 16, and the values and the L1 checker's one-copy
+  assertions pass.
 
 Verification gaps:
 
 - The mutant table has 29 rows. Row 18 was removed because it does not
   elaborate. Rows 9 and 10 survive their tests and are proved equivalent with
-  eqy. Rows 15, 19 and 28 survive and are judged equivalent by reading only,
-  which is one more waiver than the limit of two
-  (`dv/mutants/known_survivors.txt` gives each reason).
+  eqy. Rows 15 and 19 are proved equivalent with SymbiYosys miters
+  (`python3 scripts/mutants.py prove`). Row 19 is equivalent only up to the
+  power-up contents of the way predictor's macro, which are never reset. Row 28
+  is proved at the forwarding port and the load pipe, and the step into the
+  load queue is by reading, so it is the one waiver
+  (`dv/mutants/known_survivors.txt` gives each proof command and reason).
 - The flushed-miss and hand-over tests run at 4 and 16 MSHRs, the ends of the
   parameter range. The formal size of 2 MSHRs is not simulated.
 - Lint waivers are listed with their reasons in `lint/verilator_waivers.vlt`.
