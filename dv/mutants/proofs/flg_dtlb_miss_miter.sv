@@ -145,8 +145,31 @@ module flg_dtlb_miss_miter
     end
   end
 
-  // Compare every output once the first reset has been applied
+  // Every register but the dropped flags stays equal, a busy slot's dropped flag too,
+  // and every output once the first reset has been applied
   always_comb begin
+    assert (gold.request_active == gate.request_active);
+    assert (gold.request_slot == gate.request_slot);
+    assert (gold.response_valid == gate.response_valid);
+    assert (gold.response_id == gate.response_id);
+    assert (gold.response_ppn == gate.response_ppn);
+    assert (gold.response_level == gate.response_level);
+    assert (gold.response_flags == gate.response_flags);
+    assert (gold.response_page_fault == gate.response_page_fault);
+    assert (gold.response_access_fault == gate.response_access_fault);
+    assert (gold.slot_busy == gate.slot_busy);
+    assert (gold.slot_sent == gate.slot_sent);
+    assert (gold.slot_responded == gate.slot_responded);
+    assert (gold.slot_wake_pending == gate.slot_wake_pending);
+    assert (gold.slot_woken == gate.slot_woken);
+    assert (gold.slot_page_fault == gate.slot_page_fault);
+    assert (gold.slot_access_fault == gate.slot_access_fault);
+    assert (gold.slot_fault_age == gate.slot_fault_age);
+    assert (gold.slot_vpn == gate.slot_vpn);
+    assert (gold.slot_asid == gate.slot_asid);
+    for (int s = 0; s < DTLB_MISSES; s++) begin
+      if (gold.slot_busy[s]) assert (gold.slot_dropped[s] == gate.slot_dropped[s]);
+    end
     if (!first_cycle) assert (gold_out == gate_out);
   end
 

@@ -45,6 +45,7 @@ module flg_stlf_miter
       .LQ_ENTRIES(LqEntries),
       .SQ_ENTRIES(SqEntries)
   ) lq ();
+  flg_uncached_load_if #(.LQ_ENTRIES(LqEntries)) uncached ();
   flg_stlf_if #(.SQ_ENTRIES(SqEntries)) stlf_gold ();
   flg_stlf_if #(.SQ_ENTRIES(SqEntries)) stlf_gate ();
 
@@ -83,7 +84,10 @@ module flg_stlf_miter
       lq.replay_va,
       lq.replay_alias_flip,
       lq.replay_fault,
-      lq.replay_cause
+      lq.replay_cause,
+      uncached.data_valid,
+      uncached.data_lq_index,
+      uncached.data_word
   } = unit_answers;
 
   // verilator lint_off PINCONNECTEMPTY
@@ -107,6 +111,7 @@ module flg_stlf_miter
       .miss              (miss),
       .lq                (lq),
       .stlf              (stlf_gold),
+      .uncached          (uncached),
       .wb_valid          (),
       .wb_lq_index       (),
       .wb_rob_id         (),

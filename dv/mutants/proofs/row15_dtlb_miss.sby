@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 10
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang --top flg_dtlb_miss_miter flg_pkg.sv flg_dtlb_miss.sv flg_dtlb_miss_gate.sv flg_dtlb_miss_miter.sv
