@@ -95,6 +95,7 @@ def build(config, jobs, design_list):
     if not design_list.exists():
         return None, f"{design_list} is missing"
     sources = [design_list] + list_sources(design_list) + list_sources(BENCH_LIST) + [Path(__file__)]
+    sources += sorted(BENCH_LIST.parent.glob("*.svh"))
     # The stamp names the file list and the newest source seen when the build started
     newest = max((source.stat().st_mtime for source in sources if source.exists()), default=0)
     stamp = directory / "sources.stamp"

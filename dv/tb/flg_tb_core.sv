@@ -244,6 +244,8 @@ module flg_tb_core
     env.error(text);
   endfunction
 
+  `include "flg_tb_core_sh.svh"
+
   // Reset state
   function automatic void clear_state();
     if (rob.size() > 0) fetch_index = rob[0].prog_index;
@@ -253,6 +255,7 @@ module flg_tb_core
     flush_requests.delete();
     csr_waiting = 1'b0;
     tails_known = 1'b0;
+    reset_singlehart();
   endfunction
 
   function automatic void plan_csr_steps(bit full);
@@ -517,6 +520,7 @@ module flg_tb_core
     for (int p = 0; p < LOAD_PIPES; p++) begin
       if (evt_way_mispredict[p]) mispredict_loads++;
     end
+    observe_singlehart();
   endfunction
 
   function automatic void record_latency(int slot);
@@ -578,6 +582,7 @@ module flg_tb_core
     int chosen_slot;
     flush_request_t request;
     if (nonspec_busy) return 1'b0;
+    if (run_csr_op()) return 1'b1;
 
     // Answer the oldest due request
     chosen = -1;
@@ -619,7 +624,7 @@ module flg_tb_core
     if (flush_after_miss()) return 1'b1;
 
     if (rob.size() > 0 && int'($urandom_range(999)) < env.knobs.flush_rate) begin
-      flush_from(urange(0, rob.size() - 1), 1'b0);
+      flush_from(urange(first_flushable(), rob.size() - 1), 1'b0);
       return 1'b1;
     end
     return 1'b0;
@@ -707,6 +712,7 @@ module flg_tb_core
         }] = cycle;
       end
       note_written(rob[0].op);
+      note_committed_singlehart(rob[0]);
       if (rob[0].op.timed) timed_committed++;
       lq_count += rob[0].has_lq;
       sq_count += rob[0].has_sq;
@@ -733,6 +739,10 @@ module flg_tb_core
       prog_op_t   op;
       op = env.workload.ops[fetch_index];
       if (op.barrier && (rob.size() > 0 || slot_count > 0)) break;
+      if (op.csr_group != 0) begin
+        dispatch_csr_op(op);
+        continue;
+      end
       if (takes_lq(op.kind) && lq_room == 0) break;
       if (takes_sq(op.kind) && sq_room == 0) break;
       if (slot_count > 0 && env.knobs.full_issue == 0 && !chance(75)) break;
@@ -762,6 +772,7 @@ module flg_tb_core
       dispatch_fence_pred[slot_count] = op.pred;
       dispatch_fence_succ[slot_count] = op.succ;
       dispatch_fence_tso[slot_count] = op.tso;
+      dispatch_pc_drive[slot_count] = op.pc;
       rob.push_back(entry);
       discarded_at.delete(entry.rob_id);
       if (trace)
@@ -1015,6 +1026,7 @@ module flg_tb_core
     csr_wdata = csr_steps[0].wdata;
     csr_waiting = 1'b1;
     csr_sent_cycle = cycle;
+    note_csr_sent(csr_steps[0]);
   endfunction
 
   function automatic void idle_inputs();
@@ -1030,6 +1042,7 @@ module flg_tb_core
     dispatch_fence_pred = '0;
     dispatch_fence_succ = '0;
     dispatch_fence_tso = '0;
+    dispatch_pc_drive = '0;
     ld_issue_valid = '0;
     ld_issue_lq_index = '0;
     ld_issue_base = '0;
@@ -1080,6 +1093,7 @@ module flg_tb_core
         error("a ready output is low in the first cycle after reset");
       end
       plan_csr_steps(cycle < 20);
+      plan_singlehart_steps();
     end
 
     if (!tails_known) begin
@@ -1225,6 +1239,7 @@ module flg_tb_core
       if (exact_gap_issues == 0)
         error("no following load issued one cycle behind, so the scenario was not exercised");
     end
+    summarize_singlehart();
   endfunction
 
 endmodule

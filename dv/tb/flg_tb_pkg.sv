@@ -2,6 +2,7 @@
 
 package flg_tb_pkg;
   import flg_pkg::*;
+  import flg_tb_mem_pkg::*;
 
   // Physical memory map of the testbench
   localparam logic [PA_WIDTH-1:0] TABLE_BASE = 56'h0000_0080_0000;
@@ -53,6 +54,9 @@ package flg_tb_pkg;
     logic [FENCE_SET_WIDTH-1:0] succ;
     bit tso;
     bit pte_store;
+    logic [VA_WIDTH-1:0] pc;
+    int csr_group;
+    int check_kind;
     int operand_delay;
     int data_delay;
     int pipe;
@@ -70,6 +74,9 @@ package flg_tb_pkg;
     logic [XLEN-1:0] tval;
     logic [PA_WIDTH-1:0] pa;
     logic [XLEN-1:0] value;
+    bit split;
+    int first_bytes;
+    logic [PA_WIDTH-1:0] second_pa;
   } access_result_t;
 
   // Result of one page walk
@@ -274,10 +281,17 @@ package flg_tb_pkg;
     logic [7:0] mem[logic [PA_WIDTH-1:0]];
     flg_page_tables tables;
     xlate_ctx_t ctx;
+    flg_pmp_model pmp;
+    logic [PA_WIDTH-1:0] error_base;
+    logic [PA_WIDTH-1:0] error_limit;
+    bit pmp_skip_unlocked;
 
     function new(flg_page_tables tables_in, xlate_ctx_t ctx_in);
       tables = tables_in;
       ctx = ctx_in;
+      pmp = new();
+      error_base = ERROR_BASE;
+      error_limit = ERROR_LIMIT;
     endfunction
 
     function logic [7:0] read_byte(logic [PA_WIDTH-1:0] pa);
@@ -294,30 +308,78 @@ package flg_tb_pkg;
       mem[pa] = value;
     endfunction
 
-    function bit translating();
-      logic [PRIV_WIDTH-1:0] effective;
-      effective = (ctx.priv == PRIV_M && ctx.mprv) ? ctx.mpp : ctx.priv;
-      return effective != PRIV_M && (ctx.mode == SATP_MODE_SV39 || ctx.mode == SATP_MODE_SV48);
+    function logic [PRIV_WIDTH-1:0] effective_priv();
+      return (ctx.priv == PRIV_M && ctx.mprv) ? ctx.mpp : ctx.priv;
     endfunction
 
-    // Translate and check one access in program order
+    function bit translating();
+      return effective_priv() != PRIV_M &&
+          (ctx.mode == SATP_MODE_SV39 || ctx.mode == SATP_MODE_SV48);
+    endfunction
+
+    function bit in_error_range(logic [PA_WIDTH-1:0] pa);
+      return pa >= error_base && pa < error_limit;
+    endfunction
+
+    // Translate and check one access in program order, in two parts when it crosses a doubleword
     function access_result_t check(logic [VA_WIDTH-1:0] va, mem_size_e size, bit is_store);
+      access_result_t first;
+      access_result_t second;
+      int bytes;
+      bytes = size_bytes(size);
+      if (int'(va[2:0]) + bytes <= 8) return check_part(va, bytes, is_store, 1'b0);
+
+      // Report the first part's fault, else the second part's with its own address
+      first = check_part(va, 8 - int'(va[2:0]), is_store, 1'b1);
+      if (first.fault) return first;
+      second = check_part({va[63:3], 3'd0} + 64'd8, bytes - first.first_bytes, is_store, 1'b1);
+      if (second.fault) return second;
+      first.split = 1'b1;
+      first.second_pa = second.pa;
+      return first;
+    endfunction
+
+    // Translate one part and check it against the PMA map, the PMP and the error range
+    function access_result_t check_part(logic [VA_WIDTH-1:0] va, int bytes, bit is_store,
+                                        bit in_split);
+      access_result_t result;
+      result = translate(va, is_store);
+      result.first_bytes = bytes;
+      if (result.fault) return result;
+      if (!permitted(
+              result.pa, bytes, !is_store, is_store
+          ) || (in_split && pma_class(
+              result.pa
+          ) != PMA_MEMORY)) begin
+        result.fault = 1'b1;
+        result.cause = is_store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+        return result;
+      end
+
+      // A load answered with an error faults; a store there is dropped after commit
+      if (!is_store && in_error_range(result.pa)) begin
+        result.fault = 1'b1;
+        result.cause = CAUSE_LOAD_ACCESS;
+      end
+      return result;
+    endfunction
+
+    // PMA region and PMP permission of bytes [pa, pa+bytes)
+    function bit permitted(logic [PA_WIDTH-1:0] pa, int bytes, bit need_read, bit need_write);
+      if (pma_class(pa) == PMA_NONE) return 1'b0;
+      return pmp.allows(pa, bytes, need_read, need_write, effective_priv(), pmp_skip_unlocked);
+    endfunction
+
+    // Virtual to physical, with the faults of the address check and of translation
+    function access_result_t translate(logic [VA_WIDTH-1:0] va, bit is_store);
       access_result_t result;
       logic [PRIV_WIDTH-1:0] effective;
       walk_result_t walked;
-      int bytes;
       int page_bits;
       bit allowed;
       result = '{default: '0};
       result.tval = va;
-      bytes = size_bytes(size);
-      effective = (ctx.priv == PRIV_M && ctx.mprv) ? ctx.mpp : ctx.priv;
-
-      if (int'(va[2:0]) + bytes > 8) begin
-        result.fault = 1'b1;
-        result.cause = is_store ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
-        return result;
-      end
+      effective = effective_priv();
 
       if (!translating()) begin
         if (va[63:56] != 0) begin
@@ -325,7 +387,7 @@ package flg_tb_pkg;
           result.cause = is_store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
         end
         result.pa = va[55:0];
-        return bus_error(result, is_store);
+        return result;
       end
 
       if ((ctx.mode == SATP_MODE_SV39 && va[63:38] != {26{va[38]}}) ||
@@ -357,16 +419,44 @@ package flg_tb_pkg;
       page_bits = 12 + 9 * int'(walked.level);
       result.pa = ({walked.ppn, 12'd0} & ~((56'd1 << page_bits) - 1)) |
           (va[55:0] & ((56'd1 << page_bits) - 1));
-      return bus_error(result, is_store);
+      return result;
     endfunction
 
-    // A load miss answered with an error faults; a store there is dropped after commit
-    function access_result_t bus_error(access_result_t result, bit is_store);
-      if (result.fault || is_store || result.pa < ERROR_BASE || result.pa >= ERROR_LIMIT)
+    // Faults of an LR, SC or AMO, which is never split and needs cacheable memory
+    function access_result_t check_atomic(logic [VA_WIDTH-1:0] va, mem_size_e size,
+                                          mem_kind_e kind);
+      access_result_t result;
+      bit is_store;
+      int bytes;
+      is_store = kind != KIND_LR;
+      bytes = size_bytes(size);
+      result = '{default: '0};
+      result.tval = va;
+      if ((int'(va[2:0]) & (bytes - 1)) != 0) begin
+        result.fault = 1'b1;
+        result.cause = is_store ? CAUSE_STORE_MISALIGNED : CAUSE_LOAD_MISALIGNED;
         return result;
-      result.fault = 1'b1;
-      result.cause = CAUSE_LOAD_ACCESS;
+      end
+      result = translate(va, is_store);
+      if (result.fault) return result;
+      if (pma_class(
+              result.pa
+          ) != PMA_MEMORY || !pmp.allows(
+              result.pa, bytes, kind != KIND_SC, is_store, effective_priv()
+          ) || in_error_range(
+              result.pa
+          )) begin
+        result.fault = 1'b1;
+        result.cause = is_store ? CAUSE_STORE_ACCESS : CAUSE_LOAD_ACCESS;
+      end
       return result;
+    endfunction
+
+    // Physical address of byte i of a checked access
+    function logic [PA_WIDTH-1:0] byte_pa(access_result_t result, int i);
+      if (result.split && i >= result.first_bytes)
+        return result.second_pa + PA_WIDTH'(i - result.first_bytes);
+      return result.pa + PA_WIDTH'(i);
     endfunction
 
     function access_result_t load(prog_op_t op);
@@ -377,7 +467,7 @@ package flg_tb_pkg;
       if (result.fault) return result;
       bytes = size_bytes(op.size);
       raw   = '0;
-      for (int i = 0; i < bytes; i++) raw[8*i+:8] = read_byte(result.pa + PA_WIDTH'(i));
+      for (int i = 0; i < bytes; i++) raw[8*i+:8] = read_byte(byte_pa(result, i));
       if (!op.is_unsigned && bytes < 8 && raw[8*bytes-1]) raw |= ~((64'd1 << (8 * bytes)) - 1);
       result.value = raw;
       return result;
@@ -385,12 +475,15 @@ package flg_tb_pkg;
 
     function access_result_t store(prog_op_t op);
       access_result_t result;
+      logic [PA_WIDTH-1:0] pa;
       result = check(op.va, op.size, 1'b1);
-      if (result.fault || (result.pa >= ERROR_BASE && result.pa < ERROR_LIMIT)) return result;
-      for (int i = 0; i < size_bytes(op.size); i++)
-      write_byte(result.pa + PA_WIDTH'(i), op.data[8*i+:8]);
-      if (tables.in_table_region(result.pa)) begin
-        tables.ptes[{result.pa[55:3], 3'd0}] = read_dword({result.pa[55:3], 3'd0});
+      if (result.fault) return result;
+      for (int i = 0; i < size_bytes(op.size); i++) begin
+        pa = byte_pa(result, i);
+        if (in_error_range(pa)) continue;
+        write_byte(pa, op.data[8*i+:8]);
+        if (tables.in_table_region(pa))
+          tables.ptes[{pa[55:3], 3'd0}] = read_dword({pa[55:3], 3'd0});
       end
       return result;
     endfunction
@@ -425,11 +518,16 @@ package flg_tb_pkg;
       ctx.mxr = knobs.mxr != 0;
       ctx.mprv = 1'b0;
       ctx.mpp = PRIV_M;
+      read_singlehart_knobs();
       tables = new(knobs.mode == 2 ? 4 : 3);
     endfunction
 
     function bit translating();
-      return ctx.priv != PRIV_M && ctx.mode != SATP_MODE_BARE;
+      return effective_priv() != PRIV_M && ctx.mode != SATP_MODE_BARE;
+    endfunction
+
+    function logic [PRIV_WIDTH-1:0] effective_priv();
+      return (ctx.priv == PRIV_M && ctx.mprv) ? ctx.mpp : ctx.priv;
     endfunction
 
     // Build the address space and the workload
@@ -451,9 +549,13 @@ package flg_tb_pkg;
         "resident": build_resident();
         "streaming": build_streaming();
         "slow_producer": build_slow_producer();
-        default: build_random(knobs.ops);
+        default: begin
+          if (singlehart_scenario()) build_singlehart();
+          else build_random(knobs.ops);
+        end
       endcase
       build_readback();
+      finish_singlehart();
     endfunction
 
     function void add_region_lines(logic [VA_WIDTH-1:0] va, logic [PA_WIDTH-1:0] pa, int count,
@@ -491,7 +593,7 @@ package flg_tb_pkg;
       end
 
       // Map data pages, superpages and the table window
-      flags = FLAGS_RW | (ctx.priv == PRIV_U ? 8'h10 : 8'h00);
+      flags = FLAGS_RW | (effective_priv() == PRIV_U ? 8'h10 : 8'h00);
       for (int i = 0; i < DATA_PAGES; i++) begin
         tables.map(DATA_VA + VA_WIDTH'(i * 4096), data_page[i], 0, flags);
         for (int line = 0; line < 64; line++) begin
@@ -717,8 +819,8 @@ package flg_tb_pkg;
       odd_va = DATA_VA + 64'h10_3000;
       pa = data_page[3];
       if (translating()) begin
-        tables.map(even_va, pa, 0, FLAGS_RW | (ctx.priv == PRIV_U ? 8'h10 : 8'h00));
-        tables.map(odd_va, pa, 0, FLAGS_RW | (ctx.priv == PRIV_U ? 8'h10 : 8'h00));
+        tables.map(even_va, pa, 0, FLAGS_RW | (effective_priv() == PRIV_U ? 8'h10 : 8'h00));
+        tables.map(odd_va, pa, 0, FLAGS_RW | (effective_priv() == PRIV_U ? 8'h10 : 8'h00));
       end
       for (int i = 0; i < knobs.ops; i++) begin
         line = urange(0, 5);
@@ -760,7 +862,7 @@ package flg_tb_pkg;
       pa_second = DATA_BASE + 56'h20_0000;
       if (translating())
         tables.map({second[63:12], 12'd0}, pa_second, 0,
-                   FLAGS_RW | (ctx.priv == PRIV_U ? 8'h10 : 8'h00));
+                   FLAGS_RW | (effective_priv() == PRIV_U ? 8'h10 : 8'h00));
       else second = VA_WIDTH'(pa_second) + 64'h140;
       touched_lines.push_back(pa_second + 56'h140);
       if (!translating()) first = VA_WIDTH'(data_page[0]) + 64'h140;
@@ -886,7 +988,7 @@ package flg_tb_pkg;
         op = blank_op(KIND_STORE);
         set_address(op, TABLE_VA + VA_WIDTH'(pte_pa - TABLE_BASE));
         op.data = tables.make_pte(PPN_WIDTH'(new_pa >> 12),
-                                  FLAGS_RW | (ctx.priv == PRIV_U ? 8'h10 : 8'h00));
+                                  FLAGS_RW | (effective_priv() == PRIV_U ? 8'h10 : 8'h00));
         op.pte_store = 1'b1;
         op.operand_delay = 0;
         op.data_delay = 0;
@@ -1237,15 +1339,19 @@ package flg_tb_pkg;
         op.data_delay = 20;
         op.timed = 1'b1;
         op.barrier = round == 0;
+        op.pc = CODE_BASE + 64'h200;
         ops.push_back(op);
         op = blank_op(KIND_LOAD);
         set_address(op, target);
         op.operand_delay = 0;
         op.timed = 1'b1;
+        op.pc = CODE_BASE + 64'h204;
         ops.push_back(op);
       end
       stored_words.push_back(target);
     endfunction
+
+    `include "flg_tb_workload_sh.svh"
 
     // Read back every stored doubleword at the end
     function void build_readback();
@@ -1285,6 +1391,7 @@ package flg_tb_pkg;
       workload.build();
       tables = workload.tables;
       reference = new(tables, workload.ctx);
+      workload.configure_reference(reference);
       for (logic [PA_WIDTH-1:0] pa = TABLE_BASE; pa < tables.next_table; pa += 64) begin
         workload.touched_lines.push_back(pa);
       end

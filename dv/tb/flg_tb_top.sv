@@ -36,8 +36,8 @@ module flg_tb_top
   logic   [DISPATCH_WIDTH-1:0]                      dispatch_fence_tso;
   logic   [DISPATCH_WIDTH-1:0][           XLEN-1:0] dispatch_pc;
 
-  // The core model gives no instruction addresses yet
-  assign dispatch_pc = '0;
+  // Instruction addresses come from the core model
+  assign dispatch_pc = core.dispatch_pc_drive;
 
   logic [        LqIndexWidth:0]                       lq_tail;
   logic [      LqCountWidth-1:0]                       lq_free_count;
@@ -679,9 +679,8 @@ module flg_tb_top
             peak_mshr_busy);
       end
       "slow_producer": begin
-        $display(
-            "TARGET replays per load, slow store data: %s (no target, dependence predictor not built)",
-            per_load(window_replays, window_loads));
+        $display("TARGET replays per load, slow store data: %s (no target)", per_load(
+                 window_replays, window_loads));
         $display("TARGET data-way reads per load, slow store data: %s (target at most 1.15)",
                  per_load(window_reads, window_loads));
       end
@@ -689,10 +688,13 @@ module flg_tb_top
     endcase
   endfunction
 
+  `include "flg_tb_top_sh.svh"
+
   function automatic void finish_run(string reason);
     longint clean_evictions;
     core.summarize();
     print_figures();
+    print_singlehart_figures();
     $display(
         "events: %0d load passes, %0d completions, %0d replays, %0d bank conflicts, %0d way mispredicts",
         loads_issued, loads_completed, replays, bank_conflicts, mispredicts);
@@ -774,8 +776,8 @@ module flg_tb_top
       l2.agent_base = env.workload.agent_base;
       l2.agent_lines = env.workload.agent_lines;
     end
-    l2.error_base  = ERROR_BASE;
-    l2.error_limit = ERROR_LIMIT;
+    l2.error_base  = env.reference.error_base;
+    l2.error_limit = env.reference.error_limit;
     load_l2_memory();
 
     reset_cycles(6);

@@ -1,0 +1,186 @@
+// Memory attribute and protection reference
+
+package flg_tb_mem_pkg;
+  import flg_pkg::*;
+
+  localparam int PmpAddrWidth = PA_WIDTH - 2;
+
+  // Pages of the single-hart scenarios
+  localparam logic [PA_WIDTH-1:0] IO_PAGE = 56'h0000_1000_4000;
+  localparam logic [PA_WIDTH-1:0] IO_ERROR_PAGE = 56'h0000_1000_8000;
+  localparam logic [PA_WIDTH-1:0] NC_PAGE = 56'h0000_2000_4000;
+  localparam logic [PA_WIDTH-1:0] HOLE_PAGE = 56'h0000_3800_0000;
+  localparam logic [PA_WIDTH-1:0] SPLIT_PAGES = 56'h0000_8050_0000;
+  localparam logic [PA_WIDTH-1:0] PMP_PAGES = 56'h0000_8060_0000;
+  localparam logic [VA_WIDTH-1:0] SPLIT_VA = 64'h0000_0015_0000_0000;
+  localparam logic [VA_WIDTH-1:0] UNCACHED_VA = 64'h0000_0016_0000_0000;
+  localparam logic [VA_WIDTH-1:0] CODE_BASE = 64'h0000_0000_0001_0000;
+
+  // Tags that scenarios put on operations for the core's checks
+  localparam int CHECK_SPLIT_HIT = 1;
+  localparam int CHECK_PAIR = 2;
+  localparam int CHECK_ORDERING = 3;
+
+  // One CSR access of a setup or of a CSR instruction in the program
+  typedef struct {
+    int group;
+    logic [CSR_ADDR_WIDTH-1:0] addr;
+    bit write;
+    logic [XLEN-1:0] data;
+  } csr_access_t;
+
+  // A committed store to non-cacheable memory or I/O, waiting for its device write
+  typedef struct {
+    logic [PA_WIDTH-1:0] pa;
+    int bytes;
+    logic [XLEN-1:0] data;
+    bit error;
+    int prog_index;
+  } uncached_store_t;
+  localparam logic [XLEN-1:0] PmpAddrMask = (64'd1 << PmpAddrWidth) - 1;
+
+  // Class of a physical address in the default map of the top
+  function automatic pma_class_e pma_class(logic [PA_WIDTH-1:0] pa);
+    for (int i = 0; i < PMA_REGIONS; i++) begin
+      if (pa >= PMA_BASE_DEFAULT[i] && pa < PMA_LIMIT_DEFAULT[i])
+        return pma_class_e'(PMA_CLASS_DEFAULT[i]);
+    end
+    return PMA_NONE;
+  endfunction
+
+  function automatic bit pma_uncached(logic [PA_WIDTH-1:0] pa);
+    return pma_class(pa) inside {PMA_IO, PMA_NONCACHEABLE};
+  endfunction
+
+  // PMP registers and check, after the privileged specification at a 4-byte grain
+  class flg_pmp_model;
+    logic [7:0] cfg[PMP_ENTRIES];
+    logic [PmpAddrWidth-1:0] addr[PMP_ENTRIES];
+
+    function new();
+      reset();
+    endfunction
+
+    function void reset();
+      foreach (cfg[i]) cfg[i] = '0;
+      foreach (addr[i]) addr[i] = '0;
+    endfunction
+
+    function flg_pmp_model copy();
+      flg_pmp_model other;
+      other = new();
+      other.cfg = cfg;
+      other.addr = addr;
+      return other;
+    endfunction
+
+    function bit locked(int i);
+      return cfg[i][PMP_CFG_L];
+    endfunction
+
+    function logic [1:0] mode(int i);
+      return cfg[i][PMP_CFG_A_LSB+:2];
+    endfunction
+
+    // Tell whether the block implements a CSR address of the PMP
+    static function bit is_pmp_csr(logic [CSR_ADDR_WIDTH-1:0] csr);
+      return csr == CSR_PMPCFG0 || csr == CSR_PMPCFG2 ||
+          (csr >= CSR_PMPADDR0 && csr < CSR_PMPADDR0 + PMP_ENTRIES);
+    endfunction
+
+    function logic [XLEN-1:0] read(logic [CSR_ADDR_WIDTH-1:0] csr);
+      logic [XLEN-1:0] value;
+      int first;
+      value = '0;
+      if (csr == CSR_PMPCFG0 || csr == CSR_PMPCFG2) begin
+        first = csr == CSR_PMPCFG0 ? 0 : 8;
+        for (int i = 0; i < 8; i++) value[8*i+:8] = cfg[first+i];
+      end else if (is_pmp_csr(csr)) begin
+        value = XLEN'(addr[int'(csr-CSR_PMPADDR0)]);
+      end
+      return value;
+    endfunction
+
+    // Store a configuration byte with its WARL rules: R=0 with W=1 keeps W clear,
+    // and the reserved bits 6:5 read as zero
+    function logic [7:0] legal_cfg(logic [7:0] value);
+      value[6:5] = 2'b00;
+      if (!value[PMP_CFG_R]) value[PMP_CFG_W] = 1'b0;
+      return value;
+    endfunction
+
+    function void write(logic [CSR_ADDR_WIDTH-1:0] csr, logic [XLEN-1:0] value);
+      int first;
+      int i;
+      if (csr == CSR_PMPCFG0 || csr == CSR_PMPCFG2) begin
+        first = csr == CSR_PMPCFG0 ? 0 : 8;
+        for (int b = 0; b < 8; b++) if (!locked(first + b)) cfg[first+b] = legal_cfg(value[8*b+:8]);
+      end else if (is_pmp_csr(csr)) begin
+        i = int'(csr - CSR_PMPADDR0);
+        if (locked(i)) return;
+        if (i + 1 < PMP_ENTRIES && locked(i + 1) && mode(i + 1) == PMP_A_TOR) return;
+        addr[i] = value[PmpAddrWidth-1:0];
+      end
+    endfunction
+
+    // Byte range [low, high) of entry i; empty when high <= low
+    function void range(int i, output logic [63:0] low, output logic [63:0] high);
+      logic [63:0] word;
+      int ones;
+      low  = 0;
+      high = 0;
+      word = 64'(addr[i]);
+      case (mode(
+          i
+      ))
+        PMP_A_TOR: begin
+          low  = i == 0 ? 64'd0 : 64'(addr[i-1]) << 2;
+          high = word << 2;
+        end
+        PMP_A_NA4: begin
+          low  = word << 2;
+          high = low + 4;
+        end
+        PMP_A_NAPOT: begin
+          ones = 0;
+          while (ones < PmpAddrWidth && word[ones]) ones++;
+          if (ones >= PmpAddrWidth) begin
+            low  = 0;
+            high = 64'd1 << (PmpAddrWidth + 2);
+          end else begin
+            low  = (word & ~((64'd1 << (ones + 1)) - 1)) << 2;
+            high = low + (64'd1 << (ones + 3));
+          end
+        end
+        default: ;
+      endcase
+    endfunction
+
+    // Check bytes [pa, pa+bytes) at the effective privilege
+    function bit allows(logic [PA_WIDTH-1:0] pa, int bytes, bit need_read, bit need_write,
+                        logic [PRIV_WIDTH-1:0] effective, bit skip_unlocked = 1'b0);
+      logic [63:0] low;
+      logic [63:0] high;
+      logic [63:0] first;
+      logic [63:0] last;
+      first = 64'(pa);
+      last  = first + 64'(bytes) - 1;
+      for (int i = 0; i < PMP_ENTRIES; i++) begin
+        if (mode(i) == PMP_A_OFF) continue;
+
+        // Read "applies only when locked" as skipping unlocked entries in M mode, to find
+        // the accesses on which that reading and the privileged specification differ
+        if (skip_unlocked && effective == PRIV_M && !locked(i)) continue;
+        range(i, low, high);
+        if (high <= low || last < low || first >= high) continue;
+        if (first < low || last >= high) return 1'b0;
+        if (effective == PRIV_M && !locked(i)) return 1'b1;
+        if (need_read && !cfg[i][PMP_CFG_R]) return 1'b0;
+        if (need_write && !cfg[i][PMP_CFG_W]) return 1'b0;
+        return 1'b1;
+      end
+      return effective == PRIV_M;
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,223 @@
+// Single-hart monitors: device accesses, quiet lines, predictor events and snoop filters
+
+  import flg_tb_mem_pkg::*;
+
+  int device_reads;
+  int device_writes;
+  int device_reads_of[int];
+  int expected_store_errors;
+  int quiet_requests;
+  int io_busy_rob_id;
+  longint mdp_waits;
+  longint mdp_waits_phase[3];
+  longint mdp_waits_after_clear;
+  longint split_events;
+  longint uncached_events;
+  longint snoops_seen;
+  longint snoops_to_loads;
+  longint window_mdp_waits;
+
+  function automatic logic [PA_WIDTH-1:0] line_of(logic [PA_WIDTH-1:0] pa);
+    return {pa[PA_WIDTH-1:LINE_OFFSET_WIDTH], {LINE_OFFSET_WIDTH{1'b0}}};
+  endfunction
+
+  function automatic logic [BEAT_BYTES-1:0] lane_mask(logic [PA_WIDTH-1:0] pa, int bytes);
+    return BEAT_BYTES'(((1 << bytes) - 1) << pa[4:0]);
+  endfunction
+
+  // An uncached read must belong to the oldest operation, a load of that address that
+  // has never read the device before
+  function automatic void check_device_read();
+    access_result_t expected;
+    int prog_index;
+    device_reads++;
+    if (core.rob.size() == 0 || core.rob[0].op.csr_group != 0 ||
+        core.rob[0].op.kind != KIND_LOAD || !core.rob[0].issued) begin
+      env.error($sformatf("uncached read of %h while the oldest operation is not an issued load",
+                          creq_addr));
+      return;
+    end
+    prog_index = core.rob[0].prog_index;
+    expected = env.reference.check(core.rob[0].op.va, core.rob[0].op.size, 1'b0);
+    if ((expected.fault && !env.reference.in_error_range(expected.pa)) ||
+        !pma_uncached(expected.pa) || creq_addr != expected.pa ||
+        creq_mask != lane_mask(expected.pa, size_bytes(core.rob[0].op.size))) begin
+      env.error($sformatf("uncached read of %h mask %h while the oldest is %s at pa %h",
+                          creq_addr, creq_mask, core.describe(0), expected.pa));
+    end
+    if (core.uncached_stores.size() > 0)
+      env.error($sformatf("uncached read of %h ahead of %0d older uncached stores", creq_addr,
+                          core.uncached_stores.size()));
+    if (device_reads_of.exists(prog_index)) begin
+      env.error($sformatf("second device read for %s", core.describe(0)));
+      device_reads_of[prog_index]++;
+    end else device_reads_of[prog_index] = 1;
+    io_busy_rob_id = int'(core.rob[0].rob_id);
+  endfunction
+
+  // An uncached write must be the next committed uncached store, in program order
+  function automatic void check_device_write();
+    uncached_store_t store;
+    logic [BEAT_BYTES-1:0] mask;
+    device_writes++;
+    if (core.uncached_stores.size() == 0) begin
+      env.error($sformatf("uncached write of %h with no committed uncached store waiting",
+                          creq_addr));
+      return;
+    end
+    store = core.uncached_stores.pop_front();
+    mask  = lane_mask(store.pa, store.bytes);
+    if (creq_addr != store.pa || creq_mask != mask)
+      env.error($sformatf("uncached write of %h mask %h, expected %h mask %h (program op %0d)",
+                          creq_addr, creq_mask, store.pa, mask, store.prog_index));
+    for (int b = 0; b < store.bytes; b++) begin
+      if (creq_data[8*(int'(store.pa[4:0])+b)+:8] != store.data[8*b+:8]) begin
+        env.error($sformatf("uncached write of %h carries %h, expected %h in its lanes", creq_addr,
+                            creq_data, store.data));
+        break;
+      end
+    end
+    expected_store_errors += store.error;
+  endfunction
+
+  // Does an issued, uncommitted load read this line
+  function automatic bit load_in_flight(logic [PA_WIDTH-1:0] line);
+    access_result_t expected;
+    foreach (core.rob[i]) begin
+      if (core.rob[i].op.csr_group != 0 || core.rob[i].op.kind != KIND_LOAD || !core.rob[i].issued)
+        continue;
+      expected = env.reference.check(core.rob[i].op.va, core.rob[i].op.size, 1'b0);
+      if (expected.fault) continue;
+      if (line_of(expected.pa) == line) return 1'b1;
+      if (expected.split && line_of(expected.second_pa) == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk) begin
+    int slot;
+    if (rst) io_busy_rob_id = -1;
+    else if (env != null) begin
+      mdp_waits += longint'(evt_mdp_wait);
+      if (env.knobs.test == "mdp_clear") begin
+        mdp_waits_phase[core.ctrl_program_writes.size()] += longint'(evt_mdp_wait);
+        if (core.clear_window && cycle > 0) mdp_waits_after_clear += longint'(evt_mdp_wait);
+      end
+      if (core.window_open) window_mdp_waits += longint'(evt_mdp_wait);
+      split_events += longint'(evt_split);
+      uncached_events += longint'(evt_uncached);
+
+      // Device accesses and lines that must see no request
+      if (creq_valid && creq_ready) begin
+        if (creq_opcode == REQ_UNCACHED_READ) check_device_read();
+        if (creq_opcode == REQ_UNCACHED_WRITE) check_device_write();
+        if (creq_opcode inside {REQ_GET_S, REQ_GET_M}) begin
+          foreach (env.workload.quiet_lines[i]) begin
+            if (line_of(env.workload.quiet_lines[i]) == creq_addr) begin
+              quiet_requests++;
+              env.error($sformatf("Get for line %h, which only faulting accesses name",
+                                  creq_addr));
+            end
+          end
+        end
+      end
+
+      // An I/O load keeps nonspec_busy high from its request to its writeback
+      if (io_busy_rob_id >= 0) begin
+        slot = core.find_rob(ROB_ID_WIDTH'(io_busy_rob_id));
+        if (slot < 0 || core.rob[slot].done) io_busy_rob_id = -1;
+        else if (!nonspec_busy && !(creq_valid && creq_ready))
+          env.error($sformatf("nonspec_busy low while %s waits for the device", core.describe(slot
+                    )));
+      end
+
+      if (snp_valid && snp_ready && env.workload.filter_agent != 0) begin
+        snoops_seen++;
+        snoops_to_loads += load_in_flight(line_of(snp_addr));
+      end
+    end
+  end
+
+  function automatic string per_thousand(longint count, longint loads);
+    return loads > 0 ? $sformatf("%0.1f", 1000.0 * real'(count) / real'(loads)) : "not measured";
+  endfunction
+
+  function automatic void print_singlehart_figures();
+    string test;
+    string predictor;
+    longint end_cycle;
+    longint phase_start;
+    longint phase_end;
+    int periods;
+    int requests;
+    test = env.knobs.test;
+    $display("events: %0d split accesses, %0d uncached requests, %0d loads tied by the predictor",
+             split_events, uncached_events, mdp_waits);
+    if (device_reads + device_writes > 0 || core.uncached_stores.size() > 0)
+      $display("device: %0d reads, %0d writes, %0d uncached stores never sent, %0d store errors of %0d expected",
+               device_reads, device_writes, core.uncached_stores.size(), store_errors,
+               expected_store_errors);
+    if (core.uncached_stores.size() > 0)
+      env.error($sformatf("%0d committed uncached stores never reached the device",
+                          core.uncached_stores.size()));
+    if (test == "io_mix") begin
+      if (device_reads == 0 || device_writes == 0)
+        env.error("no uncached read or write reached the device, so the scenario was not exercised");
+      if (store_errors != longint'(expected_store_errors))
+        env.error($sformatf("%0d store errors signalled, %0d uncached stores met an error",
+                            store_errors, expected_store_errors));
+      if (env.workload.io_errors != 0 && expected_store_errors == 0)
+        env.error("no uncached store met an error, so the scenario was not exercised");
+    end
+
+    // Dependence predictor figures behind a slow store producer
+    if (test inside {"slow_producer", "mdp_producer"}) begin
+      predictor = core.ctrl_value[CTRL_MDP_ENABLE_BIT] ? "on" : "off";
+      $display("TARGET replays per load behind a slow store producer, predictor %s: %s (no target)",
+               predictor, per_load(window_replays, window_loads));
+      $display(
+          "TARGET ordering flushes per 1,000 loads behind a slow store producer, predictor %s: %s (no target)",
+          predictor, per_thousand(core.window_ordering_requests, core.window_loads_committed));
+      $display("mdp: %0d loads tied to a store in the timed part", window_mdp_waits);
+    end
+
+    // Predictor clears: by a write to lsuctrl, then every 1,024 cycles
+    if (test == "mdp_clear") begin
+      end_cycle = core.cycle;
+      $display("mdp: loads tied per phase %0d, %0d, %0d; %0d tied after a write before retraining",
+               mdp_waits_phase[0], mdp_waits_phase[1], mdp_waits_phase[2], mdp_waits_after_clear);
+      if (core.ctrl_program_writes.size() != 2)
+        env.error("the lsuctrl writes of the program did not both run");
+      else begin
+        phase_start = core.ctrl_program_writes[0];
+        phase_end = core.ctrl_program_writes[1];
+        requests = core.count_between(core.ordering_cycles, 0, phase_start);
+        $display("mdp: phase 1 %0d ordering flushes, %0d in its second half", requests,
+                 core.count_between(core.ordering_cycles, phase_start / 2, phase_start));
+        if (mdp_waits_phase[0] == 0) env.error("no load waited for the predictor after training");
+        if (core.count_between(core.ordering_cycles, phase_start / 2, phase_start) > 1)
+          env.error("ordering flushes went on after the predictor was trained");
+        requests = core.count_between(core.ordering_cycles, phase_start, phase_end);
+        $display("mdp: phase 2 %0d ordering flushes after the write", requests);
+        if (requests == 0)
+          env.error("no ordering flush after the lsuctrl write, so the predictor was not cleared");
+        if (mdp_waits_after_clear != 0)
+          env.error("loads waited for the predictor between the lsuctrl write and retraining");
+        requests = core.count_between(core.ordering_cycles, phase_end, end_cycle);
+        periods = int'((end_cycle - phase_end) / 1024);
+        $display("mdp: phase 3 %0d ordering flushes over %0d clear periods", requests, periods);
+        if (periods < 3) env.error("the periodic phase was shorter than three clear periods");
+        else if (requests < periods - 1)
+          env.error("fewer retraining flushes than periodic clears");
+      end
+    end
+
+    if (env.workload.filter_agent != 0) begin
+      $display(
+          "TARGET full LQ searches per snoop, agent over held and dropped lines: %s (target at most 0.25)",
+          per_load(full_searches, snoops));
+      $display("snoops: %0d accepted, %0d to a line that an issued load in flight reads",
+               snoops_seen, snoops_to_loads);
+      if (snoops_seen < 100) env.error("fewer than 100 snoops, so the scenario was not exercised");
+    end
+  endfunction

@@ -1,0 +1,704 @@
+// Single-hart scenarios: split, PMA, uncached, PMP, dependence predictor and filters
+
+    csr_access_t csr_setup[$];
+    csr_access_t csr_program[$];
+    int csr_groups;
+    logic [PA_WIDTH-1:0] quiet_lines[$];
+    logic [PA_WIDTH-1:0] error_base_override = '0;
+    logic [PA_WIDTH-1:0] error_limit_override = '0;
+    int split_pct;
+    int io_pct;
+    int nc_pct;
+    int io_errors;
+    int mprv;
+    int mpp;
+    int mdp_off;
+    int pmp_shadow;
+    int mdp_rounds;
+    int filter_agent;
+    int expect_pair_rounds;
+    int expect_ordering_rounds;
+
+    function void read_singlehart_knobs();
+      split_pct = 60;
+      io_pct = 30;
+      nc_pct = 15;
+      mpp = 1;
+      mdp_rounds = 40;
+      void'($value$plusargs("split_pct=%d", split_pct));
+      void'($value$plusargs("io_pct=%d", io_pct));
+      void'($value$plusargs("nc_pct=%d", nc_pct));
+      void'($value$plusargs("io_errors=%d", io_errors));
+      void'($value$plusargs("mprv=%d", mprv));
+      void'($value$plusargs("mpp=%d", mpp));
+      void'($value$plusargs("mdp_off=%d", mdp_off));
+      void'($value$plusargs("pmp_shadow=%d", pmp_shadow));
+      void'($value$plusargs("filter_agent=%d", filter_agent));
+      ctx.mprv = mprv != 0;
+      ctx.mpp  = PRIV_WIDTH'(mpp);
+    endfunction
+
+    function bit singlehart_scenario();
+      return knobs.test inside {"split_random", "split_page_fault", "split_banks", "io_mix",
+                                "pma_map", "pmp_modes", "pmp_rewrite", "pmp_warl",
+                                "mdp_producer", "mdp_clear", "filter_snoops"};
+    endfunction
+
+    function void build_singlehart();
+      case (knobs.test)
+        "split_random": build_split_random();
+        "split_page_fault": build_split_page_fault();
+        "split_banks": build_split_banks();
+        "io_mix": build_io_mix();
+        "pma_map": build_pma_map();
+        "pmp_modes": build_pmp_modes();
+        "pmp_rewrite": build_pmp_rewrite();
+        "pmp_warl": build_pmp_warl();
+        "mdp_producer", "mdp_clear": build_mdp();
+        "filter_snoops": build_filter_snoops();
+        default: ;
+      endcase
+    endfunction
+
+    // Hand the reference model the error range of the scenario
+    function void configure_reference(flg_ref_model reference);
+      if (error_limit_override == 0) return;
+      reference.error_base  = error_base_override;
+      reference.error_limit = error_limit_override;
+    endfunction
+
+    // Give each static operation its own PC unless a loop gave it one, and load every
+    // line that the second part of a split access reaches
+    function void finish_singlehart();
+      flg_ref_model probe;
+      access_result_t part;
+      logic [VA_WIDTH-1:0] second;
+      if (mdp_off != 0 && knobs.test != "mdp_clear")
+        add_csr(csr_setup, CSR_LSU_CTRL, 1'b1, lsuctrl_value(CTRL_MDP_CLEAR_RESET, 1'b0));
+      probe = new(tables, ctx);
+      foreach (ops[i]) begin
+        if (ops[i].pc == 0) ops[i].pc = CODE_BASE + VA_WIDTH'(4 * i);
+        if (ops[i].csr_group != 0 || !(ops[i].kind inside {KIND_LOAD, KIND_STORE})) continue;
+        if (int'(ops[i].va[2:0]) + size_bytes(ops[i].size) <= 8) continue;
+        second = {ops[i].va[63:3], 3'd0} + 64'd8;
+        part = probe.translate(second, ops[i].kind == KIND_STORE);
+        if (!part.fault) touched_lines.push_back({part.pa[PA_WIDTH-1:6], 6'd0});
+      end
+    endfunction
+
+    function void add_csr(ref csr_access_t list[$], input logic [CSR_ADDR_WIDTH-1:0] addr,
+                          input bit write, input logic [XLEN-1:0] data, input int group = 0);
+      csr_access_t access;
+      access.group = group;
+      access.addr = addr;
+      access.write = write;
+      access.data = data;
+      list.push_back(access);
+    endfunction
+
+    // Start a CSR instruction in the program, whose accesses follow with add_csr
+    function int add_csr_op();
+      prog_op_t op;
+      op = blank_op(KIND_FENCE);
+      csr_groups++;
+      op.csr_group = csr_groups;
+      ops.push_back(op);
+      return csr_groups;
+    endfunction
+
+    function logic [XLEN-1:0] napot(logic [PA_WIDTH-1:0] base, int bytes);
+      return XLEN'(base >> 2) | XLEN'((bytes >> 3) - 1);
+    endfunction
+
+    function void open_pmp(ref csr_access_t list[$]);
+      add_csr(list, CSR_PMPADDR0 + 12'd15, 1'b1, 64'hFFFF_FFFF_FFFF_FFFF);
+      add_csr(list, CSR_PMPCFG2, 1'b1, 64'h1F00_0000_0000_0000);
+    endfunction
+
+    function prog_op_t access_op(bit is_store, mem_size_e size, logic [VA_WIDTH-1:0] va);
+      prog_op_t op;
+      op = blank_op(is_store ? KIND_STORE : KIND_LOAD);
+      op.size = size;
+      op.is_unsigned = !is_store && size != SIZE_DOUBLE && chance(50);
+      op.data = {$urandom, $urandom};
+      set_address(op, va);
+      return op;
+    endfunction
+
+    function void push_access(bit is_store, mem_size_e size, logic [VA_WIDTH-1:0] va);
+      ops.push_back(access_op(is_store, size, va));
+      if (is_store) begin
+        stored_words.push_back({va[63:3], 3'd0});
+        if (int'(va[2:0]) + size_bytes(size) > 8) stored_words.push_back({va[63:3], 3'd0} + 64'd8);
+      end
+    endfunction
+
+    function mem_size_e wide_size();
+      return mem_size_e'(urange(1, 3));
+    endfunction
+
+    // Offset in a line of an access that crosses a doubleword, or one that does not
+    function int line_offset(int bytes, bit crossing);
+      if (crossing && bytes > 1) return 8 * urange(0, 7) + urange(9 - bytes, 7);
+      return 8 * urange(0, 7) + urange(0, 8 - bytes);
+    endfunction
+
+    // Random accesses of every size and offset, many of them crossing words, lines and pages
+    function void build_split_random();
+      logic [VA_WIDTH-1:0] page_ends[$];
+      logic [VA_WIDTH-1:0] line;
+      mem_size_e size;
+      int page;
+
+      // Sweep every size and offset across a word, a line and a page
+      for (int page_end = 0; page_end < 3; page_end++) begin
+        page = page_end == 2 ? DATA_PAGES - 1 : urange(0, DATA_PAGES - 2);
+        line = translating() ? DATA_VA + VA_WIDTH'(page * 4096) : VA_WIDTH'(data_page[page]);
+        line += VA_WIDTH'(page_end == 0 ? 64 * urange(0, 62) : 63 * 64);
+        page_ends.push_back(line);
+        for (int s = 1; s < 4; s++) begin
+          for (int offset = 8 - size_bytes(mem_size_e'(s)) + 1; offset < 8; offset++) begin
+            for (int store = 0; store < 2; store++)
+            push_access(store == 1, mem_size_e'(s), line + VA_WIDTH'(page_end == 0 ? 8 * urange(
+                        0, 6) + offset : 56 + offset));
+          end
+        end
+      end
+
+      for (int i = 0; i < knobs.ops; i++) begin
+        size = chance(10) ? SIZE_BYTE : wide_size();
+        line = chance(25) ? page_ends[urange(0, page_ends.size()-1)] :
+            good_lines[urange(0, good_lines.size()-1)];
+        push_access(chance(knobs.store_pct), size, line + VA_WIDTH'(line_offset(
+                    size_bytes(size), chance(split_pct))));
+      end
+    endfunction
+
+    // Pages in pairs, the second or first of each pair faulting in its own way
+    function void build_split_page_fault();
+      logic [PTE_FLAGS_WIDTH-1:0] flags;
+      logic [VA_WIDTH-1:0] boundary;
+      logic [PA_WIDTH-1:0] pa;
+      bit quiet;
+      bit stores_only;
+      bit loads_only;
+      if (!translating()) $fatal(1, "%s needs translation", knobs.test);
+      flags = FLAGS_RW | (effective_priv() == PRIV_U ? 8'h10 : 8'h00);
+
+      // Pair 0: second page unmapped. Pair 1: second page with A clear. Pair 2: second page
+      // denied by the PMP. Pair 3: second page in I/O. Pair 4: second page read-only, stores.
+      // Pair 5: first page unmapped. Pair 6: both mapped to separate frames. Pair 7: second
+      // page read-only, loads.
+      for (int pair = 0; pair < 8; pair++) begin
+        pa = SPLIT_PAGES + PA_WIDTH'(2 * pair * 4096);
+        if (pair != 5) tables.map(SPLIT_VA + VA_WIDTH'(2 * pair * 4096), pa, 0, flags);
+        case (pair)
+          1: tables.map(SPLIT_VA + VA_WIDTH'(3 * 4096), pa + 56'h1000, 0, flags & ~8'h40);
+          2: tables.map(SPLIT_VA + VA_WIDTH'(5 * 4096), pa + 56'h1000, 0, flags);
+          3: tables.map(SPLIT_VA + VA_WIDTH'(7 * 4096), IO_PAGE, 0, flags);
+          4: tables.map(SPLIT_VA + VA_WIDTH'(9 * 4096), pa + 56'h1000, 0, flags & ~8'h04);
+          5: tables.map(SPLIT_VA + VA_WIDTH'(11 * 4096), pa + 56'h1000, 0, flags);
+          6: tables.map(SPLIT_VA + VA_WIDTH'(13 * 4096), SPLIT_PAGES + 56'h2_0000, 0, flags);
+          7: tables.map(SPLIT_VA + VA_WIDTH'(15 * 4096), pa + 56'h1000, 0, flags & ~8'h04);
+          default: ;
+        endcase
+      end
+      touched_lines.push_back(SPLIT_PAGES + 56'hCFC0);
+      touched_lines.push_back(SPLIT_PAGES + 56'h2_0000);
+      touched_lines.push_back(SPLIT_PAGES + 56'hEFC0);
+      touched_lines.push_back(SPLIT_PAGES + 56'hF000);
+
+      // Deny the PMP frame of pair 2 with entry 0, and open the rest with entry 15
+      add_csr(csr_setup, CSR_PMPADDR0, 1'b1, napot(SPLIT_PAGES + 56'h5000, 4096));
+      add_csr(csr_setup, CSR_PMPCFG0, 1'b1, 64'h18);
+      open_pmp(csr_setup);
+
+      // The first-part lines of faulting pairs, and the frames behind their second parts,
+      // may see no request
+      for (int pair = 0; pair < 5; pair++)
+      quiet_lines.push_back(SPLIT_PAGES + PA_WIDTH'(2 * pair * 4096 + 4032));
+      quiet_lines.push_back(SPLIT_PAGES + 56'h3000);
+      quiet_lines.push_back(SPLIT_PAGES + 56'h5000);
+      quiet_lines.push_back(IO_PAGE);
+      quiet_lines.push_back(SPLIT_PAGES + 56'h9000);
+
+      for (int round = 0; round < knobs.rounds; round++) begin
+        for (int pair = 0; pair < 8; pair++) begin
+          boundary = SPLIT_VA + VA_WIDTH'((2 * pair + 1) * 4096);
+          stores_only = pair == 4;
+          loads_only = pair == 7;
+          for (int s = 1; s < 4; s++) begin
+            for (int store = 0; store < 2; store++) begin
+              if ((store == 1 && loads_only) || (store == 0 && stores_only)) continue;
+              push_access(store == 1, mem_size_e'(s),
+                          boundary - VA_WIDTH'(urange(1, size_bytes(mem_size_e'(s)) - 1)));
+            end
+          end
+        end
+        ops.push_back(random_load());
+      end
+    endfunction
+
+    // Split loads that hit, meet a bank conflict on one part, or forward from two stores,
+    // and split stores checked against younger loads
+    function void build_split_banks();
+      logic [VA_WIDTH-1:0] first;
+      logic [VA_WIDTH-1:0] other;
+      prog_op_t op;
+      int word;
+      if (good_lines.size() < 4) $fatal(1, "%s needs four lines", knobs.test);
+      for (int i = 0; i < 4; i++) ops.push_back(isolated_load(good_lines[i], -1, 0));
+
+      for (int round = 0; round < knobs.rounds; round++) begin
+        first = good_lines[round%2];
+        other = good_lines[2+round%2];
+        word  = urange(0, 6);
+
+        // A lone split load over two banks of a resident line
+        op = isolated_load(first + VA_WIDTH'(8 * word + urange(1, 7)), round % 2, 0);
+        op.check_kind = CHECK_SPLIT_HIT;
+        ops.push_back(op);
+
+        // A split load on one pipe and a load of the same bank in another set on the other
+        // pipe, in the cycle of the first part or of the second
+        op = isolated_load(first + VA_WIDTH'(8 * word + urange(1, 7)), round % 3 == 2 ? 1 : 0, 0);
+        op.operand_delay = 3;
+        ops.push_back(op);
+        op = blank_op(KIND_LOAD);
+        case (round % 3)
+          0: begin
+            set_address(op, other + VA_WIDTH'(8 * word));
+            op.pipe = 1;
+            op.issue_gap = 0;
+          end
+          1: begin
+            set_address(op, other + VA_WIDTH'(8 * word + 8));
+            op.pipe = 1;
+            op.issue_gap = 1;
+          end
+          default: begin
+            set_address(op, other + VA_WIDTH'(8 * word + 8));
+            op.pipe = 0;
+            op.issue_gap = 1;
+          end
+        endcase
+        op.check_kind = CHECK_PAIR;
+        ops.push_back(op);
+        expect_pair_rounds++;
+
+        // Two stores, one to each word, then a split load over both
+        for (int part = 0; part < 2; part++) begin
+          op = blank_op(KIND_STORE);
+          set_address(op, first + VA_WIDTH'(8 * (word + part)));
+          op.data = {$urandom, $urandom};
+          op.operand_delay = 0;
+          op.data_delay = 0;
+          op.barrier = part == 0;
+          stored_words.push_back(op.va);
+          ops.push_back(op);
+        end
+        op = blank_op(KIND_LOAD);
+        op.size = wide_size();
+        set_address(op, first + VA_WIDTH'(8 * word + 8 - urange(1, size_bytes(op.size) - 1)));
+        op.operand_delay = 6;
+        op.check_kind = CHECK_SPLIT_HIT;
+        ops.push_back(op);
+
+        // A slow split store and a younger load of one of its parts
+        op = blank_op(KIND_STORE);
+        op.size = wide_size();
+        set_address(op, first + VA_WIDTH'(8 * word + 8 - urange(1, size_bytes(op.size) - 1)));
+        op.data = {$urandom, $urandom};
+        op.operand_delay = 25;
+        op.data_delay = 0;
+        op.barrier = 1'b1;
+        stored_words.push_back({op.va[63:3], 3'd0});
+        stored_words.push_back({op.va[63:3], 3'd0} + 64'd8);
+        ops.push_back(op);
+        op = blank_op(KIND_LOAD);
+        set_address(op, first + VA_WIDTH'(8 * (word + round % 2)));
+        op.operand_delay = 0;
+        op.check_kind = CHECK_ORDERING;
+        ops.push_back(op);
+        expect_ordering_rounds++;
+
+        // A slow store and a younger split load whose second part overlaps it
+        op = blank_op(KIND_STORE);
+        set_address(op, other + VA_WIDTH'(8 * word + 8));
+        op.data = {$urandom, $urandom};
+        op.operand_delay = 25;
+        op.data_delay = 0;
+        op.barrier = 1'b1;
+        stored_words.push_back(op.va);
+        ops.push_back(op);
+        op = blank_op(KIND_LOAD);
+        op.size = wide_size();
+        set_address(op, other + VA_WIDTH'(8 * word + 8 - urange(1, size_bytes(op.size) - 1)));
+        op.operand_delay = 0;
+        op.check_kind = CHECK_ORDERING;
+        ops.push_back(op);
+        expect_ordering_rounds++;
+      end
+    endfunction
+
+    // Uncached lines of a scenario, mapped when translating
+    function logic [VA_WIDTH-1:0] uncached_line(logic [PA_WIDTH-1:0] page, int line);
+      logic [VA_WIDTH-1:0] va;
+      touched_lines.push_back(page + PA_WIDTH'(64 * line));
+      if (!translating()) return VA_WIDTH'(page) + VA_WIDTH'(64 * line);
+      va = UNCACHED_VA + VA_WIDTH'(page - IO_PAGE);
+      tables.map(va, page, 0, FLAGS_RW | (effective_priv() == PRIV_U ? 8'h10 : 8'h00));
+      return va + VA_WIDTH'(64 * line);
+    endfunction
+
+    // I/O and non-cacheable loads and stores among cacheable traffic and fences
+    function void build_io_mix();
+      logic [VA_WIDTH-1:0] io_lines[$];
+      logic [VA_WIDTH-1:0] nc_lines[$];
+      logic [VA_WIDTH-1:0] line;
+      mem_size_e size;
+      int roll;
+      bit crossing;
+      for (int i = 0; i < 4; i++) begin
+        io_lines.push_back(uncached_line(IO_PAGE, i));
+        nc_lines.push_back(uncached_line(NC_PAGE, i));
+      end
+      if (io_errors != 0) begin
+        for (int i = 0; i < 2; i++) io_lines.push_back(uncached_line(IO_ERROR_PAGE, i));
+        error_base_override  = IO_ERROR_PAGE;
+        error_limit_override = IO_ERROR_PAGE + 56'h1000;
+      end
+
+      for (int i = 0; i < knobs.ops; i++) begin
+        roll = urange(0, 99);
+        if (roll < knobs.fence_pct) begin
+          ops.push_back(random_fence());
+          continue;
+        end
+        roll = urange(0, 99);
+        size = mem_size_e'(urange(0, 3));
+        if (roll < io_pct) line = io_lines[urange(0, io_lines.size()-1)];
+        else if (roll < io_pct + nc_pct) line = nc_lines[urange(0, nc_lines.size()-1)];
+        else line = good_lines[urange(0, good_lines.size()-1)];
+
+        // A few accesses cross a word, which faults outside cacheable memory
+        crossing = chance(roll < io_pct + nc_pct ? 3 : 5);
+        push_access(chance(knobs.store_pct), size, line + VA_WIDTH'(line_offset(
+                    size_bytes(size), crossing)));
+      end
+    endfunction
+
+    // Holes in the map and splits across region boundaries, among ordinary loads
+    function void build_pma_map();
+      logic [VA_WIDTH-1:0] faulting[$];
+      logic [VA_WIDTH-1:0] good[$];
+      logic [VA_WIDTH-1:0] va;
+      if (translating()) begin
+        tables.map(UNCACHED_VA + 64'h10_0000, HOLE_PAGE, 0, FLAGS_RW | (
+                   effective_priv() == PRIV_U ? 8'h10 : 8'h00));
+        faulting.push_back(UNCACHED_VA + 64'h10_0040);
+        quiet_lines.push_back(HOLE_PAGE + 56'h40);
+      end else begin
+        faulting.push_back(64'h0000_0000_3000_0000);
+        faulting.push_back(64'h0000_0000_3FFF_FFC0);
+        faulting.push_back(64'h0001_0000_0000_0000);
+        faulting.push_back(64'h00FF_FFFF_FFFF_FFC0);
+        foreach (faulting[i]) quiet_lines.push_back(PA_WIDTH'(faulting[i]));
+        good.push_back(64'h0000_0000_0FFF_FF80);
+        good.push_back(64'h0000_FFFF_FFFF_FF80);
+        good.push_back(64'h0000_0000_4000_0000);
+        foreach (good[i]) touched_lines.push_back(PA_WIDTH'(good[i]));
+        quiet_lines.push_back(56'h0000_0000_0FFF_FFC0);
+        quiet_lines.push_back(56'h0000_0000_1FFF_FFC0);
+        quiet_lines.push_back(56'h0000_0000_2FFF_FFC0);
+        quiet_lines.push_back(56'h0000_FFFF_FFFF_FFC0);
+      end
+
+      for (int i = 0; i < knobs.ops; i++) begin
+        case (urange(0, 4))
+          0: begin
+            va = faulting[urange(0, faulting.size()-1)] + VA_WIDTH'(line_offset(8, 1'b0));
+            push_access(chance(40), SIZE_DOUBLE, va);
+          end
+          1: begin
+            if (translating()) va = good_lines[urange(0, good_lines.size()-1)] + 64'h3C;
+            else begin
+              case (urange(0, 3))
+                0: va = 64'h0000_0000_1000_0000;
+                1: va = 64'h0000_0000_2000_0000;
+                2: va = 64'h0000_0000_3000_0000;
+                default: va = 64'h0001_0000_0000_0000;
+              endcase
+              va -= VA_WIDTH'(urange(1, 7));
+            end
+            push_access(chance(40), SIZE_DOUBLE, va);
+          end
+          2: begin
+            if (good.size() == 0) ops.push_back(random_load());
+            else
+              push_access(chance(40), wide_size(), good[urange(0, good.size()-1)] + VA_WIDTH'(
+                          line_offset(8, 1'b0)));
+          end
+          default: ops.push_back(chance(30) ? random_store() : random_load());
+        endcase
+      end
+    endfunction
+
+    // PMP entries of every mode over a small window, locked and unlocked
+    function void pmp_layout(ref csr_access_t list[$]);
+      logic [PA_WIDTH-1:0] base;
+      logic [XLEN-1:0] cfg0;
+      logic [XLEN-1:0] cfg2;
+      base = PMP_PAGES;
+      add_csr(list, CSR_PMPADDR0 + 12'd0, 1'b1, XLEN'((base + 56'h010) >> 2));
+      add_csr(list, CSR_PMPADDR0 + 12'd1, 1'b1, napot(base + 56'h040, 64));
+      add_csr(list, CSR_PMPADDR0 + 12'd2, 1'b1, XLEN'((base + 56'h100) >> 2));
+      add_csr(list, CSR_PMPADDR0 + 12'd3, 1'b1, XLEN'((base + 56'h180) >> 2));
+      add_csr(list, CSR_PMPADDR0 + 12'd4, 1'b1, napot(base + 56'h200, 32));
+      add_csr(list, CSR_PMPADDR0 + 12'd5, 1'b1, napot(base + 56'h200, 512));
+      add_csr(list, CSR_PMPADDR0 + 12'd6, 1'b1, XLEN'((base + 56'h480) >> 2));
+      add_csr(list, CSR_PMPADDR0 + 12'd7, 1'b1, napot(base + 56'h800, 256));
+      add_csr(list, CSR_PMPADDR0 + 12'd8, 1'b1, XLEN'((base + 56'hA00) >> 2));
+      add_csr(list, CSR_PMPADDR0 + 12'd9, 1'b1, napot(base + 56'hC00, 128));
+      add_csr(list, CSR_PMPADDR0 + 12'd10, 1'b1, napot(base + 56'hC00, 512));
+      add_csr(list, CSR_PMPADDR0 + 12'd11, 1'b1, XLEN'((base + 56'hE00) >> 2));
+      add_csr(list, CSR_PMPADDR0 + 12'd12, 1'b1, XLEN'((base + 56'hF00) >> 2));
+      add_csr(list, CSR_PMPADDR0 + 12'd14, 1'b1, napot(base + 56'h1000, 4096));
+      add_csr(list, CSR_PMPADDR0 + 12'd15, 1'b1, 64'hFFFF_FFFF_FFFF_FFFF);
+
+      // Entries 0 to 7: NA4 R, NAPOT RW, OFF, TOR R, NAPOT none, NAPOT RW, TOR RW, locked NAPOT R
+      cfg0 = {8'h99, 8'h0B, 8'h1B, 8'h18, 8'h09, 8'h00, 8'h1B, 8'h11};
+
+      // Entries 8 to 15: locked TOR RW, NAPOT none, locked NAPOT none, locked NA4 RW, TOR R,
+      // OFF, NAPOT written W only, NAPOT RWX
+      cfg2 = {8'h1F, 8'h1A, 8'h00, 8'h09, 8'h93, 8'h98, 8'h18, 8'h8B};
+      add_csr(list, CSR_PMPCFG0, 1'b1, cfg0);
+      add_csr(list, CSR_PMPCFG2, 1'b1, cfg2);
+    endfunction
+
+    // Addresses near the edges of the PMP window
+    function logic [VA_WIDTH-1:0] pmp_address(int bytes);
+      int edges[$] = '{'h010, 'h014, 'h040, 'h080, 'h100, 'h180, 'h200, 'h220, 'h2FC, 'h400,
+                       'h480, 'h800, 'h87C, 'h900, 'hA00, 'hC00, 'hC80, 'hE00, 'hE04, 'hF00,
+                       'h1000, 'h2000};
+      int offset;
+      if (chance(20)) offset = urange(0, 'h2000 - bytes);
+      else offset = edges[urange(0, edges.size()-1)] + urange(-8, 7);
+      if (offset < 0) offset = 0;
+      return VA_WIDTH'(PMP_PAGES) + VA_WIDTH'(offset);
+    endfunction
+
+    // Keep an access when its outcome does not depend on how M mode treats unlocked
+    // entries, or only such accesses when the scenario asks for them
+    function bit pmp_wanted(flg_ref_model probe, prog_op_t op);
+      access_result_t privileged;
+      access_result_t skipping;
+      probe.pmp_skip_unlocked = 1'b0;
+      privileged = probe.check(op.va, op.size, op.kind == KIND_STORE);
+      probe.pmp_skip_unlocked = 1'b1;
+      skipping = probe.check(op.va, op.size, op.kind == KIND_STORE);
+      probe.pmp_skip_unlocked = 1'b0;
+      if (pmp_shadow != 0) return privileged.fault != skipping.fault || chance(10);
+      return privileged.fault == skipping.fault;
+    endfunction
+
+    function flg_ref_model pmp_probe(csr_access_t list[$]);
+      flg_ref_model probe;
+      probe = new(tables, ctx);
+      foreach (list[i]) if (list[i].write) probe.pmp.write(list[i].addr, list[i].data);
+      return probe;
+    endfunction
+
+    function void add_pmp_accesses(flg_ref_model probe, int count);
+      prog_op_t op;
+      int tries;
+      for (int i = 0; i < count; i++) begin
+        tries = 0;
+        do begin
+          op = access_op(chance(40), mem_size_e'(urange(0, 3)), 64'd0);
+          set_address(op, pmp_address(size_bytes(op.size)));
+          tries++;
+        end while (!pmp_wanted(probe, op) && tries < 50);
+        if (tries >= 50) continue;
+        ops.push_back(op);
+        if (op.kind == KIND_STORE) begin
+          stored_words.push_back({op.va[63:3], 3'd0});
+          if (int'(op.va[2:0]) + size_bytes(op.size) > 8)
+            stored_words.push_back({op.va[63:3], 3'd0} + 64'd8);
+        end
+      end
+    endfunction
+
+    function void add_pmp_lines();
+      for (int line = 0; line < 'h2000 / 64 + 1; line++)
+      touched_lines.push_back(PMP_PAGES + PA_WIDTH'(64 * line));
+    endfunction
+
+    function void build_pmp_modes();
+      if (translating()) $fatal(1, "%s runs with translation off", knobs.test);
+      add_pmp_lines();
+      pmp_layout(csr_setup);
+      add_pmp_accesses(pmp_probe(csr_setup), knobs.ops);
+    endfunction
+
+    // Rewrite PMP entries between groups of accesses, including writes that a lock ignores
+    function void build_pmp_rewrite();
+      csr_access_t state[$];
+      int group;
+      if (translating()) $fatal(1, "%s runs with translation off", knobs.test);
+      add_pmp_lines();
+      pmp_layout(csr_setup);
+      state = csr_setup;
+      for (int round = 0; round < knobs.rounds; round++) begin
+        add_pmp_accesses(pmp_probe(state), 30);
+        group = add_csr_op();
+        case (round % 4)
+          0: begin
+            add_csr(csr_program, CSR_PMPCFG0, 1'b1, {8'h99, 8'h0B, 8'h19, 8'h18, 8'h0B, 8'h00,
+                                                     8'h19, 8'h13}, group);
+            add_csr(csr_program, CSR_PMPADDR0 + 12'd3, 1'b1, XLEN'((PMP_PAGES + 56'h1C0) >> 2),
+                    group);
+          end
+          1: begin
+            add_csr(csr_program, CSR_PMPADDR0 + 12'd7, 1'b1, XLEN'((PMP_PAGES + 56'h40) >> 2),
+                    group);
+            add_csr(csr_program, CSR_PMPADDR0 + 12'd10, 1'b1, 64'd0, group);
+            add_csr(csr_program, CSR_PMPCFG2, 1'b1, 64'h1F1B_0000_0000_0000, group);
+            add_csr(csr_program, CSR_PMPADDR0 + 12'd7, 1'b0, 64'd0, group);
+          end
+          2: begin
+            add_csr(csr_program, CSR_PMPADDR0 + 12'd1, 1'b1, napot(PMP_PAGES + 56'h000, 256),
+                    group);
+            add_csr(csr_program, CSR_PMPADDR0 + 12'd4, 1'b1, napot(PMP_PAGES + 56'h200, 8),
+                    group);
+            add_csr(csr_program, CSR_PMPCFG0, 1'b0, 64'd0, group);
+          end
+          default: begin
+            add_csr(csr_program, CSR_PMPCFG0, 1'b1, {8'h99, 8'h0B, 8'h1B, 8'h18, 8'h09, 8'h00,
+                                                     8'h1B, 8'h11}, group);
+            add_csr(csr_program, CSR_PMPADDR0 + 12'd1, 1'b1, napot(PMP_PAGES + 56'h040, 64),
+                    group);
+            add_csr(csr_program, CSR_PMPADDR0 + 12'd3, 1'b1, XLEN'((PMP_PAGES + 56'h180) >> 2),
+                    group);
+            add_csr(csr_program, CSR_PMPADDR0 + 12'd4, 1'b1, napot(PMP_PAGES + 56'h200, 32),
+                    group);
+          end
+        endcase
+        foreach (csr_program[i]) if (csr_program[i].group == group) state.push_back(csr_program[i]);
+      end
+      add_pmp_accesses(pmp_probe(state), 30);
+    endfunction
+
+    // WARL and lock rules of the PMP registers, read back through the CSR port
+    function void build_pmp_warl();
+      logic [XLEN-1:0] patterns[$] = '{64'hFFFF_FFFF_FFFF_FFFF, 64'h5A5A_5A5A_5A5A_5A5A,
+                                       64'hA5A5_A5A5_A5A5_A5A5, 64'h0123_4567_89AB_CDEF};
+      if (translating()) $fatal(1, "%s runs with translation off", knobs.test);
+      add_pmp_lines();
+
+      // Every pmpaddr and both pmpcfg registers take each pattern and read back
+      foreach (patterns[p]) begin
+        for (int i = 0; i < PMP_ENTRIES; i++) begin
+          add_csr(csr_setup, CSR_PMPADDR0 + CSR_ADDR_WIDTH'(i), 1'b1, patterns[p] ^ XLEN'(i));
+          add_csr(csr_setup, CSR_PMPADDR0 + CSR_ADDR_WIDTH'(i), 1'b0, 64'd0);
+        end
+        add_csr(csr_setup, CSR_PMPCFG0, 1'b1, patterns[p] & 64'h7F7F_7F7F_7F7F_7F7F);
+        add_csr(csr_setup, CSR_PMPCFG0, 1'b0, 64'd0);
+        add_csr(csr_setup, CSR_PMPCFG2, 1'b1, patterns[p] & 64'h7F7F_7F7F_7F7F_7F7F);
+        add_csr(csr_setup, CSR_PMPCFG2, 1'b0, 64'd0);
+      end
+
+      // R=0 with W=1 in every entry, and the registers RV64 lacks
+      add_csr(csr_setup, CSR_PMPCFG0, 1'b1, 64'h0E0E_0A0A_1A1A_0202);
+      add_csr(csr_setup, CSR_PMPCFG0, 1'b0, 64'd0);
+      add_csr(csr_setup, CSR_PMPCFG2, 1'b1, 64'h0606_1E1E_0202_0A0A);
+      add_csr(csr_setup, CSR_PMPCFG2, 1'b0, 64'd0);
+      add_csr(csr_setup, CSR_PMPCFG0 + 12'd1, 1'b0, 64'd0);
+      add_csr(csr_setup, CSR_PMPCFG0 + 12'd3, 1'b0, 64'd0);
+
+      // Lock entries 3 (TOR) and 9 (NAPOT), then try to change them and entry 2
+      add_csr(csr_setup, CSR_PMPCFG0, 1'b1, 64'h0000_0000_8B00_0000);
+      add_csr(csr_setup, CSR_PMPCFG2, 1'b1, 64'h0000_0000_0000_9900);
+      for (int i = 0; i < PMP_ENTRIES; i++) begin
+        add_csr(csr_setup, CSR_PMPADDR0 + CSR_ADDR_WIDTH'(i), 1'b1, 64'h1234_5678 + XLEN'(i));
+        add_csr(csr_setup, CSR_PMPADDR0 + CSR_ADDR_WIDTH'(i), 1'b0, 64'd0);
+      end
+      add_csr(csr_setup, CSR_PMPCFG0, 1'b1, 64'h1F1F_1F1F_001F_1F1F);
+      add_csr(csr_setup, CSR_PMPCFG0, 1'b0, 64'd0);
+      add_csr(csr_setup, CSR_PMPCFG2, 1'b1, 64'h1F1F_1F1F_1F1F_001F);
+      add_csr(csr_setup, CSR_PMPCFG2, 1'b0, 64'd0);
+
+      // Give the window a final layout in the free entries and run accesses against it
+      add_csr(csr_setup, CSR_PMPADDR0 + 12'd0, 1'b1, napot(PMP_PAGES, 1024));
+      add_csr(csr_setup, CSR_PMPADDR0 + 12'd15, 1'b1, 64'hFFFF_FFFF_FFFF_FFFF);
+      add_csr(csr_setup, CSR_PMPCFG0, 1'b1, 64'h0000_0000_0000_0019);
+      add_csr(csr_setup, CSR_PMPCFG2, 1'b1, 64'h1F00_0000_0000_0000);
+      add_pmp_accesses(pmp_probe(csr_setup), knobs.ops);
+    endfunction
+
+    // A store whose address and data come late and a load of its bytes, in a loop with
+    // independent loads, so that the load runs ahead of the store unless the predictor holds it
+    function void build_mdp();
+      logic [VA_WIDTH-1:0] target;
+      prog_op_t op;
+      int group;
+      int rounds;
+      target = good_lines[0] + 64'h30;
+      warm_lines(good_lines.size() < 4 ? good_lines.size() : 4);
+      if (knobs.test == "mdp_clear") begin
+        add_csr(csr_setup, CSR_LSU_CTRL, 1'b1, lsuctrl_value(0, mdp_off == 0));
+        rounds = 3 * mdp_rounds + 150;
+      end else rounds = knobs.rounds;
+      for (int round = 0; round < rounds; round++) begin
+        // Phases of the clear test: trained, cleared by a write, cleared every 1,024 cycles
+        if (knobs.test == "mdp_clear" && (round == mdp_rounds || round == 2 * mdp_rounds)) begin
+          group = add_csr_op();
+          add_csr(csr_program, CSR_LSU_CTRL, 1'b1, lsuctrl_value(round == mdp_rounds ? 0 : 1,
+                                                                 1'b1), group);
+        end
+        op = blank_op(KIND_STORE);
+        set_address(op, target);
+        op.data = {$urandom, $urandom};
+        op.operand_delay = 18;
+        op.data_delay = 20;
+        op.pc = CODE_BASE + 64'h100;
+        op.timed = 1'b1;
+
+        // Run the clear test one round at a time, so that its phases span many cycles
+        op.barrier = round == 0 || knobs.test == "mdp_clear";
+        ops.push_back(op);
+        op = blank_op(KIND_LOAD);
+        set_address(op, target);
+        op.operand_delay = 0;
+        op.pc = CODE_BASE + 64'h104;
+        op.timed = 1'b1;
+        ops.push_back(op);
+        for (int i = 0; i < 2; i++) begin
+          op = blank_op(KIND_LOAD);
+          set_address(op, good_lines[1+i%(good_lines.size()-1)] + VA_WIDTH'(8 * urange(0, 7)));
+          op.operand_delay = 0;
+          op.pc = CODE_BASE + 64'h108 + VA_WIDTH'(4 * i);
+          op.timed = 1'b1;
+          ops.push_back(op);
+        end
+      end
+      stored_words.push_back(target);
+    endfunction
+
+    function logic [XLEN-1:0] lsuctrl_value(int clear_interval, bit mdp_enable);
+      logic [XLEN-1:0] value;
+      value = XLEN'(CTRL_LOCKOUT_RESET) << CTRL_LOCKOUT_LSB;
+      value |= XLEN'(clear_interval) << CTRL_MDP_CLEAR_LSB;
+      value |= XLEN'(knobs.waypred_off == 0) << CTRL_WAYPRED_ENABLE_BIT;
+      value |= XLEN'(mdp_enable) << CTRL_MDP_ENABLE_BIT;
+      return value;
+    endfunction
+
+    // Loads and stores over lines that crowd a few sets, with another agent taking lines
+    // that the hart holds and lines that it dropped
+    function void build_filter_snoops();
+      build_random(knobs.ops);
+      agent_base  = DATA_BASE;
+      agent_lines = DATA_PAGES * 64;
+      filter_agent = 1;
+    endfunction
