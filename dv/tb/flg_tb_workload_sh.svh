@@ -67,6 +67,20 @@
       reference.error_limit = error_limit_override;
     endfunction
 
+    // Read back no word of a quiet line, because only faulting accesses may name it
+    function void drop_quiet_words();
+      flg_ref_model probe;
+      access_result_t part;
+      bit quiet;
+      probe = new(tables, ctx);
+      for (int i = stored_words.size() - 1; i >= 0; i--) begin
+        part  = probe.translate(stored_words[i], 1'b0);
+        quiet = part.fault;
+        foreach (quiet_lines[q]) quiet |= {part.pa[PA_WIDTH-1:6], 6'd0} == quiet_lines[q];
+        if (quiet) stored_words.delete(i);
+      end
+    endfunction
+
     // Give each static operation its own PC unless a loop gave it one, and load every
     // line that the second part of a split access reaches
     function void finish_singlehart();
@@ -237,6 +251,7 @@
         end
         ops.push_back(random_load());
       end
+      drop_quiet_words();
     endfunction
 
     // Split loads that hit, meet a bank conflict on one part, or forward from two stores,
@@ -442,6 +457,7 @@
           default: ops.push_back(chance(30) ? random_store() : random_load());
         endcase
       end
+      drop_quiet_words();
     endfunction
 
     // PMP entries of every mode over a small window, locked and unlocked
