@@ -98,6 +98,7 @@
     int slot;
     if (rst) io_busy_rob_id = -1;
     else if (env != null) begin
+      env.cycle = cycle;
       mdp_waits += longint'(evt_mdp_wait);
       if (env.knobs.test == "mdp_clear") begin
         mdp_waits_phase[core.ctrl_program_writes.size()] += longint'(evt_mdp_wait);
