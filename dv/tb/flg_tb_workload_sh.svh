@@ -397,7 +397,7 @@
         else line = good_lines[urange(0, good_lines.size()-1)];
 
         // A few accesses cross a word, which faults outside cacheable memory
-        crossing = chance(roll < io_pct + nc_pct ? 3 : 5);
+        crossing = chance((roll < io_pct + nc_pct ? 3 : 5) * split_pct / 60);
         push_access(chance(knobs.store_pct), size, line + VA_WIDTH'(line_offset(
                     size_bytes(size), crossing)));
       end
