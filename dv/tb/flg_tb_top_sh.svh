@@ -132,6 +132,13 @@
                     )));
       end
 
+      // Take the workload's lines, held or dropped, from the hart at the agent rate
+      if (env.workload.filter_agent != 0 && env.workload.filter_lines.size() > 0 &&
+          int'($urandom_range(999)) < env.knobs.agent_rate)
+        l2.agent_request(env.workload.filter_lines[$urandom_range(
+                         env.workload.filter_lines.size() - 1)][PA_WIDTH-1:LINE_OFFSET_WIDTH],
+                         chance(50));
+
       if (snp_valid && snp_ready && env.workload.filter_agent != 0) begin
         snoops_seen++;
         snoops_to_loads += load_in_flight(line_of(snp_addr));
@@ -217,8 +224,10 @@
       $display(
           "TARGET full LQ searches per snoop, agent over held and dropped lines: %s (target at most 0.25)",
           per_load(full_searches, snoops));
-      $display("snoops: %0d accepted, %0d to a line that an issued load in flight reads",
-               snoops_seen, snoops_to_loads);
+      $display("snoops: %0d accepted, %0d (%s) to a line that an issued load in flight reads",
+               snoops_seen, snoops_to_loads, per_load(snoops_to_loads, snoops_seen));
+      if (full_searches > snoops)
+        $display("snoops: %0d full LQ searches counted for %0d snoops", full_searches, snoops);
       if (snoops_seen < 100) env.error("fewer than 100 snoops, so the scenario was not exercised");
     end
   endfunction

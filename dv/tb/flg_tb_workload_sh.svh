@@ -4,6 +4,7 @@
     csr_access_t csr_program[$];
     int csr_groups;
     logic [PA_WIDTH-1:0] quiet_lines[$];
+    logic [PA_WIDTH-1:0] filter_lines[$];
     logic [PA_WIDTH-1:0] error_base_override = '0;
     logic [PA_WIDTH-1:0] error_limit_override = '0;
     int split_pct;
@@ -713,8 +714,15 @@
     // Loads and stores over lines that crowd a few sets, with another agent taking lines
     // that the hart holds and lines that it dropped
     function void build_filter_snoops();
+      logic [VA_WIDTH-1:0] va;
+      if (!translating()) $fatal(1, "%s needs translation", knobs.test);
       build_random(knobs.ops);
       agent_base  = DATA_BASE;
       agent_lines = DATA_PAGES * 64;
       filter_agent = 1;
+      foreach (good_lines[i]) begin
+        va = good_lines[i];
+        if (va < DATA_VA || va >= DATA_VA + VA_WIDTH'(DATA_PAGES * 4096)) continue;
+        filter_lines.push_back(data_page[int'((va-DATA_VA)>>12)] + PA_WIDTH'(va[11:6] * 64));
+      end
     endfunction
