@@ -57,6 +57,91 @@ Top-level tests
        on the streaming workload (target at least 14), and replays per load
        behind a slow store. A figure never decides a test result.
 
+Split, memory attribute, PMP and predictor tests
+------------------------------------------------
+
+The reference model splits an access that crosses a doubleword into the two
+parts of the interface specification and checks each part against the
+translation, the default PMA map and a model of the 16 PMP entries, which
+follows the RISC-V privileged specification. The core model writes the PMP
+registers and ``lsuctrl`` through the CSR port after every reset (an entry that
+opens all of memory when the test runs below M) and, for CSR instructions placed
+in a workload, when the instruction is the oldest. It then flushes every younger
+operation. Each access of the workload carries a fixed PC, and a loop repeats
+its PCs. A monitor on the request channel checks every uncached read and write
+against the ROB and the committed stores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Tests
+     - What they cover
+     - Pass criterion
+   * - ``split_random_*``
+     - Loads and stores of every size and offset across words, lines and pages
+       (the last data page crosses into an unmapped page), Sv39, Sv48 and bare,
+       in U mode on the minimum build with flushes.
+     - Every value, cause and tval matches the model. A split pipe is not ready
+       in the cycle after the issue, a split load writes back once and not
+       before t+5, a split store does not complete before t+4.
+   * - ``split_page_fault*``, ``pmp_mprv_sv39_split``
+     - Loads and stores that straddle a page boundary whose second page is
+       unmapped, has A clear, is denied by the PMP, is I/O or is read-only, or
+       whose first page is unmapped, in S and U mode and in M mode with MPRV.
+     - Cause and tval of the faulting part, and no Get for the lines that only
+       faulting accesses name.
+   * - ``split_banks*``
+     - Lone split hits, a split load meeting a load of the same bank in another
+       set on the other pipe in the cycle of either part, a split load over two
+       stores, and a slow split store or store with a younger load of either
+       part.
+     - Values match, at least one split hit writes back in t+5, and at least
+       half of the pairs and of the younger loads meet their case.
+   * - ``io_mix_*``, ``io_errors``
+     - I/O and non-cacheable loads and stores among cacheable traffic, fences
+       (FENCE.TSO among them) and flushes, with error responses in
+       ``io_errors``.
+     - An uncached read comes only for the oldest load, once, with its address
+       and mask. Uncached writes come in commit order, one per store, with
+       their data. ``nonspec_busy`` is high while an I/O load waits.
+       ``evt_store_error`` counts the stores that met an error.
+   * - ``pma_map_*``
+     - Accesses to holes of the map and above it, and splits across every
+       region boundary.
+     - Access faults as the model predicts, and no Get for a hole.
+   * - ``pmp_modes_*``, ``pmp_mprv_*``, ``pmp_m_shadow``, ``pmp_reset``
+     - OFF, TOR (entry 0 and after a NAPOT entry), NA4 and NAPOT entries,
+       locked and unlocked, partial matches and edges of every range, in U, S
+       and M, and in M with MPRV. ``pmp_m_shadow`` keeps only accesses where an
+       unlocked entry matches ahead of a locked one in M mode.
+     - Every cause, tval and value matches the model.
+   * - ``pmp_rewrite*``, ``pmp_warl``
+     - PMP registers rewritten by CSR instructions between groups of accesses,
+       including writes that a lock ignores, and the WARL and lock rules read
+       back through the CSR port.
+     - Every CSR answer and access matches the model, and some younger access
+       is in flight at a rewrite.
+   * - ``figure_mdp_*``, ``figure_slow_producer*``
+     - A store whose address and data come late and a load of its bytes in a
+       loop, with the predictor on and off (``lsuctrl.MDP_EN``).
+     - Values match. Replays per load and ordering flushes per 1,000 loads are
+       printed.
+   * - ``mdp_clear``
+     - The same loop run one round at a time, trained, then cleared by an
+       ``lsuctrl`` write, then cleared every 1,024 cycles.
+     - Loads wait after training and ordering flushes stop. No load waits
+       between the write and the next ordering flush. The periodic phase
+       retrains at least once per clear period less one.
+   * - ``figure_snoop_filter``
+     - Random loads and stores over 500 picks of lines at 16 offsets of 32
+       pages (about 256 lines in 32 sets, so clean lines are evicted), while
+       another agent reads or invalidates one of these lines, held or dropped,
+       about once every 10 cycles.
+     - Values match and at least 100 snoops arrive. Full LQ searches per
+       snoop are printed against the target of at most 0.25, with the share of
+       snoops to a line that a load in flight reads.
+
 Unit suites
 -----------
 
@@ -97,8 +182,5 @@ Planned tests for parts not built
        ordering model. A CoRR test puts a slow older load ahead of the two
        loads of one line, because the held grant acknowledgement otherwise
        hides the load queue's flush.
-   * - Misaligned and uncached accesses
-     - Splits across lines and pages with the second half faulting, and I/O in
-       order at commit.
    * - An invalidation between a load's data and its commit
      - A younger same-address load already done is replayed.
