@@ -763,6 +763,7 @@ module flg_tb_core
         sq_expect = advance(sq_expect, 1, SQ_ENTRIES, SqIndexWidth);
         sq_room--;
       end
+      dispatch_pc_drive[slot_count] = op.pc;
       dispatch_valid[slot_count] = 1'b1;
       dispatch_kind[slot_count] = op.kind;
       dispatch_rob_id[slot_count] = entry.rob_id;
@@ -772,7 +773,6 @@ module flg_tb_core
       dispatch_fence_pred[slot_count] = op.pred;
       dispatch_fence_succ[slot_count] = op.succ;
       dispatch_fence_tso[slot_count] = op.tso;
-      dispatch_pc_drive[slot_count] = op.pc;
       rob.push_back(entry);
       discarded_at.delete(entry.rob_id);
       if (trace)
