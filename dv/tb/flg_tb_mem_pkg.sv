@@ -183,4 +183,62 @@ package flg_tb_mem_pkg;
     endfunction
   endclass
 
+  // Check the PMP model on cases worked by hand from the privileged specification,
+  // returning the number of cases it gets wrong
+  function automatic int pmp_self_test();
+    flg_pmp_model pmp;
+    int wrong;
+    wrong = 0;
+    pmp   = new();
+
+    // No entry: M passes, S and U fail
+    wrong += !pmp.allows(56'h1000, 8, 1'b1, 1'b0, PRIV_M);
+    wrong += pmp.allows(56'h1000, 8, 1'b1, 1'b0, PRIV_S);
+    wrong += pmp.allows(56'h1000, 8, 1'b0, 1'b1, PRIV_U);
+
+    // WARL: W without R reads back clear, bits 6:5 read as zero, X is kept
+    pmp.write(CSR_PMPCFG0, 64'h0000_0000_0000_6702);
+    wrong += pmp.read(CSR_PMPCFG0) != 64'h0000_0000_0000_0700;
+    pmp.write(CSR_PMPADDR0 + 12'd2, 64'hFFFF_FFFF_FFFF_FFFF);
+    wrong += pmp.read(CSR_PMPADDR0 + 12'd2) != 64'h003F_FFFF_FFFF_FFFF;
+
+    // Entry 0 TOR up to 0x100 with R, entry 1 NAPOT of 64 bytes at 0x100 with R and W
+    pmp.write(CSR_PMPADDR0, 64'h40);
+    pmp.write(CSR_PMPADDR0 + 12'd1, (64'h100 >> 2) | 64'h7);
+    pmp.write(CSR_PMPCFG0, 64'h0000_0000_0000_1B09);
+    wrong += !pmp.allows(56'h0, 8, 1'b1, 1'b0, PRIV_U);
+    wrong += pmp.allows(56'hF8, 8, 1'b0, 1'b1, PRIV_S);
+    wrong += !pmp.allows(56'h13C, 4, 1'b0, 1'b1, PRIV_U);
+    wrong += pmp.allows(56'h13C, 8, 1'b1, 1'b0, PRIV_S);
+
+    // A partial match fails even in M mode on an unlocked entry
+    wrong += pmp.allows(56'hFC, 8, 1'b1, 1'b0, PRIV_M);
+    wrong += !pmp.allows(56'hF8, 8, 1'b0, 1'b1, PRIV_M);
+
+    // Locking entry 1 as TOR locks pmpaddr0 and pmpaddr1, and checks M
+    pmp.write(CSR_PMPADDR0 + 12'd1, 64'h60);
+    pmp.write(CSR_PMPCFG0, 64'h0000_0000_0000_8909);
+    pmp.write(CSR_PMPADDR0, 64'h10);
+    pmp.write(CSR_PMPADDR0 + 12'd1, 64'h70);
+    pmp.write(CSR_PMPCFG0, 64'h0000_0000_0000_0B0B);
+    wrong += pmp.read(CSR_PMPADDR0) != 64'h40 || pmp.read(CSR_PMPADDR0 + 12'd1) != 64'h60;
+    wrong += pmp.read(CSR_PMPCFG0) != 64'h0000_0000_0000_890B;
+    wrong += pmp.allows(56'h100, 8, 1'b0, 1'b1, PRIV_M);
+    wrong += !pmp.allows(56'h100, 8, 1'b1, 1'b0, PRIV_M);
+
+    // NA4 and an empty TOR range
+    pmp.write(CSR_PMPADDR0 + 12'd3, 64'h200 >> 2);
+    pmp.write(CSR_PMPADDR0 + 12'd4, 64'h100 >> 2);
+    pmp.write(CSR_PMPCFG0, 64'h0000_000B_1300_0000);
+    wrong += !pmp.allows(56'h200, 4, 1'b0, 1'b1, PRIV_S);
+    wrong += pmp.allows(56'h200, 8, 1'b1, 1'b0, PRIV_S);
+    wrong += pmp.allows(56'h180, 4, 1'b1, 1'b0, PRIV_S);
+
+    // Reset clears every lock
+    pmp.reset();
+    pmp.write(CSR_PMPADDR0, 64'h10);
+    wrong += pmp.read(CSR_PMPADDR0) != 64'h10;
+    return wrong;
+  endfunction
+
 endpackage

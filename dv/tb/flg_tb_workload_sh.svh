@@ -88,6 +88,7 @@
       flg_ref_model probe;
       access_result_t part;
       logic [VA_WIDTH-1:0] second;
+      if (pmp_self_test() != 0) $fatal(1, "the PMP reference model fails its own cases");
       if (mdp_off != 0 && knobs.test != "mdp_clear")
         add_csr(csr_setup, CSR_LSU_CTRL, 1'b1, lsuctrl_value(CTRL_MDP_CLEAR_RESET, 1'b0));
       probe = new(tables, ctx);
