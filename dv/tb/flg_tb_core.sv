@@ -125,6 +125,9 @@ module flg_tb_core
     logic [XLEN-1:0] data;
     bit mispredicted;
     bit paired;
+    bit address_done;
+    bit address_fault;
+    logic [CAUSE_WIDTH-1:0] address_cause;
   } rob_entry_t;
 
   typedef struct {
@@ -378,6 +381,24 @@ module flg_tb_core
       else if (rob[slot].done) error($sformatf("second writeback for %s", describe(slot)));
       if (wb_dest[p] != rob[slot].rob_id)
         error($sformatf("writeback dest %0d for %s", wb_dest[p], describe(slot)));
+      if (rob[slot].op.kind inside {KIND_LR, KIND_SC, KIND_AMO} && p != 0)
+        error($sformatf("result of %s on writeback port %0d", describe(slot), p));
+      if (rob[slot].op.kind inside {KIND_SC, KIND_AMO}) begin
+        if (!rob[slot].address_done)
+          error($sformatf("result of %s before its address completion", describe(slot)));
+        else if (wb_exception[p] != rob[slot].address_fault ||
+                 (wb_exception[p] && wb_cause[p] != rob[slot].address_cause))
+          error($sformatf(
+                "%s completed with exception %0d cause %0d, wrote back %0d cause %0d",
+                describe(
+                    slot
+                ),
+                rob[slot].address_fault,
+                rob[slot].address_cause,
+                wb_exception[p],
+                wb_cause[p]
+                ));
+      end
       if (int'(wb_lq_index[p]) != rob[slot].lq_pos % (1 << LqIndexWidth)) begin
         error($sformatf(
               "writeback LQ index %0d for %s at position %0d",
@@ -435,11 +456,21 @@ module flg_tb_core
         end
         if (trace)
           $display("[%0d] completion %s exception %0d", cycle, describe(slot), st_done_exception);
-        rob[slot].done = 1'b1;
-        rob[slot].done_cycle = cycle;
-        rob[slot].fault = st_done_exception;
-        rob[slot].cause = st_done_cause;
-        rob[slot].tval = st_done_tval;
+
+        // An SC or AMO completes its address pass here and brings its result on writeback port 0
+        if (rob[slot].op.kind inside {KIND_SC, KIND_AMO}) begin
+          if (rob[slot].address_done)
+            error($sformatf("second address completion for %s", describe(slot)));
+          rob[slot].address_done  = 1'b1;
+          rob[slot].address_fault = st_done_exception;
+          rob[slot].address_cause = st_done_cause;
+        end else begin
+          rob[slot].done = 1'b1;
+          rob[slot].done_cycle = cycle;
+          rob[slot].fault = st_done_exception;
+          rob[slot].cause = st_done_cause;
+          rob[slot].tval = st_done_tval;
+        end
       end
     end
 
@@ -634,6 +665,11 @@ module flg_tb_core
   function automatic void check_commit(int slot);
     access_result_t expected;
     prog_op_t op;
+    if (flg_tb_program_pkg::program_trace != null) begin
+      env.cycle = cycle;
+      flg_tb_program_pkg::program_trace.check_commit(env, rob[slot].prog_index, rob[slot].fault,
+                                                     rob[slot].cause, rob[slot].data);
+    end
     op = rob[slot].op;
     case (op.kind)
       KIND_LOAD: expected = env.reference.load(op);
@@ -700,11 +736,14 @@ module flg_tb_core
       if (rob[0].has_lq && lq_count == 3) break;
       if (rob[0].has_sq && sq_count == 3) break;
       ready = rob[0].done && rob[0].done_cycle < cycle && !rob[0].fault;
-      if (rob[0].op.kind == KIND_STORE) ready &= rob[0].data_issued;
+      if (rob[0].op.kind inside {KIND_STORE, KIND_SC, KIND_AMO}) ready &= rob[0].data_issued;
+      if (rob[0].op.kind inside {KIND_SC, KIND_AMO}) ready &= rob[0].address_done;
       blocked = flush_req_valid && flush_req_rob_id == rob[0].rob_id;
       foreach (flush_requests[i]) if (flush_requests[i].rob_id == rob[0].rob_id) blocked = 1'b1;
       if (!ready || blocked) break;
       check_commit(0);
+      if (flg_tb_program_pkg::program_trace != null)
+        flg_tb_program_pkg::program_trace.update_reference(env, rob[0].prog_index);
       if (rob[0].op.kind == KIND_STORE) begin
         stored = env.reference.check(rob[0].op.va, rob[0].op.size, 1'b1);
         store_commit_cycle[{
@@ -773,6 +812,9 @@ module flg_tb_core
       dispatch_fence_pred[slot_count] = op.pred;
       dispatch_fence_succ[slot_count] = op.succ;
       dispatch_fence_tso[slot_count] = op.tso;
+      dispatch_amo_op[slot_count] = op.amo_op;
+      dispatch_aq[slot_count] = op.aq;
+      dispatch_rl[slot_count] = op.rl;
       rob.push_back(entry);
       discarded_at.delete(entry.rob_id);
       if (trace)
@@ -805,8 +847,9 @@ module flg_tb_core
   function automatic int pick_load(int pipe);
     int candidates[$];
     foreach (rob[i]) begin
-      if (rob[i].op.kind != KIND_LOAD || rob[i].issued) continue;
+      if (!(rob[i].op.kind inside {KIND_LOAD, KIND_LR}) || rob[i].issued) continue;
       if (rob[i].op.pipe >= 0 && rob[i].op.pipe != pipe) continue;
+      if (rob[i].op.kind == KIND_LR && pipe != 0) continue;
       if (rob[i].op.issue_gap >= 0) begin
         // A gap load left at the head after a flush has nothing to follow
         if (i > 0 && (!rob[i-1].issued || cycle < rob[i-1].issue_cycle + longint'(rob[i].op.issue_gap)))
@@ -967,7 +1010,7 @@ module flg_tb_core
       candidates.delete();
       slot = -1;
       foreach (rob[i]) begin
-        if (!(rob[i].op.kind inside {KIND_STORE, KIND_SFENCE}) || rob[i].issued || !operand_ready(
+        if (!(rob[i].op.kind inside {KIND_STORE, KIND_SFENCE, KIND_SC, KIND_AMO}) || rob[i].issued || !operand_ready(
                 i
             ))
           continue;
@@ -1000,7 +1043,8 @@ module flg_tb_core
     if (std_issue_ready) begin
       candidates.delete();
       foreach (rob[i]) begin
-        if (!(rob[i].op.kind inside {KIND_STORE, KIND_SFENCE}) || rob[i].data_issued) continue;
+        if (!(rob[i].op.kind inside {KIND_STORE, KIND_SFENCE, KIND_SC, KIND_AMO}) || rob[i].data_issued)
+          continue;
         if (cycle < rob[i].dispatch_cycle + 1 + longint'(rob[i].op.data_delay)) continue;
         candidates.push_back(i);
       end
