@@ -265,6 +265,7 @@ package flg_tb_program_pkg;
         op.pred = ops[i].pred;
         op.succ = ops[i].succ;
         op.tso = ops[i].tso;
+        op.pc = ops[i].pc;
 
         // Give atomics their plain address and other accesses a random base and offset
         if (ops[i].kind inside {KIND_LR, KIND_SC, KIND_AMO}) begin
