@@ -121,6 +121,12 @@ against the ROB and the committed stores.
      - Accesses to holes of the map and above it, and splits across every
        region boundary.
      - Access faults as the model predicts, and no Get for a hole.
+   * - ``atomic_pma_*``
+     - LR, SC and AMO to I/O, non-cacheable memory and a hole of the map, and
+       misaligned in cacheable memory, among loads and stores. LRs to
+       cacheable memory are the control.
+     - Cause and tval as the model predicts, no uncached request and no Get
+       for the hole.
    * - ``pmp_modes_*``, ``pmp_mprv_*``, ``pmp_m_shadow``, ``pmp_reset``
      - OFF, TOR (entry 0 and after a NAPOT entry), NA4 and NAPOT entries,
        locked and unlocked, partial matches and edges of every range, in U, S

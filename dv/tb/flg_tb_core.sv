@@ -676,6 +676,7 @@ module flg_tb_core
       KIND_STORE:
       expected = rob[slot].fault ? env.reference.check(op.va, op.size, 1'b1) :
           env.reference.store(op);
+      KIND_LR, KIND_SC, KIND_AMO: expected = env.reference.check_atomic(op.va, op.size, op.kind);
       default: begin
         if (rob[slot].fault) error($sformatf("%s reported an exception", describe(slot)));
         return;

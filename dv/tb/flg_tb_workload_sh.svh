@@ -42,7 +42,7 @@
     function bit singlehart_scenario();
       return knobs.test inside {"split_random", "split_page_fault", "split_banks", "io_mix",
                                 "pma_map", "pmp_modes", "pmp_rewrite", "pmp_warl",
-                                "mdp_producer", "mdp_clear", "filter_snoops"};
+                                "mdp_producer", "mdp_clear", "filter_snoops", "atomic_pma"};
     endfunction
 
     function void build_singlehart();
@@ -57,6 +57,7 @@
         "pmp_warl": build_pmp_warl();
         "mdp_producer", "mdp_clear": build_mdp();
         "filter_snoops": build_filter_snoops();
+        "atomic_pma": build_atomic_pma();
         default: ;
       endcase
     endfunction
@@ -652,6 +653,47 @@
       add_csr(csr_setup, CSR_PMPCFG0, 1'b1, 64'h0000_0000_0000_0019);
       add_csr(csr_setup, CSR_PMPCFG2, 1'b1, 64'h1F00_0000_0000_0000);
       add_pmp_accesses(pmp_probe(csr_setup), knobs.ops);
+    endfunction
+
+    // Atomics outside cacheable memory or misaligned, which fault and touch nothing, among
+    // plain loads and stores; an LR to cacheable memory is the control
+    function void build_atomic_pma();
+      logic [VA_WIDTH-1:0] targets[$];
+      logic [VA_WIDTH-1:0] va;
+      prog_op_t op;
+      int pick;
+      targets.push_back(uncached_line(IO_PAGE, 0));
+      targets.push_back(uncached_line(NC_PAGE, 0));
+      if (!translating()) begin
+        targets.push_back(VA_WIDTH'(HOLE_PAGE));
+        quiet_lines.push_back(HOLE_PAGE);
+      end
+      for (int i = 0; i < knobs.ops; i++) begin
+        if (!chance(30)) begin
+          ops.push_back(chance(knobs.store_pct) ? random_store() : random_load());
+          continue;
+        end
+        pick = urange(0, 2);
+        op = blank_op(pick == 0 ? KIND_LR : (pick == 1 ? KIND_SC : KIND_AMO));
+        op.size = chance(50) ? SIZE_WORD : SIZE_DOUBLE;
+        op.amo_op = AMO_OP_WIDTH'(urange(0, 8));
+        op.aq = chance(30);
+        op.rl = chance(30);
+        op.data = {$urandom, $urandom};
+        if (chance(25)) begin
+          // Misaligned in cacheable memory
+          va = good_lines[urange(0, good_lines.size()-1)] + VA_WIDTH'(8 * urange(0, 7));
+          va += VA_WIDTH'(op.size == SIZE_WORD ? urange(1, 3) : urange(1, 7));
+        end else if (op.kind == KIND_LR && chance(30)) begin
+          va = good_lines[urange(0, good_lines.size()-1)] + VA_WIDTH'(8 * urange(0, 7));
+        end else begin
+          va = targets[urange(0, targets.size()-1)] + VA_WIDTH'(8 * urange(0, 7));
+        end
+        op.va = va;
+        op.base = va;
+        op.offset = '0;
+        ops.push_back(op);
+      end
     endfunction
 
     // A store whose address and data come late and a load of its bytes, in a loop with
