@@ -109,17 +109,19 @@ against the ROB and the committed stores.
        part.
      - Values match, at least one split hit writes back in t+5, and at least
        half of the pairs and of the younger loads meet their case.
-   * - ``io_mix_*``, ``io_errors``
+   * - ``io_mix_*``, ``io_errors``, ``io_split_sv39``
      - I/O and non-cacheable loads and stores among cacheable traffic, fences
        (FENCE.TSO among them) and flushes, with error responses in
-       ``io_errors``.
+       ``io_errors``. Only ``io_split_sv39`` adds accesses that cross a
+       doubleword, which fault outside cacheable memory.
      - An uncached read comes only for the oldest load, once, with its address
        and mask. Uncached writes come in commit order, one per store, with
-       their data. ``nonspec_busy`` is high while an I/O load waits.
-       ``evt_store_error`` counts the stores that met an error.
-   * - ``pma_map_*``
-     - Accesses to holes of the map and above it, and splits across every
-       region boundary.
+       their data. ``nonspec_busy`` is high while an I/O load waits. The L2
+       model's count of I/O accesses agrees. ``evt_store_error`` counts the
+       stores that met an error.
+   * - ``pma_map_*``, ``pma_split_bare``
+     - Accesses to holes of the map and above it, and in ``pma_split_bare``
+       splits across every region boundary.
      - Access faults as the model predicts, and no Get for a hole.
    * - ``atomic_pma_*``
      - LR, SC and AMO to I/O, non-cacheable memory and a hole of the map, and

@@ -4,6 +4,8 @@
 
   int device_reads;
   int device_writes;
+  int io_reads;
+  int io_writes;
   int device_reads_of[int];
   int expected_store_errors;
   int quiet_requests;
@@ -53,6 +55,7 @@
       device_reads_of[prog_index]++;
     end else device_reads_of[prog_index] = 1;
     io_busy_rob_id = int'(core.rob[0].rob_id);
+    io_reads += pma_class(creq_addr) == PMA_IO;
   endfunction
 
   // An uncached write must be the next committed uncached store, in program order
@@ -78,6 +81,7 @@
       end
     end
     expected_store_errors += store.error;
+    io_writes += pma_class(creq_addr) == PMA_IO;
   endfunction
 
   // Does an issued, uncommitted load read this line
@@ -168,6 +172,11 @@
     if (core.uncached_stores.size() > 0)
       env.error($sformatf("%0d committed uncached stores never reached the device",
                           core.uncached_stores.size()));
+
+    // The L2 model's own count of I/O accesses must agree with the requests seen here
+    if (l2.device_reads != io_reads || l2.device_writes != io_writes)
+      env.error($sformatf("the L2 performed %0d I/O reads and %0d I/O writes, %0d and %0d were sent",
+                          l2.device_reads, l2.device_writes, io_reads, io_writes));
     if (test == "io_mix") begin
       if (device_reads == 0 || device_writes == 0)
         env.error("no uncached read or write reached the device, so the scenario was not exercised");

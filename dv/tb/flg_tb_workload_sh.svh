@@ -411,6 +411,7 @@
       logic [VA_WIDTH-1:0] faulting[$];
       logic [VA_WIDTH-1:0] good[$];
       logic [VA_WIDTH-1:0] va;
+      int pick;
       if (translating()) begin
         tables.map(UNCACHED_VA + 64'h10_0000, HOLE_PAGE, 0, FLAGS_RW | (
                    effective_priv() == PRIV_U ? 8'h10 : 8'h00));
@@ -433,7 +434,10 @@
       end
 
       for (int i = 0; i < knobs.ops; i++) begin
-        case (urange(0, 4))
+        // Splits across region boundaries only when the test asks for splits
+        pick = urange(0, 4);
+        if (pick == 1 && split_pct == 0) pick = 0;
+        case (pick)
           0: begin
             va = faulting[urange(0, faulting.size()-1)] + VA_WIDTH'(line_offset(8, 1'b0));
             push_access(chance(40), SIZE_DOUBLE, va);
