@@ -96,9 +96,10 @@ def build(config, jobs, design_list):
     if not design_list.exists():
         return None, f"{design_list} is missing"
     sources = [design_list] + list_sources(design_list) + list_sources(BENCH_LIST) + [Path(__file__)]
-    sources += sorted(BENCH_LIST.parent.glob("*.svh"))
     # The stamp names the file list and the newest source seen when the build started
     newest = max((source.stat().st_mtime for source in sources if source.exists()), default=0)
+    # Count the testbench's include files too, which no file list names
+    newest = max([newest] + [header.stat().st_mtime for header in BENCH_LIST.parent.glob("*.svh")])
     stamp = directory / "sources.stamp"
     signature = f"{design_list} {newest}"
     if binary.exists() and stamp.exists() and stamp.read_text() == signature:
