@@ -1230,7 +1230,9 @@ stage and adds no latency.
 - The lowest-numbered entry that matches any byte of the access decides. If it
   does not cover every byte of the access, the access fails.
 - A load needs R and a store, SC or AMO needs W (an AMO or LR needs R as well).
-  In M mode an entry applies only when its L bit is set.
+  An M-mode access that the deciding entry covers fully succeeds when the
+  entry's L bit is clear, and is checked against R and W when L is set. The
+  partial-match rule above applies in M mode too, whatever L is.
 - When no entry matches, an M-mode access succeeds and an S-mode or U-mode
   access fails.
 - The privilege checked is the effective privilege (``status_mpp`` when
