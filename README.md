@@ -181,8 +181,8 @@ failing test:
 - The direct MSHR hand-over of a load whose alias flip is set is rare. The tests
   `alias_handover_min` and `alias_handover_default` fill the MSHRs at 4 and 16
   with loads through two names of each page that differ in VA bit 12, and fail
-  unless such a hand-over happens. It happened in 6 of 366 hand-overs at 4
-  MSHRs and in 12 of 180 at 16, and the values and the L1 checker's one-copy
+  unless such a hand-over happens. It happened in 5 of 530 hand-overs at 4
+  MSHRs and in 11 of 191 at 16, and the values and the L1 checker's one-copy
   assertions pass.
 
 Verification gaps:
