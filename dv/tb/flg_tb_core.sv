@@ -977,8 +977,10 @@ module flg_tb_core
   // or after it has claimed the fault, so that the re-fetched load must fault by itself
   function automatic bit flush_after_fault();
     logic [VPN_WIDTH-1:0] vpn;
+    int low;
     if (env.knobs.fault_flush == 0) return 1'b0;
-    for (int i = 1; i < rob.size(); i++) begin
+    low = first_flushable() > 1 ? first_flushable() : 1;
+    for (int i = low; i < rob.size(); i++) begin
       if (rob[i].op.kind != KIND_LOAD || !rob[i].issued || fault_flushed.exists(rob[i].prog_index))
         continue;
       vpn = rob[i].op.va[VA_WIDTH-1:PAGE_OFFSET_WIDTH];
