@@ -173,7 +173,7 @@ failing test:
   load then walks again and takes the fault later, which is slower but correct.
   The tests `fault_flush_sv39` and `fault_flush_sv48_min` flush such loads
   after the L2 TLB has answered with a fault, both before and after they claim
-  it, and check the cause and value of each re-fetched load's trap against the
+  it, and check the cause and tval of each re-fetched load's trap against the
   reference model. Every load flushed after its claim walked again.
 - The MSHR's answer to an upgrade grant without data is not exercised at the top
   level, because the L2 model answers every GetM with data.
