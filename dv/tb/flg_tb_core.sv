@@ -201,6 +201,14 @@ module flg_tb_core
   int window_no_load;
   int window_lq_full;
   int window_sq_full;
+  longint walk_fault_cycle[logic [VPN_WIDTH-1:0]];
+  longint rewalk_after[logic [VPN_WIDTH-1:0]];
+  bit fault_flushed[int];
+  bit fault_flush_plan[int];
+  int fault_flushes_waiting;
+  int fault_flushes_claimed;
+  int rewalks;
+  int refetched_faults;
 
   // Position arithmetic
   function automatic int advance(int position, int count, int entries, int index_width);
@@ -247,6 +255,8 @@ module flg_tb_core
     env.error(text);
   endfunction
 
+  `include "flg_tb_core_sh.svh"
+
   // Reset state
   function automatic void clear_state();
     if (rob.size() > 0) fetch_index = rob[0].prog_index;
@@ -256,6 +266,7 @@ module flg_tb_core
     flush_requests.delete();
     csr_waiting = 1'b0;
     tails_known = 1'b0;
+    reset_singlehart();
   endfunction
 
   function automatic void plan_csr_steps(bit full);
@@ -548,6 +559,7 @@ module flg_tb_core
     for (int p = 0; p < LOAD_PIPES; p++) begin
       if (evt_way_mispredict[p]) mispredict_loads++;
     end
+    observe_singlehart();
   endfunction
 
   function automatic void record_latency(int slot);
@@ -609,6 +621,7 @@ module flg_tb_core
     int chosen_slot;
     flush_request_t request;
     if (nonspec_busy) return 1'b0;
+    if (run_csr_op()) return 1'b1;
 
     // Answer the oldest due request
     chosen = -1;
@@ -639,6 +652,10 @@ module flg_tb_core
 
     // Trap on a faulting head
     if (rob.size() > 0 && rob[0].done && rob[0].done_cycle < cycle && rob[0].fault && flush_requests.size() == 0) begin
+      if (fault_flushed.exists(rob[0].prog_index)) begin
+        refetched_faults++;
+        rewalk_after.delete(rob[0].op.va[VA_WIDTH-1:PAGE_OFFSET_WIDTH]);
+      end
       check_commit(0);
       traps++;
       flush_from(0, 1'b1);
@@ -649,8 +666,10 @@ module flg_tb_core
 
     if (flush_after_miss()) return 1'b1;
 
+    if (flush_after_fault()) return 1'b1;
+
     if (rob.size() > 0 && int'($urandom_range(999)) < env.knobs.flush_rate) begin
-      flush_from(urange(0, rob.size() - 1), 1'b0);
+      flush_from(urange(first_flushable(), rob.size() - 1), 1'b0);
       return 1'b1;
     end
     return 1'b0;
@@ -671,6 +690,7 @@ module flg_tb_core
       KIND_STORE:
       expected = rob[slot].fault ? env.reference.check(op.va, op.size, 1'b1) :
           env.reference.store(op);
+      KIND_LR, KIND_SC, KIND_AMO: expected = env.reference.check_atomic(op.va, op.size, op.kind);
       default: begin
         if (rob[slot].fault) error($sformatf("%s reported an exception", describe(slot)));
         return;
@@ -746,6 +766,7 @@ module flg_tb_core
         }] = cycle;
       end
       note_written(rob[0].op);
+      note_committed_singlehart(rob[0]);
       if (rob[0].op.timed) timed_committed++;
       lq_count += rob[0].has_lq;
       sq_count += rob[0].has_sq;
@@ -772,6 +793,10 @@ module flg_tb_core
       prog_op_t   op;
       op = env.workload.ops[fetch_index];
       if (op.barrier && (rob.size() > 0 || slot_count > 0)) break;
+      if (op.csr_group != 0) begin
+        dispatch_csr_op(op);
+        continue;
+      end
       if (takes_lq(op.kind) && lq_room == 0) break;
       if (takes_sq(op.kind) && sq_room == 0) break;
       if (slot_count > 0 && env.knobs.full_issue == 0 && !chance(75)) break;
@@ -792,6 +817,7 @@ module flg_tb_core
         sq_expect = advance(sq_expect, 1, SQ_ENTRIES, SqIndexWidth);
         sq_room--;
       end
+      dispatch_pc_drive[slot_count] = op.pc;
       dispatch_valid[slot_count] = 1'b1;
       dispatch_kind[slot_count] = op.kind;
       dispatch_rob_id[slot_count] = entry.rob_id;
@@ -937,6 +963,43 @@ module flg_tb_core
     return 1'b1;
   endfunction
 
+  // Called by the harness for each walk request and each faulting walk answer
+  function automatic void note_walk(logic [VPN_WIDTH-1:0] vpn, bit faulted);
+    if (faulted) begin
+      walk_fault_cycle[vpn] = cycle;
+    end else if (rewalk_after.exists(vpn)) begin
+      rewalks++;
+      rewalk_after.delete(vpn);
+    end
+  endfunction
+
+  // Flush a load once the L2 TLB has answered its page with a fault, either while it waits
+  // or after it has claimed the fault, so that the re-fetched load must fault by itself
+  function automatic bit flush_after_fault();
+    logic [VPN_WIDTH-1:0] vpn;
+    int low;
+    if (env.knobs.fault_flush == 0) return 1'b0;
+    low = first_flushable() > 1 ? first_flushable() : 1;
+    for (int i = low; i < rob.size(); i++) begin
+      if (rob[i].op.kind != KIND_LOAD || !rob[i].issued || fault_flushed.exists(rob[i].prog_index))
+        continue;
+      vpn = rob[i].op.va[VA_WIDTH-1:PAGE_OFFSET_WIDTH];
+      if (!walk_fault_cycle.exists(vpn) || walk_fault_cycle[vpn] < rob[i].issue_cycle) continue;
+
+      // Choose once whether to flush at the answer or after the load has claimed the fault
+      if (!fault_flush_plan.exists(rob[i].prog_index))
+        fault_flush_plan[rob[i].prog_index] = chance(env.knobs.fault_flush);
+      if (!fault_flush_plan[rob[i].prog_index] && !rob[i].done) continue;
+      if (rob[i].done) fault_flushes_claimed++;
+      else fault_flushes_waiting++;
+      fault_flushed[rob[i].prog_index] = 1'b1;
+      rewalk_after[vpn] = cycle;
+      flush_from(i, 1'b0);
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit overlapping(prog_op_t first, prog_op_t second);
     return first.va < second.va + VA_WIDTH'(size_bytes(second.size)) &&
         second.va < first.va + VA_WIDTH'(size_bytes(first.size));
@@ -1059,6 +1122,7 @@ module flg_tb_core
     csr_wdata = csr_steps[0].wdata;
     csr_waiting = 1'b1;
     csr_sent_cycle = cycle;
+    note_csr_sent(csr_steps[0]);
   endfunction
 
   function automatic void idle_inputs();
@@ -1074,6 +1138,7 @@ module flg_tb_core
     dispatch_fence_pred = '0;
     dispatch_fence_succ = '0;
     dispatch_fence_tso = '0;
+    dispatch_pc_drive = '0;
     ld_issue_valid = '0;
     ld_issue_lq_index = '0;
     ld_issue_base = '0;
@@ -1124,6 +1189,7 @@ module flg_tb_core
         error("a ready output is low in the first cycle after reset");
       end
       plan_csr_steps(cycle < 20);
+      plan_singlehart_steps();
     end
 
     if (!tails_known) begin
@@ -1253,6 +1319,21 @@ module flg_tb_core
         error(
             "too few loads were flushed with a miss in flight, so the scenario was not exercised");
     end
+    if (env.knobs.fault_flush != 0) begin
+      $display(
+          "core: %0d loads flushed after the walk of their page faulted, %0d of them after claiming the fault",
+          fault_flushes_waiting + fault_flushes_claimed, fault_flushes_claimed);
+      $display(
+          "core: %0d walks of a flushed load's page after its flush, %0d re-fetched loads trapped",
+          rewalks, refetched_faults);
+      if (fault_flushes_claimed == 0 || rewalks == 0)
+        error({
+              "no flushed load had claimed its fault before a new walk of the page, ",
+              "so the scenario was not exercised"
+              });
+      if (refetched_faults != fault_flushes_waiting + fault_flushes_claimed)
+        error("some re-fetched loads did not trap");
+    end
     if (env.knobs.test == "sfence_younger") begin
       $display("core: %0d completed younger loads discarded by fence flushes",
                fence_squashed_loads);
@@ -1269,6 +1350,7 @@ module flg_tb_core
       if (exact_gap_issues == 0)
         error("no following load issued one cycle behind, so the scenario was not exercised");
     end
+    summarize_singlehart();
   endfunction
 
 endmodule

@@ -36,8 +36,8 @@ module flg_tb_top
   logic   [DISPATCH_WIDTH-1:0]                      dispatch_fence_tso;
   logic   [DISPATCH_WIDTH-1:0][           XLEN-1:0] dispatch_pc;
 
-  // The core model gives no instruction addresses yet
-  assign dispatch_pc = '0;
+  // Instruction addresses come from the core model
+  assign dispatch_pc = core.dispatch_pc_drive;
 
   logic [        LqIndexWidth:0]                       lq_tail;
   logic [      LqCountWidth-1:0]                       lq_free_count;
@@ -376,6 +376,29 @@ module flg_tb_top
     end
   end
 
+  // Watch the walks and the MSHR hand-overs
+  logic [VPN_WIDTH-1:0] walk_vpn[DTLB_MISSES];
+  longint handovers;
+  longint alias_handovers;
+
+  always @(posedge clk) begin
+    if (!rst && env != null) begin
+      if (ptw_req_valid && ptw_req_ready) begin
+        walk_vpn[ptw_req_id] <= ptw_req_vpn;
+        core.note_walk(ptw_req_vpn, 1'b0);
+      end
+      if (ptw_resp_valid && (ptw_resp_page_fault || ptw_resp_access_fault))
+        core.note_walk(walk_vpn[ptw_resp_id], 1'b1);
+
+      // A load taken by a freed MSHR, with the other alias set selected
+      if (dut.u_lq.u_handover.offer_valid && dut.u_lq.u_handover.accept) begin
+        handovers <= handovers + 1;
+        if (dut.u_lq.u_handover.entry_alias_flip[dut.u_lq.u_handover.offer_index])
+          alias_handovers <= alias_handovers + 1;
+      end
+    end
+  end
+
   function automatic knobs_t read_knobs();
     knobs_t knobs;
     knobs = '{test: "load_random", default: 0};
@@ -443,6 +466,7 @@ module flg_tb_top
     void'($value$plusargs("violation_flush=%d", knobs.violation_flush));
     void'($value$plusargs("full_issue=%d", knobs.full_issue));
     void'($value$plusargs("drain_check=%d", knobs.drain_check));
+    void'($value$plusargs("fault_flush=%d", knobs.fault_flush));
     knobs.mshrs = MSHR_COUNT;
     if (knobs.creq_ready_pct == 0) knobs.creq_ready_pct = 100;
     return knobs;
@@ -665,6 +689,15 @@ module flg_tb_top
       if (full_mshr_cycles == 0 || misses_while_full == 0)
         env.error("the MSHRs never filled under misses, so the scenario was not exercised");
     end
+    if (test == "alias_handover") begin
+      $display("mshr: %0d hand-overs, %0d of a load with its alias flip set", handovers,
+               alias_handovers);
+      $display("mshr: %0d cycles with the load MSHRs full, %0d misses in them", full_mshr_cycles,
+               misses_while_full);
+      if (alias_handovers == 0)
+        env.error(
+            "no hand-over took a load with its alias flip set, so the scenario was not exercised");
+    end
     if (test == "sb_snoop") begin
       $display("snoops: %0d invalidations, %0d within 40 cycles of a store to the line",
                invalidations, buffered_invalidations);
@@ -714,9 +747,8 @@ module flg_tb_top
             peak_mshr_busy);
       end
       "slow_producer": begin
-        $display(
-            "TARGET replays per load, slow store data: %s (no target, dependence predictor not built)",
-            per_load(window_replays, window_loads));
+        $display("TARGET replays per load, slow store data: %s (no target)", per_load(
+                 window_replays, window_loads));
         $display("TARGET data-way reads per load, slow store data: %s (target at most 1.15)",
                  per_load(window_reads, window_loads));
       end
@@ -724,11 +756,14 @@ module flg_tb_top
     endcase
   endfunction
 
+  `include "flg_tb_top_sh.svh"
+
   function automatic void finish_run(string reason);
     longint clean_evictions;
     core.summarize();
     if (flg_tb_program_pkg::program_trace != null) flg_tb_program_pkg::program_trace.summarize(env);
     print_figures();
+    print_singlehart_figures();
     $display(
         "events: %0d load passes, %0d completions, %0d replays, %0d bank conflicts, %0d way mispredicts",
         loads_issued, loads_completed, replays, bank_conflicts, mispredicts);
@@ -814,8 +849,8 @@ module flg_tb_top
       l2.agent_base = env.workload.agent_base;
       l2.agent_lines = env.workload.agent_lines;
     end
-    l2.error_base  = ERROR_BASE;
-    l2.error_limit = ERROR_LIMIT;
+    l2.error_base  = env.reference.error_base;
+    l2.error_limit = env.reference.error_limit;
     load_l2_memory();
 
     reset_cycles(6);
