@@ -161,7 +161,10 @@ does not pass yet. Every test named below is run by ``make test``.
        which one hart spins on LR while the L2 model's second agent stores to
        the line. The snoop is answered within the bound and a later LR and SC
        pair succeeds. The bound checker asserts the snoop wait bound in every
-       run. Not yet run on the two-hart top
+       run. The two-hart ``litmus_lr_spin`` runs to its end and every outcome
+       is allowed, but it is a known failure because its snoop bound counts the
+       ordinary snoop answer time against the lock-out window (see the known
+       failures list)
    * - 15
      - An SC that will fail, or an AMO, sits in the SQ with its data. A younger
        load of the same address forwards the SC or AMO operand and commits a

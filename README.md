@@ -113,9 +113,11 @@ The tools are those of the machine image: Verilator 5.052, slang, Yosys with
 Features not built yet. The ports exist at their final widths and are held
 idle or documented as unused:
 
-- Atomics run only in the directed atomics unit suite (`unit_amo`). The
-  top-level behavioral core and reference model do not dispatch them yet, and
-  no two-hart run exists.
+- Four multi-hart atomics tests are known failures for bench reasons listed in
+  `dv/tests/known_failures.txt` (`litmus_lr_spin`, `coherence_4h_amo`,
+  `amo_full_sb`, `atomic_faults`). The single-hart top-level core does not
+  dispatch atomics, which run in `unit_amo`, `program_atomics` and the
+  multi-hart tests.
 - The misaligned split path is not built. An access that crosses an 8-byte
   boundary raises an address-misaligned exception instead of being split.
 - No top-level test addresses a non-cacheable or I/O region yet. The uncached
@@ -125,11 +127,10 @@ idle or documented as unused:
   no access is checked against them.
 - The memory dependence predictor (SSIT and LFST) is not built.
   `lsuctrl.MDP_CLEAR` and `lsuctrl.MDP_EN` have no effect.
-- Invalidation marks and the read-read order flushes run only in `unit_amo` and
-  in the single-hart top-level tests, which meet them only through evictions.
-  An LR completion names the oldest marked load whatever its address, and a
+- An LR completion names the oldest marked load whatever its address, and a
   downgrade of an owned line marks loads as an invalidation does, so both can
-  cause re-executions that the rule does not need.
+  cause re-executions that the read-read rule does not need. The LQ marks a
+  lost line with a full search, which `evt_lq_full_search` does not count.
 - The address filters of the load queue and the store queue are not built.
   Every snoop and store address makes a full search, so the target of full
   searches on at most 25% of snoops is not met.
