@@ -259,8 +259,9 @@ Unit suites
        reservation, a younger load of an AMO's address, every fault of the
        atomics table, a snoop held by the lock-out window and the same snoop
        with no window, LR spinning against the other agent's store, read-read
-       order exposed by an older load, a fence and an acquire AMO, and the
-       eviction of a reserved line.
+       order exposed by an older load, a fence and an acquire AMO, the
+       eviction of a reserved line, and a reset with a reservation, an open
+       window and an AMO in flight.
 
 Planned tests for parts not built
 ---------------------------------

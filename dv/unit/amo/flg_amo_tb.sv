@@ -919,6 +919,38 @@ module flg_amo_tb;
     sc_check(Base + 64'h50000, SIZE_DOUBLE, 64'h6161, 1'b0);
     load_check(Base + 64'h50000, SIZE_DOUBLE);
 
+    // Reset with a reservation, an open window and an AMO in flight. Reset clears the
+    // reservation, and the block accepts an LR and SC pair in the first cycles after it.
+    $display("phase reset");
+    lr_check(Base + 64'h70000, SIZE_DOUBLE);
+    begin
+      logic [LqIndexWidth:0] lq_pos;
+      logic [SqIndexWidth:0] sq_pos;
+      dispatch(KIND_AMO, SIZE_DOUBLE, AMO_ADD, lq_pos, sq_pos);
+      sta_issue_valid = 1'b1;
+      sta_issue_sq_index = sq_pos[SqIndexWidth-1:0];
+      sta_issue_base = Base + 64'h71000;
+      std_issue_valid = 1'b1;
+      std_issue_sq_index = sq_pos[SqIndexWidth-1:0];
+      std_issue_data = 64'd9;
+      step();
+      sta_issue_valid = 1'b0;
+      std_issue_valid = 1'b0;
+      wait_cycles(12);
+      check("amo in flight at reset", 64'(nonspec_busy), 64'd1);
+    end
+    rst = 1'b1;
+    wait_cycles(3);
+    rst = 1'b0;
+    rob = '0;
+    shadow.delete();
+    sc_check(Base + 64'h70000, SIZE_DOUBLE, 64'h8181, 1'b0);
+    lr_check(Base + 64'h72000, SIZE_DOUBLE);
+    sc_check(Base + 64'h72000, SIZE_DOUBLE, 64'h8282, 1'b1);
+    amo_check(Base + 64'h73000, SIZE_WORD, AMO_MAXU, 64'hffff_0000_8000_0001);
+    load_check(Base + 64'h72000, SIZE_DOUBLE);
+    load_check(Base + 64'h73000, SIZE_DOUBLE);
+
     // Memory after a writeback of every dirty line
     $display("phase final");
     check("events counted atomics", 64'(atomics_done > atomics_mark), 64'd1);
