@@ -1071,8 +1071,9 @@ Atomics
 
 An LR, SC or AMO executes when its ROB id equals ``oldest_rob_id``, the store
 buffer is empty and, for SC and AMO, its data has been issued. Until then the
-block holds it, and ``nonspec_busy`` rises when it sends a request outside the
-block or starts to change the L1. An atomic must be naturally aligned and must
+block holds it. ``nonspec_busy`` is high from the cycle after the atomic starts,
+which is before it sends a request outside the block or changes the L1, until
+the cycle after its writeback. An atomic must be naturally aligned and must
 address cacheable memory. Otherwise it raises the exception of the table below
 and touches nothing.
 
