@@ -1072,8 +1072,8 @@ Atomics
 An LR, SC or AMO executes when its ROB id equals ``oldest_rob_id``, the store
 buffer is empty and, for SC and AMO, its data has been issued. Until then the
 block holds it. ``nonspec_busy`` is high from the cycle after the atomic starts,
-which is before it sends a request outside the block or changes the L1, until
-the cycle after its writeback. An atomic must be naturally aligned and must
+which is before it sends a request outside the block or changes the L1, up to
+the cycle in which its result appears on the writeback port. An atomic must be naturally aligned and must
 address cacheable memory. Otherwise it raises the exception of the table below
 and touches nothing.
 
