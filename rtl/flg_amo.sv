@@ -205,7 +205,6 @@ module flg_amo
   );
 
   // Step through the atomic
-
   always_ff @(posedge clk) begin
     if (rst) begin
       step <= STEP_IDLE;
@@ -296,7 +295,7 @@ module flg_amo
           if (write_fire) step <= STEP_RESULT;
         end
 
-        // An LR keeps its line until the window opens at its writeback
+        // An LR keeps its line to its writeback, which can come after a short window
         STEP_RESULT: begin
           if (!op_lr || wb_fire) hold <= 1'b0;
           if (wb_fire) step <= STEP_IDLE;
