@@ -38,13 +38,6 @@ Top-level tests
    * - ``mispredict_forward``, ``mispredict_fault``
      - A way mispredict followed on the same pipe by a fully forwarded or a
        faulting load.
-   * - ``fault_flush_*``
-     - A slow load holds the head while a younger load walks to a page whose
-       walk faults. The younger load is flushed once the L2 TLB has answered,
-       either while it waits or after it has claimed the fault, and the
-       re-fetched load must trap with the cause and tval of the reference model.
-       The test fails unless some flushed load had claimed its fault and its page
-       was walked again.
    * - ``sfence_*``
      - A page remapped through its PTE, then SFENCE.VMA, with a younger load
        issued before the fence, with a DTLB miss outstanding across it, and with
@@ -60,10 +53,6 @@ Top-level tests
      - Many loads to few lines with stores between, and loads flushed right
        after their miss leaves the block, at 4 and 16 MSHRs. Every grant must be
        acknowledged and every MSHR free at the end.
-   * - ``alias_handover_*``
-     - Loads and stores through two names of each page that differ in VA bit
-       12, more lines than MSHRs, at 4 and 16 MSHRs. The test fails unless an
-       MSHR is handed directly to a load whose alias flip is set.
    * - ``sb_snoop_*``, ``store_probe_loss*``
      - Invalidations and conflicting fills aimed at lines that the store buffer
        holds, with byte and halfword stores. The final L2 memory is compared with
@@ -132,20 +121,6 @@ or when an iteration does not finish within the file's cycle watchdog.
      - Iteration count, maximum start skew, percentage of locations loaded
        before the start, cycle limit per iteration, L2 latency range, and a
        start delay of hart H that steps from MIN to MAX over the iterations
-
-Split, memory attribute, PMP and predictor tests
-------------------------------------------------
-
-The reference model splits an access that crosses a doubleword into the two
-parts of the interface specification and checks each part against the
-translation, the default PMA map and a model of the 16 PMP entries, which
-follows the RISC-V privileged specification. The core model writes the PMP
-registers and ``lsuctrl`` through the CSR port after every reset (an entry that
-opens all of memory when the test runs below M) and, for CSR instructions placed
-in a workload, when the instruction is the oldest. It then flushes every younger
-operation. Each access of the workload carries a fixed PC, and a loop repeats
-its PCs. A monitor on the request channel checks every uncached read and write
-against the ROB and the committed stores.
 
 .. list-table::
    :header-rows: 1
@@ -235,6 +210,25 @@ against the ROB and the committed stores.
        missing lines, more than the store buffer holds
      - The AMO's GetM follows the grants of every older store's line, and
        results and memory match the reference model
+
+Split, memory attribute, PMP and predictor tests
+------------------------------------------------
+
+The reference model splits an access that crosses a doubleword into the two
+parts of the interface specification and checks each part against the
+translation, the default PMA map and a model of the 16 PMP entries, which
+follows the RISC-V privileged specification. The core model writes the PMP
+registers and ``lsuctrl`` through the CSR port after every reset (an entry that
+opens all of memory when the test runs below M) and, for CSR instructions placed
+in a workload, when the instruction is the oldest. It then flushes every younger
+operation. Each access of the workload carries a fixed PC, and a loop repeats
+its PCs. A monitor on the request channel checks every uncached read and write
+against the ROB and the committed stores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
    * - Tests
      - What they cover
      - Pass criterion
@@ -364,34 +358,6 @@ Unit suites
        reservation, a younger load of an AMO's address, every fault of the
        atomics table, a snoop held by the lock-out window and the same snoop
        with no window, LR spinning against the other agent's store, read-read
-       order exposed by an older load, a fence and an acquire AMO, and the
-       eviction of a reserved line.
-
-Planned tests for parts not built
----------------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 32 68
-
-   * - Test
-     - What it must show
-   * - Misaligned and uncached accesses
-     - Splits across lines and pages with the second half faulting, and I/O in
-       order at commit.
-   * - LR spin against a store
-     - Hart A spins on lr.w and a branch back while hart B releases the lock
-       with a store. B's store completes within a bound and A then sees the lock
-       free.
-   * - SC and AMO forwarding
-     - A younger load of the address of an SC that fails, or of an AMO, returns
-       the memory value and never the operand.
-   * - Two-hart litmus tests
-     - Message passing with fences, CoRR, store buffering with fences, LR/SC,
-       the two-hart epoch case and spin-on-flag under a cycle watchdog, and
-       every counterexample in the variant table of the Flagler-LSU memory
-       ordering model. A CoRR test puts a slow older load ahead of the two
-       loads of one line, because the held grant acknowledgement otherwise
-       hides the load queue's flush.
-   * - An invalidation between a load's data and its commit
-     - A younger same-address load already done is replayed.
+       order exposed by an older load, a fence and an acquire AMO, the
+       eviction of a reserved line, and a reset with a reservation, an open
+       window and an AMO in flight.
