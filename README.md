@@ -124,7 +124,9 @@ idle or documented as unused:
 
 - Four multi-hart atomics tests are known failures for bench reasons listed in
   `dv/tests/known_failures.txt` (`litmus_lr_spin`, `coherence_4h_amo`,
-  `amo_full_sb`, `atomic_faults`). The single-hart top-level core does not
+  `amo_full_sb`, `atomic_faults`). Two more (`atomics_random`, `sc_evict`)
+  fail because the multi-hart top opens no PMP entry in S mode while the
+  reference model now applies the PMP rules. The single-hart top-level core does not
   dispatch atomics, which run in `unit_amo`, `program_atomics` and the
   multi-hart tests.
 - The misaligned split path is not built. An access that crosses an 8-byte
