@@ -155,6 +155,7 @@ module flg_amo
   logic                       used_valid_q;
   logic [LINE_ADDR_WIDTH-1:0] used_line_q;
   logic                       active;
+  logic                       ports_owned;
   logic                       probe_fire;
   logic                       merge_fire;
   logic                       write_fire;
@@ -166,6 +167,10 @@ module flg_amo
   logic [LINE_ADDR_WIDTH-1:0] op_line;
 
   assign active = step != STEP_IDLE;
+
+  // Take the store buffer's ports only between the start and the write. A faulting atomic
+  // starts without waiting for the buffer to drain, so it must leave them to the buffer.
+  assign ports_owned = active && step != STEP_RESULT;
   assign op_line = op_pa[PA_WIDTH-1:LINE_OFFSET_WIDTH];
   assign op_set = l1_set(op_va, 1'b0);
   assign probe_fire = step == STEP_PROBE && dc.probe_ready;
@@ -179,7 +184,7 @@ module flg_amo
 
   flg_amo_mux u_mux (
       .rst            (rst),
-      .active         (active),
+      .active         (ports_owned),
       .probe_valid    (!rst && step == STEP_PROBE),
       .probe_set      (op_set),
       .probe_ptag     (op_pa[PA_WIDTH-1:PAGE_OFFSET_WIDTH]),

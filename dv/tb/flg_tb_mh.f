@@ -1,3 +1,5 @@
++incdir+dv/tb
+dv/tb/flg_tb_mem_pkg.sv
 dv/tb/flg_tb_pkg.sv
 dv/tb/flg_tb_mh_pkg.sv
 dv/models/flg_l2tlb_model.sv

@@ -13,7 +13,8 @@ mkdir -p "${build}"
 # Build with assertions on, from random initial state
 echo "unit amo: building"
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-initial unique --x-assign unique -f rtl/flg_lsu_sim.f dv/tb/flg_tb_pkg.sv \
+    --x-initial unique --x-assign unique -f rtl/flg_lsu_sim.f +incdir+dv/tb \
+    dv/tb/flg_tb_mem_pkg.sv dv/tb/flg_tb_pkg.sv \
     dv/models/flg_l2_model.sv dv/models/flg_l2tlb_model.sv dv/unit/amo/flg_amo_tb.sv \
     --top-module flg_amo_tb -Mdir "${build}" -o flg_amo_tb -j 4 \
     -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" >"${build}/build.log" 2>&1; then
