@@ -10,6 +10,8 @@ module flg_amo_checker
     input logic rst,
 
     input logic                          active,
+    input logic                          ports_owned,
+    input logic                          sb_empty,
     input logic                          start,
     input logic                          flush_valid,
     input logic                          sc_done,
@@ -62,6 +64,10 @@ module flg_amo_checker
   assert property (@(posedge clk) disable iff (rst)
       start |-> !(finished_valid && head_pos == finished_pos));
 
+  // Take the store buffer's ports only while the buffer is empty
+  a_ports_when_empty :
+  assert property (@(posedge clk) disable iff (rst) ports_owned |-> sb_empty);
+
   a_runs_head :
   assert property (@(posedge clk) disable iff (rst) active |-> op_pos == head_pos);
 
@@ -99,6 +105,8 @@ bind flg_amo flg_amo_checker #(
     .clk           (clk),
     .rst           (rst),
     .active        (active),
+    .ports_owned   (ports_owned),
+    .sb_empty      (coh.sb_empty),
     .start         (start),
     .flush_valid   (flush_valid),
     .sc_done       (sc_done),
