@@ -790,6 +790,7 @@ package flg_tb_mh_pkg;
         end
         for (int hart = 0; hart < MAX_HARTS; hart++) begin
           int previous;
+          load_t previous_load;
           previous = -1;
           foreach (loads[location][hart][i]) begin
             load_t load;
@@ -820,14 +821,19 @@ package flg_tb_mh_pkg;
               checked_pairs++;
               if (seen < previous)
                 error($sformatf(
-                      "hart %0d load of %h in cycle %0d read %h, older than what an earlier load read",
+                      "hart %0d load of %h committed in cycle %0d read %h (place %0d in the coherence order), after a load committed in cycle %0d read %h (place %0d)",
                       hart,
                       addresses[location],
                       load.cycle,
-                      load.value
+                      load.value,
+                      seen,
+                      previous_load.cycle,
+                      previous_load.value,
+                      previous
                       ));
             end
             previous = seen;
+            previous_load = load;
 
             // CoWR: never older than the hart's own latest earlier store
             if (load.own_before >= 0) begin
@@ -987,6 +993,8 @@ package flg_tb_mh_pkg;
     bit atomic_lines[logic [PA_WIDTH-1:0]];
     int reference_checks;
     int atomics_checked;
+    int corrupt_mode;
+    bit corrupted;
     int lines_lost_before_sc;
 
     function new();
@@ -1007,6 +1015,27 @@ package flg_tb_mh_pkg;
       return result.pa;
     endfunction
 
+    // Self-test of the coherence checker: replace one loaded value with a stale or unwritten one
+    function logic [XLEN-1:0] corrupt(mh_commit_t item);
+      int location;
+      location = coherence.location_of[physical(item.op.va)];
+      if (corrupt_mode == 0 || corrupted) return item.result;
+      if (corrupt_mode == 1 && item.cycle > 200) begin
+        corrupted = 1'b1;
+        $display("[%0d] coherence self-test: hart %0d load of %h reported as unwritten",
+                 item.cycle, item.hart, item.op.va);
+        return ~item.result;
+      end
+      if (corrupt_mode == 2 && coherence.has_read[location][item.hart] &&
+          coherence.latest_read[location][item.hart] != coherence.initial_values[location]) begin
+        corrupted = 1'b1;
+        $display("[%0d] coherence self-test: hart %0d load of %h reported as the initial value",
+                 item.cycle, item.hart, item.op.va);
+        return coherence.initial_values[location];
+      end
+      return item.result;
+    endfunction
+
     // Check one committed operation of one hart
     function void commit(mh_commit_t item);
       access_result_t expected;
@@ -1020,13 +1049,14 @@ package flg_tb_mh_pkg;
           )) begin
         case (item.op.kind)
           KIND_LOAD, KIND_LR:
-          coherence.note_load(item.hart, physical(item.op.va), item.result, item.cycle);
+          coherence.note_load(item.hart, physical(item.op.va), corrupt(item), item.cycle);
           KIND_STORE: coherence.note_store(item.hart, physical(item.op.va), item.store_value);
           KIND_SC:
           if (item.result == '0)
             coherence.note_store(item.hart, physical(item.op.va), item.store_value);
           default: begin
             coherence.note_load(item.hart, physical(item.op.va), item.result, item.cycle);
+            coherence.note_store(item.hart, physical(item.op.va), item.store_value);
           end
         endcase
       end

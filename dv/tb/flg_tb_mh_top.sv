@@ -18,6 +18,7 @@ module flg_tb_mh_top
   localparam int SqCountWidth = $clog2(SQ_ENTRIES + 1);
   localparam int MshrCountWidth = $clog2(MAX_MSHRS + 1);
   localparam int AtomicHoldLimit = 8;
+  localparam int ProgressLimit = 2000;
 
   logic clk;
   logic rst;
@@ -310,6 +311,7 @@ module flg_tb_mh_top
       l2tlb.bind_tables(env.tables);
       l2tlb.latency_min = 2;
       l2tlb.latency_max = knobs.ptw_latency_max;
+      l2tlb.ready_pct   = 80;
     end
 
     // Measure how long each snoop waits for acceptance and for its answer
@@ -510,7 +512,12 @@ module flg_tb_mh_top
   // Wait for the given harts to finish their programs, with a cycle watchdog
   task automatic wait_idle(int harts, int limit, string what, output bit expired);
     int waited;
-    waited  = 0;
+    int still;
+    int committed;
+    int last_committed;
+    waited = 0;
+    still = 0;
+    last_committed = -1;
     expired = 1'b0;
     @(posedge clk);
     while (!all_idle(
@@ -518,9 +525,17 @@ module flg_tb_mh_top
     )) begin
       @(posedge clk);
       waited++;
-      if (waited >= limit) begin
+
+      // Stop early when no hart commits anything for a long time
+      committed = 0;
+      for (int h = 0; h < harts; h++) committed += mh.harts[h].committed;
+      still = committed == last_committed ? still + 1 : 0;
+      last_committed = committed;
+      if (waited >= limit || still >= ProgressLimit) begin
         mh.cycle = cycle;
-        mh.error($sformatf("watchdog: %s not finished after %0d cycles", what, limit));
+        if (still >= ProgressLimit)
+          mh.error($sformatf("watchdog: %s committed nothing for %0d cycles", what, ProgressLimit));
+        else mh.error($sformatf("watchdog: %s not finished after %0d cycles", what, limit));
         for (int h = 0; h < harts; h++) begin
           if (mh.harts[h].busy)
             $display(
@@ -683,62 +698,73 @@ module flg_tb_mh_top
 
   // Random traffic on shared lines, checked for per-location coherence
   task automatic run_coherence();
-    logic [VA_WIDTH-1:0] vas[$];
-    logic [PA_WIDTH-1:0] lines[$];
-    int locations;
-    bit expired;
     int serial;
-    mh.coherence = new();
-    locations = knobs.lines * 8;
-
-    // Lines spread over a few sets, every doubleword a location
-    for (int line = 0; line < knobs.lines; line++) begin
-      logic [VA_WIDTH-1:0] line_va;
-      line_va = SHARED_VA +
-          VA_WIDTH'((line % 2) * 8192 * urange(1, 8) + 64 * (line / 2) + 4096 * 31);
-      foreach (lines[i]) if (lines[i] == physical(line_va)) line_va += 64'h2000_0;
-      lines.push_back(physical(line_va));
-      for (int word = 0; word < 8; word++) begin
-        vas.push_back(line_va + VA_WIDTH'(8 * word));
-        mh.coherence.add_location(physical(vas[$]), {8'hF0, 24'd0, 32'(vas.size())});
-        reclaim_line(physical(vas[$]));
-        l2.backdoor_write_word(physical(vas[$]), {8'hF0, 24'd0, 32'(vas.size())}, '1);
-      end
-    end
-    shake_l2();
-
-    serial = 0;
-    for (int h = 0; h < knobs.harts; h++) begin
-      mh_op_t code[$];
-      for (int i = 0; i < knobs.ops; i++) begin
-        mh_op_t op;
-        int roll;
-        roll = urange(0, 99);
-        op   = load_op(urange(0, locations - 1), urange(0, 7));
-        if (roll < knobs.store_pct) begin
-          op.kind = KIND_STORE;
-          op.dest = NO_REGISTER;
-          op.immediate = {8'(h + 1), 24'(serial++), 32'(op.location)};
-        end else if (roll < knobs.store_pct + knobs.fence_pct) begin
-          op = fence_op(FENCE_SET_WIDTH'(urange(1, 3)), FENCE_SET_WIDTH'(urange(1, 3)));
-          op.tso = chance(20);
-        end else if (roll < knobs.store_pct + knobs.fence_pct + knobs.atomic_pct) begin
-          op.kind = KIND_AMO;
-          op.amo_op = AMO_SWAP;
-          op.immediate = {8'(h + 1), 24'(serial++), 32'(op.location)};
-        end
-        if (chance(10)) op.delay = urange(5, 30);
-        code.push_back(op);
-      end
-      code.push_back(fence_op(4'b0011, 4'b0011));
-      mh.harts[h].launch(code, vas, urange(0, 20));
-    end
-    wait_idle(knobs.harts, knobs.max_cycles, "random traffic", expired);
-
-    // Take every line back, then check the loads against the L2's order
-    foreach (lines[i]) reclaim_line(lines[i]);
-    begin
+    int errors;
+    int loads;
+    int pairs;
+    int foreign;
+    serial  = 0;
+    errors  = 0;
+    loads   = 0;
+    pairs   = 0;
+    foreign = 0;
+    for (int round = 0; round < knobs.rounds; round++) begin
+      logic [VA_WIDTH-1:0] vas[$];
+      logic [PA_WIDTH-1:0] lines[$];
       memory_write_t log[$];
+      int locations;
+      bit expired;
+      mh.coherence = new();
+      void'($value$plusargs("corrupt_load=%d", mh.corrupt_mode));
+      locations = knobs.lines * 8;
+
+      // Lines spread over a few sets, every doubleword a location
+      for (int line = 0; line < knobs.lines; line++) begin
+        logic [VA_WIDTH-1:0] line_va;
+        line_va = SHARED_VA +
+            VA_WIDTH'((line % 2) * 8192 * urange(1, 4) + 64 * (line / 2) + 4096 * (24 + round));
+        foreach (lines[i]) if (lines[i] == physical(line_va)) line_va += 64'h40;
+        lines.push_back(physical(line_va));
+        for (int word = 0; word < 8; word++) begin
+          vas.push_back(line_va + VA_WIDTH'(8 * word));
+          mh.coherence.add_location(physical(vas[$]), {8'hF0, 24'(round), 32'(vas.size())});
+          reclaim_line(physical(vas[$]));
+          l2.backdoor_write_word(physical(vas[$]), {8'hF0, 24'(round), 32'(vas.size())}, '1);
+        end
+      end
+      shake_l2();
+
+      // Give every hart its own random program over all locations
+      for (int h = 0; h < knobs.harts; h++) begin
+        mh_op_t code[$];
+        for (int i = 0; i < knobs.ops; i++) begin
+          mh_op_t op;
+          int roll;
+          roll = urange(0, 99);
+          op   = load_op(urange(0, locations - 1), urange(0, 7));
+          if (roll < knobs.store_pct) begin
+            op.kind = KIND_STORE;
+            op.dest = NO_REGISTER;
+            op.immediate = {8'(h + 1), 24'(serial++), 32'(op.location)};
+          end else if (roll < knobs.store_pct + knobs.fence_pct) begin
+            op = fence_op(FENCE_SET_WIDTH'(urange(1, 3)), FENCE_SET_WIDTH'(urange(1, 3)));
+            op.tso = chance(20);
+          end else if (roll < knobs.store_pct + knobs.fence_pct + knobs.atomic_pct) begin
+            op.kind = KIND_AMO;
+            op.amo_op = AMO_SWAP;
+            op.immediate = {8'(h + 1), 24'(serial++), 32'(op.location)};
+          end
+          if (chance(10)) op.delay = urange(5, 30);
+          code.push_back(op);
+        end
+        code.push_back(fence_op(4'b0011, 4'b0011));
+        mh.harts[h].launch(code, vas, urange(0, 20));
+      end
+      wait_idle(knobs.harts, knobs.max_cycles, "random traffic", expired);
+      if (expired) break;
+
+      // Take every line back, then check the loads against the L2's order
+      reclaim_lines(lines);
       foreach (l2.owner_log[i]) begin
         memory_write_t entry;
         entry.cycle = longint'(l2.owner_log[i].cycle);
@@ -748,14 +774,17 @@ module flg_tb_mh_top
         log.push_back(entry);
       end
       mh.coherence.check(log);
-      $display(
-          "coherence: %0d loads checked, %0d same-location pairs, %0d read another hart's store, %0d L2 writes",
-          mh.coherence.checked_loads, mh.coherence.checked_pairs, mh.coherence.foreign_reads,
-          log.size());
-      if (mh.coherence.foreign_reads == 0)
-        mh.error("no load read another hart's store, so the traffic did not share");
-      if (mh.coherence.errors > 0) mh.error($sformatf("%0d coherence errors", mh.coherence.errors));
+      $display("coherence round %0d: %0d loads checked, %0d errors", round,
+               mh.coherence.checked_loads, mh.coherence.errors);
+      errors += mh.coherence.errors;
+      loads += mh.coherence.checked_loads;
+      pairs += mh.coherence.checked_pairs;
+      foreign += mh.coherence.foreign_reads;
     end
+    $display("coherence: %0d loads checked, %0d same-location pairs, %0d read another hart's store",
+             loads, pairs, foreign);
+    if (foreign == 0) mh.error("no load read another hart's store, so the traffic did not share");
+    if (errors > 0) mh.error($sformatf("%0d coherence errors", errors));
   endtask
 
   function automatic mh_op_t make_op(mem_kind_e kind, mem_size_e size, int location, int offset,
