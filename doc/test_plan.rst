@@ -120,16 +120,25 @@ or when an iteration does not finish within the file's cycle watchdog.
      - Message passing with FENCE RW,RW, and with FENCE W,W in the writer and
        FENCE R,R in the reader
      - Flag seen but data missed never occurs
-   * - ``litmus_mp_rel_acq``
-     - Message passing with ``amoswap.d.rl`` and ``amoor.d.aq``
+   * - ``litmus_mp_rel_acq``, ``litmus_mp_lr_aq``, ``litmus_mp_fence_tso``
+     - Message passing with ``amoswap.d.rl`` and ``amoor.d.aq``, with FENCE W,W
+       and ``lr.d.aq``, and with FENCE.TSO on both sides (the last two are
+       shapes of the memory ordering model)
      - As above
    * - ``litmus_corr``, ``litmus_corr_inval``
      - Two loads of one address, the older held back; in the second, an
        invalidation swept across two completed loads that an older miss keeps
        from committing
      - The younger load never reads an older value than the older load
-   * - ``litmus_sb_fence``
-     - Store buffering with FENCE RW,RW
+   * - ``litmus_corr_two_stores``, ``litmus_corr_own_line``
+     - The CoRR shapes of the memory ordering model: two stores to x against
+       two loads of x, and the same where the reader stores to x first and may
+       forward, each behind an older load of another line and with the writer
+       or the reader swept over 40 start delays
+     - The second load never reads a value older in coherence order than the
+       first (for the own line, told from the final value)
+   * - ``litmus_sb_fence``, ``litmus_sb_fence_wr``
+     - Store buffering with FENCE RW,RW and with FENCE W,R
      - Both loads reading 0 never occurs
    * - ``litmus_lb_data``
      - Load buffering with a data dependency to each store
