@@ -708,6 +708,7 @@ module flg_tb_mh_top
     loads   = 0;
     pairs   = 0;
     foreign = 0;
+    if (knobs.rounds > 4) $fatal(1, "the coherence test has pages for 4 rounds");
     for (int round = 0; round < knobs.rounds; round++) begin
       logic [VA_WIDTH-1:0] vas[$];
       logic [PA_WIDTH-1:0] lines[$];
@@ -721,8 +722,9 @@ module flg_tb_mh_top
       // Lines spread over a few sets, every doubleword a location
       for (int line = 0; line < knobs.lines; line++) begin
         logic [VA_WIDTH-1:0] line_va;
-        line_va = SHARED_VA +
-            VA_WIDTH'((line % 2) * 8192 * urange(1, 4) + 64 * (line / 2) + 4096 * (24 + round));
+        // Give each round its own pages, so that no line carries another round's values
+        line_va = SHARED_VA + VA_WIDTH
+            '(8192 * ((line % 2) * urange(1, 2)) + 64 * (line / 2) + 4096 * (40 + 6 * round));
         foreach (lines[i]) if (lines[i] == physical(line_va)) line_va += 64'h40;
         lines.push_back(physical(line_va));
         for (int word = 0; word < 8; word++) begin

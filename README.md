@@ -140,10 +140,12 @@ Tests that fail on the design, listed in `dv/tests/known_failures.txt`:
   `litmus_lr_spin`, `litmus_sc_snoop_sweep`, `litmus_lrsc_counter`,
   `litmus_amo_counter`, `coherence_4h_amo`, `atomics_random`, `atomic_faults`,
   `sc_evict`, `amo_full_sb`) wait for the atomics.
-- `litmus_corr`, `litmus_corr_inval`, `litmus_mp_fence_ww_rr`, `litmus_sb_fence`
-  and `litmus_iriw_fence` observe outcomes that RVWMO forbids, because a load
-  that has read a line that is then invalidated is not marked and re-executed.
-  They wait for the load marks.
+- `litmus_corr`, `litmus_corr_inval`, `litmus_corr_two_stores`,
+  `litmus_mp_fence_ww_rr`, `litmus_sb_fence` and `litmus_sb_fence_wr` observe
+  outcomes that RVWMO forbids, because a load that has read a line that is then
+  invalidated is not marked and re-executed. They wait for the load marks.
+  `litmus_iriw_fence` and `coherence_4h` pass on their seeds, but other seeds
+  show the same fault.
 
 Figures and measured weaknesses:
 
