@@ -141,11 +141,11 @@ Tests that fail on the design, listed in `dv/tests/known_failures.txt`:
   `litmus_amo_counter`, `coherence_4h_amo`, `atomics_random`, `atomic_faults`,
   `sc_evict`, `amo_full_sb`) wait for the atomics.
 - `litmus_corr`, `litmus_corr_inval`, `litmus_corr_two_stores`,
-  `litmus_mp_fence_ww_rr`, `litmus_sb_fence` and `litmus_sb_fence_wr` observe
-  outcomes that RVWMO forbids, because a load that has read a line that is then
-  invalidated is not marked and re-executed. They wait for the load marks.
-  `litmus_iriw_fence` and `coherence_4h` pass on their seeds, but other seeds
-  show the same fault.
+  `litmus_corr_own_line`, `litmus_mp_fence_ww_rr`, `litmus_sb_fence`,
+  `litmus_sb_fence_wr` and `coherence_4h` observe outcomes that RVWMO forbids,
+  because a load that has read a line that is then invalidated is not marked and
+  re-executed. They wait for the load marks. `litmus_iriw_fence` passes on its
+  seed, but other seeds show the same fault.
 
 Figures and measured weaknesses:
 
