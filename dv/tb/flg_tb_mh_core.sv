@@ -283,6 +283,16 @@ module flg_tb_mh_core
       else if (rob[slot].done) error($sformatf("second writeback for %s", describe(slot)));
       if (rob[slot].op.kind inside {KIND_LR, KIND_SC, KIND_AMO} && p != 0)
         error($sformatf("writeback of %s on pipe %0d", describe(slot), p));
+
+      // An atomic executes only as the oldest operation
+      if (rob[slot].op.kind inside {KIND_LR, KIND_SC, KIND_AMO} && !wb_exception[p]) begin
+        for (int i = 0; i < slot; i++) begin
+          if (!rob[i].op.is_branch) begin
+            error($sformatf("%s wrote back while %s was older", describe(slot), describe(i)));
+            break;
+          end
+        end
+      end
       if (wb_dest[p] != rob[slot].rob_id)
         error($sformatf("writeback dest %0d for %s", wb_dest[p], describe(slot)));
       if (int'(wb_lq_index[p]) != rob[slot].lq_pos % (1 << LqIndexWidth))
