@@ -145,6 +145,8 @@ or when an iteration does not finish within the file's cycle watchdog.
      - Iteration count, maximum start skew, percentage of locations loaded
        before the start, cycle limit per iteration, L2 latency range, and a
        start delay of hart H that steps from MIN to MAX over the iterations
+   * - ``snoop_bound``
+     - Check the snoop wait of lines that atomics use (see ``litmus_lr_spin``)
 
 .. list-table::
    :header-rows: 1
@@ -199,10 +201,11 @@ or when an iteration does not finish within the file's cycle watchdog.
        store to the flag waits for its invalidation
      - The spin ends and reads the data, within 4,000 cycles
    * - ``litmus_lr_spin``
-     - A spin on ``lr.d`` against another hart's unlocking store, then SC
-     - The spin ends within 4,000 cycles. The worst snoop answer to the lock
-       line is printed and is at most ``LOCKOUT`` plus 8 cycles longer than the
-       worst ordinary snoop answer
+     - A spin on ``lr.d.aq`` against another hart's unlocking store (after a
+       data store and FENCE W,W), then SC and a load of the data
+     - The spin ends within 4,000 cycles and the data is seen. The worst snoop
+       answer to the lock line is printed and is at most ``LOCKOUT`` plus 8
+       cycles longer than the worst answer to any other snoop of the run
    * - ``litmus_sc_snoop_sweep``
      - Another hart's store to the reserved line, swept across every cycle of
        an LR/SC sequence

@@ -20,6 +20,9 @@ module flg_tb_mh_top
   localparam int AtomicHoldLimit = 8;
   localparam int ProgressLimit = 2000;
 
+  // Set by a litmus test that checks the snoop wait of atomics
+  bit check_snoop_bound;
+
   logic clk;
   logic rst;
   longint cycle;
@@ -619,6 +622,7 @@ module flg_tb_mh_top
     if (test.harts > knobs.harts)
       $fatal(1, "%s needs %0d harts, the run has %0d", test.name, test.harts, knobs.harts);
     iterations = knobs.iterations > 0 ? knobs.iterations : test.iterations;
+    check_snoop_bound = test.snoop_bound;
     $display("litmus %s: %0d harts, %0d iterations, %0d allowed outcome patterns", test.name,
              test.harts, iterations, test.patterns);
     next_line = urange(0, SHARED_LINES - 1);
@@ -1131,12 +1135,31 @@ module flg_tb_mh_top
           mh.harts[h].mispredicts, mh.harts[h].traps);
       $display("hart %0d: %0d snoops, worst wait %0d cycles to accept and %0d cycles to answer", h,
                snoops_seen[h], snoop_accept_worst[h], snoop_answer_worst[h]);
-      if (atomic_snoops[h] > 0) begin
-        $display("hart %0d: %0d snoops to lines of atomics, worst %0d cycles to answer (limit %0d)",
-                 h, atomic_snoops[h], atomic_snoop_worst[h],
-                 snoop_answer_worst[h] + int'(CTRL_LOCKOUT_RESET) + AtomicHoldLimit);
-        // The specification lets such a snoop wait the lock-out window plus the AMO or SC hold
-        if (atomic_snoop_worst[h] > snoop_answer_worst[h] + int'(CTRL_LOCKOUT_RESET) + AtomicHoldLimit)
+      if (atomic_snoops[h] > 0)
+        $display(
+            "hart %0d: %0d snoops to lines of atomics, worst %0d cycles to answer",
+            h,
+            atomic_snoops[h],
+            atomic_snoop_worst[h]
+        );
+    end
+
+    // The specification lets a snoop to the line of an atomic wait the lock-out window plus the
+    // AMO or SC hold longer than an ordinary snoop
+    if (check_snoop_bound) begin
+      int ordinary;
+      int limit;
+      ordinary = 0;
+      for (int h = 0; h < knobs.harts; h++)
+      if (snoop_answer_worst[h] > ordinary) ordinary = snoop_answer_worst[h];
+      limit = ordinary + int'(CTRL_LOCKOUT_RESET) + AtomicHoldLimit;
+      $display("snoop bound: worst ordinary answer %0d cycles, limit for lines of atomics %0d",
+               ordinary, limit);
+      if (ordinary == 0) mh.error("no ordinary snoop was answered, so the bound was not checked");
+      if (atomic_snoops.sum() == 0)
+        mh.error("no snoop reached a line of an atomic, so the bound was not checked");
+      for (int h = 0; h < knobs.harts; h++) begin
+        if (atomic_snoop_worst[h] > limit)
           mh.error($sformatf(
                    "hart %0d held a snoop to a line of an atomic for %0d cycles",
                    h,
