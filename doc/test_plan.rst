@@ -118,8 +118,9 @@ L1), loads some locations into some harts' L1s, then starts every hart after a
 random skew. Every program ends with an implicit ``fence rw,rw``. The lines are
 then taken back from every L1 through the L2, which leaves the final value of
 every location in L2 memory. Nothing else is reset between iterations. The test prints the count of each outcome, so you can see whether
-the relaxed outcomes appear, and fails on any outcome outside the allowed set
-or when an iteration does not finish within the file's cycle watchdog.
+the relaxed outcomes appear, and fails on any outcome outside the allowed set,
+when an iteration does not finish within the file's cycle watchdog, or when no
+hart commits anything for 2,000 cycles.
 
 .. list-table:: Litmus file keywords
    :header-rows: 1
