@@ -125,6 +125,8 @@ def build(config, jobs, design_list):
     sources = [design_list] + list_sources(design_list) + list_sources(bench_list) + [Path(__file__)]
     # The stamp names the file list and the newest source seen when the build started
     newest = max((source.stat().st_mtime for source in sources if source.exists()), default=0)
+    # Count the testbench's include files too, which no file list names
+    newest = max([newest] + [header.stat().st_mtime for header in BENCH_LIST.parent.glob("*.svh")])
     stamp = directory / "sources.stamp"
     signature = f"{design_list} {newest}"
     if binary.exists() and stamp.exists() and stamp.read_text() == signature:

@@ -247,6 +247,8 @@ module flg_tb_core
     env.error(text);
   endfunction
 
+  `include "flg_tb_core_sh.svh"
+
   // Reset state
   function automatic void clear_state();
     if (rob.size() > 0) fetch_index = rob[0].prog_index;
@@ -256,6 +258,7 @@ module flg_tb_core
     flush_requests.delete();
     csr_waiting = 1'b0;
     tails_known = 1'b0;
+    reset_singlehart();
   endfunction
 
   function automatic void plan_csr_steps(bit full);
@@ -548,6 +551,7 @@ module flg_tb_core
     for (int p = 0; p < LOAD_PIPES; p++) begin
       if (evt_way_mispredict[p]) mispredict_loads++;
     end
+    observe_singlehart();
   endfunction
 
   function automatic void record_latency(int slot);
@@ -609,6 +613,7 @@ module flg_tb_core
     int chosen_slot;
     flush_request_t request;
     if (nonspec_busy) return 1'b0;
+    if (run_csr_op()) return 1'b1;
 
     // Answer the oldest due request
     chosen = -1;
@@ -650,7 +655,7 @@ module flg_tb_core
     if (flush_after_miss()) return 1'b1;
 
     if (rob.size() > 0 && int'($urandom_range(999)) < env.knobs.flush_rate) begin
-      flush_from(urange(0, rob.size() - 1), 1'b0);
+      flush_from(urange(first_flushable(), rob.size() - 1), 1'b0);
       return 1'b1;
     end
     return 1'b0;
@@ -671,6 +676,7 @@ module flg_tb_core
       KIND_STORE:
       expected = rob[slot].fault ? env.reference.check(op.va, op.size, 1'b1) :
           env.reference.store(op);
+      KIND_LR, KIND_SC, KIND_AMO: expected = env.reference.check_atomic(op.va, op.size, op.kind);
       default: begin
         if (rob[slot].fault) error($sformatf("%s reported an exception", describe(slot)));
         return;
@@ -746,6 +752,7 @@ module flg_tb_core
         }] = cycle;
       end
       note_written(rob[0].op);
+      note_committed_singlehart(rob[0]);
       if (rob[0].op.timed) timed_committed++;
       lq_count += rob[0].has_lq;
       sq_count += rob[0].has_sq;
@@ -772,6 +779,10 @@ module flg_tb_core
       prog_op_t   op;
       op = env.workload.ops[fetch_index];
       if (op.barrier && (rob.size() > 0 || slot_count > 0)) break;
+      if (op.csr_group != 0) begin
+        dispatch_csr_op(op);
+        continue;
+      end
       if (takes_lq(op.kind) && lq_room == 0) break;
       if (takes_sq(op.kind) && sq_room == 0) break;
       if (slot_count > 0 && env.knobs.full_issue == 0 && !chance(75)) break;
@@ -792,6 +803,7 @@ module flg_tb_core
         sq_expect = advance(sq_expect, 1, SQ_ENTRIES, SqIndexWidth);
         sq_room--;
       end
+      dispatch_pc_drive[slot_count] = op.pc;
       dispatch_valid[slot_count] = 1'b1;
       dispatch_kind[slot_count] = op.kind;
       dispatch_rob_id[slot_count] = entry.rob_id;
@@ -1059,6 +1071,7 @@ module flg_tb_core
     csr_wdata = csr_steps[0].wdata;
     csr_waiting = 1'b1;
     csr_sent_cycle = cycle;
+    note_csr_sent(csr_steps[0]);
   endfunction
 
   function automatic void idle_inputs();
@@ -1074,6 +1087,7 @@ module flg_tb_core
     dispatch_fence_pred = '0;
     dispatch_fence_succ = '0;
     dispatch_fence_tso = '0;
+    dispatch_pc_drive = '0;
     ld_issue_valid = '0;
     ld_issue_lq_index = '0;
     ld_issue_base = '0;
@@ -1124,6 +1138,7 @@ module flg_tb_core
         error("a ready output is low in the first cycle after reset");
       end
       plan_csr_steps(cycle < 20);
+      plan_singlehart_steps();
     end
 
     if (!tails_known) begin
@@ -1269,6 +1284,7 @@ module flg_tb_core
       if (exact_gap_issues == 0)
         error("no following load issued one cycle behind, so the scenario was not exercised");
     end
+    summarize_singlehart();
   endfunction
 
 endmodule

@@ -888,7 +888,8 @@ package flg_tb_mh_pkg;
     endfunction
 
     // Check an atomic: misaligned first, then translation, then the region and the L2 answer
-    function access_result_t check_atomic(logic [VA_WIDTH-1:0] va, mem_size_e size, bit is_lr);
+    function access_result_t atomic_fault_check(logic [VA_WIDTH-1:0] va, mem_size_e size,
+                                                bit is_lr);
       access_result_t result;
       result = '{default: '0};
       result.tval = va;
@@ -958,7 +959,7 @@ package flg_tb_mh_pkg;
     function access_result_t atomic(mh_op_t op, logic [XLEN-1:0] operand, bit line_lost);
       access_result_t result;
       logic [XLEN-1:0] old;
-      result = check_atomic(op.va, op.size, op.kind == KIND_LR);
+      result = atomic_fault_check(op.va, op.size, op.kind == KIND_LR);
       if (result.fault) return result;
       case (op.kind)
         KIND_LR: begin
