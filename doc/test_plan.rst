@@ -201,7 +201,8 @@ response channel of each hart is closed now and then for up to 8 cycles. A test
 uses one to four of the harts. The list is ``dv/tests/cases/mh_tests.txt``, and
 every test also fails on a protocol error flagged by the L2 model, an L2 TLB
 port error, or a core check (a writeback or completion that does not match an
-operation in flight, a wrong tail, a result on the wrong port).
+operation in flight, a wrong tail, an atomic's result on load pipe 1 or before
+the atomic is the oldest operation).
 
 A litmus test is a case file in ``dv/tests/cases/litmus/``. The file names its
 harts and locations, gives each hart a short program, and lists the allowed
@@ -210,10 +211,11 @@ fresh line, re-initialized through the L2 (the line is first taken from every
 L1), loads some locations into some harts' L1s, then starts every hart after a
 random skew. Every program ends with an implicit ``fence rw,rw``. The lines are
 then taken back from every L1 through the L2, which leaves the final value of
-every location in L2 memory. Nothing else is reset between iterations. The test prints the count of each outcome, so you can see whether
-the relaxed outcomes appear, and fails on any outcome outside the allowed set,
-when an iteration does not finish within the file's cycle watchdog, or when no
-hart commits anything for 2,000 cycles.
+every location in L2 memory. Nothing else is reset between iterations. The test
+prints the count of each outcome, so you can see whether the relaxed outcomes
+appear, and fails on any outcome outside the allowed set, when an iteration
+does not finish within the file's cycle watchdog, or when no hart commits
+anything for 2,000 cycles.
 
 .. list-table:: Litmus file keywords
    :header-rows: 1
