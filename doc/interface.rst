@@ -1083,7 +1083,7 @@ store buffer is empty, and younger loads are exposed to an aq atomic until it
 completes.
 
 The reservation is one line address and a valid bit. An LR sets it. It is
-cleared by every SC (successful or not), by a snoop of either kind to the
+cleared by every SC that executes (successful or not, but not one that faults), by a snoop of either kind to the
 reserved line, by the eviction of the reserved line, and by reset. A flush does
 not clear it. A store from the store buffer to the reserved line does not clear
 it.
