@@ -1083,10 +1083,10 @@ store buffer is empty, and younger loads are exposed to an aq atomic until it
 completes.
 
 The reservation is one line address and a valid bit. An LR sets it. It is
-cleared by every SC that executes (successful or not, but not one that faults), by a snoop of either kind to the
-reserved line, by the eviction of the reserved line, and by reset. A flush does
-not clear it. A store from the store buffer to the reserved line does not clear
-it.
+cleared by every SC that executes (successful or not, but not one that faults),
+by a snoop of either kind to the reserved line, by the eviction of the reserved
+line, and by reset. A flush does not clear it. A store from the store buffer to
+the reserved line does not clear it.
 
 The lock-out window opens when an LR writes back and lasts ``lsuctrl.LOCKOUT``
 cycles (0 opens no window). While it is open the reserved line is not chosen as
