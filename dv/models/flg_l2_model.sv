@@ -165,6 +165,7 @@ module flg_l2_model
   agent_write_t                       agent_log                         [          $];
   owner_write_t                       owner_log                         [          $];
   device_access_t                     device_log                        [          $];
+  owner_write_t                       owner_log                         [          $];
   int                                 device_reads = 0;
   int                                 device_writes = 0;
   logic           [LINE_ADDR_WIDTH:0] agent_requests                    [          $];
