@@ -178,10 +178,13 @@ Figures and measured weaknesses:
 - A load issued one cycle after the address of an older store to the same bytes
   is always flushed and re-executed, even when the store data is present
   (`stl_distance_p1_*`). Values are correct. It costs a flush.
-- Behind a store with a slow data producer a load replays 1.07 times on
-  average with the dependence predictor on (test `figure_slow_producer`, every
-  PC zero, so every load and store shares one SSIT entry), against 2.27 before
-  the predictor was built. The held pass in the TLB stage counts as a replay.
+- Behind a store with a slow data producer a load replays 1.02 times on
+  average with the dependence predictor on and 2.05 with it off, with 50 and
+  1,275 ordering flushes per 1,000 loads (tests `figure_slow_producer` and
+  `figure_slow_producer_mdp_off`). On `figure_mdp_on` and `figure_mdp_off` the
+  predictor cuts the flushes from 489 to 17 per 1,000 loads and raises the
+  replays from 0.05 to 0.33 per load, because the held pass in the TLB stage
+  counts as a replay.
 - The dependence predictor drops a training whose SSIT writes find the
   four-entry write queue full, and a load dispatched in a cycle in which the
   SSIT is written finds no set. The SSIT macros are 2,048 x 39, of which 6 bits
