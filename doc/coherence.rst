@@ -196,6 +196,25 @@ answered, with the line written to memory when an answer carries data, the L2
 sends the grant. A GetS is granted in E when no other L1 holds the line and in
 S otherwise. A GetM is granted in M.
 
+MSHR allocation
+~~~~~~~~~~~~~~~
+
+Loads and the store buffer share every MSHR, and none is kept for either. A
+load that misses takes a free MSHR, so loads may hold all of them, and the
+store buffer may have a GetM in flight for every line it waits on. While the
+store buffer (or an atomic) asks for an MSHR, it goes ahead of the loads that
+miss in the same cycle, so the next MSHR to free is its own. Only a load already
+accepted for the direct hand-over, which took a free MSHR before the store
+buffer asked, goes first.
+
+The rule cannot deadlock, because an MSHR that serves a load finishes on the
+L2's answer alone. It waits for a victim way, which fills, merges and store
+writes release within their bounds, for a writeback entry or a Put
+acknowledgement, which the L2 sends, and for its data. It holds the grant
+acknowledgement for at most 64 cycles. Every busy MSHR therefore frees within a
+bound that does not depend on the store buffer, and a waiting GetM gets the
+first one that does.
+
 The grant acknowledgement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -339,8 +358,9 @@ the L1 dropped a clean copy. The L2 removes that L1 from the entry and serves
 the Get as if it held nothing. This is also why a GetM from a recorded sharer
 is answered with ``RESP_DATA_M`` and full data: the L2 cannot tell an upgrade
 from a GetM sent after the S copy was dropped. ``RESP_UPGRADE`` is therefore
-sent only by an L2 that knows the line is still present, and the testbench L2
-model never sends it.
+sent only by an L2 that knows the line is still present. The testbench L2 model
+sends it only under its ``upgrade_percent`` knob, with that knowledge given by
+the testbench.
 
 Upgrades overtaken by an invalidation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -500,7 +520,8 @@ What the models leave out
   on both harts, that combination reaches 6.5 million states with no deadlock
   or invariant failure in about five minutes, and its liveness check then runs
   far longer, so it is not part of ``make model``.
-- ``RESP_UPGRADE``, which the L2 never sends (see Races and special cases).
+- ``RESP_UPGRADE``, which the L2 sends only under a testbench knob (see Races
+  and special cases).
 
 What the models found
 ~~~~~~~~~~~~~~~~~~~~~
@@ -544,6 +565,11 @@ What the models found
        a line whose acknowledgement is held can be probed and written
      - None, the rule is part of the model
 
+At the top level, the ``race_*`` tests reach the overtaken upgrade, the
+repeated answer from a writeback entry and a store to a line whose
+acknowledgement is held, each a stated number of times, and also an MSHR id
+taken again soon after an acknowledgement that waited for ``srsp_ready``.
+
 Decisions
 ~~~~~~~~~
 
@@ -551,7 +577,8 @@ These choices were made where the architecture leaves the behavior open, and
 the models and the L2 model follow them:
 
 - The L2 answers every GetM with data, because it cannot tell an upgrade from a
-  GetM sent after a clean copy was dropped.
+  GetM sent after a clean copy was dropped. The testbench L2 model can send
+  ``RESP_UPGRADE`` under a knob (see Testbench L2 model).
 - An upgrade MSHR marks its way fill-pending, so the S copy stops serving loads
   until the grant.
 - A load that is waiting on a line holds the acknowledgement, because it is the
@@ -606,6 +633,23 @@ it from every directory entry.
    * - ``error_base``, ``error_limit``
      - 0, 0
      - Requests to addresses in this range get an error response
+   * - ``put_error_percent``
+     - 0
+     - Chance that a PutM acknowledgement carries an error. Memory is still
+       written, so the final memory check holds
+   * - ``upgrade_percent``
+     - 0
+     - Chance that a GetM from a recorded sharer is answered with
+       ``RESP_UPGRADE`` and no data, when ``upgrade_held`` says that the L1
+       still holds the line
+   * - ``agent_put_percent``
+     - 0
+     - Chance that the agent picks a line whose PutM is pending instead of a
+       random line
+   * - ``upgrade_held[hart][id]``
+     - 0
+     - Set by the testbench for each Get id whose L1 still holds its line in S
+       (for the block, an MSHR that has marked its S line for an upgrade)
    * - ``grant_ack_limit``
      - 128
      - Cycles from the last grant beat to the acknowledgement

@@ -32,7 +32,7 @@ Parameters
    * - ``MSHR_COUNT``
      - 16
      - 4 to 16
-     - Miss status holding registers, one of them kept for the store buffer
+     - Miss status holding registers, shared by loads and the store buffer
    * - ``L1_WAYS``
      - 8
      - 4 to 8
@@ -853,7 +853,8 @@ when the line was evicted, so a snoop to an absent line has nothing to mark. The
 LQ and the store buffer each keep a filter of the line addresses of their
 entries, and skip the full search when no entry can hold the line. A filter
 never skips a search that would find an entry. The LQ filter also screens the
-store-address ordering check against completed loads.
+store-address ordering check against completed loads. A completed split load
+enters the LQ filter with both of its lines.
 
 Load timing
 -----------
@@ -885,7 +886,11 @@ a replayed load takes the same stages.
      - t+2
      - t+3
      - after a later pass
-   * - Bank or tag-port conflict, DTLB miss
+   * - Bank or tag-port conflict in the AG stage, retried in t+1
+     - t+3
+     - none
+     - t+5
+   * - Bank or tag-port conflict found later or met again, DTLB miss
      - none
      - none
      - after a later pass
@@ -906,9 +911,17 @@ a replayed load takes the same stages.
      - none
      - t+5
    * - Split load, any other outcome of either part
-     - t+3
-     - t+4
+     - t+3, or none when the second part does not translate in t+2
+     - t+4 after a wakeup
      - after a later pass
+   * - Split load replayed after a way mispredict of either part, both parts hit or are forwarded
+     - none
+     - none
+     - t+6, or t+7 when the second part hits in another way
+   * - Split load, fault of either part
+     - as above
+     - t+4 after a wakeup
+     - t+5 with the exception, or t+4 when the first part fails the address check
 
 A cancel in cycle c revokes the wakeup of cycle c-1 on the same pipe and nothing
 else. A mispredicted load whose forwarding check ends in a wait (its older store
@@ -921,7 +934,11 @@ writeback slot. The cancelled load replays. A writeback can come without a
 wakeup, for example for a fault.
 
 Replays are invisible to the core except through ``ld_issue_ready``. A load that
-replays is woken again by its later pass.
+replays is woken again by its later pass. A load that loses its data bank or tag
+port in the AG stage is retried by its own pipe in t+1, unless the LQ has
+claimed that cycle for a replay. ``ld_issue_ready`` of the pipe is low in t+1,
+and the retry counts as a replay and a bank conflict in the events. A retried
+pass that loses again replays through the LQ.
 
 Store timing
 ------------
@@ -1119,7 +1136,10 @@ that finds the line in E or M (or from the grant of its GetM) until its write,
 and an LR until its writeback if that comes after the end of the window. An SC
 that starts while the window on its line is open keeps the line held without a
 gap and writes without a new tag probe, because the window has kept the line in
-E or M. Outside a window one atomic holds its line for at most 12 cycles
+E or M. A snoop or eviction decided before the hold was visible is reported as
+a loss of the line up to two cycles after the probe answer or the grant, so the
+atomic waits those two cycles before it reads, and a loss in them sends it back
+to the tag probe. Outside a window one atomic holds its line for at most 12 cycles
 (``ATOMIC_HOLD_BOUND``). A snoop to the line of an atomic therefore waits at
 most ``lsuctrl.LOCKOUT`` plus 24 cycles longer than an ordinary snoop (the LR's
 hold, the window and the SC's hold), and ``evt_snoop_wait`` counts those
@@ -1176,9 +1196,33 @@ both parts, so a younger load that overlaps either part is checked.
 
 If the first part faults, the access reports the first part's fault. Otherwise
 a fault of the second part is reported, with the tval given under `Faults`_. A
-faulting split access sends no request outside the block for either part. A
-split access with a part outside cacheable memory raises an access fault.
-LR, SC and AMO are never split. They raise address-misaligned instead.
+faulting split access sends no request on the coherence channels for either
+part. The L2 TLB may still be asked to translate a part, because a fault is
+only known after its translation. A split access with a part outside cacheable
+memory raises an access fault. LR, SC and AMO are never split. They raise
+address-misaligned instead.
+
+A split load takes an MSHR only on a pass after both of its parts have been
+translated and checked. A split load that misses in the L1 on its first pass
+therefore replays once before its miss is sent. If the cycle after a split
+load's issue already belongs to a replay on that pipe (``ld_issue_ready`` is
+low in that cycle in any case), the load replays as a whole, and its replay
+takes two consecutive cycles of the pipe. The wakeup in t+3 is sent only when
+the second part has been translated and can still complete in t+5.
+
+A split load in which either part hit in a way other than the predicted one
+replays with its parts two cycles apart, the second part entering in t+2, so
+that each part can read its correct way a cycle later. The pipe takes no other
+load in t+1 and t+2. Such a load sends no wakeup and writes back in t+6, or in
+t+7 when its second part again hits in another way. With ``lsuctrl.WAYPRED_EN``
+clear every split load that hits takes this path after its first pass.
+
+A split store never forwards data. A younger load that needs any of its bytes
+waits until the store has left the SQ and then reads the store buffer. The
+second part is matched on its page offset only, so a load can also wait for a
+split store that it does not overlap. The ordering check of each part can raise
+a flush request, the first part's in t+3 and the second part's with the
+completion in t+4.
 
 Physical memory attributes
 --------------------------
@@ -1270,6 +1314,11 @@ stage and adds no latency.
 - A failed check is an access fault (5 for a load or LR, 7 for a store, SC or
   AMO) with the access's tval.
 
+A PMP write changes the check for accesses that reach the DATA stage from the
+second cycle after the write, and a change of the privilege inputs from the
+next cycle. The core flushes younger operations after either, as required
+under `Contract with the core`_, so no access that it keeps sees the old rules.
+
 ``pmpcfg`` bytes are WARL. A write that would give R=0 and W=1 stores W as 0.
 Writes to the configuration byte and the address register of a locked entry
 are ignored, and so are writes to ``pmpaddr(i-1)`` while entry i is locked in
@@ -1296,14 +1345,16 @@ The SSIT index is the XOR of the 11-bit fields of ``dispatch_pc`` bits 63:1
 dispatch cycle and the LFST in the next, and the tie of a load to its store is
 recorded two cycles after its dispatch. Every pass of a load checks the tie in
 its TLB stage, so a load issued in the cycle after its dispatch is held as
-well. A held pass makes no DTLB lookup and no data read, and it counts as a
+well. Each part of a split load checks it, and a held part holds the whole
+load. A held pass makes no DTLB lookup and no data read, and it counts as a
 replay (``evt_load_replay``). The load replays in the cycle after both of
 these have happened: the store's address pass has reached its third cycle, and
 its data has been issued. A load also stops waiting when its store faults or
 leaves the SQ.
 
 The predictor trains on every ordering violation: the store that raised the
-flush request and the flushed load are put in one set. If neither has a set, a
+flush request and the flushed load are put in one set. The violation of a split
+store's first part trains as well. If neither has a set, a
 new set is allocated (set numbers are handed out in turn, so a new set can take
 the number of an old one). If one has a set, the other joins it. If both have
 sets, both take the smaller set number. The sets of the store and the load are
@@ -1347,8 +1398,15 @@ Where requests meet
      - One MSHR. Both loads wait on it
    * - A miss to a line whose alias (other value of VA bit 12) is in the L1
      - No request. The load replays with the alias index and hits
-   * - A miss while all MSHRs for loads are busy
+   * - A miss while all MSHRs are busy
      - The oldest waiting load receives the next free MSHR directly
+   * - A store-buffer GetM and load misses asking for MSHRs in one cycle
+     - The GetM takes the first free MSHR, so the next MSHR to free goes to the
+       store buffer while it asks. Only a load already accepted for the direct
+       hand-over goes first. Loads may otherwise hold every MSHR, and the store
+       buffer may have several GetMs in flight. This cannot deadlock, because a
+       load's MSHR finishes on the L2's answer alone (Flagler-LSU coherence
+       protocol, MSHR allocation)
    * - A snoop to a line in a writeback entry
      - Answered from the writeback entry with data
    * - A Get for a line whose PutM is pending
@@ -1379,6 +1437,10 @@ Where requests meet
      - The uncached request is sent first, except between the two beats of a PutM
    * - Two split-access parts to one bank in one cycle
      - They cannot meet, because the parts of one access take consecutive cycles
+   * - A split load issued by the core in a cycle whose next cycle a replay has already claimed
+     - The load replays as a whole, and its replay takes two consecutive cycles
+   * - A load and an older split store that overlaps it, or shares a page offset with its second part
+     - The load waits until the store leaves the SQ, then replays and reads the store buffer
    * - Reset and any traffic
      - Reset wins. Everything in flight is dropped, and the L2 and L2 TLB drop their side
 

@@ -25,6 +25,7 @@ UNIT_SUITES = [
     ("unit_l1", ROOT / "dv" / "unit" / "l1" / "run.sh"),
     ("unit_amo", ROOT / "dv" / "unit" / "amo" / "run.sh"),
     ("l2_model", ROOT / "dv" / "models" / "run_l2_model_test.sh"),
+    ("unit_pmp", ROOT / "dv" / "unit" / "pmp" / "run.sh"),
 ]
 
 CONFIGS = {

@@ -40,6 +40,7 @@ module flg_amo
     STEP_PROBE,
     STEP_PROBE_WAIT,
     STEP_SETTLE,
+    STEP_SETTLE_LAST,
     STEP_GETM,
     STEP_GRANT_WAIT,
     STEP_READ,
@@ -242,7 +243,8 @@ module flg_amo
         end
 
         // Hold the line from the answer on. A snoop or eviction that got past the lock
-        // before it was visible shows as a loss in this cycle or the next.
+        // before it was visible shows as a loss in one of the two cycles after the answer,
+        // because loss notices leave the miss handling from registers.
         STEP_PROBE_WAIT: begin
           if (dc.probe_resp_valid) begin
             if (owned_answer && !line_lost) begin
@@ -259,6 +261,15 @@ module flg_amo
         end
 
         STEP_SETTLE: begin
+          if (line_lost) begin
+            hold <= 1'b0;
+            step <= STEP_PROBE;
+          end else begin
+            step <= STEP_SETTLE_LAST;
+          end
+        end
+
+        STEP_SETTLE_LAST: begin
           if (line_lost) begin
             hold <= 1'b0;
             step <= STEP_PROBE;
@@ -279,7 +290,7 @@ module flg_amo
               step <= STEP_RESULT;
             end else begin
               hold <= 1'b1;
-              step <= STEP_READ;
+              step <= STEP_SETTLE;
             end
           end
         end
@@ -344,7 +355,7 @@ module flg_amo
       result_sc_fail <= 1'b1;
       result_data    <= SC_FAIL_CODE;
     end
-    if (step == STEP_SETTLE && op_sc && !line_lost) begin
+    if (step == STEP_SETTLE_LAST && op_sc && !line_lost) begin
       if (reserve_valid && reserve_line == op_line) begin
         new_word    <= op_data;
         result_data <= '0;
@@ -386,13 +397,14 @@ module flg_amo
     if (wb_fire) used_line_q <= op_line;
   end
 
-  // Track the reservation and the lock-out window
+  // Track the reservation and the lock-out window. An atomic that faults changes neither.
+  logic start_runs;
   logic sc_done;
   logic lr_holds;
 
-  assign sc_done = wb_fire && op_sc;
-  assign lr_holds = op_lr && ((step == STEP_SETTLE && !line_lost) ||
-                              (step == STEP_GRANT_WAIT && grant_mine && !coh.grant_error));
+  assign start_runs = start && !atomic.head_fault && head_cacheable;
+  assign sc_done = wb_fire && op_sc && !result_exception;
+  assign lr_holds = op_lr && step == STEP_SETTLE_LAST && !line_lost;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -404,7 +416,7 @@ module flg_amo
       else if (sc_done || reserve_lost) reserve_valid <= 1'b0;
 
       // Open once an LR holds its line, unless a window is open; close at an SC or a move
-      if (start && (head_sc || (window_open && lock_line != head_line))) window_count <= '0;
+      if (start_runs && (head_sc || (window_open && lock_line != head_line))) window_count <= '0;
       else if (lr_holds && !window_open) window_count <= lockout_window;
       else if (window_open) window_count <= window_count - 1'b1;
     end
@@ -412,7 +424,7 @@ module flg_amo
 
   always_ff @(posedge clk) begin
     if (merge_fire && op_lr) reserve_line <= op_line;
-    if (start) lock_line <= head_line;
+    if (start_runs) lock_line <= head_line;
   end
 
   assign lock.valid = hold || window_open;

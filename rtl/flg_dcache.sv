@@ -210,43 +210,81 @@ module flg_dcache
       .rdata             (tag_rdata)
   );
 
-  // Hold store writes and merge reads off a line that is leaving
-  // A store-buffer request is refused while its line is not in E or M, while the
-  // same way is taken as a victim, and (for merge reads) while a probe answer for
-  // that set pair is out. The store buffer learns of the loss a cycle later, so
-  // these requests are refused here rather than feeding the victim choice, which
-  // would close a loop through the miss handling.
-  logic store_write_valid;
-  logic store_merge_valid;
-  logic store_write_reserved;
-  logic victim_taking;
-  logic [SET_WIDTH-2:0] probe_pair_set;
+  // Hold store writes and merge reads off a line that is not owned
+  // No probe answer or victim choice reaches the bank arbiter in its own cycle. The victim
+  // choice keeps off the ways that the store buffer and the state port ask for instead. A
+  // merge read also waits while a probe answer for its set pair is out, because a snoop acts
+  // on that answer's lock flag, and in the cycle after, in which the snoop writes the line
+  // state, because the merge write two cycles later would land in a line already taken away.
+  logic                 store_write_valid;
+  logic                 store_merge_valid;
+  logic                 store_write_reserved;
+  logic                 fill_probe_q;
+  logic [SET_WIDTH-2:0] fill_probe_pair_q;
+  logic                 fill_probe_late_q;
+  logic [SET_WIDTH-2:0] fill_probe_late_pair_q;
+  logic [  L1_WAYS-1:0] victim_guard;
+  logic [SET_WIDTH-1:0] choice_set;
+  logic [WAY_WIDTH-1:0] choice_way;
+  logic                 choice_guard;
+  logic                 merge_locked;
 
-  assign victim_taking = fill.victim_valid && fill.victim_ready && fill.victim_take;
-  assign probe_pair_set = fill.probe_resp_set[SET_WIDTH-2:0];
+  assign merge_locked = amo_lock.valid && amo_lock.set == store.merge_set &&
+      amo_lock.way == store.merge_way;
   assign store_write_reserved = reserve_now_valid_q && store.write_bank == reserve_now_bank_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      fill_probe_q      <= 1'b0;
+      fill_probe_late_q <= 1'b0;
+    end else begin
+      fill_probe_q      <= fill.probe_valid && fill.probe_ready;
+      fill_probe_late_q <= fill_probe_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill.probe_valid && fill.probe_ready) fill_probe_pair_q <= fill.probe_set[SET_WIDTH-2:0];
+    if (fill_probe_q) fill_probe_late_pair_q <= fill_probe_pair_q;
+  end
 
   always_comb begin
     store_write_valid = store.write_valid;
-    if (!store_write_reserved) begin
-      if (!line_owned(state_at(line_state, store.write_set, store.write_way))) begin
-        store_write_valid = 1'b0;
-      end
-      if (victim_taking && fill.victim_set == store.write_set &&
-          fill.victim_way == store.write_way) begin
-        store_write_valid = 1'b0;
-      end
-    end
+    if (!store_write_reserved && !line_owned(
+            state_at(line_state, store.write_set, store.write_way)
+        ))
+      store_write_valid = 1'b0;
 
     store_merge_valid = store.merge_valid;
     if (!line_owned(state_at(line_state, store.merge_set, store.merge_way))) begin
       store_merge_valid = 1'b0;
     end
-    if (victim_taking && fill.victim_set == store.merge_set && fill.victim_way == store.merge_way) begin
+    // Let a merge read of the line that an atomic holds go ahead, because every probe answer
+    // for that line carries the lock, and a snoop that keeps probing it would stall the atomic
+    if (!merge_locked && fill_probe_q && fill_probe_pair_q == store.merge_set[SET_WIDTH-2:0]) begin
       store_merge_valid = 1'b0;
     end
-    if (fill.probe_resp_valid && probe_pair_set == store.merge_set[SET_WIDTH-2:0]) begin
+    if (!merge_locked && fill_probe_late_q &&
+        fill_probe_late_pair_q == store.merge_set[SET_WIDTH-2:0]) begin
       store_merge_valid = 1'b0;
+    end
+  end
+
+  // Keep the victim off ways that stores or a state write want now
+  always_comb begin
+    choice_guard =
+        (store.write_valid && store.write_set == choice_set && store.write_way == choice_way) ||
+        (store.merge_valid && store.merge_set == choice_set && store.merge_way == choice_way) ||
+        (fill.state_valid && fill.state_write_state && fill.state_set == choice_set &&
+         fill.state_way == choice_way);
+    for (int way = 0; way < L1_WAYS; way++) begin
+      victim_guard[way] =
+          (store.write_valid && store.write_set == fill.victim_set &&
+           store.write_way == WAY_WIDTH'(way)) ||
+          (store.merge_valid && store.merge_set == fill.victim_set &&
+           store.merge_way == WAY_WIDTH'(way)) ||
+          (fill.state_valid && fill.state_write_state && fill.state_set == fill.victim_set &&
+           fill.state_way == WAY_WIDTH'(way));
     end
   end
 
@@ -352,7 +390,7 @@ module flg_dcache
       .dirty_way         (store.write_way),
       .take_valid        (fill.victim_valid && fill.victim_ready && fill.victim_take),
       .take_set          (fill.victim_set),
-      .take_way          (victim_way),
+      .take_way          (choice_way),
       .update_valid      (state_take),
       .update_set        (fill.state_set),
       .update_way        (fill.state_way),
@@ -632,7 +670,7 @@ module flg_dcache
   end
 
   // Probe and victim answers
-  assign fill.victim_way = victim_way;
+  assign fill.victim_way = choice_way;
 
   logic [1:0][TagCopies-1:0][L1_WAYS-1:0] probe_hits;
 
@@ -669,7 +707,11 @@ module flg_dcache
       .victim_set      (fill.victim_set),
       .victim_found    (victim_found),
       .victim_way      (victim_way),
+      .victim_guard    (victim_guard),
       .victim_exclude  (victim_exclude),
+      .choice_set      (choice_set),
+      .choice_way      (choice_way),
+      .choice_guard    (choice_guard),
       .victim_ready    (fill.victim_ready),
       .victim_state    (fill.victim_state),
       .victim_ptag     (fill.victim_ptag),

@@ -101,6 +101,9 @@ module flg_lq
     logic                       fwd_any;
     logic [SqPosWidth-1:0]      fwd_oldest;
     logic [BYTES_PER_WORD-1:0]  fwd_mask;
+    logic                       split;
+    logic [WORD_ADDR_WIDTH-1:0] word2;
+    logic [BYTES_PER_WORD-1:0]  byte_mask2;
   } entry_result_t;
 
   typedef struct packed {
@@ -116,6 +119,10 @@ module flg_lq
     logic                        wrap;
     entry_wait_t                 wait_for;
     logic                        alias_flip;
+    logic                        alias_flip2;
+    logic                        split_clean;
+    logic                        split_slow;
+    logic                        wait_second;
     logic                        fault;
     logic                        checked;
     logic                        marked;
@@ -162,6 +169,9 @@ module flg_lq
   logic [LOAD_PIPES-1:0][SqPosWidth-1:0] wb_fwd_oldest;
   logic [LOAD_PIPES-1:0][BYTES_PER_WORD-1:0] wb_fwd_mask;
   logic [LOAD_PIPES-1:0][BYTES_PER_WORD-1:0] wb_byte_mask;
+  logic [LOAD_PIPES-1:0] wb_split_checked;
+  logic [LOAD_PIPES-1:0] wb_wait_second;
+  logic [LOAD_PIPES-1:0] wb_alias_flip2;
   logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0] stage_valid;
   logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0][LqIndexWidth-1:0] stage_lq_index;
   logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0][WORD_ADDR_WIDTH-1:0] stage_word;
@@ -214,6 +224,8 @@ module flg_lq
   logic [LOAD_PIPES-1:0][LQ_ENTRIES-1:0] pick_onehot;
   logic [LOAD_PIPES-1:0] claim_valid;
   logic [LQ_ENTRIES-1:0] entry_in_pipe;
+  logic [LQ_ENTRIES-1:0] entry_split;
+  logic [LQ_ENTRIES-1:0] entry_slow;
   logic [LOAD_PIPES-1:0] replay_valid;
   logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] replay_index;
   logic head_rob_oldest;
@@ -223,12 +235,16 @@ module flg_lq
   logic [LQ_ENTRIES-1:0][VA_WIDTH-1:0] entry_va;
   logic [LQ_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] entry_line;
   logic [LQ_ENTRIES-1:0] entry_alias_flip;
+  logic [LQ_ENTRIES-1:0] entry_second;
 
   // Ordering search
   logic [LQ_ENTRIES-1:0] search_completed;
   logic [LQ_ENTRIES-1:0] search_in_flight;
   logic [LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word;
   logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] entry_byte_mask;
+  logic [LQ_ENTRIES-1:0] entry_split2;
+  logic [LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word2;
+  logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] entry_byte_mask2;
   logic [LQ_ENTRIES-1:0][SqPosWidth-1:0] entry_sq_tail;
   logic [LQ_ENTRIES-1:0] entry_fwd_any;
   logic [LQ_ENTRIES-1:0][SqPosWidth-1:0] entry_fwd_oldest;
@@ -336,6 +352,12 @@ module flg_lq
   assign wb_atomic_fault[1] = pipe1.wb_atomic_fault;
   assign wb_cause[0] = pipe0.wb_cause;
   assign wb_cause[1] = pipe1.wb_cause;
+  assign wb_split_checked[0] = pipe0.wb_split_checked;
+  assign wb_split_checked[1] = pipe1.wb_split_checked;
+  assign wb_wait_second[0] = pipe0.wb_wait_second;
+  assign wb_wait_second[1] = pipe1.wb_wait_second;
+  assign wb_alias_flip2[0] = pipe0.wb_alias_flip2;
+  assign wb_alias_flip2[1] = pipe1.wb_alias_flip2;
   assign stage_valid[0] = pipe0.stage_valid;
   assign stage_valid[1] = pipe1.stage_valid;
   assign stage_lq_index[0] = pipe0.stage_lq_index;
@@ -352,13 +374,13 @@ module flg_lq
   assign pipe0.ag_dest = static_q[ag_lq_index[0]].dest;
   assign pipe0.ag_rob_id = static_q[ag_lq_index[0]].rob_id;
   assign pipe0.ag_sq_tail = static_q[ag_lq_index[0]].sq_tail;
+  assign pipe0.ag_atomic = mem_kind_e'(static_q[ag_lq_index[0]].kind) == KIND_LR;
   assign pipe1.ag_lq_wrap = control_q[ag_lq_index[1]].wrap;
   assign pipe1.ag_size = static_q[ag_lq_index[1]].size;
   assign pipe1.ag_unsigned = static_q[ag_lq_index[1]].is_unsigned;
   assign pipe1.ag_dest = static_q[ag_lq_index[1]].dest;
   assign pipe1.ag_rob_id = static_q[ag_lq_index[1]].rob_id;
   assign pipe1.ag_sq_tail = static_q[ag_lq_index[1]].sq_tail;
-  assign pipe0.ag_atomic = mem_kind_e'(static_q[ag_lq_index[0]].kind) == KIND_LR;
   assign pipe1.ag_atomic = mem_kind_e'(static_q[ag_lq_index[1]].kind) == KIND_LR;
 
   // Place the dispatch slots
@@ -540,6 +562,9 @@ module flg_lq
       pass_result[p].fwd_any = wb_fwd_any[p];
       pass_result[p].fwd_oldest = wb_fwd_oldest[p];
       pass_result[p].fwd_mask = wb_fwd_mask[p];
+      pass_result[p].split = p == 0 ? pipe0.wb_split : pipe1.wb_split;
+      pass_result[p].word2 = p == 0 ? pipe0.wb_word2 : pipe1.wb_word2;
+      pass_result[p].byte_mask2 = p == 0 ? pipe0.wb_byte_mask2 : pipe1.wb_byte_mask2;
     end
   end
 
@@ -566,6 +591,8 @@ module flg_lq
       logic           pass_atomic;
       logic           pass_marked;
       logic           pass_atomic_fault;
+      logic           pass_alias2;
+      logic           pass_wait_second;
       logic           store_gone;
       current = control_q[i];
       store_gone = sq_older(current.wait_for.sq_pos, order.sq_head);
@@ -573,6 +600,8 @@ module flg_lq
       pass_alias = wb_hit[1][i] ? wb_alias_flip[1] : wb_alias_flip[0];
       pass_atomic = wb_hit[1][i] ? wb_outcome[1] == OUTCOME_ATOMIC :
           wb_outcome[0] == OUTCOME_ATOMIC;
+      pass_alias2 = wb_hit[1][i] ? wb_alias_flip2[1] : wb_alias_flip2[0];
+      pass_wait_second = wb_hit[1][i] ? wb_wait_second[1] : wb_wait_second[0];
       control_next[i] = current;
       control_enable[i] = 1'b0;
       pass_marked = wb_hit[1][i] ? wb_mark[1] : wb_mark[0];
@@ -603,7 +632,14 @@ module flg_lq
         control_next[i].wait_for = pass_update.wait_for;
         control_next[i].fault = pass_atomic ? pass_atomic_fault : pass_update.fault;
         control_next[i].checked = pass_update.checked;
-        control_next[i].alias_flip = pass_alias ^ pass_update.alias_toggle;
+        // An alias found for a split load's second part turns that part's set
+        control_next[i].wait_second = pass_wait_second;
+        control_next[i].alias_flip = pass_alias ^ (pass_update.alias_toggle && !pass_wait_second);
+        control_next[i].alias_flip2 = pass_alias2 ^ (pass_update.alias_toggle && pass_wait_second);
+        control_next[i].split_clean = current.split_clean ||
+            (wb_hit[1][i] ? wb_split_checked[1] : wb_split_checked[0]);
+        control_next[i].split_slow = current.split_slow ||
+            (wb_hit[1][i] ? pipe1.wb_split_slow : pipe0.wb_split_slow);
         control_next[i].marked = pass_marked;
         control_enable[i] = 1'b1;
         result_enable[i] = 1'b1;
@@ -629,7 +665,10 @@ module flg_lq
             if (wake.fill_valid && wake.fill_mshr_id == current.wait_for.id) begin
               control_next[i].state = ENTRY_READY;
               control_next[i].fault = wake.fill_error;
-              control_next[i].alias_flip = current.alias_flip ^ wake.fill_alias;
+              control_next[i].alias_flip = current.alias_flip ^
+                  (wake.fill_alias && !current.wait_second);
+              control_next[i].alias_flip2 = current.alias_flip2 ^
+                  (wake.fill_alias && current.wait_second);
               control_enable[i] = 1'b1;
             end
           end
@@ -648,7 +687,10 @@ module flg_lq
               control_next[i].state = update[HandoverSource].state;
               control_next[i].wait_for = update[HandoverSource].wait_for;
               control_next[i].fault = update[HandoverSource].fault;
-              control_next[i].alias_flip = current.alias_flip ^ update[HandoverSource].alias_toggle;
+              control_next[i].alias_flip = current.alias_flip ^
+                  (update[HandoverSource].alias_toggle && !current.wait_second);
+              control_next[i].alias_flip2 = current.alias_flip2 ^
+                  (update[HandoverSource].alias_toggle && current.wait_second);
               control_enable[i] = 1'b1;
             end
           end
@@ -799,6 +841,8 @@ module flg_lq
   // Select replays
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
+      entry_split[i]   = result_q[i].split;
+      entry_slow[i]    = result_q[i].split && control_q[i].split_slow;
       entry_ready[i]   = control_q[i].state == ENTRY_READY;
       entry_in_pipe[i] = control_q[i].state == ENTRY_PIPE;
       entry_starved[i] = control_q[i].replay_count > ReplayCountWidth'(REPLAY_STARVE_LIMIT);
@@ -818,6 +862,8 @@ module flg_lq
       .head_rob_oldest(head_rob_oldest),
       .in_pipe        (entry_in_pipe),
       .kill           (kill),
+      .split          (entry_split),
+      .slow           (entry_slow),
       .pick_onehot    (pick_onehot),
       .claim_valid    (claim_valid),
       .replay_valid   (replay_valid),
@@ -831,6 +877,10 @@ module flg_lq
   assign pipe0.replay_alias_flip = control_q[replay_index[0]].alias_flip;
   assign pipe0.replay_fault = control_q[replay_index[0]].fault;
   assign pipe0.replay_cause = CAUSE_LOAD_ACCESS;
+  assign pipe0.replay_alias_flip2 = control_q[replay_index[0]].alias_flip2;
+  assign pipe0.replay_split_clean = control_q[replay_index[0]].split_clean;
+  assign pipe0.replay_fault_second = control_q[replay_index[0]].wait_second;
+  assign pipe0.replay_split_slow = control_q[replay_index[0]].split_slow;
   assign pipe1.replay_claim = claim_valid[1];
   assign pipe1.replay_valid = replay_valid[1];
   assign pipe1.replay_lq_index = replay_index[1];
@@ -838,6 +888,10 @@ module flg_lq
   assign pipe1.replay_alias_flip = control_q[replay_index[1]].alias_flip;
   assign pipe1.replay_fault = control_q[replay_index[1]].fault;
   assign pipe1.replay_cause = CAUSE_LOAD_ACCESS;
+  assign pipe1.replay_alias_flip2 = control_q[replay_index[1]].alias_flip2;
+  assign pipe1.replay_split_clean = control_q[replay_index[1]].split_clean;
+  assign pipe1.replay_fault_second = control_q[replay_index[1]].wait_second;
+  assign pipe1.replay_split_slow = control_q[replay_index[1]].split_slow;
 
   // Offer the oldest load without an MSHR
   always_comb begin
@@ -845,8 +899,12 @@ module flg_lq
       waiting_mshr[i] = control_q[i].state == ENTRY_WAIT
           && control_q[i].wait_for.cause == WAIT_MSHR;
       entry_va[i] = result_q[i].va;
-      entry_line[i] = result_q[i].word[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
-      entry_alias_flip[i] = control_q[i].alias_flip;
+      entry_second[i] = control_q[i].wait_second;
+      entry_line[i] = control_q[i].wait_second ?
+          result_q[i].word2[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH] :
+          result_q[i].word[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
+      entry_alias_flip[i] = control_q[i].wait_second ? control_q[i].alias_flip2 :
+          control_q[i].alias_flip;
     end
   end
 
@@ -861,6 +919,7 @@ module flg_lq
       .entry_va        (entry_va),
       .entry_line      (entry_line),
       .entry_alias_flip(entry_alias_flip),
+      .entry_second    (entry_second),
       .accept          (handover.accept),
       .accept_hit      (accept_hit),
       .offer_valid     (handover.valid),
@@ -877,12 +936,15 @@ module flg_lq
   assign handover.oldest_mshr_id = control_q[head_q[LqIndexWidth-1:0]].wait_for.id;
 
   // Filter the searches by the lines of completed loads
+  // A split load can hold a second line, so each entry and each write brings two filter
+  // slots, the second one valid only for a split load.
   localparam int FilterLoss = 0;
   localparam int FilterStore = 1;
 
-  logic [LQ_ENTRIES-1:0] filter_entry;
-  logic [LQ_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] filter_entry_line;
-  logic [LOAD_PIPES-1:0][LINE_ADDR_WIDTH-1:0] filter_fill_line;
+  logic [1:0][LQ_ENTRIES-1:0] filter_entry;
+  logic [1:0][LQ_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] filter_entry_line;
+  logic [1:0][LOAD_PIPES-1:0] filter_fill;
+  logic [1:0][LOAD_PIPES-1:0][LINE_ADDR_WIDTH-1:0] filter_fill_line;
   logic [1:0] filter_query;
   logic [1:0][LINE_ADDR_WIDTH-1:0] filter_query_line;
   logic [1:0] filter_search;
@@ -892,11 +954,19 @@ module flg_lq
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      filter_entry[i] = mem_kind_e'(static_q[i].kind) == KIND_LOAD && control_q[i].state == ENTRY_DONE;
-      filter_entry_line[i] = entry_line[i];
+      filter_entry[0][i] = mem_kind_e'(static_q[i].kind) == KIND_LOAD &&
+          control_q[i].state == ENTRY_DONE;
+      filter_entry[1][i] = filter_entry[0][i] && result_q[i].split;
+      filter_entry_line[0][i] = result_q[i].word[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
+      filter_entry_line[1][i] =
+          result_q[i].word2[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
     end
     for (int p = 0; p < LOAD_PIPES; p++) begin
-      filter_fill_line[p] = wb_pa[p][PA_WIDTH-1:LINE_OFFSET_WIDTH];
+      filter_fill[0][p] = wb_valid[p];
+      filter_fill[1][p] = wb_valid[p] && pass_result[p].split;
+      filter_fill_line[0][p] = wb_pa[p][PA_WIDTH-1:LINE_OFFSET_WIDTH];
+      filter_fill_line[1][p] =
+          pass_result[p].word2[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
     end
     filter_query[FilterLoss] = loss_valid;
     filter_query_line[FilterLoss] = loss_line;
@@ -905,15 +975,15 @@ module flg_lq
   end
 
   flg_line_filter #(
-      .ENTRIES(LQ_ENTRIES),
-      .FILLS  (LOAD_PIPES),
+      .ENTRIES(2 * LQ_ENTRIES),
+      .FILLS  (2 * LOAD_PIPES),
       .QUERIES(2)
   ) u_filter (
       .clk         (clk),
       .rst         (rst),
       .entry_valid (filter_entry),
       .entry_line  (filter_entry_line),
-      .fill_valid  (wb_valid),
+      .fill_valid  (filter_fill),
       .fill_line   (filter_fill_line),
       .query_valid (filter_query),
       .query_line  (filter_query_line),
@@ -936,6 +1006,9 @@ module flg_lq
           && (control_q[i].state == ENTRY_ISSUE || control_q[i].state == ENTRY_PIPE);
       entry_word[i] = result_q[i].word;
       entry_byte_mask[i] = result_q[i].byte_mask;
+      entry_split2[i] = result_q[i].split;
+      entry_word2[i] = result_q[i].word2;
+      entry_byte_mask2[i] = result_q[i].byte_mask2;
       entry_sq_tail[i] = static_q[i].sq_tail;
       entry_fwd_any[i] = result_q[i].fwd_any;
       entry_fwd_oldest[i] = result_q[i].fwd_oldest;
@@ -958,6 +1031,9 @@ module flg_lq
       .in_flight         (search_in_flight),
       .entry_word        (entry_word),
       .entry_byte_mask   (entry_byte_mask),
+      .entry_split       (entry_split2),
+      .entry_word2       (entry_word2),
+      .entry_byte_mask2  (entry_byte_mask2),
       .entry_sq_tail     (entry_sq_tail),
       .entry_fwd_any     (entry_fwd_any),
       .entry_fwd_oldest  (entry_fwd_oldest),
@@ -985,6 +1061,9 @@ module flg_lq
   logic [LOAD_PIPES-1:0][WORD_ADDR_WIDTH-1:0] mark_wb_word;
   logic [LOAD_PIPES-1:0][BYTES_PER_WORD-1:0] mark_wb_byte_mask;
 
+  // Take the WB stage of the store-address search export, ahead of the held split part
+  localparam int MarkStage = 2;
+
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
       mark_completed[i] = mem_kind_e'(static_q[i].kind) == KIND_LOAD &&
@@ -993,11 +1072,11 @@ module flg_lq
       entry_wrap[i] = control_q[i].wrap;
     end
     for (int p = 0; p < LOAD_PIPES; p++) begin
-      mark_wb_valid[p] = stage_valid[p][PIPE_SEARCH_STAGES-1] && wb_valid[p];
-      mark_wb_index[p] = stage_lq_index[p][PIPE_SEARCH_STAGES-1];
+      mark_wb_valid[p] = stage_valid[p][MarkStage] && wb_valid[p];
+      mark_wb_index[p] = stage_lq_index[p][MarkStage];
       mark_wb_wrap[p] = control_q[mark_wb_index[p]].wrap;
-      mark_wb_word[p] = stage_word[p][PIPE_SEARCH_STAGES-1];
-      mark_wb_byte_mask[p] = stage_byte_mask[p][PIPE_SEARCH_STAGES-1];
+      mark_wb_word[p] = stage_word[p][MarkStage];
+      mark_wb_byte_mask[p] = stage_byte_mask[p][MarkStage];
     end
   end
 
@@ -1007,6 +1086,7 @@ module flg_lq
       .clk            (clk),
       .rst            (rst),
       .flush_valid    (flush_valid),
+      .flush_lq_tail  (flush_lq_tail),
       .lost_valid     (wake.lost_valid),
       .lost_snoop     (wake.lost_snoop),
       .lost_line      (wake.lost_line),

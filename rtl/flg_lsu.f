@@ -33,10 +33,13 @@ rtl/flg_mshr_dc_arb.sv
 rtl/flg_mshr_entry.sv
 rtl/flg_plru.sv
 rtl/flg_pma.sv
+rtl/flg_pmp.sv
 rtl/flg_ram_sp.sv
 rtl/flg_replay.sv
 rtl/flg_sb.sv
 rtl/flg_snoop.sv
+rtl/flg_split.sv
+rtl/flg_split_load.sv
 rtl/flg_sq.sv
 rtl/flg_sta_pipe.sv
 rtl/flg_stlf.sv

@@ -235,6 +235,7 @@ module flg_lsu
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES)
   ) mdp ();
+  flg_pmp_if pmp ();
   flg_uncached_load_if #(.LQ_ENTRIES(LQ_ENTRIES)) uncached_load ();
   flg_uncached_store_if uncached_store ();
   flg_uncached_req_if uncached_req ();
@@ -260,8 +261,10 @@ module flg_lsu
   assign evt_store_error = sb_store_error | uncached_store_error;
   assign ld_issue_ready = pipe_issue_ready;
 
-  // Ports of units not built yet
-  assign evt_split = '0;
+  // Count the accesses split this cycle
+  logic [LOAD_PIPES:0] split_started;
+
+  assign evt_split = 2'(split_started[0]) + 2'(split_started[1]) + 2'(split_started[2]);
 
   // Load pipes
   flg_load_pipe #(
@@ -288,6 +291,7 @@ module flg_lsu
       .lq                (lq_pipe0),
       .stlf              (stlf0),
       .atomic_wb         (atomic_wb0),
+      .pmp               (pmp),
       .uncached          (uncached_load),
       .wb_valid          (wb_valid[0]),
       .wb_lq_index       (wb_lq_index[0]),
@@ -307,7 +311,8 @@ module flg_lsu
       .evt_bank_conflict (evt_bank_conflict[0]),
       .evt_way_mispredict(evt_way_mispredict[0]),
       .evt_dtlb_miss     (evt_dtlb_miss[0]),
-      .evt_l1_miss       (evt_l1_miss[0])
+      .evt_l1_miss       (evt_l1_miss[0]),
+      .evt_split         (split_started[0])
   );
 
   flg_load_pipe #(
@@ -334,6 +339,7 @@ module flg_lsu
       .lq                (lq_pipe1),
       .stlf              (stlf1),
       .atomic_wb         (atomic_wb1),
+      .pmp               (pmp),
       .uncached          (uncached_load),
       .wb_valid          (wb_valid[1]),
       .wb_lq_index       (wb_lq_index[1]),
@@ -353,7 +359,8 @@ module flg_lsu
       .evt_bank_conflict (evt_bank_conflict[1]),
       .evt_way_mispredict(evt_way_mispredict[1]),
       .evt_dtlb_miss     (evt_dtlb_miss[1]),
-      .evt_l1_miss       (evt_l1_miss[1])
+      .evt_l1_miss       (evt_l1_miss[1]),
+      .evt_split         (split_started[1])
   );
 
   // Atomic results use load pipe 0 only
@@ -450,6 +457,7 @@ module flg_lsu
       .nonspec_busy          (sq_nonspec_busy),
       .xlate_mode            (xlate_mode),
       .tlb                   (tlb_store),
+      .pmp                   (pmp),
       .order                 (order),
       .stlf0                 (stlf0),
       .stlf1                 (stlf1),
@@ -460,7 +468,8 @@ module flg_lsu
       .mdp                   (mdp),
       .uncached              (uncached_store),
       .evt_store_error       (sb_store_error),
-      .evt_sb_full_search    (evt_sb_full_search)
+      .evt_sb_full_search    (evt_sb_full_search),
+      .evt_split             (split_started[2])
   );
 
   // Atomics
@@ -564,7 +573,11 @@ module flg_lsu
       .ctrl_mdp_clear_interval(ctrl_mdp_clear_interval),
       .ctrl_waypred_enable    (ctrl_waypred_enable),
       .ctrl_mdp_enable        (ctrl_mdp_enable),
-      .ctrl_write             (ctrl_write)
+      .ctrl_write             (ctrl_write),
+      .priv                   (priv),
+      .status_mprv            (status_mprv),
+      .status_mpp             (status_mpp),
+      .pmp                    (pmp)
   );
 
   // L1 data cache arrays

@@ -187,6 +187,10 @@ interface flg_lq_pipe_if #(
   logic                                               replay_alias_flip;
   logic                                               replay_fault;
   logic [       CAUSE_WIDTH-1:0]                      replay_cause;
+  logic                                               replay_alias_flip2;
+  logic                                               replay_split_clean;
+  logic                                               replay_fault_second;
+  logic                                               replay_split_slow;
 
   // WB stage: outcome of one pass
   logic                                               wb_valid;
@@ -205,12 +209,21 @@ interface flg_lq_pipe_if #(
   logic                                               wb_atomic_fault;
   logic [       CAUSE_WIDTH-1:0]                      wb_cause;
 
+  // WB stage: second part of a split load
+  logic                                               wb_split;
+  logic                                               wb_split_checked;
+  logic                                               wb_wait_second;
+  logic [   WORD_ADDR_WIDTH-1:0]                      wb_word2;
+  logic [    BYTES_PER_WORD-1:0]                      wb_byte_mask2;
+  logic                                               wb_alias_flip2;
+  logic                                               wb_split_slow;
+
   // TLB stage: predicted dependence of the load in the stage
   logic [      LqIndexWidth-1:0]                      tlb_lq_index;
   logic                                               tlb_dependence;
   logic [        SqPosWidth-1:0]                      tlb_dependence_sq_pos;
 
-  // Loads in the TLB, DATA and WB stages, for the store-address search
+  // Loads in the TLB, DATA and WB stages and a held split part, for the store-address search
   logic [PIPE_SEARCH_STAGES-1:0]                      stage_valid;
   logic [PIPE_SEARCH_STAGES-1:0][   LqIndexWidth-1:0] stage_lq_index;
   logic [PIPE_SEARCH_STAGES-1:0][WORD_ADDR_WIDTH-1:0] stage_word;
@@ -232,6 +245,10 @@ interface flg_lq_pipe_if #(
       input replay_alias_flip,
       input replay_fault,
       input replay_cause,
+      input replay_alias_flip2,
+      input replay_split_clean,
+      input replay_fault_second,
+      input replay_split_slow,
       output wb_valid,
       output wb_lq_index,
       output wb_outcome,
@@ -250,6 +267,13 @@ interface flg_lq_pipe_if #(
       input tlb_dependence_sq_pos,
       output wb_atomic_fault,
       output wb_cause,
+      output wb_split,
+      output wb_split_checked,
+      output wb_wait_second,
+      output wb_word2,
+      output wb_byte_mask2,
+      output wb_alias_flip2,
+      output wb_split_slow,
       output stage_valid,
       output stage_lq_index,
       output stage_word,
@@ -272,6 +296,10 @@ interface flg_lq_pipe_if #(
       output replay_alias_flip,
       output replay_fault,
       output replay_cause,
+      output replay_alias_flip2,
+      output replay_split_clean,
+      output replay_fault_second,
+      output replay_split_slow,
       input wb_valid,
       input wb_lq_index,
       input wb_outcome,
@@ -290,6 +318,13 @@ interface flg_lq_pipe_if #(
       output tlb_dependence_sq_pos,
       input wb_atomic_fault,
       input wb_cause,
+      input wb_split,
+      input wb_split_checked,
+      input wb_wait_second,
+      input wb_word2,
+      input wb_byte_mask2,
+      input wb_alias_flip2,
+      input wb_split_slow,
       input stage_valid,
       input stage_lq_index,
       input stage_word,
@@ -667,7 +702,7 @@ interface flg_stlf_if #(
   // TLB stage: page-offset match against older stores
   logic                         tlb_valid;
   logic [PAGE_OFFSET_WIDTH-1:0] tlb_page_offset;
-  logic [       SIZE_WIDTH-1:0] tlb_size;
+  logic [   BYTES_PER_WORD-1:0] tlb_byte_mask;
   logic [       SqPosWidth-1:0] tlb_sq_tail;
   logic                         tlb_no_read;
 
@@ -686,7 +721,7 @@ interface flg_stlf_if #(
   modport pipe(
       output tlb_valid,
       output tlb_page_offset,
-      output tlb_size,
+      output tlb_byte_mask,
       output tlb_sq_tail,
       input tlb_no_read,
       output data_valid,
@@ -702,7 +737,7 @@ interface flg_stlf_if #(
   modport stlf(
       input tlb_valid,
       input tlb_page_offset,
-      input tlb_size,
+      input tlb_byte_mask,
       input tlb_sq_tail,
       output tlb_no_read,
       input data_valid,
@@ -840,7 +875,7 @@ endinterface
 interface flg_sb_coh_if;
   import flg_pkg::*;
 
-  // GetM through the reserved MSHR for a line in S or absent
+  // GetM through a free MSHR for a line in S or absent
   logic                       getm_valid;
   logic [LINE_ADDR_WIDTH-1:0] getm_line;
   logic [      SET_WIDTH-1:0] getm_set;
@@ -858,6 +893,9 @@ interface flg_sb_coh_if;
   logic                       lost_valid;
   logic                       lost_snoop;
   logic [LINE_ADDR_WIDTH-1:0] lost_line;
+
+  // Writeback acknowledged with an error
+  logic                       put_error;
 
   // Oldest entry for a granted line has drained, so its acknowledgement can go
   logic                       used_valid;
@@ -884,6 +922,7 @@ interface flg_sb_coh_if;
       input lost_valid,
       input lost_snoop,
       input lost_line,
+      input put_error,
       output used_valid,
       output used_line,
       output sb_empty,
@@ -905,6 +944,7 @@ interface flg_sb_coh_if;
       output lost_valid,
       output lost_snoop,
       output lost_line,
+      output put_error,
       input used_valid,
       input used_line,
       input sb_empty,
@@ -946,6 +986,40 @@ interface flg_sfence_if;
   );
 endinterface
 
+// PMP rules from the CSR block to the pipes' checks, as registered bounds
+interface flg_pmp_if;
+  import flg_pkg::*;
+
+  localparam int UnitWidth = PA_WIDTH - 2;
+
+  logic                                  machine_mode;
+  logic [PMP_ENTRIES-1:0]                rule_on;
+  logic [PMP_ENTRIES-1:0][UnitWidth-1:0] rule_low;
+  logic [PMP_ENTRIES-1:0][  UnitWidth:0] rule_high;
+  logic [PMP_ENTRIES-1:0]                rule_read;
+  logic [PMP_ENTRIES-1:0]                rule_write;
+  logic [PMP_ENTRIES-1:0]                rule_locked;
+
+  modport csr(
+      output machine_mode,
+      output rule_on,
+      output rule_low,
+      output rule_high,
+      output rule_read,
+      output rule_write,
+      output rule_locked
+  );
+
+  modport check(
+      input machine_mode,
+      input rule_on,
+      input rule_low,
+      input rule_high,
+      input rule_read,
+      input rule_write,
+      input rule_locked
+  );
+endinterface
 // Uncached loads: the load queue offers its head, the load pipes take the held data
 interface flg_uncached_load_if #(
     parameter int LQ_ENTRIES = 72

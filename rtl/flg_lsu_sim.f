@@ -13,6 +13,10 @@ rtl/checkers/flg_line_filter_checker.sv
 rtl/checkers/flg_lq_checker.sv
 rtl/checkers/flg_lsu_csr_checker.sv
 rtl/checkers/flg_mshr_checker.sv
+rtl/checkers/flg_mshr_entry_checker.sv
+rtl/checkers/flg_pmp_checker.sv
 rtl/checkers/flg_sb_checker.sv
+rtl/checkers/flg_split_load_checker.sv
+rtl/checkers/flg_split_store_checker.sv
 rtl/checkers/flg_sq_checker.sv
 rtl/checkers/flg_uncached_checker.sv

@@ -2,9 +2,7 @@
 
 module flg_mshr_entry
   import flg_pkg::*;
-#(
-    parameter bit STORE_ENTRY = 1'b0
-) (
+(
     input logic clk,
     input logic rst,
 
@@ -13,6 +11,7 @@ module flg_mshr_entry
     input logic [  LINE_ADDR_WIDTH-1:0] alloc_line,
     input logic [        SET_WIDTH-1:0] alloc_set,
     input logic [PARTIAL_TAG_WIDTH-1:0] alloc_va_hash,
+    input logic                         alloc_store,
     input logic                         alloc_oldest,
     input logic                         alloc_handover,
 
@@ -23,6 +22,7 @@ module flg_mshr_entry
     output logic [        WAY_WIDTH-1:0] target_way,
     output logic [PARTIAL_TAG_WIDTH-1:0] va_hash,
     output logic                         woken,
+    output logic                         store,
 
     // Restart when the line changes state under the entry
     input logic                       touch_valid,
@@ -39,6 +39,7 @@ module flg_mshr_entry
 
     // Victim
     output logic                                 victim_request,
+    output logic                                 victim_choose,
     output logic [                SET_WIDTH-1:0] victim_set,
     input  logic                                 victim_taken,
     input  logic [                WAY_WIDTH-1:0] victim_way,
@@ -130,6 +131,7 @@ module flg_mshr_entry
   logic                               oldest;
   logic                               handover;
   logic                               probe_stale;
+  logic                               victim_read_ahead;
   logic                               upgrade;
   logic                               writeback_wait;
   logic        [WritebackIdWidth-1:0] writeback_id;
@@ -151,7 +153,6 @@ module flg_mshr_entry
   logic                               touched;
   logic                               put_pending;
   logic                               probe_present;
-  logic                               probe_absent;
   logic                               ack_hold;
   logic                               wake_finished;
   logic                               ack_finished;
@@ -172,7 +173,6 @@ module flg_mshr_entry
     probe_present = probe_resp_hit &&
         ((probe_resp_state == LINE_SHARED) || (probe_resp_state == LINE_EXCLUSIVE) ||
          (probe_resp_state == LINE_MODIFIED));
-    probe_absent = (step == STEP_PROBE_WAIT) && probe_resp_valid && !probe_stale && !probe_present;
 
     case (resp_opcode)
       RESP_DATA_E: response_state = LINE_EXCLUSIVE;
@@ -182,7 +182,7 @@ module flg_mshr_entry
 
     ack_hold = !error && (hold_count < AckHoldLimit) &&
         (oldest_waits || (oldest_seen && (since_wake != UseWindow)) ||
-         (STORE_ENTRY && oldest && !used_seen));
+         (store && oldest && !used_seen));
     wake_finished = woken_sent || wake_grant;
     ack_finished = ack_done || ack_sent;
   end
@@ -193,10 +193,14 @@ module flg_mshr_entry
     woken = woken_sent;
 
     probe_request = (step == STEP_PROBE);
-    victim_request = (step == STEP_VICTIM) || probe_absent;
+    // Read the victim set's tags and choose a way while the probe is out, and take it a step
+    // after the answer
+    victim_read_ahead = (step == STEP_PROBE) || (step == STEP_PROBE_WAIT);
+    victim_request = (step == STEP_VICTIM) || victim_read_ahead;
+    victim_choose = (step == STEP_VICTIM);
     victim_set = request_set;
     get_request = (step == STEP_REQUEST) && !put_pending && !writeback_wait;
-    get_opcode = STORE_ENTRY ? REQ_GET_M : REQ_GET_S;
+    get_opcode = store ? REQ_GET_M : REQ_GET_S;
     fill_request = (step == STEP_FILL) && (!second_beat || second_arrived);
 
     state_request = 1'b0;
@@ -276,15 +280,12 @@ module flg_mshr_entry
           end
         end
 
-        // Take the victim in the answer cycle when the line is absent
+        // Choose the victim a step after the answer
         STEP_PROBE_WAIT: begin
           if (probe_resp_valid) begin
-            if (victim_taken) begin
-              step <= STEP_REQUEST;
-              writeback_wait <= victim_dirty;
-            end else if (probe_stale || touched) begin
+            if (probe_stale || touched) begin
               step <= STEP_PROBE;
-            end else if (probe_present && !STORE_ENTRY) begin
+            end else if (probe_present && !store) begin
               step <= STEP_NOTIFY;
             end else if (probe_present && (probe_resp_state == LINE_SHARED)) begin
               step <= STEP_MARK;
@@ -371,7 +372,7 @@ module flg_mshr_entry
         end
 
         STEP_NOTIFY: begin
-          if (touched && STORE_ENTRY) begin
+          if (touched && store) begin
             step <= STEP_PROBE;
           end else if (wake_grant) begin
             step <= STEP_COOL;
@@ -408,6 +409,7 @@ module flg_mshr_entry
       target_set <= alloc_set;
       target_way <= '0;
       va_hash <= alloc_va_hash;
+      store <= alloc_store;
       oldest <= alloc_oldest;
       upgrade <= 1'b0;
       error <= 1'b0;
@@ -426,7 +428,7 @@ module flg_mshr_entry
         upgrade <= probe_present && (probe_resp_state == LINE_SHARED);
         grant_state <= probe_resp_state;
       end
-      if (((step == STEP_VICTIM) || probe_absent) && victim_taken) begin
+      if ((step == STEP_VICTIM) && victim_taken) begin
         target_set <= request_set;
         target_way <= victim_way;
         upgrade <= 1'b0;

@@ -278,6 +278,23 @@ module flg_sb
     end
   end
 
+  // Hold the chosen lane write in a request register
+  // The L1 sees only this register, so the drain pick never reaches its bank arbiter in the
+  // same cycle. The lane counts as issued from the load on, and a loss of the line before the
+  // write goes out drops the request and gives the lane back.
+  logic                      request_valid;
+  logic [  SbIndexWidth-1:0] request_index;
+  logic [    BANK_WIDTH-1:0] request_bank;
+  logic [     SET_WIDTH-1:0] request_set;
+  logic [     WAY_WIDTH-1:0] request_way;
+  logic [LANES_PER_BANK-1:0] request_lanes;
+  logic [BYTES_PER_WORD-1:0] request_byte_mask;
+  logic [    WORD_WIDTH-1:0] request_data;
+  logic                      request_whole;
+  logic                      request_fire;
+  logic                      request_drop;
+  logic                      request_load;
+
   // Read for a merge and write two cycles later
   logic                      merge_read_valid;
   logic                      merge_write_valid;
@@ -303,10 +320,11 @@ module flg_sb
   end
 
   always_comb begin
-    dc.merge_valid = !rst && drain_any && !drain_whole && !merge_read_valid && !merge_write_valid;
-    dc.merge_set = entry_set[drain_index];
-    dc.merge_way = entry_way[drain_index];
-    dc.merge_bank = drain_bank;
+    dc.merge_valid = !rst && request_valid && !request_whole && !merge_read_valid &&
+        !merge_write_valid;
+    dc.merge_set = request_set;
+    dc.merge_way = request_way;
+    dc.merge_bank = request_bank;
     dc.merge_urgent = drain_wait == DrainCountWidth'(DRAIN_BOUND);
     merge_fire = dc.merge_valid && dc.merge_ready;
 
@@ -319,16 +337,44 @@ module flg_sb
       dc.write_data = merge_new_data;
       dc.write_urgent = 1'b1;
     end else begin
-      dc.write_valid = !rst && drain_any && drain_whole;
-      dc.write_set = entry_set[drain_index];
-      dc.write_way = entry_way[drain_index];
-      dc.write_bank = drain_bank;
-      dc.write_lane_mask = drain_lanes;
-      dc.write_data = drain_data;
+      dc.write_valid = !rst && request_valid && request_whole;
+      dc.write_set = request_set;
+      dc.write_way = request_way;
+      dc.write_bank = request_bank;
+      dc.write_lane_mask = request_lanes;
+      dc.write_data = request_data;
       dc.write_urgent = drain_wait == DrainCountWidth'(DRAIN_BOUND);
     end
     merge_write_fire = merge_write_valid && dc.write_ready;
     write_fire = !merge_write_valid && dc.write_valid && dc.write_ready;
+
+    request_fire = write_fire || merge_fire;
+    request_drop = request_valid && !request_fire &&
+        (lost_hit[request_index] || !owned[request_index]);
+    request_load = drain_any && (!request_valid || request_fire || request_drop);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      request_valid <= 1'b0;
+    end else if (request_load) begin
+      request_valid <= 1'b1;
+    end else if (request_fire || request_drop) begin
+      request_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_load) begin
+      request_index     <= drain_index;
+      request_bank      <= drain_bank;
+      request_set       <= entry_set[drain_index];
+      request_way       <= entry_way[drain_index];
+      request_lanes     <= drain_lanes;
+      request_byte_mask <= drain_byte_mask;
+      request_data      <= drain_data;
+      request_whole     <= drain_whole;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -348,13 +394,13 @@ module flg_sb
 
   always_ff @(posedge clk) begin
     if (merge_fire) begin
-      merge_index     <= drain_index;
-      merge_bank      <= drain_bank;
-      merge_set       <= entry_set[drain_index];
-      merge_way       <= entry_way[drain_index];
-      merge_lanes     <= drain_lanes;
-      merge_byte_mask <= drain_byte_mask;
-      merge_data      <= drain_data;
+      merge_index     <= request_index;
+      merge_bank      <= request_bank;
+      merge_set       <= request_set;
+      merge_way       <= request_way;
+      merge_lanes     <= request_lanes;
+      merge_byte_mask <= request_byte_mask;
+      merge_data      <= request_data;
     end
     if (dc.merge_resp_valid && (merge_read_valid || merge_write_valid) && !merge_resp_held)
       merge_resp_data <= dc.merge_resp_data;
@@ -368,7 +414,7 @@ module flg_sb
     end else begin
       if (!dc.probe_valid || probe_fire) probe_wait <= '0;
       else if (probe_wait != ProbeCountWidth'(PROBE_BOUND)) probe_wait <= probe_wait + 1'b1;
-      if (!drain_any || merge_fire || write_fire) drain_wait <= '0;
+      if (!request_valid || request_fire) drain_wait <= '0;
       else if (drain_wait != DrainCountWidth'(DRAIN_BOUND)) drain_wait <= drain_wait + 1'b1;
     end
   end
@@ -380,7 +426,8 @@ module flg_sb
   always_comb begin
     for (int entry = 0; entry < SB_ENTRIES; entry++)
     finished[entry] = entry_valid[entry] && pending_banks[entry] == '0 &&
-          !((merge_read_valid || merge_write_valid) && merge_index == SbIndexWidth'(entry));
+          !((merge_read_valid || merge_write_valid) && merge_index == SbIndexWidth'(entry)) &&
+          !(request_valid && request_index == SbIndexWidth'(entry));
     retire = first_one(finished);
   end
 
@@ -420,6 +467,15 @@ module flg_sb
 
   assign line_enable = alloc_onehot & {SB_ENTRIES{push_alloc}};
   assign data_enable = line_enable | (coalesce_hit & {SB_ENTRIES{push_coalesce}});
+
+  // Count store errors, one event a cycle
+  // A grant error and a writeback error can arrive together, so the second waits a cycle. The
+  // backlog saturates at three, which only an error in every cycle could reach.
+  logic [1:0] error_backlog;
+  logic [2:0] error_count;
+
+  assign error_count = 3'(error_backlog) + 3'(coh.grant_valid && coh.grant_error) +
+      3'(coh.put_error);
 
   // Offer the oldest uncached entry once it may drain
   // An entry accepted this cycle turns SENT at the edge, so it is kept out of
@@ -487,8 +543,12 @@ module flg_sb
       probe_busy      <= 1'b0;
       barrier_pending <= 1'b0;
       evt_store_error <= 1'b0;
+      error_backlog   <= '0;
     end else begin
-      evt_store_error <= coh.grant_valid && coh.grant_error;
+      evt_store_error <= error_count != '0;
+      if (error_count == '0) error_backlog <= '0;
+      else if (error_count > 3'd4) error_backlog <= 2'd3;
+      else error_backlog <= 2'(error_count - 3'd1);
       if (probe_fire) probe_busy <= 1'b1;
       else if (dc.probe_resp_valid) probe_busy <= 1'b0;
       if (epoch_start) barrier_pending <= 1'b1;
@@ -581,8 +641,9 @@ module flg_sb
             entry_data[entry][WORD_WIDTH*push_bank+8*b+:8] <= push_data[8*b+:8];
           end
         end
-        if ((write_fire || merge_fire) && drain_pick[entry])
-          entry_bank_issued[entry][drain_bank] <= 1'b1;
+        if (request_load && drain_pick[entry]) entry_bank_issued[entry][drain_bank] <= 1'b1;
+        if (request_drop && request_index == SbIndexWidth'(entry))
+          entry_bank_issued[entry][request_bank] <= 1'b0;
         if (epoch_start) entry_current[entry] <= 1'b0;
       end
 

@@ -66,6 +66,7 @@ module flg_sq
     input logic [XLATE_WIDTH-1:0] xlate_mode,
 
     flg_tlb_lookup_if.requester tlb,
+    flg_pmp_if.check            pmp,
     flg_order_if.sq             order,
     flg_stlf_if.stlf            stlf0,
     flg_stlf_if.stlf            stlf1,
@@ -77,7 +78,8 @@ module flg_sq
     flg_uncached_store_if.sb    uncached,
 
     output logic evt_store_error,
-    output logic evt_sb_full_search
+    output logic evt_sb_full_search,
+    output logic evt_split
 );
 
   localparam int LineBits = LINE_BYTES * 8;
@@ -159,6 +161,12 @@ module flg_sq
   logic [  SQ_ENTRIES-1:0]                      entry_done;
   logic [  SQ_ENTRIES-1:0]                      entry_uncached;
 
+  // Second part of a split store
+  logic [  SQ_ENTRIES-1:0]                      entry_split;
+  logic [  SQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word2;
+  logic [  SQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_byte_mask2;
+  logic [  SQ_ENTRIES-1:0]                      entry_va_bit2;
+
   logic [  SqPosWidth-1:0]                      head;
   logic [  SqPosWidth-1:0]                      tail;
   logic [  SqPosWidth-1:0]                      commit_pos;
@@ -204,6 +212,9 @@ module flg_sq
   logic [ BYTES_PER_WORD-1:0] resolve_byte_mask;
   logic [                2:0] resolve_offset;
   logic                       resolve_va_bit;
+  logic                       resolve_split;
+  logic                       resolve_second;
+  logic                       sta_first_part_valid;
   logic                       resolve_uncached;
   logic                       sta_done_valid;
   logic [   SqIndexWidth-1:0] sta_done_index;
@@ -212,44 +223,54 @@ module flg_sq
   logic [       VA_WIDTH-1:0] sta_done_tval;
   logic                       sta_busy;
 
+  logic                       sta_issue_atomic;
+
+  assign sta_issue_atomic = entry_kind[sta_issue_sq_index] == KIND_SC ||
+      entry_kind[sta_issue_sq_index] == KIND_AMO;
+
   flg_sta_pipe #(
       .SQ_ENTRIES(SQ_ENTRIES),
       .PMA_BASE  (PMA_BASE),
       .PMA_LIMIT (PMA_LIMIT),
       .PMA_CLASS (PMA_CLASS)
   ) u_sta_pipe (
-      .clk(clk),
-      .rst(rst),
-      .issue_valid(sta_issue_valid),
-      .issue_ready(sta_issue_ready),
-      .issue_sq_index(sta_issue_sq_index),
-      .issue_base(sta_issue_base),
-      .issue_offset(sta_issue_offset),
-      .issue_block(sta_block),
-      .issue_entry_wrap(entry_wrap[sta_issue_sq_index]),
-      .issue_entry_size(entry_size[sta_issue_sq_index]),
+      .clk               (clk),
+      .rst               (rst),
+      .issue_valid       (sta_issue_valid),
+      .issue_ready       (sta_issue_ready),
+      .issue_sq_index    (sta_issue_sq_index),
+      .issue_base        (sta_issue_base),
+      .issue_offset      (sta_issue_offset),
+      .issue_block       (sta_block),
+      .issue_entry_wrap  (entry_wrap[sta_issue_sq_index]),
+      .issue_entry_size  (entry_size[sta_issue_sq_index]),
       .issue_entry_sfence(entry_kind[sta_issue_sq_index] == KIND_SFENCE),
-      .issue_entry_atomic(entry_kind[sta_issue_sq_index] == KIND_SC ||
-                          entry_kind[sta_issue_sq_index] == KIND_AMO),
-      .xlate_mode(xlate_mode),
-      .flush_valid(flush_valid),
-      .flush_sq_tail(flush_sq_tail),
-      .tlb(tlb),
-      .resolve_valid(resolve_valid),
-      .resolve_pos(resolve_pos),
-      .resolve_sfence(resolve_sfence),
-      .resolve_fault(resolve_fault),
-      .resolve_word(resolve_word),
-      .resolve_byte_mask(resolve_byte_mask),
-      .resolve_offset(resolve_offset),
-      .resolve_va_bit(resolve_va_bit),
-      .resolve_uncached(resolve_uncached),
-      .done_valid(sta_done_valid),
-      .done_sq_index(sta_done_index),
-      .done_exception(sta_done_exception),
-      .done_cause(sta_done_cause),
-      .done_tval(sta_done_tval),
-      .busy(sta_busy)
+      .issue_entry_reads (entry_kind[sta_issue_sq_index] == KIND_AMO),
+      .issue_entry_atomic(sta_issue_atomic),
+      .xlate_mode        (xlate_mode),
+      .flush_valid       (flush_valid),
+      .flush_sq_tail     (flush_sq_tail),
+      .tlb               (tlb),
+      .pmp               (pmp),
+      .resolve_valid     (resolve_valid),
+      .resolve_pos       (resolve_pos),
+      .resolve_sfence    (resolve_sfence),
+      .resolve_fault     (resolve_fault),
+      .resolve_word      (resolve_word),
+      .resolve_byte_mask (resolve_byte_mask),
+      .resolve_offset    (resolve_offset),
+      .resolve_va_bit    (resolve_va_bit),
+      .resolve_split     (resolve_split),
+      .resolve_second    (resolve_second),
+      .first_part_valid  (sta_first_part_valid),
+      .resolve_uncached  (resolve_uncached),
+      .done_valid        (sta_done_valid),
+      .done_sq_index     (sta_done_index),
+      .done_exception    (sta_done_exception),
+      .done_cause        (sta_done_cause),
+      .done_tval         (sta_done_tval),
+      .busy              (sta_busy),
+      .evt_split         (evt_split)
   );
 
   logic [SqIndexWidth-1:0] resolve_index;
@@ -278,8 +299,10 @@ module flg_sq
   assign std_index = std_issue_sq_index;
   assign std_with_resolve = resolve_valid && !resolve_fault && !resolve_sfence &&
       resolve_index == std_index;
+  // A split store keeps its data unshifted, and the store buffer push shifts each part
   assign std_aligned = entry_kind[std_index] != KIND_SFENCE &&
-      ((entry_addr_valid[std_index] && !entry_fault[std_index]) || std_with_resolve);
+      ((entry_addr_valid[std_index] && !entry_fault[std_index] && !entry_split[std_index]) ||
+       (std_with_resolve && !resolve_split && !resolve_second));
   assign std_offset = std_with_resolve ? resolve_offset : entry_offset[std_index];
 
   // Complete fences at the head
@@ -364,7 +387,7 @@ module flg_sq
 
     load_flush_valid = 1'b0;
     load_flush_rob_id = order.violation_rob_id;
-    if (sta_done_live && order.violation_valid) begin
+    if ((sta_done_live || sta_first_part_valid) && order.violation_valid) begin
       load_flush_valid = 1'b1;
     end
     if (order.expose_valid && (!load_flush_valid || rob_before(
@@ -408,9 +431,39 @@ module flg_sq
   logic sb_push_ready;
   logic depart;
 
+  // Push a split store as two entries in consecutive pushes, the first part first
+  logic head_second_q;
+  logic head_split;
+  logic [WORD_ADDR_WIDTH-1:0] push_word;
+  logic [BYTES_PER_WORD-1:0] push_byte_mask;
+  logic [WORD_WIDTH-1:0] push_data;
+  logic push_va_bit;
+
   assign head_committed = head != commit_pos;
   assign head_store = head_kind == KIND_STORE;
-  assign depart = head_committed && (!head_store || sb_push_ready);
+  assign head_split = entry_split[head_index];
+  assign depart = head_committed && (!head_store || (sb_push_ready && (!head_split || head_second_q)));
+
+  always_ff @(posedge clk) begin
+    if (rst) head_second_q <= 1'b0;
+    else if (head_committed && head_store && head_split && sb_push_ready)
+      head_second_q <= !head_second_q;
+  end
+
+  always_comb begin
+    push_word      = entry_word[head_index];
+    push_byte_mask = entry_byte_mask[head_index];
+    push_data      = entry_data[head_index];
+    push_va_bit    = entry_va_bit[head_index];
+    if (head_split && head_second_q) begin
+      push_word      = entry_word2[head_index];
+      push_byte_mask = entry_byte_mask2[head_index];
+      push_data      = entry_data[head_index] >> {~entry_offset[head_index] + 3'd1, 3'b000};
+      push_va_bit    = entry_va_bit2[head_index];
+    end else if (head_split) begin
+      push_data = entry_data[head_index] << {entry_offset[head_index], 3'b000};
+    end
+  end
 
   logic [SB_ENTRIES-1:0]                      sb_fwd_valid;
   logic [SB_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] sb_fwd_line;
@@ -430,10 +483,10 @@ module flg_sq
       .rst            (rst),
       .push_valid     (head_committed && head_store),
       .push_ready     (sb_push_ready),
-      .push_word      (entry_word[head_index]),
-      .push_byte_mask (entry_byte_mask[head_index]),
-      .push_data      (entry_data[head_index]),
-      .push_va_bit    (entry_va_bit[head_index]),
+      .push_word      (push_word),
+      .push_byte_mask (push_byte_mask),
+      .push_data      (push_data),
+      .push_va_bit    (push_va_bit),
       .push_uncached  (entry_uncached[head_index]),
       .epoch_start    (epoch_start),
       .empty          (sb_empty),
@@ -451,6 +504,7 @@ module flg_sq
   );
 
   // Forward to both load pipes
+  logic [SQ_ENTRIES-1:0][PAGE_OFFSET_WIDTH-1:3] entry_page_word2;
   logic [SQ_ENTRIES-1:0] fwd_addr_valid;
   logic [SQ_ENTRIES-1:0] fwd_data_ready;
 
@@ -460,7 +514,9 @@ module flg_sq
           !entry_uncached[entry] &&
           (entry_kind[entry] == KIND_STORE || entry_kind[entry] == KIND_SC ||
            entry_kind[entry] == KIND_AMO);
-      fwd_data_ready[entry] = entry_data_valid[entry] && entry_kind[entry] == KIND_STORE;
+      entry_page_word2[entry] = entry_word2[entry][PAGE_OFFSET_WIDTH-4:0];
+      fwd_data_ready[entry] = entry_data_valid[entry] && entry_kind[entry] == KIND_STORE &&
+          !entry_split[entry];
     end
   end
 
@@ -477,6 +533,9 @@ module flg_sq
       .sq_byte_mask (entry_byte_mask),
       .sq_data      (entry_data),
       .sq_head      (head),
+      .sq_split     (entry_split),
+      .sq_page_word2(entry_page_word2),
+      .sq_byte_mask2(entry_byte_mask2),
       .sb_valid     (sb_fwd_valid),
       .sb_line      (sb_fwd_line),
       .sb_byte_mask (sb_fwd_byte_mask),
@@ -498,6 +557,9 @@ module flg_sq
       .sq_byte_mask (entry_byte_mask),
       .sq_data      (entry_data),
       .sq_head      (head),
+      .sq_split     (entry_split),
+      .sq_page_word2(entry_page_word2),
+      .sq_byte_mask2(entry_byte_mask2),
       .sb_valid     (sb_fwd_valid),
       .sb_line      (sb_fwd_line),
       .sb_byte_mask (sb_fwd_byte_mask),
@@ -562,7 +624,7 @@ module flg_sq
   end
 
   // Train the dependence predictor on every violation of a resolving store
-  assign mdp.train_valid = !rst && sta_done_live && order.violation_valid;
+  assign mdp.train_valid = !rst && (sta_done_live || sta_first_part_valid) && order.violation_valid;
   assign mdp.train_lq_index = order.violation_lq_index;
   assign mdp.train_sq_index = sta_done_index;
 
@@ -611,6 +673,7 @@ module flg_sq
 
   // Decode the per-entry write enables, so an idle entry's fields never load
   logic [SQ_ENTRIES-1:0] resolve_enable;
+  logic [SQ_ENTRIES-1:0] second_enable;
   logic [SQ_ENTRIES-1:0] data_enable;
   logic [SQ_ENTRIES-1:0][WORD_WIDTH-1:0] data_next;
   logic [SQ_ENTRIES-1:0][DISPATCH_WIDTH-1:0] alloc_slot;
@@ -623,11 +686,15 @@ module flg_sq
             slot_pos[slot][SqIndexWidth-1:0] == SqIndexWidth'(entry);
       end
       std_here = std_fire && std_index == SqIndexWidth'(entry);
-      resolve_enable[entry] = resolve_valid && resolve_index == SqIndexWidth'(entry);
+      resolve_enable[entry] = resolve_valid && !resolve_second &&
+          resolve_index == SqIndexWidth'(entry);
+      second_enable[entry] = resolve_valid && resolve_second &&
+          resolve_index == SqIndexWidth'(entry);
 
       // Shift data that came before its address into its bytes
+      // A split store keeps its data unshifted, and the store buffer push shifts each part.
       data_enable[entry] = std_here || (resolve_enable[entry] && entry_data_valid[entry] &&
-          !resolve_sfence && !resolve_fault);
+          !resolve_sfence && !resolve_fault && !resolve_split);
       if (std_here) begin
         data_next[entry] = std_aligned ? std_issue_data << {std_offset, 3'b000} : std_issue_data;
       end else begin
@@ -666,6 +733,11 @@ module flg_sq
         entry_va_bit[entry]    <= resolve_va_bit;
         entry_uncached[entry]  <= resolve_uncached;
       end
+      if (second_enable[entry]) begin
+        entry_word2[entry]      <= resolve_word;
+        entry_byte_mask2[entry] <= resolve_byte_mask;
+        entry_va_bit2[entry]    <= resolve_va_bit;
+      end
       if (data_enable[entry]) entry_data[entry] <= data_next[entry];
     end
   end
@@ -676,13 +748,16 @@ module flg_sq
       if (entry_alloc[entry]) begin
         entry_addr_valid[entry] <= 1'b0;
         entry_fault[entry]      <= 1'b0;
+        entry_split[entry]      <= 1'b0;
         entry_data_valid[entry] <= 1'b0;
         entry_done[entry]       <= 1'b0;
       end
       if (resolve_enable[entry]) begin
         entry_addr_valid[entry] <= 1'b1;
+        entry_split[entry]      <= resolve_split;
         entry_fault[entry]      <= resolve_fault;
       end
+      if (second_enable[entry] && resolve_fault) entry_fault[entry] <= 1'b1;
       if (std_fire && std_index == SqIndexWidth'(entry)) entry_data_valid[entry] <= 1'b1;
 
       // Mark completion

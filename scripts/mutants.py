@@ -87,6 +87,21 @@ UNIT_FILES = {
         "rtl/flg_snoop.sv": "store_snoops",
         "rtl/flg_coh_arb.sv": "store_backpressure",
     },
+    "uncached": {
+        "rtl/flg_pma.sv": "pma_map_sv39",
+        "rtl/flg_uncached.sv": "io_mix_sv39",
+    },
+    "split_pmp": {
+        "rtl/flg_split.sv": "split_random_sv39",
+        "rtl/flg_split_load.sv": "split_random_sv39",
+        "rtl/flg_pmp.sv": "pmp_modes_s",
+    },
+    "atomics": {
+        "rtl/flg_amo.sv": "program_atomics",
+        "rtl/flg_amo_alu.sv": "program_atomics",
+        "rtl/flg_amo_mux.sv": "program_atomics",
+        "rtl/flg_lq_mark.sv": "litmus_corr",
+    },
     "store": {
         "rtl/flg_sq.sv": "store_random",
         "rtl/flg_sta_pipe.sv": "store_faults",
@@ -274,6 +289,9 @@ def run(args):
         chosen = set(args.ids.split(","))
         selected = [row for row in selected if row["id"] in chosen]
         print(f"mutants: running only rows {', '.join(row['id'] for row in selected)}")
+        if not selected:
+            print("mutants: none of the chosen rows belongs to a unit in CI")
+            return 1
     if not selected:
         print("mutants: no unit is in CI yet")
         return 0

@@ -79,6 +79,7 @@ module flg_l2_model
     line_data_t                  data;
     logic [BEAT_BYTES-1:0]       mask;
     logic [63:0]                 due;
+    logic                        held;
   } request_t;
 
   typedef struct packed {
@@ -108,6 +109,7 @@ module flg_l2_model
     logic                    error;
     logic                    dropped;
     logic                    granted;
+    logic                    upgrade;
   } transaction_t;
 
   typedef struct packed {
@@ -154,6 +156,12 @@ module flg_l2_model
   logic           [     PA_WIDTH-1:0] error_limit = '0;
   int                                 grant_ack_limit = GRANT_ACK_LIMIT;
   int                                 stall_limit = STALL_LIMIT;
+  int                                 put_error_percent = 0;
+  int                                 upgrade_percent = 0;
+  int                                 agent_put_percent = 0;
+
+  // Set by the testbench for each Get id whose L1 still holds its line in S
+  bit                                 upgrade_held                      [  NUM_HARTS] [GetIds];
 
   // Results read by tests
   int                                 protocol_errors = 0;
@@ -162,6 +170,10 @@ module flg_l2_model
   int                                 stale_puts = 0;
   int                                 snoops_sent = 0;
   int                                 uncached_served = 0;
+  int                                 put_errors_sent = 0;
+  int                                 getm_errors_sent = 0;
+  int                                 uncached_write_errors_sent = 0;
+  int                                 upgrades_sent = 0;
   agent_write_t                       agent_log                         [          $];
   device_access_t                     device_log                        [          $];
   owner_write_t                       owner_log                         [          $];
@@ -210,6 +222,7 @@ module flg_l2_model
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     cycle = '0;
+    foreach (upgrade_held[hart, id]) upgrade_held[hart][id] = 1'b0;
   end
 
   function automatic logic [63:0] due_delay();
@@ -354,7 +367,7 @@ module flg_l2_model
   // Open a transaction on a free line and send its snoops
   function automatic int start_transaction(input txn_kind_e kind, input int requester,
                                            input logic [COH_ID_WIDTH-1:0] id, input line_t line,
-                                           input logic error);
+                                           input logic error, input logic held = 1'b0);
     transaction_t txn;
     dir_entry_t entry;
     int number;
@@ -370,6 +383,12 @@ module flg_l2_model
     if (error) return number;
 
     entry = lookup(line);
+
+    // Answer an upgrade without data when the requester is a sharer that still holds the line
+    if (kind == TXN_GET_M && requester < NUM_HARTS && held && entry.sharers[requester] && chance(
+            upgrade_percent
+        ))
+      transactions[number].upgrade = 1'b1;
 
     // Drop stale presence of the requester
     if (requester < NUM_HARTS) begin
@@ -454,8 +473,13 @@ module flg_l2_model
     response.grant = 1'b1;
     response.line = txn.line;
     response.txn = number;
+    if (txn.error && txn.kind == TXN_GET_M) getm_errors_sent++;
     if (txn.error) response.opcode = RESP_DATA_S;
-    else if (txn.kind == TXN_GET_M) response.opcode = RESP_DATA_M;
+    else if (txn.upgrade) begin
+      response.opcode = RESP_UPGRADE;
+      response.two_beats = 1'b0;
+      upgrades_sent++;
+    end else if (txn.kind == TXN_GET_M) response.opcode = RESP_DATA_M;
     else if (entry.owned) response.opcode = RESP_DATA_E;
     else response.opcode = RESP_DATA_S;
     response.data = txn.error ? '0 : read_line(txn.line);
@@ -487,7 +511,9 @@ module flg_l2_model
             request.id,
             line,
             in_error_region(
-                request.addr)
+                request.addr
+            ),
+            request.held
         );
         if (transactions[number].waiting == 0) finish_snooping(number);
       end
@@ -507,7 +533,10 @@ module flg_l2_model
         end else begin
           violation(hart, $sformatf("PutM for line %h from a hart that is not the owner", line));
         end
+        // An injected error leaves memory written, so the final memory check still holds
         response.opcode = RESP_PUT_ACK;
+        response.error  = chance(put_error_percent);
+        if (response.error) put_errors_sent++;
         responses[hart].push_back(response);
       end
 
@@ -526,6 +555,7 @@ module flg_l2_model
         if (region_class(request.addr) == PMA_IO) device_access(hart, request);
         response.opcode = RESP_UNCACHED_ACK;
         response.error  = in_error_region(request.addr);
+        if (response.error) uncached_write_errors_sent++;
         if (!response.error) begin
           contents = read_line(line);
           for (int b = 0; b < BEAT_BYTES; b++) begin
@@ -605,6 +635,8 @@ module flg_l2_model
     request.id = creq_id[hart];
     request.addr = creq_addr[hart];
     request.mask = creq_mask[hart];
+    request.held = creq_opcode[hart] == REQ_GET_M && int'(creq_id[hart]) < GetIds &&
+        upgrade_held[hart][int'(creq_id[hart])];
 
     if (put_half[hart]) begin
       if (creq_opcode[hart] != REQ_PUT_M || !creq_beat[hart] || creq_id[hart] != put_first[hart].id ||
@@ -804,6 +836,14 @@ module flg_l2_model
     end
     if (agent_lines <= 0 || !(int'($urandom_range(999, 0)) < agent_per_mille)) return;
     line = agent_base[PA_WIDTH-1:LINE_OFFSET_WIDTH] + line_t'($urandom_range(agent_lines - 1, 0));
+
+    // Aim at a line whose PutM is pending, to meet writeback entries
+    if (put_open.size() > 0 && chance(agent_put_percent)) begin
+      foreach (put_open[slot]) begin
+        line = slot[LINE_ADDR_WIDTH-1:0];
+        break;
+      end
+    end
     if (line_txn.exists(line)) return;
     entry = lookup(line);
     if (agent_target >= 0 && !holds(entry, agent_target)) return;

@@ -320,6 +320,14 @@ module flg_tb_top
     end
   end
 
+  // Tell the L2 model which MSHRs upgrade a line they still hold in S
+  for (genvar entry = 0; entry < MSHR_COUNT; entry++) begin : g_upgrade_held
+    always @(negedge clk) begin
+      l2.upgrade_held[0][entry] = dut.u_mshr.g_entry[entry].u_entry.busy &&
+          dut.u_mshr.g_entry[entry].u_entry.upgrade;
+    end
+  end
+
   // Watch Gets and invalidations on the coherence channels
   always @(posedge clk) begin
     logic [PA_WIDTH-1:0] line;
@@ -376,6 +384,95 @@ module flg_tb_top
     end
   end
 
+  // Count the coherence races that the Murphi models found
+  // An overtaken upgrade is an invalidation that reaches a line while its upgrade GetM is open.
+  // A repeated writeback answer is a second snoop answered with data from one writeback entry.
+  // A held-acknowledgement store is a store-buffer write, from an entry other than the one the
+  // grant is held for, to a line whose MSHR still holds its grant acknowledgement. An id reuse
+  // is a Get that takes an MSHR id within 16 cycles of that id's acknowledgement, after the
+  // acknowledgement had to wait for srsp_ready.
+  longint overtaken_upgrades;
+  longint writeback_repeats;
+  longint held_ack_stores;
+  longint stalled_id_reuses;
+  bit upgrade_open[logic [PA_WIDTH-1:0]];
+  logic [PA_WIDTH-1:0] put_line_of_id[int];
+  int put_answers[logic [PA_WIDTH-1:0]];
+  bit ack_stalled[int];
+  longint ack_cycle[int];
+  bit ack_was_stalled[int];
+
+  always @(posedge clk) begin
+    logic [PA_WIDTH-1:0] line;
+    logic [LINE_ADDR_WIDTH-1:0] written_line;
+    int id;
+    if (rst || env == null) begin
+      upgrade_open.delete();
+      put_line_of_id.delete();
+      put_answers.delete();
+      ack_stalled.delete();
+      ack_cycle.delete();
+      ack_was_stalled.delete();
+    end else begin
+      id = int'(creq_id);
+      if (creq_valid && creq_ready && creq_opcode == REQ_GET_M)
+        upgrade_open[creq_addr] = l2.upgrade_held[0][id];
+      if (creq_valid && creq_ready && creq_opcode inside {REQ_GET_S, REQ_GET_M} && ack_cycle.exists(
+              id
+          ) && ack_was_stalled[id] && cycle - ack_cycle[id] <= 16)
+        stalled_id_reuses++;
+      if (creq_valid && creq_ready && creq_opcode == REQ_PUT_M && !creq_beat) begin
+        put_line_of_id[id] = creq_addr;
+        put_answers[creq_addr] = 0;
+      end
+      if (cresp_valid && cresp_ready && !cresp_beat && get_lines.exists(
+              int'(cresp_id)
+          ) && cresp_opcode inside {RESP_DATA_S, RESP_DATA_E, RESP_DATA_M, RESP_UPGRADE})
+        upgrade_open.delete(get_lines[int'(cresp_id)]);
+      if (cresp_valid && cresp_ready && cresp_opcode == RESP_PUT_ACK && put_line_of_id.exists(
+              int'(cresp_id)
+          )) begin
+        put_answers.delete(put_line_of_id[int'(cresp_id)]);
+        put_line_of_id.delete(int'(cresp_id));
+      end
+
+      line = {snp_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH], {LINE_OFFSET_WIDTH{1'b0}}};
+      if (snp_valid && snp_ready && snp_opcode == SNOOP_INVALIDATE && upgrade_open.exists(
+              line
+          ) && upgrade_open[line]) begin
+        overtaken_upgrades++;
+        upgrade_open[line] = 1'b0;
+      end
+
+      line = {srsp_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH], {LINE_OFFSET_WIDTH{1'b0}}};
+      if (srsp_valid && srsp_ready && srsp_opcode == SRESP_ACK_DATA && !srsp_beat &&
+          put_answers.exists(
+              line
+          )) begin
+        put_answers[line]++;
+        if (put_answers[line] == 2) writeback_repeats++;
+      end
+
+      id = int'(srsp_id);
+      if (srsp_valid && srsp_opcode == SRESP_GRANT_ACK) begin
+        if (!srsp_ready) ack_stalled[id] = 1'b1;
+        else begin
+          ack_cycle[id] = cycle;
+          ack_was_stalled[id] = ack_stalled.exists(id) && ack_stalled[id];
+          ack_stalled[id] = 1'b0;
+        end
+      end
+
+      if ((dut.u_sq.u_sb.write_fire || dut.u_sq.u_sb.merge_fire) &&
+          !dut.u_sq.u_sb.entry_granted[dut.u_sq.u_sb.request_index]) begin
+        written_line = dut.u_sq.u_sb.entry_line[dut.u_sq.u_sb.request_index];
+        for (int entry = 0; entry < MSHR_COUNT; entry++) begin
+          if (mshr_ack_pending[entry] && mshr_line[entry] == written_line) held_ack_stores++;
+        end
+      end
+    end
+  end
+
   // Watch the walks and the MSHR hand-overs
   logic [VPN_WIDTH-1:0] walk_vpn[DTLB_MISSES];
   longint handovers;
@@ -397,6 +494,14 @@ module flg_tb_top
           alias_handovers <= alias_handovers + 1;
       end
     end
+  end
+
+  logic [MSHR_COUNT-1:0] mshr_ack_pending;
+  logic [MSHR_COUNT-1:0][LINE_ADDR_WIDTH-1:0] mshr_line;
+
+  for (genvar entry = 0; entry < MSHR_COUNT; entry++) begin : g_mshr_view
+    assign mshr_ack_pending[entry] = dut.u_mshr.g_entry[entry].u_entry.ack_pending;
+    assign mshr_line[entry] = dut.u_mshr.g_entry[entry].u_entry.line;
   end
 
   function automatic knobs_t read_knobs();
@@ -466,6 +571,14 @@ module flg_tb_top
     void'($value$plusargs("violation_flush=%d", knobs.violation_flush));
     void'($value$plusargs("full_issue=%d", knobs.full_issue));
     void'($value$plusargs("drain_check=%d", knobs.drain_check));
+    void'($value$plusargs("put_error_pct=%d", knobs.put_error_pct));
+    void'($value$plusargs("upgrade_pct=%d", knobs.upgrade_pct));
+    void'($value$plusargs("agent_write_pct=%d", knobs.agent_write_pct));
+    void'($value$plusargs("agent_put_pct=%d", knobs.agent_put_pct));
+    void'($value$plusargs("min_overtaken=%d", knobs.min_overtaken));
+    void'($value$plusargs("min_wb_repeat=%d", knobs.min_wb_repeat));
+    void'($value$plusargs("min_held_store=%d", knobs.min_held_store));
+    void'($value$plusargs("min_id_reuse=%d", knobs.min_id_reuse));
     void'($value$plusargs("fault_flush=%d", knobs.fault_flush));
     knobs.mshrs = MSHR_COUNT;
     if (knobs.creq_ready_pct == 0) knobs.creq_ready_pct = 100;
@@ -722,7 +835,8 @@ module flg_tb_top
       if (fence_checks.size() > 0) env.error("some snooped lines were never compared");
     end
     if (test == "way_reads" && loads_completed == 0) env.error("no load completed");
-    if (test inside {"resident", "streaming", "slow_producer"} && window_cycles == 0)
+    if (test inside {"resident", "streaming", "store_streaming", "slow_producer"} &&
+        window_cycles == 0)
       env.error("the timed part never ran");
     case (test)
       "way_reads": begin
@@ -745,6 +859,15 @@ module flg_tb_top
             "TARGET misses outstanding, one load per new line, clean victims, L2 latency %0d: %s over %0d cycles, peak %0d (target at least 14)",
             env.knobs.l2_latency, per_load(window_busy, window_cycles), window_cycles,
             peak_mshr_busy);
+      end
+      "store_streaming": begin
+        $display(
+            "TARGET store misses outstanding, memset of %0d lines with eight doubleword stores each, L2 latency %0d: %s over %0d cycles, peak %0d (no target, commit passes one store a cycle)",
+            env.knobs.ops, env.knobs.l2_latency, per_load(window_busy, window_cycles),
+            window_cycles, peak_mshr_busy);
+        if (peak_mshr_busy < 2)
+          env.error(
+              "the store buffer never had two GetMs in flight, so the scenario was not exercised");
       end
       "slow_producer": begin
         $display("TARGET replays per load, slow store data: %s (no target)", per_load(
@@ -788,6 +911,54 @@ module flg_tb_top
     if (l2tlb.errors > 0) env.error($sformatf("%0d L2 TLB port errors", l2tlb.errors));
     if (l2.protocol_errors > 0)
       env.error($sformatf("%0d coherence protocol errors", l2.protocol_errors));
+    $display("l2: %0d upgrades without data, %0d PutM errors, %0d GetM errors", l2.upgrades_sent,
+             l2.put_errors_sent, l2.getm_errors_sent);
+    if (env.knobs.upgrade_pct > 0 && l2.upgrades_sent < 2)
+      env.error($sformatf(
+                "only %0d upgrades without data, so the knob was not exercised", l2.upgrades_sent));
+    if (env.knobs.put_error_pct > 0 && l2.put_errors_sent < 3)
+      env.error($sformatf("only %0d PutM errors, so the knob was not exercised", l2.put_errors_sent
+                ));
+
+    $display(
+        "races: %0d overtaken upgrades, %0d repeated writeback answers, %0d stores to lines with a held acknowledgement, %0d id reuses after a stalled acknowledgement",
+        overtaken_upgrades, writeback_repeats, held_ack_stores, stalled_id_reuses);
+    if (overtaken_upgrades < longint'(env.knobs.min_overtaken))
+      env.error(
+          $sformatf(
+          "only %0d overtaken upgrades, %0d asked for", overtaken_upgrades, env.knobs.min_overtaken
+          ));
+    if (writeback_repeats < longint'(env.knobs.min_wb_repeat))
+      env.error($sformatf(
+                "only %0d repeated writeback answers, %0d asked for",
+                writeback_repeats,
+                env.knobs.min_wb_repeat
+                ));
+    if (held_ack_stores < longint'(env.knobs.min_held_store))
+      env.error($sformatf(
+                "only %0d stores to lines with a held acknowledgement, %0d asked for",
+                held_ack_stores,
+                env.knobs.min_held_store
+                ));
+    if (stalled_id_reuses < longint'(env.knobs.min_id_reuse))
+      env.error($sformatf(
+                "only %0d id reuses after a stalled acknowledgement, %0d asked for",
+                stalled_id_reuses,
+                env.knobs.min_id_reuse
+                ));
+
+    // Every PutM, store GetM or uncached write that met an error is reported once, unless a
+    // reset dropped it
+    if (env.knobs.reset_count == 0 && store_errors != longint'(
+            l2.put_errors_sent + l2.getm_errors_sent + l2.uncached_write_errors_sent
+        ))
+      env.error($sformatf(
+                "%0d store error events for %0d PutM, %0d GetM and %0d uncached write errors",
+                store_errors,
+                l2.put_errors_sent,
+                l2.getm_errors_sent,
+                l2.uncached_write_errors_sent
+                ));
     if (env.workload.expect_miss_across && l2tlb.answers_across_fence == 0) begin
       env.error(
           "no L2 TLB answer was outstanding across a fence, so the scenario was not exercised");
@@ -842,6 +1013,10 @@ module flg_tb_top
     l2.agent_target = 0;
     l2.agent_base = DATA_BASE;
     l2.agent_lines = DATA_PAGES * 64;
+    if (knobs.agent_write_pct > 0) begin
+      l2.agent_write_percent  = knobs.agent_write_pct;
+      l2.agent_change_percent = 0;
+    end
     if (env.workload.agent_lines > 0) begin
       l2.agent_write_percent = 70;
       l2.agent_change_percent = 0;
@@ -849,8 +1024,11 @@ module flg_tb_top
       l2.agent_base = env.workload.agent_base;
       l2.agent_lines = env.workload.agent_lines;
     end
-    l2.error_base  = env.reference.error_base;
+    l2.error_base = env.reference.error_base;
     l2.error_limit = env.reference.error_limit;
+    l2.put_error_percent = knobs.put_error_pct;
+    l2.upgrade_percent = knobs.upgrade_pct;
+    l2.agent_put_percent = knobs.agent_put_pct;
     load_l2_memory();
 
     reset_cycles(6);

@@ -13,8 +13,14 @@ module flg_load_pipe_checker #(
     input logic [LqPosWidth-1:0] flush_lq_tail,
     input logic                  claimed,
     input logic                  replay_valid,
+    input logic                  retry_next,
+    input logic                  retry,
 
     input logic                                   ag_take,
+    input logic                                   ag_pair,
+    input logic                                   ag_pair_slow,
+    input logic                                   second_gap,
+    input logic                                   second_pending,
     input logic [                 LqPosWidth-1:0] ag_pos,
     input logic                                   report_valid,
     input logic [flg_pkg::LOAD_OUTCOME_WIDTH-1:0] report_outcome,
@@ -70,13 +76,50 @@ module flg_load_pipe_checker #(
   assert property (@(posedge clk) disable iff (rst) claimed |-> !issue_ready)
   else $error("load pipe: issue ready in a claimed cycle");
 
-  // Every pass reports to the LQ in its WB stage
+  // A bank retry takes the next cycle from new issue and from replays, and retries once
+  assert property (@(posedge clk) disable iff (rst) retry |-> !issue_ready && !claimed)
+  else $error("load pipe: bank retry met an issue or a replay claim");
+
+  assert property (@(posedge clk) disable iff (rst) retry_next |=> ag_take && ag_pos == $past(
+      ag_pos
+  ) || flush_valid)
+  else $error("load pipe: bank retry did not take the next cycle with the same load");
+
+  // Every pass reports to the LQ in its WB stage, unless it was retried
   assert property (@(posedge clk) disable iff (rst)
-                   ag_take && !flush_valid ##1 !flush_valid [* 3] |-> report_valid &&
+                   ag_take && !retry_next && !flush_valid ##1 !flush_valid [* 3] |-> report_valid &&
                    report_pos == $past(
       ag_pos, 3
   ))
   else $error("load pipe: pass lost before its LQ report");
+
+  // A split load reports once, from its second part, a cycle later
+  assert property (@(posedge clk) disable iff (rst)
+                   ag_pair && !ag_pair_slow && !flush_valid ##1 !flush_valid [* 4] |-> report_valid &&
+                   report_pos == $past(
+      ag_pos, 4
+  ))
+  else $error("load pipe: split load lost before its LQ report");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   ag_pair_slow && !flush_valid ##1 !flush_valid [* 5] |-> report_valid &&
+                   report_pos == $past(
+      ag_pos, 5
+  ))
+  else $error("load pipe: slow split load lost before its LQ report");
+
+  assert property (@(posedge clk) disable iff (rst) ag_pair_slow && !flush_valid |=> second_gap && !issue_ready)
+  else $error("load pipe: slow split load without its gap cycle");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   ag_pair && !ag_pair_slow && !flush_valid |=> second_pending && !issue_ready)
+  else $error("load pipe: split load without its second part in the next cycle");
+
+  assert property (@(posedge clk) disable iff (rst) second_gap && !flush_valid |=> second_pending && !issue_ready)
+  else $error("load pipe: slow split load without its second part two cycles later");
+
+  assert property (@(posedge clk) disable iff (rst) (second_pending || second_gap) |-> !ag_take)
+  else $error("load pipe: second part of a split load met another pass");
 
   // One writeback per completed pass
   assert property (@(posedge clk) disable iff (rst)
@@ -154,12 +197,18 @@ bind flg_load_pipe flg_load_pipe_checker #(
     .flush_lq_tail    (flush_lq_tail),
     .claimed          (claimed_q),
     .replay_valid     (lq.replay_valid),
-    .ag_take          (ag_take),
+    .retry_next       (retry_next),
+    .retry            (retry_q),
+    .ag_take          (ag_take && !ag_pair),
+    .ag_pair          (ag_pair),
+    .ag_pair_slow     (ag_pair && ag_info.slow),
+    .second_gap       (second_gap_q),
+    .second_pending   (second_pending_q),
     .ag_pos           (ag_pos),
     .report_valid     (lq.wb_valid),
     .report_outcome   (lq.wb_outcome),
     .report_pos       (wb_info_q.pos),
-    .report_mispredict(wb_mispredict_q),
+    .report_mispredict(wb_to_reread && !wb_first),
     .wb_valid         (wb_valid),
     .wb_pos           (out_pos_q),
     .wb_dest          (wb_dest),

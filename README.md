@@ -77,7 +77,10 @@ C header [sw/flg_lsu_regs.h](sw/flg_lsu_regs.h).
   entry can hold the line. Queue entries load their payload registers only under
   a named write enable, and bound checkers assert that a payload holds without
   it.
-- The CSRs pmpcfg0, pmpcfg2, pmpaddr0 to 15 and the block's control register.
+- The CSRs pmpcfg0, pmpcfg2, pmpaddr0 to 15 and the block's control register,
+  with the 16-entry PMP check of every load and store address in the DATA stage.
+- Misaligned loads and stores split into two parts across words, lines and
+  pages, each translated and checked on its own.
 
 ## Build and test
 
@@ -107,40 +110,53 @@ The tools are those of the machine image: Verilator 5.052, slang, Yosys with
 | Load-to-use latency, way-predicted hit | 4 cycles | 4 | `make test` (test `latency`) |
 | Load-to-use latency, way mispredict | 5 cycles | 5 | `make test` (test `latency`) |
 | Load-to-use latency, forwarded load | 4 cycles | 4 | `make test` (test `latency`) |
-| Loads per cycle, L1-resident trace (one store per four loads, random banks) | at least 1.8 | 1.834 | `make test` (test `figure_resident`) |
-| Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.133 | `make test` (test `figure_way_reads`) |
-| Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 13.87 (missed) | `make test` (test `figure_streaming`) |
-| Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 14.62 | `make test` (unit suite `unit_l1`) |
+| Load-to-use latency, pipe 1 of a bank conflict | none | 5 (10 before the AG-stage retry) | `make test` (test `bank_pairs`) |
+| Loads per cycle, L1-resident trace (one store per four loads, random banks) | at least 1.8 | 1.846 | `make test` (test `figure_resident`) |
+| Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.106 | `make test` (test `figure_way_reads`) |
+| Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.67 | `make test` (test `figure_streaming`) |
+| Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 15.57 | `make test` (unit suite `unit_l1`) |
+| Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.43 (0.98 with one MSHR kept for stores) | `make test` (test `figure_store_streaming`) |
 | Full LQ searches per snoop, other agents snooping held and dropped lines | at most 25% | 0.193 | `make test` (test `figure_snoop_filter` of the single-hart testbench) |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
 | Mutants killed by their test | all but at most two waived | 24 of 29 killed, 4 proved equivalent, 1 waived | `make mutants` |
-| Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | -4.82 ns (missed), 677,784 cells | `make synth` |
+| Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | -0.39 ns (missed), 681,998 cells, measured before the registered victim choice (see Known issues) | `make synth` |
 
 ## Known issues
 
 Features not built yet. The ports exist at their final widths and are held
 idle or documented as unused:
 
-- Four multi-hart atomics tests are known failures for bench reasons listed in
-  `dv/tests/known_failures.txt` (`litmus_lr_spin`, `coherence_4h_amo`,
-  `amo_full_sb`, `atomic_faults`). Two more (`atomics_random`, `sc_evict`)
-  fail because the multi-hart top opens no PMP entry in S mode while the
-  reference model now applies the PMP rules. The single-hart top-level core does not
-  dispatch atomics, which run in `unit_amo`, `program_atomics` and the
-  multi-hart tests.
-- The misaligned split path is not built. An access that crosses an 8-byte
-  boundary raises an address-misaligned exception instead of being split.
 - No top-level test addresses a non-cacheable or I/O region yet. The uncached
   path was run only with the test addresses remapped into such regions in a
   scratch copy of the package.
-- The PMP check is not built. The PMP registers are stored and read back, and
-  no access is checked against them.
 - An LR completion names the oldest marked load whatever its address, and a
   downgrade of an owned line marks loads as an invalidation does, so both can
-  cause re-executions that the read-read rule does not need.
-- The store buffer sends its GetM requests through the one reserved MSHR, so
-  its misses are serialized.
+  cause re-executions that the read-read rule does not need. The LQ search for
+  a line lost to an eviction passes the filter as a snoop's does, and
+  `evt_lq_full_search` counts only the searches for snoops.
+- A completed split load is marked only by a loss of its first part's line, so
+  a split load that crosses a line is not re-executed when only its second
+  line is invalidated or evicted before commit, and coherent read-read order
+  is not enforced for its second part.
+- A load is marked two cycles after the line state write that takes its line
+  away, because loss notices leave the miss handling from registers and the LQ
+  registers them again before its search.
+
+Limits of the split path:
+
+- A split store never forwards. A younger load that needs one of its bytes
+  waits until the store has left the store queue. Its second part is matched on
+  the page offset alone, so a load can wait for a split store it does not
+  overlap.
+- A split load that misses in the L1 replays once before its miss is sent,
+  because an MSHR is taken only after both parts have passed their checks.
+- After a way mispredict of either part, a split load replays with its parts
+  two cycles apart and writes back in t+6 or t+7 without a wakeup. With the way
+  predictor off, every split load that hits takes this path.
+- A completed split load records no forwarding, so an older store that resolves
+  later flushes it whenever it overlaps, even when the load took those bytes
+  from a younger store.
 
 Verification not done yet:
 
@@ -153,28 +169,37 @@ Verification not done yet:
 
 Tests that fail on the design, listed in `dv/tests/known_failures.txt`:
 
-- The atomics tests of the four-hart top (`litmus_mp_rel_acq`,
-  `litmus_lr_spin`, `litmus_sc_snoop_sweep`, `litmus_lrsc_counter`,
-  `litmus_amo_counter`, `coherence_4h_amo`, `atomics_random`, `atomic_faults`,
-  `sc_evict`, `amo_full_sb`) wait for the atomics.
-- `litmus_corr`, `litmus_corr_inval`, `litmus_corr_two_stores`,
-  `litmus_corr_own_line`, `litmus_mp_fence_ww_rr`, `litmus_sb_fence`,
-  `litmus_sb_fence_wr` and `coherence_4h` observe outcomes that RVWMO forbids,
-  because a load that has read a line that is then invalidated is not marked and
-  re-executed. They wait for the load marks. `litmus_iriw_fence` passes on its
-  seed, but other seeds show the same fault.
+- `coherence_4h_amo` observes a younger load of one location that reads a
+  value older in coherence order than an older load read, which coherent
+  read-read order forbids. It passed on its seed before the later loss notices
+  of the registered victim take, and the cause is not analysed.
+- `amo_full_sb` expects a GetM for each AMO's line and sees none. A younger
+  load of that line can bring it in E first, so the expectation is stricter
+  than the interface specification. This has not been confirmed in the run.
+- `atomic_faults` stops on its no-commit watchdog before all faulting atomics
+  have trapped.
+- `mdp_clear` waits for the dependence predictor.
 
 Figures and measured weaknesses:
 
-- The streaming workload keeps 13.87 misses outstanding at the top level
-  against the target of 14 (`make test`, test `figure_streaming`). One MSHR is
-  kept for the store buffer, so loads can hold at most 15, and each MSHR is held
-  about 53 cycles at a 40-cycle L2. The unit testbench reaches 14.62 on the same
-  workload.
-- The resident-trace figure of 1.834 loads per cycle is measured with the core
+- The store streaming figure counts busy MSHRs, and a store's MSHR stays busy
+  while it holds the grant acknowledgement for the entry that drains first, so
+  the figure is higher than the number of GetMs waiting for the L2.
+- The resident-trace figure of 1.846 loads per cycle is measured with the core
   model issuing the oldest ready load first. With the core model's random pick
   the oldest load waits long enough to fill the LQ, and the figure is 1.75 to
   1.78.
+- Retrying a load that loses its bank in the AG stage in the next cycle of its
+  pipe lowered loads per cycle on the resident trace from 1.853 to 1.846,
+  because the retry takes that pipe's next issue cycle at once. It also raised
+  replays behind a slow store from 2.27 to 2.32, before the dependence
+  predictor was merged.
+  The likely cause is that a retried load reaches the DATA stage sooner and so
+  more often reads before its store data is there, which has not been checked.
+- Registering the victim choice a cycle before the take lowered the streaming
+  figure from 14.80 to 14.65. A take now needs its set offered three cycles in
+  a row (tag read, choice, take), so MSHRs that compete for the victim port
+  wait longer.
 - A load issued one cycle after the address of an older store to the same bytes
   is always flushed and re-executed, even when the store data is present
   (`stl_distance_p1_*`). Values are correct. It costs a flush.
@@ -191,22 +216,30 @@ Figures and measured weaknesses:
   are used, because no narrower 2,048-row ASAP7 macro exists.
 - The line filters recompute three maps of 128 bucket bits (64 in the store
   buffer) from every entry each cycle, which costs logic of about the size of a
-  decoder per entry. A snoop to a line that a completed load holds still
+  decoder per entry. The LQ filter hashes two lines per entry, because a
+  completed split load can hold two. A snoop to a line that a completed load holds still
   searches, so workloads whose snoops hit the hart's recent loads search on
   most snoops (144 of 162 on `sb_snoop_min`, where 208 of the 210 full searches
   for line losses found a load).
 - Synthesis has not been run since the predictor and the filters were added.
 - The way predictor's update buffer drops updates when both pipes leave it few
   free cycles. Predictions stay correct, only their accuracy falls.
-- Timing at 2.78 ns is not closed. After synthesis of the full block
-  (`make synth`, slow corner, ideal clock, no placement) the worst setup slack
-  is -4.82 ns. The worst paths start at the L1 tag probe's answer register and
-  run through the MSHR's victim choice, the victim take, the gate that holds
-  store-buffer writes off a line being taken, bank arbitration and the load
-  pipe's bank grant, into the load pipe's stage registers and the
-  `evt_data_way_reads` output. The victim take in the probe-answer cycle and the
-  same-cycle store-write gate must be registered to break this chain. Only one
-  synthesis run was made.
+- Timing at 2.78 ns is not closed. The last synthesis of the full block
+  (`make synth`, slow corner, ideal clock, no placement) gave a worst setup
+  slack of -0.39 ns and a total negative slack of -1,556 ns, down from -4.82 ns.
+  It ran on the design with the victim taken a step after the probe answer,
+  line losses sent from registers and store-buffer writes drained from a
+  request register, but before the MSHR sharing, the bank retry and the
+  registered victim choice. Its 3,000 worst endpoints were all line-state flops,
+  MSHR entry steps and target sets, writeback entry lines, and
+  `evt_data_way_reads` (-0.30 ns). Registers in the other units met timing, the
+  store buffer's with the least margin (+0.23 ns) and then the LQ's (+0.32 ns).
+  The forwarding result registers had +1.2 ns. The worst path ran from an MSHR
+  entry's step through the victim arbiter, the victim set, the replacement
+  walk, the victim take and the line-state write (3.15 ns). The victim choice has since been registered a cycle before the
+  take, which removes the replacement walk from that path, but the block has
+  not been synthesized again. Two synthesis runs have been made, and the last
+  took 95 minutes.
 
 Known corner cases in the design, found by reading and not yet covered by a
 failing test:
@@ -217,9 +250,6 @@ failing test:
   after the L2 TLB has answered with a fault, both before and after they claim
   it, and check the cause and tval of each re-fetched load's trap against the
   reference model. Every load flushed after its claim walked again.
-- The MSHR's answer to an upgrade grant without data is not exercised at the top
-  level, because the L2 model answers every GetM with data.
-- An error response to a PutM is not reported on `evt_store_error`.
 - The direct MSHR hand-over of a load whose alias flip is set is rare. The tests
   `alias_handover_min` and `alias_handover_default` fill the MSHRs at 4 and 16
   with loads through two names of each page that differ in VA bit 12, and fail
