@@ -386,11 +386,13 @@ module flg_amo
     if (wb_fire) used_line_q <= op_line;
   end
 
-  // Track the reservation and the lock-out window
+  // Track the reservation and the lock-out window. An atomic that faults changes neither.
+  logic start_runs;
   logic sc_done;
   logic lr_holds;
 
-  assign sc_done = wb_fire && op_sc;
+  assign start_runs = start && !atomic.head_fault && head_cacheable;
+  assign sc_done = wb_fire && op_sc && !result_exception;
   assign lr_holds = op_lr && ((step == STEP_SETTLE && !line_lost) ||
                               (step == STEP_GRANT_WAIT && grant_mine && !coh.grant_error));
 
@@ -404,7 +406,7 @@ module flg_amo
       else if (sc_done || reserve_lost) reserve_valid <= 1'b0;
 
       // Open once an LR holds its line, unless a window is open; close at an SC or a move
-      if (start && (head_sc || (window_open && lock_line != head_line))) window_count <= '0;
+      if (start_runs && (head_sc || (window_open && lock_line != head_line))) window_count <= '0;
       else if (lr_holds && !window_open) window_count <= lockout_window;
       else if (window_open) window_count <= window_count - 1'b1;
     end
@@ -412,7 +414,7 @@ module flg_amo
 
   always_ff @(posedge clk) begin
     if (merge_fire && op_lr) reserve_line <= op_line;
-    if (start) lock_line <= head_line;
+    if (start_runs) lock_line <= head_line;
   end
 
   assign lock.valid = hold || window_open;
