@@ -163,7 +163,6 @@ module flg_l2_model
   int                                 snoops_sent = 0;
   int                                 uncached_served = 0;
   agent_write_t                       agent_log                         [          $];
-  owner_write_t                       owner_log                         [          $];
   device_access_t                     device_log                        [          $];
   owner_write_t                       owner_log                         [          $];
   int                                 device_reads = 0;
