@@ -870,6 +870,7 @@ module flg_lq
       .clk            (clk),
       .rst            (rst),
       .flush_valid    (flush_valid),
+      .flush_lq_tail  (flush_lq_tail),
       .lost_valid     (wake.lost_valid),
       .lost_line      (wake.lost_line),
       .completed      (mark_completed),

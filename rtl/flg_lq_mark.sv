@@ -9,6 +9,7 @@ module flg_lq_mark
     input logic clk,
     input logic rst,
     input logic flush_valid,
+    input logic [LqIndexWidth:0] flush_lq_tail,
 
     // Line invalidated or evicted
     input logic                       lost_valid,
@@ -138,11 +139,18 @@ module flg_lq_mark
       .index  (oldest_index)
   );
 
+  logic                  oldest_valid_q;
+  logic [LqPosWidth-1:0] oldest_pos_q;
+
   always_ff @(posedge clk) begin
-    if (rst || flush_valid) oldest_valid <= 1'b0;
-    else oldest_valid <= oldest_any;
+    if (rst || flush_valid) oldest_valid_q <= 1'b0;
+    else oldest_valid_q <= oldest_any;
     oldest_rob_id <= entry_rob_id[oldest_index];
+    oldest_pos_q  <= {wrap[oldest_index], oldest_index};
   end
+
+  // Name no load that a flush in this cycle discards
+  assign oldest_valid = oldest_valid_q && !(flush_valid && !lq_older(oldest_pos_q, flush_lq_tail));
 
   always_ff @(posedge clk) begin
     if (rst) evt_mark <= 1'b0;
