@@ -209,43 +209,60 @@ module flg_dcache
       .rdata             (tag_rdata)
   );
 
-  // Hold store writes and merge reads off a line that is leaving
-  // A store-buffer request is refused while its line is not in E or M, while the
-  // same way is taken as a victim, and (for merge reads) while a probe answer for
-  // that set pair is out. The store buffer learns of the loss a cycle later, so
-  // these requests are refused here rather than feeding the victim choice, which
-  // would close a loop through the miss handling.
-  logic store_write_valid;
-  logic store_merge_valid;
-  logic store_write_reserved;
-  logic victim_taking;
-  logic [SET_WIDTH-2:0] probe_pair_set;
+  // Hold store writes and merge reads off a line that is not owned
+  // No probe answer or victim choice reaches the bank arbiter in its own cycle. The victim
+  // choice keeps off the ways that the store buffer and the state port ask for instead. A
+  // merge read also waits while a probe answer for its set pair is out, because a snoop acts
+  // on that answer's lock flag, and while the state port writes its line, because its write
+  // two cycles later would land in a line that a snoop has already taken away.
+  logic                 store_write_valid;
+  logic                 store_merge_valid;
+  logic                 store_write_reserved;
+  logic                 fill_probe_q;
+  logic [SET_WIDTH-2:0] fill_probe_pair_q;
+  logic [  L1_WAYS-1:0] victim_guard;
 
-  assign victim_taking = fill.victim_valid && fill.victim_ready && fill.victim_take;
-  assign probe_pair_set = fill.probe_resp_set[SET_WIDTH-2:0];
   assign store_write_reserved = reserve_now_valid_q && store.write_bank == reserve_now_bank_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) fill_probe_q <= 1'b0;
+    else fill_probe_q <= fill.probe_valid && fill.probe_ready;
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill.probe_valid && fill.probe_ready) fill_probe_pair_q <= fill.probe_set[SET_WIDTH-2:0];
+  end
 
   always_comb begin
     store_write_valid = store.write_valid;
-    if (!store_write_reserved) begin
-      if (!line_owned(state_at(line_state, store.write_set, store.write_way))) begin
-        store_write_valid = 1'b0;
-      end
-      if (victim_taking && fill.victim_set == store.write_set &&
-          fill.victim_way == store.write_way) begin
-        store_write_valid = 1'b0;
-      end
-    end
+    if (!store_write_reserved && !line_owned(
+            state_at(line_state, store.write_set, store.write_way)
+        ))
+      store_write_valid = 1'b0;
 
     store_merge_valid = store.merge_valid;
     if (!line_owned(state_at(line_state, store.merge_set, store.merge_way))) begin
       store_merge_valid = 1'b0;
     end
-    if (victim_taking && fill.victim_set == store.merge_set && fill.victim_way == store.merge_way) begin
+    if (fill_probe_q && fill_probe_pair_q == store.merge_set[SET_WIDTH-2:0]) begin
       store_merge_valid = 1'b0;
     end
-    if (fill.probe_resp_valid && probe_pair_set == store.merge_set[SET_WIDTH-2:0]) begin
+    if (fill.state_valid && fill.state_set == store.merge_set &&
+        fill.state_way == store.merge_way) begin
       store_merge_valid = 1'b0;
+    end
+  end
+
+  // Keep the victim off ways that stores or a state write want now
+  always_comb begin
+    for (int way = 0; way < L1_WAYS; way++) begin
+      victim_guard[way] =
+          (store.write_valid && store.write_set == fill.victim_set &&
+           store.write_way == WAY_WIDTH'(way)) ||
+          (store.merge_valid && store.merge_set == fill.victim_set &&
+           store.merge_way == WAY_WIDTH'(way)) ||
+          (fill.state_valid && fill.state_write_state && fill.state_set == fill.victim_set &&
+           fill.state_way == WAY_WIDTH'(way));
     end
   end
 
@@ -668,6 +685,7 @@ module flg_dcache
       .victim_set      (fill.victim_set),
       .victim_found    (victim_found),
       .victim_way      (victim_way),
+      .victim_guard    (victim_guard),
       .victim_exclude  (victim_exclude),
       .victim_ready    (fill.victim_ready),
       .victim_state    (fill.victim_state),

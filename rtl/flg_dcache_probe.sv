@@ -46,6 +46,7 @@ module flg_dcache_probe
     input  logic [SET_WIDTH-1:0] victim_set,
     input  logic                 victim_found,
     input  logic [WAY_WIDTH-1:0] victim_way,
+    input  logic [  L1_WAYS-1:0] victim_guard,
     output logic [  L1_WAYS-1:0] victim_exclude,
     output logic                 victim_ready,
     output logic [          2:0] victim_state,
@@ -170,7 +171,7 @@ module flg_dcache_probe
 
   always_comb begin
     for (int way = 0; way < L1_WAYS; way++) begin
-      victim_exclude[way] = line_state[victim_set][way] == LINE_FILLING ||
+      victim_exclude[way] = line_state[victim_set][way] == LINE_FILLING || victim_guard[way] ||
           locked_at(line_lock, merge_valid, merge_set, merge_way, victim_set, WAY_WIDTH'(way));
     end
     victim_ptag = '0;

@@ -84,6 +84,7 @@ module flg_mshr
   logic [        MSHR_COUNT-1:0]                        probe_grant;
   logic [        MSHR_COUNT-1:0]                        probe_resp_mine;
   logic [        MSHR_COUNT-1:0]                        victim_request;
+  logic [        MSHR_COUNT-1:0]                        victim_choose;
   logic [        MSHR_COUNT-1:0]                        victim_taken;
   logic [        MSHR_COUNT-1:0][        SET_WIDTH-1:0] victim_set;
   logic [        MSHR_COUNT-1:0]                        state_request;
@@ -217,6 +218,7 @@ module flg_mshr
         .probe_resp_way     (dc.probe_resp_way),
         .probe_resp_state   (dc.probe_resp_state),
         .victim_request     (victim_request[m]),
+        .victim_choose      (victim_choose[m]),
         .victim_set         (victim_set[m]),
         .victim_taken       (victim_taken[m]),
         .victim_way         (dc.victim_way),
@@ -310,6 +312,7 @@ module flg_mshr
       .probe_grant           (probe_grant),
       .probe_resp_mine       (probe_resp_mine),
       .victim_request        (victim_request),
+      .victim_choose         (victim_choose),
       .victim_set            (victim_set),
       .victim_taken          (victim_taken),
       .state_request         (state_request),

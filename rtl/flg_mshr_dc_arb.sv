@@ -23,6 +23,7 @@ module flg_mshr_dc_arb
     output logic [MSHR_COUNT-1:0] probe_grant,
     output logic [MSHR_COUNT-1:0] probe_resp_mine,
     input logic [MSHR_COUNT-1:0] victim_request,
+    input logic [MSHR_COUNT-1:0] victim_choose,
     input logic [MSHR_COUNT-1:0][SET_WIDTH-1:0] victim_set,
     output logic [MSHR_COUNT-1:0] victim_taken,
 
@@ -181,7 +182,7 @@ module flg_mshr_dc_arb
   always_comb begin
     dc.victim_valid = !rst && victim_pick_valid && !snoop_hold;
     dc.victim_set = victim_set[victim_pick];
-    victim_take = dc.victim_valid && dc.victim_ready &&
+    victim_take = dc.victim_valid && dc.victim_ready && victim_choose[victim_pick] &&
         ((dc.victim_state != LINE_MODIFIED) || writeback_free_any);
     dc.victim_take = victim_take;
     writeback_alloc = victim_take && (dc.victim_state == LINE_MODIFIED);
@@ -193,14 +194,24 @@ module flg_mshr_dc_arb
   end
 
   // Tell the entries and the store buffer about lines leaving the cache
-  always_comb begin
-    logic [LINE_ADDR_WIDTH-1:0] victim_line;
-    victim_line = {dc.victim_ptag, dc.victim_set[SET_WIDTH-2:0]};
-    touch_valid = snoop_touch_valid || writeback_alloc || victim_clean_drop;
-    touch_line  = snoop_touch_valid ? snoop_touch_line : victim_line;
-    lost_valid  = snoop_lost_valid || writeback_alloc || victim_clean_drop;
-    lost_line   = touch_line;
+  // Send the news a cycle after the state write, from registers, to keep the victim choice out
+  // of the store buffer's drain pick. The line state already bars store writes in between.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      touch_valid <= 1'b0;
+      lost_valid  <= 1'b0;
+    end else begin
+      touch_valid <= snoop_touch_valid || writeback_alloc || victim_clean_drop;
+      lost_valid  <= snoop_lost_valid || writeback_alloc || victim_clean_drop;
+    end
   end
+
+  always_ff @(posedge clk) begin
+    if (snoop_touch_valid) touch_line <= snoop_touch_line;
+    else touch_line <= {dc.victim_ptag, dc.victim_set[SET_WIDTH-2:0]};
+  end
+
+  assign lost_line = touch_line;
 
   // Arbitrate the line state port
 
@@ -210,8 +221,10 @@ module flg_mshr_dc_arb
 
   always_comb begin
     for (int m = 0; m < MSHR_COUNT; m++) begin
-      // An upgrade mark waits while a snoop reads and rewrites line state
-      state_eligible[m] = state_request[m] && !(snoop_hold && (state_value[m] == LINE_FILLING));
+      // An upgrade mark waits while a snoop reads and rewrites line state, and while the news
+      // of a state change is still on its way to the entries
+      state_eligible[m] = state_request[m] &&
+          !((snoop_hold || touch_valid) && (state_value[m] == LINE_FILLING));
     end
   end
 

@@ -39,6 +39,7 @@ module flg_mshr_entry
 
     // Victim
     output logic                                 victim_request,
+    output logic                                 victim_choose,
     output logic [                SET_WIDTH-1:0] victim_set,
     input  logic                                 victim_taken,
     input  logic [                WAY_WIDTH-1:0] victim_way,
@@ -151,7 +152,6 @@ module flg_mshr_entry
   logic                               touched;
   logic                               put_pending;
   logic                               probe_present;
-  logic                               probe_absent;
   logic                               ack_hold;
   logic                               wake_finished;
   logic                               ack_finished;
@@ -172,7 +172,6 @@ module flg_mshr_entry
     probe_present = probe_resp_hit &&
         ((probe_resp_state == LINE_SHARED) || (probe_resp_state == LINE_EXCLUSIVE) ||
          (probe_resp_state == LINE_MODIFIED));
-    probe_absent = (step == STEP_PROBE_WAIT) && probe_resp_valid && !probe_stale && !probe_present;
 
     case (resp_opcode)
       RESP_DATA_E: response_state = LINE_EXCLUSIVE;
@@ -193,7 +192,9 @@ module flg_mshr_entry
     woken = woken_sent;
 
     probe_request = (step == STEP_PROBE);
-    victim_request = (step == STEP_VICTIM) || probe_absent;
+    // Read the victim set's tags already in the probe answer cycle, but take only a step later
+    victim_request = (step == STEP_VICTIM) || (step == STEP_PROBE_WAIT);
+    victim_choose = (step == STEP_VICTIM);
     victim_set = request_set;
     get_request = (step == STEP_REQUEST) && !put_pending && !writeback_wait;
     get_opcode = STORE_ENTRY ? REQ_GET_M : REQ_GET_S;
@@ -276,13 +277,10 @@ module flg_mshr_entry
           end
         end
 
-        // Take the victim in the answer cycle when the line is absent
+        // Choose the victim a step after the answer
         STEP_PROBE_WAIT: begin
           if (probe_resp_valid) begin
-            if (victim_taken) begin
-              step <= STEP_REQUEST;
-              writeback_wait <= victim_dirty;
-            end else if (probe_stale || touched) begin
+            if (probe_stale || touched) begin
               step <= STEP_PROBE;
             end else if (probe_present && !STORE_ENTRY) begin
               step <= STEP_NOTIFY;
@@ -426,7 +424,7 @@ module flg_mshr_entry
         upgrade <= probe_present && (probe_resp_state == LINE_SHARED);
         grant_state <= probe_resp_state;
       end
-      if (((step == STEP_VICTIM) || probe_absent) && victim_taken) begin
+      if ((step == STEP_VICTIM) && victim_taken) begin
         target_set <= request_set;
         target_way <= victim_way;
         upgrade <= 1'b0;

@@ -266,6 +266,23 @@ module flg_sb
     end
   end
 
+  // Hold the chosen lane write in a request register
+  // The L1 sees only this register, so the drain pick never reaches its bank arbiter in the
+  // same cycle. The lane counts as issued from the load on, and a loss of the line before the
+  // write goes out drops the request and gives the lane back.
+  logic                      request_valid;
+  logic [  SbIndexWidth-1:0] request_index;
+  logic [    BANK_WIDTH-1:0] request_bank;
+  logic [     SET_WIDTH-1:0] request_set;
+  logic [     WAY_WIDTH-1:0] request_way;
+  logic [LANES_PER_BANK-1:0] request_lanes;
+  logic [BYTES_PER_WORD-1:0] request_byte_mask;
+  logic [    WORD_WIDTH-1:0] request_data;
+  logic                      request_whole;
+  logic                      request_fire;
+  logic                      request_drop;
+  logic                      request_load;
+
   // Read for a merge and write two cycles later
   logic                      merge_read_valid;
   logic                      merge_write_valid;
@@ -291,10 +308,11 @@ module flg_sb
   end
 
   always_comb begin
-    dc.merge_valid = !rst && drain_any && !drain_whole && !merge_read_valid && !merge_write_valid;
-    dc.merge_set = entry_set[drain_index];
-    dc.merge_way = entry_way[drain_index];
-    dc.merge_bank = drain_bank;
+    dc.merge_valid = !rst && request_valid && !request_whole && !merge_read_valid &&
+        !merge_write_valid;
+    dc.merge_set = request_set;
+    dc.merge_way = request_way;
+    dc.merge_bank = request_bank;
     dc.merge_urgent = drain_wait == DrainCountWidth'(DRAIN_BOUND);
     merge_fire = dc.merge_valid && dc.merge_ready;
 
@@ -307,16 +325,44 @@ module flg_sb
       dc.write_data = merge_new_data;
       dc.write_urgent = 1'b1;
     end else begin
-      dc.write_valid = !rst && drain_any && drain_whole;
-      dc.write_set = entry_set[drain_index];
-      dc.write_way = entry_way[drain_index];
-      dc.write_bank = drain_bank;
-      dc.write_lane_mask = drain_lanes;
-      dc.write_data = drain_data;
+      dc.write_valid = !rst && request_valid && request_whole;
+      dc.write_set = request_set;
+      dc.write_way = request_way;
+      dc.write_bank = request_bank;
+      dc.write_lane_mask = request_lanes;
+      dc.write_data = request_data;
       dc.write_urgent = drain_wait == DrainCountWidth'(DRAIN_BOUND);
     end
     merge_write_fire = merge_write_valid && dc.write_ready;
     write_fire = !merge_write_valid && dc.write_valid && dc.write_ready;
+
+    request_fire = write_fire || merge_fire;
+    request_drop = request_valid && !request_fire &&
+        (lost_hit[request_index] || !owned[request_index]);
+    request_load = drain_any && (!request_valid || request_fire || request_drop);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      request_valid <= 1'b0;
+    end else if (request_load) begin
+      request_valid <= 1'b1;
+    end else if (request_fire || request_drop) begin
+      request_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (request_load) begin
+      request_index     <= drain_index;
+      request_bank      <= drain_bank;
+      request_set       <= entry_set[drain_index];
+      request_way       <= entry_way[drain_index];
+      request_lanes     <= drain_lanes;
+      request_byte_mask <= drain_byte_mask;
+      request_data      <= drain_data;
+      request_whole     <= drain_whole;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -336,13 +382,13 @@ module flg_sb
 
   always_ff @(posedge clk) begin
     if (merge_fire) begin
-      merge_index     <= drain_index;
-      merge_bank      <= drain_bank;
-      merge_set       <= entry_set[drain_index];
-      merge_way       <= entry_way[drain_index];
-      merge_lanes     <= drain_lanes;
-      merge_byte_mask <= drain_byte_mask;
-      merge_data      <= drain_data;
+      merge_index     <= request_index;
+      merge_bank      <= request_bank;
+      merge_set       <= request_set;
+      merge_way       <= request_way;
+      merge_lanes     <= request_lanes;
+      merge_byte_mask <= request_byte_mask;
+      merge_data      <= request_data;
     end
     if (dc.merge_resp_valid && (merge_read_valid || merge_write_valid) && !merge_resp_held)
       merge_resp_data <= dc.merge_resp_data;
@@ -356,7 +402,7 @@ module flg_sb
     end else begin
       if (!dc.probe_valid || probe_fire) probe_wait <= '0;
       else if (probe_wait != ProbeCountWidth'(PROBE_BOUND)) probe_wait <= probe_wait + 1'b1;
-      if (!drain_any || merge_fire || write_fire) drain_wait <= '0;
+      if (!request_valid || request_fire) drain_wait <= '0;
       else if (drain_wait != DrainCountWidth'(DRAIN_BOUND)) drain_wait <= drain_wait + 1'b1;
     end
   end
@@ -368,7 +414,8 @@ module flg_sb
   always_comb begin
     for (int entry = 0; entry < SB_ENTRIES; entry++)
     finished[entry] = entry_valid[entry] && pending_banks[entry] == '0 &&
-          !((merge_read_valid || merge_write_valid) && merge_index == SbIndexWidth'(entry));
+          !((merge_read_valid || merge_write_valid) && merge_index == SbIndexWidth'(entry)) &&
+          !(request_valid && request_index == SbIndexWidth'(entry));
     retire = first_one(finished);
   end
 
@@ -485,8 +532,9 @@ module flg_sb
             entry_data[entry][WORD_WIDTH*push_bank+8*b+:8] <= push_data[8*b+:8];
           end
         end
-        if ((write_fire || merge_fire) && drain_pick[entry])
-          entry_bank_issued[entry][drain_bank] <= 1'b1;
+        if (request_load && drain_pick[entry]) entry_bank_issued[entry][drain_bank] <= 1'b1;
+        if (request_drop && request_index == SbIndexWidth'(entry))
+          entry_bank_issued[entry][request_bank] <= 1'b0;
         if (epoch_start) entry_current[entry] <= 1'b0;
       end
 

@@ -50,7 +50,12 @@ module flg_dcache_checker
     input logic [ TAG_WIDTH-1:0] probe_ptag,
     input logic                  probe_snoop,
     input logic                  victim_ready,
+    input logic                  victim_take,
+    input logic [ SET_WIDTH-1:0] victim_set,
     input logic [ WAY_WIDTH-1:0] victim_way,
+    input logic                  merge_take,
+    input logic [ SET_WIDTH-1:0] merge_set,
+    input logic [ WAY_WIDTH-1:0] merge_way,
     input logic [   L1_WAYS-1:0] victim_exclude,
     input logic                  fill_ready,
     input logic                  read_ready,
@@ -173,6 +178,15 @@ module flg_dcache_checker
       victim_way
   )]);
 
+  // A victim take never meets a store write or merge read of its way in one cycle
+  a_victim_not_written :
+  assert property (@(posedge clk) disable iff (rst)
+      victim_take && write_take |-> !(write_set == victim_set && write_way == victim_way));
+
+  a_victim_not_merged :
+  assert property (@(posedge clk) disable iff (rst)
+      victim_take && merge_take |-> !(merge_set == victim_set && merge_way == victim_way));
+
   // Nothing is ready in reset
   a_quiet_in_reset :
   assert property (@(posedge clk)
@@ -217,7 +231,12 @@ bind flg_dcache flg_dcache_checker #(
     .probe_set          (fill.probe_set),
     .probe_ptag         (fill.probe_ptag),
     .victim_ready       (fill.victim_ready),
+    .victim_take        (fill.victim_valid && fill.victim_ready && fill.victim_take),
+    .victim_set         (fill.victim_set),
     .victim_way         (fill.victim_way),
+    .merge_take         (merge_take),
+    .merge_set          (store.merge_set),
+    .merge_way          (store.merge_way),
     .victim_exclude     (victim_exclude),
     .probe_snoop        (fill.probe_snoop),
     .fill_ready         (fill.fill_ready),

@@ -290,7 +290,7 @@ bind flg_sb flg_sb_checker u_sb_checker (
     .owned              (owned),
     .alloc_onehot       (alloc_onehot),
     .coalesce_hit       (coalesce_hit),
-    .drain_pick         (drain_pick),
+    .drain_pick         (SB_ENTRIES'(1) << request_index),
     .retire             (retire),
     .push_alloc         (push_alloc),
     .push_coalesce      (push_coalesce),
