@@ -196,6 +196,25 @@ answered, with the line written to memory when an answer carries data, the L2
 sends the grant. A GetS is granted in E when no other L1 holds the line and in
 S otherwise. A GetM is granted in M.
 
+MSHR allocation
+~~~~~~~~~~~~~~~
+
+Loads and the store buffer share every MSHR, and none is kept for either. A
+load that misses takes a free MSHR, so loads may hold all of them, and the
+store buffer may have a GetM in flight for every line it waits on. While the
+store buffer (or an atomic) asks for an MSHR, it goes ahead of the loads that
+miss in the same cycle, so the next MSHR to free is its own. Only a load already
+accepted for the direct hand-over, which took a free MSHR before the store
+buffer asked, goes first.
+
+The rule cannot deadlock, because an MSHR that serves a load finishes on the
+L2's answer alone. It waits for a victim way, which fills, merges and store
+writes release within their bounds, for a writeback entry or a Put
+acknowledgement, which the L2 sends, and for its data. It holds the grant
+acknowledgement for at most 64 cycles. Every busy MSHR therefore frees within a
+bound that does not depend on the store buffer, and a waiting GetM gets the
+first one that does.
+
 The grant acknowledgement
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

@@ -65,7 +65,8 @@ does not pass yet. Every test named below is run by ``make test``.
        store buffer fills and fences, LR, SC and AMOs wait for ever.
      - High
      - An entry that lost ownership probes again and resends GetM once it may
-       drain. One MSHR is kept for the store buffer and atomics.
+       drain. The store buffer and atomics take the next free MSHR ahead of
+       loads.
      - Passes: invalidations and conflicting fills aimed at lines held by the
        store buffer (``sb_snoop_min``, ``sb_snoop_default``,
        ``store_probe_loss``, ``store_probe_loss_min``). The formal

@@ -32,7 +32,7 @@ Parameters
    * - ``MSHR_COUNT``
      - 16
      - 4 to 16
-     - Miss status holding registers, one of them kept for the store buffer
+     - Miss status holding registers, shared by loads and the store buffer
    * - ``L1_WAYS``
      - 8
      - 4 to 8
@@ -1271,8 +1271,15 @@ Where requests meet
      - One MSHR. Both loads wait on it
    * - A miss to a line whose alias (other value of VA bit 12) is in the L1
      - No request. The load replays with the alias index and hits
-   * - A miss while all MSHRs for loads are busy
+   * - A miss while all MSHRs are busy
      - The oldest waiting load receives the next free MSHR directly
+   * - A store-buffer GetM and load misses asking for MSHRs in one cycle
+     - The GetM takes the first free MSHR, so the next MSHR to free goes to the
+       store buffer while it asks. Only a load already accepted for the direct
+       hand-over goes first. Loads may otherwise hold every MSHR, and the store
+       buffer may have several GetMs in flight. This cannot deadlock, because a
+       load's MSHR finishes on the L2's answer alone (Flagler-LSU coherence
+       protocol, MSHR allocation)
    * - A snoop to a line in a writeback entry
      - Answered from the writeback entry with data
    * - A Get for a line whose PutM is pending

@@ -69,12 +69,12 @@ module flg_mshr
 );
 
   localparam int EntryIdWidth = $clog2(MSHR_COUNT);
-  localparam int StoreEntry = MSHR_COUNT - 1;
   localparam int WbIdWidth = $clog2(WRITEBACK_ENTRIES);
 
   // Entry status and requests
   logic [        MSHR_COUNT-1:0]                        entry_busy;
   logic [        MSHR_COUNT-1:0]                        entry_woken;
+  logic [        MSHR_COUNT-1:0]                        entry_store;
   logic [        MSHR_COUNT-1:0][  LINE_ADDR_WIDTH-1:0] entry_line;
   logic [        MSHR_COUNT-1:0][        SET_WIDTH-1:0] entry_target_set;
   logic [        MSHR_COUNT-1:0][        WAY_WIDTH-1:0] entry_target_way;
@@ -122,6 +122,7 @@ module flg_mshr
   logic [        MSHR_COUNT-1:0][        SET_WIDTH-1:0] alloc_set;
   logic [        MSHR_COUNT-1:0][PARTIAL_TAG_WIDTH-1:0] alloc_va_hash;
   logic [        MSHR_COUNT-1:0]                        alloc_handover;
+  logic [        MSHR_COUNT-1:0]                        alloc_store;
   logic                                                 alloc_oldest;
 
   // Writeback entries
@@ -191,15 +192,14 @@ module flg_mshr
   // Build the entries
 
   for (genvar m = 0; m < MSHR_COUNT; m++) begin : g_entry
-    flg_mshr_entry #(
-        .STORE_ENTRY(m == StoreEntry)
-    ) u_entry (
+    flg_mshr_entry u_entry (
         .clk                (clk),
         .rst                (rst),
         .alloc_valid        (alloc_valid[m]),
         .alloc_line         (alloc_line[m]),
         .alloc_set          (alloc_set[m]),
         .alloc_va_hash      (alloc_va_hash[m]),
+        .alloc_store        (alloc_store[m]),
         .alloc_oldest       (alloc_oldest),
         .alloc_handover     (alloc_handover[m]),
         .busy               (entry_busy[m]),
@@ -208,6 +208,7 @@ module flg_mshr
         .target_way         (entry_target_way[m]),
         .va_hash            (entry_va_hash[m]),
         .woken              (entry_woken[m]),
+        .store              (entry_store[m]),
         .touch_valid        (touch_valid),
         .touch_line         (touch_line),
         .probe_request      (probe_request[m]),
@@ -289,6 +290,7 @@ module flg_mshr
       .alloc_set     (alloc_set),
       .alloc_va_hash (alloc_va_hash),
       .alloc_handover(alloc_handover),
+      .alloc_store   (alloc_store),
       .alloc_oldest  (alloc_oldest),
       .done_grant    (done_grant),
       .oldest_waits  (oldest_waits)
@@ -526,11 +528,11 @@ module flg_mshr
       announce_grant[m] = wake.alloc_valid && (announce_pick == EntryIdWidth'(m));
     end
 
-    sb.grant_valid = wake_grant[StoreEntry];
-    sb.grant_line  = entry_line[StoreEntry];
-    sb.grant_set   = entry_target_set[StoreEntry];
-    sb.grant_way   = entry_target_way[StoreEntry];
-    sb.grant_error = wake_error[StoreEntry];
+    sb.grant_valid = wake.fill_valid && entry_store[wake_pick];
+    sb.grant_line  = entry_line[wake_pick];
+    sb.grant_set   = entry_target_set[wake_pick];
+    sb.grant_way   = entry_target_way[wake_pick];
+    sb.grant_error = wake_error[wake_pick];
   end
 
   // Send Gets and grant acknowledgements

@@ -35,6 +35,7 @@ module flg_mshr_alloc
     output logic [MSHR_COUNT-1:0][        SET_WIDTH-1:0] alloc_set,
     output logic [MSHR_COUNT-1:0][PARTIAL_TAG_WIDTH-1:0] alloc_va_hash,
     output logic [MSHR_COUNT-1:0]                        alloc_handover,
+    output logic [MSHR_COUNT-1:0]                        alloc_store,
     output logic                                         alloc_oldest,
 
     // Hand-over answers and the ROB-oldest load
@@ -42,9 +43,9 @@ module flg_mshr_alloc
     output logic [MSHR_COUNT-1:0] oldest_waits
 );
 
-  localparam int StoreEntry = MSHR_COUNT - 1;
   localparam int LqIndexWidth = $clog2(LQ_ENTRIES);
   localparam int Requesters = 3;
+  localparam int Picks = Requesters + 1;
 
   typedef enum logic [1:0] {
     HANDOVER_IDLE,
@@ -72,11 +73,12 @@ module flg_mshr_alloc
   logic           [       Requesters-1:0]                        need;
   logic           [       Requesters-1:0]                        alloc_ok;
   logic           [       Requesters-1:0][     EntryIdWidth-1:0] alloc_id;
-  logic           [       Requesters-1:0]                        pick_valid;
-  logic           [       Requesters-1:0][     EntryIdWidth-1:0] pick_id;
+  logic           [            Picks-1:0]                        pick_valid;
+  logic           [            Picks-1:0][     EntryIdWidth-1:0] pick_id;
   logic           [       MSHR_COUNT-1:0]                        free_mask;
   logic                                                          getm_exist;
   logic                                                          getm_accept;
+  logic           [     EntryIdWidth-1:0]                        getm_id;
 
   // Gather requests, the hand-over first
   always_comb begin
@@ -120,11 +122,10 @@ module flg_mshr_alloc
     end
   end
 
-  // Pick up to three free load entries, lowest first
+  // Pick up to four free entries, lowest first
   always_comb begin
     free_mask = ~entry_busy;
-    free_mask[StoreEntry] = 1'b0;
-    for (int k = 0; k < Requesters; k++) begin
+    for (int k = 0; k < Picks; k++) begin
       pick_valid[k] = 1'b0;
       pick_id[k] = '0;
       for (int m = 0; m < MSHR_COUNT; m++) begin
@@ -139,20 +140,10 @@ module flg_mshr_alloc
     end
   end
 
-  // Hand out picks in request order
-  always_comb begin
-    int rank;
-    rank = 0;
-    for (int r = 0; r < Requesters; r++) begin
-      alloc_ok[r] = need[r] && pick_valid[rank];
-      alloc_id[r] = pick_id[rank];
-      if (need[r]) begin
-        rank = rank + 1;
-      end
-    end
-  end
-
-  // Give a store-buffer GetM the reserved entry
+  // Hand out picks: the hand-over, then the store buffer, then the pipes
+  // A GetM that asks takes a pick ahead of the pipes' loads even when it cannot go this cycle,
+  // so the next entry to free goes to the store buffer and loads cannot starve it. The
+  // hand-over only goes ahead of it with an entry that was free before the GetM asked.
   always_comb begin
     getm_exist = 1'b0;
     for (int m = 0; m < MSHR_COUNT; m++) begin
@@ -165,7 +156,23 @@ module flg_mshr_alloc
         getm_exist = 1'b1;
       end
     end
-    getm_ready   = !rst && !entry_busy[StoreEntry] && !getm_exist;
+
+    alloc_ok[0] = need[0] && pick_valid[0];
+    alloc_id[0] = pick_id[0];
+    getm_ready  = !rst && pick_valid[int'(need[0])] && !getm_exist;
+    getm_id     = pick_id[int'(need[0])];
+  end
+
+  always_comb begin
+    int rank;
+    rank = int'(need[0]) + int'(getm_valid);
+    for (int r = 1; r < Requesters; r++) begin
+      alloc_ok[r] = need[r] && pick_valid[rank];
+      alloc_id[r] = pick_id[rank];
+      if (need[r]) begin
+        rank = rank + 1;
+      end
+    end
     getm_accept  = getm_valid && getm_ready;
     alloc_oldest = getm_oldest;
   end
@@ -188,11 +195,14 @@ module flg_mshr_alloc
         end
       end
     end
-    if (getm_accept) begin
-      alloc_valid[StoreEntry] = 1'b1;
-      alloc_line[StoreEntry] = getm_line;
-      alloc_set[StoreEntry] = getm_set;
-      alloc_va_hash[StoreEntry] = '0;
+    for (int m = 0; m < MSHR_COUNT; m++) begin
+      alloc_store[m] = getm_accept && (getm_id == EntryIdWidth'(m));
+      if (alloc_store[m]) begin
+        alloc_valid[m] = 1'b1;
+        alloc_line[m] = getm_line;
+        alloc_set[m] = getm_set;
+        alloc_va_hash[m] = '0;
+      end
     end
   end
 
@@ -252,11 +262,12 @@ module flg_mshr_alloc
   logic                    handover_done_now;
 
   always_comb begin
-    logic [1:0] pipe_allocations;
-    // Accept only while an entry is left after the pipes, since the match next cycle must find one
-    pipe_allocations = 2'(alloc_ok[1]) + 2'(alloc_ok[2]);
+    logic [1:0] taken_picks;
+    // Accept only while an entry is left after the pipes and the store buffer, since the
+    // match next cycle must find one
+    taken_picks = 2'(alloc_ok[1]) + 2'(alloc_ok[2]) + 2'(getm_valid);
     handover_accept = !rst && (handover_step == HANDOVER_IDLE) && handover.valid &&
-        pick_valid[pipe_allocations];
+        pick_valid[taken_picks];
     handover.accept = handover_accept;
     handover_done_now = (handover_step == HANDOVER_WAIT) && done_request[handover_entry];
     for (int m = 0; m < MSHR_COUNT; m++) begin

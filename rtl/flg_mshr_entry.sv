@@ -2,9 +2,7 @@
 
 module flg_mshr_entry
   import flg_pkg::*;
-#(
-    parameter bit STORE_ENTRY = 1'b0
-) (
+(
     input logic clk,
     input logic rst,
 
@@ -13,6 +11,7 @@ module flg_mshr_entry
     input logic [  LINE_ADDR_WIDTH-1:0] alloc_line,
     input logic [        SET_WIDTH-1:0] alloc_set,
     input logic [PARTIAL_TAG_WIDTH-1:0] alloc_va_hash,
+    input logic                         alloc_store,
     input logic                         alloc_oldest,
     input logic                         alloc_handover,
 
@@ -23,6 +22,7 @@ module flg_mshr_entry
     output logic [        WAY_WIDTH-1:0] target_way,
     output logic [PARTIAL_TAG_WIDTH-1:0] va_hash,
     output logic                         woken,
+    output logic                         store,
 
     // Restart when the line changes state under the entry
     input logic                       touch_valid,
@@ -181,7 +181,7 @@ module flg_mshr_entry
 
     ack_hold = !error && (hold_count < AckHoldLimit) &&
         (oldest_waits || (oldest_seen && (since_wake != UseWindow)) ||
-         (STORE_ENTRY && oldest && !used_seen));
+         (store && oldest && !used_seen));
     wake_finished = woken_sent || wake_grant;
     ack_finished = ack_done || ack_sent;
   end
@@ -197,7 +197,7 @@ module flg_mshr_entry
     victim_choose = (step == STEP_VICTIM);
     victim_set = request_set;
     get_request = (step == STEP_REQUEST) && !put_pending && !writeback_wait;
-    get_opcode = STORE_ENTRY ? REQ_GET_M : REQ_GET_S;
+    get_opcode = store ? REQ_GET_M : REQ_GET_S;
     fill_request = (step == STEP_FILL) && (!second_beat || second_arrived);
 
     state_request = 1'b0;
@@ -282,7 +282,7 @@ module flg_mshr_entry
           if (probe_resp_valid) begin
             if (probe_stale || touched) begin
               step <= STEP_PROBE;
-            end else if (probe_present && !STORE_ENTRY) begin
+            end else if (probe_present && !store) begin
               step <= STEP_NOTIFY;
             end else if (probe_present && (probe_resp_state == LINE_SHARED)) begin
               step <= STEP_MARK;
@@ -369,7 +369,7 @@ module flg_mshr_entry
         end
 
         STEP_NOTIFY: begin
-          if (touched && STORE_ENTRY) begin
+          if (touched && store) begin
             step <= STEP_PROBE;
           end else if (wake_grant) begin
             step <= STEP_COOL;
@@ -406,6 +406,7 @@ module flg_mshr_entry
       target_set <= alloc_set;
       target_way <= '0;
       va_hash <= alloc_va_hash;
+      store <= alloc_store;
       oldest <= alloc_oldest;
       upgrade <= 1'b0;
       error <= 1'b0;

@@ -449,6 +449,7 @@ package flg_tb_pkg;
         "way_reads": build_way_reads();
         "resident": build_resident();
         "streaming": build_streaming();
+        "store_streaming": build_store_streaming();
         "slow_producer": build_slow_producer();
         default: build_random(knobs.ops);
       endcase
@@ -1217,6 +1218,36 @@ package flg_tb_pkg;
           op.barrier = count == 0;
           set_address(op, DATA_VA + VA_WIDTH'(page * 4096 + line * 64 + 8 * urange(0, 7)));
           ops.push_back(op);
+          count++;
+        end
+      end
+    endfunction
+
+    // Fill whole lines with doubleword stores, as a memset does, after touching every page once
+    function void build_store_streaming();
+      prog_op_t op;
+      int count;
+      if (!translating()) $fatal(1, "%s needs translation", knobs.test);
+      for (int page = 0; page < DATA_PAGES; page++) begin
+        op = blank_op(KIND_LOAD);
+        op.operand_delay = 0;
+        set_address(op, DATA_VA + VA_WIDTH'(page * 4096 + 63 * 64));
+        ops.push_back(op);
+      end
+      count = 0;
+      for (int line = 0; line < 63 && count < knobs.ops; line++) begin
+        for (int page = 0; page < DATA_PAGES && count < knobs.ops; page++) begin
+          for (int word = 0; word < 8; word++) begin
+            op = blank_op(KIND_STORE);
+            op.operand_delay = 0;
+            op.data_delay = 0;
+            op.data = {$urandom, $urandom};
+            op.timed = 1'b1;
+            op.barrier = count == 0 && word == 0;
+            set_address(op, DATA_VA + VA_WIDTH'(page * 4096 + line * 64 + word * 8));
+            stored_words.push_back({op.va[63:3], 3'd0});
+            ops.push_back(op);
+          end
           count++;
         end
       end

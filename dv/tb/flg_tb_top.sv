@@ -653,7 +653,8 @@ module flg_tb_top
       if (fence_checks.size() > 0) env.error("some snooped lines were never compared");
     end
     if (test == "way_reads" && loads_completed == 0) env.error("no load completed");
-    if (test inside {"resident", "streaming", "slow_producer"} && window_cycles == 0)
+    if (test inside {"resident", "streaming", "store_streaming", "slow_producer"} &&
+        window_cycles == 0)
       env.error("the timed part never ran");
     case (test)
       "way_reads": begin
@@ -676,6 +677,15 @@ module flg_tb_top
             "TARGET misses outstanding, one load per new line, clean victims, L2 latency %0d: %s over %0d cycles, peak %0d (target at least 14)",
             env.knobs.l2_latency, per_load(window_busy, window_cycles), window_cycles,
             peak_mshr_busy);
+      end
+      "store_streaming": begin
+        $display(
+            "TARGET store misses outstanding, memset of %0d lines with eight doubleword stores each, L2 latency %0d: %s over %0d cycles, peak %0d (no target, commit passes one store a cycle)",
+            env.knobs.ops, env.knobs.l2_latency, per_load(window_busy, window_cycles),
+            window_cycles, peak_mshr_busy);
+        if (peak_mshr_busy < 2)
+          env.error(
+              "the store buffer never had two GetMs in flight, so the scenario was not exercised");
       end
       "slow_producer": begin
         $display(

@@ -28,6 +28,7 @@ module flg_sb_checker
     input logic                                               probe_answer,
     input logic [        SB_ENTRIES-1:0]                      waiting_entries,
     input logic                                               getm_fire,
+    input logic                                               getm_valid,
     input logic [   LINE_ADDR_WIDTH-1:0]                      getm_line,
     input logic                                               probe_owned,
     input logic [$clog2(SB_ENTRIES)-1:0]                      probe_index,
@@ -109,6 +110,21 @@ module flg_sb_checker
       for (int entry = 0; entry < SB_ENTRIES; entry++)
       assert (!(waiting_entries[entry] && entry_line[entry] == getm_line))
       else $error("second GetM for line %h while entry %0d waits for a grant", getm_line, entry);
+  end
+
+  // A GetM gets an MSHR within a bound, because loads cannot hold it off
+  localparam int GetmWaitBound = 512;
+  int unsigned getm_wait;
+
+  always_ff @(posedge clk) begin
+    if (rst || !getm_valid || getm_fire) getm_wait <= 0;
+    else getm_wait <= getm_wait + 1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst)
+      assert (getm_wait < GetmWaitBound)
+      else $error("store buffer GetM waited %0d cycles for an MSHR", getm_wait);
   end
 
   // Drain only from the oldest epoch in the buffer
@@ -305,6 +321,7 @@ bind flg_sb flg_sb_checker u_sb_checker (
     .probe_answer       (probe_answer),
     .waiting_entries    (waiting_entries),
     .getm_fire          (getm_fire),
+    .getm_valid         (coh.getm_valid),
     .getm_line          (coh.getm_line),
     .probe_owned        (probe_owned),
     .probe_index        (probe_index),

@@ -93,10 +93,11 @@ The tools are those of the machine image: Verilator 5.052, slang, Yosys with
 | Load-to-use latency, way-predicted hit | 4 cycles | 4 | `make test` (test `latency`) |
 | Load-to-use latency, way mispredict | 5 cycles | 5 | `make test` (test `latency`) |
 | Load-to-use latency, forwarded load | 4 cycles | 4 | `make test` (test `latency`) |
-| Loads per cycle, L1-resident trace (one store per four loads, random banks) | at least 1.8 | 1.834 | `make test` (test `figure_resident`) |
-| Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.133 | `make test` (test `figure_way_reads`) |
-| Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 13.87 (missed) | `make test` (test `figure_streaming`) |
-| Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 14.62 | `make test` (unit suite `unit_l1`) |
+| Loads per cycle, L1-resident trace (one store per four loads, random banks) | at least 1.8 | 1.853 | `make test` (test `figure_resident`) |
+| Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.127 | `make test` (test `figure_way_reads`) |
+| Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.69 | `make test` (test `figure_streaming`) |
+| Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 15.57 | `make test` (unit suite `unit_l1`) |
+| Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.71 (0.98 with one MSHR kept for stores) | `make test` (test `figure_store_streaming`) |
 | Full LQ searches per snoop | at most 25% | not measured (the filters are not built) | |
 | Murphi models, message model states | | 380,183, no error | `make model` |
 | Mutants killed by their test | all but at most two waived | 24 of 29 killed, 2 proved equivalent, 3 unproven survivors | `make mutants` |
@@ -123,8 +124,6 @@ idle or documented as unused:
 - The address filters of the load queue and the store queue are not built.
   Every snoop and store address makes a full search, so the target of full
   searches on at most 25% of snoops is not met.
-- The store buffer sends its GetM requests through the one reserved MSHR, so
-  its misses are serialized.
 
 Verification not done yet:
 
@@ -136,12 +135,10 @@ Verification not done yet:
 
 Figures and measured weaknesses:
 
-- The streaming workload keeps 13.87 misses outstanding at the top level
-  against the target of 14 (`make test`, test `figure_streaming`). One MSHR is
-  kept for the store buffer, so loads can hold at most 15, and each MSHR is held
-  about 53 cycles at a 40-cycle L2. The unit testbench reaches 14.62 on the same
-  workload.
-- The resident-trace figure of 1.834 loads per cycle is measured with the core
+- The store streaming figure counts busy MSHRs, and a store's MSHR stays busy
+  while it holds the grant acknowledgement for the entry that drains first, so
+  the figure is higher than the number of GetMs waiting for the L2.
+- The resident-trace figure of 1.853 loads per cycle is measured with the core
   model issuing the oldest ready load first. With the core model's random pick
   the oldest load waits long enough to fill the LQ, and the figure is 1.75 to
   1.78.
