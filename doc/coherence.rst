@@ -347,8 +347,9 @@ the L1 dropped a clean copy. The L2 removes that L1 from the entry and serves
 the Get as if it held nothing. This is also why a GetM from a recorded sharer
 is answered with ``RESP_DATA_M`` and full data: the L2 cannot tell an upgrade
 from a GetM sent after the S copy was dropped. ``RESP_UPGRADE`` is therefore
-sent only by an L2 that knows the line is still present, and the testbench L2
-model never sends it.
+sent only by an L2 that knows the line is still present. The testbench L2 model
+sends it only under its ``upgrade_percent`` knob, with that knowledge given by
+the testbench.
 
 Upgrades overtaken by an invalidation
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -491,7 +492,8 @@ What the models leave out
   but the checked models do without it, so progress never depends on the
   bound. With it, the ``HOLD_ANY_WAITER`` variant no longer deadlocks, because
   the bound breaks the cycle, at the cost of 64 cycles each time.
-- ``RESP_UPGRADE``, which the L2 never sends (see Races and special cases).
+- ``RESP_UPGRADE``, which the L2 sends only under a testbench knob (see Races
+  and special cases).
 
 What the models found
 ~~~~~~~~~~~~~~~~~~~~~
@@ -542,7 +544,8 @@ These choices were made where the architecture leaves the behavior open, and
 the models and the L2 model follow them:
 
 - The L2 answers every GetM with data, because it cannot tell an upgrade from a
-  GetM sent after a clean copy was dropped.
+  GetM sent after a clean copy was dropped. The testbench L2 model can send
+  ``RESP_UPGRADE`` under a knob (see Testbench L2 model).
 - An upgrade MSHR marks its way fill-pending, so the S copy stops serving loads
   until the grant.
 - A load that is waiting on a line holds the acknowledgement, because it is the
@@ -597,6 +600,19 @@ it from every directory entry.
    * - ``error_base``, ``error_limit``
      - 0, 0
      - Requests to addresses in this range get an error response
+   * - ``put_error_percent``
+     - 0
+     - Chance that a PutM acknowledgement carries an error. Memory is still
+       written, so the final memory check holds
+   * - ``upgrade_percent``
+     - 0
+     - Chance that a GetM from a recorded sharer is answered with
+       ``RESP_UPGRADE`` and no data, when ``upgrade_held`` says that the L1
+       still holds the line
+   * - ``upgrade_held[hart][id]``
+     - 0
+     - Set by the testbench for each Get id whose L1 still holds its line in S
+       (for the block, an MSHR that has marked its S line for an upgrade)
    * - ``grant_ack_limit``
      - 128
      - Cycles from the last grant beat to the acknowledgement

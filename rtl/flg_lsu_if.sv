@@ -743,7 +743,7 @@ endinterface
 interface flg_sb_coh_if;
   import flg_pkg::*;
 
-  // GetM through the reserved MSHR for a line in S or absent
+  // GetM through a free MSHR for a line in S or absent
   logic                       getm_valid;
   logic [LINE_ADDR_WIDTH-1:0] getm_line;
   logic [      SET_WIDTH-1:0] getm_set;
@@ -760,6 +760,9 @@ interface flg_sb_coh_if;
   // Line lost to a snoop or an eviction
   logic                       lost_valid;
   logic [LINE_ADDR_WIDTH-1:0] lost_line;
+
+  // Writeback acknowledged with an error
+  logic                       put_error;
 
   // Oldest entry for a granted line has drained, so its acknowledgement can go
   logic                       used_valid;
@@ -781,6 +784,7 @@ interface flg_sb_coh_if;
       input grant_error,
       input lost_valid,
       input lost_line,
+      input put_error,
       output used_valid,
       output used_line,
       output sb_empty
@@ -799,6 +803,7 @@ interface flg_sb_coh_if;
       output grant_error,
       output lost_valid,
       output lost_line,
+      output put_error,
       input used_valid,
       input used_line,
       input sb_empty

@@ -400,6 +400,8 @@ module flg_mshr
         (cresp_id >= COH_ID_WRITEBACK_BASE) && (cresp_id < COH_ID_UNCACHED);
   end
 
+  assign sb.put_error = put_ack_valid && cresp_error;
+
   // Hold dirty victims
 
   flg_writeback u_writeback (

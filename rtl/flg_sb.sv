@@ -426,6 +426,15 @@ module flg_sb
     if (retire[entry]) coh.used_line = coh.used_line | entry_line[entry];
   end
 
+  // Count store errors, one event a cycle
+  // A grant error and a writeback error can arrive together, so the second waits a cycle. The
+  // backlog saturates at three, which only an error in every cycle could reach.
+  logic [1:0] error_backlog;
+  logic [2:0] error_count;
+
+  assign error_count = 3'(error_backlog) + 3'(coh.grant_valid && coh.grant_error) +
+      3'(coh.put_error);
+
   // Drop waiting entries on a grant error
   logic [SB_ENTRIES-1:0] entry_drop;
   logic [SB_ENTRIES-1:0] first_for_line;
@@ -444,8 +453,12 @@ module flg_sb
       probe_busy      <= 1'b0;
       barrier_pending <= 1'b0;
       evt_store_error <= 1'b0;
+      error_backlog   <= '0;
     end else begin
-      evt_store_error <= coh.grant_valid && coh.grant_error;
+      evt_store_error <= error_count != '0;
+      if (error_count == '0) error_backlog <= '0;
+      else if (error_count > 3'd4) error_backlog <= 2'd3;
+      else error_backlog <= 2'(error_count - 3'd1);
       if (probe_fire) probe_busy <= 1'b1;
       else if (dc.probe_resp_valid) probe_busy <= 1'b0;
       if (epoch_start) barrier_pending <= 1'b1;

@@ -76,6 +76,7 @@ module flg_l2_model
     line_data_t                  data;
     logic [BEAT_BYTES-1:0]       mask;
     logic [63:0]                 due;
+    logic                        held;
   } request_t;
 
   typedef struct packed {
@@ -105,6 +106,7 @@ module flg_l2_model
     logic                    error;
     logic                    dropped;
     logic                    granted;
+    logic                    upgrade;
   } transaction_t;
 
   typedef struct packed {
@@ -135,6 +137,11 @@ module flg_l2_model
   logic         [     PA_WIDTH-1:0] error_limit = '0;
   int                               grant_ack_limit = GRANT_ACK_LIMIT;
   int                               stall_limit = STALL_LIMIT;
+  int                               put_error_percent = 0;
+  int                               upgrade_percent = 0;
+
+  // Set by the testbench for each Get id whose L1 still holds its line in S
+  bit                               upgrade_held                      [  NUM_HARTS] [GetIds];
 
   // Results read by tests
   int                               protocol_errors = 0;
@@ -143,6 +150,9 @@ module flg_l2_model
   int                               stale_puts = 0;
   int                               snoops_sent = 0;
   int                               uncached_served = 0;
+  int                               put_errors_sent = 0;
+  int                               getm_errors_sent = 0;
+  int                               upgrades_sent = 0;
   agent_write_t                     agent_log                         [          $];
   logic         [LINE_ADDR_WIDTH:0] agent_requests                    [          $];
 
@@ -187,6 +197,7 @@ module flg_l2_model
     void'($value$plusargs("seed=%d", seed));
     void'($urandom(seed));
     cycle = '0;
+    foreach (upgrade_held[hart, id]) upgrade_held[hart][id] = 1'b0;
   end
 
   function automatic logic [63:0] due_delay();
@@ -290,7 +301,7 @@ module flg_l2_model
   // Open a transaction on a free line and send its snoops
   function automatic int start_transaction(input txn_kind_e kind, input int requester,
                                            input logic [COH_ID_WIDTH-1:0] id, input line_t line,
-                                           input logic error);
+                                           input logic error, input logic held = 1'b0);
     transaction_t txn;
     dir_entry_t entry;
     int number;
@@ -306,6 +317,12 @@ module flg_l2_model
     if (error) return number;
 
     entry = lookup(line);
+
+    // Answer an upgrade without data when the requester is a sharer that still holds the line
+    if (kind == TXN_GET_M && requester < NUM_HARTS && held && entry.sharers[requester] && chance(
+            upgrade_percent
+        ))
+      transactions[number].upgrade = 1'b1;
 
     // Drop stale presence of the requester
     if (requester < NUM_HARTS) begin
@@ -390,8 +407,13 @@ module flg_l2_model
     response.grant = 1'b1;
     response.line = txn.line;
     response.txn = number;
+    if (txn.error && txn.kind == TXN_GET_M) getm_errors_sent++;
     if (txn.error) response.opcode = RESP_DATA_S;
-    else if (txn.kind == TXN_GET_M) response.opcode = RESP_DATA_M;
+    else if (txn.upgrade) begin
+      response.opcode = RESP_UPGRADE;
+      response.two_beats = 1'b0;
+      upgrades_sent++;
+    end else if (txn.kind == TXN_GET_M) response.opcode = RESP_DATA_M;
     else if (entry.owned) response.opcode = RESP_DATA_E;
     else response.opcode = RESP_DATA_S;
     response.data = txn.error ? '0 : read_line(txn.line);
@@ -423,7 +445,9 @@ module flg_l2_model
             request.id,
             line,
             in_error_region(
-                request.addr)
+                request.addr
+            ),
+            request.held
         );
         if (transactions[number].waiting == 0) finish_snooping(number);
       end
@@ -442,7 +466,10 @@ module flg_l2_model
         end else begin
           violation(hart, $sformatf("PutM for line %h from a hart that is not the owner", line));
         end
+        // An injected error leaves memory written, so the final memory check still holds
         response.opcode = RESP_PUT_ACK;
+        response.error  = chance(put_error_percent);
+        if (response.error) put_errors_sent++;
         responses[hart].push_back(response);
       end
 
@@ -528,6 +555,8 @@ module flg_l2_model
     request.id = creq_id[hart];
     request.addr = creq_addr[hart];
     request.mask = creq_mask[hart];
+    request.held = creq_opcode[hart] == REQ_GET_M && int'(creq_id[hart]) < GetIds &&
+        upgrade_held[hart][int'(creq_id[hart])];
 
     if (put_half[hart]) begin
       if (creq_opcode[hart] != REQ_PUT_M || !creq_beat[hart] || creq_id[hart] != put_first[hart].id ||

@@ -129,6 +129,8 @@ package flg_tb_pkg;
     int miss_flush;
     int full_issue;
     int drain_check;
+    int put_error_pct;
+    int upgrade_pct;
   } knobs_t;
 
   function automatic logic [7:0] initial_byte(logic [PA_WIDTH-1:0] pa);

@@ -320,6 +320,14 @@ module flg_tb_top
     end
   end
 
+  // Tell the L2 model which MSHRs upgrade a line they still hold in S
+  for (genvar entry = 0; entry < MSHR_COUNT; entry++) begin : g_upgrade_held
+    always @(negedge clk) begin
+      l2.upgrade_held[0][entry] = dut.u_mshr.g_entry[entry].u_entry.busy &&
+          dut.u_mshr.g_entry[entry].u_entry.upgrade;
+    end
+  end
+
   // Watch Gets and invalidations on the coherence channels
   always @(posedge clk) begin
     logic [PA_WIDTH-1:0] line;
@@ -442,6 +450,8 @@ module flg_tb_top
     void'($value$plusargs("miss_flush=%d", knobs.miss_flush));
     void'($value$plusargs("full_issue=%d", knobs.full_issue));
     void'($value$plusargs("drain_check=%d", knobs.drain_check));
+    void'($value$plusargs("put_error_pct=%d", knobs.put_error_pct));
+    void'($value$plusargs("upgrade_pct=%d", knobs.upgrade_pct));
     knobs.mshrs = MSHR_COUNT;
     if (knobs.creq_ready_pct == 0) knobs.creq_ready_pct = 100;
     return knobs;
@@ -726,6 +736,24 @@ module flg_tb_top
     if (l2tlb.errors > 0) env.error($sformatf("%0d L2 TLB port errors", l2tlb.errors));
     if (l2.protocol_errors > 0)
       env.error($sformatf("%0d coherence protocol errors", l2.protocol_errors));
+    $display("l2: %0d upgrades without data, %0d PutM errors, %0d GetM errors", l2.upgrades_sent,
+             l2.put_errors_sent, l2.getm_errors_sent);
+    if (env.knobs.upgrade_pct > 0 && l2.upgrades_sent < 2)
+      env.error($sformatf(
+                "only %0d upgrades without data, so the knob was not exercised", l2.upgrades_sent));
+    if (env.knobs.put_error_pct > 0 && l2.put_errors_sent < 3)
+      env.error($sformatf("only %0d PutM errors, so the knob was not exercised", l2.put_errors_sent
+                ));
+
+    // Every PutM or store GetM that met an error is reported once, unless a reset dropped it
+    if (env.knobs.reset_count == 0 &&
+        store_errors != longint'(l2.put_errors_sent + l2.getm_errors_sent))
+      env.error($sformatf(
+                "%0d store error events for %0d PutM and %0d GetM errors",
+                store_errors,
+                l2.put_errors_sent,
+                l2.getm_errors_sent
+                ));
     if (env.workload.expect_miss_across && l2tlb.answers_across_fence == 0) begin
       env.error(
           "no L2 TLB answer was outstanding across a fence, so the scenario was not exercised");
@@ -783,8 +811,10 @@ module flg_tb_top
       l2.agent_base = env.workload.agent_base;
       l2.agent_lines = env.workload.agent_lines;
     end
-    l2.error_base  = ERROR_BASE;
+    l2.error_base = ERROR_BASE;
     l2.error_limit = ERROR_LIMIT;
+    l2.put_error_percent = knobs.put_error_pct;
+    l2.upgrade_percent = knobs.upgrade_pct;
     load_l2_memory();
 
     reset_cycles(6);

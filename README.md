@@ -167,9 +167,6 @@ failing test:
   has already flushed.
 - A DTLB fault kept for a page can be claimed by a wrong-path load. The real
   load then walks again and takes the fault later, which is slower but correct.
-- The MSHR's answer to an upgrade grant without data is not exercised at the top
-  level, because the L2 model answers every GetM with data.
-- An error response to a PutM is not reported on `evt_store_error`.
 - The direct MSHR hand-over of a load whose alias flip is set is covered by
   reasoning only. No test fills every MSHR with aliased loads.
 
