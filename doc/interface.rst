@@ -872,7 +872,11 @@ a replayed load takes the same stages.
      - t+2
      - t+3
      - after a later pass
-   * - Bank or tag-port conflict, DTLB miss
+   * - Bank or tag-port conflict in the AG stage, retried in t+1
+     - t+3
+     - none
+     - t+5
+   * - Bank or tag-port conflict found later or met again, DTLB miss
      - none
      - none
      - after a later pass
@@ -900,7 +904,11 @@ writeback slot. The cancelled load replays. A writeback can come without a
 wakeup, for example for a fault.
 
 Replays are invisible to the core except through ``ld_issue_ready``. A load that
-replays is woken again by its later pass.
+replays is woken again by its later pass. A load that loses its data bank or tag
+port in the AG stage is retried by its own pipe in t+1, unless the LQ has
+claimed that cycle for a replay. ``ld_issue_ready`` of the pipe is low in t+1,
+and the retry counts as a replay and a bank conflict in the events. A retried
+pass that loses again replays through the LQ.
 
 Store timing
 ------------

@@ -122,9 +122,13 @@ module flg_load_pipe
     return status;
   endfunction
 
-  // Issue ready and replay claim
+  // Issue ready, replay claim and bank retry
   logic ready_q;
   logic claimed_q;
+  logic retry_next;
+  logic retry_q;
+  logic retry_data_q;
+  logic retry_wb_q;
 
   // TLB stage
   logic tlb_valid_q;
@@ -194,26 +198,60 @@ module flg_load_pipe
       ready_q   <= 1'b1;
       claimed_q <= 1'b0;
     end else begin
-      ready_q   <= !lq.replay_claim;
+      ready_q   <= !lq.replay_claim && !retry_next;
       claimed_q <= lq.replay_claim;
+    end
+  end
+
+  // Retry a load that lost its bank in AG in the next cycle of the same pipe
+  // The conflict is gone a cycle later, so the pass takes that cycle from new issue instead of
+  // going round the LQ replay loop. The first pass then ends silently in the TLB stage. A
+  // retried pass that loses again, or one that meets a replay claim, replays through the LQ.
+  assign retry_next = ag_take && dc.ag_valid && !dc.ag_grant && !ag_status.resolved && !retry_q &&
+      !lq.replay_claim && !flushed(
+      flush_valid, flush_lq_tail, ag_pos
+  );
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      retry_q      <= 1'b0;
+      retry_data_q <= 1'b0;
+      retry_wb_q   <= 1'b0;
+    end else begin
+      retry_q      <= retry_next;
+      retry_data_q <= retry_q;
+      retry_wb_q   <= retry_data_q;
     end
   end
 
   assign issue_ready = ready_q && !rst;
 
-  // Select replay or core issue
-  assign ag_take = !rst && (claimed_q ? lq.replay_valid : (issue_valid && ready_q));
-  assign ag_index = claimed_q ? lq.replay_lq_index : issue_lq_index;
-  assign ag_alias_flip = claimed_q && lq.replay_alias_flip;
+  // Select replay, retry or core issue
+  always_comb begin
+    if (claimed_q) begin
+      ag_take       = !rst && lq.replay_valid;
+      ag_index      = lq.replay_lq_index;
+      ag_alias_flip = lq.replay_alias_flip;
+    end else if (retry_q) begin
+      ag_take       = !rst;
+      ag_index      = tlb_info_q.pos[LqIndexWidth-1:0];
+      ag_alias_flip = tlb_info_q.alias_flip;
+    end else begin
+      ag_take       = !rst && issue_valid && ready_q;
+      ag_index      = issue_lq_index;
+      ag_alias_flip = 1'b0;
+    end
+  end
+
   assign ag_replay_fault = claimed_q && lq.replay_fault;
   assign lq.ag_lq_index = ag_index;
   assign ag_pos = {lq.ag_lq_wrap, ag_index};
 
   flg_agu u_agu (
-      .replay_select(claimed_q),
+      .replay_select(claimed_q || retry_q),
       .base         (issue_base),
       .offset       (issue_offset),
-      .replay_va    (lq.replay_va),
+      .replay_va    (retry_q ? tlb_info_q.va : lq.replay_va),
       .alias_flip   (ag_alias_flip),
       .size         (lq.ag_size),
       .xlate_mode   (xlate_mode),
@@ -283,8 +321,8 @@ module flg_load_pipe
   assign tlb_read = tlb_open && tlb_granted_q;
   assign tlb_kill = flushed(flush_valid, flush_lq_tail, tlb_info_q.pos);
 
-  // Look up the DTLB
-  assign tlb.valid = tlb_open;
+  // Look up the DTLB, except for a pass that is being retried
+  assign tlb.valid = tlb_open && !retry_q;
   assign tlb.va = tlb_info_q.va;
   assign tlb.is_store = 1'b0;
 
@@ -329,7 +367,7 @@ module flg_load_pipe
 
   always_ff @(posedge clk) begin
     if (rst) data_valid_q <= 1'b0;
-    else data_valid_q <= tlb_live && !tlb_kill;
+    else data_valid_q <= tlb_live && !tlb_kill && !retry_q;
   end
 
   always_ff @(posedge clk) begin
@@ -582,10 +620,11 @@ module flg_load_pipe
 
   assign evt_issue = ag_take;
   assign evt_complete = wb_valid && !wb_exception;
-  assign evt_replay = wb_report && !wb_done && !wb_fault;
-  assign evt_bank_conflict = wb_report && wb_outcome == OUTCOME_BANK_CONFLICT;
+  // Count a retried pass in the WB slot it left empty
+  assign evt_replay = (wb_report && !wb_done && !wb_fault) || retry_wb_q;
+  assign evt_bank_conflict = (wb_report && wb_outcome == OUTCOME_BANK_CONFLICT) || retry_wb_q;
   assign evt_way_mispredict = data_mispredict;
-  assign evt_dtlb_miss = tlb_open && tlb.miss;
+  assign evt_dtlb_miss = tlb_open && !retry_q && tlb.miss;
   assign evt_l1_miss = wb_report &&
       (wb_outcome == OUTCOME_L1_MISS || wb_outcome == OUTCOME_NO_MSHR);
 

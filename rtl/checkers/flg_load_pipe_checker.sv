@@ -13,6 +13,8 @@ module flg_load_pipe_checker #(
     input logic [LqPosWidth-1:0] flush_lq_tail,
     input logic                  claimed,
     input logic                  replay_valid,
+    input logic                  retry_next,
+    input logic                  retry,
 
     input logic                                   ag_take,
     input logic [                 LqPosWidth-1:0] ag_pos,
@@ -65,9 +67,18 @@ module flg_load_pipe_checker #(
   assert property (@(posedge clk) disable iff (rst) claimed |-> !issue_ready)
   else $error("load pipe: issue ready in a claimed cycle");
 
-  // Every pass reports to the LQ in its WB stage
+  // A bank retry takes the next cycle from new issue and from replays, and retries once
+  assert property (@(posedge clk) disable iff (rst) retry |-> !issue_ready && !claimed)
+  else $error("load pipe: bank retry met an issue or a replay claim");
+
+  assert property (@(posedge clk) disable iff (rst) retry_next |=> ag_take && ag_pos == $past(
+      ag_pos
+  ) || flush_valid)
+  else $error("load pipe: bank retry did not take the next cycle with the same load");
+
+  // Every pass reports to the LQ in its WB stage, unless it was retried
   assert property (@(posedge clk) disable iff (rst)
-                   ag_take && !flush_valid ##1 !flush_valid [* 3] |-> report_valid &&
+                   ag_take && !retry_next && !flush_valid ##1 !flush_valid [* 3] |-> report_valid &&
                    report_pos == $past(
       ag_pos, 3
   ))
@@ -145,6 +156,8 @@ bind flg_load_pipe flg_load_pipe_checker #(
     .flush_lq_tail    (flush_lq_tail),
     .claimed          (claimed_q),
     .replay_valid     (lq.replay_valid),
+    .retry_next       (retry_next),
+    .retry            (retry_q),
     .ag_take          (ag_take),
     .ag_pos           (ag_pos),
     .report_valid     (lq.wb_valid),

@@ -93,7 +93,8 @@ The tools are those of the machine image: Verilator 5.052, slang, Yosys with
 | Load-to-use latency, way-predicted hit | 4 cycles | 4 | `make test` (test `latency`) |
 | Load-to-use latency, way mispredict | 5 cycles | 5 | `make test` (test `latency`) |
 | Load-to-use latency, forwarded load | 4 cycles | 4 | `make test` (test `latency`) |
-| Loads per cycle, L1-resident trace (one store per four loads, random banks) | at least 1.8 | 1.853 | `make test` (test `figure_resident`) |
+| Load-to-use latency, pipe 1 of a bank conflict | none | 5 (10 before the AG-stage retry) | `make test` (test `bank_pairs`) |
+| Loads per cycle, L1-resident trace (one store per four loads, random banks) | at least 1.8 | 1.846 | `make test` (test `figure_resident`) |
 | Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.127 | `make test` (test `figure_way_reads`) |
 | Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.69 | `make test` (test `figure_streaming`) |
 | Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 15.57 | `make test` (unit suite `unit_l1`) |
@@ -138,8 +139,10 @@ Figures and measured weaknesses:
 - The store streaming figure counts busy MSHRs, and a store's MSHR stays busy
   while it holds the grant acknowledgement for the entry that drains first, so
   the figure is higher than the number of GetMs waiting for the L2.
-- The resident-trace figure of 1.853 loads per cycle is measured with the core
-  model issuing the oldest ready load first. With the core model's random pick
+- The resident-trace figure of 1.846 loads per cycle is measured with the core
+  model issuing the oldest ready load first. It was 1.853 before a load that
+  loses its bank in the AG stage was retried in the next cycle of its pipe,
+  because the retry takes that pipe's next issue cycle at once. With the core model's random pick
   the oldest load waits long enough to fill the LQ, and the figure is 1.75 to
   1.78.
 - A load issued one cycle after the address of an older store to the same bytes
