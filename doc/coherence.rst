@@ -537,6 +537,11 @@ What the models found
        a line whose acknowledgement is held can be probed and written
      - None, the rule is part of the model
 
+At the top level, the ``race_*`` tests reach the overtaken upgrade, the
+repeated answer from a writeback entry and a store to a line whose
+acknowledgement is held, each a stated number of times, and also an MSHR id
+taken again soon after an acknowledgement that waited for ``srsp_ready``.
+
 Decisions
 ~~~~~~~~~
 
@@ -609,6 +614,10 @@ it from every directory entry.
      - Chance that a GetM from a recorded sharer is answered with
        ``RESP_UPGRADE`` and no data, when ``upgrade_held`` says that the L1
        still holds the line
+   * - ``agent_put_percent``
+     - 0
+     - Chance that the agent picks a line whose PutM is pending instead of a
+       random line
    * - ``upgrade_held[hart][id]``
      - 0
      - Set by the testbench for each Get id whose L1 still holds its line in S

@@ -51,11 +51,24 @@ Top-level tests
      - Invalidations and conflicting fills aimed at lines that the store buffer
        holds, with byte and halfword stores. The final L2 memory is compared with
        the reference model.
+   * - ``store_miss_flood*``, ``store_upgrade*``, ``sb_snoop_upgrade*``, ``store_put_error*``
+     - Store and load misses that compete for every MSHR, under a bound on how
+       long a GetM may wait. Upgrades from S answered without data
+       (``upgrade_pct``), and PutM acknowledgements with an error
+       (``put_error_pct``). Every test checks that ``evt_store_error`` pulses
+       once for each PutM or store GetM that met an error.
+   * - ``race_*``
+     - The races that the Murphi models found, each reached a stated number of
+       times: an upgrade overtaken by an invalidation, a second snoop answered
+       from one writeback entry, a store to a line whose grant acknowledgement
+       is held for another operation, and an MSHR id taken again soon after an
+       acknowledgement that waited for ``srsp_ready``.
    * - ``figure_*``
      - Printed figures: data-way reads per load (target at most 1.15), loads per
        cycle on the L1-resident trace (target at least 1.8), misses outstanding
-       on the streaming workload (target at least 14), and replays per load
-       behind a slow store. A figure never decides a test result.
+       on the streaming workload (target at least 14), store misses outstanding
+       on a memset, and replays per load behind a slow store. A figure never
+       decides a test result.
 
 Unit suites
 -----------

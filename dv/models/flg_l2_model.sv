@@ -139,6 +139,7 @@ module flg_l2_model
   int                               stall_limit = STALL_LIMIT;
   int                               put_error_percent = 0;
   int                               upgrade_percent = 0;
+  int                               agent_put_percent = 0;
 
   // Set by the testbench for each Get id whose L1 still holds its line in S
   bit                               upgrade_held                      [  NUM_HARTS] [GetIds];
@@ -755,6 +756,14 @@ module flg_l2_model
     end
     if (agent_lines <= 0 || !(int'($urandom_range(999, 0)) < agent_per_mille)) return;
     line = agent_base[PA_WIDTH-1:LINE_OFFSET_WIDTH] + line_t'($urandom_range(agent_lines - 1, 0));
+
+    // Aim at a line whose PutM is pending, to meet writeback entries
+    if (put_open.size() > 0 && chance(agent_put_percent)) begin
+      foreach (put_open[slot]) begin
+        line = slot[LINE_ADDR_WIDTH-1:0];
+        break;
+      end
+    end
     if (line_txn.exists(line)) return;
     entry = lookup(line);
     if (agent_target >= 0 && !holds(entry, agent_target)) return;

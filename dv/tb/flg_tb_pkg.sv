@@ -131,6 +131,12 @@ package flg_tb_pkg;
     int drain_check;
     int put_error_pct;
     int upgrade_pct;
+    int agent_write_pct;
+    int agent_put_pct;
+    int min_overtaken;
+    int min_wb_repeat;
+    int min_held_store;
+    int min_id_reuse;
   } knobs_t;
 
   function automatic logic [7:0] initial_byte(logic [PA_WIDTH-1:0] pa);

@@ -384,6 +384,103 @@ module flg_tb_top
     end
   end
 
+  // Count the coherence races that the Murphi models found
+  // An overtaken upgrade is an invalidation that reaches a line while its upgrade GetM is open.
+  // A repeated writeback answer is a second snoop answered with data from one writeback entry.
+  // A held-acknowledgement store is a store-buffer write, from an entry other than the one the
+  // grant is held for, to a line whose MSHR still holds its grant acknowledgement. An id reuse
+  // is a Get that takes an MSHR id within 16 cycles of that id's acknowledgement, after the
+  // acknowledgement had to wait for srsp_ready.
+  longint overtaken_upgrades;
+  longint writeback_repeats;
+  longint held_ack_stores;
+  longint stalled_id_reuses;
+  bit upgrade_open[logic [PA_WIDTH-1:0]];
+  logic [PA_WIDTH-1:0] put_line_of_id[int];
+  int put_answers[logic [PA_WIDTH-1:0]];
+  bit ack_stalled[int];
+  longint ack_cycle[int];
+  bit ack_was_stalled[int];
+
+  always @(posedge clk) begin
+    logic [PA_WIDTH-1:0] line;
+    logic [LINE_ADDR_WIDTH-1:0] written_line;
+    int id;
+    if (rst || env == null) begin
+      upgrade_open.delete();
+      put_line_of_id.delete();
+      put_answers.delete();
+      ack_stalled.delete();
+      ack_cycle.delete();
+      ack_was_stalled.delete();
+    end else begin
+      id = int'(creq_id);
+      if (creq_valid && creq_ready && creq_opcode == REQ_GET_M)
+        upgrade_open[creq_addr] = l2.upgrade_held[0][id];
+      if (creq_valid && creq_ready && creq_opcode inside {REQ_GET_S, REQ_GET_M} && ack_cycle.exists(
+              id
+          ) && ack_was_stalled[id] && cycle - ack_cycle[id] <= 16)
+        stalled_id_reuses++;
+      if (creq_valid && creq_ready && creq_opcode == REQ_PUT_M && !creq_beat) begin
+        put_line_of_id[id] = creq_addr;
+        put_answers[creq_addr] = 0;
+      end
+      if (cresp_valid && cresp_ready && !cresp_beat && get_lines.exists(
+              int'(cresp_id)
+          ) && cresp_opcode inside {RESP_DATA_S, RESP_DATA_E, RESP_DATA_M, RESP_UPGRADE})
+        upgrade_open.delete(get_lines[int'(cresp_id)]);
+      if (cresp_valid && cresp_ready && cresp_opcode == RESP_PUT_ACK && put_line_of_id.exists(
+              int'(cresp_id)
+          )) begin
+        put_answers.delete(put_line_of_id[int'(cresp_id)]);
+        put_line_of_id.delete(int'(cresp_id));
+      end
+
+      line = {snp_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH], {LINE_OFFSET_WIDTH{1'b0}}};
+      if (snp_valid && snp_ready && snp_opcode == SNOOP_INVALIDATE && upgrade_open.exists(
+              line
+          ) && upgrade_open[line]) begin
+        overtaken_upgrades++;
+        upgrade_open[line] = 1'b0;
+      end
+
+      line = {srsp_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH], {LINE_OFFSET_WIDTH{1'b0}}};
+      if (srsp_valid && srsp_ready && srsp_opcode == SRESP_ACK_DATA && !srsp_beat &&
+          put_answers.exists(
+              line
+          )) begin
+        put_answers[line]++;
+        if (put_answers[line] == 2) writeback_repeats++;
+      end
+
+      id = int'(srsp_id);
+      if (srsp_valid && srsp_opcode == SRESP_GRANT_ACK) begin
+        if (!srsp_ready) ack_stalled[id] = 1'b1;
+        else begin
+          ack_cycle[id] = cycle;
+          ack_was_stalled[id] = ack_stalled.exists(id) && ack_stalled[id];
+          ack_stalled[id] = 1'b0;
+        end
+      end
+
+      if ((dut.u_sq.u_sb.write_fire || dut.u_sq.u_sb.merge_fire) &&
+          !dut.u_sq.u_sb.entry_granted[dut.u_sq.u_sb.request_index]) begin
+        written_line = dut.u_sq.u_sb.entry_line[dut.u_sq.u_sb.request_index];
+        for (int entry = 0; entry < MSHR_COUNT; entry++) begin
+          if (mshr_ack_pending[entry] && mshr_line[entry] == written_line) held_ack_stores++;
+        end
+      end
+    end
+  end
+
+  logic [MSHR_COUNT-1:0] mshr_ack_pending;
+  logic [MSHR_COUNT-1:0][LINE_ADDR_WIDTH-1:0] mshr_line;
+
+  for (genvar entry = 0; entry < MSHR_COUNT; entry++) begin : g_mshr_view
+    assign mshr_ack_pending[entry] = dut.u_mshr.g_entry[entry].u_entry.ack_pending;
+    assign mshr_line[entry] = dut.u_mshr.g_entry[entry].u_entry.line;
+  end
+
   function automatic knobs_t read_knobs();
     knobs_t knobs;
     knobs = '{test: "load_random", default: 0};
@@ -452,6 +549,12 @@ module flg_tb_top
     void'($value$plusargs("drain_check=%d", knobs.drain_check));
     void'($value$plusargs("put_error_pct=%d", knobs.put_error_pct));
     void'($value$plusargs("upgrade_pct=%d", knobs.upgrade_pct));
+    void'($value$plusargs("agent_write_pct=%d", knobs.agent_write_pct));
+    void'($value$plusargs("agent_put_pct=%d", knobs.agent_put_pct));
+    void'($value$plusargs("min_overtaken=%d", knobs.min_overtaken));
+    void'($value$plusargs("min_wb_repeat=%d", knobs.min_wb_repeat));
+    void'($value$plusargs("min_held_store=%d", knobs.min_held_store));
+    void'($value$plusargs("min_id_reuse=%d", knobs.min_id_reuse));
     knobs.mshrs = MSHR_COUNT;
     if (knobs.creq_ready_pct == 0) knobs.creq_ready_pct = 100;
     return knobs;
@@ -745,6 +848,33 @@ module flg_tb_top
       env.error($sformatf("only %0d PutM errors, so the knob was not exercised", l2.put_errors_sent
                 ));
 
+    $display(
+        "races: %0d overtaken upgrades, %0d repeated writeback answers, %0d stores to lines with a held acknowledgement, %0d id reuses after a stalled acknowledgement",
+        overtaken_upgrades, writeback_repeats, held_ack_stores, stalled_id_reuses);
+    if (overtaken_upgrades < longint'(env.knobs.min_overtaken))
+      env.error(
+          $sformatf(
+          "only %0d overtaken upgrades, %0d asked for", overtaken_upgrades, env.knobs.min_overtaken
+          ));
+    if (writeback_repeats < longint'(env.knobs.min_wb_repeat))
+      env.error($sformatf(
+                "only %0d repeated writeback answers, %0d asked for",
+                writeback_repeats,
+                env.knobs.min_wb_repeat
+                ));
+    if (held_ack_stores < longint'(env.knobs.min_held_store))
+      env.error($sformatf(
+                "only %0d stores to lines with a held acknowledgement, %0d asked for",
+                held_ack_stores,
+                env.knobs.min_held_store
+                ));
+    if (stalled_id_reuses < longint'(env.knobs.min_id_reuse))
+      env.error($sformatf(
+                "only %0d id reuses after a stalled acknowledgement, %0d asked for",
+                stalled_id_reuses,
+                env.knobs.min_id_reuse
+                ));
+
     // Every PutM or store GetM that met an error is reported once, unless a reset dropped it
     if (env.knobs.reset_count == 0 &&
         store_errors != longint'(l2.put_errors_sent + l2.getm_errors_sent))
@@ -804,6 +934,10 @@ module flg_tb_top
     l2.agent_target = 0;
     l2.agent_base = DATA_BASE;
     l2.agent_lines = DATA_PAGES * 64;
+    if (knobs.agent_write_pct > 0) begin
+      l2.agent_write_percent  = knobs.agent_write_pct;
+      l2.agent_change_percent = 0;
+    end
     if (env.workload.agent_lines > 0) begin
       l2.agent_write_percent = 70;
       l2.agent_change_percent = 0;
@@ -815,6 +949,7 @@ module flg_tb_top
     l2.error_limit = ERROR_LIMIT;
     l2.put_error_percent = knobs.put_error_pct;
     l2.upgrade_percent = knobs.upgrade_pct;
+    l2.agent_put_percent = knobs.agent_put_pct;
     load_l2_memory();
 
     reset_cycles(6);
