@@ -125,6 +125,9 @@ module flg_tb_core
     logic [XLEN-1:0] data;
     bit mispredicted;
     bit paired;
+    bit address_done;
+    bit address_fault;
+    logic [CAUSE_WIDTH-1:0] address_cause;
   } rob_entry_t;
 
   typedef struct {
@@ -183,6 +186,9 @@ module flg_tb_core
   int distance_hits;
   longint miss_sent_cycle;
   int miss_flushes;
+  int violation_flushes;
+  int violation_flushed_loads;
+  longint discarded_at[logic [ROB_ID_WIDTH-1:0]];
   int flushed_missing_loads;
   longint store_commit_cycle[logic [PA_WIDTH-1:0]];
   bit written_lines[logic [PA_WIDTH-1:0]];
@@ -244,6 +250,7 @@ module flg_tb_core
   // Reset state
   function automatic void clear_state();
     if (rob.size() > 0) fetch_index = rob[0].prog_index;
+    foreach (rob[i]) discarded_at[rob[i].rob_id] = cycle;
     rob.delete();
     foreach (wakes[p]) wakes[p].delete();
     flush_requests.delete();
@@ -371,6 +378,24 @@ module flg_tb_core
       else if (rob[slot].done) error($sformatf("second writeback for %s", describe(slot)));
       if (wb_dest[p] != rob[slot].rob_id)
         error($sformatf("writeback dest %0d for %s", wb_dest[p], describe(slot)));
+      if (rob[slot].op.kind inside {KIND_LR, KIND_SC, KIND_AMO} && p != 0)
+        error($sformatf("result of %s on writeback port %0d", describe(slot), p));
+      if (rob[slot].op.kind inside {KIND_SC, KIND_AMO}) begin
+        if (!rob[slot].address_done)
+          error($sformatf("result of %s before its address completion", describe(slot)));
+        else if (wb_exception[p] != rob[slot].address_fault ||
+                 (wb_exception[p] && wb_cause[p] != rob[slot].address_cause))
+          error($sformatf(
+                "%s completed with exception %0d cause %0d, wrote back %0d cause %0d",
+                describe(
+                    slot
+                ),
+                rob[slot].address_fault,
+                rob[slot].address_cause,
+                wb_exception[p],
+                wb_cause[p]
+                ));
+      end
       if (int'(wb_lq_index[p]) != rob[slot].lq_pos % (1 << LqIndexWidth)) begin
         error($sformatf(
               "writeback LQ index %0d for %s at position %0d",
@@ -428,11 +453,21 @@ module flg_tb_core
         end
         if (trace)
           $display("[%0d] completion %s exception %0d", cycle, describe(slot), st_done_exception);
-        rob[slot].done = 1'b1;
-        rob[slot].done_cycle = cycle;
-        rob[slot].fault = st_done_exception;
-        rob[slot].cause = st_done_cause;
-        rob[slot].tval = st_done_tval;
+
+        // An SC or AMO completes its address pass here and brings its result on writeback port 0
+        if (rob[slot].op.kind inside {KIND_SC, KIND_AMO}) begin
+          if (rob[slot].address_done)
+            error($sformatf("second address completion for %s", describe(slot)));
+          rob[slot].address_done  = 1'b1;
+          rob[slot].address_fault = st_done_exception;
+          rob[slot].address_cause = st_done_cause;
+        end else begin
+          rob[slot].done = 1'b1;
+          rob[slot].done_cycle = cycle;
+          rob[slot].fault = st_done_exception;
+          rob[slot].cause = st_done_cause;
+          rob[slot].tval = st_done_tval;
+        end
       end
     end
 
@@ -440,10 +475,21 @@ module flg_tb_core
     if (flush_req_valid) begin
       flush_request_t request;
       slot = find_rob(flush_req_rob_id);
-      if (slot < 0) error($sformatf("flush request for rob %0d, not in flight", flush_req_rob_id));
+      if (discarded_at.exists(flush_req_rob_id)) begin
+        error($sformatf(
+              "flush request for rob %0d, discarded in cycle %0d",
+              flush_req_rob_id,
+              discarded_at[flush_req_rob_id]
+              ));
+      end else if (slot < 0)
+        error($sformatf("flush request for rob %0d, not in flight", flush_req_rob_id));
       else begin
         if (!flush_req_younger_only && rob[slot].op.kind != KIND_LOAD)
           error($sformatf("re-execute request for %s", describe(slot)));
+
+        // A load that has not issued can only be named for a discarded one with the same ROB id
+        if (!flush_req_younger_only && !rob[slot].issued)
+          error($sformatf("re-execute request for %s before its issue", describe(slot)));
         if (flush_req_younger_only && !(rob[slot].op.kind inside {KIND_SFENCE, KIND_FENCE_I})) begin
           error($sformatf("younger-only flush request for %s", describe(slot)));
         end
@@ -548,6 +594,7 @@ module flg_tb_core
         for (int r = flush_requests.size() - 1; r >= 0; r--) begin
           if (flush_requests[r].rob_id == rob[i].rob_id) flush_requests.delete(r);
         end
+        discarded_at[rob[i].rob_id] = cycle;
         rob.delete(i);
       end
     end
@@ -598,6 +645,8 @@ module flg_tb_core
       return 1'b1;
     end
 
+    if (flush_at_violation()) return 1'b1;
+
     if (flush_after_miss()) return 1'b1;
 
     if (rob.size() > 0 && int'($urandom_range(999)) < env.knobs.flush_rate) begin
@@ -611,6 +660,11 @@ module flg_tb_core
   function automatic void check_commit(int slot);
     access_result_t expected;
     prog_op_t op;
+    if (flg_tb_program_pkg::program_trace != null) begin
+      env.cycle = cycle;
+      flg_tb_program_pkg::program_trace.check_commit(env, rob[slot].prog_index, rob[slot].fault,
+                                                     rob[slot].cause, rob[slot].data);
+    end
     op = rob[slot].op;
     case (op.kind)
       KIND_LOAD: expected = env.reference.load(op);
@@ -677,11 +731,14 @@ module flg_tb_core
       if (rob[0].has_lq && lq_count == 3) break;
       if (rob[0].has_sq && sq_count == 3) break;
       ready = rob[0].done && rob[0].done_cycle < cycle && !rob[0].fault;
-      if (rob[0].op.kind == KIND_STORE) ready &= rob[0].data_issued;
+      if (rob[0].op.kind inside {KIND_STORE, KIND_SC, KIND_AMO}) ready &= rob[0].data_issued;
+      if (rob[0].op.kind inside {KIND_SC, KIND_AMO}) ready &= rob[0].address_done;
       blocked = flush_req_valid && flush_req_rob_id == rob[0].rob_id;
       foreach (flush_requests[i]) if (flush_requests[i].rob_id == rob[0].rob_id) blocked = 1'b1;
       if (!ready || blocked) break;
       check_commit(0);
+      if (flg_tb_program_pkg::program_trace != null)
+        flg_tb_program_pkg::program_trace.update_reference(env, rob[0].prog_index);
       if (rob[0].op.kind == KIND_STORE) begin
         stored = env.reference.check(rob[0].op.va, rob[0].op.size, 1'b1);
         store_commit_cycle[{
@@ -744,7 +801,11 @@ module flg_tb_core
       dispatch_fence_pred[slot_count] = op.pred;
       dispatch_fence_succ[slot_count] = op.succ;
       dispatch_fence_tso[slot_count] = op.tso;
+      dispatch_amo_op[slot_count] = op.amo_op;
+      dispatch_aq[slot_count] = op.aq;
+      dispatch_rl[slot_count] = op.rl;
       rob.push_back(entry);
+      discarded_at.delete(entry.rob_id);
       if (trace)
         $display(
             "[%0d] dispatch slot %0d %s lq %0h sq %0h",
@@ -775,8 +836,9 @@ module flg_tb_core
   function automatic int pick_load(int pipe);
     int candidates[$];
     foreach (rob[i]) begin
-      if (rob[i].op.kind != KIND_LOAD || rob[i].issued) continue;
+      if (!(rob[i].op.kind inside {KIND_LOAD, KIND_LR}) || rob[i].issued) continue;
       if (rob[i].op.pipe >= 0 && rob[i].op.pipe != pipe) continue;
+      if (rob[i].op.kind == KIND_LR && pipe != 0) continue;
       if (rob[i].op.issue_gap >= 0) begin
         // A gap load left at the head after a flush has nothing to follow
         if (i > 0 && (!rob[i-1].issued || cycle < rob[i-1].issue_cycle + longint'(rob[i].op.issue_gap)))
@@ -875,6 +937,34 @@ module flg_tb_core
     return 1'b1;
   endfunction
 
+  function automatic bit overlapping(prog_op_t first, prog_op_t second);
+    return first.va < second.va + VA_WIDTH'(size_bytes(second.size)) &&
+        second.va < first.va + VA_WIDTH'(size_bytes(first.size));
+  endfunction
+
+  // Flush younger loads in the cycle an older store address completes, when one of them
+  // has read the store's bytes, so the flush meets the ordering check of that store
+  function automatic bit flush_at_violation();
+    if (env.knobs.violation_flush == 0) return 1'b0;
+    for (int i = 0; i < rob.size(); i++) begin
+      if (rob[i].op.kind != KIND_STORE || !rob[i].issued || cycle != rob[i].issue_cycle + 3)
+        continue;
+      for (int j = i + 1; j < rob.size(); j++) begin
+        if (rob[j].op.kind != KIND_LOAD || !rob[j].issued || !overlapping(rob[i].op, rob[j].op))
+          continue;
+        if (!chance(env.knobs.violation_flush)) return 1'b0;
+        violation_flushes++;
+        for (int k = j; k < rob.size(); k++) begin
+          violation_flushed_loads += rob[k].op.kind == KIND_LOAD && rob[k].issued &&
+              overlapping(rob[i].op, rob[k].op);
+        end
+        flush_from(urange(i + 1, j), 1'b0);
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   function automatic void issue();
     int slot;
     int candidates[$];
@@ -909,7 +999,7 @@ module flg_tb_core
       candidates.delete();
       slot = -1;
       foreach (rob[i]) begin
-        if (!(rob[i].op.kind inside {KIND_STORE, KIND_SFENCE}) || rob[i].issued || !operand_ready(
+        if (!(rob[i].op.kind inside {KIND_STORE, KIND_SFENCE, KIND_SC, KIND_AMO}) || rob[i].issued || !operand_ready(
                 i
             ))
           continue;
@@ -942,7 +1032,8 @@ module flg_tb_core
     if (std_issue_ready) begin
       candidates.delete();
       foreach (rob[i]) begin
-        if (!(rob[i].op.kind inside {KIND_STORE, KIND_SFENCE}) || rob[i].data_issued) continue;
+        if (!(rob[i].op.kind inside {KIND_STORE, KIND_SFENCE, KIND_SC, KIND_AMO}) || rob[i].data_issued)
+          continue;
         if (cycle < rob[i].dispatch_cycle + 1 + longint'(rob[i].op.data_delay)) continue;
         candidates.push_back(i);
       end
@@ -1146,6 +1237,14 @@ module flg_tb_core
           window_ready_low, window_no_load);
       $display("core: in the timed part, dispatch held by a full LQ in %0d cycles, full SQ in %0d",
                window_lq_full, window_sq_full);
+    end
+    if (env.knobs.violation_flush != 0) begin
+      $display(
+          "core: %0d flushes as a store address completed, %0d overlapping younger loads discarded",
+          violation_flushes, violation_flushed_loads);
+      if (violation_flushed_loads < 20)
+        error(
+            "too few overlapping loads were flushed as their store completed, so the scenario was not exercised");
     end
     if (env.knobs.miss_flush != 0) begin
       $display("core: %0d flushes after a miss went out, %0d waiting loads discarded",

@@ -61,6 +61,9 @@ package flg_tb_pkg;
     int measure;
     bit gap_from_next;
     bit timed;
+    logic [AMO_OP_WIDTH-1:0] amo_op;
+    bit aq;
+    bit rl;
   } prog_op_t;
 
   // Outcome predicted for one access
@@ -127,6 +130,7 @@ package flg_tb_pkg;
     int rounds;
     int mshrs;
     int miss_flush;
+    int violation_flush;
     int full_issue;
     int drain_check;
     int put_error_pct;
