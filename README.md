@@ -95,10 +95,10 @@ The tools are those of the machine image: Verilator 5.052, slang, Yosys with
 | Load-to-use latency, forwarded load | 4 cycles | 4 | `make test` (test `latency`) |
 | Load-to-use latency, pipe 1 of a bank conflict | none | 5 (10 before the AG-stage retry) | `make test` (test `bank_pairs`) |
 | Loads per cycle, L1-resident trace (one store per four loads, random banks) | at least 1.8 | 1.846 | `make test` (test `figure_resident`) |
-| Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.127 | `make test` (test `figure_way_reads`) |
-| Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.69 | `make test` (test `figure_streaming`) |
+| Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.138 | `make test` (test `figure_way_reads`) |
+| Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.80 | `make test` (test `figure_streaming`) |
 | Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 15.57 | `make test` (unit suite `unit_l1`) |
-| Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.71 (0.98 with one MSHR kept for stores) | `make test` (test `figure_store_streaming`) |
+| Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.57 (0.98 with one MSHR kept for stores) | `make test` (test `figure_store_streaming`) |
 | Full LQ searches per snoop | at most 25% | not measured (the filters are not built) | |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
@@ -140,16 +140,21 @@ Figures and measured weaknesses:
   while it holds the grant acknowledgement for the entry that drains first, so
   the figure is higher than the number of GetMs waiting for the L2.
 - The resident-trace figure of 1.846 loads per cycle is measured with the core
-  model issuing the oldest ready load first. It was 1.853 before a load that
-  loses its bank in the AG stage was retried in the next cycle of its pipe,
-  because the retry takes that pipe's next issue cycle at once. With the core model's random pick
+  model issuing the oldest ready load first. With the core model's random pick
   the oldest load waits long enough to fill the LQ, and the figure is 1.75 to
   1.78.
+- Retrying a load that loses its bank in the AG stage in the next cycle of its
+  pipe made three figures slightly worse: loads per cycle on the resident trace
+  fell from 1.853 to 1.846, because the retry takes that pipe's next issue
+  cycle at once, and data-way reads per load rose from 1.127 to 1.138 and
+  replays behind a slow store from 2.27 to 2.32, because a retried load that
+  reaches the DATA stage sooner more often reads before its store data is
+  there.
 - A load issued one cycle after the address of an older store to the same bytes
   is always flushed and re-executed, even when the store data is present
   (`stl_distance_p1_*`). Values are correct. It costs a flush.
 - Without the dependence predictor, a load behind a store with a slow data
-  producer replays 2.27 times on average (test `figure_slow_producer`).
+  producer replays 2.32 times on average (test `figure_slow_producer`).
 - The way predictor's update buffer drops updates when both pipes leave it few
   free cycles. Predictions stay correct, only their accuracy falls.
 - Timing at 2.78 ns is not closed. After synthesis of the full block
