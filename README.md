@@ -147,9 +147,9 @@ Figures and measured weaknesses:
   pipe made three figures slightly worse: loads per cycle on the resident trace
   fell from 1.853 to 1.846, because the retry takes that pipe's next issue
   cycle at once, and data-way reads per load rose from 1.127 to 1.138 and
-  replays behind a slow store from 2.27 to 2.32, because a retried load that
-  reaches the DATA stage sooner more often reads before its store data is
-  there.
+  replays behind a slow store from 2.27 to 2.32. The likely cause of the last
+  two is that a retried load reaches the DATA stage sooner and so more often
+  reads before its store data is there, which has not been checked.
 - A load issued one cycle after the address of an older store to the same bytes
   is always flushed and re-executed, even when the store data is present
   (`stl_distance_p1_*`). Values are correct. It costs a flush.
