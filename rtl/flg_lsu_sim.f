@@ -12,3 +12,4 @@ rtl/checkers/flg_mshr_checker.sv
 rtl/checkers/flg_mshr_entry_checker.sv
 rtl/checkers/flg_sb_checker.sv
 rtl/checkers/flg_sq_checker.sv
+rtl/checkers/flg_uncached_checker.sv

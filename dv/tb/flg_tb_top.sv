@@ -912,14 +912,17 @@ module flg_tb_top
                 env.knobs.min_id_reuse
                 ));
 
-    // Every PutM or store GetM that met an error is reported once, unless a reset dropped it
-    if (env.knobs.reset_count == 0 &&
-        store_errors != longint'(l2.put_errors_sent + l2.getm_errors_sent))
+    // Every PutM, store GetM or uncached write that met an error is reported once, unless a
+    // reset dropped it
+    if (env.knobs.reset_count == 0 && store_errors != longint'(
+            l2.put_errors_sent + l2.getm_errors_sent + l2.uncached_write_errors_sent
+        ))
       env.error($sformatf(
-                "%0d store error events for %0d PutM and %0d GetM errors",
+                "%0d store error events for %0d PutM, %0d GetM and %0d uncached write errors",
                 store_errors,
                 l2.put_errors_sent,
-                l2.getm_errors_sent
+                l2.getm_errors_sent,
+                l2.uncached_write_errors_sent
                 ));
     if (env.workload.expect_miss_across && l2tlb.answers_across_fence == 0) begin
       env.error(
