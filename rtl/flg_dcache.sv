@@ -221,6 +221,9 @@ module flg_dcache
   logic                 fill_probe_q;
   logic [SET_WIDTH-2:0] fill_probe_pair_q;
   logic [  L1_WAYS-1:0] victim_guard;
+  logic [SET_WIDTH-1:0] choice_set;
+  logic [WAY_WIDTH-1:0] choice_way;
+  logic                 choice_guard;
 
   assign store_write_reserved = reserve_now_valid_q && store.write_bank == reserve_now_bank_q;
 
@@ -255,6 +258,11 @@ module flg_dcache
 
   // Keep the victim off ways that stores or a state write want now
   always_comb begin
+    choice_guard =
+        (store.write_valid && store.write_set == choice_set && store.write_way == choice_way) ||
+        (store.merge_valid && store.merge_set == choice_set && store.merge_way == choice_way) ||
+        (fill.state_valid && fill.state_write_state && fill.state_set == choice_set &&
+         fill.state_way == choice_way);
     for (int way = 0; way < L1_WAYS; way++) begin
       victim_guard[way] =
           (store.write_valid && store.write_set == fill.victim_set &&
@@ -368,7 +376,7 @@ module flg_dcache
       .dirty_way         (store.write_way),
       .take_valid        (fill.victim_valid && fill.victim_ready && fill.victim_take),
       .take_set          (fill.victim_set),
-      .take_way          (victim_way),
+      .take_way          (choice_way),
       .update_valid      (state_take),
       .update_set        (fill.state_set),
       .update_way        (fill.state_way),
@@ -648,7 +656,7 @@ module flg_dcache
   end
 
   // Probe and victim answers
-  assign fill.victim_way = victim_way;
+  assign fill.victim_way = choice_way;
 
   logic [1:0][TagCopies-1:0][L1_WAYS-1:0] probe_hits;
 
@@ -687,6 +695,9 @@ module flg_dcache
       .victim_way      (victim_way),
       .victim_guard    (victim_guard),
       .victim_exclude  (victim_exclude),
+      .choice_set      (choice_set),
+      .choice_way      (choice_way),
+      .choice_guard    (choice_guard),
       .victim_ready    (fill.victim_ready),
       .victim_state    (fill.victim_state),
       .victim_ptag     (fill.victim_ptag),

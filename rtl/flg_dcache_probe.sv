@@ -48,6 +48,9 @@ module flg_dcache_probe
     input  logic [WAY_WIDTH-1:0] victim_way,
     input  logic [  L1_WAYS-1:0] victim_guard,
     output logic [  L1_WAYS-1:0] victim_exclude,
+    output logic [SET_WIDTH-1:0] choice_set,
+    output logic [WAY_WIDTH-1:0] choice_way,
+    input  logic                 choice_guard,
     output logic                 victim_ready,
     output logic [          2:0] victim_state,
     output logic [TAG_WIDTH-1:0] victim_ptag,
@@ -158,6 +161,7 @@ module flg_dcache_probe
   // Answer a victim request once its set's tags have been read
   logic                 victim_read_q;
   logic [SET_WIDTH-1:0] victim_read_set_q;
+  logic [TAG_WIDTH-1:0] victim_ptag_now;
 
   always_ff @(posedge clk) begin
     if (rst) victim_read_q <= 1'b0;
@@ -173,16 +177,50 @@ module flg_dcache_probe
       victim_exclude[way] = line_state[victim_set][way] == LINE_FILLING || victim_guard[way] ||
           locked_at(line_lock, merge_valid, merge_set, merge_way, victim_set, WAY_WIDTH'(way));
     end
-    victim_ptag = '0;
+    victim_ptag_now = '0;
     for (int way = 0; way < L1_WAYS; way++) begin
       if (victim_way == WAY_WIDTH'(way)) begin
-        victim_ptag = tag_rdata[victim_set[SetBankWidth-1:0]][1][way];
+        victim_ptag_now = tag_rdata[victim_set[SetBankWidth-1:0]][1][way];
       end
     end
   end
 
-  assign victim_ready = !rst && victim_valid && victim_read_q && victim_read_set_q == victim_set &&
+  // Choose the victim a cycle after its tag read, and offer it a cycle later from registers
+  // The take then never sees the replacement walk in its own cycle. A choice whose way became
+  // fill-pending, locked or wanted by a store or state write meanwhile is not offered.
+  logic                 choice_now;
+  logic                 choice_valid_q;
+  logic [SET_WIDTH-1:0] choice_set_q;
+  logic [WAY_WIDTH-1:0] choice_way_q;
+  logic [TAG_WIDTH-1:0] choice_ptag_q;
+  logic                 choice_excluded;
+
+  assign choice_now = victim_valid && victim_read_q && victim_read_set_q == victim_set &&
       victim_found;
-  assign victim_state = state_at(line_state, victim_set, victim_way);
+
+  always_ff @(posedge clk) begin
+    if (rst) choice_valid_q <= 1'b0;
+    else choice_valid_q <= choice_now;
+  end
+
+  always_ff @(posedge clk) begin
+    if (choice_now) begin
+      choice_set_q  <= victim_set;
+      choice_way_q  <= victim_way;
+      choice_ptag_q <= victim_ptag_now;
+    end
+  end
+
+  assign choice_excluded = state_at(
+      line_state, choice_set_q, choice_way_q
+  ) == LINE_FILLING || locked_at(
+      line_lock, merge_valid, merge_set, merge_way, choice_set_q, choice_way_q
+  ) || choice_guard;
+  assign victim_ready = !rst && victim_valid && choice_valid_q && choice_set_q == victim_set &&
+      !choice_excluded;
+  assign victim_state = state_at(line_state, choice_set_q, choice_way_q);
+  assign victim_ptag = choice_ptag_q;
+  assign choice_set = choice_set_q;
+  assign choice_way = choice_way_q;
 
 endmodule

@@ -131,6 +131,7 @@ module flg_mshr_entry
   logic                               oldest;
   logic                               handover;
   logic                               probe_stale;
+  logic                               victim_read_ahead;
   logic                               upgrade;
   logic                               writeback_wait;
   logic        [WritebackIdWidth-1:0] writeback_id;
@@ -192,8 +193,10 @@ module flg_mshr_entry
     woken = woken_sent;
 
     probe_request = (step == STEP_PROBE);
-    // Read the victim set's tags already in the probe answer cycle, but take only a step later
-    victim_request = (step == STEP_VICTIM) || (step == STEP_PROBE_WAIT);
+    // Read the victim set's tags and choose a way while the probe is out, and take it a step
+    // after the answer
+    victim_read_ahead = (step == STEP_PROBE) || (step == STEP_PROBE_WAIT);
+    victim_request = (step == STEP_VICTIM) || victim_read_ahead;
     victim_choose = (step == STEP_VICTIM);
     victim_set = request_set;
     get_request = (step == STEP_REQUEST) && !put_pending && !writeback_wait;

@@ -94,16 +94,16 @@ The tools are those of the machine image: Verilator 5.052, slang, Yosys with
 | Load-to-use latency, way mispredict | 5 cycles | 5 | `make test` (test `latency`) |
 | Load-to-use latency, forwarded load | 4 cycles | 4 | `make test` (test `latency`) |
 | Load-to-use latency, pipe 1 of a bank conflict | none | 5 (10 before the AG-stage retry) | `make test` (test `bank_pairs`) |
-| Loads per cycle, L1-resident trace (one store per four loads, random banks) | at least 1.8 | 1.846 | `make test` (test `figure_resident`) |
-| Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.138 | `make test` (test `figure_way_reads`) |
-| Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.80 | `make test` (test `figure_streaming`) |
+| Loads per cycle, L1-resident trace (one store per four loads, random banks) | at least 1.8 | 1.845 | `make test` (test `figure_resident`) |
+| Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.120 | `make test` (test `figure_way_reads`) |
+| Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.65 | `make test` (test `figure_streaming`) |
 | Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 15.57 | `make test` (unit suite `unit_l1`) |
-| Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.57 (0.98 with one MSHR kept for stores) | `make test` (test `figure_store_streaming`) |
+| Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.43 (0.98 with one MSHR kept for stores) | `make test` (test `figure_store_streaming`) |
 | Full LQ searches per snoop | at most 25% | not measured (the filters are not built) | |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
 | Mutants killed by their test | all but at most two waived | 24 of 29 killed, 2 proved equivalent, 3 unproven survivors | `make mutants` |
-| Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | -4.82 ns (missed), 677,784 cells | `make synth` |
+| Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | -0.39 ns (missed), 681,998 cells, measured before the registered victim choice (see Known issues) | `make synth` |
 
 ## Known issues
 
@@ -141,33 +141,41 @@ Figures and measured weaknesses:
 - The store streaming figure counts busy MSHRs, and a store's MSHR stays busy
   while it holds the grant acknowledgement for the entry that drains first, so
   the figure is higher than the number of GetMs waiting for the L2.
-- The resident-trace figure of 1.846 loads per cycle is measured with the core
+- The resident-trace figure of 1.845 loads per cycle is measured with the core
   model issuing the oldest ready load first. With the core model's random pick
   the oldest load waits long enough to fill the LQ, and the figure is 1.75 to
   1.78.
 - Retrying a load that loses its bank in the AG stage in the next cycle of its
-  pipe made three figures slightly worse: loads per cycle on the resident trace
-  fell from 1.853 to 1.846, because the retry takes that pipe's next issue
-  cycle at once, and data-way reads per load rose from 1.127 to 1.138 and
-  replays behind a slow store from 2.27 to 2.32. The likely cause of the last
-  two is that a retried load reaches the DATA stage sooner and so more often
-  reads before its store data is there, which has not been checked.
+  pipe lowered loads per cycle on the resident trace from 1.853 to 1.846,
+  because the retry takes that pipe's next issue cycle at once. It also raised
+  replays behind a slow store from 2.27 to 2.32 at the time, which is 2.29 now.
+  The likely cause is that a retried load reaches the DATA stage sooner and so
+  more often reads before its store data is there, which has not been checked.
+- Registering the victim choice a cycle before the take lowered the streaming
+  figure from 14.80 to 14.65. A take now needs its set offered three cycles in
+  a row (tag read, choice, take), so MSHRs that compete for the victim port
+  wait longer.
 - A load issued one cycle after the address of an older store to the same bytes
   is always flushed and re-executed, even when the store data is present
   (`stl_distance_p1_*`). Values are correct. It costs a flush.
 - Without the dependence predictor, a load behind a store with a slow data
-  producer replays 2.32 times on average (test `figure_slow_producer`).
+  producer replays 2.29 times on average (test `figure_slow_producer`).
 - The way predictor's update buffer drops updates when both pipes leave it few
   free cycles. Predictions stay correct, only their accuracy falls.
-- Timing at 2.78 ns is not closed. After synthesis of the full block
-  (`make synth`, slow corner, ideal clock, no placement) the worst setup slack
-  is -4.82 ns. The worst paths start at the L1 tag probe's answer register and
-  run through the MSHR's victim choice, the victim take, the gate that holds
-  store-buffer writes off a line being taken, bank arbitration and the load
-  pipe's bank grant, into the load pipe's stage registers and the
-  `evt_data_way_reads` output. The victim take in the probe-answer cycle and the
-  same-cycle store-write gate must be registered to break this chain. Only one
-  synthesis run was made.
+- Timing at 2.78 ns is not closed. The last synthesis of the full block
+  (`make synth`, slow corner, ideal clock, no placement) gave a worst setup
+  slack of -0.39 ns and a total negative slack of -1,556 ns, down from -4.82 ns.
+  It ran on the design with the victim taken a step after the probe answer,
+  line losses sent from registers and store-buffer writes drained from a
+  request register, but before the MSHR sharing, the bank retry and the
+  registered victim choice. Its 3,000 worst endpoints were all line-state flops,
+  MSHR entry steps and target sets, and `evt_data_way_reads` (-0.30 ns). The
+  worst path ran from an MSHR entry's step through the victim arbiter, the
+  victim set, the replacement walk, the victim take and the line-state write
+  (3.15 ns). The victim choice has since been registered a cycle before the
+  take, which removes the replacement walk from that path, but the block has
+  not been synthesized again. Two synthesis runs have been made, and the last
+  took 95 minutes.
 
 Known corner cases in the design, found by reading and not yet covered by a
 failing test:
