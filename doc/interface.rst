@@ -1091,10 +1091,10 @@ store buffer is empty, and younger loads are exposed to an aq atomic until it
 completes.
 
 The reservation is one line address and a valid bit. An LR sets it. It is
-cleared by every SC (successful or not), by a snoop of either kind to the
-reserved line, by the eviction of the reserved line, and by reset. A flush does
-not clear it. A store from the store buffer to the reserved line does not clear
-it.
+cleared by every SC that executes (successful or not, but not one that faults),
+by a snoop of either kind to the reserved line, by the eviction of the reserved
+line, and by reset. A flush does not clear it. A store from the store buffer to
+the reserved line does not clear it.
 
 The lock-out window opens when an LR writes back and lasts ``lsuctrl.LOCKOUT``
 cycles (0 opens no window). While it is open the reserved line is not chosen as
@@ -1238,7 +1238,9 @@ stage and adds no latency.
 - The lowest-numbered entry that matches any byte of the access decides. If it
   does not cover every byte of the access, the access fails.
 - A load needs R and a store, SC or AMO needs W (an AMO or LR needs R as well).
-  In M mode an entry applies only when its L bit is set.
+  An M-mode access that the deciding entry covers fully succeeds when the
+  entry's L bit is clear, and is checked against R and W when L is set. The
+  partial-match rule above applies in M mode too, whatever L is.
 - When no entry matches, an M-mode access succeeds and an S-mode or U-mode
   access fails.
 - The privilege checked is the effective privilege (``status_mpp`` when
