@@ -213,13 +213,15 @@ module flg_dcache
   // No probe answer or victim choice reaches the bank arbiter in its own cycle. The victim
   // choice keeps off the ways that the store buffer and the state port ask for instead. A
   // merge read also waits while a probe answer for its set pair is out, because a snoop acts
-  // on that answer's lock flag, and while the state port writes its line, because its write
-  // two cycles later would land in a line that a snoop has already taken away.
+  // on that answer's lock flag, and in the cycle after, in which the snoop writes the line
+  // state, because the merge write two cycles later would land in a line already taken away.
   logic                 store_write_valid;
   logic                 store_merge_valid;
   logic                 store_write_reserved;
   logic                 fill_probe_q;
   logic [SET_WIDTH-2:0] fill_probe_pair_q;
+  logic                 fill_probe_late_q;
+  logic [SET_WIDTH-2:0] fill_probe_late_pair_q;
   logic [  L1_WAYS-1:0] victim_guard;
   logic [SET_WIDTH-1:0] choice_set;
   logic [WAY_WIDTH-1:0] choice_way;
@@ -228,12 +230,18 @@ module flg_dcache
   assign store_write_reserved = reserve_now_valid_q && store.write_bank == reserve_now_bank_q;
 
   always_ff @(posedge clk) begin
-    if (rst) fill_probe_q <= 1'b0;
-    else fill_probe_q <= fill.probe_valid && fill.probe_ready;
+    if (rst) begin
+      fill_probe_q      <= 1'b0;
+      fill_probe_late_q <= 1'b0;
+    end else begin
+      fill_probe_q      <= fill.probe_valid && fill.probe_ready;
+      fill_probe_late_q <= fill_probe_q;
+    end
   end
 
   always_ff @(posedge clk) begin
     if (fill.probe_valid && fill.probe_ready) fill_probe_pair_q <= fill.probe_set[SET_WIDTH-2:0];
+    if (fill_probe_q) fill_probe_late_pair_q <= fill_probe_pair_q;
   end
 
   always_comb begin
@@ -250,8 +258,7 @@ module flg_dcache
     if (fill_probe_q && fill_probe_pair_q == store.merge_set[SET_WIDTH-2:0]) begin
       store_merge_valid = 1'b0;
     end
-    if (fill.state_valid && fill.state_set == store.merge_set &&
-        fill.state_way == store.merge_way) begin
+    if (fill_probe_late_q && fill_probe_late_pair_q == store.merge_set[SET_WIDTH-2:0]) begin
       store_merge_valid = 1'b0;
     end
   end

@@ -143,13 +143,15 @@ Tests that fail on the design, listed in `dv/tests/known_failures.txt`:
 - The atomics tests of the four-hart top (`litmus_mp_rel_acq`,
   `litmus_lr_spin`, `litmus_sc_snoop_sweep`, `litmus_lrsc_counter`,
   `litmus_amo_counter`, `coherence_4h_amo`, `atomics_random`, `atomic_faults`,
-  `sc_evict`, `amo_full_sb`) wait for the atomics.
+  `sc_evict`, `amo_full_sb`, and `litmus_mp_lr_aq`) wait for the atomics.
 - `litmus_corr`, `litmus_corr_inval`, `litmus_corr_two_stores`,
   `litmus_corr_own_line`, `litmus_mp_fence_ww_rr`, `litmus_sb_fence`,
-  `litmus_sb_fence_wr` and `coherence_4h` observe outcomes that RVWMO forbids,
-  because a load that has read a line that is then invalidated is not marked and
-  re-executed. They wait for the load marks. `litmus_iriw_fence` passes on its
-  seed, but other seeds show the same fault.
+  `litmus_sb_fence_wr`, `litmus_iriw_fence`, `coherence_2h` and `coherence_4h`
+  observe outcomes that RVWMO forbids, because a load that has read a line that
+  is then invalidated is not marked and re-executed. They wait for the load
+  marks. `litmus_iriw_fence`, `coherence_2h` and `litmus_mp_lr_aq` passed on
+  their seeds until the victim take, the store-buffer drain and the bank retry
+  changed the timing of the block.
 
 Figures and measured weaknesses:
 
