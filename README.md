@@ -186,8 +186,10 @@ Figures and measured weaknesses:
   line losses sent from registers and store-buffer writes drained from a
   request register, but before the MSHR sharing, the bank retry and the
   registered victim choice. Its 3,000 worst endpoints were all line-state flops,
-  MSHR entry steps and target sets, and `evt_data_way_reads` (-0.30 ns). The
-  worst path ran from an MSHR entry's step through the victim arbiter, the
+  MSHR entry steps and target sets, writeback entry lines, and
+  `evt_data_way_reads` (-0.30 ns). Registers in the other units met timing, the
+  store buffer's with the least margin (+0.23 ns) and then the LQ's (+0.32 ns).
+  The forwarding result registers had +1.2 ns. The worst path ran from an MSHR entry's step through the victim arbiter, the
   victim set, the replacement walk, the victim take and the line-state write
   (3.15 ns). The victim choice has since been registered a cycle before the
   take, which removes the replacement walk from that path, but the block has
