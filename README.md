@@ -189,9 +189,9 @@ Figures and measured weaknesses:
   MSHR entry steps and target sets, writeback entry lines, and
   `evt_data_way_reads` (-0.30 ns). Registers in the other units met timing, the
   store buffer's with the least margin (+0.23 ns) and then the LQ's (+0.32 ns).
-  The forwarding result registers had +1.2 ns. The worst path ran from an MSHR entry's step through the victim arbiter, the
-  victim set, the replacement walk, the victim take and the line-state write
-  (3.15 ns). The victim choice has since been registered a cycle before the
+  The forwarding result registers had +1.2 ns. The worst path ran from an MSHR
+  entry's step through the victim arbiter, the victim set, the replacement
+  walk, the victim take and the line-state write (3.15 ns). The victim choice has since been registered a cycle before the
   take, which removes the replacement walk from that path, but the block has
   not been synthesized again. Two synthesis runs have been made, and the last
   took 95 minutes.
