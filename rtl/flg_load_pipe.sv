@@ -29,6 +29,7 @@ module flg_load_pipe
     flg_miss_if.pipe            miss,
     flg_lq_pipe_if.pipe         lq,
     flg_stlf_if.pipe            stlf,
+    flg_pmp_if.check            pmp,
 
     // Writeback
     output logic                    wb_valid,
@@ -145,6 +146,7 @@ module flg_load_pipe
   logic wb_woken_q;
   logic wb_hit_q;
   logic wb_mispredict_q;
+  logic wb_pmp_fault_q;
   held_load_t wb_info_q;
   logic wb_alias_flip_q;
   logic [BYTES_PER_WORD-1:0] wb_byte_mask_q;
@@ -350,14 +352,30 @@ module flg_load_pipe
   assign data_live = data_valid_q && !rst;
   assign data_open = data_live && !data_status_q.resolved;
   assign data_kill = flushed(flush_valid, flush_lq_tail, data_info_q.pos);
-  assign data_pa = {data_ppn_q, data_info_q.va[PAGE_OFFSET_WIDTH-1:0]};
+  assign data_pa   = {data_ppn_q, data_info_q.va[PAGE_OFFSET_WIDTH-1:0]};
+
+  // Check the PMP rules
+  logic data_pmp_allowed;
+  logic data_pmp_fault;
+
+  flg_pmp u_pmp (
+      .rules      (pmp),
+      .word       (data_pa[PA_WIDTH-1:ByteOffsetWidth]),
+      .byte_mask  (data_info_q.byte_mask),
+      .needs_read (1'b1),
+      .needs_write(1'b0),
+      .allowed    (data_pmp_allowed)
+  );
+
+  assign data_pmp_fault = data_open && !data_pmp_allowed;
 
   // Compare tags
   assign dc.data_valid = data_open;
   assign dc.data_ptag = data_ppn_q;
 
-  // Look up the MSHRs, straight from the tag compare
-  assign miss.lookup_valid = data_open && !data_kill;
+  // Look up the MSHRs, straight from the tag compare. A PMP fault sends no
+  // request, and its compare runs beside the tag compare.
+  assign miss.lookup_valid = data_open && !data_kill && !data_pmp_fault;
   assign miss.lookup_miss = !dc.data_hit;
   assign miss.lookup_line = data_pa[PA_WIDTH-1:LINE_OFFSET_WIDTH];
   assign miss.lookup_set = data_info_q.set;
@@ -389,6 +407,7 @@ module flg_load_pipe
       wb_woken_q <= data_woken_q;
       wb_hit_q <= dc.data_hit;
       wb_mispredict_q <= data_mispredict;
+      wb_pmp_fault_q <= data_pmp_fault;
     end
   end
 
@@ -421,6 +440,8 @@ module flg_load_pipe
     wb_wait_id = wb_status_q.wait_id;
     if (!wb_open) begin
       wb_outcome = wb_status_q.outcome;
+    end else if (wb_pmp_fault_q) begin
+      wb_outcome = OUTCOME_FAULT;
     end else if (stlf.wb_wait) begin
       wb_outcome = OUTCOME_FWD_WAIT;
     end else if (wb_full_forward) begin
@@ -436,9 +457,12 @@ module flg_load_pipe
     end
   end
 
+  // A PMP fault found beside a mispredict writes back at once, and the
+  // re-read of the next cycle is left unused.
   assign wb_done = wb_outcome == OUTCOME_DONE;
-  assign wb_writes_now = wb_report && !wb_mispredict_q && (wb_done || wb_outcome == OUTCOME_FAULT);
-  assign wb_to_reread = wb_report && wb_mispredict_q;
+  assign wb_writes_now = wb_report &&
+      ((!wb_mispredict_q && wb_done) || wb_outcome == OUTCOME_FAULT);
+  assign wb_to_reread = wb_report && wb_mispredict_q && !wb_pmp_fault_q;
 
   // Revoke the wakeup of t+2 unless the load writes back in t+4
   assign wb_cancel = wb_live && wb_woken_q && !(wb_done && !wb_mispredict_q);
@@ -500,8 +524,10 @@ module flg_load_pipe
   // Writeback port
 
   logic wb_fault;
+  logic [CAUSE_WIDTH-1:0] wb_fault_cause;
 
   assign wb_fault = wb_outcome == OUTCOME_FAULT;
+  assign wb_fault_cause = wb_open ? CAUSE_LOAD_ACCESS : wb_status_q.cause;
 
   always_ff @(posedge clk) begin
     if (rst) out_valid_q <= 1'b0;
@@ -523,7 +549,7 @@ module flg_load_pipe
       out_dest_q      <= wb_info_q.dest;
       out_data_q      <= wb_fault ? '0 : load_value;
       out_exception_q <= wb_fault;
-      out_cause_q     <= wb_fault ? wb_status_q.cause : '0;
+      out_cause_q     <= wb_fault ? wb_fault_cause : '0;
       out_tval_q      <= wb_info_q.va;
     end
   end
@@ -540,7 +566,7 @@ module flg_load_pipe
   // Wake for t+4, or again for t+5 after a mispredict
   always_ff @(posedge clk) begin
     if (rst) wake_valid_q <= 1'b0;
-    else wake_valid_q <= (data_mispredict && !data_kill) || tlb_wake;
+    else wake_valid_q <= (data_mispredict && !data_kill && !data_pmp_fault) || tlb_wake;
   end
 
   always_ff @(posedge clk) begin

@@ -26,6 +26,7 @@ rtl/flg_mshr_arb.sv
 rtl/flg_mshr_dc_arb.sv
 rtl/flg_mshr_entry.sv
 rtl/flg_plru.sv
+rtl/flg_pmp.sv
 rtl/flg_ram_sp.sv
 rtl/flg_replay.sv
 rtl/flg_sb.sv

@@ -222,6 +222,7 @@ module flg_lsu
   ) order ();
   flg_sb_coh_if sb_coh ();
   flg_sfence_if sfence ();
+  flg_pmp_if pmp ();
 
   logic [         XLATE_WIDTH-1:0] xlate_mode;
   logic                            lq_dispatch_ready;
@@ -281,6 +282,7 @@ module flg_lsu
       .miss              (miss0),
       .lq                (lq_pipe0),
       .stlf              (stlf0),
+      .pmp               (pmp),
       .wb_valid          (wb_valid[0]),
       .wb_lq_index       (wb_lq_index[0]),
       .wb_rob_id         (wb_rob_id[0]),
@@ -322,6 +324,7 @@ module flg_lsu
       .miss              (miss1),
       .lq                (lq_pipe1),
       .stlf              (stlf1),
+      .pmp               (pmp),
       .wb_valid          (wb_valid[1]),
       .wb_lq_index       (wb_lq_index[1]),
       .wb_rob_id         (wb_rob_id[1]),
@@ -419,6 +422,7 @@ module flg_lsu
       .nonspec_busy          (sq_nonspec_busy),
       .xlate_mode            (xlate_mode),
       .tlb                   (tlb_store),
+      .pmp                   (pmp),
       .order                 (order),
       .stlf0                 (stlf0),
       .stlf1                 (stlf1),
@@ -480,7 +484,11 @@ module flg_lsu
       .ctrl_lockout_window    (ctrl_lockout_window),
       .ctrl_mdp_clear_interval(ctrl_mdp_clear_interval),
       .ctrl_waypred_enable    (ctrl_waypred_enable),
-      .ctrl_mdp_enable        (ctrl_mdp_enable)
+      .ctrl_mdp_enable        (ctrl_mdp_enable),
+      .priv                   (priv),
+      .status_mprv            (status_mprv),
+      .status_mpp             (status_mpp),
+      .pmp                    (pmp)
   );
 
   // L1 data cache arrays

@@ -19,7 +19,14 @@ module flg_lsu_csr
     output logic [  CTRL_LOCKOUT_WIDTH-1:0] ctrl_lockout_window,
     output logic [CTRL_MDP_CLEAR_WIDTH-1:0] ctrl_mdp_clear_interval,
     output logic                            ctrl_waypred_enable,
-    output logic                            ctrl_mdp_enable
+    output logic                            ctrl_mdp_enable,
+
+    // Privilege for the PMP check
+    input logic [PRIV_WIDTH-1:0] priv,
+    input logic                  status_mprv,
+    input logic [PRIV_WIDTH-1:0] status_mpp,
+
+    flg_pmp_if.csr pmp
 );
 
   localparam int PmpEntries = 16;
@@ -139,6 +146,70 @@ module flg_lsu_csr
         pmp_addr[i] <= csr_wdata[PmpAddrBits-1:0];
       end
     end
+  end
+
+  // Derive each entry's range in 4-byte units a cycle after a write, so the
+  // pipes' check compares registers only. The core flushes every younger
+  // operation after a PMP write, so nothing in flight uses the stale range.
+  localparam int UnitWidth = PmpAddrBits;
+
+  logic pmp_written_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) pmp_written_q <= 1'b0;
+    else pmp_written_q <= write_enable && (select_cfg0 || select_cfg2 || select_addr);
+  end
+
+  for (genvar i = 0; i < PmpEntries; i++) begin : g_rule
+    logic [UnitWidth-1:0] napot_mask;
+    logic [UnitWidth-1:0] napot_base;
+    logic [UnitWidth-1:0] range_low;
+    logic [  UnitWidth:0] range_high;
+
+    // Set the NAPOT mask over the trailing ones and the zero above them
+    assign napot_mask = pmp_addr[i] ^ (pmp_addr[i] + UnitWidth'(1));
+    assign napot_base = pmp_addr[i] & ~napot_mask;
+
+    always_comb begin
+      unique case (pmp_cfg[i][PmpAddrModeLsb+:2])
+        PMP_A_TOR: begin
+          range_low  = (i == 0) ? '0 : pmp_addr[(i+PmpEntries-1)%PmpEntries];
+          range_high = {1'b0, pmp_addr[i]};
+        end
+        PMP_A_NA4: begin
+          range_low  = pmp_addr[i];
+          range_high = {1'b0, pmp_addr[i]} + (UnitWidth + 1)'(1);
+        end
+        default: begin
+          range_low  = napot_base;
+          range_high = {1'b0, napot_base} + {1'b0, napot_mask} + (UnitWidth + 1)'(1);
+        end
+      endcase
+    end
+
+    always_ff @(posedge clk) begin
+      if (rst) begin
+        pmp.rule_on[i]     <= 1'b0;
+        pmp.rule_low[i]    <= '0;
+        pmp.rule_high[i]   <= '0;
+        pmp.rule_read[i]   <= 1'b0;
+        pmp.rule_write[i]  <= 1'b0;
+        pmp.rule_locked[i] <= 1'b0;
+      end else if (pmp_written_q) begin
+        pmp.rule_on[i]     <= pmp_cfg[i][PmpAddrModeLsb+:2] != PMP_A_OFF;
+        pmp.rule_low[i]    <= range_low;
+        pmp.rule_high[i]   <= range_high;
+        pmp.rule_read[i]   <= pmp_cfg[i][PmpR];
+        pmp.rule_write[i]  <= pmp_cfg[i][PmpW];
+        pmp.rule_locked[i] <= pmp_cfg[i][PmpL];
+      end
+    end
+  end
+
+  // Register the effective privilege
+  always_ff @(posedge clk) begin
+    if (rst) pmp.machine_mode <= 1'b1;
+    else pmp.machine_mode <= ((priv == PRIV_M && status_mprv) ? status_mpp : priv) == PRIV_M;
   end
 
   // Write the control register

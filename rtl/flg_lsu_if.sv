@@ -837,3 +837,38 @@ interface flg_sfence_if;
       output done
   );
 endinterface
+
+// PMP rules from the CSR block to the pipes' checks, as registered bounds
+interface flg_pmp_if;
+  import flg_pkg::*;
+
+  localparam int UnitWidth = PA_WIDTH - 2;
+
+  logic                                  machine_mode;
+  logic [PMP_ENTRIES-1:0]                rule_on;
+  logic [PMP_ENTRIES-1:0][UnitWidth-1:0] rule_low;
+  logic [PMP_ENTRIES-1:0][  UnitWidth:0] rule_high;
+  logic [PMP_ENTRIES-1:0]                rule_read;
+  logic [PMP_ENTRIES-1:0]                rule_write;
+  logic [PMP_ENTRIES-1:0]                rule_locked;
+
+  modport csr(
+      output machine_mode,
+      output rule_on,
+      output rule_low,
+      output rule_high,
+      output rule_read,
+      output rule_write,
+      output rule_locked
+  );
+
+  modport check(
+      input machine_mode,
+      input rule_on,
+      input rule_low,
+      input rule_high,
+      input rule_read,
+      input rule_write,
+      input rule_locked
+  );
+endinterface

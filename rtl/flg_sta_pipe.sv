@@ -23,12 +23,14 @@ module flg_sta_pipe
     input logic                  issue_entry_wrap,
     input logic [SIZE_WIDTH-1:0] issue_entry_size,
     input logic                  issue_entry_sfence,
+    input logic                  issue_entry_reads,
 
     input logic [XLATE_WIDTH-1:0] xlate_mode,
     input logic                   flush_valid,
     input logic [ SqPosWidth-1:0] flush_sq_tail,
 
     flg_tlb_lookup_if.requester tlb,
+    flg_pmp_if.check            pmp,
 
     // Third cycle
     output logic                       resolve_valid,
@@ -57,6 +59,7 @@ module flg_sta_pipe
     logic [VA_WIDTH-1:0]    va;
     logic [SIZE_WIDTH-1:0]  size;
     logic                   sfence;
+    logic                   reads;
     logic                   fault;
     logic [CAUSE_WIDTH-1:0] cause;
   } sta_op_t;
@@ -95,6 +98,7 @@ module flg_sta_pipe
     ag_op.va = ag_va;
     ag_op.size = issue_entry_size;
     ag_op.sfence = issue_entry_sfence;
+    ag_op.reads = issue_entry_reads;
 
     // Check alignment, then the canonical form for the current mode
     if (!issue_entry_sfence) begin
@@ -214,6 +218,11 @@ module flg_sta_pipe
     if (issue_fire && tlb_stage_valid && !tlb_advance) skid_op <= ag_op;
   end
 
+  logic [WORD_ADDR_WIDTH-1:0] third_word;
+  logic [ BYTES_PER_WORD-1:0] third_byte_mask;
+  logic                       third_pmp_allowed;
+  logic                       third_pmp_fault;
+
   // Register the third and fourth cycles
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -233,24 +242,37 @@ module flg_sta_pipe
     if (third_valid) begin
       fourth_pos    <= third_op.pos;
       fourth_sfence <= third_op.sfence;
-      fourth_fault  <= third_op.fault;
-      fourth_cause  <= third_op.cause;
+      fourth_fault  <= third_op.fault || third_pmp_fault;
+      fourth_cause  <= third_op.fault ? third_op.cause : CAUSE_STORE_ACCESS;
       fourth_va     <= third_op.va;
     end
   end
 
   // Resolve in the third cycle
-  logic [WORD_ADDR_WIDTH-1:0] third_word;
 
   assign third_word = {third_ppn, third_op.va[PAGE_OFFSET_WIDTH-1:3]};
+  assign third_byte_mask = size_mask(third_op.va[2:0], third_op.size);
+
+  // Check the PMP rules, with read permission too for an AMO
+  flg_pmp u_pmp (
+      .rules      (pmp),
+      .word       (third_word),
+      .byte_mask  (third_byte_mask),
+      .needs_read (third_op.reads),
+      .needs_write(1'b1),
+      .allowed    (third_pmp_allowed)
+  );
+
+  assign third_pmp_fault = !third_op.sfence && !third_op.fault && !third_pmp_allowed;
+
   assign resolve_valid = third_valid && !discarded(third_op.pos);
   assign resolve_pos = third_op.pos;
   assign resolve_sfence = third_op.sfence;
-  assign resolve_fault = third_op.fault;
+  assign resolve_fault = third_op.fault || third_pmp_fault;
   // Keep the VPN of an SFENCE.VMA operand in the word field
   assign resolve_word = third_op.sfence ?
       WORD_ADDR_WIDTH'(third_op.va[VA_WIDTH-1:PAGE_OFFSET_WIDTH]) : third_word;
-  assign resolve_byte_mask = size_mask(third_op.va[2:0], third_op.size);
+  assign resolve_byte_mask = third_byte_mask;
   assign resolve_offset = third_op.va[2:0];
   assign resolve_va_bit = third_op.va[SET_WIDTH+LINE_OFFSET_WIDTH-1];
 

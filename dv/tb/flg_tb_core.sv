@@ -149,6 +149,8 @@ module flg_tb_core
 
   localparam int RobLimit = 240;
   localparam logic [XLEN-1:0] CtrlReset = 64'h3_1040;
+  localparam logic [XLEN-1:0] PmpAddrAll = 64'h003F_FFFF_FFFF_FFFF;
+  localparam logic [XLEN-1:0] PmpCfgOpenLast = 64'h1F00_0000_0000_0000;
 
   rob_entry_t rob[$];
   wake_t wakes[LOAD_PIPES][$];
@@ -290,6 +292,24 @@ module flg_tb_core
       };
       csr_steps.push_back(step);
     end
+    // Open all of memory to S and U through the last PMP entry, as boot
+    // firmware does, because no matching entry denies those modes
+    step = '{
+        addr: CSR_PMPADDR0 + 12'd15,
+        write: 1'b1,
+        wdata: PmpAddrAll,
+        expect_rdata: '0,
+        expect_error: 1'b0
+    };
+    csr_steps.push_back(step);
+    step = '{
+        addr: CSR_PMPCFG2,
+        write: 1'b1,
+        wdata: PmpCfgOpenLast,
+        expect_rdata: '0,
+        expect_error: 1'b0
+    };
+    csr_steps.push_back(step);
     if (env.knobs.waypred_off != 0) begin
       step = '{
           addr: CSR_LSU_CTRL,
@@ -300,7 +320,7 @@ module flg_tb_core
       };
       csr_steps.push_back(step);
     end
-    csr_gate = full || env.knobs.waypred_off != 0;
+    csr_gate = 1'b1;
   endfunction
 
   // Check the outputs of the ending cycle
