@@ -21,6 +21,7 @@ BUILD_ROOT = ROOT / "build" / "vtop"
 UNIT_SUITES = [
     ("unit_l1", ROOT / "dv" / "unit" / "l1" / "run.sh"),
     ("l2_model", ROOT / "dv" / "models" / "run_l2_model_test.sh"),
+    ("unit_pmp", ROOT / "dv" / "unit" / "pmp" / "run.sh"),
 ]
 
 CONFIGS = {

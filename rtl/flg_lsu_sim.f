@@ -9,5 +9,6 @@ rtl/checkers/flg_load_pipe_checker.sv
 rtl/checkers/flg_lq_checker.sv
 rtl/checkers/flg_lsu_csr_checker.sv
 rtl/checkers/flg_mshr_checker.sv
+rtl/checkers/flg_pmp_checker.sv
 rtl/checkers/flg_sb_checker.sv
 rtl/checkers/flg_sq_checker.sv

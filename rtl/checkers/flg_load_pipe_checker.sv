@@ -150,7 +150,7 @@ bind flg_load_pipe flg_load_pipe_checker #(
     .report_valid     (lq.wb_valid),
     .report_outcome   (lq.wb_outcome),
     .report_pos       (wb_info_q.pos),
-    .report_mispredict(wb_mispredict_q),
+    .report_mispredict(wb_mispredict_q && !wb_pmp_fault_q),
     .wb_valid         (wb_valid),
     .wb_pos           (out_pos_q),
     .wb_dest          (wb_dest),
