@@ -297,7 +297,7 @@ module flg_load_pipe
 
   assign stlf.tlb_valid = tlb_read;
   assign stlf.tlb_page_offset = tlb_info_q.va[PAGE_OFFSET_WIDTH-1:0];
-  assign stlf.tlb_size = tlb_info_q.size;
+  assign stlf.tlb_byte_mask = tlb_info_q.byte_mask;
   assign stlf.tlb_sq_tail = tlb_sq_tail_q;
 
   // A mispredict in DATA always takes the TLB-stage load out, so that the

@@ -31,6 +31,8 @@ rtl/flg_ram_sp.sv
 rtl/flg_replay.sv
 rtl/flg_sb.sv
 rtl/flg_snoop.sv
+rtl/flg_split.sv
+rtl/flg_split_pma.sv
 rtl/flg_sq.sv
 rtl/flg_sta_pipe.sv
 rtl/flg_stlf.sv

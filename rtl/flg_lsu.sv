@@ -380,7 +380,10 @@ module flg_lsu
   // Store queue, store buffer and forwarding
   flg_sq #(
       .LQ_ENTRIES(LQ_ENTRIES),
-      .SQ_ENTRIES(SQ_ENTRIES)
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .PMA_BASE  (PMA_BASE),
+      .PMA_LIMIT (PMA_LIMIT),
+      .PMA_CLASS (PMA_CLASS)
   ) u_sq (
       .clk                   (clk),
       .rst                   (rst),

@@ -636,7 +636,7 @@ interface flg_stlf_if #(
   // TLB stage: page-offset match against older stores
   logic                         tlb_valid;
   logic [PAGE_OFFSET_WIDTH-1:0] tlb_page_offset;
-  logic [       SIZE_WIDTH-1:0] tlb_size;
+  logic [   BYTES_PER_WORD-1:0] tlb_byte_mask;
   logic [       SqPosWidth-1:0] tlb_sq_tail;
   logic                         tlb_no_read;
 
@@ -655,7 +655,7 @@ interface flg_stlf_if #(
   modport pipe(
       output tlb_valid,
       output tlb_page_offset,
-      output tlb_size,
+      output tlb_byte_mask,
       output tlb_sq_tail,
       input tlb_no_read,
       output data_valid,
@@ -671,7 +671,7 @@ interface flg_stlf_if #(
   modport stlf(
       input tlb_valid,
       input tlb_page_offset,
-      input tlb_size,
+      input tlb_byte_mask,
       input tlb_sq_tail,
       output tlb_no_read,
       input data_valid,

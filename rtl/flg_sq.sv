@@ -3,13 +3,16 @@
 module flg_sq
   import flg_pkg::*;
 #(
-    parameter  int LQ_ENTRIES   = 72,
-    parameter  int SQ_ENTRIES   = 48,
+    parameter int LQ_ENTRIES = 72,
+    parameter int SQ_ENTRIES = 48,
+    parameter logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] PMA_BASE = PMA_BASE_DEFAULT,
+    parameter logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] PMA_LIMIT = PMA_LIMIT_DEFAULT,
+    parameter logic [PMA_REGIONS-1:0][PMA_CLASS_WIDTH-1:0] PMA_CLASS = PMA_CLASS_DEFAULT,
     localparam int LqIndexWidth = $clog2(LQ_ENTRIES),
     localparam int SqIndexWidth = $clog2(SQ_ENTRIES),
     localparam int SqCountWidth = $clog2(SQ_ENTRIES + 1),
-    localparam int SqPosWidth   = SqIndexWidth + 1,
-    localparam int LqPosWidth   = LqIndexWidth + 1
+    localparam int SqPosWidth = SqIndexWidth + 1,
+    localparam int LqPosWidth = LqIndexWidth + 1
 ) (
     input logic clk,
     input logic rst,
@@ -156,6 +159,12 @@ module flg_sq
   logic [  SQ_ENTRIES-1:0][     WORD_WIDTH-1:0] entry_data;
   logic [  SQ_ENTRIES-1:0]                      entry_done;
 
+  // Second part of a split store
+  logic [  SQ_ENTRIES-1:0]                      entry_split;
+  logic [  SQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word2;
+  logic [  SQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_byte_mask2;
+  logic [  SQ_ENTRIES-1:0]                      entry_va_bit2;
+
   logic [  SqPosWidth-1:0]                      head;
   logic [  SqPosWidth-1:0]                      tail;
   logic [  SqPosWidth-1:0]                      commit_pos;
@@ -197,6 +206,9 @@ module flg_sq
   logic [ BYTES_PER_WORD-1:0] resolve_byte_mask;
   logic [                2:0] resolve_offset;
   logic                       resolve_va_bit;
+  logic                       resolve_split;
+  logic                       resolve_second;
+  logic                       sta_first_part_valid;
   logic                       sta_done_valid;
   logic [   SqIndexWidth-1:0] sta_done_index;
   logic                       sta_done_exception;
@@ -205,39 +217,47 @@ module flg_sq
   logic                       sta_busy;
 
   flg_sta_pipe #(
-      .SQ_ENTRIES(SQ_ENTRIES)
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .PMA_BASE  (PMA_BASE),
+      .PMA_LIMIT (PMA_LIMIT),
+      .PMA_CLASS (PMA_CLASS)
   ) u_sta_pipe (
-      .clk               (clk),
-      .rst               (rst),
-      .issue_valid       (sta_issue_valid),
-      .issue_ready       (sta_issue_ready),
-      .issue_sq_index    (sta_issue_sq_index),
-      .issue_base        (sta_issue_base),
-      .issue_offset      (sta_issue_offset),
-      .issue_block       (sta_block),
-      .issue_entry_wrap  (entry_wrap[sta_issue_sq_index]),
-      .issue_entry_size  (entry_size[sta_issue_sq_index]),
+      .clk(clk),
+      .rst(rst),
+      .issue_valid(sta_issue_valid),
+      .issue_ready(sta_issue_ready),
+      .issue_sq_index(sta_issue_sq_index),
+      .issue_base(sta_issue_base),
+      .issue_offset(sta_issue_offset),
+      .issue_block(sta_block),
+      .issue_entry_wrap(entry_wrap[sta_issue_sq_index]),
+      .issue_entry_size(entry_size[sta_issue_sq_index]),
       .issue_entry_sfence(entry_kind[sta_issue_sq_index] == KIND_SFENCE),
-      .issue_entry_reads (entry_kind[sta_issue_sq_index] == KIND_AMO),
-      .xlate_mode        (xlate_mode),
-      .flush_valid       (flush_valid),
-      .flush_sq_tail     (flush_sq_tail),
-      .tlb               (tlb),
-      .pmp               (pmp),
-      .resolve_valid     (resolve_valid),
-      .resolve_pos       (resolve_pos),
-      .resolve_sfence    (resolve_sfence),
-      .resolve_fault     (resolve_fault),
-      .resolve_word      (resolve_word),
-      .resolve_byte_mask (resolve_byte_mask),
-      .resolve_offset    (resolve_offset),
-      .resolve_va_bit    (resolve_va_bit),
-      .done_valid        (sta_done_valid),
-      .done_sq_index     (sta_done_index),
-      .done_exception    (sta_done_exception),
-      .done_cause        (sta_done_cause),
-      .done_tval         (sta_done_tval),
-      .busy              (sta_busy)
+      .issue_entry_reads(entry_kind[sta_issue_sq_index] == KIND_AMO),
+      .issue_entry_atomic(entry_kind[sta_issue_sq_index] == KIND_SC ||
+                          entry_kind[sta_issue_sq_index] == KIND_AMO),
+      .xlate_mode(xlate_mode),
+      .flush_valid(flush_valid),
+      .flush_sq_tail(flush_sq_tail),
+      .tlb(tlb),
+      .pmp(pmp),
+      .resolve_valid(resolve_valid),
+      .resolve_pos(resolve_pos),
+      .resolve_sfence(resolve_sfence),
+      .resolve_fault(resolve_fault),
+      .resolve_word(resolve_word),
+      .resolve_byte_mask(resolve_byte_mask),
+      .resolve_offset(resolve_offset),
+      .resolve_va_bit(resolve_va_bit),
+      .resolve_split(resolve_split),
+      .resolve_second(resolve_second),
+      .first_part_valid(sta_first_part_valid),
+      .done_valid(sta_done_valid),
+      .done_sq_index(sta_done_index),
+      .done_exception(sta_done_exception),
+      .done_cause(sta_done_cause),
+      .done_tval(sta_done_tval),
+      .busy(sta_busy)
   );
 
   logic [SqIndexWidth-1:0] resolve_index;
@@ -266,8 +286,10 @@ module flg_sq
   assign std_index = std_issue_sq_index;
   assign std_with_resolve = resolve_valid && !resolve_fault && !resolve_sfence &&
       resolve_index == std_index;
+  // A split store keeps its data unshifted, and the store buffer push shifts each part
   assign std_aligned = entry_kind[std_index] != KIND_SFENCE &&
-      ((entry_addr_valid[std_index] && !entry_fault[std_index]) || std_with_resolve);
+      ((entry_addr_valid[std_index] && !entry_fault[std_index] && !entry_split[std_index]) ||
+       (std_with_resolve && !resolve_split && !resolve_second));
   assign std_offset = std_with_resolve ? resolve_offset : entry_offset[std_index];
 
   // Complete fences at the head
@@ -347,7 +369,7 @@ module flg_sq
     flush_req_younger_only = 1'b1;
     if (rst) flush_req_valid = 1'b0;
     else if (fence_complete && head_kind != KIND_FENCE) flush_req_valid = 1'b1;
-    else if (sta_done_live && order.violation_valid) begin
+    else if ((sta_done_live || sta_first_part_valid) && order.violation_valid) begin
       flush_req_valid = 1'b1;
       flush_req_rob_id = order.violation_rob_id;
       flush_req_younger_only = 1'b0;
@@ -360,9 +382,39 @@ module flg_sq
   logic sb_push_ready;
   logic depart;
 
+  // Push a split store as two entries in consecutive pushes, the first part first
+  logic head_second_q;
+  logic head_split;
+  logic [WORD_ADDR_WIDTH-1:0] push_word;
+  logic [BYTES_PER_WORD-1:0] push_byte_mask;
+  logic [WORD_WIDTH-1:0] push_data;
+  logic push_va_bit;
+
   assign head_committed = head != commit_pos;
   assign head_store = head_kind == KIND_STORE;
-  assign depart = head_committed && (!head_store || sb_push_ready);
+  assign head_split = entry_split[head_index];
+  assign depart = head_committed && (!head_store || (sb_push_ready && (!head_split || head_second_q)));
+
+  always_ff @(posedge clk) begin
+    if (rst) head_second_q <= 1'b0;
+    else if (head_committed && head_store && head_split && sb_push_ready)
+      head_second_q <= !head_second_q;
+  end
+
+  always_comb begin
+    push_word      = entry_word[head_index];
+    push_byte_mask = entry_byte_mask[head_index];
+    push_data      = entry_data[head_index];
+    push_va_bit    = entry_va_bit[head_index];
+    if (head_split && head_second_q) begin
+      push_word      = entry_word2[head_index];
+      push_byte_mask = entry_byte_mask2[head_index];
+      push_data      = entry_data[head_index] >> {~entry_offset[head_index] + 3'd1, 3'b000};
+      push_va_bit    = entry_va_bit2[head_index];
+    end else if (head_split) begin
+      push_data = entry_data[head_index] << {entry_offset[head_index], 3'b000};
+    end
+  end
 
   logic [SB_ENTRIES-1:0]                      sb_fwd_valid;
   logic [SB_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] sb_fwd_line;
@@ -382,10 +434,10 @@ module flg_sq
       .rst            (rst),
       .push_valid     (head_committed && head_store),
       .push_ready     (sb_push_ready),
-      .push_word      (entry_word[head_index]),
-      .push_byte_mask (entry_byte_mask[head_index]),
-      .push_data      (entry_data[head_index]),
-      .push_va_bit    (entry_va_bit[head_index]),
+      .push_word      (push_word),
+      .push_byte_mask (push_byte_mask),
+      .push_data      (push_data),
+      .push_va_bit    (push_va_bit),
       .epoch_start    (epoch_start),
       .empty          (sb_empty),
       .fwd_valid      (sb_fwd_valid),
@@ -399,6 +451,7 @@ module flg_sq
   );
 
   // Forward to both load pipes
+  logic [SQ_ENTRIES-1:0][PAGE_OFFSET_WIDTH-1:3] entry_page_word2;
   logic [SQ_ENTRIES-1:0] fwd_addr_valid;
   logic [SQ_ENTRIES-1:0] fwd_data_ready;
 
@@ -407,7 +460,9 @@ module flg_sq
       fwd_addr_valid[entry] = entry_addr_valid[entry] && !entry_fault[entry] &&
           (entry_kind[entry] == KIND_STORE || entry_kind[entry] == KIND_SC ||
            entry_kind[entry] == KIND_AMO);
-      fwd_data_ready[entry] = entry_data_valid[entry] && entry_kind[entry] == KIND_STORE;
+      entry_page_word2[entry] = entry_word2[entry][PAGE_OFFSET_WIDTH-4:0];
+      fwd_data_ready[entry] = entry_data_valid[entry] && entry_kind[entry] == KIND_STORE &&
+          !entry_split[entry];
     end
   end
 
@@ -424,6 +479,9 @@ module flg_sq
       .sq_byte_mask (entry_byte_mask),
       .sq_data      (entry_data),
       .sq_head      (head),
+      .sq_split     (entry_split),
+      .sq_page_word2(entry_page_word2),
+      .sq_byte_mask2(entry_byte_mask2),
       .sb_valid     (sb_fwd_valid),
       .sb_line      (sb_fwd_line),
       .sb_byte_mask (sb_fwd_byte_mask),
@@ -445,6 +503,9 @@ module flg_sq
       .sq_byte_mask (entry_byte_mask),
       .sq_data      (entry_data),
       .sq_head      (head),
+      .sq_split     (entry_split),
+      .sq_page_word2(entry_page_word2),
+      .sq_byte_mask2(entry_byte_mask2),
       .sb_valid     (sb_fwd_valid),
       .sb_line      (sb_fwd_line),
       .sb_byte_mask (sb_fwd_byte_mask),
@@ -535,20 +596,27 @@ module flg_sq
           entry_lq_tail[entry]    <= slot_lq_tail[slot];
           entry_addr_valid[entry] <= 1'b0;
           entry_fault[entry]      <= 1'b0;
+          entry_split[entry]      <= 1'b0;
           entry_data_valid[entry] <= 1'b0;
           entry_done[entry]       <= 1'b0;
         end
       end
 
       // Resolve the address in the third cycle
-      if (resolve_valid && resolve_index == SqIndexWidth'(entry)) begin
+      if (resolve_valid && resolve_second && resolve_index == SqIndexWidth'(entry)) begin
+        entry_fault[entry]      <= entry_fault[entry] || resolve_fault;
+        entry_word2[entry]      <= resolve_word;
+        entry_byte_mask2[entry] <= resolve_byte_mask;
+        entry_va_bit2[entry]    <= resolve_va_bit;
+      end else if (resolve_valid && resolve_index == SqIndexWidth'(entry)) begin
         entry_addr_valid[entry] <= 1'b1;
+        entry_split[entry]      <= resolve_split;
         entry_fault[entry]      <= resolve_fault;
         entry_word[entry]       <= resolve_word;
         entry_byte_mask[entry]  <= resolve_byte_mask;
         entry_offset[entry]     <= resolve_offset;
         entry_va_bit[entry]     <= resolve_va_bit;
-        if (entry_data_valid[entry] && !resolve_sfence && !resolve_fault &&
+        if (entry_data_valid[entry] && !resolve_sfence && !resolve_fault && !resolve_split &&
             !(std_fire && std_index == SqIndexWidth'(entry)))
           entry_data[entry] <= entry_data[entry] << {resolve_offset, 3'b000};
       end

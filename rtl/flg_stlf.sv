@@ -21,6 +21,11 @@ module flg_stlf
     input logic [SQ_ENTRIES-1:0][     WORD_WIDTH-1:0] sq_data,
     input logic [SqPosWidth-1:0]                      sq_head,
 
+    // Second parts of split stores, by page offset
+    input logic [SQ_ENTRIES-1:0]                        sq_split,
+    input logic [SQ_ENTRIES-1:0][PAGE_OFFSET_WIDTH-1:3] sq_page_word2,
+    input logic [SQ_ENTRIES-1:0][   BYTES_PER_WORD-1:0] sq_byte_mask2,
+
     // Store buffer view
     input logic [SB_ENTRIES-1:0]                      sb_valid,
     input logic [SB_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] sb_line,
@@ -47,13 +52,6 @@ module flg_stlf
     if (pos[SqIndexWidth-1:0] == tail[SqIndexWidth-1:0])
       return pos[SqIndexWidth] != tail[SqIndexWidth];
     return pos_older(pos, tail);
-  endfunction
-
-  function automatic logic [BYTES_PER_WORD-1:0] size_mask(input logic [2:0] offset,
-                                                          input logic [SIZE_WIDTH-1:0] size);
-    logic [BYTES_PER_WORD-1:0] bytes;
-    bytes = BYTES_PER_WORD'((9'd1 << (4'd1 << size)) - 9'd1);
-    return bytes << offset;
   endfunction
 
   // Highest and lowest set bit as one-hot, with log-depth prefix ORs
@@ -104,9 +102,10 @@ module flg_stlf
   logic [SQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] tlb_offset_bytes;
   logic [SQ_ENTRIES-1:0] tlb_unready;
   logic [SqPosWidth-1:0] tlb_unready_pos;
+  logic [SQ_ENTRIES-1:0] tlb_split_block;
 
   always_comb begin
-    tlb_load_mask = size_mask(port.tlb_page_offset[2:0], port.tlb_size);
+    tlb_load_mask = port.tlb_byte_mask;
     for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
       tlb_offset_bytes[entry] = '0;
       if (sq_valid[entry] && sq_addr_valid[entry] && older_than_tail(
@@ -114,11 +113,22 @@ module flg_stlf
           ) && sq_word[entry][PageWordWidth-1:0] == port.tlb_page_offset[PAGE_OFFSET_WIDTH-1:3])
         tlb_offset_bytes[entry] = sq_byte_mask[entry] & tlb_load_mask;
       tlb_unready[entry] = |tlb_offset_bytes[entry] && !sq_data_ready[entry];
+
+      // A split store never forwards its second part. A load that may overlap
+      // it on the page offset alone waits for the store to leave the SQ.
+      tlb_split_block[entry] = sq_valid[entry] && sq_addr_valid[entry] && sq_split[entry] &&
+          older_than_tail({sq_wrap[entry], SqIndexWidth'(entry)}, port.tlb_sq_tail) &&
+          sq_page_word2[entry] == port.tlb_page_offset[PAGE_OFFSET_WIDTH-1:3] &&
+          |(sq_byte_mask2[entry] & tlb_load_mask);
     end
     tlb_unready_pos = encode_pos(pick_oldest(tlb_unready));
   end
 
   assign port.tlb_no_read = port.tlb_valid && |tlb_unready;
+
+  // The byte mask already holds the offset within the word
+  logic unused_offset;
+  assign unused_offset = ^port.tlb_page_offset[2:0];
 
   // Register the DATA stage
   logic                                          data_stage_valid;
@@ -127,6 +137,7 @@ module flg_stlf
   logic [    SQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] data_offset_bytes;
   logic                                          data_no_read;
   logic [    SqPosWidth-1:0]                     data_no_read_pos;
+  logic [    SQ_ENTRIES-1:0]                     data_split_block;
 
   always_ff @(posedge clk) begin
     if (rst) data_stage_valid <= 1'b0;
@@ -140,6 +151,7 @@ module flg_stlf
       data_offset_bytes <= tlb_offset_bytes;
       data_no_read      <= |tlb_unready;
       data_no_read_pos  <= tlb_unready_pos;
+      data_split_block  <= tlb_split_block;
     end
   end
 
@@ -172,7 +184,7 @@ module flg_stlf
 
   always_comb begin
     suppliers = '0;
-    blockers  = '0;
+    blockers  = data_split_block;
     fwd_data  = '0;
     for (int b = 0; b < BYTES_PER_WORD; b++) begin
       logic [SQ_ENTRIES-1:0] candidates;
@@ -214,8 +226,8 @@ module flg_stlf
   logic [SqPosWidth-1:0] load_wait_pos;
 
   always_comb begin
-    load_wait = |wait_bytes || (data_no_read && (data_load_mask & ~fwd_mask) != '0);
-    load_wait_pos = |wait_bytes ? encode_pos(pick_oldest(blockers)) : data_no_read_pos;
+    load_wait = |blockers || (data_no_read && (data_load_mask & ~fwd_mask) != '0);
+    load_wait_pos = |blockers ? encode_pos(pick_oldest(blockers)) : data_no_read_pos;
   end
 
   // Register the results

@@ -79,7 +79,7 @@ bind flg_sta_pipe flg_pmp_checker u_pmp_checker (
     .needs_read    (third_op.reads),
     .needs_write   (1'b1),
     .allowed       (third_pmp_allowed),
-    .fault         (third_pmp_fault && third_valid),
+    .fault         (third_valid && third_check_fault),
     .request       (1'b0),
     .fault_reported(!fourth_valid || fourth_fault)
 );

@@ -26,6 +26,8 @@ module flg_sq_checker
     input logic                                          head_store,
     input logic                                          sb_push_valid,
     input logic                                          sb_push_ready,
+    input logic                                          split_first_push,
+    input logic                                          split_second_pending,
     input logic [COMMIT_COUNT_WIDTH-1:0]                 commit_sq_count,
     input logic                                          flush_valid,
     input logic [        SqPosWidth-1:0]                 flush_sq_tail,
@@ -120,8 +122,17 @@ module flg_sq_checker
 
   // Each committed store enters the store buffer once, as the head leaves
   assert property (@(posedge clk) disable iff (rst)
-                   (sb_push_valid && sb_push_ready) |-> depart && head_store)
+                   (sb_push_valid && sb_push_ready) |-> (depart && head_store) || split_first_push)
   else $error("store buffer push without the SQ head leaving");
+
+  // The second part of a split store follows its first part at the head
+  assert property (@(posedge clk) disable iff (rst)
+                   (sb_push_valid && sb_push_ready && split_first_push) |=> split_second_pending)
+  else $error("split store first part pushed without its second part waiting");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   split_second_pending |-> sb_push_valid && head != commit_pos)
+  else $error("split store second part waiting without a committed head");
 
   assert property (@(posedge clk) disable iff (rst)
                    (depart && head_store) |-> sb_push_valid && sb_push_ready)
@@ -178,34 +189,36 @@ endmodule
 bind flg_sq flg_sq_checker #(
     .SQ_ENTRIES(SQ_ENTRIES)
 ) u_sq_checker (
-    .clk             (clk),
-    .rst             (rst),
-    .entry_valid     (entry_valid),
-    .entry_kind      (entry_kind),
-    .entry_done      (entry_done),
-    .entry_data_valid(entry_data_valid),
-    .entry_fault     (entry_fault),
-    .head            (head),
-    .tail            (tail),
-    .commit_pos      (commit_pos),
-    .sq_tail         (sq_tail),
-    .sq_free_count   (sq_free_count),
-    .slot_take       (slot_take),
-    .depart          (depart),
-    .head_store      (head_store),
-    .sb_push_valid   (head_committed && head_store),
-    .sb_push_ready   (sb_push_ready),
-    .commit_sq_count (commit_sq_count),
-    .flush_valid     (flush_valid),
-    .flush_sq_tail   (flush_sq_tail),
-    .st_done_valid   (st_done_valid),
-    .st_done_sq_index(st_done_sq_index),
-    .dispatch_ready  (dispatch_ready),
-    .sta_issue_ready (sta_issue_ready),
-    .std_issue_ready (std_issue_ready),
-    .flush_req_valid (flush_req_valid),
-    .sfence_req_valid(sfence.req_valid),
-    .sfence_req_ready(sfence.req_ready),
-    .sfence_req_vpn  (sfence.req_vpn),
-    .nonspec_busy    (nonspec_busy)
+    .clk                 (clk),
+    .rst                 (rst),
+    .entry_valid         (entry_valid),
+    .entry_kind          (entry_kind),
+    .entry_done          (entry_done),
+    .entry_data_valid    (entry_data_valid),
+    .entry_fault         (entry_fault),
+    .head                (head),
+    .tail                (tail),
+    .commit_pos          (commit_pos),
+    .sq_tail             (sq_tail),
+    .sq_free_count       (sq_free_count),
+    .slot_take           (slot_take),
+    .depart              (depart),
+    .head_store          (head_store),
+    .sb_push_valid       (head_committed && head_store),
+    .sb_push_ready       (sb_push_ready),
+    .split_first_push    (head_split && !head_second_q),
+    .split_second_pending(head_second_q),
+    .commit_sq_count     (commit_sq_count),
+    .flush_valid         (flush_valid),
+    .flush_sq_tail       (flush_sq_tail),
+    .st_done_valid       (st_done_valid),
+    .st_done_sq_index    (st_done_sq_index),
+    .dispatch_ready      (dispatch_ready),
+    .sta_issue_ready     (sta_issue_ready),
+    .std_issue_ready     (std_issue_ready),
+    .flush_req_valid     (flush_req_valid),
+    .sfence_req_valid    (sfence.req_valid),
+    .sfence_req_ready    (sfence.req_ready),
+    .sfence_req_vpn      (sfence.req_vpn),
+    .nonspec_busy        (nonspec_busy)
 );
