@@ -10,12 +10,14 @@ module flg_agu
     input logic                        alias_flip,
     input logic [      SIZE_WIDTH-1:0] size,
     input logic [     XLATE_WIDTH-1:0] xlate_mode,
+    input logic                        atomic,
 
     output logic [      VA_WIDTH-1:0] va,
     output logic [     SET_WIDTH-1:0] set,
     output logic [    BANK_WIDTH-1:0] bank,
     output logic [LANES_PER_BANK-1:0] lane_mask,
     output logic [BYTES_PER_WORD-1:0] byte_mask,
+    output logic                      crosses,
     output logic                      fault,
     output logic [   CAUSE_WIDTH-1:0] cause
 );
@@ -59,8 +61,10 @@ module flg_agu
   assign byte_mask = shifted_mask[BYTES_PER_WORD-1:0];
   assign lane_mask = {|byte_mask[BYTES_PER_WORD-1:LaneBytes], |byte_mask[LaneBytes-1:0]};
 
-  // Check the word boundary
-  assign misaligned = |shifted_mask[2*BYTES_PER_WORD-1:BYTES_PER_WORD];
+  // Check the word boundary, where a load splits. An atomic must be
+  // naturally aligned instead.
+  assign crosses = |shifted_mask[2*BYTES_PER_WORD-1:BYTES_PER_WORD];
+  assign misaligned = atomic && |(byte_offset & ~(3'b111 << size));
 
   // Check the upper address bits for the mode
   assign sv39_bad = !((&va[VA_WIDTH-1:Sv39Top]) || !(|va[VA_WIDTH-1:Sv39Top]));

@@ -3,10 +3,13 @@
 module flg_load_pipe
   import flg_pkg::*;
 #(
-    parameter  int LQ_ENTRIES   = 72,
-    parameter  int SQ_ENTRIES   = 48,
-    parameter  int PIPE_INDEX   = 0,
-    localparam int LqIndexWidth = $clog2(LQ_ENTRIES)
+    parameter  int                                          LQ_ENTRIES   = 72,
+    parameter  int                                          SQ_ENTRIES   = 48,
+    parameter  int                                          PIPE_INDEX   = 0,
+    parameter  logic [PMA_REGIONS-1:0][       PA_WIDTH-1:0] PMA_BASE     = PMA_BASE_DEFAULT,
+    parameter  logic [PMA_REGIONS-1:0][       PA_WIDTH-1:0] PMA_LIMIT    = PMA_LIMIT_DEFAULT,
+    parameter  logic [PMA_REGIONS-1:0][PMA_CLASS_WIDTH-1:0] PMA_CLASS    = PMA_CLASS_DEFAULT,
+    localparam int                                          LqIndexWidth = $clog2(LQ_ENTRIES)
 ) (
     input logic clk,
     input logic rst,
@@ -54,7 +57,8 @@ module flg_load_pipe
     output logic evt_bank_conflict,
     output logic evt_way_mispredict,
     output logic evt_dtlb_miss,
-    output logic evt_l1_miss
+    output logic evt_l1_miss,
+    output logic evt_split
 );
 
   localparam int LqPosWidth = LqIndexWidth + 1;
@@ -64,6 +68,7 @@ module flg_load_pipe
   localparam int StageTlb = 0;
   localparam int StageData = 1;
   localparam int StageWb = 2;
+  localparam int StageHeld = 3;
 
   typedef struct packed {
     logic [LqPosWidth-1:0]     pos;
@@ -75,6 +80,9 @@ module flg_load_pipe
     logic                      alias_flip;
     logic [SET_WIDTH-1:0]      set;
     logic [BYTES_PER_WORD-1:0] byte_mask;
+    logic                      split;
+    logic                      second;
+    logic                      clean;
   } load_info_t;
 
   typedef struct packed {
@@ -137,6 +145,7 @@ module flg_load_pipe
   // DATA stage
   logic data_valid_q;
   logic data_woken_q;
+  logic data_translated_q;
   load_info_t data_info_q;
   pass_status_t data_status_q;
   logic [PPN_WIDTH-1:0] data_ppn_q;
@@ -146,7 +155,10 @@ module flg_load_pipe
   logic wb_woken_q;
   logic wb_hit_q;
   logic wb_mispredict_q;
-  logic wb_pmp_fault_q;
+  logic wb_check_fault_q;
+  logic wb_split_q;
+  logic wb_second_q;
+  logic wb_checked_q;
   held_load_t wb_info_q;
   logic wb_alias_flip_q;
   logic [BYTES_PER_WORD-1:0] wb_byte_mask_q;
@@ -187,8 +199,28 @@ module flg_load_pipe
   logic ag_fault;
   logic [CAUSE_WIDTH-1:0] ag_cause;
   logic ag_alias_flip;
+  logic ag_crosses;
+  logic ag_pair;
+  logic ag_solo;
   load_info_t ag_info;
   pass_status_t ag_status;
+
+  // Second part of a split load, sent in the cycle after the first
+  logic second_pending_q;
+  load_info_t second_base_q;
+  logic [SqPosWidth-1:0] second_sq_tail_q;
+  logic second_alias_flip_q;
+  logic [VA_WIDTH-1:0] second_va;
+  logic [BYTES_PER_WORD-1:0] second_byte_mask;
+  logic second_fault;
+  logic [CAUSE_WIDTH-1:0] second_cause;
+  logic [SET_WIDTH-1:0] second_set;
+  load_info_t second_info;
+  pass_status_t second_status;
+  logic pipe_take;
+  load_info_t pipe_info;
+  pass_status_t pipe_status;
+  logic [SqPosWidth-1:0] pipe_sq_tail;
 
   // Hold ready high out of reset so the first cycle accepts an issue
   always_ff @(posedge clk) begin
@@ -196,7 +228,7 @@ module flg_load_pipe
       ready_q   <= 1'b1;
       claimed_q <= 1'b0;
     end else begin
-      ready_q   <= !lq.replay_claim;
+      ready_q   <= !lq.replay_claim && !ag_pair;
       claimed_q <= lq.replay_claim;
     end
   end
@@ -219,20 +251,70 @@ module flg_load_pipe
       .alias_flip   (ag_alias_flip),
       .size         (lq.ag_size),
       .xlate_mode   (xlate_mode),
+      .atomic       (lq.ag_atomic),
       .va           (ag_va),
       .set          (ag_set),
       .bank         (ag_bank),
       .lane_mask    (ag_lane_mask),
       .byte_mask    (ag_byte_mask),
+      .crosses      (ag_crosses),
       .fault        (ag_fault),
       .cause        (ag_cause)
   );
 
+  // Pair the parts of a split load in consecutive cycles. When the next
+  // cycle already belongs to a replay, the load replays as a whole instead,
+  // and the replay selector keeps the cycle after a split replay free.
+  assign ag_pair = ag_take && ag_crosses && !ag_fault && !ag_replay_fault && !lq.replay_claim;
+  assign ag_solo = ag_take && ag_crosses && !ag_fault && !ag_replay_fault && lq.replay_claim;
+
+  // Build the second part from the first part's registered address
+  flg_split u_split (
+      .first_va        (second_base_q.va),
+      .size            (second_base_q.size),
+      .xlate_mode      (xlate_mode),
+      .is_store        (1'b0),
+      .second_va       (second_va),
+      .second_byte_mask(second_byte_mask),
+      .second_fault    (second_fault),
+      .second_cause    (second_cause)
+  );
+
+  assign second_set = {
+    second_va[PAGE_OFFSET_WIDTH] ^ second_alias_flip_q,
+    second_va[PAGE_OFFSET_WIDTH-1:LINE_OFFSET_WIDTH]
+  };
+
+  always_comb begin
+    second_info = second_base_q;
+    second_info.va = second_va;
+    second_info.alias_flip = second_alias_flip_q;
+    second_info.set = second_set;
+    second_info.byte_mask = second_byte_mask;
+    second_info.second = 1'b1;
+    second_status = second_fault ? resolve(OUTCOME_FAULT, second_cause) : StatusOpen;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) second_pending_q <= 1'b0;
+    else second_pending_q <= ag_pair;
+  end
+
+  always_ff @(posedge clk) begin
+    if (ag_pair) begin
+      second_base_q       <= ag_info;
+      second_sq_tail_q    <= lq.ag_sq_tail;
+      second_alias_flip_q <= lq.replay_alias_flip2 && claimed_q;
+    end
+  end
+
   // Request the bank and tag read
-  assign dc.ag_valid = ag_take && !ag_replay_fault;
-  assign dc.ag_set = ag_set;
-  assign dc.ag_bank = ag_bank;
-  assign dc.ag_lane_mask = ag_lane_mask;
+  assign dc.ag_valid = (ag_take && !ag_replay_fault && !ag_solo) || second_pending_q;
+  assign dc.ag_set = second_pending_q ? second_set : ag_set;
+  assign dc.ag_bank = second_pending_q ? second_va[LINE_OFFSET_WIDTH-1:ByteOffsetWidth] : ag_bank;
+  assign dc.ag_lane_mask = second_pending_q ?
+      {|second_byte_mask[BYTES_PER_WORD-1:BYTES_PER_WORD/2], |second_byte_mask[BYTES_PER_WORD/2-1:0]} :
+      ag_lane_mask;
 
   // Collect the pass fields
   always_comb begin
@@ -245,25 +327,35 @@ module flg_load_pipe
     ag_info.alias_flip  = ag_alias_flip;
     ag_info.set         = ag_set;
     ag_info.byte_mask   = ag_byte_mask;
+    ag_info.split       = ag_pair;
+    ag_info.second      = 1'b0;
+    ag_info.clean       = claimed_q && lq.replay_split_clean;
   end
 
   // Record an address fault, a forced replay fault first
   always_comb begin
     if (ag_replay_fault) ag_status = resolve(OUTCOME_FAULT, lq.replay_cause);
     else if (ag_fault) ag_status = resolve(OUTCOME_FAULT, ag_cause);
+    else if (ag_solo) ag_status = resolve(OUTCOME_SPLIT, '0);
     else ag_status = StatusOpen;
   end
 
+  // Enter the second part or the new pass
+  assign pipe_take = ag_take || second_pending_q;
+  assign pipe_info = second_pending_q ? second_info : ag_info;
+  assign pipe_status = second_pending_q ? second_status : ag_status;
+  assign pipe_sq_tail = second_pending_q ? second_sq_tail_q : lq.ag_sq_tail;
+
   always_ff @(posedge clk) begin
     if (rst) tlb_valid_q <= 1'b0;
-    else tlb_valid_q <= ag_take && !flushed(flush_valid, flush_lq_tail, ag_pos);
+    else tlb_valid_q <= pipe_take && !flushed(flush_valid, flush_lq_tail, pipe_info.pos);
   end
 
   always_ff @(posedge clk) begin
-    if (ag_take) begin
-      tlb_info_q    <= ag_info;
-      tlb_sq_tail_q <= lq.ag_sq_tail;
-      tlb_status_q  <= ag_status;
+    if (pipe_take) begin
+      tlb_info_q    <= pipe_info;
+      tlb_sq_tail_q <= pipe_sq_tail;
+      tlb_status_q  <= pipe_status;
       tlb_granted_q <= dc.ag_grant;
     end
   end
@@ -326,8 +418,10 @@ module flg_load_pipe
 
   assign tlb_translated = tlb_open && !tlb_status_next.resolved;
 
-  // Wake only a load that can still write back in t+4
-  assign tlb_wake = tlb_translated && !stlf.tlb_no_read && !tlb_kill;
+  // Wake only a load that can still write back in t+4, or a split load's
+  // second part for t+5. The first part never wakes.
+  assign tlb_wake = tlb_translated && !stlf.tlb_no_read && !tlb_kill &&
+      !(tlb_info_q.split && !tlb_info_q.second);
 
   always_ff @(posedge clk) begin
     if (rst) data_valid_q <= 1'b0;
@@ -340,6 +434,7 @@ module flg_load_pipe
       data_status_q <= tlb_status_next;
       data_ppn_q    <= tlb.ppn;
       data_woken_q  <= tlb_wake;
+      data_translated_q <= tlb_open && tlb.hit && !tlb.page_fault && !tlb.access_fault;
     end
   end
 
@@ -354,9 +449,11 @@ module flg_load_pipe
   assign data_kill = flushed(flush_valid, flush_lq_tail, data_info_q.pos);
   assign data_pa   = {data_ppn_q, data_info_q.va[PAGE_OFFSET_WIDTH-1:0]};
 
-  // Check the PMP rules
+  // Check the PMP rules, and keep both parts of a split load in cacheable memory
   logic data_pmp_allowed;
-  logic data_pmp_fault;
+  logic data_memory;
+  logic data_check_fault;
+  logic data_rewake;
 
   flg_pmp u_pmp (
       .rules      (pmp),
@@ -367,15 +464,30 @@ module flg_load_pipe
       .allowed    (data_pmp_allowed)
   );
 
-  assign data_pmp_fault = data_open && !data_pmp_allowed;
+  flg_split_pma #(
+      .PMA_BASE (PMA_BASE),
+      .PMA_LIMIT(PMA_LIMIT),
+      .PMA_CLASS(PMA_CLASS)
+  ) u_split_pma (
+      .word  (data_pa[PA_WIDTH-1:ByteOffsetWidth]),
+      .memory(data_memory)
+  );
+
+  assign data_check_fault = data_open && (!data_pmp_allowed || (data_info_q.split && !data_memory));
+
+  // A split part is not re-read after a mispredict, because its load replays
+  assign data_rewake = data_mispredict && !data_kill && !data_check_fault && !data_info_q.split;
 
   // Compare tags
   assign dc.data_valid = data_open;
   assign dc.data_ptag = data_ppn_q;
 
   // Look up the MSHRs, straight from the tag compare. A PMP fault sends no
-  // request, and its compare runs beside the tag compare.
-  assign miss.lookup_valid = data_open && !data_kill && !data_pmp_fault;
+  // request, and its compare runs beside the tag compare. A split part takes
+  // an MSHR only on a pass after both parts have passed their checks, so that
+  // a fault of either part sends nothing.
+  assign miss.lookup_valid = data_open && !data_kill && !data_check_fault &&
+      (!data_info_q.split || data_info_q.clean);
   assign miss.lookup_miss = !dc.data_hit;
   assign miss.lookup_line = data_pa[PA_WIDTH-1:LINE_OFFSET_WIDTH];
   assign miss.lookup_set = data_info_q.set;
@@ -400,6 +512,8 @@ module flg_load_pipe
           is_unsigned: data_info_q.is_unsigned,
           va: data_info_q.va
       };
+      wb_split_q <= data_info_q.split;
+      wb_second_q <= data_info_q.second;
       wb_alias_flip_q <= data_info_q.alias_flip;
       wb_byte_mask_q <= data_info_q.byte_mask;
       wb_status_q <= data_status_q;
@@ -407,7 +521,8 @@ module flg_load_pipe
       wb_woken_q <= data_woken_q;
       wb_hit_q <= dc.data_hit;
       wb_mispredict_q <= data_mispredict;
-      wb_pmp_fault_q <= data_pmp_fault;
+      wb_check_fault_q <= data_check_fault;
+      wb_checked_q <= data_translated_q && !data_check_fault;
     end
   end
 
@@ -440,7 +555,7 @@ module flg_load_pipe
     wb_wait_id = wb_status_q.wait_id;
     if (!wb_open) begin
       wb_outcome = wb_status_q.outcome;
-    end else if (wb_pmp_fault_q) begin
+    end else if (wb_check_fault_q) begin
       wb_outcome = OUTCOME_FAULT;
     end else if (stlf.wb_wait) begin
       wb_outcome = OUTCOME_FWD_WAIT;
@@ -457,30 +572,106 @@ module flg_load_pipe
     end
   end
 
+  // Combine the parts of a split load in the second part's WB stage
+  logic wb_first;
+  logic wb_second;
+  load_outcome_e wb_part_outcome;
+  load_outcome_e split_outcome;
+  logic [CAUSE_WIDTH-1:0] split_cause;
+  logic [VA_WIDTH-1:0] split_tval;
+  logic [MSHR_ID_WIDTH-1:0] split_wait_id;
+  logic split_wait_any;
+  logic [SqPosWidth-1:0] split_wait_sq_pos;
+  logic split_wait_second;
+  logic split_checked;
+  logic [XLEN-1:0] split_value;
+  logic [VA_WIDTH-1:0] split_first_va;
+  logic [PA_WIDTH-1:0] split_first_pa;
+  logic [BYTES_PER_WORD-1:0] split_first_byte_mask;
+  logic split_first_alias_flip;
+  logic split_held_done;
+  logic [CAUSE_WIDTH-1:0] wb_part_cause;
+
+  assign wb_first = wb_split_q && !wb_second_q;
+  assign wb_second = wb_second_q;
+
+  // A part whose word comes back a cycle late is not used
+  assign wb_part_outcome = (wb_mispredict_q && wb_outcome == OUTCOME_DONE) ?
+      OUTCOME_CANCELLED : wb_outcome;
+  assign wb_part_cause = wb_open ? CAUSE_LOAD_ACCESS : wb_status_q.cause;
+
+  flg_split_load #(
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_split_load (
+      .clk               (clk),
+      .rst               (rst),
+      .first_valid       (wb_report && wb_first),
+      .second_valid      (wb_report && wb_second),
+      .outcome           (wb_part_outcome),
+      .cause             (wb_part_cause),
+      .wait_id           (wb_wait_id),
+      .wait_any          (!wb_open && wb_status_q.wait_any),
+      .wait_sq_pos       (stlf.wb_wait_sq_pos),
+      .checked           (wb_checked_q),
+      .fwd_mask          (stlf.wb_fwd_mask),
+      .fwd_data          (stlf.wb_fwd_data),
+      .l1_word           (dc.wb_data),
+      .pa                ({wb_ppn_q, wb_info_q.va[PAGE_OFFSET_WIDTH-1:0]}),
+      .byte_mask         (wb_byte_mask_q),
+      .va                (wb_info_q.va),
+      .alias_flip        (wb_alias_flip_q),
+      .size              (wb_info_q.size),
+      .is_unsigned       (wb_info_q.is_unsigned),
+      .result_outcome    (split_outcome),
+      .result_cause      (split_cause),
+      .result_tval       (split_tval),
+      .result_wait_id    (split_wait_id),
+      .result_wait_any   (split_wait_any),
+      .result_wait_sq_pos(split_wait_sq_pos),
+      .result_wait_second(split_wait_second),
+      .result_checked    (split_checked),
+      .result_value      (split_value),
+      .first_va          (split_first_va),
+      .first_pa          (split_first_pa),
+      .first_byte_mask   (split_first_byte_mask),
+      .first_alias_flip  (split_first_alias_flip),
+      .first_held_done   (split_held_done)
+  );
+
   // A PMP fault found beside a mispredict writes back at once, and the
   // re-read of the next cycle is left unused.
+  load_outcome_e report_outcome;
+  logic report_done;
+
+  assign report_outcome = wb_second ? split_outcome : wb_outcome;
+  assign report_done = report_outcome == OUTCOME_DONE && (wb_second || !wb_mispredict_q);
   assign wb_done = wb_outcome == OUTCOME_DONE;
-  assign wb_writes_now = wb_report &&
-      ((!wb_mispredict_q && wb_done) || wb_outcome == OUTCOME_FAULT);
-  assign wb_to_reread = wb_report && wb_mispredict_q && !wb_pmp_fault_q;
+  assign wb_writes_now = wb_report && !wb_first && (report_done || report_outcome == OUTCOME_FAULT);
+  assign wb_to_reread = wb_report && wb_mispredict_q && !wb_check_fault_q && !wb_split_q;
 
-  // Revoke the wakeup of t+2 unless the load writes back in t+4
-  assign wb_cancel = wb_live && wb_woken_q && !(wb_done && !wb_mispredict_q);
+  // Revoke the wakeup unless the load writes back two cycles later
+  assign wb_cancel = wb_live && wb_woken_q && !report_done;
 
-  // Report the pass to the LQ
-  assign lq.wb_valid = wb_report;
+  // Report the pass to the LQ, once for both parts of a split load
+  assign lq.wb_valid = wb_report && !wb_first;
   assign lq.wb_lq_index = wb_info_q.pos[LqIndexWidth-1:0];
-  assign lq.wb_outcome = wb_outcome;
-  assign lq.wb_wait_id = wb_wait_id;
-  assign lq.wb_wait_any = !wb_open && wb_status_q.wait_any;
-  assign lq.wb_wait_sq_pos = stlf.wb_wait_sq_pos;
-  assign lq.wb_va = wb_info_q.va;
-  assign lq.wb_pa = {wb_ppn_q, wb_info_q.va[PAGE_OFFSET_WIDTH-1:0]};
-  assign lq.wb_alias_flip = wb_alias_flip_q;
-  assign lq.wb_fwd_any = wb_open && stlf.wb_fwd_any;
+  assign lq.wb_outcome = report_outcome;
+  assign lq.wb_wait_id = wb_second ? split_wait_id : wb_wait_id;
+  assign lq.wb_wait_any = wb_second ? split_wait_any : !wb_open && wb_status_q.wait_any;
+  assign lq.wb_wait_sq_pos = wb_second ? split_wait_sq_pos : stlf.wb_wait_sq_pos;
+  assign lq.wb_va = wb_second ? split_first_va : wb_info_q.va;
+  assign lq.wb_pa = wb_second ? split_first_pa : {wb_ppn_q, wb_info_q.va[PAGE_OFFSET_WIDTH-1:0]};
+  assign lq.wb_alias_flip = wb_second ? split_first_alias_flip : wb_alias_flip_q;
+  assign lq.wb_fwd_any = wb_open && !wb_second && stlf.wb_fwd_any;
   assign lq.wb_fwd_oldest = stlf.wb_fwd_oldest;
-  assign lq.wb_fwd_mask = wb_open ? stlf.wb_fwd_mask : '0;
-  assign lq.wb_byte_mask = wb_byte_mask_q;
+  assign lq.wb_fwd_mask = (wb_open && !wb_second) ? stlf.wb_fwd_mask : '0;
+  assign lq.wb_byte_mask = wb_second ? split_first_byte_mask : wb_byte_mask_q;
+  assign lq.wb_split = wb_second;
+  assign lq.wb_split_checked = wb_second && split_checked;
+  assign lq.wb_wait_second = wb_second && split_wait_second;
+  assign lq.wb_word2 = {wb_ppn_q, wb_info_q.va[PAGE_OFFSET_WIDTH-1:ByteOffsetWidth]};
+  assign lq.wb_byte_mask2 = wb_byte_mask_q;
+  assign lq.wb_alias_flip2 = wb_alias_flip_q;
 
   // Hold a mispredicted load for the re-read
   always_ff @(posedge clk) begin
@@ -526,8 +717,8 @@ module flg_load_pipe
   logic wb_fault;
   logic [CAUSE_WIDTH-1:0] wb_fault_cause;
 
-  assign wb_fault = wb_outcome == OUTCOME_FAULT;
-  assign wb_fault_cause = wb_open ? CAUSE_LOAD_ACCESS : wb_status_q.cause;
+  assign wb_fault = report_outcome == OUTCOME_FAULT;
+  assign wb_fault_cause = wb_second ? split_cause : wb_part_cause;
 
   always_ff @(posedge clk) begin
     if (rst) out_valid_q <= 1'b0;
@@ -547,10 +738,10 @@ module flg_load_pipe
       out_pos_q       <= wb_info_q.pos;
       out_rob_id_q    <= wb_info_q.rob_id;
       out_dest_q      <= wb_info_q.dest;
-      out_data_q      <= wb_fault ? '0 : load_value;
+      out_data_q      <= wb_fault ? '0 : (wb_second ? split_value : load_value);
       out_exception_q <= wb_fault;
       out_cause_q     <= wb_fault ? wb_fault_cause : '0;
-      out_tval_q      <= wb_info_q.va;
+      out_tval_q      <= wb_second ? split_tval : wb_info_q.va;
     end
   end
 
@@ -566,11 +757,11 @@ module flg_load_pipe
   // Wake for t+4, or again for t+5 after a mispredict
   always_ff @(posedge clk) begin
     if (rst) wake_valid_q <= 1'b0;
-    else wake_valid_q <= (data_mispredict && !data_kill && !data_pmp_fault) || tlb_wake;
+    else wake_valid_q <= data_rewake || tlb_wake;
   end
 
   always_ff @(posedge clk) begin
-    if (data_mispredict) begin
+    if (data_rewake) begin
       wake_dest_q <= data_info_q.dest;
       wake_pos_q  <= data_info_q.pos;
     end else if (tlb_wake) begin
@@ -604,9 +795,16 @@ module flg_load_pipe
   assign lq.stage_word[StageWb] = {wb_ppn_q, wb_info_q.va[PAGE_OFFSET_WIDTH-1:ByteOffsetWidth]};
   assign lq.stage_byte_mask[StageWb] = wb_byte_mask_q;
 
+  // Show a split load's first part while its second part is in WB
+  assign lq.stage_valid[StageHeld] = wb_live && wb_second && split_held_done;
+  assign lq.stage_lq_index[StageHeld] = wb_info_q.pos[LqIndexWidth-1:0];
+  assign lq.stage_word[StageHeld] = split_first_pa[PA_WIDTH-1:ByteOffsetWidth];
+  assign lq.stage_byte_mask[StageHeld] = split_first_byte_mask;
+
   // Events
 
   assign evt_issue = ag_take;
+  assign evt_split = ag_pair;
   assign evt_complete = wb_valid && !wb_exception;
   assign evt_replay = wb_report && !wb_done && !wb_fault;
   assign evt_bank_conflict = wb_report && wb_outcome == OUTCOME_BANK_CONFLICT;

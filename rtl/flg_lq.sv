@@ -87,6 +87,9 @@ module flg_lq
     logic                       fwd_any;
     logic [SqPosWidth-1:0]      fwd_oldest;
     logic [BYTES_PER_WORD-1:0]  fwd_mask;
+    logic                       split;
+    logic [WORD_ADDR_WIDTH-1:0] word2;
+    logic [BYTES_PER_WORD-1:0]  byte_mask2;
   } entry_result_t;
 
   typedef struct packed {
@@ -102,6 +105,9 @@ module flg_lq
     logic                        wrap;
     entry_wait_t                 wait_for;
     logic                        alias_flip;
+    logic                        alias_flip2;
+    logic                        split_clean;
+    logic                        wait_second;
     logic                        fault;
     logic                        checked;
     logic [ReplayCountWidth-1:0] replay_count;
@@ -147,6 +153,9 @@ module flg_lq
   logic [LOAD_PIPES-1:0][SqPosWidth-1:0] wb_fwd_oldest;
   logic [LOAD_PIPES-1:0][BYTES_PER_WORD-1:0] wb_fwd_mask;
   logic [LOAD_PIPES-1:0][BYTES_PER_WORD-1:0] wb_byte_mask;
+  logic [LOAD_PIPES-1:0] wb_split_checked;
+  logic [LOAD_PIPES-1:0] wb_wait_second;
+  logic [LOAD_PIPES-1:0] wb_alias_flip2;
   logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0] stage_valid;
   logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0][LqIndexWidth-1:0] stage_lq_index;
   logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0][WORD_ADDR_WIDTH-1:0] stage_word;
@@ -191,6 +200,7 @@ module flg_lq
   logic [LOAD_PIPES-1:0][LQ_ENTRIES-1:0] pick_onehot;
   logic [LOAD_PIPES-1:0] claim_valid;
   logic [LQ_ENTRIES-1:0] entry_in_pipe;
+  logic [LQ_ENTRIES-1:0] entry_split;
   logic [LOAD_PIPES-1:0] replay_valid;
   logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] replay_index;
   logic head_rob_oldest;
@@ -200,12 +210,16 @@ module flg_lq
   logic [LQ_ENTRIES-1:0][VA_WIDTH-1:0] entry_va;
   logic [LQ_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] entry_line;
   logic [LQ_ENTRIES-1:0] entry_alias_flip;
+  logic [LQ_ENTRIES-1:0] entry_second;
 
   // Ordering search
   logic [LQ_ENTRIES-1:0] search_completed;
   logic [LQ_ENTRIES-1:0] search_in_flight;
   logic [LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word;
   logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] entry_byte_mask;
+  logic [LQ_ENTRIES-1:0] entry_split2;
+  logic [LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word2;
+  logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] entry_byte_mask2;
   logic [LQ_ENTRIES-1:0][SqPosWidth-1:0] entry_sq_tail;
   logic [LQ_ENTRIES-1:0] entry_fwd_any;
   logic [LQ_ENTRIES-1:0][SqPosWidth-1:0] entry_fwd_oldest;
@@ -297,6 +311,12 @@ module flg_lq
   assign wb_fwd_mask[1] = pipe1.wb_fwd_mask;
   assign wb_byte_mask[0] = pipe0.wb_byte_mask;
   assign wb_byte_mask[1] = pipe1.wb_byte_mask;
+  assign wb_split_checked[0] = pipe0.wb_split_checked;
+  assign wb_split_checked[1] = pipe1.wb_split_checked;
+  assign wb_wait_second[0] = pipe0.wb_wait_second;
+  assign wb_wait_second[1] = pipe1.wb_wait_second;
+  assign wb_alias_flip2[0] = pipe0.wb_alias_flip2;
+  assign wb_alias_flip2[1] = pipe1.wb_alias_flip2;
   assign stage_valid[0] = pipe0.stage_valid;
   assign stage_valid[1] = pipe1.stage_valid;
   assign stage_lq_index[0] = pipe0.stage_lq_index;
@@ -313,12 +333,14 @@ module flg_lq
   assign pipe0.ag_dest = static_q[ag_lq_index[0]].dest;
   assign pipe0.ag_rob_id = static_q[ag_lq_index[0]].rob_id;
   assign pipe0.ag_sq_tail = static_q[ag_lq_index[0]].sq_tail;
+  assign pipe0.ag_atomic = mem_kind_e'(static_q[ag_lq_index[0]].kind) == KIND_LR;
   assign pipe1.ag_lq_wrap = control_q[ag_lq_index[1]].wrap;
   assign pipe1.ag_size = static_q[ag_lq_index[1]].size;
   assign pipe1.ag_unsigned = static_q[ag_lq_index[1]].is_unsigned;
   assign pipe1.ag_dest = static_q[ag_lq_index[1]].dest;
   assign pipe1.ag_rob_id = static_q[ag_lq_index[1]].rob_id;
   assign pipe1.ag_sq_tail = static_q[ag_lq_index[1]].sq_tail;
+  assign pipe1.ag_atomic = mem_kind_e'(static_q[ag_lq_index[1]].kind) == KIND_LR;
 
   // Place the dispatch slots
   always_comb begin
@@ -493,6 +515,9 @@ module flg_lq
       pass_result[p].fwd_any = wb_fwd_any[p];
       pass_result[p].fwd_oldest = wb_fwd_oldest[p];
       pass_result[p].fwd_mask = wb_fwd_mask[p];
+      pass_result[p].split = p == 0 ? pipe0.wb_split : pipe1.wb_split;
+      pass_result[p].word2 = p == 0 ? pipe0.wb_word2 : pipe1.wb_word2;
+      pass_result[p].byte_mask2 = p == 0 ? pipe0.wb_byte_mask2 : pipe1.wb_byte_mask2;
     end
   end
 
@@ -513,11 +538,15 @@ module flg_lq
       entry_control_t current;
       entry_update_t  pass_update;
       logic           pass_alias;
+      logic           pass_alias2;
+      logic           pass_wait_second;
       logic           store_gone;
       current = control_q[i];
       store_gone = sq_older(current.wait_for.sq_pos, order.sq_head);
       pass_update = wb_hit[1][i] ? update[1] : update[0];
       pass_alias = wb_hit[1][i] ? wb_alias_flip[1] : wb_alias_flip[0];
+      pass_alias2 = wb_hit[1][i] ? wb_alias_flip2[1] : wb_alias_flip2[0];
+      pass_wait_second = wb_hit[1][i] ? wb_wait_second[1] : wb_wait_second[0];
       control_next[i] = current;
       control_enable[i] = 1'b0;
       result_enable[i] = 1'b0;
@@ -536,7 +565,12 @@ module flg_lq
         control_next[i].wait_for = pass_update.wait_for;
         control_next[i].fault = pass_update.fault;
         control_next[i].checked = pass_update.checked;
-        control_next[i].alias_flip = pass_alias ^ pass_update.alias_toggle;
+        // An alias found for a split load's second part turns that part's set
+        control_next[i].wait_second = pass_wait_second;
+        control_next[i].alias_flip = pass_alias ^ (pass_update.alias_toggle && !pass_wait_second);
+        control_next[i].alias_flip2 = pass_alias2 ^ (pass_update.alias_toggle && pass_wait_second);
+        control_next[i].split_clean = current.split_clean ||
+            (wb_hit[1][i] ? wb_split_checked[1] : wb_split_checked[0]);
         control_enable[i] = 1'b1;
         result_enable[i] = 1'b1;
       end else if (picked[i]) begin
@@ -558,7 +592,10 @@ module flg_lq
             if (wake.fill_valid && wake.fill_mshr_id == current.wait_for.id) begin
               control_next[i].state = ENTRY_READY;
               control_next[i].fault = wake.fill_error;
-              control_next[i].alias_flip = current.alias_flip ^ wake.fill_alias;
+              control_next[i].alias_flip = current.alias_flip ^
+                  (wake.fill_alias && !current.wait_second);
+              control_next[i].alias_flip2 = current.alias_flip2 ^
+                  (wake.fill_alias && current.wait_second);
               control_enable[i] = 1'b1;
             end
           end
@@ -577,7 +614,10 @@ module flg_lq
               control_next[i].state = update[HandoverSource].state;
               control_next[i].wait_for = update[HandoverSource].wait_for;
               control_next[i].fault = update[HandoverSource].fault;
-              control_next[i].alias_flip = current.alias_flip ^ update[HandoverSource].alias_toggle;
+              control_next[i].alias_flip = current.alias_flip ^
+                  (update[HandoverSource].alias_toggle && !current.wait_second);
+              control_next[i].alias_flip2 = current.alias_flip2 ^
+                  (update[HandoverSource].alias_toggle && current.wait_second);
               control_enable[i] = 1'b1;
             end
           end
@@ -619,6 +659,7 @@ module flg_lq
   // Select replays
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
+      entry_split[i]   = result_q[i].split;
       entry_ready[i]   = control_q[i].state == ENTRY_READY;
       entry_in_pipe[i] = control_q[i].state == ENTRY_PIPE;
       entry_starved[i] = control_q[i].replay_count > ReplayCountWidth'(REPLAY_STARVE_LIMIT);
@@ -638,6 +679,7 @@ module flg_lq
       .head_rob_oldest(head_rob_oldest),
       .in_pipe        (entry_in_pipe),
       .kill           (kill),
+      .split          (entry_split),
       .pick_onehot    (pick_onehot),
       .claim_valid    (claim_valid),
       .replay_valid   (replay_valid),
@@ -651,6 +693,8 @@ module flg_lq
   assign pipe0.replay_alias_flip = control_q[replay_index[0]].alias_flip;
   assign pipe0.replay_fault = control_q[replay_index[0]].fault;
   assign pipe0.replay_cause = CAUSE_LOAD_ACCESS;
+  assign pipe0.replay_alias_flip2 = control_q[replay_index[0]].alias_flip2;
+  assign pipe0.replay_split_clean = control_q[replay_index[0]].split_clean;
   assign pipe1.replay_claim = claim_valid[1];
   assign pipe1.replay_valid = replay_valid[1];
   assign pipe1.replay_lq_index = replay_index[1];
@@ -658,6 +702,8 @@ module flg_lq
   assign pipe1.replay_alias_flip = control_q[replay_index[1]].alias_flip;
   assign pipe1.replay_fault = control_q[replay_index[1]].fault;
   assign pipe1.replay_cause = CAUSE_LOAD_ACCESS;
+  assign pipe1.replay_alias_flip2 = control_q[replay_index[1]].alias_flip2;
+  assign pipe1.replay_split_clean = control_q[replay_index[1]].split_clean;
 
   // Offer the oldest load without an MSHR
   always_comb begin
@@ -665,8 +711,12 @@ module flg_lq
       waiting_mshr[i] = control_q[i].state == ENTRY_WAIT
           && control_q[i].wait_for.cause == WAIT_MSHR;
       entry_va[i] = result_q[i].va;
-      entry_line[i] = result_q[i].word[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
-      entry_alias_flip[i] = control_q[i].alias_flip;
+      entry_second[i] = control_q[i].wait_second;
+      entry_line[i] = control_q[i].wait_second ?
+          result_q[i].word2[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH] :
+          result_q[i].word[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
+      entry_alias_flip[i] = control_q[i].wait_second ? control_q[i].alias_flip2 :
+          control_q[i].alias_flip;
     end
   end
 
@@ -681,6 +731,7 @@ module flg_lq
       .entry_va        (entry_va),
       .entry_line      (entry_line),
       .entry_alias_flip(entry_alias_flip),
+      .entry_second    (entry_second),
       .accept          (handover.accept),
       .accept_hit      (accept_hit),
       .offer_valid     (handover.valid),
@@ -706,6 +757,9 @@ module flg_lq
           && (control_q[i].state == ENTRY_ISSUE || control_q[i].state == ENTRY_PIPE);
       entry_word[i] = result_q[i].word;
       entry_byte_mask[i] = result_q[i].byte_mask;
+      entry_split2[i] = result_q[i].split;
+      entry_word2[i] = result_q[i].word2;
+      entry_byte_mask2[i] = result_q[i].byte_mask2;
       entry_sq_tail[i] = static_q[i].sq_tail;
       entry_fwd_any[i] = result_q[i].fwd_any;
       entry_fwd_oldest[i] = result_q[i].fwd_oldest;
@@ -728,6 +782,9 @@ module flg_lq
       .in_flight         (search_in_flight),
       .entry_word        (entry_word),
       .entry_byte_mask   (entry_byte_mask),
+      .entry_split       (entry_split2),
+      .entry_word2       (entry_word2),
+      .entry_byte_mask2  (entry_byte_mask2),
       .entry_sq_tail     (entry_sq_tail),
       .entry_fwd_any     (entry_fwd_any),
       .entry_fwd_oldest  (entry_fwd_oldest),

@@ -15,6 +15,7 @@ module flg_lq_handover
     input logic [  LQ_ENTRIES-1:0][       VA_WIDTH-1:0] entry_va,
     input logic [  LQ_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] entry_line,
     input logic [  LQ_ENTRIES-1:0]                      entry_alias_flip,
+    input logic [  LQ_ENTRIES-1:0]                      entry_second,
 
     input  logic                  accept,
     output logic [LQ_ENTRIES-1:0] accept_hit,
@@ -72,7 +73,9 @@ module flg_lq_handover
   end
 
   // Read the offered load
-  assign offer_va = entry_va[offer_index];
+  // A split load that waits for its second part offers the next word
+  assign offer_va = entry_second[offer_index] ?
+      {entry_va[offer_index][VA_WIDTH-1:3] + 1'b1, 3'b000} : entry_va[offer_index];
   assign offer_line = entry_line[offer_index];
   assign offer_set = offer_va[LINE_OFFSET_WIDTH+:SET_WIDTH]
       ^ {entry_alias_flip[offer_index], {(SET_WIDTH - 1) {1'b0}}};

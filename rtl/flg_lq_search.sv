@@ -20,6 +20,9 @@ module flg_lq_search
     input logic [LQ_ENTRIES-1:0]                      in_flight,
     input logic [LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word,
     input logic [LQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_byte_mask,
+    input logic [LQ_ENTRIES-1:0]                      entry_split,
+    input logic [LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word2,
+    input logic [LQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_byte_mask2,
     input logic [LQ_ENTRIES-1:0][     SqPosWidth-1:0] entry_sq_tail,
     input logic [LQ_ENTRIES-1:0]                      entry_fwd_any,
     input logic [LQ_ENTRIES-1:0][     SqPosWidth-1:0] entry_fwd_oldest,
@@ -78,6 +81,9 @@ module flg_lq_search
           !sq_older(entry_fwd_oldest[e], search_sq_pos);
       younger[e] = store_before_tail(search_sq_pos, entry_sq_tail[e]);
       completed_match[e] = completed[e] && (entry_word[e] == search_word) && (|overlap) && !covered;
+      // A split load records no forwarding, so its second word is never covered
+      completed_match[e] = completed_match[e] || (completed[e] && entry_split[e] &&
+          (entry_word2[e] == search_word) && (|(entry_byte_mask2[e] & search_byte_mask)));
     end
   end
 

@@ -32,6 +32,7 @@ rtl/flg_replay.sv
 rtl/flg_sb.sv
 rtl/flg_snoop.sv
 rtl/flg_split.sv
+rtl/flg_split_load.sv
 rtl/flg_split_pma.sv
 rtl/flg_sq.sv
 rtl/flg_sta_pipe.sv

@@ -239,6 +239,11 @@ module flg_lsu
   assign nonspec_busy   = lq_nonspec_busy | sq_nonspec_busy;
   assign ld_issue_ready = pipe_issue_ready;
 
+  // Count the accesses split this cycle
+  logic [LOAD_PIPES:0] split_started;
+
+  assign evt_split = 2'(split_started[0]) + 2'(split_started[1]) + 2'(split_started[2]);
+
   // Ports of units not built yet
   // verilator lint_off UNUSEDSIGNAL
   // verilator lint_off UNUSEDPARAM
@@ -258,14 +263,16 @@ module flg_lsu
   assign evt_sc_fail = 1'b0;
   assign evt_snoop_wait = 1'b0;
   assign evt_uncached = 1'b0;
-  assign evt_split = '0;
   assign evt_mdp_wait = '0;
 
   // Load pipes
   flg_load_pipe #(
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES),
-      .PIPE_INDEX(0)
+      .PIPE_INDEX(0),
+      .PMA_BASE  (PMA_BASE),
+      .PMA_LIMIT (PMA_LIMIT),
+      .PMA_CLASS (PMA_CLASS)
   ) u_load_pipe0 (
       .clk               (clk),
       .rst               (rst),
@@ -301,13 +308,17 @@ module flg_lsu
       .evt_bank_conflict (evt_bank_conflict[0]),
       .evt_way_mispredict(evt_way_mispredict[0]),
       .evt_dtlb_miss     (evt_dtlb_miss[0]),
-      .evt_l1_miss       (evt_l1_miss[0])
+      .evt_l1_miss       (evt_l1_miss[0]),
+      .evt_split         (split_started[0])
   );
 
   flg_load_pipe #(
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES),
-      .PIPE_INDEX(1)
+      .PIPE_INDEX(1),
+      .PMA_BASE  (PMA_BASE),
+      .PMA_LIMIT (PMA_LIMIT),
+      .PMA_CLASS (PMA_CLASS)
   ) u_load_pipe1 (
       .clk               (clk),
       .rst               (rst),
@@ -343,7 +354,8 @@ module flg_lsu
       .evt_bank_conflict (evt_bank_conflict[1]),
       .evt_way_mispredict(evt_way_mispredict[1]),
       .evt_dtlb_miss     (evt_dtlb_miss[1]),
-      .evt_l1_miss       (evt_l1_miss[1])
+      .evt_l1_miss       (evt_l1_miss[1]),
+      .evt_split         (split_started[1])
   );
 
   // Load queue and replay
@@ -432,7 +444,8 @@ module flg_lsu
       .dc                    (dc_store),
       .coh                   (sb_coh),
       .sfence                (sfence),
-      .evt_store_error       (evt_store_error)
+      .evt_store_error       (evt_store_error),
+      .evt_split             (split_started[2])
   );
 
   // DTLB

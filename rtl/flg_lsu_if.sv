@@ -177,6 +177,7 @@ interface flg_lq_pipe_if #(
   logic [        DEST_WIDTH-1:0]                      ag_dest;
   logic [      ROB_ID_WIDTH-1:0]                      ag_rob_id;
   logic [        SqPosWidth-1:0]                      ag_sq_tail;
+  logic                                               ag_atomic;
 
   // Replay: claim the pipe for the next cycle, then present the load
   logic                                               replay_claim;
@@ -186,6 +187,8 @@ interface flg_lq_pipe_if #(
   logic                                               replay_alias_flip;
   logic                                               replay_fault;
   logic [       CAUSE_WIDTH-1:0]                      replay_cause;
+  logic                                               replay_alias_flip2;
+  logic                                               replay_split_clean;
 
   // WB stage: outcome of one pass
   logic                                               wb_valid;
@@ -202,7 +205,15 @@ interface flg_lq_pipe_if #(
   logic [    BYTES_PER_WORD-1:0]                      wb_fwd_mask;
   logic [    BYTES_PER_WORD-1:0]                      wb_byte_mask;
 
-  // Loads in the TLB, DATA and WB stages, for the store-address search
+  // WB stage: second part of a split load
+  logic                                               wb_split;
+  logic                                               wb_split_checked;
+  logic                                               wb_wait_second;
+  logic [   WORD_ADDR_WIDTH-1:0]                      wb_word2;
+  logic [    BYTES_PER_WORD-1:0]                      wb_byte_mask2;
+  logic                                               wb_alias_flip2;
+
+  // Loads in the TLB, DATA and WB stages and a held split part, for the store-address search
   logic [PIPE_SEARCH_STAGES-1:0]                      stage_valid;
   logic [PIPE_SEARCH_STAGES-1:0][   LqIndexWidth-1:0] stage_lq_index;
   logic [PIPE_SEARCH_STAGES-1:0][WORD_ADDR_WIDTH-1:0] stage_word;
@@ -216,6 +227,7 @@ interface flg_lq_pipe_if #(
       input ag_dest,
       input ag_rob_id,
       input ag_sq_tail,
+      input ag_atomic,
       input replay_claim,
       input replay_valid,
       input replay_lq_index,
@@ -223,6 +235,8 @@ interface flg_lq_pipe_if #(
       input replay_alias_flip,
       input replay_fault,
       input replay_cause,
+      input replay_alias_flip2,
+      input replay_split_clean,
       output wb_valid,
       output wb_lq_index,
       output wb_outcome,
@@ -236,6 +250,12 @@ interface flg_lq_pipe_if #(
       output wb_fwd_oldest,
       output wb_fwd_mask,
       output wb_byte_mask,
+      output wb_split,
+      output wb_split_checked,
+      output wb_wait_second,
+      output wb_word2,
+      output wb_byte_mask2,
+      output wb_alias_flip2,
       output stage_valid,
       output stage_lq_index,
       output stage_word,
@@ -250,6 +270,7 @@ interface flg_lq_pipe_if #(
       output ag_dest,
       output ag_rob_id,
       output ag_sq_tail,
+      output ag_atomic,
       output replay_claim,
       output replay_valid,
       output replay_lq_index,
@@ -257,6 +278,8 @@ interface flg_lq_pipe_if #(
       output replay_alias_flip,
       output replay_fault,
       output replay_cause,
+      output replay_alias_flip2,
+      output replay_split_clean,
       input wb_valid,
       input wb_lq_index,
       input wb_outcome,
@@ -270,6 +293,12 @@ interface flg_lq_pipe_if #(
       input wb_fwd_oldest,
       input wb_fwd_mask,
       input wb_byte_mask,
+      input wb_split,
+      input wb_split_checked,
+      input wb_wait_second,
+      input wb_word2,
+      input wb_byte_mask2,
+      input wb_alias_flip2,
       input stage_valid,
       input stage_lq_index,
       input stage_word,

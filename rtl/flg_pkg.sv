@@ -122,7 +122,7 @@ package flg_pkg;
   localparam int WORD_WIDTH = 64;
   localparam int BYTES_PER_WORD = 8;
   localparam int WORD_ADDR_WIDTH = PA_WIDTH - 3;
-  localparam int PIPE_SEARCH_STAGES = 3;
+  localparam int PIPE_SEARCH_STAGES = 4;
   localparam int TAG_WIDTH = PA_WIDTH - PAGE_OFFSET_WIDTH;
   localparam int LINE_ADDR_WIDTH = PA_WIDTH - LINE_OFFSET_WIDTH;
   localparam int TAG_SET_BANKS = 4;

@@ -13,6 +13,7 @@ module flg_replay
     input logic [  LQ_ENTRIES-1:0] starved,
     input logic [  LQ_ENTRIES-1:0] in_pipe,
     input logic [  LQ_ENTRIES-1:0] kill,
+    input logic [  LQ_ENTRIES-1:0] split,
     input logic [LqIndexWidth-1:0] head,
     input logic                    head_rob_oldest,
 
@@ -36,6 +37,7 @@ module flg_replay
   logic [  LOAD_PIPES-1:0][LqIndexWidth-1:0] pick_index;
   logic [  LOAD_PIPES-1:0]                   present_q;
   logic [  LOAD_PIPES-1:0][LqIndexWidth-1:0] claim_index;
+  logic [  LOAD_PIPES-1:0]                   hold_q;
 
   // Pick the oldest ready load
   flg_lq_pick #(
@@ -71,7 +73,9 @@ module flg_replay
 
   // Route the picks to the pipes
   // An urgent load goes to pipe 0, which wins data banks over pipe 1 and takes
-  // the slot from new issue there. Pipe 1 then takes the next oldest.
+  // the slot from new issue there. Pipe 1 then takes the next oldest. A pipe
+  // that replays a split load next is held for one pick, so that its second
+  // part has the cycle after.
   always_comb begin
     if (urgent) begin
       pick_valid[0]  = first_valid;
@@ -88,14 +92,22 @@ module flg_replay
       pick_onehot[1] = first_onehot;
       pick_index[1]  = first_index;
     end
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      if (hold_q[p]) begin
+        pick_valid[p]  = 1'b0;
+        pick_onehot[p] = '0;
+      end
+    end
   end
 
   // Register the claims
   always_ff @(posedge clk) begin
     if (rst) begin
       claim_valid <= '0;
+      hold_q <= '0;
     end else begin
       claim_valid <= pick_valid;
+      for (int p = 0; p < LOAD_PIPES; p++) hold_q[p] <= pick_valid[p] && |(pick_onehot[p] & split);
     end
   end
 

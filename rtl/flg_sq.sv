@@ -74,7 +74,8 @@ module flg_sq
     flg_sb_coh_if.sb            coh,
     flg_sfence_if.sq            sfence,
 
-    output logic evt_store_error
+    output logic evt_store_error,
+    output logic evt_split
 );
 
   localparam int LineBits = LINE_BYTES * 8;
@@ -216,48 +217,53 @@ module flg_sq
   logic [       VA_WIDTH-1:0] sta_done_tval;
   logic                       sta_busy;
 
+  logic                       sta_issue_atomic;
+
+  assign sta_issue_atomic = entry_kind[sta_issue_sq_index] == KIND_SC ||
+      entry_kind[sta_issue_sq_index] == KIND_AMO;
+
   flg_sta_pipe #(
       .SQ_ENTRIES(SQ_ENTRIES),
       .PMA_BASE  (PMA_BASE),
       .PMA_LIMIT (PMA_LIMIT),
       .PMA_CLASS (PMA_CLASS)
   ) u_sta_pipe (
-      .clk(clk),
-      .rst(rst),
-      .issue_valid(sta_issue_valid),
-      .issue_ready(sta_issue_ready),
-      .issue_sq_index(sta_issue_sq_index),
-      .issue_base(sta_issue_base),
-      .issue_offset(sta_issue_offset),
-      .issue_block(sta_block),
-      .issue_entry_wrap(entry_wrap[sta_issue_sq_index]),
-      .issue_entry_size(entry_size[sta_issue_sq_index]),
+      .clk               (clk),
+      .rst               (rst),
+      .issue_valid       (sta_issue_valid),
+      .issue_ready       (sta_issue_ready),
+      .issue_sq_index    (sta_issue_sq_index),
+      .issue_base        (sta_issue_base),
+      .issue_offset      (sta_issue_offset),
+      .issue_block       (sta_block),
+      .issue_entry_wrap  (entry_wrap[sta_issue_sq_index]),
+      .issue_entry_size  (entry_size[sta_issue_sq_index]),
       .issue_entry_sfence(entry_kind[sta_issue_sq_index] == KIND_SFENCE),
-      .issue_entry_reads(entry_kind[sta_issue_sq_index] == KIND_AMO),
-      .issue_entry_atomic(entry_kind[sta_issue_sq_index] == KIND_SC ||
-                          entry_kind[sta_issue_sq_index] == KIND_AMO),
-      .xlate_mode(xlate_mode),
-      .flush_valid(flush_valid),
-      .flush_sq_tail(flush_sq_tail),
-      .tlb(tlb),
-      .pmp(pmp),
-      .resolve_valid(resolve_valid),
-      .resolve_pos(resolve_pos),
-      .resolve_sfence(resolve_sfence),
-      .resolve_fault(resolve_fault),
-      .resolve_word(resolve_word),
-      .resolve_byte_mask(resolve_byte_mask),
-      .resolve_offset(resolve_offset),
-      .resolve_va_bit(resolve_va_bit),
-      .resolve_split(resolve_split),
-      .resolve_second(resolve_second),
-      .first_part_valid(sta_first_part_valid),
-      .done_valid(sta_done_valid),
-      .done_sq_index(sta_done_index),
-      .done_exception(sta_done_exception),
-      .done_cause(sta_done_cause),
-      .done_tval(sta_done_tval),
-      .busy(sta_busy)
+      .issue_entry_reads (entry_kind[sta_issue_sq_index] == KIND_AMO),
+      .issue_entry_atomic(sta_issue_atomic),
+      .xlate_mode        (xlate_mode),
+      .flush_valid       (flush_valid),
+      .flush_sq_tail     (flush_sq_tail),
+      .tlb               (tlb),
+      .pmp               (pmp),
+      .resolve_valid     (resolve_valid),
+      .resolve_pos       (resolve_pos),
+      .resolve_sfence    (resolve_sfence),
+      .resolve_fault     (resolve_fault),
+      .resolve_word      (resolve_word),
+      .resolve_byte_mask (resolve_byte_mask),
+      .resolve_offset    (resolve_offset),
+      .resolve_va_bit    (resolve_va_bit),
+      .resolve_split     (resolve_split),
+      .resolve_second    (resolve_second),
+      .first_part_valid  (sta_first_part_valid),
+      .done_valid        (sta_done_valid),
+      .done_sq_index     (sta_done_index),
+      .done_exception    (sta_done_exception),
+      .done_cause        (sta_done_cause),
+      .done_tval         (sta_done_tval),
+      .busy              (sta_busy),
+      .evt_split         (evt_split)
   );
 
   logic [SqIndexWidth-1:0] resolve_index;

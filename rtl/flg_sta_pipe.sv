@@ -56,7 +56,8 @@ module flg_sta_pipe
     output logic [ CAUSE_WIDTH-1:0] done_cause,
     output logic [    VA_WIDTH-1:0] done_tval,
 
-    output logic busy
+    output logic busy,
+    output logic evt_split
 );
 
   localparam int RetryWidth = $clog2(RETRY_WAIT + 1);
@@ -393,6 +394,8 @@ module flg_sta_pipe
   // The size only builds the second part, from the first part's registered copy
   logic unused_size;
   assign unused_size = ^third_op.size;
+
+  assign evt_split = issue_fire && ag_op.split;
 
   assign busy = tlb_stage_valid || skid_valid || second_pending_q || third_valid || fourth_valid;
 

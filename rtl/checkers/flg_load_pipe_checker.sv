@@ -15,6 +15,8 @@ module flg_load_pipe_checker #(
     input logic                  replay_valid,
 
     input logic                                   ag_take,
+    input logic                                   ag_pair,
+    input logic                                   second_pending,
     input logic [                 LqPosWidth-1:0] ag_pos,
     input logic                                   report_valid,
     input logic [flg_pkg::LOAD_OUTCOME_WIDTH-1:0] report_outcome,
@@ -72,6 +74,20 @@ module flg_load_pipe_checker #(
       ag_pos, 3
   ))
   else $error("load pipe: pass lost before its LQ report");
+
+  // A split load reports once, from its second part, a cycle later
+  assert property (@(posedge clk) disable iff (rst)
+                   ag_pair && !flush_valid ##1 !flush_valid [* 4] |-> report_valid &&
+                   report_pos == $past(
+      ag_pos, 4
+  ))
+  else $error("load pipe: split load lost before its LQ report");
+
+  assert property (@(posedge clk) disable iff (rst) ag_pair |=> second_pending && !issue_ready)
+  else $error("load pipe: split load without its second part in the next cycle");
+
+  assert property (@(posedge clk) disable iff (rst) second_pending |-> !ag_take)
+  else $error("load pipe: second part of a split load met another pass");
 
   // One writeback per completed pass
   assert property (@(posedge clk) disable iff (rst)
@@ -145,12 +161,14 @@ bind flg_load_pipe flg_load_pipe_checker #(
     .flush_lq_tail    (flush_lq_tail),
     .claimed          (claimed_q),
     .replay_valid     (lq.replay_valid),
-    .ag_take          (ag_take),
+    .ag_take          (ag_take && !ag_pair),
+    .ag_pair          (ag_pair),
+    .second_pending   (second_pending_q),
     .ag_pos           (ag_pos),
     .report_valid     (lq.wb_valid),
     .report_outcome   (lq.wb_outcome),
     .report_pos       (wb_info_q.pos),
-    .report_mispredict(wb_mispredict_q && !wb_pmp_fault_q),
+    .report_mispredict(wb_mispredict_q && !wb_check_fault_q && !wb_split_q),
     .wb_valid         (wb_valid),
     .wb_pos           (out_pos_q),
     .wb_dest          (wb_dest),

@@ -63,7 +63,7 @@ bind flg_load_pipe flg_pmp_checker u_pmp_checker (
     .needs_read    (1'b1),
     .needs_write   (1'b0),
     .allowed       (data_pmp_allowed),
-    .fault         (data_pmp_fault),
+    .fault         (data_check_fault),
     .request       (miss.lookup_valid),
     .fault_reported(!wb_stage_valid_q || wb_outcome == flg_pkg::OUTCOME_FAULT)
 );
