@@ -43,8 +43,10 @@ module flg_lq_outcome
     output logic [Sources-1:0] alias_toggle
 );
 
-  localparam int WakeHistory = 2;
-  localparam int FillHistory = 1;
+  // A split load reports its first part's wait a cycle later than a plain
+  // load, so each window reaches one cycle further back.
+  localparam int WakeHistory = 3;
+  localparam int FillHistory = 2;
   localparam int HandoverSource = LOAD_PIPES;
 
   // Event windows, entry 0 is the current cycle
