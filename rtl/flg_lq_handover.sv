@@ -77,8 +77,7 @@ module flg_lq_handover
   assign offer_va = entry_second[offer_index] ?
       {entry_va[offer_index][VA_WIDTH-1:3] + 1'b1, 3'b000} : entry_va[offer_index];
   assign offer_line = entry_line[offer_index];
-  assign offer_set = offer_va[LINE_OFFSET_WIDTH+:SET_WIDTH]
-      ^ {entry_alias_flip[offer_index], {(SET_WIDTH - 1) {1'b0}}};
+  assign offer_set = l1_set(offer_va, entry_alias_flip[offer_index]);
   assign offer_va_hash = waypred_hash(offer_va);
 
 endmodule
