@@ -887,9 +887,13 @@ a replayed load takes the same stages.
      - none
      - t+5
    * - Split load, any other outcome of either part
-     - t+3
-     - t+4
+     - t+3, or none when the second part does not translate in t+2
+     - t+4 after a wakeup
      - after a later pass
+   * - Split load, fault of either part
+     - as above
+     - t+4 after a wakeup
+     - t+5 with the exception, or t+4 when the first part fails the address check
 
 A cancel in cycle c revokes the wakeup of cycle c-1 on the same pipe and nothing
 else. A mispredicted load whose forwarding check ends in a wait (its older store
@@ -1138,9 +1142,26 @@ both parts, so a younger load that overlaps either part is checked.
 
 If the first part faults, the access reports the first part's fault. Otherwise
 a fault of the second part is reported, with the tval given under `Faults`_. A
-faulting split access sends no request outside the block for either part. A
-split access with a part outside cacheable memory raises an access fault.
-LR, SC and AMO are never split. They raise address-misaligned instead.
+faulting split access sends no request on the coherence channels for either
+part. The L2 TLB may still be asked to translate a part, because a fault is
+only known after its translation. A split access with a part outside cacheable
+memory raises an access fault. LR, SC and AMO are never split. They raise
+address-misaligned instead.
+
+A split load takes an MSHR only on a pass after both of its parts have been
+translated and checked. A split load that misses in the L1 on its first pass
+therefore replays once before its miss is sent. If the cycle after a split
+load's issue already belongs to a replay on that pipe (``ld_issue_ready`` is
+low in that cycle in any case), the load replays as a whole, and its replay
+takes two consecutive cycles of the pipe. The wakeup in t+3 is sent only when
+the second part has been translated and can still complete in t+5.
+
+A split store never forwards data. A younger load that needs any of its bytes
+waits until the store has left the SQ and then reads the store buffer. The
+second part is matched on its page offset only, so a load can also wait for a
+split store that it does not overlap. The ordering check of each part can raise
+a flush request, the first part's in t+3 and the second part's with the
+completion in t+4.
 
 Physical memory attributes
 --------------------------
@@ -1218,6 +1239,11 @@ stage and adds no latency.
   ``priv`` is M and ``status_mprv`` is set).
 - A failed check is an access fault (5 for a load or LR, 7 for a store, SC or
   AMO) with the access's tval.
+
+A PMP write changes the check for accesses that reach the DATA stage from the
+second cycle after the write, and a change of the privilege inputs from the
+next cycle. The core flushes younger operations after either, as required
+under `Contract with the core`_, so no access that it keeps sees the old rules.
 
 ``pmpcfg`` bytes are WARL. A write that would give R=0 and W=1 stores W as 0.
 Writes to the configuration byte and the address register of a locked entry

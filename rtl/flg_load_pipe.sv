@@ -313,7 +313,7 @@ module flg_load_pipe
   end
 
   // Request the bank and tag read
-  assign dc.ag_valid = (ag_take && !ag_replay_fault && !ag_solo) || second_pending_q;
+  assign dc.ag_valid = (ag_take && !ag_replay_fault && !ag_solo) || (second_pending_q && !rst);
   assign dc.ag_set = second_pending_q ? second_set : ag_set;
   assign dc.ag_bank = second_pending_q ? second_va[LINE_OFFSET_WIDTH-1:ByteOffsetWidth] : ag_bank;
   assign dc.ag_lane_mask = second_pending_q ?
@@ -345,7 +345,7 @@ module flg_load_pipe
   end
 
   // Enter the second part or the new pass
-  assign pipe_take = ag_take || second_pending_q;
+  assign pipe_take = ag_take || (second_pending_q && !rst);
   assign pipe_info = second_pending_q ? second_info : ag_info;
   assign pipe_status = second_pending_q ? second_status : ag_status;
   assign pipe_sq_tail = second_pending_q ? second_sq_tail_q : lq.ag_sq_tail;
@@ -810,12 +810,12 @@ module flg_load_pipe
   assign evt_issue = ag_take;
   assign evt_split = ag_pair;
   assign evt_complete = wb_valid && !wb_exception;
-  assign evt_replay = wb_report && !wb_done && !wb_fault;
-  assign evt_bank_conflict = wb_report && wb_outcome == OUTCOME_BANK_CONFLICT;
+  assign evt_replay = lq.wb_valid && report_outcome != OUTCOME_DONE && !wb_fault;
+  assign evt_bank_conflict = lq.wb_valid && report_outcome == OUTCOME_BANK_CONFLICT;
   assign evt_way_mispredict = data_mispredict;
   assign evt_dtlb_miss = tlb_open && tlb.miss;
-  assign evt_l1_miss = wb_report &&
-      (wb_outcome == OUTCOME_L1_MISS || wb_outcome == OUTCOME_NO_MSHR);
+  assign evt_l1_miss = lq.wb_valid &&
+      (report_outcome == OUTCOME_L1_MISS || report_outcome == OUTCOME_NO_MSHR);
 
   // The way and state of a hit are for the cache's own use, and both pipes
   // share this module, so they and the pipe number are not read here.

@@ -11,4 +11,6 @@ rtl/checkers/flg_lsu_csr_checker.sv
 rtl/checkers/flg_mshr_checker.sv
 rtl/checkers/flg_pmp_checker.sv
 rtl/checkers/flg_sb_checker.sv
+rtl/checkers/flg_split_load_checker.sv
+rtl/checkers/flg_split_store_checker.sv
 rtl/checkers/flg_sq_checker.sv

@@ -210,11 +210,12 @@ module flg_sta_pipe
   assign arrive = issue_fire || inject;
   assign arrive_op = inject ? second_op : ag_op;
 
-  // A second part whose first part faulted looks nothing up, so that no walk
-  // starts for it. The first part is in the third cycle when the second part
-  // first reaches this stage.
+  // A second part whose first part faulted looks nothing up. The first part is
+  // in the third cycle when the second part first reaches this stage, and only
+  // its registered fault is used there, to keep the PMP compare off the DTLB
+  // lookup path.
   assign third_first = third_valid && third_op.split && !third_op.second;
-  assign first_failed = third_first ? (third_op.fault || third_check_fault) : first_fault_q;
+  assign first_failed = third_first ? third_op.fault : first_fault_q;
   assign skip_second = tlb_stage_valid && tlb_stage_op.second && !tlb_stage_op.fault &&
       first_failed;
 

@@ -119,7 +119,7 @@ module flg_stlf
     tlb_unready_pos = encode_pos(pick_oldest(tlb_unready));
   end
 
-  assign port.tlb_no_read = port.tlb_valid && |tlb_unready;
+  assign port.tlb_no_read = port.tlb_valid && (|tlb_unready || |tlb_split_block);
 
   // The byte mask already holds the offset within the word
   logic unused_offset;
