@@ -1319,6 +1319,10 @@ Where requests meet
      - The load waits until the store buffer holds no older store
    * - Two split-access parts to one bank in one cycle
      - They cannot meet, because the parts of one access take consecutive cycles
+   * - A split load issued by the core in a cycle whose next cycle a replay has already claimed
+     - The load replays as a whole, and its replay takes two consecutive cycles
+   * - A load and an older split store that overlaps it, or shares a page offset with its second part
+     - The load waits until the store leaves the SQ, then replays and reads the store buffer
    * - Reset and any traffic
      - Reset wins. Everything in flight is dropped, and the L2 and L2 TLB drop their side
 
