@@ -329,11 +329,15 @@ module flg_load_pipe
     ag_info.is_unsigned = lq.ag_unsigned;
     ag_info.va          = ag_va;
     ag_info.alias_flip  = ag_alias_flip;
-    ag_info.set         = ag_set;
-    ag_info.byte_mask   = ag_byte_mask;
-    ag_info.split       = ag_pair;
-    ag_info.second      = 1'b0;
-    ag_info.clean       = claimed_q && lq.replay_split_clean;
+    // Name the second part's first byte when its fill answered with an error
+    if (ag_replay_fault && lq.replay_fault_second) begin
+      ag_info.va = {ag_va[VA_WIDTH-1:ByteOffsetWidth] + 1'b1, ByteOffsetWidth'(0)};
+    end
+    ag_info.set       = ag_set;
+    ag_info.byte_mask = ag_byte_mask;
+    ag_info.split     = ag_pair;
+    ag_info.second    = 1'b0;
+    ag_info.clean     = claimed_q && lq.replay_split_clean;
   end
 
   // Record an address fault, a forced replay fault first

@@ -704,6 +704,7 @@ module flg_lq
   assign pipe0.replay_cause = CAUSE_LOAD_ACCESS;
   assign pipe0.replay_alias_flip2 = control_q[replay_index[0]].alias_flip2;
   assign pipe0.replay_split_clean = control_q[replay_index[0]].split_clean;
+  assign pipe0.replay_fault_second = control_q[replay_index[0]].wait_second;
   assign pipe1.replay_claim = claim_valid[1];
   assign pipe1.replay_valid = replay_valid[1];
   assign pipe1.replay_lq_index = replay_index[1];
@@ -713,6 +714,7 @@ module flg_lq
   assign pipe1.replay_cause = CAUSE_LOAD_ACCESS;
   assign pipe1.replay_alias_flip2 = control_q[replay_index[1]].alias_flip2;
   assign pipe1.replay_split_clean = control_q[replay_index[1]].split_clean;
+  assign pipe1.replay_fault_second = control_q[replay_index[1]].wait_second;
 
   // Offer the oldest load without an MSHR
   always_comb begin

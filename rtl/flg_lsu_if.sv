@@ -189,6 +189,7 @@ interface flg_lq_pipe_if #(
   logic [       CAUSE_WIDTH-1:0]                      replay_cause;
   logic                                               replay_alias_flip2;
   logic                                               replay_split_clean;
+  logic                                               replay_fault_second;
 
   // WB stage: outcome of one pass
   logic                                               wb_valid;
@@ -237,6 +238,7 @@ interface flg_lq_pipe_if #(
       input replay_cause,
       input replay_alias_flip2,
       input replay_split_clean,
+      input replay_fault_second,
       output wb_valid,
       output wb_lq_index,
       output wb_outcome,
@@ -280,6 +282,7 @@ interface flg_lq_pipe_if #(
       output replay_cause,
       output replay_alias_flip2,
       output replay_split_clean,
+      output replay_fault_second,
       input wb_valid,
       input wb_lq_index,
       input wb_outcome,
