@@ -63,7 +63,10 @@ C header [sw/flg_lsu_regs.h](sw/flg_lsu_regs.h).
 - Store queue, store-address pipe, byte-granular store-to-load forwarding from
   the store queue and store buffer, and a coalescing store buffer that drains in
   M state with fence epochs, FENCE, FENCE.TSO, FENCE.I and SFENCE.VMA.
-- The CSRs pmpcfg0, pmpcfg2, pmpaddr0 to 15 and the block's control register.
+- The CSRs pmpcfg0, pmpcfg2, pmpaddr0 to 15 and the block's control register,
+  with the 16-entry PMP check of every load and store address in the DATA stage.
+- Misaligned loads and stores split into two parts across words, lines and
+  pages, each translated and checked on its own.
 
 ## Build and test
 
@@ -111,12 +114,8 @@ idle or documented as unused:
 - Atomics (LR, SC, AMO) are not built. The core must not dispatch them, and
   `ctrl_lockout_window` and `dispatch_amo_op` are unused. The forwarding rule
   that SC and AMO entries never forward is built.
-- The misaligned split path is not built. An access that crosses an 8-byte
-  boundary raises an address-misaligned exception instead of being split.
 - The uncached and I/O path and the PMA table are not built. Every access is
   treated as cacheable memory, and `creq_mask` is always zero.
-- The PMP check is not built. The PMP registers are stored and read back, and
-  no access is checked against them.
 - The memory dependence predictor (SSIT and LFST) is not built.
   `lsuctrl.MDP_CLEAR` and `lsuctrl.MDP_EN` have no effect.
 - Loads are not marked when their line is invalidated or evicted before commit,
@@ -126,6 +125,20 @@ idle or documented as unused:
   searches on at most 25% of snoops is not met.
 - The store buffer sends its GetM requests through the one reserved MSHR, so
   its misses are serialized.
+
+Limits of the split path:
+
+- A split store never forwards. A younger load that needs one of its bytes
+  waits until the store has left the store queue. Its second part is matched on
+  the page offset alone, so a load can wait for a split store it does not
+  overlap.
+- A split load that misses in the L1 replays once before its miss is sent,
+  because an MSHR is taken only after both parts have passed their checks.
+- A completed split load records no forwarding, so an older store that resolves
+  later flushes it whenever it overlaps, even when the load took those bytes
+  from a younger store.
+- The PMA check of split parts is `rtl/flg_split_pma.sv`, a lookup of its own,
+  until the PMA table of the uncached path is built.
 
 Verification not done yet:
 
