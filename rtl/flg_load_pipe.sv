@@ -83,6 +83,7 @@ module flg_load_pipe
     logic                      split;
     logic                      second;
     logic                      clean;
+    logic                      slow;
   } load_info_t;
 
   typedef struct packed {
@@ -162,6 +163,7 @@ module flg_load_pipe
   logic wb_check_fault_q;
   logic wb_split_q;
   logic wb_second_q;
+  logic wb_slow_q;
   logic wb_checked_q;
   held_load_t wb_info_q;
   logic wb_alias_flip_q;
@@ -172,6 +174,8 @@ module flg_load_pipe
   // Re-read after a way mispredict
   logic reread_valid_q;
   logic reread_complete_q;
+  logic reread_first_q;
+  logic reread_second_q;
   held_load_t reread_info_q;
   logic [BYTES_PER_WORD-1:0] reread_fwd_mask_q;
   logic [WORD_WIDTH-1:0] reread_fwd_data_q;
@@ -209,7 +213,9 @@ module flg_load_pipe
   load_info_t ag_info;
   pass_status_t ag_status;
 
-  // Second part of a split load, sent in the cycle after the first
+  // Second part of a split load, sent in the cycle after the first, or a
+  // cycle later still when the load replays after a way mispredict
+  logic second_gap_q;
   logic second_pending_q;
   load_info_t second_base_q;
   logic [SqPosWidth-1:0] second_sq_tail_q;
@@ -232,7 +238,7 @@ module flg_load_pipe
       ready_q   <= 1'b1;
       claimed_q <= 1'b0;
     end else begin
-      ready_q   <= !lq.replay_claim && !ag_pair;
+      ready_q   <= !lq.replay_claim && !ag_pair && !second_gap_q;
       claimed_q <= lq.replay_claim;
     end
   end
@@ -300,8 +306,13 @@ module flg_load_pipe
   end
 
   always_ff @(posedge clk) begin
-    if (rst) second_pending_q <= 1'b0;
-    else second_pending_q <= ag_pair;
+    if (rst) begin
+      second_gap_q     <= 1'b0;
+      second_pending_q <= 1'b0;
+    end else begin
+      second_gap_q     <= ag_pair && ag_info.slow;
+      second_pending_q <= (ag_pair && !ag_info.slow) || second_gap_q;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -338,6 +349,7 @@ module flg_load_pipe
     ag_info.split     = ag_pair;
     ag_info.second    = 1'b0;
     ag_info.clean     = claimed_q && lq.replay_split_clean;
+    ag_info.slow      = claimed_q && lq.replay_split_slow;
   end
 
   // Record an address fault, a forced replay fault first
@@ -429,7 +441,7 @@ module flg_load_pipe
   // Wake only a load that can still write back in t+4, or a split load's
   // second part for t+5. The first part never wakes.
   assign tlb_wake = tlb_translated && !stlf.tlb_no_read && !tlb_kill &&
-      !(tlb_info_q.split && !tlb_info_q.second);
+      !(tlb_info_q.split && (!tlb_info_q.second || tlb_info_q.slow));
 
   always_ff @(posedge clk) begin
     if (rst) data_valid_q <= 1'b0;
@@ -522,6 +534,7 @@ module flg_load_pipe
       };
       wb_split_q <= data_info_q.split;
       wb_second_q <= data_info_q.second;
+      wb_slow_q <= data_info_q.slow;
       wb_alias_flip_q <= data_info_q.alias_flip;
       wb_byte_mask_q <= data_info_q.byte_mask;
       wb_status_q <= data_status_q;
@@ -598,14 +611,25 @@ module flg_load_pipe
   logic [BYTES_PER_WORD-1:0] split_first_byte_mask;
   logic split_first_alias_flip;
   logic split_held_done;
+  logic split_mispredict;
   logic [CAUSE_WIDTH-1:0] wb_part_cause;
+  logic [LqPosWidth-1:0] held_pos_q;
+  logic held_discard;
 
   assign wb_first = wb_split_q && !wb_second_q;
   assign wb_second = wb_second_q;
 
-  // A part whose word comes back a cycle late is not used
-  assign wb_part_outcome = (wb_mispredict_q && wb_outcome == OUTCOME_DONE) ?
+  // A part whose word comes back a cycle late is used only when the parts
+  // run a cycle apart, so that each can take the re-read
+  assign wb_part_outcome = (wb_mispredict_q && !wb_slow_q && wb_outcome == OUTCOME_DONE) ?
       OUTCOME_CANCELLED : wb_outcome;
+
+  // Drop a held first part whose load a flush discards
+  always_ff @(posedge clk) begin
+    if (wb_report && wb_first) held_pos_q <= wb_info_q.pos;
+  end
+
+  assign held_discard  = flushed(flush_valid, flush_lq_tail, held_pos_q);
   assign wb_part_cause = wb_open ? CAUSE_LOAD_ACCESS : wb_status_q.cause;
 
   flg_split_load #(
@@ -614,22 +638,25 @@ module flg_load_pipe
       .clk               (clk),
       .rst               (rst),
       .first_valid       (wb_report && wb_first),
+      .first_word_valid  (reread_live && reread_first_q),
       .second_valid      (wb_report && wb_second),
+      .discard           (held_discard),
+      .mispredict        (wb_mispredict_q),
       .outcome           (wb_part_outcome),
       .cause             (wb_part_cause),
       .wait_id           (wb_wait_id),
       .wait_any          (!wb_open && wb_status_q.wait_any),
       .wait_sq_pos       (stlf.wb_wait_sq_pos),
       .checked           (wb_checked_q),
-      .fwd_mask          (stlf.wb_fwd_mask),
-      .fwd_data          (stlf.wb_fwd_data),
+      .fwd_mask          (reread_live ? reread_fwd_mask_q : stlf.wb_fwd_mask),
+      .fwd_data          (reread_live ? reread_fwd_data_q : stlf.wb_fwd_data),
       .l1_word           (dc.wb_data),
       .pa                ({wb_ppn_q, wb_info_q.va[PAGE_OFFSET_WIDTH-1:0]}),
       .byte_mask         (wb_byte_mask_q),
       .va                (wb_info_q.va),
       .alias_flip        (wb_alias_flip_q),
-      .size              (wb_info_q.size),
-      .is_unsigned       (wb_info_q.is_unsigned),
+      .size              (reread_live ? reread_info_q.size : wb_info_q.size),
+      .is_unsigned       (reread_live ? reread_info_q.is_unsigned : wb_info_q.is_unsigned),
       .result_outcome    (split_outcome),
       .result_cause      (split_cause),
       .result_tval       (split_tval),
@@ -639,6 +666,7 @@ module flg_load_pipe
       .result_wait_second(split_wait_second),
       .result_checked    (split_checked),
       .result_value      (split_value),
+      .result_mispredict (split_mispredict),
       .first_va          (split_first_va),
       .first_pa          (split_first_pa),
       .first_byte_mask   (split_first_byte_mask),
@@ -652,10 +680,11 @@ module flg_load_pipe
   logic report_done;
 
   assign report_outcome = wb_second ? split_outcome : wb_outcome;
-  assign report_done = report_outcome == OUTCOME_DONE && (wb_second || !wb_mispredict_q);
+  assign report_done = report_outcome == OUTCOME_DONE && !wb_mispredict_q;
   assign wb_done = wb_outcome == OUTCOME_DONE;
   assign wb_writes_now = wb_report && !wb_first && (report_done || report_outcome == OUTCOME_FAULT);
-  assign wb_to_reread = wb_report && wb_mispredict_q && !wb_check_fault_q && !wb_split_q;
+  assign wb_to_reread = wb_report && wb_mispredict_q && !wb_check_fault_q &&
+      (!wb_split_q || wb_slow_q);
 
   // Revoke the wakeup unless the load writes back two cycles later
   assign wb_cancel = wb_live && wb_woken_q && !report_done;
@@ -680,6 +709,7 @@ module flg_load_pipe
   assign lq.wb_word2 = {wb_ppn_q, wb_info_q.va[PAGE_OFFSET_WIDTH-1:ByteOffsetWidth]};
   assign lq.wb_byte_mask2 = wb_byte_mask_q;
   assign lq.wb_alias_flip2 = wb_alias_flip_q;
+  assign lq.wb_split_slow = wb_second && split_mispredict;
 
   // Hold a mispredicted load for the re-read
   always_ff @(posedge clk) begin
@@ -689,7 +719,9 @@ module flg_load_pipe
 
   always_ff @(posedge clk) begin
     if (wb_to_reread) begin
-      reread_complete_q <= wb_done;
+      reread_complete_q <= report_outcome == OUTCOME_DONE;
+      reread_first_q    <= wb_first;
+      reread_second_q   <= wb_second;
       reread_info_q     <= wb_info_q;
       reread_fwd_mask_q <= stlf.wb_fwd_mask;
       reread_fwd_data_q <= stlf.wb_fwd_data;
@@ -697,12 +729,13 @@ module flg_load_pipe
   end
 
   assign reread_live = reread_valid_q && !rst;
-  assign reread_writes = reread_live && reread_complete_q && !flushed(
+  assign reread_writes = reread_live && reread_complete_q && !reread_first_q && !flushed(
       flush_valid, flush_lq_tail, reread_info_q.pos
   );
 
-  // Revoke the re-wake of t+3 when the held load does not finish
-  assign reread_cancel = reread_live && !reread_complete_q;
+  // Revoke the re-wake of t+3 when the held load does not finish. Split parts
+  // are never re-woken.
+  assign reread_cancel = reread_live && !reread_complete_q && !reread_first_q && !reread_second_q;
 
   // Merge and align
 
@@ -738,7 +771,7 @@ module flg_load_pipe
       out_pos_q       <= reread_info_q.pos;
       out_rob_id_q    <= reread_info_q.rob_id;
       out_dest_q      <= reread_info_q.dest;
-      out_data_q      <= load_value;
+      out_data_q      <= reread_second_q ? split_value : load_value;
       out_exception_q <= 1'b0;
       out_cause_q     <= '0;
       out_tval_q      <= reread_info_q.va;
@@ -804,7 +837,7 @@ module flg_load_pipe
   assign lq.stage_byte_mask[StageWb] = wb_byte_mask_q;
 
   // Show a split load's first part while its second part is in WB
-  assign lq.stage_valid[StageHeld] = wb_live && wb_second && split_held_done;
+  assign lq.stage_valid[StageHeld] = split_held_done && !held_discard;
   assign lq.stage_lq_index[StageHeld] = wb_info_q.pos[LqIndexWidth-1:0];
   assign lq.stage_word[StageHeld] = split_first_pa[PA_WIDTH-1:ByteOffsetWidth];
   assign lq.stage_byte_mask[StageHeld] = split_first_byte_mask;

@@ -112,6 +112,7 @@ module flg_lq
     logic                        alias_flip;
     logic                        alias_flip2;
     logic                        split_clean;
+    logic                        split_slow;
     logic                        wait_second;
     logic                        fault;
     logic                        checked;
@@ -206,6 +207,7 @@ module flg_lq
   logic [LOAD_PIPES-1:0] claim_valid;
   logic [LQ_ENTRIES-1:0] entry_in_pipe;
   logic [LQ_ENTRIES-1:0] entry_split;
+  logic [LQ_ENTRIES-1:0] entry_slow;
   logic [LOAD_PIPES-1:0] replay_valid;
   logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] replay_index;
   logic head_rob_oldest;
@@ -580,6 +582,8 @@ module flg_lq
         control_next[i].alias_flip2 = pass_alias2 ^ (pass_update.alias_toggle && pass_wait_second);
         control_next[i].split_clean = current.split_clean ||
             (wb_hit[1][i] ? wb_split_checked[1] : wb_split_checked[0]);
+        control_next[i].split_slow = current.split_slow ||
+            (wb_hit[1][i] ? pipe1.wb_split_slow : pipe0.wb_split_slow);
         control_enable[i] = 1'b1;
         result_enable[i] = 1'b1;
       end else if (picked[i]) begin
@@ -669,6 +673,7 @@ module flg_lq
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
       entry_split[i]   = result_q[i].split;
+      entry_slow[i]    = result_q[i].split && control_q[i].split_slow;
       entry_ready[i]   = control_q[i].state == ENTRY_READY;
       entry_in_pipe[i] = control_q[i].state == ENTRY_PIPE;
       entry_starved[i] = control_q[i].replay_count > ReplayCountWidth'(REPLAY_STARVE_LIMIT);
@@ -689,6 +694,7 @@ module flg_lq
       .in_pipe        (entry_in_pipe),
       .kill           (kill),
       .split          (entry_split),
+      .slow           (entry_slow),
       .pick_onehot    (pick_onehot),
       .claim_valid    (claim_valid),
       .replay_valid   (replay_valid),
@@ -705,6 +711,7 @@ module flg_lq
   assign pipe0.replay_alias_flip2 = control_q[replay_index[0]].alias_flip2;
   assign pipe0.replay_split_clean = control_q[replay_index[0]].split_clean;
   assign pipe0.replay_fault_second = control_q[replay_index[0]].wait_second;
+  assign pipe0.replay_split_slow = control_q[replay_index[0]].split_slow;
   assign pipe1.replay_claim = claim_valid[1];
   assign pipe1.replay_valid = replay_valid[1];
   assign pipe1.replay_lq_index = replay_index[1];
@@ -715,6 +722,7 @@ module flg_lq
   assign pipe1.replay_alias_flip2 = control_q[replay_index[1]].alias_flip2;
   assign pipe1.replay_split_clean = control_q[replay_index[1]].split_clean;
   assign pipe1.replay_fault_second = control_q[replay_index[1]].wait_second;
+  assign pipe1.replay_split_slow = control_q[replay_index[1]].split_slow;
 
   // Offer the oldest load without an MSHR
   always_comb begin

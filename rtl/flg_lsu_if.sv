@@ -190,6 +190,7 @@ interface flg_lq_pipe_if #(
   logic                                               replay_alias_flip2;
   logic                                               replay_split_clean;
   logic                                               replay_fault_second;
+  logic                                               replay_split_slow;
 
   // WB stage: outcome of one pass
   logic                                               wb_valid;
@@ -213,6 +214,7 @@ interface flg_lq_pipe_if #(
   logic [   WORD_ADDR_WIDTH-1:0]                      wb_word2;
   logic [    BYTES_PER_WORD-1:0]                      wb_byte_mask2;
   logic                                               wb_alias_flip2;
+  logic                                               wb_split_slow;
 
   // Loads in the TLB, DATA and WB stages and a held split part, for the store-address search
   logic [PIPE_SEARCH_STAGES-1:0]                      stage_valid;
@@ -239,6 +241,7 @@ interface flg_lq_pipe_if #(
       input replay_alias_flip2,
       input replay_split_clean,
       input replay_fault_second,
+      input replay_split_slow,
       output wb_valid,
       output wb_lq_index,
       output wb_outcome,
@@ -258,6 +261,7 @@ interface flg_lq_pipe_if #(
       output wb_word2,
       output wb_byte_mask2,
       output wb_alias_flip2,
+      output wb_split_slow,
       output stage_valid,
       output stage_lq_index,
       output stage_word,
@@ -283,6 +287,7 @@ interface flg_lq_pipe_if #(
       output replay_alias_flip2,
       output replay_split_clean,
       output replay_fault_second,
+      output replay_split_slow,
       input wb_valid,
       input wb_lq_index,
       input wb_outcome,
@@ -302,6 +307,7 @@ interface flg_lq_pipe_if #(
       input wb_word2,
       input wb_byte_mask2,
       input wb_alias_flip2,
+      input wb_split_slow,
       input stage_valid,
       input stage_lq_index,
       input stage_word,

@@ -14,6 +14,7 @@ module flg_replay
     input logic [  LQ_ENTRIES-1:0] in_pipe,
     input logic [  LQ_ENTRIES-1:0] kill,
     input logic [  LQ_ENTRIES-1:0] split,
+    input logic [  LQ_ENTRIES-1:0] slow,
     input logic [LqIndexWidth-1:0] head,
     input logic                    head_rob_oldest,
 
@@ -38,6 +39,7 @@ module flg_replay
   logic [  LOAD_PIPES-1:0]                   present_q;
   logic [  LOAD_PIPES-1:0][LqIndexWidth-1:0] claim_index;
   logic [  LOAD_PIPES-1:0]                   hold_q;
+  logic [  LOAD_PIPES-1:0]                   hold_more_q;
 
   // Pick the oldest ready load
   flg_lq_pick #(
@@ -75,7 +77,7 @@ module flg_replay
   // An urgent load goes to pipe 0, which wins data banks over pipe 1 and takes
   // the slot from new issue there. Pipe 1 then takes the next oldest. A pipe
   // that replays a split load next is held for one pick, so that its second
-  // part has the cycle after.
+  // part has the cycle after, or for two when the parts run a cycle apart.
   always_comb begin
     if (urgent) begin
       pick_valid[0]  = first_valid;
@@ -105,9 +107,13 @@ module flg_replay
     if (rst) begin
       claim_valid <= '0;
       hold_q <= '0;
+      hold_more_q <= '0;
     end else begin
       claim_valid <= pick_valid;
-      for (int p = 0; p < LOAD_PIPES; p++) hold_q[p] <= pick_valid[p] && |(pick_onehot[p] & split);
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        hold_q[p] <= (pick_valid[p] && |(pick_onehot[p] & split)) || hold_more_q[p];
+        hold_more_q[p] <= pick_valid[p] && |(pick_onehot[p] & slow);
+      end
     end
   end
 

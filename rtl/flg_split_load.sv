@@ -9,9 +9,12 @@ module flg_split_load
     input logic clk,
     input logic rst,
 
-    // Either part in the WB stage
+    // Either part in the WB stage, or the first part's word after a re-read
     input logic                               first_valid,
+    input logic                               first_word_valid,
     input logic                               second_valid,
+    input logic                               discard,
+    input logic                               mispredict,
     input load_outcome_e                      outcome,
     input logic          [   CAUSE_WIDTH-1:0] cause,
     input logic          [ MSHR_ID_WIDTH-1:0] wait_id,
@@ -38,6 +41,7 @@ module flg_split_load
     output logic                               result_wait_second,
     output logic                               result_checked,
     output logic          [          XLEN-1:0] result_value,
+    output logic                               result_mispredict,
     output logic          [      VA_WIDTH-1:0] first_va,
     output logic          [      PA_WIDTH-1:0] first_pa,
     output logic          [BYTES_PER_WORD-1:0] first_byte_mask,
@@ -61,6 +65,7 @@ module flg_split_load
   logic          [BYTES_PER_WORD-1:0] held_byte_mask_q;
   logic          [      VA_WIDTH-1:0] held_va_q;
   logic                               held_alias_flip_q;
+  logic                               held_mispredict_q;
 
   logic          [    WORD_WIDTH-1:0] merged_word;
   logic          [  2*WORD_WIDTH-1:0] pair_word;
@@ -74,10 +79,12 @@ module flg_split_load
     end
   end
 
-  // Hold the first part until the second part reaches WB
+  // Hold the first part until the second part reaches WB. After a way
+  // mispredict its word arrives a cycle later, from the re-read.
   always_ff @(posedge clk) begin
     if (rst) held_valid_q <= 1'b0;
-    else held_valid_q <= first_valid;
+    else if (first_valid) held_valid_q <= 1'b1;
+    else if (second_valid || discard) held_valid_q <= 1'b0;
   end
 
   always_ff @(posedge clk) begin
@@ -88,16 +95,18 @@ module flg_split_load
       held_wait_any_q    <= wait_any;
       held_wait_sq_pos_q <= wait_sq_pos;
       held_checked_q     <= checked;
-      held_word_q        <= merged_word;
       held_pa_q          <= pa;
       held_byte_mask_q   <= byte_mask;
       held_va_q          <= va;
       held_alias_flip_q  <= alias_flip;
+      held_mispredict_q  <= mispredict;
     end
+    if (first_valid || first_word_valid) held_word_q <= merged_word;
   end
 
   assign held_done = held_valid_q && held_outcome_q == OUTCOME_DONE;
-  assign first_held_done = held_done && second_valid;
+  assign first_held_done = held_done;
+  assign result_mispredict = (held_valid_q && held_mispredict_q) || mispredict;
 
   // Report the first part's fault, then the second part's once the first part
   // is known to pass its checks. Otherwise the first part that did not finish

@@ -16,6 +16,8 @@ module flg_load_pipe_checker #(
 
     input logic                                   ag_take,
     input logic                                   ag_pair,
+    input logic                                   ag_pair_slow,
+    input logic                                   second_gap,
     input logic                                   second_pending,
     input logic [                 LqPosWidth-1:0] ag_pos,
     input logic                                   report_valid,
@@ -81,16 +83,30 @@ module flg_load_pipe_checker #(
 
   // A split load reports once, from its second part, a cycle later
   assert property (@(posedge clk) disable iff (rst)
-                   ag_pair && !flush_valid ##1 !flush_valid [* 4] |-> report_valid &&
+                   ag_pair && !ag_pair_slow && !flush_valid ##1 !flush_valid [* 4] |-> report_valid &&
                    report_pos == $past(
       ag_pos, 4
   ))
   else $error("load pipe: split load lost before its LQ report");
 
-  assert property (@(posedge clk) disable iff (rst) ag_pair |=> second_pending && !issue_ready)
+  assert property (@(posedge clk) disable iff (rst)
+                   ag_pair_slow && !flush_valid ##1 !flush_valid [* 5] |-> report_valid &&
+                   report_pos == $past(
+      ag_pos, 5
+  ))
+  else $error("load pipe: slow split load lost before its LQ report");
+
+  assert property (@(posedge clk) disable iff (rst) ag_pair_slow |=> second_gap && !issue_ready)
+  else $error("load pipe: slow split load without its gap cycle");
+
+  assert property (@(posedge clk) disable iff (rst)
+                   ag_pair && !ag_pair_slow |=> second_pending && !issue_ready)
   else $error("load pipe: split load without its second part in the next cycle");
 
-  assert property (@(posedge clk) disable iff (rst) second_pending |-> !ag_take)
+  assert property (@(posedge clk) disable iff (rst) second_gap |=> second_pending && !issue_ready)
+  else $error("load pipe: slow split load without its second part two cycles later");
+
+  assert property (@(posedge clk) disable iff (rst) (second_pending || second_gap) |-> !ag_take)
   else $error("load pipe: second part of a split load met another pass");
 
   // One writeback per completed pass
@@ -167,12 +183,14 @@ bind flg_load_pipe flg_load_pipe_checker #(
     .replay_valid     (lq.replay_valid),
     .ag_take          (ag_take && !ag_pair),
     .ag_pair          (ag_pair),
+    .ag_pair_slow     (ag_pair && ag_info.slow),
+    .second_gap       (second_gap_q),
     .second_pending   (second_pending_q),
     .ag_pos           (ag_pos),
     .report_valid     (lq.wb_valid),
     .report_outcome   (lq.wb_outcome),
     .report_pos       (wb_info_q.pos),
-    .report_mispredict(wb_mispredict_q && !wb_check_fault_q && !wb_split_q),
+    .report_mispredict(wb_to_reread && !wb_first),
     .wb_valid         (wb_valid),
     .wb_pos           (out_pos_q),
     .wb_dest          (wb_dest),

@@ -10,6 +10,7 @@ module flg_split_load_checker #(
 
     input logic                  flush_valid,
     input logic                  first_in_wb,
+    input logic                  slow,
     input logic                  second_in_wb,
     input logic [LqPosWidth-1:0] wb_pos,
 
@@ -31,7 +32,7 @@ module flg_split_load_checker #(
   // Keep the two parts in consecutive cycles
   a_second_follows :
   assert property (@(posedge clk) disable iff (rst)
-      first_in_wb && !flush_valid ##1 !flush_valid |-> second_in_wb && wb_pos == $past(
+      first_in_wb && !slow && !flush_valid ##1 !flush_valid |-> second_in_wb && wb_pos == $past(
       wb_pos
   ))
   else $error("split load: first part not followed by its second part");
@@ -70,16 +71,17 @@ bind flg_load_pipe flg_split_load_checker #(
     .rst(rst),
     .flush_valid(flush_valid),
     .first_in_wb(wb_report && wb_first),
+    .slow(wb_slow_q),
     .second_in_wb(wb_live && wb_second),
     .wb_pos(wb_info_q.pos),
     .writes(wb_writes_now),
     .fault(wb_fault),
     .held_done(u_split_load.held_done),
-    .second_done(wb_outcome == flg_pkg::OUTCOME_DONE && !wb_mispredict_q),
+    .second_done(wb_outcome == flg_pkg::OUTCOME_DONE && (!wb_mispredict_q || wb_slow_q)),
     .held_fault(u_split_load.held_valid_q && u_split_load.held_outcome_q == flg_pkg::OUTCOME_FAULT),
     .tval_first(split_tval == split_first_va && wb_fault_cause == u_split_load.held_cause_q),
     .reread(wb_to_reread),
-    .split_in_wb(wb_live && wb_split_q),
+    .split_in_wb(wb_live && wb_split_q && !wb_slow_q),
     .lookup(miss.lookup_valid),
     .lookup_split(data_info_q.split),
     .lookup_clean(data_info_q.clean),
