@@ -890,6 +890,10 @@ a replayed load takes the same stages.
      - t+3, or none when the second part does not translate in t+2
      - t+4 after a wakeup
      - after a later pass
+   * - Split load replayed after a way mispredict of either part, both parts hit or are forwarded
+     - none
+     - none
+     - t+6, or t+7 when the second part hits in another way
    * - Split load, fault of either part
      - as above
      - t+4 after a wakeup
@@ -1155,6 +1159,13 @@ load's issue already belongs to a replay on that pipe (``ld_issue_ready`` is
 low in that cycle in any case), the load replays as a whole, and its replay
 takes two consecutive cycles of the pipe. The wakeup in t+3 is sent only when
 the second part has been translated and can still complete in t+5.
+
+A split load in which either part hit in a way other than the predicted one
+replays with its parts two cycles apart, the second part entering in t+2, so
+that each part can read its correct way a cycle later. The pipe takes no other
+load in t+1 and t+2. Such a load sends no wakeup and writes back in t+6, or in
+t+7 when its second part again hits in another way. With ``lsuctrl.WAYPRED_EN``
+clear every split load that hits takes this path after its first pass.
 
 A split store never forwards data. A younger load that needs any of its bytes
 waits until the store has left the SQ and then reads the store buffer. The
