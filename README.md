@@ -134,6 +134,9 @@ Limits of the split path:
   overlap.
 - A split load that misses in the L1 replays once before its miss is sent,
   because an MSHR is taken only after both parts have passed their checks.
+- After a way mispredict of either part, a split load replays with its parts
+  two cycles apart and writes back in t+6 or t+7 without a wakeup. With the way
+  predictor off, every split load that hits takes this path.
 - A completed split load records no forwarding, so an older store that resolves
   later flushes it whenever it overlaps, even when the load took those bytes
   from a younger store.
