@@ -310,8 +310,10 @@ module flg_load_pipe
       second_gap_q     <= 1'b0;
       second_pending_q <= 1'b0;
     end else begin
-      second_gap_q     <= ag_pair && ag_info.slow;
-      second_pending_q <= (ag_pair && !ag_info.slow) || second_gap_q;
+      second_gap_q <= ag_pair && ag_info.slow && !flushed(flush_valid, flush_lq_tail, ag_pos);
+      second_pending_q <= ((ag_pair && !ag_info.slow) || second_gap_q) && !flushed(
+          flush_valid, flush_lq_tail, ag_pair ? ag_pos : second_base_q.pos
+      );
     end
   end
 

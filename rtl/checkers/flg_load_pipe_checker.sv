@@ -96,14 +96,14 @@ module flg_load_pipe_checker #(
   ))
   else $error("load pipe: slow split load lost before its LQ report");
 
-  assert property (@(posedge clk) disable iff (rst) ag_pair_slow |=> second_gap && !issue_ready)
+  assert property (@(posedge clk) disable iff (rst) ag_pair_slow && !flush_valid |=> second_gap && !issue_ready)
   else $error("load pipe: slow split load without its gap cycle");
 
   assert property (@(posedge clk) disable iff (rst)
-                   ag_pair && !ag_pair_slow |=> second_pending && !issue_ready)
+                   ag_pair && !ag_pair_slow && !flush_valid |=> second_pending && !issue_ready)
   else $error("load pipe: split load without its second part in the next cycle");
 
-  assert property (@(posedge clk) disable iff (rst) second_gap |=> second_pending && !issue_ready)
+  assert property (@(posedge clk) disable iff (rst) second_gap && !flush_valid |=> second_pending && !issue_ready)
   else $error("load pipe: slow split load without its second part two cycles later");
 
   assert property (@(posedge clk) disable iff (rst) (second_pending || second_gap) |-> !ag_take)
