@@ -33,6 +33,7 @@ module flg_load_pipe
     flg_lq_pipe_if.pipe         lq,
     flg_stlf_if.pipe            stlf,
     flg_pmp_if.check            pmp,
+    flg_uncached_load_if.pipe   uncached,
 
     // Writeback
     output logic                    wb_valid,
@@ -101,6 +102,7 @@ module flg_load_pipe
     logic [CAUSE_WIDTH-1:0]   cause;
     logic [MSHR_ID_WIDTH-1:0] wait_id;
     logic                     wait_any;
+    logic                     uncached_data;
   } pass_status_t;
 
   localparam pass_status_t StatusOpen = '{
@@ -108,7 +110,8 @@ module flg_load_pipe
       outcome: OUTCOME_DONE,
       cause: '0,
       wait_id: '0,
-      wait_any: 1'b0
+      wait_any: 1'b0,
+      uncached_data: 1'b0
   };
 
   function automatic logic position_older(input logic [LqPosWidth-1:0] a,
@@ -197,6 +200,7 @@ module flg_load_pipe
 
   logic ag_take;
   logic ag_replay_fault;
+  logic ag_uncached_data;
   logic [LqIndexWidth-1:0] ag_index;
   logic [LqPosWidth-1:0] ag_pos;
   logic [VA_WIDTH-1:0] ag_va;
@@ -250,6 +254,8 @@ module flg_load_pipe
   assign ag_index = claimed_q ? lq.replay_lq_index : issue_lq_index;
   assign ag_alias_flip = claimed_q && lq.replay_alias_flip;
   assign ag_replay_fault = claimed_q && lq.replay_fault;
+  assign ag_uncached_data = claimed_q && uncached.data_valid
+      && uncached.data_lq_index == lq.replay_lq_index;
   assign lq.ag_lq_index = ag_index;
   assign ag_pos = {lq.ag_lq_wrap, ag_index};
 
@@ -275,8 +281,10 @@ module flg_load_pipe
   // Pair the parts of a split load in consecutive cycles. When the next
   // cycle already belongs to a replay, the load replays as a whole instead,
   // and the replay selector keeps the cycle after a split replay free.
-  assign ag_pair = ag_take && ag_crosses && !ag_fault && !ag_replay_fault && !lq.replay_claim;
-  assign ag_solo = ag_take && ag_crosses && !ag_fault && !ag_replay_fault && lq.replay_claim;
+  assign ag_pair = ag_take && ag_crosses && !ag_fault && !ag_replay_fault && !ag_uncached_data &&
+      !lq.replay_claim;
+  assign ag_solo = ag_take && ag_crosses && !ag_fault && !ag_replay_fault && !ag_uncached_data &&
+      lq.replay_claim;
 
   // Build the second part from the first part's registered address
   flg_split u_split (
@@ -326,7 +334,8 @@ module flg_load_pipe
   end
 
   // Request the bank and tag read
-  assign dc.ag_valid = (ag_take && !ag_replay_fault && !ag_solo) || (second_pending_q && !rst);
+  assign dc.ag_valid = (ag_take && !ag_replay_fault && !ag_uncached_data && !ag_solo) ||
+      (second_pending_q && !rst);
   assign dc.ag_set = second_pending_q ? second_set : ag_set;
   assign dc.ag_bank = second_pending_q ? second_va[LINE_OFFSET_WIDTH-1:ByteOffsetWidth] : ag_bank;
   assign dc.ag_lane_mask = second_pending_q ?
@@ -357,7 +366,11 @@ module flg_load_pipe
   // Record an address fault, a forced replay fault first
   always_comb begin
     if (ag_replay_fault) ag_status = resolve(OUTCOME_FAULT, lq.replay_cause);
-    else if (ag_fault) ag_status = resolve(OUTCOME_FAULT, ag_cause);
+    else if (ag_uncached_data) begin
+      // Complete with the word that the uncached read returned
+      ag_status = resolve(OUTCOME_DONE, '0);
+      ag_status.uncached_data = 1'b1;
+    end else if (ag_fault) ag_status = resolve(OUTCOME_FAULT, ag_cause);
     else if (ag_solo) ag_status = resolve(OUTCOME_SPLIT, '0);
     else ag_status = StatusOpen;
   end
@@ -465,15 +478,40 @@ module flg_load_pipe
   logic data_live;
   logic data_kill;
   logic [PA_WIDTH-1:0] data_pa;
+  logic pma_cacheable;
+  logic pma_uncached;
+  logic pma_fault;
+  pass_status_t data_status_next;
 
   assign data_live = data_valid_q && !rst;
   assign data_open = data_live && !data_status_q.resolved;
   assign data_kill = flushed(flush_valid, flush_lq_tail, data_info_q.pos);
   assign data_pa   = {data_ppn_q, data_info_q.va[PAGE_OFFSET_WIDTH-1:0]};
 
+  // Class the physical address
+  flg_pma #(
+      .PMA_BASE (PMA_BASE),
+      .PMA_LIMIT(PMA_LIMIT),
+      .PMA_CLASS(PMA_CLASS)
+  ) u_pma (
+      .pa          (data_pa),
+      .cacheable   (pma_cacheable),
+      .access_fault(pma_fault)
+  );
+
+  assign pma_uncached = !pma_cacheable && !pma_fault;
+
+  // Fault outside the map and hand uncached loads to the LQ. A split part
+  // outside cacheable memory faults below instead.
+  always_comb begin
+    data_status_next = data_status_q;
+    if (data_open && pma_fault) data_status_next = resolve(OUTCOME_FAULT, CAUSE_LOAD_ACCESS);
+    else if (data_open && pma_uncached && !data_info_q.split)
+      data_status_next = resolve(OUTCOME_UNCACHED, '0);
+  end
+
   // Check the PMP rules, and keep both parts of a split load in cacheable memory
   logic data_pmp_allowed;
-  logic data_memory;
   logic data_check_fault;
   logic data_rewake;
 
@@ -486,18 +524,10 @@ module flg_load_pipe
       .allowed    (data_pmp_allowed)
   );
 
-  flg_split_pma #(
-      .PMA_BASE (PMA_BASE),
-      .PMA_LIMIT(PMA_LIMIT),
-      .PMA_CLASS(PMA_CLASS)
-  ) u_split_pma (
-      .word  (data_pa[PA_WIDTH-1:ByteOffsetWidth]),
-      .memory(data_memory)
-  );
+  assign data_check_fault = data_open &&
+      (!data_pmp_allowed || (data_info_q.split && !pma_cacheable));
 
-  assign data_check_fault = data_open && (!data_pmp_allowed || (data_info_q.split && !data_memory));
-
-  // A split part is not re-read after a mispredict, because its load replays
+  // A fast split part is not re-read after a mispredict, because its load replays
   assign data_rewake = data_mispredict && !data_kill && !data_check_fault && !data_info_q.split;
 
   // Compare tags
@@ -508,7 +538,7 @@ module flg_load_pipe
   // request, and its compare runs beside the tag compare. A split part takes
   // an MSHR only on a pass after both parts have passed their checks, so that
   // a fault of either part sends nothing.
-  assign miss.lookup_valid = data_open && !data_kill && !data_check_fault &&
+  assign miss.lookup_valid = data_open && !data_kill && pma_cacheable && !data_check_fault &&
       (!data_info_q.split || data_info_q.clean);
   assign miss.lookup_miss = !dc.data_hit;
   assign miss.lookup_line = data_pa[PA_WIDTH-1:LINE_OFFSET_WIDTH];
@@ -539,13 +569,14 @@ module flg_load_pipe
       wb_slow_q <= data_info_q.slow;
       wb_alias_flip_q <= data_info_q.alias_flip;
       wb_byte_mask_q <= data_info_q.byte_mask;
-      wb_status_q <= data_status_q;
+      wb_status_q <= data_status_next;
       wb_ppn_q <= data_ppn_q;
       wb_woken_q <= data_woken_q;
       wb_hit_q <= dc.data_hit;
       wb_mispredict_q <= data_mispredict;
       wb_check_fault_q <= data_check_fault;
-      wb_checked_q <= data_translated_q && !data_check_fault;
+      wb_checked_q <= data_translated_q && data_pmp_allowed &&
+          !(data_info_q.split && !pma_cacheable);
     end
   end
 
@@ -742,11 +773,17 @@ module flg_load_pipe
   // Merge and align
 
   logic [XLEN-1:0] load_value;
+  logic [BYTES_PER_WORD-1:0] wb_fwd_mask;
+  logic [WORD_WIDTH-1:0] wb_fwd_data;
+
+  // Feed an uncached word in through the forwarding inputs
+  assign wb_fwd_mask = wb_status_q.uncached_data ? '1 : stlf.wb_fwd_mask;
+  assign wb_fwd_data = wb_status_q.uncached_data ? uncached.data_word : stlf.wb_fwd_data;
 
   // Share one aligner between the WB stage and the re-read
   flg_load_pipe_align u_align (
-      .fwd_mask(reread_live ? reread_fwd_mask_q : stlf.wb_fwd_mask),
-      .fwd_data(reread_live ? reread_fwd_data_q : stlf.wb_fwd_data),
+      .fwd_mask(reread_live ? reread_fwd_mask_q : wb_fwd_mask),
+      .fwd_data(reread_live ? reread_fwd_data_q : wb_fwd_data),
       .l1_word(dc.wb_data),
       .byte_offset(reread_live ? reread_info_q.va[ByteOffsetWidth-1:0] :
           wb_info_q.va[ByteOffsetWidth-1:0]),

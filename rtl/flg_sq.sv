@@ -73,6 +73,7 @@ module flg_sq
     flg_dc_store_if.store       dc,
     flg_sb_coh_if.sb            coh,
     flg_sfence_if.sq            sfence,
+    flg_uncached_store_if.sb    uncached,
 
     output logic evt_store_error,
     output logic evt_split
@@ -155,6 +156,7 @@ module flg_sq
   logic [  SQ_ENTRIES-1:0]                      entry_data_valid;
   logic [  SQ_ENTRIES-1:0][     WORD_WIDTH-1:0] entry_data;
   logic [  SQ_ENTRIES-1:0]                      entry_done;
+  logic [  SQ_ENTRIES-1:0]                      entry_uncached;
 
   // Second part of a split store
   logic [  SQ_ENTRIES-1:0]                      entry_split;
@@ -166,6 +168,10 @@ module flg_sq
   logic [  SqPosWidth-1:0]                      tail;
   logic [  SqPosWidth-1:0]                      commit_pos;
   logic [SqIndexWidth-1:0]                      head_index;
+  logic [  SqPosWidth-1:0]                      head_next;
+  logic [  SqPosWidth-1:0]                      tail_next;
+  logic [  SqPosWidth-1:0]                      commit_pos_next;
+  logic                                         sq_drained;
 
   assign head_index = head[SqIndexWidth-1:0];
 
@@ -206,6 +212,7 @@ module flg_sq
   logic                       resolve_split;
   logic                       resolve_second;
   logic                       sta_first_part_valid;
+  logic                       resolve_uncached;
   logic                       sta_done_valid;
   logic [   SqIndexWidth-1:0] sta_done_index;
   logic                       sta_done_exception;
@@ -253,6 +260,7 @@ module flg_sq
       .resolve_split     (resolve_split),
       .resolve_second    (resolve_second),
       .first_part_valid  (sta_first_part_valid),
+      .resolve_uncached  (resolve_uncached),
       .done_valid        (sta_done_valid),
       .done_sq_index     (sta_done_index),
       .done_exception    (sta_done_exception),
@@ -440,6 +448,7 @@ module flg_sq
       .push_byte_mask (push_byte_mask),
       .push_data      (push_data),
       .push_va_bit    (push_va_bit),
+      .push_uncached  (entry_uncached[head_index]),
       .epoch_start    (epoch_start),
       .empty          (sb_empty),
       .fwd_valid      (sb_fwd_valid),
@@ -449,6 +458,8 @@ module flg_sq
       .fwd_older      (sb_fwd_older),
       .dc             (dc),
       .coh            (coh),
+      .uncached       (uncached),
+      .sq_drained     (sq_drained),
       .evt_store_error(evt_store_error)
   );
 
@@ -460,6 +471,7 @@ module flg_sq
   always_comb begin
     for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
       fwd_addr_valid[entry] = entry_addr_valid[entry] && !entry_fault[entry] &&
+          !entry_uncached[entry] &&
           (entry_kind[entry] == KIND_STORE || entry_kind[entry] == KIND_SC ||
            entry_kind[entry] == KIND_AMO);
       entry_page_word2[entry] = entry_word2[entry][PAGE_OFFSET_WIDTH-4:0];
@@ -517,11 +529,11 @@ module flg_sq
   );
 
   // Advance the pointers and counts
-  logic [SqPosWidth-1:0] head_next;
-  logic [SqPosWidth-1:0] tail_next;
 
   assign head_next = depart ? pos_add(head, 2'd1) : head;
   assign tail_next = flush_valid ? flush_sq_tail : pos_add(tail, alloc_count);
+  assign commit_pos_next = pos_add(commit_pos, commit_sq_count);
+  assign sq_drained = head_next == commit_pos_next;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -534,7 +546,7 @@ module flg_sq
     end else begin
       head          <= head_next;
       tail          <= tail_next;
-      commit_pos    <= pos_add(commit_pos, commit_sq_count);
+      commit_pos    <= commit_pos_next;
       sq_tail       <= tail_next;
       sq_free_count <= SqCountWidth'(SQ_ENTRIES) - occupancy(head_next, tail_next);
       ready_q       <= 1'b1;
@@ -618,6 +630,7 @@ module flg_sq
         entry_byte_mask[entry]  <= resolve_byte_mask;
         entry_offset[entry]     <= resolve_offset;
         entry_va_bit[entry]     <= resolve_va_bit;
+        entry_uncached[entry]   <= resolve_uncached;
         if (entry_data_valid[entry] && !resolve_sfence && !resolve_fault && !resolve_split &&
             !(std_fire && std_index == SqIndexWidth'(entry)))
           entry_data[entry] <= entry_data[entry] << {resolve_offset, 3'b000};

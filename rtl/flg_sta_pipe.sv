@@ -47,6 +47,7 @@ module flg_sta_pipe
     output logic                       resolve_va_bit,
     output logic                       resolve_split,
     output logic                       resolve_second,
+    output logic                       resolve_uncached,
 
     // Fourth cycle
     output logic                    first_part_valid,
@@ -170,7 +171,9 @@ module flg_sta_pipe
   logic    [WORD_ADDR_WIDTH-1:0] third_word;
   logic                          third_first;
   logic                          third_pmp_allowed;
-  logic                          third_memory;
+  logic                          third_pma_checked;
+  logic                          third_pma_fault;
+  logic                          third_pma_cacheable;
   logic                          third_check_fault;
 
   // Hold ready high through reset and mask it, so the first cycle after reset accepts an issue
@@ -340,6 +343,17 @@ module flg_sta_pipe
 
   assign third_word = {third_ppn, third_op.va[PAGE_OFFSET_WIDTH-1:3]};
 
+  // Class the physical address, which fails outside the map
+  flg_pma #(
+      .PMA_BASE (PMA_BASE),
+      .PMA_LIMIT(PMA_LIMIT),
+      .PMA_CLASS(PMA_CLASS)
+  ) u_pma (
+      .pa          ({third_ppn, third_op.va[PAGE_OFFSET_WIDTH-1:0]}),
+      .cacheable   (third_pma_cacheable),
+      .access_fault(third_pma_fault)
+  );
+
   // Check the PMP rules, with read permission too for an AMO
   flg_pmp u_pmp (
       .rules      (pmp),
@@ -351,17 +365,9 @@ module flg_sta_pipe
   );
 
   // Keep both parts of a split store in cacheable memory
-  flg_split_pma #(
-      .PMA_BASE (PMA_BASE),
-      .PMA_LIMIT(PMA_LIMIT),
-      .PMA_CLASS(PMA_CLASS)
-  ) u_split_pma (
-      .word  (third_word),
-      .memory(third_memory)
-  );
-
-  assign third_check_fault = !third_op.sfence && !third_op.fault &&
-      (!third_pmp_allowed || (third_op.split && !third_memory));
+  assign third_pma_checked = !third_op.fault && !third_op.sfence;
+  assign third_check_fault = third_pma_checked &&
+      (!third_pmp_allowed || third_pma_fault || (third_op.split && !third_pma_cacheable));
 
   assign resolve_valid = third_valid && !discarded(third_op.pos);
   assign resolve_pos = third_op.pos;
@@ -375,6 +381,8 @@ module flg_sta_pipe
   assign resolve_va_bit = third_op.va[SET_WIDTH+LINE_OFFSET_WIDTH-1];
   assign resolve_split = third_op.split && !third_op.second;
   assign resolve_second = third_op.second;
+  assign resolve_uncached = third_pma_checked && !third_pma_cacheable && !third_pma_fault &&
+      !third_op.split;
 
   // Complete in the fourth cycle, after the second part of a split store.
   // The first part's fault comes first.

@@ -114,8 +114,10 @@ idle or documented as unused:
 - Atomics (LR, SC, AMO) are not built. The core must not dispatch them, and
   `ctrl_lockout_window` and `dispatch_amo_op` are unused. The forwarding rule
   that SC and AMO entries never forward is built.
-- The uncached and I/O path and the PMA table are not built. Every access is
-  treated as cacheable memory, and `creq_mask` is always zero.
+- No top-level test addresses a non-cacheable or I/O region yet. The uncached
+  path was run only with the test addresses remapped into such regions in a
+  scratch copy of the package. Until atomics are built, an LR to such a region
+  is executed as an uncached load instead of raising an access fault.
 - The memory dependence predictor (SSIT and LFST) is not built.
   `lsuctrl.MDP_CLEAR` and `lsuctrl.MDP_EN` have no effect.
 - Loads are not marked when their line is invalidated or evicted before commit,
@@ -140,8 +142,6 @@ Limits of the split path:
 - A completed split load records no forwarding, so an older store that resolves
   later flushes it whenever it overlaps, even when the load took those bytes
   from a younger store.
-- The PMA check of split parts is `rtl/flg_split_pma.sv`, a lookup of its own,
-  until the PMA table of the uncached path is built.
 
 Verification not done yet:
 
