@@ -7,7 +7,8 @@ module flg_stlf_miter
     localparam int SqEntries = 48,
     localparam int LqIndexWidth = $clog2(LqEntries),
     localparam int LineBits = LINE_BYTES * 8,
-    localparam int UnitAnswerBits = 1024
+    localparam int UnitAnswerBits = 1024,
+    localparam int PmpAnswerBits = 1 + PMP_ENTRIES * (2 * (PA_WIDTH - 2) + 5)
 ) (
     input logic clk,
     input logic rst,
@@ -20,14 +21,17 @@ module flg_stlf_miter
     input logic                        flush_valid,
     input logic [      LqIndexWidth:0] flush_lq_tail,
 
-    input logic [      SqEntries-1:0]                      sq_valid,
-    input logic [      SqEntries-1:0]                      sq_wrap,
-    input logic [      SqEntries-1:0]                      sq_addr_valid,
-    input logic [      SqEntries-1:0]                      sq_data_ready,
-    input logic [      SqEntries-1:0][WORD_ADDR_WIDTH-1:0] sq_word,
-    input logic [      SqEntries-1:0][ BYTES_PER_WORD-1:0] sq_byte_mask,
-    input logic [      SqEntries-1:0][     WORD_WIDTH-1:0] sq_data,
-    input logic [$clog2(SqEntries):0]                      sq_head,
+    input logic [      SqEntries-1:0]                        sq_valid,
+    input logic [      SqEntries-1:0]                        sq_wrap,
+    input logic [      SqEntries-1:0]                        sq_addr_valid,
+    input logic [      SqEntries-1:0]                        sq_data_ready,
+    input logic [      SqEntries-1:0][  WORD_ADDR_WIDTH-1:0] sq_word,
+    input logic [      SqEntries-1:0][   BYTES_PER_WORD-1:0] sq_byte_mask,
+    input logic [      SqEntries-1:0][       WORD_WIDTH-1:0] sq_data,
+    input logic [$clog2(SqEntries):0]                        sq_head,
+    input logic [      SqEntries-1:0]                        sq_split,
+    input logic [      SqEntries-1:0][PAGE_OFFSET_WIDTH-1:3] sq_page_word2,
+    input logic [      SqEntries-1:0][   BYTES_PER_WORD-1:0] sq_byte_mask2,
 
     input logic [SB_ENTRIES-1:0]                      sb_valid,
     input logic [SB_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] sb_line,
@@ -35,7 +39,8 @@ module flg_stlf_miter
     input logic [SB_ENTRIES-1:0][       LineBits-1:0] sb_data,
     input logic [SB_ENTRIES-1:0][     SB_ENTRIES-1:0] sb_older,
 
-    input logic [UnitAnswerBits-1:0] unit_answers
+    input logic [UnitAnswerBits-1:0] unit_answers,
+    input logic [ PmpAnswerBits-1:0] pmp_answers
 );
 
   flg_tlb_lookup_if tlb ();
@@ -46,6 +51,7 @@ module flg_stlf_miter
       .SQ_ENTRIES(SqEntries)
   ) lq ();
   flg_uncached_load_if #(.LQ_ENTRIES(LqEntries)) uncached ();
+  flg_pmp_if pmp ();
   flg_stlf_if #(.SQ_ENTRIES(SqEntries)) stlf_gold ();
   flg_stlf_if #(.SQ_ENTRIES(SqEntries)) stlf_gate ();
 
@@ -85,10 +91,25 @@ module flg_stlf_miter
       lq.replay_alias_flip,
       lq.replay_fault,
       lq.replay_cause,
+      lq.ag_atomic,
+      lq.replay_alias_flip2,
+      lq.replay_split_clean,
+      lq.replay_fault_second,
+      lq.replay_split_slow,
       uncached.data_valid,
       uncached.data_lq_index,
       uncached.data_word
   } = unit_answers;
+
+  assign {
+      pmp.machine_mode,
+      pmp.rule_on,
+      pmp.rule_low,
+      pmp.rule_high,
+      pmp.rule_read,
+      pmp.rule_write,
+      pmp.rule_locked
+  } = pmp_answers;
 
   // verilator lint_off PINCONNECTEMPTY
   flg_load_pipe #(
@@ -112,6 +133,7 @@ module flg_stlf_miter
       .lq                (lq),
       .stlf              (stlf_gold),
       .uncached          (uncached),
+      .pmp               (pmp),
       .wb_valid          (),
       .wb_lq_index       (),
       .wb_rob_id         (),
@@ -130,14 +152,15 @@ module flg_stlf_miter
       .evt_bank_conflict (),
       .evt_way_mispredict(),
       .evt_dtlb_miss     (),
-      .evt_l1_miss       ()
+      .evt_l1_miss       (),
+      .evt_split         ()
   );
   // verilator lint_on PINCONNECTEMPTY
 
   // Drive the gate copy from the same pipe
   assign stlf_gate.tlb_valid       = stlf_gold.tlb_valid;
   assign stlf_gate.tlb_page_offset = stlf_gold.tlb_page_offset;
-  assign stlf_gate.tlb_size        = stlf_gold.tlb_size;
+  assign stlf_gate.tlb_byte_mask   = stlf_gold.tlb_byte_mask;
   assign stlf_gate.tlb_sq_tail     = stlf_gold.tlb_sq_tail;
   assign stlf_gate.data_valid      = stlf_gold.data_valid;
   assign stlf_gate.data_pa         = stlf_gold.data_pa;
@@ -155,6 +178,9 @@ module flg_stlf_miter
       .sq_byte_mask (sq_byte_mask),
       .sq_data      (sq_data),
       .sq_head      (sq_head),
+      .sq_split     (sq_split),
+      .sq_page_word2(sq_page_word2),
+      .sq_byte_mask2(sq_byte_mask2),
       .sb_valid     (sb_valid),
       .sb_line      (sb_line),
       .sb_byte_mask (sb_byte_mask),
@@ -176,6 +202,9 @@ module flg_stlf_miter
       .sq_byte_mask (sq_byte_mask),
       .sq_data      (sq_data),
       .sq_head      (sq_head),
+      .sq_split     (sq_split),
+      .sq_page_word2(sq_page_word2),
+      .sq_byte_mask2(sq_byte_mask2),
       .sb_valid     (sb_valid),
       .sb_line      (sb_line),
       .sb_byte_mask (sb_byte_mask),
@@ -197,6 +226,7 @@ module flg_stlf_miter
       assume (gold.data_offset_bytes == gate.data_offset_bytes);
       assume (gold.data_no_read == gate.data_no_read);
       assume (gold.data_no_read_pos == gate.data_no_read_pos);
+      assume (gold.data_split_block == gate.data_split_block);
       assume (stlf_gold.wb_fwd_mask == stlf_gate.wb_fwd_mask);
       assume (stlf_gold.wb_fwd_data == stlf_gate.wb_fwd_data);
       assume (stlf_gold.wb_fwd_any == stlf_gate.wb_fwd_any);
@@ -215,6 +245,7 @@ module flg_stlf_miter
     assert (gold.data_offset_bytes == gate.data_offset_bytes);
     assert (gold.data_no_read == gate.data_no_read);
     assert (gold.data_no_read_pos == gate.data_no_read_pos);
+    assert (gold.data_split_block == gate.data_split_block);
     assert (stlf_gold.tlb_no_read == stlf_gate.tlb_no_read);
     assert (stlf_gold.wb_fwd_mask == stlf_gate.wb_fwd_mask);
     assert (stlf_gold.wb_fwd_data == stlf_gate.wb_fwd_data);
