@@ -139,6 +139,7 @@ module flg_tb_mh_core
   int sq_expect;
   bit tails_known;
   bit was_reset;
+  int pmp_setup_step;
   logic [ROB_ID_WIDTH-1:0] next_rob_id;
   longint cycle;
   longint start_cycle;
@@ -497,7 +498,7 @@ module flg_tb_mh_core
     int sq_room;
     int slot_count;
     int branches;
-    if (!dispatch_ready || !ctl.run || cycle < start_cycle) return;
+    if (!dispatch_ready || !ctl.run || cycle < start_cycle || pmp_setup_step < 2) return;
     lq_room = int'(lq_free_count);
     sq_room = int'(sq_free_count);
     slot_count = 0;
@@ -651,8 +652,19 @@ module flg_tb_mh_core
       flush_requests.delete();
       tails_known = 1'b0;
       was_reset = 1'b1;
+      pmp_setup_step = 0;
       oldest_rob_id = next_rob_id;
       return;
+    end
+
+    // Open all of memory to S and U through the last PMP entry after every
+    // reset, as boot firmware does, because no matching entry denies them
+    if (pmp_setup_step < 2) begin
+      csr_valid = 1'b1;
+      csr_write = 1'b1;
+      csr_addr  = pmp_setup_step == 0 ? CSR_PMPADDR0 + 12'd15 : CSR_PMPCFG2;
+      csr_wdata = pmp_setup_step == 0 ? 64'h003F_FFFF_FFFF_FFFF : 64'h1F00_0000_0000_0000;
+      pmp_setup_step++;
     end
     if (was_reset) begin
       was_reset = 1'b0;
