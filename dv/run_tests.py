@@ -24,6 +24,7 @@ PROGRAM_TRACES = ROOT / "scripts" / "program_traces.py"
 UNIT_SUITES = [
     ("unit_l1", ROOT / "dv" / "unit" / "l1" / "run.sh"),
     ("l2_model", ROOT / "dv" / "models" / "run_l2_model_test.sh"),
+    ("unit_pmp", ROOT / "dv" / "unit" / "pmp" / "run.sh"),
 ]
 
 CONFIGS = {

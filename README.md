@@ -63,7 +63,10 @@ C header [sw/flg_lsu_regs.h](sw/flg_lsu_regs.h).
 - Store queue, store-address pipe, byte-granular store-to-load forwarding from
   the store queue and store buffer, and a coalescing store buffer that drains in
   M state with fence epochs, FENCE, FENCE.TSO, FENCE.I and SFENCE.VMA.
-- The CSRs pmpcfg0, pmpcfg2, pmpaddr0 to 15 and the block's control register.
+- The CSRs pmpcfg0, pmpcfg2, pmpaddr0 to 15 and the block's control register,
+  with the 16-entry PMP check of every load and store address in the DATA stage.
+- Misaligned loads and stores split into two parts across words, lines and
+  pages, each translated and checked on its own.
 
 ## Build and test
 
@@ -113,14 +116,10 @@ idle or documented as unused:
 - Atomics (LR, SC, AMO) are not built. The core must not dispatch them, and
   `ctrl_lockout_window` and `dispatch_amo_op` are unused. The forwarding rule
   that SC and AMO entries never forward is built.
-- The misaligned split path is not built. An access that crosses an 8-byte
-  boundary raises an address-misaligned exception instead of being split.
 - No top-level test addresses a non-cacheable or I/O region yet. The uncached
   path was run only with the test addresses remapped into such regions in a
   scratch copy of the package. Until atomics are built, an LR to such a region
   is executed as an uncached load instead of raising an access fault.
-- The PMP check is not built. The PMP registers are stored and read back, and
-  no access is checked against them.
 - The memory dependence predictor (SSIT and LFST) is not built.
   `lsuctrl.MDP_CLEAR` and `lsuctrl.MDP_EN` have no effect.
 - Loads are not marked when their line is invalidated or evicted before commit,
@@ -128,6 +127,21 @@ idle or documented as unused:
 - The address filters of the load queue and the store queue are not built.
   Every snoop and store address makes a full search, so the target of full
   searches on at most 25% of snoops is not met.
+
+Limits of the split path:
+
+- A split store never forwards. A younger load that needs one of its bytes
+  waits until the store has left the store queue. Its second part is matched on
+  the page offset alone, so a load can wait for a split store it does not
+  overlap.
+- A split load that misses in the L1 replays once before its miss is sent,
+  because an MSHR is taken only after both parts have passed their checks.
+- After a way mispredict of either part, a split load replays with its parts
+  two cycles apart and writes back in t+6 or t+7 without a wakeup. With the way
+  predictor off, every split load that hits takes this path.
+- A completed split load records no forwarding, so an older store that resolves
+  later flushes it whenever it overlaps, even when the load took those bytes
+  from a younger store.
 
 Verification not done yet:
 
