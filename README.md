@@ -97,9 +97,9 @@ The tools are those of the machine image: Verilator 5.052, slang, Yosys with
 | Load-to-use latency, way mispredict | 5 cycles | 5 | `make test` (test `latency`) |
 | Load-to-use latency, forwarded load | 4 cycles | 4 | `make test` (test `latency`) |
 | Load-to-use latency, pipe 1 of a bank conflict | none | 5 (10 before the AG-stage retry) | `make test` (test `bank_pairs`) |
-| Loads per cycle, L1-resident trace (one store per four loads, random banks) | at least 1.8 | 1.845 | `make test` (test `figure_resident`) |
-| Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.120 | `make test` (test `figure_way_reads`) |
-| Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.65 | `make test` (test `figure_streaming`) |
+| Loads per cycle, L1-resident trace (one store per four loads, random banks) | at least 1.8 | 1.846 | `make test` (test `figure_resident`) |
+| Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.106 | `make test` (test `figure_way_reads`) |
+| Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.67 | `make test` (test `figure_streaming`) |
 | Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 15.57 | `make test` (unit suite `unit_l1`) |
 | Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.43 (0.98 with one MSHR kept for stores) | `make test` (test `figure_store_streaming`) |
 | Full LQ searches per snoop | at most 25% | not measured (the filters are not built) | |
@@ -172,14 +172,15 @@ Figures and measured weaknesses:
 - The store streaming figure counts busy MSHRs, and a store's MSHR stays busy
   while it holds the grant acknowledgement for the entry that drains first, so
   the figure is higher than the number of GetMs waiting for the L2.
-- The resident-trace figure of 1.845 loads per cycle is measured with the core
+- The resident-trace figure of 1.846 loads per cycle is measured with the core
   model issuing the oldest ready load first. With the core model's random pick
   the oldest load waits long enough to fill the LQ, and the figure is 1.75 to
   1.78.
 - Retrying a load that loses its bank in the AG stage in the next cycle of its
   pipe lowered loads per cycle on the resident trace from 1.853 to 1.846,
   because the retry takes that pipe's next issue cycle at once. It also raised
-  replays behind a slow store from 2.27 to 2.32 at the time, which is 2.29 now.
+  replays behind a slow store from 2.27 to 2.32, before the dependence
+  predictor was merged.
   The likely cause is that a retried load reaches the DATA stage sooner and so
   more often reads before its store data is there, which has not been checked.
 - Registering the victim choice a cycle before the take lowered the streaming
