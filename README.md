@@ -191,7 +191,7 @@ Figures and measured weaknesses:
   is always flushed and re-executed, even when the store data is present
   (`stl_distance_p1_*`). Values are correct. It costs a flush.
 - Without the dependence predictor, a load behind a store with a slow data
-  producer replays 2.29 times on average (test `figure_slow_producer`).
+  producer replays 2.21 times on average (test `figure_slow_producer_mdp_off`).
 - The way predictor's update buffer drops updates when both pipes leave it few
   free cycles. Predictions stay correct, only their accuracy falls.
 - Timing at 2.78 ns is not closed. The last synthesis of the full block
