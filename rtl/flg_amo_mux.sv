@@ -84,6 +84,7 @@ module flg_amo_mux
     sb_coh.grant_error   = coh.grant_error;
     sb_coh.lost_valid    = coh.lost_valid;
     sb_coh.lost_line     = coh.lost_line;
+    sb_coh.put_error     = coh.put_error;
     sb_coh.snoop_waiting = coh.snoop_waiting;
     sb_coh.snoop_line    = coh.snoop_line;
   end
