@@ -1126,7 +1126,10 @@ that finds the line in E or M (or from the grant of its GetM) until its write,
 and an LR until its writeback if that comes after the end of the window. An SC
 that starts while the window on its line is open keeps the line held without a
 gap and writes without a new tag probe, because the window has kept the line in
-E or M. Outside a window one atomic holds its line for at most 12 cycles
+E or M. A snoop or eviction decided before the hold was visible is reported as
+a loss of the line up to two cycles after the probe answer or the grant, so the
+atomic waits those two cycles before it reads, and a loss in them sends it back
+to the tag probe. Outside a window one atomic holds its line for at most 12 cycles
 (``ATOMIC_HOLD_BOUND``). A snoop to the line of an atomic therefore waits at
 most ``lsuctrl.LOCKOUT`` plus 24 cycles longer than an ordinary snoop (the LR's
 hold, the window and the SC's hold), and ``evt_snoop_wait`` counts those

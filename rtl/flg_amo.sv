@@ -40,6 +40,7 @@ module flg_amo
     STEP_PROBE,
     STEP_PROBE_WAIT,
     STEP_SETTLE,
+    STEP_SETTLE_LAST,
     STEP_GETM,
     STEP_GRANT_WAIT,
     STEP_READ,
@@ -242,7 +243,8 @@ module flg_amo
         end
 
         // Hold the line from the answer on. A snoop or eviction that got past the lock
-        // before it was visible shows as a loss in this cycle or the next.
+        // before it was visible shows as a loss in one of the two cycles after the answer,
+        // because loss notices leave the miss handling from registers.
         STEP_PROBE_WAIT: begin
           if (dc.probe_resp_valid) begin
             if (owned_answer && !line_lost) begin
@@ -259,6 +261,15 @@ module flg_amo
         end
 
         STEP_SETTLE: begin
+          if (line_lost) begin
+            hold <= 1'b0;
+            step <= STEP_PROBE;
+          end else begin
+            step <= STEP_SETTLE_LAST;
+          end
+        end
+
+        STEP_SETTLE_LAST: begin
           if (line_lost) begin
             hold <= 1'b0;
             step <= STEP_PROBE;
@@ -279,7 +290,7 @@ module flg_amo
               step <= STEP_RESULT;
             end else begin
               hold <= 1'b1;
-              step <= STEP_READ;
+              step <= STEP_SETTLE;
             end
           end
         end
@@ -344,7 +355,7 @@ module flg_amo
       result_sc_fail <= 1'b1;
       result_data    <= SC_FAIL_CODE;
     end
-    if (step == STEP_SETTLE && op_sc && !line_lost) begin
+    if (step == STEP_SETTLE_LAST && op_sc && !line_lost) begin
       if (reserve_valid && reserve_line == op_line) begin
         new_word    <= op_data;
         result_data <= '0;
@@ -393,8 +404,7 @@ module flg_amo
 
   assign start_runs = start && !atomic.head_fault && head_cacheable;
   assign sc_done = wb_fire && op_sc && !result_exception;
-  assign lr_holds = op_lr && ((step == STEP_SETTLE && !line_lost) ||
-                              (step == STEP_GRANT_WAIT && grant_mine && !coh.grant_error));
+  assign lr_holds = op_lr && step == STEP_SETTLE_LAST && !line_lost;
 
   always_ff @(posedge clk) begin
     if (rst) begin

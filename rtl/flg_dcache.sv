@@ -227,7 +227,10 @@ module flg_dcache
   logic [SET_WIDTH-1:0] choice_set;
   logic [WAY_WIDTH-1:0] choice_way;
   logic                 choice_guard;
+  logic                 merge_locked;
 
+  assign merge_locked = amo_lock.valid && amo_lock.set == store.merge_set &&
+      amo_lock.way == store.merge_way;
   assign store_write_reserved = reserve_now_valid_q && store.write_bank == reserve_now_bank_q;
 
   always_ff @(posedge clk) begin
@@ -256,10 +259,13 @@ module flg_dcache
     if (!line_owned(state_at(line_state, store.merge_set, store.merge_way))) begin
       store_merge_valid = 1'b0;
     end
-    if (fill_probe_q && fill_probe_pair_q == store.merge_set[SET_WIDTH-2:0]) begin
+    // Let a merge read of the line that an atomic holds go ahead, because every probe answer
+    // for that line carries the lock, and a snoop that keeps probing it would stall the atomic
+    if (!merge_locked && fill_probe_q && fill_probe_pair_q == store.merge_set[SET_WIDTH-2:0]) begin
       store_merge_valid = 1'b0;
     end
-    if (fill_probe_late_q && fill_probe_late_pair_q == store.merge_set[SET_WIDTH-2:0]) begin
+    if (!merge_locked && fill_probe_late_q &&
+        fill_probe_late_pair_q == store.merge_set[SET_WIDTH-2:0]) begin
       store_merge_valid = 1'b0;
     end
   end
