@@ -877,6 +877,10 @@ package flg_tb_mh_pkg;
 
     function new(flg_page_tables tables_in, xlate_ctx_t ctx_in);
       super.new(tables_in, ctx_in);
+
+      // Open memory through the last PMP entry, as the multi-hart core does after every reset
+      pmp.write(CSR_PMPADDR0 + 12'd15, 64'h003F_FFFF_FFFF_FFFF);
+      pmp.write(CSR_PMPCFG2, 64'h1F00_0000_0000_0000);
     endfunction
 
     function pma_class_e region_class(logic [PA_WIDTH-1:0] pa);
