@@ -87,6 +87,15 @@ UNIT_FILES = {
         "rtl/flg_snoop.sv": "store_snoops",
         "rtl/flg_coh_arb.sv": "store_backpressure",
     },
+    "uncached": {
+        "rtl/flg_pma.sv": "pma_map_sv39",
+        "rtl/flg_uncached.sv": "io_mix_sv39",
+    },
+    "split_pmp": {
+        "rtl/flg_split.sv": "split_random_sv39",
+        "rtl/flg_split_load.sv": "split_random_sv39",
+        "rtl/flg_pmp.sv": "pmp_modes_s",
+    },
     "store": {
         "rtl/flg_sq.sv": "store_random",
         "rtl/flg_sta_pipe.sv": "store_faults",
