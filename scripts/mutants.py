@@ -283,6 +283,9 @@ def run(args):
         chosen = set(args.ids.split(","))
         selected = [row for row in selected if row["id"] in chosen]
         print(f"mutants: running only rows {', '.join(row['id'] for row in selected)}")
+        if not selected:
+            print("mutants: none of the chosen rows belongs to a unit in CI")
+            return 1
     if not selected:
         print("mutants: no unit is in CI yet")
         return 0
