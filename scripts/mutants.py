@@ -96,6 +96,12 @@ UNIT_FILES = {
         "rtl/flg_split_load.sv": "split_random_sv39",
         "rtl/flg_pmp.sv": "pmp_modes_s",
     },
+    "atomics": {
+        "rtl/flg_amo.sv": "program_atomics",
+        "rtl/flg_amo_alu.sv": "program_atomics",
+        "rtl/flg_amo_mux.sv": "program_atomics",
+        "rtl/flg_lq_mark.sv": "litmus_corr",
+    },
     "store": {
         "rtl/flg_sq.sv": "store_random",
         "rtl/flg_sta_pipe.sv": "store_faults",
