@@ -5,7 +5,7 @@ Before design work, the microarchitecture was reviewed by reviewers who had no
 part in it and who worked concrete failing cases through it. A second reading of
 the same material found four more cases (rows 14 to 17). Each row below gives
 the failing case, its severity, the fix now in the design, and the test or run
-that covers it. "Not yet run" means that the covering test does not exist or
+that covers it. The tests named ``litmus_*`` run on the four-hart top. "Not yet run" means that the covering test does not exist or
 does not pass yet. Every test named below is run by ``make test``.
 
 .. list-table::
@@ -57,8 +57,10 @@ does not pass yet. Every test named below is run by ``make test``.
      - High
      - Only a store-buffer entry that may drain now (the first for its line in
        the oldest epoch) holds back an acknowledgement.
-     - The Murphi message model runs this pattern without deadlock
-       (``make model``). The two-hart litmus top is not built
+     - Passes: the four-hart top runs this pattern, and the same with
+       FENCE.TSO, under a cycle watchdog (``litmus_fence_epoch_ww``,
+       ``litmus_fence_epoch_tso``), and the Murphi message model runs it
+       without deadlock (``make model``)
    * - 5
      - An owned store-buffer entry waits for a bank or an older epoch, a snoop or
        eviction clears its owned flag, and nothing asks for the line again. The
@@ -98,7 +100,9 @@ does not pass yet. Every test named below is run by ``make test``.
      - Medium
      - A snoop claims its set-bank's tag ports a cycle ahead and takes them from
        loads. Store and alias probes take a port after a bounded wait.
-     - Not yet run (the two-hart spin-on-flag litmus top is not built)
+     - Passes: a spin on a flag from both load pipes of one hart while another
+       hart's store to the flag waits for its invalidation, under a cycle
+       watchdog (``litmus_load_spin``)
    * - 9
      - The block is reset in mid-traffic while the L2 still holds its
        transactions. A late response lands on a reallocated MSHR.
