@@ -5,8 +5,9 @@ Before design work, the microarchitecture was reviewed by reviewers who had no
 part in it and who worked concrete failing cases through it. A second reading of
 the same material found four more cases (rows 14 to 17). Each row below gives
 the failing case, its severity, the fix now in the design, and the test or run
-that covers it. The tests named ``litmus_*`` run on the four-hart top. "Not yet run" means that the covering test does not exist or
-does not pass yet. Every test named below is run by ``make test``.
+that covers it. The tests named ``litmus_*`` run on the four-hart top. "Not yet
+run" means that the covering test does not exist or does not pass yet. Every
+test named below is run by ``make test``.
 
 .. list-table::
    :header-rows: 1
