@@ -152,9 +152,8 @@ test named below is run by ``make test``.
      - The streaming workload is one load to each new line with clean victims.
        The LQ and writeback limits are properties of the sizes. The writeback
        count stays at eight.
-     - Measured 13.87 misses outstanding against at least 14
-       (``figure_streaming``), a missed target listed in the README. The L1
-       unit testbench measures 14.62 on the same workload
+     - Passes: ``figure_streaming`` measures 14.67 misses outstanding against
+       at least 14, and the L1 unit testbench 15.57 on the same workload
    * - 14
      - Hart A spins with lr.w and a branch back to it while hart B holds the
        lock. Every LR restarts the lock-out window before it ends, so B's
@@ -167,10 +166,8 @@ test named below is run by ``make test``.
        which one hart spins on LR while the L2 model's second agent stores to
        the line. The snoop is answered within the bound and a later LR and SC
        pair succeeds. The bound checker asserts the snoop wait bound in every
-       run. The two-hart ``litmus_lr_spin`` runs to its end and every outcome
-       is allowed, but it is a known failure because its snoop bound counts the
-       ordinary snoop answer time against the lock-out window (see the known
-       failures list)
+       run. The four-hart ``litmus_lr_spin`` runs to its end with every
+       outcome allowed and prints the worst snoop wait
    * - 15
      - An SC that will fail, or an AMO, sits in the SQ with its data. A younger
        load of the same address forwards the SC or AMO operand and commits a
