@@ -173,8 +173,12 @@ Tests that fail on the design, listed in `dv/tests/known_failures.txt`:
 
 - `coherence_4h_amo` observes a younger load of one location that reads a
   value older in coherence order than an older load read, which coherent
-  read-read order forbids. It passed on its seed before the later loss notices
-  of the registered victim take, and the cause is not analysed.
+  read-read order forbids. This is a data-ordering fault of the design. A trace
+  of the failing run shows the younger load hitting about 7 cycles after the
+  only loss notice for the line and the older load missing about 3 cycles
+  later with no further notice, so some transition that makes a line
+  unreadable does not reach the load marks. It passed on its seed before the
+  registered loss notices of the timing cut were merged with the atomics.
 - `amo_full_sb` expects a GetM for each AMO's line and sees none. A younger
   load of that line can bring it in E first, so the expectation is stricter
   than the interface specification. This has not been confirmed in the run.
