@@ -79,8 +79,7 @@ C header [sw/flg_lsu_regs.h](sw/flg_lsu_regs.h).
 
 ## Build and test
 
-The test command is `make ci`. It runs four targets (see the closing note of
-the last run for its time on 8 cores):
+The test command is `make ci`. It runs four targets:
 
 | Target | What it runs |
 |---|---|
@@ -128,10 +127,22 @@ before it and its result from the registers after it.
 ## Known issues
 
 Features not built yet. The ports exist at their final widths and are held
-idle or documented as unused:
+idle:
 
-- The memory dependence predictor (SSIT and LFST) is not built.
-  `lsuctrl.MDP_CLEAR` and `lsuctrl.MDP_EN` have no effect.
+- The memory dependence predictor (SSIT and LFST) is not built, so
+  `dispatch_pc` is unused, `evt_mdp_wait` is zero, and `lsuctrl.MDP_CLEAR` and
+  `lsuctrl.MDP_EN` have no effect.
+- The address filters of the load queue and the store buffer are not built.
+  Every snoop and store address makes a full search, so the target of full
+  searches on at most 25% of snoops is not met, and `evt_sb_full_search` is
+  zero.
+- Explicit payload write enables on every queue entry, with an assertion that
+  an idle entry's payload holds, are not built. The LQ and the DTLB write their
+  entries under enables. The SQ, store buffer, MSHR, fill buffer and writeback
+  entries have not been reworked for it, and no hold assertion exists.
+
+Limits of the atomics and the load marks:
+
 - An LR completion names the oldest marked load whatever its address, and a
   downgrade of an owned line marks loads as an invalidation does, so both can
   cause re-executions that the read-read rule does not need. The LQ marks a
@@ -143,9 +154,6 @@ idle or documented as unused:
 - A load is marked two cycles after the line state write that takes its line
   away, because loss notices leave the miss handling from registers and the LQ
   registers them again before its search.
-- The address filters of the load queue and the store queue are not built.
-  Every snoop and store address makes a full search, so the target of full
-  searches on at most 25% of snoops is not met.
 
 Limits of the split path:
 
