@@ -9,6 +9,7 @@ row's test against it; the row is killed when that test fails.
 
 import argparse
 import csv
+import glob
 import os
 import re
 import shutil
@@ -265,6 +266,10 @@ def run_row(row, only=None):
     )
     with open(os.path.join(work, "run.log"), "w") as handle:
         handle.write(proc.stdout + proc.stderr)
+    # Drop the mutant's build, which takes about 250 MB, and keep its test logs
+    for config in glob.glob(os.path.join(work, "build", "*")):
+        if os.path.basename(config) != "logs":
+            shutil.rmtree(config, ignore_errors=True)
     if proc.returncode == 3:
         return row, "no build"
     if proc.returncode == 4:
