@@ -79,7 +79,7 @@ C header [sw/flg_lsu_regs.h](sw/flg_lsu_regs.h).
 
 ## Build and test
 
-The test command is `make ci`. It runs four targets:
+The test command is `make ci`. It runs four targets, and `.ci/run` took 15 minutes on 8 cores on a fresh clone:
 
 | Target | What it runs |
 |---|---|
@@ -118,7 +118,7 @@ before it and its result from the registers after it.
 | Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.67 | `make test` (test `figure_streaming`) |
 | Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 15.57 | `make test` (unit suite `unit_l1`) |
 | Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.43 (0.98 with one MSHR kept for stores) | `make test` (test `figure_store_streaming`) |
-| Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 106.9% (missed, the filters are not built) | `make test` (test `figure_snoop_filter`) |
+| Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 128.0% (missed, the filters are not built) | `make test` (test `figure_snoop_filter`) |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
 | Mutants killed by their test | all but at most two waived | 32 of 39 killed, 5 proved equivalent, 2 waived | `make mutants` |
