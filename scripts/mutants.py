@@ -238,19 +238,27 @@ def locate(lines, row):
     return matches[0] if len(matches) == 1 else None
 
 
+def mutated_lines(path, row):
+    """The lines of path with the row applied and the applied line's index, or (None, None) when the line is gone."""
+    with open(path) as handle:
+        lines = handle.readlines()
+    index = locate(lines, row)
+    if index is None:
+        return None, None
+    lines[index] = row["new"] + "\n"
+    return lines, index
+
+
 def run_row(row, only=None):
     work = os.path.join(ROOT, "build", "mutants", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
     target = os.path.join(work, row["file"])
-    with open(target) as handle:
-        lines = handle.readlines()
     # Follow a line that edits above it have moved, as long as its text is unique in the file
-    index = locate(lines, row)
+    lines, index = mutated_lines(target, row)
     if index is None:
         return row, "line gone"
     row = dict(row, line=str(index + 1))
-    lines[index] = row["new"] + "\n"
     with open(target, "w") as handle:
         handle.writelines(lines)
     file_list = os.path.join(work, "flg_lsu_sim.f")
@@ -355,13 +363,10 @@ def equiv(args):
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     mutated = os.path.join(work, os.path.basename(row["file"]))
-    with open(os.path.join(ROOT, row["file"])) as handle:
-        lines = handle.readlines()
-    index = locate(lines, row)
+    lines, index = mutated_lines(os.path.join(ROOT, row["file"]), row)
     if index is None:
         print(f"equiv: row {row['id']}: line gone")
         return 1
-    lines[index] = row["new"] + "\n"
     with open(mutated, "w") as handle:
         handle.writelines(lines)
     extra = " ".join(os.path.join(ROOT, path) for path in args.extra)
@@ -384,12 +389,9 @@ def equiv(args):
 
 def write_gate(work, path, row):
     """Write a copy of the file with the row applied and its module renamed to <module>_gate."""
-    with open(os.path.join(ROOT, path)) as handle:
-        lines = handle.readlines()
-    index = locate(lines, row)
+    lines, index = mutated_lines(os.path.join(ROOT, path), row)
     if index is None:
         return None
-    lines[index] = row["new"] + "\n"
     module = os.path.splitext(os.path.basename(path))[0]
     text = re.sub(rf"^module {module}\b", f"module {module}_gate", "".join(lines), count=1, flags=re.M)
     with open(os.path.join(work, f"{module}_gate.sv"), "w") as handle:
