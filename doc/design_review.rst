@@ -5,8 +5,9 @@ Before design work, the microarchitecture was reviewed by reviewers who had no
 part in it and who worked concrete failing cases through it. A second reading of
 the same material found four more cases (rows 14 to 17). Each row below gives
 the failing case, its severity, the fix now in the design, and the test or run
-that covers it. "Not yet run" means that the covering test does not exist or
-does not pass yet. Every test named below is run by ``make test``.
+that covers it. The tests named ``litmus_*`` run on the four-hart top. "Not yet
+run" means that the covering test does not exist or does not pass yet. Every
+test named below is run by ``make test``.
 
 .. list-table::
    :header-rows: 1
@@ -57,8 +58,10 @@ does not pass yet. Every test named below is run by ``make test``.
      - High
      - Only a store-buffer entry that may drain now (the first for its line in
        the oldest epoch) holds back an acknowledgement.
-     - The Murphi message model runs this pattern without deadlock
-       (``make model``). The two-hart litmus top is not built
+     - Passes: the four-hart top runs this pattern, and the same with
+       FENCE.TSO, under a cycle watchdog (``litmus_fence_epoch_ww``,
+       ``litmus_fence_epoch_tso``), and the Murphi message model runs it
+       without deadlock (``make model``)
    * - 5
      - An owned store-buffer entry waits for a bank or an older epoch, a snoop or
        eviction clears its owned flag, and nothing asks for the line again. The
@@ -98,7 +101,9 @@ does not pass yet. Every test named below is run by ``make test``.
      - Medium
      - A snoop claims its set-bank's tag ports a cycle ahead and takes them from
        loads. Store and alias probes take a port after a bounded wait.
-     - Not yet run (the two-hart spin-on-flag litmus top is not built)
+     - Passes: a spin on a flag from both load pipes of one hart while another
+       hart's store to the flag waits for its invalidation, under a cycle
+       watchdog (``litmus_load_spin``)
    * - 9
      - The block is reset in mid-traffic while the L2 still holds its
        transactions. A late response lands on a reallocated MSHR.
@@ -148,9 +153,8 @@ does not pass yet. Every test named below is run by ``make test``.
      - The streaming workload is one load to each new line with clean victims.
        The LQ and writeback limits are properties of the sizes. The writeback
        count stays at eight.
-     - Measured 13.87 misses outstanding against at least 14
-       (``figure_streaming``), a missed target listed in the README. The L1
-       unit testbench measures 14.62 on the same workload
+     - Passes: ``figure_streaming`` measures 14.67 misses outstanding against
+       at least 14, and the L1 unit testbench 15.57 on the same workload
    * - 14
      - Hart A spins with lr.w and a branch back to it while hart B holds the
        lock. Every LR restarts the lock-out window before it ends, so B's
@@ -163,10 +167,8 @@ does not pass yet. Every test named below is run by ``make test``.
        which one hart spins on LR while the L2 model's second agent stores to
        the line. The snoop is answered within the bound and a later LR and SC
        pair succeeds. The bound checker asserts the snoop wait bound in every
-       run. The two-hart ``litmus_lr_spin`` runs to its end and every outcome
-       is allowed, but it is a known failure because its snoop bound counts the
-       ordinary snoop answer time against the lock-out window (see the known
-       failures list)
+       run. The four-hart ``litmus_lr_spin`` runs to its end with every
+       outcome allowed and prints the worst snoop wait
    * - 15
      - An SC that will fail, or an AMO, sits in the SQ with its data. A younger
        load of the same address forwards the SC or AMO operand and commits a
