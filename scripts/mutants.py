@@ -103,6 +103,12 @@ UNIT_FILES = {
         "rtl/flg_amo_mux.sv": "program_atomics",
         "rtl/flg_lq_mark.sv": "litmus_corr",
     },
+    "mdp": {
+        "rtl/flg_mdp.sv": "mdp_clear",
+    },
+    "filters": {
+        "rtl/flg_line_filter.sv": "figure_snoop_filter",
+    },
     "store": {
         "rtl/flg_sq.sv": "store_random",
         "rtl/flg_sta_pipe.sv": "store_faults",
