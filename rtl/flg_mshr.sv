@@ -178,6 +178,7 @@ module flg_mshr
   logic                                                 snoop_touch_valid;
   logic [   LINE_ADDR_WIDTH-1:0]                        snoop_touch_line;
   logic                                                 snoop_lost_valid;
+  logic                                                 lost_snoop;
   logic                                                 snoop_hold;
 
   // Allocation and fill plumbing
@@ -367,6 +368,7 @@ module flg_mshr
       .touch_valid           (touch_valid),
       .touch_line            (touch_line),
       .lost_valid            (sb.lost_valid),
+      .lost_snoop            (lost_snoop),
       .lost_line             (sb.lost_line)
   );
 
@@ -531,9 +533,9 @@ module flg_mshr
     wake.alloc_mshr_id = MSHR_ID_WIDTH'(announce_pick);
     wake.alloc_line = entry_line[announce_pick];
     wake.lost_valid = sb.lost_valid;
-    wake.lost_snoop = snoop_lost_valid;
+    wake.lost_snoop = lost_snoop;
     wake.lost_line = sb.lost_line;
-    sb.lost_snoop = snoop_lost_valid;
+    sb.lost_snoop = lost_snoop;
     for (int m = 0; m < MSHR_COUNT; m++) begin
       wake_grant[m] = wake.fill_valid && (wake_pick == EntryIdWidth'(m));
       announce_grant[m] = wake.alloc_valid && (announce_pick == EntryIdWidth'(m));

@@ -83,6 +83,7 @@ module flg_mshr_dc_arb
     output logic                       touch_valid,
     output logic [LINE_ADDR_WIDTH-1:0] touch_line,
     output logic                       lost_valid,
+    output logic                       lost_snoop,
     output logic [LINE_ADDR_WIDTH-1:0] lost_line
 );
 
@@ -200,9 +201,11 @@ module flg_mshr_dc_arb
     if (rst) begin
       touch_valid <= 1'b0;
       lost_valid  <= 1'b0;
+      lost_snoop  <= 1'b0;
     end else begin
       touch_valid <= snoop_touch_valid || writeback_alloc || victim_clean_drop;
       lost_valid  <= snoop_lost_valid || writeback_alloc || victim_clean_drop;
+      lost_snoop  <= snoop_lost_valid;
     end
   end
 

@@ -238,5 +238,10 @@
       if (full_searches > snoops)
         $display("snoops: %0d full LQ searches counted for %0d snoops", full_searches, snoops);
       if (snoops_seen < 100) env.error("fewer than 100 snoops, so the scenario was not exercised");
+
+      // A snoop to a line that a load in flight reads cannot skip the search
+      if (snoops_to_loads != 0 && full_searches == 0)
+        env.error($sformatf("%0d snoops reached lines of loads in flight and no full LQ search was counted",
+                            snoops_to_loads));
     end
   endfunction
