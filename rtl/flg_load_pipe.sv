@@ -168,42 +168,7 @@ module flg_load_pipe
   pass_status_t data_status_q;
   logic [PPN_WIDTH-1:0] data_ppn_q;
 
-  // WB stage
-  logic wb_stage_valid_q;
-  logic wb_woken_q;
-  logic wb_hit_q;
-  logic wb_atomic_q;
-  logic wb_mispredict_q;
-  logic wb_check_fault_q;
-  logic wb_split_q;
-  logic wb_second_q;
-  logic wb_slow_q;
-  logic wb_checked_q;
-  held_load_t wb_info_q;
-  logic wb_alias_flip_q;
-  logic [BYTES_PER_WORD-1:0] wb_byte_mask_q;
-  pass_status_t wb_status_q;
-  logic [PPN_WIDTH-1:0] wb_ppn_q;
-
-  // Re-read after a way mispredict
-  logic reread_valid_q;
-  logic reread_complete_q;
-  logic reread_first_q;
-  logic reread_second_q;
-  held_load_t reread_info_q;
-  logic [BYTES_PER_WORD-1:0] reread_fwd_mask_q;
-  logic [WORD_WIDTH-1:0] reread_fwd_data_q;
-
-  // Writeback and wakeup registers
-  logic out_valid_q;
-  logic out_atomic_q;
-  logic [LqPosWidth-1:0] out_pos_q;
-  logic [ROB_ID_WIDTH-1:0] out_rob_id_q;
-  logic [DEST_WIDTH-1:0] out_dest_q;
-  logic [XLEN-1:0] out_data_q;
-  logic out_exception_q;
-  logic [CAUSE_WIDTH-1:0] out_cause_q;
-  logic [XLEN-1:0] out_tval_q;
+  // Wakeup registers
   logic wake_valid_q;
   logic [DEST_WIDTH-1:0] wake_dest_q;
   logic [LqPosWidth-1:0] wake_pos_q;
@@ -616,318 +581,76 @@ module flg_load_pipe
   assign stlf.data_valid = data_open;
   assign stlf.data_pa = data_pa;
 
-  always_ff @(posedge clk) begin
-    if (rst) wb_stage_valid_q <= 1'b0;
-    else wb_stage_valid_q <= data_live && !data_kill;
-  end
-
-  always_ff @(posedge clk) begin
-    if (data_live) begin
-      wb_info_q <= '{
-          pos: data_info_q.pos,
-          rob_id: data_info_q.rob_id,
-          dest: data_info_q.dest,
-          size: data_info_q.size,
-          is_unsigned: data_info_q.is_unsigned,
-          va: data_info_q.va
-      };
-      wb_split_q <= data_info_q.split;
-      wb_second_q <= data_info_q.second;
-      wb_slow_q <= data_info_q.slow;
-      wb_alias_flip_q <= data_info_q.alias_flip;
-      wb_byte_mask_q <= data_info_q.byte_mask;
-      wb_status_q <= data_status_next;
-      wb_ppn_q <= data_ppn_q;
-      wb_woken_q <= data_woken_q;
-      wb_hit_q <= dc.data_hit;
-      wb_atomic_q <= data_info_q.atomic;
-      wb_mispredict_q <= data_mispredict;
-      wb_check_fault_q <= data_check_fault;
-      wb_checked_q <= data_translated_q && data_pmp_allowed &&
-          !(data_info_q.split && !pma_cacheable);
-    end
-  end
-
-  // WB stage
-
-  logic wb_live;
-  logic wb_kill;
-  logic wb_report;
-  logic wb_open;
-  logic wb_full_forward;
-  logic wb_done;
-  logic wb_writes_now;
-  logic wb_to_reread;
-  logic wb_cancel;
-  logic reread_live;
-  logic reread_writes;
-  logic reread_cancel;
-  load_outcome_e wb_outcome;
-  logic [MSHR_ID_WIDTH-1:0] wb_wait_id;
-  logic [SqPosWidth-1:0] wb_wait_sq_pos;
-
-  assign wb_live = wb_stage_valid_q && !rst;
-  assign wb_kill = flushed(flush_valid, flush_lq_tail, wb_info_q.pos);
-  assign wb_report = wb_live && !wb_kill;
-  assign wb_open = !wb_status_q.resolved;
-
-  // Name the store a held pass waits for, which the predictor chose in the TLB stage
-  assign wb_wait_sq_pos = wb_open ? stlf.wb_wait_sq_pos : wb_status_q.wait_sq_pos;
-  assign wb_full_forward = (stlf.wb_fwd_mask & wb_byte_mask_q) == wb_byte_mask_q;
-
-  // Decide the outcome of the pass
-  always_comb begin
-    wb_outcome = OUTCOME_CANCELLED;
-    wb_wait_id = wb_status_q.wait_id;
-    if (!wb_open) begin
-      // An LR's fault goes back through the atomics unit with its result, on pipe 0
-      wb_outcome = wb_atomic_q && wb_status_q.outcome == OUTCOME_FAULT ? OUTCOME_ATOMIC :
-          wb_status_q.outcome;
-    end else if (wb_check_fault_q) begin
-      wb_outcome = OUTCOME_FAULT;
-    end else if (stlf.wb_wait) begin
-      wb_outcome = OUTCOME_FWD_WAIT;
-    end else if (wb_full_forward) begin
-      wb_outcome = OUTCOME_DONE;
-    end else if (wb_hit_q) begin
-      // A hit whose word did not come back replays at once
-      if (wb_mispredict_q || dc.wb_data_valid) wb_outcome = OUTCOME_DONE;
-    end else if (miss.result_valid && (miss.result_allocated || miss.result_merged)) begin
-      wb_outcome = OUTCOME_L1_MISS;
-      wb_wait_id = miss.result_mshr_id;
-    end else if (miss.result_valid && miss.result_full) begin
-      wb_outcome = OUTCOME_NO_MSHR;
-    end
-  end
-
-  // Combine the parts of a split load in the second part's WB stage
-  logic wb_first;
-  logic wb_second;
-  load_outcome_e wb_part_outcome;
-  load_outcome_e split_outcome;
-  logic [CAUSE_WIDTH-1:0] split_cause;
-  logic [VA_WIDTH-1:0] split_tval;
-  logic [MSHR_ID_WIDTH-1:0] split_wait_id;
-  logic split_wait_any;
-  logic [SqPosWidth-1:0] split_wait_sq_pos;
-  logic split_wait_second;
-  logic split_checked;
-  logic [XLEN-1:0] split_value;
-  logic [VA_WIDTH-1:0] split_first_va;
-  logic [PA_WIDTH-1:0] split_first_pa;
-  logic [BYTES_PER_WORD-1:0] split_first_byte_mask;
-  logic split_first_alias_flip;
-  logic split_held_done;
-  logic split_mispredict;
-  logic [CAUSE_WIDTH-1:0] wb_part_cause;
-  logic [LqPosWidth-1:0] held_pos_q;
-  logic held_discard;
-
-  assign wb_first = wb_split_q && !wb_second_q;
-  assign wb_second = wb_second_q;
-
-  // A part whose word comes back a cycle late is used only when the parts
-  // run a cycle apart, so that each can take the re-read
-  assign wb_part_outcome = (wb_mispredict_q && !wb_slow_q && wb_outcome == OUTCOME_DONE) ?
-      OUTCOME_CANCELLED : wb_outcome;
-
-  // Drop a held first part whose load a flush discards
-  always_ff @(posedge clk) begin
-    if (wb_report && wb_first) held_pos_q <= wb_info_q.pos;
-  end
-
-  assign held_discard  = flushed(flush_valid, flush_lq_tail, held_pos_q);
-  assign wb_part_cause = wb_open ? CAUSE_LOAD_ACCESS : wb_status_q.cause;
-
-  flg_split_load #(
-      .SQ_ENTRIES(SQ_ENTRIES)
-  ) u_split_load (
-      .clk               (clk),
-      .rst               (rst),
-      .first_valid       (wb_report && wb_first),
-      .first_word_valid  (reread_live && reread_first_q),
-      .second_valid      (wb_report && wb_second),
-      .discard           (held_discard),
-      .mispredict        (wb_mispredict_q),
-      .outcome           (wb_part_outcome),
-      .cause             (wb_part_cause),
-      .wait_id           (wb_wait_id),
-      .wait_any          (!wb_open && wb_status_q.wait_any),
-      .wait_sq_pos       (wb_wait_sq_pos),
-      .checked           (wb_checked_q),
-      .fwd_mask          (reread_live ? reread_fwd_mask_q : stlf.wb_fwd_mask),
-      .fwd_data          (reread_live ? reread_fwd_data_q : stlf.wb_fwd_data),
-      .l1_word           (dc.wb_data),
-      .pa                ({wb_ppn_q, wb_info_q.va[PAGE_OFFSET_WIDTH-1:0]}),
-      .byte_mask         (wb_byte_mask_q),
-      .va                (wb_info_q.va),
-      .alias_flip        (wb_alias_flip_q),
-      .size              (reread_live ? reread_info_q.size : wb_info_q.size),
-      .is_unsigned       (reread_live ? reread_info_q.is_unsigned : wb_info_q.is_unsigned),
-      .result_outcome    (split_outcome),
-      .result_cause      (split_cause),
-      .result_tval       (split_tval),
-      .result_wait_id    (split_wait_id),
-      .result_wait_any   (split_wait_any),
-      .result_wait_sq_pos(split_wait_sq_pos),
-      .result_wait_second(split_wait_second),
-      .result_checked    (split_checked),
-      .result_value      (split_value),
-      .result_mispredict (split_mispredict),
-      .first_va          (split_first_va),
-      .first_pa          (split_first_pa),
-      .first_byte_mask   (split_first_byte_mask),
-      .first_alias_flip  (split_first_alias_flip),
-      .first_held_done   (split_held_done)
-  );
-
-  // A PMP fault found beside a mispredict writes back at once, and the
-  // re-read of the next cycle is left unused.
+  // WB stage, re-read and writeback port
   load_outcome_e report_outcome;
-  logic report_done;
-
-  assign report_outcome = wb_second ? split_outcome : wb_outcome;
-  assign report_done = report_outcome == OUTCOME_DONE && !wb_mispredict_q;
-  assign wb_done = wb_outcome == OUTCOME_DONE;
-  assign wb_writes_now = wb_report && !wb_first && (report_done || report_outcome == OUTCOME_FAULT);
-  assign wb_to_reread = wb_report && wb_mispredict_q && !wb_check_fault_q &&
-      (!wb_split_q || wb_slow_q);
-
-  // Revoke the wakeup unless the load writes back two cycles later
-  assign wb_cancel = wb_live && wb_woken_q && !report_done;
-
-  // Report the pass to the LQ, once for both parts of a split load
-  assign lq.wb_valid = wb_report && !wb_first;
-  assign lq.wb_lq_index = wb_info_q.pos[LqIndexWidth-1:0];
-  assign lq.wb_outcome = report_outcome;
-  assign lq.wb_wait_id = wb_second ? split_wait_id : wb_wait_id;
-  assign lq.wb_wait_any = wb_second ? split_wait_any : !wb_open && wb_status_q.wait_any;
-  assign lq.wb_wait_sq_pos = wb_second ? split_wait_sq_pos : wb_wait_sq_pos;
-  assign lq.wb_va = wb_second ? split_first_va : wb_info_q.va;
-  assign lq.wb_pa = wb_second ? split_first_pa : {wb_ppn_q, wb_info_q.va[PAGE_OFFSET_WIDTH-1:0]};
-  assign lq.wb_alias_flip = wb_second ? split_first_alias_flip : wb_alias_flip_q;
-  assign lq.wb_fwd_any = wb_open && !wb_second && stlf.wb_fwd_any;
-  assign lq.wb_fwd_oldest = stlf.wb_fwd_oldest;
-  assign lq.wb_fwd_mask = (wb_open && !wb_second) ? stlf.wb_fwd_mask : '0;
-  assign lq.wb_byte_mask = wb_second ? split_first_byte_mask : wb_byte_mask_q;
-  assign lq.wb_split = wb_second;
-  assign lq.wb_split_checked = wb_second && split_checked;
-  assign lq.wb_wait_second = wb_second && split_wait_second;
-  assign lq.wb_word2 = {wb_ppn_q, wb_info_q.va[PAGE_OFFSET_WIDTH-1:ByteOffsetWidth]};
-  assign lq.wb_byte_mask2 = wb_byte_mask_q;
-  assign lq.wb_alias_flip2 = wb_alias_flip_q;
-  assign lq.wb_split_slow = wb_second && split_mispredict;
-  assign lq.wb_atomic_fault = wb_atomic_q && !wb_open && wb_status_q.outcome == OUTCOME_FAULT;
-  assign lq.wb_cause = wb_status_q.cause;
-
-  // Hold a mispredicted load for the re-read
-  always_ff @(posedge clk) begin
-    if (rst) reread_valid_q <= 1'b0;
-    else reread_valid_q <= wb_to_reread;
-  end
-
-  always_ff @(posedge clk) begin
-    if (wb_to_reread) begin
-      reread_complete_q <= report_outcome == OUTCOME_DONE;
-      reread_first_q    <= wb_first;
-      reread_second_q   <= wb_second;
-      reread_info_q     <= wb_info_q;
-      reread_fwd_mask_q <= stlf.wb_fwd_mask;
-      reread_fwd_data_q <= stlf.wb_fwd_data;
-    end
-  end
-
-  assign reread_live = reread_valid_q && !rst;
-  assign reread_writes = reread_live && reread_complete_q && !reread_first_q && !flushed(
-      flush_valid, flush_lq_tail, reread_info_q.pos
-  );
-
-  // Revoke the re-wake of t+3 when the held load does not finish. Split parts
-  // are never re-woken.
-  assign reread_cancel = reread_live && !reread_complete_q && !reread_first_q && !reread_second_q;
-
-  // Merge and align
-
-  logic [XLEN-1:0] load_value;
-  logic [BYTES_PER_WORD-1:0] wb_fwd_mask;
-  logic [WORD_WIDTH-1:0] wb_fwd_data;
-
-  // Feed an uncached word in through the forwarding inputs
-  assign wb_fwd_mask = wb_status_q.uncached_data ? '1 : stlf.wb_fwd_mask;
-  assign wb_fwd_data = wb_status_q.uncached_data ? uncached.data_word : stlf.wb_fwd_data;
-
-  // Share one aligner between the WB stage and the re-read
-  flg_load_pipe_align u_align (
-      .fwd_mask(reread_live ? reread_fwd_mask_q : wb_fwd_mask),
-      .fwd_data(reread_live ? reread_fwd_data_q : wb_fwd_data),
-      .l1_word(dc.wb_data),
-      .byte_offset(reread_live ? reread_info_q.va[ByteOffsetWidth-1:0] :
-          wb_info_q.va[ByteOffsetWidth-1:0]),
-      .size(reread_live ? reread_info_q.size : wb_info_q.size),
-      .is_unsigned(reread_live ? reread_info_q.is_unsigned : wb_info_q.is_unsigned),
-      .value(load_value)
-  );
-
-  // Writeback port
-
+  // The search export reads the position and address of a pass, and whole words
+  /* verilator lint_off UNUSEDSIGNAL */
+  held_load_t wb_info_q;
+  logic [PA_WIDTH-1:0] split_first_pa;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PPN_WIDTH-1:0] wb_ppn_q;
+  logic [BYTES_PER_WORD-1:0] wb_byte_mask_q;
+  logic wb_live;
+  logic wb_open;
+  logic wb_done;
+  logic split_held_done;
+  logic held_discard;
+  logic [BYTES_PER_WORD-1:0] split_first_byte_mask;
   logic wb_fault;
-  logic [CAUSE_WIDTH-1:0] wb_fault_cause;
+  logic out_atomic_q;
 
-  assign wb_fault = report_outcome == OUTCOME_FAULT;
-  assign wb_fault_cause = wb_second ? split_cause : wb_part_cause;
-
-  // Take an atomic result in a cycle that no load writes back
-  logic atomic_writes;
-
-  assign atomic_wb.ready = !rst && !wb_writes_now && !reread_writes;
-  assign atomic_writes   = atomic_wb.valid && atomic_wb.ready;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      out_valid_q  <= 1'b0;
-      out_atomic_q <= 1'b0;
-    end else begin
-      out_valid_q  <= wb_writes_now || reread_writes || atomic_writes;
-      out_atomic_q <= atomic_writes;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (atomic_writes) begin
-      out_pos_q       <= atomic_wb.pos;
-      out_rob_id_q    <= atomic_wb.rob_id;
-      out_dest_q      <= atomic_wb.dest;
-      out_data_q      <= atomic_wb.data;
-      out_exception_q <= atomic_wb.exception;
-      out_cause_q     <= atomic_wb.cause;
-      out_tval_q      <= atomic_wb.tval;
-    end else if (reread_writes) begin
-      out_pos_q       <= reread_info_q.pos;
-      out_rob_id_q    <= reread_info_q.rob_id;
-      out_dest_q      <= reread_info_q.dest;
-      out_data_q      <= reread_second_q ? split_value : load_value;
-      out_exception_q <= 1'b0;
-      out_cause_q     <= '0;
-      out_tval_q      <= reread_info_q.va;
-    end else if (wb_writes_now) begin
-      out_pos_q       <= wb_info_q.pos;
-      out_rob_id_q    <= wb_info_q.rob_id;
-      out_dest_q      <= wb_info_q.dest;
-      out_data_q      <= wb_fault ? '0 : (wb_second ? split_value : load_value);
-      out_exception_q <= wb_fault;
-      out_cause_q     <= wb_fault ? wb_fault_cause : '0;
-      out_tval_q      <= wb_second ? split_tval : wb_info_q.va;
-    end
-  end
-
-  assign wb_valid = out_valid_q && !rst && !flushed(flush_valid, flush_lq_tail, out_pos_q);
-  assign wb_lq_index = out_pos_q[LqIndexWidth-1:0];
-  assign wb_rob_id = out_rob_id_q;
-  assign wb_dest = out_dest_q;
-  assign wb_data = out_data_q;
-  assign wb_exception = out_exception_q;
-  assign wb_cause = out_cause_q;
-  assign wb_tval = out_tval_q;
+  flg_load_pipe_writeback #(
+      .LQ_ENTRIES   (LQ_ENTRIES),
+      .SQ_ENTRIES   (SQ_ENTRIES),
+      .load_info_t  (load_info_t),
+      .held_load_t  (held_load_t),
+      .pass_status_t(pass_status_t)
+  ) u_writeback (
+      .clk                  (clk),
+      .rst                  (rst),
+      .flush_valid          (flush_valid),
+      .flush_lq_tail        (flush_lq_tail),
+      .data_live            (data_live),
+      .data_kill            (data_kill),
+      .data_info_q          (data_info_q),
+      .data_status_next     (data_status_next),
+      .data_ppn_q           (data_ppn_q),
+      .data_woken_q         (data_woken_q),
+      .data_translated_q    (data_translated_q),
+      .data_mispredict      (data_mispredict),
+      .data_check_fault     (data_check_fault),
+      .data_pmp_allowed     (data_pmp_allowed),
+      .pma_cacheable        (pma_cacheable),
+      .dc                   (dc),
+      .miss                 (miss),
+      .lq                   (lq),
+      .stlf                 (stlf),
+      .uncached             (uncached),
+      .atomic_wb            (atomic_wb),
+      .wb_valid             (wb_valid),
+      .wb_lq_index          (wb_lq_index),
+      .wb_rob_id            (wb_rob_id),
+      .wb_dest              (wb_dest),
+      .wb_data              (wb_data),
+      .wb_exception         (wb_exception),
+      .wb_cause             (wb_cause),
+      .wb_tval              (wb_tval),
+      .cancel_valid         (cancel_valid),
+      .cancel_dest          (cancel_dest),
+      .wb_live              (wb_live),
+      .wb_open              (wb_open),
+      .wb_done              (wb_done),
+      .wb_info_q            (wb_info_q),
+      .wb_ppn_q             (wb_ppn_q),
+      .wb_byte_mask_q       (wb_byte_mask_q),
+      .split_held_done      (split_held_done),
+      .held_discard         (held_discard),
+      .split_first_pa       (split_first_pa),
+      .split_first_byte_mask(split_first_byte_mask),
+      .report_outcome       (report_outcome),
+      .wb_fault             (wb_fault),
+      .out_atomic_q         (out_atomic_q)
+  );
 
   // Wake for t+4, or again for t+5 after a mispredict
   always_ff @(posedge clk) begin
@@ -948,8 +671,6 @@ module flg_load_pipe
   assign wakeup_valid = wake_valid_q && !rst && !flushed(flush_valid, flush_lq_tail, wake_pos_q);
   assign wakeup_dest = wake_dest_q;
 
-  assign cancel_valid = wb_cancel || reread_cancel;
-  assign cancel_dest = reread_live ? reread_info_q.dest : wb_info_q.dest;
 
   // Store-address search export
 

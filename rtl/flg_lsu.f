@@ -15,10 +15,15 @@ rtl/flg_dtlb.sv
 rtl/flg_dtlb_miss.sv
 rtl/flg_fill_buffer.sv
 rtl/flg_load_pipe.sv
+rtl/flg_load_pipe_writeback.sv
 rtl/flg_load_pipe_align.sv
 rtl/flg_mdp.sv
 rtl/flg_line_filter.sv
 rtl/flg_lq.sv
+rtl/flg_lq_update.sv
+rtl/flg_lq_dependence.sv
+rtl/flg_lq_ordering.sv
+rtl/flg_lq_head.sv
 rtl/flg_lq_handover.sv
 rtl/flg_lq_mark.sv
 rtl/flg_lq_outcome.sv

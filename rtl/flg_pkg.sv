@@ -303,6 +303,26 @@ package flg_pkg;
     return upper[15:0] ^ upper[31:16] ^ upper[47:32] ^ upper[63:48];
   endfunction
 
+  // Load queue entry states and wait causes
+  typedef enum logic [2:0] {
+    ENTRY_FREE   = 3'd0,
+    ENTRY_ISSUE  = 3'd1,
+    ENTRY_PIPE   = 3'd2,
+    ENTRY_WAIT   = 3'd3,
+    ENTRY_READY  = 3'd4,
+    ENTRY_DONE   = 3'd5,
+    ENTRY_ATOMIC = 3'd6
+  } entry_state_e;
+
+  typedef enum logic [2:0] {
+    WAIT_TLB      = 3'd0,
+    WAIT_FILL     = 3'd1,
+    WAIT_MSHR     = 3'd2,
+    WAIT_HANDOVER = 3'd3,
+    WAIT_STORE    = 3'd4,
+    WAIT_UNCACHED = 3'd5
+  } wait_cause_e;
+
   // Replay bound
   localparam int REPLAY_STARVE_LIMIT = 8;
 

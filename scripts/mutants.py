@@ -50,11 +50,16 @@ CONTROL_HINT = re.compile(
 UNIT_FILES = {
     "load_pipe": {
         "rtl/flg_load_pipe.sv": "load_dispatch3",
+        "rtl/flg_load_pipe_writeback.sv": "load_dispatch3",
         "rtl/flg_agu.sv": "load_faults_sv39",
         "rtl/flg_load_pipe_align.sv": "load_sizes",
     },
     "lq": {
         "rtl/flg_lq.sv": "load_flush",
+        "rtl/flg_lq_update.sv": "load_flush",
+        "rtl/flg_lq_dependence.sv": "mdp_clear",
+        "rtl/flg_lq_ordering.sv": "store_random",
+        "rtl/flg_lq_head.sv": "program_atomics",
         "rtl/flg_lq_outcome.sv": "load_flush",
         "rtl/flg_lq_pick.sv": "load_flush",
         "rtl/flg_lq_search.sv": "store_random",

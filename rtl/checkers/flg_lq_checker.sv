@@ -255,10 +255,10 @@ bind flg_lq flg_hold_checker #(
 bind flg_lq flg_hold_checker #(
     .NAME   ("flg_lq dependence store"),
     .ENTRIES(LQ_ENTRIES),
-    .WIDTH  ($bits(dep_pos_q) / LQ_ENTRIES)
+    .WIDTH  (SqPosWidth)
 ) u_dependence_hold (
     .clk    (clk),
     .rst    (rst),
-    .enable (dep_set),
-    .payload(dep_pos_q)
+    .enable (u_dependence.dep_set),
+    .payload(u_dependence.dep_pos_q)
 );

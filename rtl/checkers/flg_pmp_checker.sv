@@ -53,19 +53,20 @@ module flg_pmp_checker
 endmodule
 
 bind flg_load_pipe flg_pmp_checker u_pmp_checker (
-    .clk           (clk),
-    .rst           (rst),
-    .machine_mode  (pmp.machine_mode),
-    .rule_on       (pmp.rule_on),
-    .rule_read     (pmp.rule_read),
-    .rule_write    (pmp.rule_write),
-    .check_valid   (data_open),
-    .needs_read    (1'b1),
-    .needs_write   (1'b0),
-    .allowed       (data_pmp_allowed),
-    .fault         (data_check_fault),
-    .request       (miss.lookup_valid),
-    .fault_reported(!wb_stage_valid_q || wb_outcome == flg_pkg::OUTCOME_FAULT)
+    .clk(clk),
+    .rst(rst),
+    .machine_mode(pmp.machine_mode),
+    .rule_on(pmp.rule_on),
+    .rule_read(pmp.rule_read),
+    .rule_write(pmp.rule_write),
+    .check_valid(data_open),
+    .needs_read(1'b1),
+    .needs_write(1'b0),
+    .allowed(data_pmp_allowed),
+    .fault(data_check_fault),
+    .request(miss.lookup_valid),
+    .fault_reported(!u_writeback.wb_stage_valid_q ||
+                    u_writeback.wb_outcome == flg_pkg::OUTCOME_FAULT)
 );
 
 bind flg_sta_pipe flg_pmp_checker u_pmp_checker (

@@ -253,7 +253,7 @@ module flg_stlf_miter
     assert (stlf_gold.wb_wait == stlf_gate.wb_wait);
     assert (stlf_gold.wb_wait_sq_pos == stlf_gate.wb_wait_sq_pos);
     if (lq.wb_valid) assert (stlf_gold.wb_fwd_any == stlf_gate.wb_fwd_any);
-    if (stlf_gold.wb_fwd_any != stlf_gate.wb_fwd_any) assert (!u_pipe.wb_stage_valid_q);
+    if (stlf_gold.wb_fwd_any != stlf_gate.wb_fwd_any) assert (!u_pipe.u_writeback.wb_stage_valid_q);
   end
 
   // Show that the pipe reaches WB with a forward after a reset, and that the copies differ

@@ -1,0 +1,119 @@
+// Load queue store dependence
+
+module flg_lq_dependence
+  import flg_pkg::*;
+#(
+    parameter  int LQ_ENTRIES   = 72,
+    parameter  int SQ_ENTRIES   = 48,
+    localparam int LqIndexWidth = $clog2(LQ_ENTRIES),
+    localparam int SqIndexWidth = $clog2(SQ_ENTRIES),
+    localparam int SqPosWidth   = SqIndexWidth + 1
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic [LQ_ENTRIES-1:0] alloc_hit,
+    input logic [LQ_ENTRIES-1:0] kill,
+    output logic mdp_disabled,
+
+    // Unit interfaces
+    flg_lq_pipe_if.lq pipe0,
+    flg_lq_pipe_if.lq pipe1,
+    flg_order_if.lq order,
+    flg_mdp_if.lq mdp
+);
+
+  function automatic logic sq_older(input logic [SqPosWidth-1:0] a, input logic [SqPosWidth-1:0] b);
+    return queue_older(
+        a[SqIndexWidth],
+        QUEUE_INDEX_MAX_WIDTH'(a[SqIndexWidth-1:0]),
+        b[SqIndexWidth],
+        QUEUE_INDEX_MAX_WIDTH'(b[SqIndexWidth-1:0])
+    );
+  endfunction
+
+  // Match a store whose address and data have both arrived
+  function automatic logic store_ready(input logic [SqPosWidth-1:0] pos);
+    return (order.data_ready_valid && order.data_ready_sq_pos == pos) ||
+        (order.addr_ready_valid && order.addr_ready_sq_pos == pos);
+  endfunction
+
+  // Release waiting loads once when the predictor is switched off
+  // A load waiting for forwarding data is released too, and waits again on its next pass.
+  logic mdp_enable_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) mdp_enable_q <= 1'b0;
+    else mdp_enable_q <= mdp.enable;
+  end
+
+  assign mdp_disabled = mdp_enable_q && !mdp.enable;
+
+  // Tie predicted loads to their store until its address and data arrive
+  logic [LQ_ENTRIES-1:0] dep_valid_q;
+  logic [LQ_ENTRIES-1:0][SqPosWidth-1:0] dep_pos_q;
+  logic [LQ_ENTRIES-1:0] dep_set;
+  logic [LQ_ENTRIES-1:0][SqPosWidth-1:0] dep_set_pos;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      dep_set[i] = 1'b0;
+      dep_set_pos[i] = mdp.predict_sq_pos[0];
+      for (int s = 0; s < DISPATCH_WIDTH; s++) begin
+        if (mdp.predict_valid[s] && mdp.predict_lq_index[s] == LqIndexWidth'(i)) begin
+          dep_set[i] = 1'b1;
+          dep_set_pos[i] = mdp.predict_sq_pos[s];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      if (rst || !mdp.enable || alloc_hit[i] || kill[i]) begin
+        dep_valid_q[i] <= 1'b0;
+      end else if (dep_set[i]) begin
+        dep_valid_q[i] <= !store_ready(dep_set_pos[i]) && !sq_older(dep_set_pos[i], order.sq_head);
+      end else if (dep_valid_q[i] && (store_ready(
+              dep_pos_q[i]
+          ) || sq_older(
+              dep_pos_q[i], order.sq_head
+          ))) begin
+        dep_valid_q[i] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      if (dep_set[i]) dep_pos_q[i] <= dep_set_pos[i];
+    end
+  end
+
+  // Answer the TLB stages, taking a prediction that arrives in this cycle directly.
+  // The entry bit already excludes a store that has left the SQ, which keeps the
+  // head compare off this path, and a fresh prediction was checked by the predictor.
+  always_comb begin
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      logic [LqIndexWidth-1:0] index;
+      logic                    tied;
+      logic [  SqPosWidth-1:0] pos;
+      index = p == 0 ? pipe0.tlb_lq_index : pipe1.tlb_lq_index;
+      tied  = dep_valid_q[index];
+      pos   = dep_pos_q[index];
+      if (dep_set[index]) begin
+        tied = 1'b1;
+        pos  = dep_set_pos[index];
+      end
+      tied = tied && mdp.enable;
+      if (p == 0) begin
+        pipe0.tlb_dependence = tied;
+        pipe0.tlb_dependence_sq_pos = pos;
+      end else begin
+        pipe1.tlb_dependence = tied;
+        pipe1.tlb_dependence_sq_pos = pos;
+      end
+    end
+  end
+
+endmodule

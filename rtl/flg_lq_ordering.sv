@@ -1,0 +1,247 @@
+// Load queue ordering
+
+module flg_lq_ordering
+  import flg_pkg::*;
+#(
+    parameter int LQ_ENTRIES = 72,
+    parameter int SQ_ENTRIES = 48,
+    parameter type entry_static_t = logic,
+    parameter type entry_control_t = logic,
+    parameter type entry_result_t = logic,
+    localparam int LqIndexWidth = $clog2(LQ_ENTRIES),
+    localparam int SqPosWidth = $clog2(SQ_ENTRIES) + 1
+) (
+    input logic clk,
+    input logic rst,
+
+    // Entries
+    input entry_static_t [LQ_ENTRIES-1:0] static_q,
+    input entry_control_t [LQ_ENTRIES-1:0] control_q,
+    input entry_result_t [LQ_ENTRIES-1:0] result_q,
+    // Only the index of the head position is read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [LqIndexWidth:0] head_q,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [LQ_ENTRIES-1:0] kill,
+    input logic [LQ_ENTRIES-1:0] commit_hit,
+    input logic flush_valid,
+    input logic [LqIndexWidth:0] flush_lq_tail,
+
+    // Pipe passes and search stages
+    input logic [LOAD_PIPES-1:0] wb_valid,
+    input logic [LOAD_PIPES-1:0][PA_WIDTH-1:0] wb_pa,
+    input entry_result_t [LOAD_PIPES-1:0] pass_result,
+    input logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0] stage_valid,
+    input logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0][LqIndexWidth-1:0] stage_lq_index,
+    input logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0][WORD_ADDR_WIDTH-1:0] stage_word,
+    input logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0][BYTES_PER_WORD-1:0] stage_byte_mask,
+
+    // Marks and violations
+    output logic [LQ_ENTRIES-1:0] mark_set,
+    output logic [LOAD_PIPES-1:0] wb_mark,
+    output logic [LQ_ENTRIES-1:0] violation_flagged,
+
+    // Unit interfaces
+    flg_lq_wake_if.lq wake,
+    flg_order_if.lq   order,
+
+    output logic evt_lq_full_search,
+    output logic evt_lq_mark
+);
+
+  logic [LQ_ENTRIES-1:0] search_completed;
+  logic [LQ_ENTRIES-1:0] search_in_flight;
+  logic [LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word;
+  logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] entry_byte_mask;
+  logic [LQ_ENTRIES-1:0] entry_split2;
+  logic [LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word2;
+  logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] entry_byte_mask2;
+  logic [LQ_ENTRIES-1:0][SqPosWidth-1:0] entry_sq_tail;
+  logic [LQ_ENTRIES-1:0] entry_fwd_any;
+  logic [LQ_ENTRIES-1:0][SqPosWidth-1:0] entry_fwd_oldest;
+  logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] entry_fwd_mask;
+  logic [LQ_ENTRIES-1:0][ROB_ID_WIDTH-1:0] entry_rob_id;
+
+  // Filter the searches by the lines of completed loads
+  // A split load can hold a second line, so each entry and each write brings two filter
+  // slots, the second one valid only for a split load.
+  localparam int FilterLoss = 0;
+  localparam int FilterStore = 1;
+
+  logic [1:0][LQ_ENTRIES-1:0] filter_entry;
+  logic [1:0][LQ_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] filter_entry_line;
+  logic [1:0][LOAD_PIPES-1:0] filter_fill;
+  logic [1:0][LOAD_PIPES-1:0][LINE_ADDR_WIDTH-1:0] filter_fill_line;
+  logic [1:0] filter_query;
+  logic [1:0][LINE_ADDR_WIDTH-1:0] filter_query_line;
+  logic [1:0] filter_search;
+  logic loss_valid;
+  logic loss_snoop;
+  logic [LINE_ADDR_WIDTH-1:0] loss_line;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      filter_entry[0][i] = mem_kind_e'(static_q[i].kind) == KIND_LOAD &&
+          control_q[i].state == ENTRY_DONE;
+      filter_entry[1][i] = filter_entry[0][i] && result_q[i].split;
+      filter_entry_line[0][i] = result_q[i].word[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
+      filter_entry_line[1][i] =
+          result_q[i].word2[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
+    end
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      filter_fill[0][p] = wb_valid[p];
+      filter_fill[1][p] = wb_valid[p] && pass_result[p].split;
+      filter_fill_line[0][p] = wb_pa[p][PA_WIDTH-1:LINE_OFFSET_WIDTH];
+      filter_fill_line[1][p] =
+          pass_result[p].word2[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
+    end
+    filter_query[FilterLoss] = loss_valid;
+    filter_query_line[FilterLoss] = loss_line;
+    filter_query[FilterStore] = order.search_valid;
+    filter_query_line[FilterStore] = order.search_word[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
+  end
+
+  flg_line_filter #(
+      .ENTRIES(2 * LQ_ENTRIES),
+      .FILLS  (2 * LOAD_PIPES),
+      .QUERIES(2)
+  ) u_filter (
+      .clk         (clk),
+      .rst         (rst),
+      .entry_valid (filter_entry),
+      .entry_line  (filter_entry_line),
+      .fill_valid  (filter_fill),
+      .fill_line   (filter_fill_line),
+      .query_valid (filter_query),
+      .query_line  (filter_query_line),
+      .query_search(filter_search)
+  );
+
+  // Count the full searches made for snoops
+  always_ff @(posedge clk) begin
+    if (rst) evt_lq_full_search <= 1'b0;
+    else evt_lq_full_search <= loss_snoop && filter_search[FilterLoss];
+  end
+
+  // Search younger loads for a resolving store
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      logic plain_load;
+      plain_load = mem_kind_e'(static_q[i].kind) == KIND_LOAD;
+      search_completed[i] = plain_load && control_q[i].state == ENTRY_DONE && control_q[i].checked;
+      search_in_flight[i] = plain_load
+          && (control_q[i].state == ENTRY_ISSUE || control_q[i].state == ENTRY_PIPE);
+      entry_word[i] = result_q[i].word;
+      entry_byte_mask[i] = result_q[i].byte_mask;
+      entry_split2[i] = result_q[i].split;
+      entry_word2[i] = result_q[i].word2;
+      entry_byte_mask2[i] = result_q[i].byte_mask2;
+      entry_sq_tail[i] = static_q[i].sq_tail;
+      entry_fwd_any[i] = result_q[i].fwd_any;
+      entry_fwd_oldest[i] = result_q[i].fwd_oldest;
+      entry_fwd_mask[i] = result_q[i].fwd_mask;
+      entry_rob_id[i] = static_q[i].rob_id;
+    end
+  end
+
+  flg_lq_search #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_search (
+      .clk               (clk),
+      .rst               (rst),
+      .search_valid      (order.search_valid),
+      .search_word       (order.search_word),
+      .search_byte_mask  (order.search_byte_mask),
+      .search_sq_pos     (order.search_sq_pos),
+      .completed         (search_completed & {LQ_ENTRIES{filter_search[FilterStore]}}),
+      .in_flight         (search_in_flight),
+      .entry_word        (entry_word),
+      .entry_byte_mask   (entry_byte_mask),
+      .entry_split       (entry_split2),
+      .entry_word2       (entry_word2),
+      .entry_byte_mask2  (entry_byte_mask2),
+      .entry_sq_tail     (entry_sq_tail),
+      .entry_fwd_any     (entry_fwd_any),
+      .entry_fwd_oldest  (entry_fwd_oldest),
+      .entry_fwd_mask    (entry_fwd_mask),
+      .entry_rob_id      (entry_rob_id),
+      .stage_valid       (stage_valid),
+      .stage_lq_index    (stage_lq_index),
+      .stage_word        (stage_word),
+      .stage_byte_mask   (stage_byte_mask),
+      .kill              (kill),
+      .head              (head_q[LqIndexWidth-1:0]),
+      .violation_valid   (order.violation_valid),
+      .violation_lq_index(order.violation_lq_index),
+      .violation_rob_id  (order.violation_rob_id),
+      .flagged           (violation_flagged)
+  );
+
+  // Mark completed loads whose line leaves the L1, and find the ones that must re-execute
+  logic [LQ_ENTRIES-1:0] mark_completed;
+  logic [LQ_ENTRIES-1:0] mark_current;
+  logic [LQ_ENTRIES-1:0] entry_wrap;
+  logic [LOAD_PIPES-1:0] mark_wb_valid;
+  logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] mark_wb_index;
+  logic [LOAD_PIPES-1:0] mark_wb_wrap;
+  logic [LOAD_PIPES-1:0][WORD_ADDR_WIDTH-1:0] mark_wb_word;
+  logic [LOAD_PIPES-1:0][BYTES_PER_WORD-1:0] mark_wb_byte_mask;
+
+  // Take the WB stage of the store-address search export, ahead of the held split part
+  localparam int MarkStage = 2;
+
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      mark_completed[i] = mem_kind_e'(static_q[i].kind) == KIND_LOAD &&
+          control_q[i].state == ENTRY_DONE && !control_q[i].fault;
+      mark_current[i] = control_q[i].marked;
+      entry_wrap[i] = control_q[i].wrap;
+    end
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      mark_wb_valid[p] = stage_valid[p][MarkStage] && wb_valid[p];
+      mark_wb_index[p] = stage_lq_index[p][MarkStage];
+      mark_wb_wrap[p] = control_q[mark_wb_index[p]].wrap;
+      mark_wb_word[p] = stage_word[p][MarkStage];
+      mark_wb_byte_mask[p] = stage_byte_mask[p][MarkStage];
+    end
+  end
+
+  flg_lq_mark #(
+      .LQ_ENTRIES(LQ_ENTRIES)
+  ) u_mark (
+      .clk            (clk),
+      .rst            (rst),
+      .flush_valid    (flush_valid),
+      .flush_lq_tail  (flush_lq_tail),
+      .lost_valid     (wake.lost_valid),
+      .lost_snoop     (wake.lost_snoop),
+      .lost_line      (wake.lost_line),
+      .loss_valid     (loss_valid),
+      .loss_snoop     (loss_snoop),
+      .loss_line      (loss_line),
+      .loss_search    (filter_search[FilterLoss]),
+      .completed      (mark_completed),
+      .marked         (mark_current),
+      .wrap           (entry_wrap),
+      .entry_word     (entry_word),
+      .entry_byte_mask(entry_byte_mask),
+      .entry_rob_id   (entry_rob_id),
+      .kill           (kill),
+      .retire         (commit_hit),
+      .head           (head_q[LqIndexWidth-1:0]),
+      .wb_valid       (mark_wb_valid),
+      .wb_lq_index    (mark_wb_index),
+      .wb_wrap        (mark_wb_wrap),
+      .wb_word        (mark_wb_word),
+      .wb_byte_mask   (mark_wb_byte_mask),
+      .mark_set       (mark_set),
+      .wb_mark        (wb_mark),
+      .expose_valid   (order.expose_valid),
+      .expose_rob_id  (order.expose_rob_id),
+      .oldest_valid   (order.marked_valid),
+      .oldest_rob_id  (order.marked_rob_id),
+      .evt_mark       (evt_lq_mark)
+  );
+
+endmodule
