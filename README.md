@@ -280,6 +280,9 @@ Verification gaps:
   second waiver. It needs a directed test of a split load whose first part ends
   in an alias outcome (`dv/mutants/known_survivors.txt` gives each proof command
   and reason).
+- The row 28 miter (`dv/mutants/proofs/row28_stlf.sby`) no longer elaborates,
+  because it leaves the load pipe's atomic writeback port unconnected since
+  that port was added. Its proof has not been rerun since then.
 - The flushed-miss and hand-over tests run at 4 and 16 MSHRs, the ends of the
   parameter range. The formal size of 2 MSHRs is not simulated.
 - Lint waivers are listed with their reasons in `lint/verilator_waivers.vlt`.
