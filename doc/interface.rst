@@ -1075,12 +1075,19 @@ The block implements RVWMO for one hart.
   order by marking loads. A load that has its data and has not committed is
   marked when its physical line is invalidated by a snoop or evicted from the L1
   (in either alias set), or when an invalidation or eviction of its line meets
-  it in the DATA or WB stage of a load pipe. A snoop that downgrades a line held
-  in E or M marks the same loads, which can only add a re-execution. An LR
+  it in the DATA or WB stage of a load pipe. A split load is marked when either
+  of its lines is lost, also while its first part waits in the pipe for the
+  second. A shared line that the miss handling marks fill-pending for an
+  upgrade (the GetM of a store or atomic) counts as lost, because loads miss on
+  it from then on and an invalidation that arrives before the GetM is answered
+  finds no valid line to take. A snoop that downgrades a line held in E or M
+  marks the same loads as an invalidation does. Both rules can only add
+  re-executions. An LR
   counts as an older load. Because its address is not compared with the marked
   loads, its completion names the oldest marked load, whatever that load's
   address. A load is exposed while any of
-  these older operations has not completed: a load to an overlapping byte, a
+  these older operations has not completed: a load to an overlapping byte (for
+  split loads, either part of one overlapping either part of the other), a
   fence whose successor set contains R (or I), or an atomic with aq set. When
   such an operation completes, the block raises a flush request for the oldest
   marked load that it exposed, no later than the operation's own writeback or
@@ -1425,6 +1432,8 @@ Where requests meet
      - The load is marked if it completes with data read before the invalidation, and misses if it reads after it
    * - A loss of a line, a store-buffer entry owning it, a pending fill of it and the reservation in one cycle
      - One broadcast of the loss reaches every queue in the same cycle: the store buffer drops ownership, the MSHR marks its probe answer stale, the reservation clears and the LQ marks its loads a cycle later
+   * - An upgrade of a shared line that completed, uncommitted loads read
+     - The loads are marked two cycles after the line is marked fill-pending, as for an invalidation. The store buffer, the MSHRs and the reservation are not told, because the hart keeps the line. A victim take waits for the cycle after the mark
    * - An invalidation of a line that a completed, uncommitted load read, while an older load to an overlapping byte has not completed
      - The younger load is flushed (flush request) and re-executes
    * - An I/O load and an older store in the store buffer

@@ -1060,6 +1060,8 @@ module flg_lq
   logic [LOAD_PIPES-1:0] mark_wb_wrap;
   logic [LOAD_PIPES-1:0][WORD_ADDR_WIDTH-1:0] mark_wb_word;
   logic [LOAD_PIPES-1:0][BYTES_PER_WORD-1:0] mark_wb_byte_mask;
+  logic [LOAD_PIPES-1:0] mark_first_valid;
+  logic [LOAD_PIPES-1:0] mark_held_valid;
 
   // Take the WB stage of the store-address search export, ahead of the held split part
   localparam int MarkStage = 2;
@@ -1075,8 +1077,10 @@ module flg_lq
       mark_wb_valid[p] = stage_valid[p][MarkStage] && wb_valid[p];
       mark_wb_index[p] = stage_lq_index[p][MarkStage];
       mark_wb_wrap[p] = control_q[mark_wb_index[p]].wrap;
-      mark_wb_word[p] = stage_word[p][MarkStage];
-      mark_wb_byte_mask[p] = stage_byte_mask[p][MarkStage];
+      mark_wb_word[p] = pass_result[p].word;
+      mark_wb_byte_mask[p] = pass_result[p].byte_mask;
+      mark_first_valid[p] = stage_valid[p][MarkStage] && !wb_valid[p];
+      mark_held_valid[p] = stage_valid[p][MarkStage+1];
     end
   end
 
@@ -1100,6 +1104,9 @@ module flg_lq
       .entry_word     (entry_word),
       .entry_byte_mask(entry_byte_mask),
       .entry_rob_id   (entry_rob_id),
+      .entry_split    (entry_split2),
+      .entry_word2    (entry_word2),
+      .entry_mask2    (entry_byte_mask2),
       .kill           (kill),
       .retire         (commit_hit),
       .head           (head_q[LqIndexWidth-1:0]),
@@ -1108,6 +1115,13 @@ module flg_lq
       .wb_wrap        (mark_wb_wrap),
       .wb_word        (mark_wb_word),
       .wb_byte_mask   (mark_wb_byte_mask),
+      .wb_split       ({pass_result[1].split, pass_result[0].split}),
+      .wb_word2       ({pass_result[1].word2, pass_result[0].word2}),
+      .wb_byte_mask2  ({pass_result[1].byte_mask2, pass_result[0].byte_mask2}),
+      .first_valid    (mark_first_valid),
+      .first_word     ({stage_word[1][MarkStage], stage_word[0][MarkStage]}),
+      .held_valid     (mark_held_valid),
+      .held_word      ({stage_word[1][MarkStage+1], stage_word[0][MarkStage+1]}),
       .mark_set       (mark_set),
       .wb_mark        (wb_mark),
       .expose_valid   (order.expose_valid),

@@ -29,6 +29,9 @@ module flg_lq_mark
     input logic [  LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word,
     input logic [  LQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_byte_mask,
     input logic [  LQ_ENTRIES-1:0][   ROB_ID_WIDTH-1:0] entry_rob_id,
+    input logic [  LQ_ENTRIES-1:0]                      entry_split,
+    input logic [  LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word2,
+    input logic [  LQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_mask2,
     input logic [  LQ_ENTRIES-1:0]                      kill,
     input logic [  LQ_ENTRIES-1:0]                      retire,
     input logic [LqIndexWidth-1:0]                      head,
@@ -39,6 +42,15 @@ module flg_lq_mark
     input logic [LOAD_PIPES-1:0]                      wb_wrap,
     input logic [LOAD_PIPES-1:0][WORD_ADDR_WIDTH-1:0] wb_word,
     input logic [LOAD_PIPES-1:0][ BYTES_PER_WORD-1:0] wb_byte_mask,
+    input logic [LOAD_PIPES-1:0]                      wb_split,
+    input logic [LOAD_PIPES-1:0][WORD_ADDR_WIDTH-1:0] wb_word2,
+    input logic [LOAD_PIPES-1:0][ BYTES_PER_WORD-1:0] wb_byte_mask2,
+
+    // First part of a split load in the WB stage or held for its second part
+    input logic [LOAD_PIPES-1:0]                      first_valid,
+    input logic [LOAD_PIPES-1:0][WORD_ADDR_WIDTH-1:0] first_word,
+    input logic [LOAD_PIPES-1:0]                      held_valid,
+    input logic [LOAD_PIPES-1:0][WORD_ADDR_WIDTH-1:0] held_word,
 
     // Marks to set
     output logic [LQ_ENTRIES-1:0] mark_set,
@@ -88,27 +100,69 @@ module flg_lq_mark
   assign loss_snoop = loss_snoop_q;
   assign loss_line  = loss_line_q;
 
+  // Remember a loss of a split load's first line while the first part waits for the second,
+  // because neither the WB marks nor the entry marks see the load in those cycles
+  logic [LOAD_PIPES-1:0] held_lost;
+  logic [LOAD_PIPES-1:0] held_lost_q;
+
   always_comb begin
-    for (int i = 0; i < LQ_ENTRIES; i++) begin
-      mark_set[i] = loss_q && loss_search && completed[i] && !marked[i] &&
-          entry_word[i][WORD_ADDR_WIDTH-1:LineShift] == loss_line_q;
-    end
     for (int p = 0; p < LOAD_PIPES; p++) begin
-      wb_mark[p] = loss_q && wb_valid[p] && wb_word[p][WORD_ADDR_WIDTH-1:LineShift] == loss_line_q;
+      held_lost[p] = loss_q && ((first_valid[p] &&
+          first_word[p][WORD_ADDR_WIDTH-1:LineShift] == loss_line_q) || (held_valid[p] &&
+          held_word[p][WORD_ADDR_WIDTH-1:LineShift] == loss_line_q));
     end
   end
 
-  // Find marked younger loads that overlap a completing load
+  always_ff @(posedge clk) begin
+    if (rst) held_lost_q <= '0;
+    else held_lost_q <= (held_lost | (held_lost_q & held_valid)) & ~wb_valid;
+  end
+
+  // Mark a split load when either of its lines is lost
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      logic line_match;
+      line_match = entry_word[i][WORD_ADDR_WIDTH-1:LineShift] == loss_line_q ||
+          (entry_split[i] && entry_word2[i][WORD_ADDR_WIDTH-1:LineShift] == loss_line_q);
+      mark_set[i] = loss_q && loss_search && completed[i] && !marked[i] && line_match;
+    end
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      logic line_match;
+      line_match = wb_word[p][WORD_ADDR_WIDTH-1:LineShift] == loss_line_q ||
+          (wb_split[p] && wb_word2[p][WORD_ADDR_WIDTH-1:LineShift] == loss_line_q);
+      wb_mark[p] = wb_valid[p] && ((loss_q && line_match) || (wb_split[p] && held_lost_q[p]));
+    end
+  end
+
+  // Find marked younger loads that overlap a completing load, comparing every part of the
+  // one with every part of the other
   logic [LQ_ENTRIES-1:0] exposed;
   logic [LQ_ENTRIES-1:0] exposed_q;
+
+  function automatic logic parts_overlap(
+      input logic [WORD_ADDR_WIDTH-1:0] word_a, input logic [BYTES_PER_WORD-1:0] mask_a,
+      input logic [WORD_ADDR_WIDTH-1:0] word_b, input logic [BYTES_PER_WORD-1:0] mask_b);
+    return word_a == word_b && |(mask_a & mask_b);
+  endfunction
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
       exposed[i] = 1'b0;
       for (int p = 0; p < LOAD_PIPES; p++) begin
+        logic first_first;
+        logic first_second;
+        logic second_first;
+        logic second_second;
+        first_first = parts_overlap(entry_word[i], entry_byte_mask[i], wb_word[p], wb_byte_mask[p]);
+        first_second = wb_split[p] &&
+            parts_overlap(entry_word[i], entry_byte_mask[i], wb_word2[p], wb_byte_mask2[p]);
+        second_first = entry_split[i] &&
+            parts_overlap(entry_word2[i], entry_mask2[i], wb_word[p], wb_byte_mask[p]);
+        second_second = entry_split[i] && wb_split[p] &&
+            parts_overlap(entry_word2[i], entry_mask2[i], wb_word2[p], wb_byte_mask2[p]);
         if (wb_valid[p] && completed[i] && marked[i] && lq_older(
                 {wb_wrap[p], wb_lq_index[p]}, {wrap[i], LqIndexWidth'(i)}
-            ) && entry_word[i] == wb_word[p] && |(entry_byte_mask[i] & wb_byte_mask[p])) begin
+            ) && (first_first || first_second || second_first || second_second)) begin
           exposed[i] = 1'b1;
         end
       end

@@ -10,6 +10,7 @@ rtl/checkers/flg_dtlb_checker.sv
 rtl/checkers/flg_load_pipe_checker.sv
 rtl/checkers/flg_hold_checker.sv
 rtl/checkers/flg_line_filter_checker.sv
+rtl/checkers/flg_loss_checker.sv
 rtl/checkers/flg_lq_checker.sv
 rtl/checkers/flg_lsu_csr_checker.sv
 rtl/checkers/flg_mshr_checker.sv

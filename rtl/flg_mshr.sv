@@ -367,7 +367,10 @@ module flg_mshr
       .touch_valid           (touch_valid),
       .touch_line            (touch_line),
       .lost_valid            (sb.lost_valid),
-      .lost_line             (sb.lost_line)
+      .lost_line             (sb.lost_line),
+      .load_lost_valid       (wake.lost_valid),
+      .load_lost_snoop       (wake.lost_snoop),
+      .load_lost_line        (wake.lost_line)
   );
 
   // Buffer fill beats
@@ -530,9 +533,6 @@ module flg_mshr
     wake.alloc_valid = !rst && announce_pick_valid;
     wake.alloc_mshr_id = MSHR_ID_WIDTH'(announce_pick);
     wake.alloc_line = entry_line[announce_pick];
-    wake.lost_valid = sb.lost_valid;
-    wake.lost_snoop = snoop_lost_valid;
-    wake.lost_line = sb.lost_line;
     sb.lost_snoop = snoop_lost_valid;
     for (int m = 0; m < MSHR_COUNT; m++) begin
       wake_grant[m] = wake.fill_valid && (wake_pick == EntryIdWidth'(m));

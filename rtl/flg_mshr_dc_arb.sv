@@ -83,7 +83,12 @@ module flg_mshr_dc_arb
     output logic                       touch_valid,
     output logic [LINE_ADDR_WIDTH-1:0] touch_line,
     output logic                       lost_valid,
-    output logic [LINE_ADDR_WIDTH-1:0] lost_line
+    output logic [LINE_ADDR_WIDTH-1:0] lost_line,
+
+    // Lines that loads can no longer read, for the load queue marks
+    output logic                       load_lost_valid,
+    output logic                       load_lost_snoop,
+    output logic [LINE_ADDR_WIDTH-1:0] load_lost_line
 );
 
   localparam int OwnerDepth = 4;
@@ -95,6 +100,11 @@ module flg_mshr_dc_arb
   localparam logic [UrgentWidth-1:0] FillUrgentCycles = 5'd16;
 
   logic [     MSHR_COUNT-1:0]                   state_eligible;
+  logic                                         state_pick_valid;
+  logic [   EntryIdWidth-1:0]                   state_pick;
+  logic                                         state_issue;
+  logic                                         upgrade_mark_request;
+  logic                                         upgrade_mark;
 
   // Arbitrate the tag probe port
 
@@ -180,7 +190,8 @@ module flg_mshr_dc_arb
   );
 
   always_comb begin
-    dc.victim_valid = !rst && victim_pick_valid && !snoop_hold;
+    // Keep victim takes out of an upgrade mark's cycle, so that the load notice carries one line
+    dc.victim_valid = !rst && victim_pick_valid && !snoop_hold && !upgrade_mark_request;
     dc.victim_set = victim_set[victim_pick];
     victim_take = dc.victim_valid && dc.victim_ready && victim_choose[victim_pick] &&
         ((dc.victim_state != LINE_MODIFIED) || writeback_free_any);
@@ -206,18 +217,35 @@ module flg_mshr_dc_arb
     end
   end
 
+  logic [LINE_ADDR_WIDTH-1:0] touch_line_next;
+
+  assign touch_line_next = snoop_touch_valid ? snoop_touch_line :
+      {dc.victim_ptag, dc.victim_set[SET_WIDTH-2:0]};
+
   always_ff @(posedge clk) begin
-    if (snoop_touch_valid) touch_line <= snoop_touch_line;
-    else touch_line <= {dc.victim_ptag, dc.victim_set[SET_WIDTH-2:0]};
+    touch_line <= touch_line_next;
+  end
+
+  // Tell the loads about the same losses, and about a shared line marked fill-pending for its
+  // upgrade. Loads miss on that line from then on, and an invalidation that reaches it before
+  // the GetM is answered finds no valid line and sends no notice of its own.
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      load_lost_valid <= 1'b0;
+      load_lost_snoop <= 1'b0;
+    end else begin
+      load_lost_valid <= snoop_lost_valid || writeback_alloc || victim_clean_drop || upgrade_mark;
+      load_lost_snoop <= snoop_lost_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    load_lost_line <= upgrade_mark ? entry_line[state_pick] : touch_line_next;
   end
 
   assign lost_line = touch_line;
 
   // Arbitrate the line state port
-
-  logic                    state_pick_valid;
-  logic [EntryIdWidth-1:0] state_pick;
-  logic                    state_issue;
 
   always_comb begin
     for (int m = 0; m < MSHR_COUNT; m++) begin
@@ -261,6 +289,9 @@ module flg_mshr_dc_arb
     dc.state_ptag = entry_line[state_pick][LINE_ADDR_WIDTH-1:SET_WIDTH-1];
     dc.state_va_hash = entry_va_hash[state_pick];
     state_issue = dc.state_valid && dc.state_ready;
+    upgrade_mark_request = !rst && !snoop_state_request && state_pick_valid &&
+        state_write_state[state_pick] && (state_value[state_pick] == LINE_FILLING);
+    upgrade_mark = upgrade_mark_request && state_issue;
     snoop_state_grant = state_issue && snoop_state_request;
     for (int m = 0; m < MSHR_COUNT; m++) begin
       state_grant[m] = state_issue && !snoop_state_request && (state_pick == EntryIdWidth'(m));

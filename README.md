@@ -127,7 +127,7 @@ before it and its result from the registers after it.
 | Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.67 | `make test` (test `figure_streaming`) |
 | Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 15.57 | `make test` (unit suite `unit_l1`) |
 | Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.43 (0.98 with one MSHR kept for stores) | `make test` (test `figure_store_streaming`) |
-| Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 19.3% | `make test` (test `figure_snoop_filter`) |
+| Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 24.2% | `make test` (test `figure_snoop_filter`) |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
 | Mutants killed by their test | all but at most two waived | 32 of 39 killed, 5 proved equivalent, 2 waived | `make mutants` |
@@ -138,14 +138,15 @@ before it and its result from the registers after it.
 Limits of the atomics and the load marks:
 
 - An LR completion names the oldest marked load whatever its address, and a
-  downgrade of an owned line marks loads as an invalidation does, so both can
-  cause re-executions that the read-read rule does not need. The LQ search for
-  a line lost to an eviction passes the filter as a snoop's does, and
+  downgrade of an owned line or an upgrade of a shared one marks loads as an
+  invalidation does, so all three can cause re-executions that the read-read
+  rule does not need. An upgrade marks them even when the GetM is answered
+  without a write by another hart in between. The LQ search for a line lost to
+  an eviction or an upgrade passes the filter as a snoop's does, and
   `evt_lq_full_search` counts only the searches for snoops.
-- A completed split load is marked only by a loss of its first part's line, so
-  a split load that crosses a line is not re-executed when only its second
-  line is invalidated or evicted before commit, and coherent read-read order
-  is not enforced for its second part.
+- The read-read exposure check compares both parts of a completed split load
+  with both parts of a load in WB, which is four word compares per entry and
+  pipe. Their cost in area and in the WB-stage timing has not been measured.
 - A load is marked two cycles after the line state write that takes its line
   away, because loss notices leave the miss handling from registers and the LQ
   registers them again before its search.
@@ -187,6 +188,10 @@ Tests that fail on the design, listed in `dv/tests/known_failures.txt`:
   than the interface specification. This has not been confirmed in the run.
 - `atomic_faults` stops on its no-commit watchdog before all faulting atomics
   have trapped.
+- `race_overtaken_upgrade` sees only one upgrade answered without data on its
+  seed, and its knob check asks for two. Its data checks pass. Since an upgrade
+  of a shared line marks loads, some loads re-execute and the run's timing
+  shifts. Four other seeds gave 1, 2, 4 and 4.
 
 Figures and measured weaknesses:
 
@@ -227,8 +232,10 @@ Figures and measured weaknesses:
   decoder per entry. The LQ filter hashes two lines per entry, because a
   completed split load can hold two. A snoop to a line that a completed load
   holds still searches, so workloads whose snoops hit the hart's recent loads
-  search on most snoops (144 of 162 on `sb_snoop_min`, where 208 of the 210
-  full searches for line losses found a load).
+  search on most snoops (192 of 211 on `sb_snoop_min`). These counts take the
+  snoop flag of a loss notice from the same cycle as the notice. Before that
+  was fixed, the flag was read a cycle late and the count gave 19.3% on
+  `figure_snoop_filter`.
 - Synthesis has not been run since the predictor and the filters were added.
 - The way predictor's update buffer drops updates when both pipes leave it few
   free cycles. Predictions stay correct, only their accuracy falls.
