@@ -124,6 +124,7 @@ package flg_tb_mh_pkg;
     int harts;
     string locations[$];
     bit atomic_location[$];
+    int follows[$];
     logic [XLEN-1:0] initial_values[$];
     mh_op_t programs[MAX_HARTS][$];
     string observables[$];
@@ -540,9 +541,17 @@ package flg_tb_mh_pkg;
           for (int i = 1; i < tokens.size(); i++) begin
             locations.push_back(tokens[i]);
             atomic_location.push_back(1'b0);
+            follows.push_back(-1);
             initial_values.push_back('0);
           end
           "init": initial_values[location_index(tokens[1])] = XLEN'(number(tokens[2]));
+          // Place the second location on the line after the first one
+          "adjacent": begin
+            if (tokens.size() < 3) fail("adjacent needs two locations");
+            if (location_index(tokens[2]) <= location_index(tokens[1]))
+              fail("the following location must be listed after the first one");
+            follows[location_index(tokens[2])] = location_index(tokens[1]);
+          end
           "iterations": iterations = int'(number(tokens[1]));
           "skew": skew = int'(number(tokens[1]));
           "warm": warm_percent = int'(number(tokens[1]));

@@ -641,7 +641,10 @@ module flg_tb_mh_top
       pas.delete();
       foreach (test.locations[i]) begin
         next_line = (next_line + 37) % SHARED_LINES;
-        vas.push_back(SHARED_VA + VA_WIDTH'(next_line * 64));
+        // Keep a line that another location follows away from the end of the shared region
+        if (next_line == SHARED_LINES - 1) next_line = 0;
+        if (test.follows[i] >= 0) vas.push_back(vas[test.follows[i]] + VA_WIDTH'(64));
+        else vas.push_back(SHARED_VA + VA_WIDTH'(next_line * 64));
         pas.push_back(physical(vas[i]));
         if (test.atomic_location[i]) mh.atomic_lines[line_of(pas[i])] = 1'b1;
       end

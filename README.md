@@ -175,23 +175,16 @@ Verification not done yet:
 
 Tests that fail on the design, listed in `dv/tests/known_failures.txt`:
 
-- `coherence_4h_amo` observes a younger load of one location that reads a
-  value older in coherence order than an older load read, which coherent
-  read-read order forbids. This is a data-ordering fault of the design. A trace
-  of the failing run shows the younger load hitting about 7 cycles after the
-  only loss notice for the line and the older load missing about 3 cycles
-  later with no further notice, so some transition that makes a line
-  unreadable does not reach the load marks. It passed on its seed before the
-  registered loss notices of the timing cut were merged with the atomics.
 - `amo_full_sb` expects a GetM for each AMO's line and sees none. A younger
   load of that line can bring it in E first, so the expectation is stricter
   than the interface specification. This has not been confirmed in the run.
 - `atomic_faults` stops on its no-commit watchdog before all faulting atomics
   have trapped.
 - `race_overtaken_upgrade` sees only one upgrade answered without data on its
-  seed, and its knob check asks for two. Its data checks pass. Since an upgrade
-  of a shared line marks loads, some loads re-execute and the run's timing
-  shifts. Four other seeds gave 1, 2, 4 and 4.
+  seed, and its knob check asks for two. Its data checks pass. It began to fail
+  when upgrades of shared lines started to mark loads, which changes the run's
+  timing, and four other seeds gave 1, 2, 4 and 4. The count has not been
+  compared with a run of the design before that change.
 
 Figures and measured weaknesses:
 
