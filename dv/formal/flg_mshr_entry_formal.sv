@@ -8,7 +8,7 @@ module flg_mshr_entry_formal
     parameter  int WRITEBACK_WAIT   = 4,
     parameter  int TOUCH_MAX        = 1,
     parameter  int STEP_CHANGES     = 13,
-    parameter  int STEP_BOUND       = 67,
+    parameter  int STEP_BOUND       = 64,
     localparam int WritebackIdWidth = $clog2(WRITEBACK_ENTRIES)
 ) (
     input logic clk,
@@ -360,17 +360,21 @@ module flg_mshr_entry_formal
     if (!rst && busy && touch_valid && touch_line == line) assume (touch_count < 4'(TOUCH_MAX));
   end
 
-  // Count the cycles the entry has spent in its current step
+  // Count the cycles the entry has spent in its current step, apart from cycles in which it
+  // waits for a grant, a tag probe answer, the L2, its acknowledgement or a writeback entry
   logic [3:0] step_now;
   logic [3:0] step_q;
   logic [7:0] step_count;
+  logic       outside_wait;
 
   assign step_now = u_entry.step;
+  assign outside_wait = |(port_request & ~port_grant) || probe_out || l2_busy || ack_out ||
+      (busy && put_pending) || victim_wait;
 
   always_ff @(posedge clk) begin
     step_q <= step_now;
     if (rst || !busy || step_now != step_q) step_count <= '0;
-    else if (step_count != 8'hff) step_count <= step_count + 1'b1;
+    else if (!outside_wait && step_count != 8'hff) step_count <= step_count + 1'b1;
   end
 
   always_comb begin

@@ -1,0 +1,336 @@
+// Store buffer drain proof
+
+module flg_sb_formal
+  import flg_pkg::*;
+#(
+    parameter  int OCCUPANCY    = 3,
+    localparam int LineBits     = LINE_BYTES * 8,
+    localparam int SbIndexWidth = $clog2(SB_ENTRIES),
+    localparam int TagShift     = PAGE_OFFSET_WIDTH - LINE_OFFSET_WIDTH
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic                       push_valid,
+    input logic [WORD_ADDR_WIDTH-1:0] push_word,
+    input logic [ BYTES_PER_WORD-1:0] push_byte_mask,
+    input logic [     WORD_WIDTH-1:0] push_data,
+    input logic                       push_va_bit,
+    input logic                       epoch_start,
+    input logic                       sq_drained,
+
+    input logic                 probe_ready,
+    input logic                 probe_resp_hit,
+    input logic [SET_WIDTH-1:0] probe_resp_set,
+    input logic [WAY_WIDTH-1:0] probe_resp_way,
+    input logic [          2:0] probe_resp_state,
+    input logic                 write_ready,
+    input logic                 merge_ready,
+    input logic [WORD_WIDTH-1:0] merge_resp_data,
+
+    input logic                       getm_ready,
+    input logic                       grant_valid,
+    input logic [LINE_ADDR_WIDTH-1:0] grant_line,
+    input logic [      SET_WIDTH-1:0] grant_set,
+    input logic [      WAY_WIDTH-1:0] grant_way,
+    input logic                       lost_valid,
+    input logic                       lost_snoop,
+    input logic [LINE_ADDR_WIDTH-1:0] lost_line,
+    input logic                       gain_valid,
+    input logic                       gain_owned
+);
+
+  flg_dc_store_if dc ();
+  flg_sb_coh_if coh ();
+  flg_uncached_store_if uncached ();
+
+  logic                                      push_ready;
+  logic                                      empty;
+  logic [SB_ENTRIES-1:0]                      fwd_valid;
+  logic [SB_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] fwd_line;
+  logic [SB_ENTRIES-1:0][     LINE_BYTES-1:0] fwd_byte_mask;
+  logic [SB_ENTRIES-1:0][       LineBits-1:0] fwd_data;
+  logic [SB_ENTRIES-1:0][     SB_ENTRIES-1:0] fwd_older;
+  logic                                      evt_store_error;
+  logic                                      evt_full_search;
+
+  // Abstract L1 and L2 answers for the store buffer
+  logic merge_resp_valid_q;
+  logic probe_resp_valid_q;
+
+  assign dc.probe_ready      = probe_ready;
+  assign dc.probe_resp_valid = probe_resp_valid_q;
+  assign dc.probe_resp_hit   = probe_resp_hit;
+  assign dc.probe_resp_set   = probe_resp_set;
+  assign dc.probe_resp_way   = probe_resp_way;
+  assign dc.probe_resp_state = probe_resp_state;
+  assign dc.write_ready      = write_ready;
+  assign dc.merge_ready      = merge_ready;
+  assign dc.merge_resp_valid = merge_resp_valid_q;
+  assign dc.merge_resp_data  = merge_resp_data;
+  assign coh.getm_ready      = getm_ready;
+  assign coh.grant_valid     = grant_valid;
+  assign coh.grant_line      = grant_line;
+  assign coh.grant_set       = grant_set;
+  assign coh.grant_way       = grant_way;
+  assign coh.grant_error     = 1'b0;
+  assign coh.lost_valid      = lost_valid;
+  assign coh.lost_snoop      = lost_snoop;
+  assign coh.lost_line       = lost_line;
+  assign coh.put_error       = 1'b0;
+  assign coh.snoop_waiting   = 1'b0;
+  assign coh.snoop_line      = '0;
+  assign uncached.accept     = 1'b0;
+  assign uncached.done_valid = 1'b0;
+  assign uncached.done_index = '0;
+
+  // Uncached stores and grant errors are left to simulation
+  flg_sb u_sb (
+      .clk            (clk),
+      .rst            (rst),
+      .push_valid     (push_valid),
+      .push_ready     (push_ready),
+      .push_word      (push_word),
+      .push_byte_mask (push_byte_mask),
+      .push_data      (push_data),
+      .push_va_bit    (push_va_bit),
+      .push_uncached  (1'b0),
+      .epoch_start    (epoch_start),
+      .empty          (empty),
+      .fwd_valid      (fwd_valid),
+      .fwd_line       (fwd_line),
+      .fwd_byte_mask  (fwd_byte_mask),
+      .fwd_data       (fwd_data),
+      .fwd_older      (fwd_older),
+      .dc             (dc),
+      .coh            (coh),
+      .uncached       (uncached),
+      .sq_drained     (sq_drained),
+      .evt_store_error(evt_store_error),
+      .evt_full_search(evt_full_search)
+  );
+
+  // Start in reset
+  logic started;
+
+  initial started = 1'b0;
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (rst);
+  end
+
+  // Track one byte, placed in one set and way of the L1, chosen freely by the solver
+  logic [WORD_ADDR_WIDTH-1:0] tracked_word;
+  logic [                2:0] tracked_byte;
+  logic [      SET_WIDTH-1:0] tracked_set;
+  logic [      WAY_WIDTH-1:0] tracked_way;
+  logic [LINE_ADDR_WIDTH-1:0] tracked_line;
+  logic [     BANK_WIDTH-1:0] tracked_bank;
+
+  always_ff @(posedge clk) begin
+    tracked_word <= tracked_word;
+    tracked_byte <= tracked_byte;
+    tracked_set  <= tracked_set;
+    tracked_way  <= tracked_way;
+  end
+
+  assign tracked_line = tracked_word[WORD_ADDR_WIDTH-1:BANK_WIDTH];
+  assign tracked_bank = tracked_word[BANK_WIDTH-1:0];
+
+  always_comb begin
+    assume (tracked_set[SET_WIDTH-2:0] == tracked_line[SET_WIDTH-2:0]);
+  end
+
+  // Answer probes a cycle after they are taken, and merge reads likewise
+  logic                       probe_fire;
+  logic                       probe_tracked;
+  logic [      SET_WIDTH-1:0] probe_set_q;
+  logic                       merge_fire;
+  logic                       merge_tracked;
+  logic                       merge_tracked_q;
+
+  assign probe_fire = dc.probe_valid && dc.probe_ready;
+  assign merge_fire = dc.merge_valid && dc.merge_ready;
+  assign merge_tracked = dc.merge_set == tracked_set && dc.merge_way == tracked_way &&
+      dc.merge_bank == tracked_bank;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      probe_resp_valid_q <= 1'b0;
+      merge_resp_valid_q <= 1'b0;
+    end else begin
+      probe_resp_valid_q <= probe_fire;
+      merge_resp_valid_q <= merge_fire;
+    end
+    probe_tracked <= dc.probe_ptag == tracked_line[LINE_ADDR_WIDTH-1:TagShift] &&
+        dc.probe_set[SET_WIDTH-2:0] == tracked_line[SET_WIDTH-2:0];
+    merge_tracked_q <= merge_tracked;
+    probe_set_q <= dc.probe_set;
+  end
+
+  // Model the tracked line: held in E or M (owned), in S, or absent
+  // A loss reaches the store buffer in the cycle the L1 gives the line up, and another agent
+  // may then write the byte, which leaves it with a value that no tracked store carries.
+  localparam logic [7:0] ForeignValue = 8'hff;
+
+  logic       held_owned;
+  logic       held_shared;
+  logic       getm_out;
+  logic       lost_tracked;
+  logic       grant_tracked;
+  logic [7:0] memory_byte;
+
+  assign lost_tracked  = lost_valid && lost_line == tracked_line;
+  assign grant_tracked = grant_valid && grant_line == tracked_line;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      held_owned  <= 1'b0;
+      held_shared <= 1'b0;
+      getm_out    <= 1'b0;
+    end else begin
+      if (coh.getm_valid && coh.getm_ready && coh.getm_line == tracked_line) getm_out <= 1'b1;
+      else if (grant_tracked) getm_out <= 1'b0;
+      if (grant_tracked) begin
+        held_owned  <= 1'b1;
+        held_shared <= 1'b0;
+      end else if (lost_tracked) begin
+        held_owned  <= 1'b0;
+        held_shared <= 1'b0;
+      end else if (gain_valid && !held_owned && !held_shared) begin
+        held_owned  <= gain_owned;
+        held_shared <= !gain_owned;
+      end
+    end
+  end
+
+  always_comb begin
+    if (!rst) begin
+      assume (!grant_tracked || getm_out);
+      assume (!grant_valid || grant_tracked ||
+              grant_set != tracked_set || grant_way != tracked_way);
+      if (grant_tracked) assume (grant_set == tracked_set && grant_way == tracked_way);
+      assume (!(grant_valid && lost_valid && grant_line == lost_line));
+      assume (!(gain_valid && lost_tracked));
+    end
+  end
+
+  // Answer a probe of the tracked line from the model, and no other probe with its place. A
+  // line is found in its own set or in the alias set.
+  always_comb begin
+    if (!rst) assume (grant_set[SET_WIDTH-2:0] == grant_line[SET_WIDTH-2:0]);
+    if (!rst && probe_resp_valid_q) begin
+      assume (probe_resp_set[SET_WIDTH-2:0] == probe_set_q[SET_WIDTH-2:0]);
+      if (probe_tracked) begin
+        assume (probe_resp_hit == (held_owned || held_shared));
+        if (probe_resp_hit) begin
+          assume (probe_resp_set == tracked_set && probe_resp_way == tracked_way);
+          if (held_owned)
+            assume (probe_resp_state == LINE_EXCLUSIVE || probe_resp_state == LINE_MODIFIED);
+          else assume (probe_resp_state == LINE_SHARED);
+        end
+      end else if (probe_resp_hit) begin
+        assume (probe_resp_set != tracked_set || probe_resp_way != tracked_way);
+      end
+    end
+  end
+
+  // Return the L1's byte to a merge read of its lane
+  always_comb begin
+    if (!rst && merge_resp_valid_q && merge_tracked_q)
+      assume (merge_resp_data[8*tracked_byte+:8] == memory_byte);
+  end
+
+  // Keep the line while a merge is between its read and its write
+  logic merge_line;
+  logic merge_open;
+
+  assign merge_line = dc.merge_set == tracked_set && dc.merge_way == tracked_way;
+
+  always_ff @(posedge clk) begin
+    if (rst) merge_open <= 1'b0;
+    else if (merge_fire && merge_line) merge_open <= 1'b1;
+    else if (u_sb.merge_write_fire) merge_open <= 1'b0;
+  end
+
+  always_comb begin
+    if (!rst && (merge_open || (merge_fire && merge_line))) assume (!lost_tracked);
+  end
+
+  // Number the stores to the tracked byte in program order, from 1
+  logic       push_fire;
+  logic       push_tracked;
+  logic [7:0] push_count;
+
+  assign push_fire = push_valid && push_ready;
+  assign push_tracked = push_fire && push_word == tracked_word && push_byte_mask[tracked_byte];
+
+  always_ff @(posedge clk) begin
+    if (rst) push_count <= '0;
+    else if (push_tracked) push_count <= push_count + 1'b1;
+  end
+
+  // Keep at most OCCUPANCY entries in use, because the buffer's 16 entries are fixed and the
+  // solver cannot unroll them all
+  always_comb begin
+    if (!rst && push_valid) assume ($countones(u_sb.entry_valid) < OCCUPANCY);
+  end
+
+  always_comb begin
+    if (!rst) begin
+      assume (push_byte_mask != '0);
+      if (push_tracked) begin
+        assume (push_count < 8'd200);
+        assume (push_data[8*tracked_byte+:8] == push_count + 1'b1);
+      end
+    end
+  end
+
+  // Watch L1 writes of the tracked byte
+  logic       write_fire;
+  logic       write_place;
+  logic       write_tracked;
+  logic [7:0] write_byte;
+  logic [7:0] last_written;
+
+  assign write_fire = dc.write_valid && dc.write_ready;
+  assign write_place = dc.write_set == tracked_set && dc.write_way == tracked_way;
+  assign write_tracked = write_fire && write_place && dc.write_bank == tracked_bank &&
+      dc.write_lane_mask[tracked_byte[2]];
+  assign write_byte = dc.write_data[8*tracked_byte+:8];
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      memory_byte  <= '0;
+      last_written <= '0;
+    end else if (lost_tracked) begin
+      memory_byte <= ForeignValue;
+    end else if (write_tracked) begin
+      memory_byte <= write_byte;
+      if (write_byte != memory_byte) last_written <= write_byte;
+    end
+  end
+
+  // Every store reaches the L1 at most once and after every older store to its byte. A merge
+  // that rewrites the byte's current value is not a store reaching the L1.
+  always_comb begin
+    if (!rst && write_tracked) begin
+      a_store_once_in_order :
+      assert (write_byte == memory_byte || (write_byte > last_written && write_byte <= push_count));
+    end
+  end
+
+  // Every store reaches the L1: once the buffer is empty the youngest store is in the L1
+  always_comb begin
+    if (!rst && started) a_store_reaches : assert (!empty || last_written == push_count);
+  end
+
+  // The buffer writes and merges only into a line held in E or M
+  always_comb begin
+    if (!rst && ((write_fire && write_place) ||
+                 (merge_fire && merge_line)))
+      a_write_owned : assert (held_owned);
+  end
+
+endmodule
