@@ -390,6 +390,119 @@ Unit suites
        eviction of a reserved line, and a reset with a reservation, an open
        window and an AMO in flight.
 
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys proof in ``dv/formal/`` and prints one
+line per proof and a closing count. A proof that fails, errors, is undecided or
+runs past its time limit (600 s, ``FORMAL_TIMEOUT``) counts as failed. Each
+proof takes one unit, places it in a small wrapper that constrains its
+environment with the rules of the interface specification, and tracks one
+freely chosen entry, byte or line place, so that the proof covers every choice.
+The full block does not fit a solver, so the properties are proved on the units
+that own them. The same properties are written as concurrent assertions in
+bound checkers, which run in every simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 16 16 20
+
+   * - Proof
+     - Property
+     - Unit and size
+     - Depth and engine
+     - Checker in simulation
+   * - ``stlf_select``
+     - For each byte of a load that does not wait, the youngest older store to
+       that byte in the SQ, else in the store buffer, supplies it, and with no
+       such store the byte comes from the L1. A load whose youngest older store
+       has no data waits.
+     - ``flg_stlf``, 4 SQ entries, 16 store-buffer entries (fixed)
+     - Unbounded, k-induction at depth 4, smtbmc with bitwuzla
+     - ``flg_stlf_checker``
+   * - ``sb_store_once``
+     - A store reaches the L1 at most once and after every older store to its
+       byte.
+     - ``flg_sb``, 16 entries (fixed) with at most 3 in use
+     - Bounded, depth 8, smtbmc with bitwuzla
+     - ``flg_sb_checker`` (``drain_order_p``)
+   * - ``sb_store_reaches``
+     - Once the buffer is empty, the youngest store to a byte is in the L1.
+     - ``flg_sb``, as above
+     - Bounded, depth 8, smtbmc with bitwuzla
+     - ``flg_sb_delivery_checker``
+   * - ``sb_write_owned``
+     - The buffer writes and merges only into a line held in E or M.
+     - ``flg_sb``, as above
+     - Bounded, depth 7, smtbmc with bitwuzla
+     - ``flg_sb_checker`` (``drain_owned_p``), ``flg_dcache_checker``
+       (``a_store_write_owned``)
+   * - ``dcache_state_m``
+     - A line becomes M only by a store write to it in E or by a state write
+       of M from the miss handling after a grant.
+     - ``flg_dcache_state``, 4 ways, 128 sets
+     - Unbounded, k-induction at depth 2, smtbmc with bitwuzla
+     - ``flg_dcache_state_checker``, and ``a_store_write_owned`` of
+       ``flg_dcache_checker`` for the L1's write gate
+   * - ``mshr_entry_bound``
+     - An MSHR entry spends at most 63 cycles of its own in one step, not
+       counting cycles in which it waits for a grant, a tag probe answer, the
+       L2, its grant acknowledgement or a writeback entry, and takes at most 12
+       steps in an allocation in which its line changes under it at most once.
+     - ``flg_mshr_entry`` (one entry of any MSHR count)
+     - Unbounded, abc pdr
+     - ``flg_mshr_progress_checker``
+   * - ``replay_bound``
+     - The oldest ready load in the LQ is picked for a load pipe within three
+       cycles.
+     - ``flg_replay``, 4 LQ entries
+     - Unbounded, abc pdr
+     - ``flg_replay_checker``
+
+The wrappers assume these rules of the environment:
+
+- ``stlf_select``: the SQ holds its valid entries from head to tail with each
+  entry's wrap bit that of its position, and a load's recorded SQ tail lies
+  between head and tail. No store older than the load resolves or leaves the SQ
+  between the load's TLB and DATA stages, because the ordering check owns a
+  store that resolves then. Store-buffer entries are totally ordered. Split
+  stores are not driven, because they never forward and are covered by the
+  split tests.
+- ``sb_store_once``, ``sb_store_reaches`` and ``sb_write_owned`` share one
+  wrapper: the L1 answers a tag probe one cycle after taking it and
+  a merge read likewise, finds a line only in its own set or the alias set, and
+  places the tracked line in one set and way that no other line uses while it
+  is held. A grant of the tracked line answers a GetM for it. A loss of the line
+  reaches the store buffer in the cycle the L1 gives it up, and never falls
+  between a merge read and its write, because the line is locked then. Another
+  agent may write the byte after every loss. Uncached stores and grant errors
+  are not driven, and at most 200 stores go to the tracked byte.
+- ``mshr_entry_bound``: an entry is allocated only when idle. Every shared port
+  grants only a request and within two cycles, a tag probe is answered within
+  two cycles, the L2 sends both data beats, or one upgrade grant, each within
+  four cycles, a taken acknowledgement is sent within two cycles, a writeback
+  entry holds the entry's line or its victim read for at most four cycles, and
+  the line changes under the entry at most once an allocation.
+- ``replay_bound``: the LQ head moves forward by at most three entries a cycle
+  and never past a ready load, a picked load is not ready for the next four
+  cycles (its pass through the pipe), a starved load stays starved while it is
+  ready, and the head stays ROB-oldest until it moves.
+
+``stlf_select``, ``dcache_state_m``, ``mshr_entry_bound`` and ``replay_bound``
+are unbounded. Each stated bound is tight: the proof fails with the bound one
+lower. With the entry's step bound and step count, an MSHR entry frees within
+13 x 64 of its own cycles plus its waits on other units and the L2.
+
+The store-buffer proofs are bounded at 8 cycles from reset (7 for
+``sb_write_owned``), because deeper runs of the 16-entry buffer did not finish
+within several minutes each. Cover
+runs of the same wrapper reach the first lane write of a store to the tracked
+byte at step 5 (also for two stores merged in one entry) and an empty buffer
+after such a store at step 7, so the depth covers one or two stores through
+probe, drain request, lane write and retirement. It does not cover a GetM with
+its grant, a loss of the line followed by a second write, or stores in more
+than two epochs.
+
 Planned tests for parts not built
 ---------------------------------
 

@@ -22,17 +22,17 @@ module flg_dcache_state_formal
     input logic                 update_lock_set,
     input logic                 update_lock_clear,
 
-    input logic [2:0]                touch_valid,
-    input logic [2:0][SET_WIDTH-1:0] touch_set,
-    input logic [2:0][WAY_WIDTH-1:0] touch_way,
-    input logic [SET_WIDTH-1:0]      victim_set,
-    input logic [  L1_WAYS-1:0]      victim_exclude
+    input logic [          2:0]                touch_valid,
+    input logic [          2:0][SET_WIDTH-1:0] touch_set,
+    input logic [          2:0][WAY_WIDTH-1:0] touch_way,
+    input logic [SET_WIDTH-1:0]                victim_set,
+    input logic [  L1_WAYS-1:0]                victim_exclude
 );
 
-  logic                                victim_found;
-  logic [WAY_WIDTH-1:0]                victim_way;
-  logic [L1_SETS-1:0][L1_WAYS-1:0][2:0] line_state;
-  logic [L1_SETS-1:0][L1_WAYS-1:0]      line_lock;
+  logic                                   victim_found;
+  logic [WAY_WIDTH-1:0]                   victim_way;
+  logic [  L1_SETS-1:0][L1_WAYS-1:0][2:0] line_state;
+  logic [  L1_SETS-1:0][L1_WAYS-1:0]      line_lock;
 
   flg_dcache_state #(
       .L1_WAYS(L1_WAYS)
@@ -91,8 +91,8 @@ module flg_dcache_state_formal
   logic       started_q;
 
   always_ff @(posedge clk) begin
-    started_q   <= started && !rst;
-    state_q     <= line_state[tracked_set][tracked_way];
+    started_q <= started && !rst;
+    state_q <= line_state[tracked_set][tracked_way];
     dirty_hit_q <= dirty_valid && dirty_set == tracked_set && dirty_way == tracked_way;
     grant_hit_q <= update_valid && update_write_state && update_state == LINE_MODIFIED &&
         update_set == tracked_set && update_way == tracked_way;

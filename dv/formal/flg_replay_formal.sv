@@ -105,7 +105,8 @@ module flg_replay_formal
 
   always_comb begin
     if (started && !rst) begin
-      for (int cycle = 0; cycle < PASS_CYCLES; cycle++) assume ((ready & picked_history[cycle]) == '0);
+      for (int cycle = 0; cycle < PASS_CYCLES; cycle++)
+      assume ((ready & picked_history[cycle]) == '0);
     end
   end
 

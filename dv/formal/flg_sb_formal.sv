@@ -4,6 +4,7 @@ module flg_sb_formal
   import flg_pkg::*;
 #(
     parameter  int OCCUPANCY    = 3,
+    parameter  int CHECK        = 0,
     localparam int LineBits     = LINE_BYTES * 8,
     localparam int SbIndexWidth = $clog2(SB_ENTRIES),
     localparam int TagShift     = PAGE_OFFSET_WIDTH - LINE_OFFSET_WIDTH
@@ -19,13 +20,13 @@ module flg_sb_formal
     input logic                       epoch_start,
     input logic                       sq_drained,
 
-    input logic                 probe_ready,
-    input logic                 probe_resp_hit,
-    input logic [SET_WIDTH-1:0] probe_resp_set,
-    input logic [WAY_WIDTH-1:0] probe_resp_way,
-    input logic [          2:0] probe_resp_state,
-    input logic                 write_ready,
-    input logic                 merge_ready,
+    input logic                  probe_ready,
+    input logic                  probe_resp_hit,
+    input logic [ SET_WIDTH-1:0] probe_resp_set,
+    input logic [ WAY_WIDTH-1:0] probe_resp_way,
+    input logic [           2:0] probe_resp_state,
+    input logic                  write_ready,
+    input logic                  merge_ready,
     input logic [WORD_WIDTH-1:0] merge_resp_data,
 
     input logic                       getm_ready,
@@ -44,19 +45,19 @@ module flg_sb_formal
   flg_sb_coh_if coh ();
   flg_uncached_store_if uncached ();
 
-  logic                                      push_ready;
-  logic                                      empty;
+  logic                                       push_ready;
+  logic                                       empty;
   logic [SB_ENTRIES-1:0]                      fwd_valid;
   logic [SB_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] fwd_line;
   logic [SB_ENTRIES-1:0][     LINE_BYTES-1:0] fwd_byte_mask;
   logic [SB_ENTRIES-1:0][       LineBits-1:0] fwd_data;
   logic [SB_ENTRIES-1:0][     SB_ENTRIES-1:0] fwd_older;
-  logic                                      evt_store_error;
-  logic                                      evt_full_search;
+  logic                                       evt_store_error;
+  logic                                       evt_full_search;
 
   // Abstract L1 and L2 answers for the store buffer
-  logic merge_resp_valid_q;
-  logic probe_resp_valid_q;
+  logic                                       merge_resp_valid_q;
+  logic                                       probe_resp_valid_q;
 
   assign dc.probe_ready      = probe_ready;
   assign dc.probe_resp_valid = probe_resp_valid_q;
@@ -143,12 +144,12 @@ module flg_sb_formal
   end
 
   // Answer probes a cycle after they are taken, and merge reads likewise
-  logic                       probe_fire;
-  logic                       probe_tracked;
-  logic [      SET_WIDTH-1:0] probe_set_q;
-  logic                       merge_fire;
-  logic                       merge_tracked;
-  logic                       merge_tracked_q;
+  logic                 probe_fire;
+  logic                 probe_tracked;
+  logic [SET_WIDTH-1:0] probe_set_q;
+  logic                 merge_fire;
+  logic                 merge_tracked;
+  logic                 merge_tracked_q;
 
   assign probe_fire = dc.probe_valid && dc.probe_ready;
   assign merge_fire = dc.merge_valid && dc.merge_ready;
@@ -171,7 +172,8 @@ module flg_sb_formal
 
   // Model the tracked line: held in E or M (owned), in S, or absent
   // A loss reaches the store buffer in the cycle the L1 gives the line up, and another agent
-  // may then write the byte, which leaves it with a value that no tracked store carries.
+  // may then write the byte, which leaves it with a value that no tracked store carries. A
+  // lane write in the cycle of the loss lands before the line is given up.
   localparam logic [7:0] ForeignValue = 8'hff;
 
   logic       held_owned;
@@ -228,7 +230,7 @@ module flg_sb_formal
           assume (probe_resp_set == tracked_set && probe_resp_way == tracked_way);
           if (held_owned)
             assume (probe_resp_state == LINE_EXCLUSIVE || probe_resp_state == LINE_MODIFIED);
-          else assume (probe_resp_state == LINE_SHARED);
+            else assume (probe_resp_state == LINE_SHARED);
         end
       end else if (probe_resp_hit) begin
         assume (probe_resp_set != tracked_set || probe_resp_way != tracked_way);
@@ -304,18 +306,17 @@ module flg_sb_formal
     if (rst) begin
       memory_byte  <= '0;
       last_written <= '0;
-    end else if (lost_tracked) begin
-      memory_byte <= ForeignValue;
-    end else if (write_tracked) begin
-      memory_byte <= write_byte;
-      if (write_byte != memory_byte) last_written <= write_byte;
+    end else begin
+      if (lost_tracked) memory_byte <= ForeignValue;
+      else if (write_tracked) memory_byte <= write_byte;
+      if (write_tracked && write_byte != memory_byte) last_written <= write_byte;
     end
   end
 
   // Every store reaches the L1 at most once and after every older store to its byte. A merge
   // that rewrites the byte's current value is not a store reaching the L1.
   always_comb begin
-    if (!rst && write_tracked) begin
+    if (CHECK == 0 && !rst && write_tracked) begin
       a_store_once_in_order :
       assert (write_byte == memory_byte || (write_byte > last_written && write_byte <= push_count));
     end
@@ -323,13 +324,12 @@ module flg_sb_formal
 
   // Every store reaches the L1: once the buffer is empty the youngest store is in the L1
   always_comb begin
-    if (!rst && started) a_store_reaches : assert (!empty || last_written == push_count);
+    if (CHECK == 1 && !rst && started) a_store_reaches : assert (!empty || last_written == push_count);
   end
 
   // The buffer writes and merges only into a line held in E or M
   always_comb begin
-    if (!rst && ((write_fire && write_place) ||
-                 (merge_fire && merge_line)))
+    if (CHECK == 2 && !rst && ((write_fire && write_place) || (merge_fire && merge_line)))
       a_write_owned : assert (held_owned);
   end
 

@@ -115,16 +115,16 @@ module flg_stlf_formal
     end
   end
 
-  logic [SQ_ENTRIES-1:0]                      sq_valid_q;
-  logic [SQ_ENTRIES-1:0]                      sq_wrap_q;
-  logic [SQ_ENTRIES-1:0]                      sq_addr_valid_q;
-  logic [SQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] sq_word_q;
-  logic [SQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] sq_byte_mask_q;
-  logic [SqPosWidth-1:0]                      sq_head_q;
-  logic                                       tlb_valid_q;
-  logic [PAGE_OFFSET_WIDTH-1:0]               load_offset_q;
-  logic [BYTES_PER_WORD-1:0]                  load_mask_q;
-  logic [SqPosWidth-1:0]                      load_tail_q;
+  logic [       SQ_ENTRIES-1:0]                      sq_valid_q;
+  logic [       SQ_ENTRIES-1:0]                      sq_wrap_q;
+  logic [       SQ_ENTRIES-1:0]                      sq_addr_valid_q;
+  logic [       SQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] sq_word_q;
+  logic [       SQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] sq_byte_mask_q;
+  logic [       SqPosWidth-1:0]                      sq_head_q;
+  logic                                              tlb_valid_q;
+  logic [PAGE_OFFSET_WIDTH-1:0]                      load_offset_q;
+  logic [   BYTES_PER_WORD-1:0]                      load_mask_q;
+  logic [       SqPosWidth-1:0]                      load_tail_q;
 
   always_ff @(posedge clk) begin
     sq_valid_q      <= sq_valid;
@@ -165,14 +165,14 @@ module flg_stlf_formal
   always_ff @(posedge clk) tracked <= tracked;
 
   // Find the youngest older store that writes the byte, first in the SQ, then in the SB
-  logic                  ref_sq_hit;
-  logic                  ref_sq_ready;
-  logic [           7:0] ref_sq_byte;
-  logic [SqPosWidth-1:0] ref_sq_distance;
-  logic                  ref_sb_hit;
-  logic [           7:0] ref_sb_byte;
+  logic                   ref_sq_hit;
+  logic                   ref_sq_ready;
+  logic [            7:0] ref_sq_byte;
+  logic [ SqPosWidth-1:0] ref_sq_distance;
+  logic                   ref_sb_hit;
+  logic [            7:0] ref_sb_byte;
   logic [SbRankWidth-1:0] ref_sb_rank;
-  logic [BANK_WIDTH-1:0] load_bank;
+  logic [ BANK_WIDTH-1:0] load_bank;
 
   assign load_bank = data_pa[LINE_OFFSET_WIDTH-1:3];
 
@@ -197,14 +197,14 @@ module flg_stlf_formal
       end
     end
 
-    ref_sb_hit = 1'b0;
+    ref_sb_hit  = 1'b0;
     ref_sb_byte = '0;
     ref_sb_rank = '0;
     for (int entry = 0; entry < SB_ENTRIES; entry++) begin
       if (sb_valid[entry] && sb_line[entry] == data_pa[PA_WIDTH-1:LINE_OFFSET_WIDTH] &&
           sb_byte_mask[entry][{load_bank, tracked}] && load_mask_q[tracked] &&
           (!ref_sb_hit || sb_rank[entry] > ref_sb_rank)) begin
-        ref_sb_hit = 1'b1;
+        ref_sb_hit  = 1'b1;
         ref_sb_rank = sb_rank[entry];
         ref_sb_byte = sb_data[entry][8*{load_bank, tracked}+:8];
       end

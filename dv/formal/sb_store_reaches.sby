@@ -1,12 +1,12 @@
 [options]
 mode bmc
-depth 5
+depth 8
 
 [engines]
 smtbmc bitwuzla
 
 [script]
-read_slang --top flg_sb_formal flg_pkg.sv flg_lsu_if.sv flg_line_filter.sv flg_sb.sv flg_sb_formal.sv
+read_slang --top flg_sb_formal -G CHECK=1 flg_pkg.sv flg_lsu_if.sv flg_line_filter.sv flg_sb.sv flg_sb_formal.sv
 prep -top flg_sb_formal
 
 [files]

@@ -102,6 +102,7 @@ Targets outside CI:
 | Target | What it runs |
 |---|---|
 | `make model` | The Murphi models of the coherence messages, of the L1 pipeline and of two-hart memory ordering with rumur (Debian package `rumur`) |
+| `make formal` | The SymbiYosys proofs of `dv/formal/` at small sizes: forwarding selection, store order in the store buffer, the line state's way into M, MSHR entry progress and the replay pick bound (see the formal proofs of the test plan for each depth and engine). It prints one line per proof and `N passed, N failed`, and fails on any proof that fails, errors, times out or is undecided |
 | `make synth` | The OpenROAD flow's synthesis of the full block on ASAP7, and a setup-timing report at the slow corner |
 
 The tools are those of the machine image: Verilator 5.052, slang, Yosys with
@@ -167,9 +168,37 @@ Limits of the split path:
 
 Verification not done yet:
 
-- No SymbiYosys proof of the block's properties, coverage run or formal target
-  exists yet. The only SymbiYosys runs are the mutant miters under
-  `dv/mutants/proofs/`, which `make mutants` does not run.
+- No coverage run exists yet.
+- `make formal` proves the required properties on the units that own them, not
+  on the whole block, and under environment rules taken from the interface
+  specification (listed with each proof in the test plan). These are not
+  proved:
+  - Store order and exactly-once delivery are proved on the store buffer
+    alone, not on the SQ and store buffer together, and only by bounded proofs
+    of 7 and 8 cycles with at most 3 of the 16 entries in use. These reach one
+    or two stores to a byte, but no GetM, grant or loss before a second write.
+    The store buffer has a fixed 16 entries, and the solver did not finish a
+    run of 10 cycles in 15 minutes. The SQ's push of committed stores in
+    program order is covered only by simulation.
+  - A line written only while held in M is proved for the store buffer's drain
+    gate against a line-state model and for the line-state flops, but not for
+    the L1's own write gate, because `flg_dcache` with its data and tag macros
+    is too large for the solver. That gate is checked in simulation by
+    `a_store_write_owned`. The store buffer proof assumes a loss reaches the
+    store buffer in the cycle the L1 gives the line up.
+  - Forwarding is proved for the selection in `flg_stlf` only. The merge of the
+    forwarded bytes with the L1 data in the load pipe, split stores, and stores
+    that resolve between a load's TLB and DATA stages are covered only by
+    simulation.
+  - Progress is proved for one MSHR entry and the replay pick, each with bounded
+    answers from its environment. That the LQ re-marks a replayed load ready
+    within a bound, and the starvation count that makes a load urgent, are not
+    proved.
+  - The proofs run at 4 SQ and 4 LQ entries. The MSHR proof takes one entry,
+    which covers 2 MSHRs and every other count, but the allocation and
+    hand-over between entries (`flg_mshr`) is not proved.
+- The SymbiYosys mutant miters under `dv/mutants/proofs/` are not run by
+  `make formal` or `make mutants`.
 - `make pnr` (layout) has not been run.
 
 Tests that fail on the design, listed in `dv/tests/known_failures.txt`:
