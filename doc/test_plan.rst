@@ -400,8 +400,11 @@ proof takes one unit, places it in a small wrapper that constrains its
 environment with the rules of the interface specification, and tracks one
 freely chosen entry, byte or line place, so that the proof covers every choice.
 The full block does not fit a solver, so the properties are proved on the units
-that own them. The same properties are written as concurrent assertions in
-bound checkers, which run in every simulation.
+that own them. Each property also has a concurrent assertion in a bound checker
+(last column), which runs in every simulation. For ``sb_store_once`` and
+``sb_write_owned`` the checkers state the rule in the buffer's own terms
+(same-line entries drain in program order, only owned entries drain, and the
+L1 takes store writes only into lines in E or M) rather than per byte.
 
 .. list-table::
    :header-rows: 1
@@ -491,17 +494,19 @@ The wrappers assume these rules of the environment:
 ``stlf_select``, ``dcache_state_m``, ``mshr_entry_bound`` and ``replay_bound``
 are unbounded. Each stated bound is tight: the proof fails with the bound one
 lower. With the entry's step bound and step count, an MSHR entry frees within
-13 x 64 of its own cycles plus its waits on other units and the L2.
+about 12 x 64 of its own cycles plus its waits on other units and the L2. The
+proof takes one entry, so it holds for any MSHR count. The MSHR count itself
+cannot be set to 2, because its range is 4 to 16, and the allocation across
+entries (``flg_mshr``) is not proved.
 
 The store-buffer proofs are bounded at 8 cycles from reset (7 for
 ``sb_write_owned``), because deeper runs of the 16-entry buffer did not finish
-within several minutes each. Cover
-runs of the same wrapper reach the first lane write of a store to the tracked
-byte at step 5 (also for two stores merged in one entry) and an empty buffer
-after such a store at step 7, so the depth covers one or two stores through
-probe, drain request, lane write and retirement. It does not cover a GetM with
-its grant, a loss of the line followed by a second write, or stores in more
-than two epochs.
+within several minutes each. Cover runs of the same wrapper reach the first
+lane write of a store to the tracked byte at step 5 (also for two stores merged
+in one entry) and an empty buffer after such a store at step 7, so the depth
+covers one or two stores through probe, drain request, lane write and
+retirement. It does not cover a GetM with its grant, or a loss of the line
+followed by a second write.
 
 Planned tests for parts not built
 ---------------------------------

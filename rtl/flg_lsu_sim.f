@@ -6,6 +6,7 @@ rtl/macros/fakeram_32x46.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/checkers/flg_amo_checker.sv
 rtl/checkers/flg_dcache_checker.sv
+rtl/checkers/flg_dcache_state_checker.sv
 rtl/checkers/flg_dtlb_checker.sv
 rtl/checkers/flg_load_pipe_checker.sv
 rtl/checkers/flg_hold_checker.sv
@@ -14,9 +15,13 @@ rtl/checkers/flg_lq_checker.sv
 rtl/checkers/flg_lsu_csr_checker.sv
 rtl/checkers/flg_mshr_checker.sv
 rtl/checkers/flg_mshr_entry_checker.sv
+rtl/checkers/flg_mshr_progress_checker.sv
 rtl/checkers/flg_pmp_checker.sv
+rtl/checkers/flg_replay_checker.sv
 rtl/checkers/flg_sb_checker.sv
+rtl/checkers/flg_sb_delivery_checker.sv
 rtl/checkers/flg_split_load_checker.sv
 rtl/checkers/flg_split_store_checker.sv
 rtl/checkers/flg_sq_checker.sv
+rtl/checkers/flg_stlf_checker.sv
 rtl/checkers/flg_uncached_checker.sv

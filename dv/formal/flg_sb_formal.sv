@@ -324,7 +324,8 @@ module flg_sb_formal
 
   // Every store reaches the L1: once the buffer is empty the youngest store is in the L1
   always_comb begin
-    if (CHECK == 1 && !rst && started) a_store_reaches : assert (!empty || last_written == push_count);
+    if (CHECK == 1 && !rst && started)
+      a_store_reaches : assert (!empty || last_written == push_count);
   end
 
   // The buffer writes and merges only into a line held in E or M

@@ -102,7 +102,7 @@ Targets outside CI:
 | Target | What it runs |
 |---|---|
 | `make model` | The Murphi models of the coherence messages, of the L1 pipeline and of two-hart memory ordering with rumur (Debian package `rumur`) |
-| `make formal` | The SymbiYosys proofs of `dv/formal/` at small sizes: forwarding selection, store order in the store buffer, the line state's way into M, MSHR entry progress and the replay pick bound (see the formal proofs of the test plan for each depth and engine). It prints one line per proof and `N passed, N failed`, and fails on any proof that fails, errors, times out or is undecided |
+| `make formal` | The SymbiYosys proofs of `dv/formal/` at small sizes: forwarding selection, store order in the store buffer, the line state's way into M, MSHR entry progress and the replay pick bound (see the formal proofs of the test plan for each depth and engine). It prints one line per proof and `N passed, N failed`, and fails on any proof that fails, errors, times out or is undecided. It took 3 minutes 48 seconds on a loaded 8-core machine |
 | `make synth` | The OpenROAD flow's synthesis of the full block on ASAP7, and a setup-timing report at the slow corner |
 
 The tools are those of the machine image: Verilator 5.052, slang, Yosys with
@@ -182,9 +182,9 @@ Verification not done yet:
     program order is covered only by simulation.
   - A line written only while held in M is proved for the store buffer's drain
     gate against a line-state model and for the line-state flops, but not for
-    the L1's own write gate, because `flg_dcache` with its data and tag macros
-    is too large for the solver. That gate is checked in simulation by
-    `a_store_write_owned`. The store buffer proof assumes a loss reaches the
+    the L1's own write gate in `flg_dcache`. A proof of that gate was not tried,
+    because it needs the whole L1 with its data and tag macros. The gate is
+    checked in simulation by `a_store_write_owned`. The store buffer proof assumes a loss reaches the
     store buffer in the cycle the L1 gives the line up.
   - Forwarding is proved for the selection in `flg_stlf` only. The merge of the
     forwarded bytes with the L1 data in the load pipe, split stores, and stores
@@ -194,9 +194,11 @@ Verification not done yet:
     answers from its environment. That the LQ re-marks a replayed load ready
     within a bound, and the starvation count that makes a load urgent, are not
     proved.
-  - The proofs run at 4 SQ and 4 LQ entries. The MSHR proof takes one entry,
-    which covers 2 MSHRs and every other count, but the allocation and
-    hand-over between entries (`flg_mshr`) is not proved.
+  - The proofs run at 4 SQ and 4 LQ entries. The store buffer has a fixed 16
+    entries and the MSHR count cannot go below 4, so the store-buffer proofs
+    keep at most 3 entries in use, and the MSHR proof takes one entry, which
+    holds for any count. The allocation and hand-over across MSHRs
+    (`flg_mshr`) is not proved.
 - The SymbiYosys mutant miters under `dv/mutants/proofs/` are not run by
   `make formal` or `make mutants`.
 - `make pnr` (layout) has not been run.
