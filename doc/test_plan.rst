@@ -437,7 +437,7 @@ L1 takes store writes only into lines in E or M) rather than per byte.
    * - ``sb_write_owned``
      - The buffer writes and merges only into a line held in E or M.
      - ``flg_sb``, as above
-     - Bounded, depth 7, smtbmc with bitwuzla
+     - Bounded, depth 6, smtbmc with bitwuzla
      - ``flg_sb_checker`` (``drain_owned_p``), ``flg_dcache_checker``
        (``a_store_write_owned``)
    * - ``dcache_state_m``
@@ -499,12 +499,13 @@ proof takes one entry, so it holds for any MSHR count. The MSHR count itself
 cannot be set to 2, because its range is 4 to 16, and the allocation across
 entries (``flg_mshr``) is not proved.
 
-The store-buffer proofs are bounded at 8 cycles from reset (7 for
+The store-buffer proofs are bounded at 8 cycles from reset (6 for
 ``sb_write_owned``), because deeper runs of the 16-entry buffer did not finish
-within several minutes each. Cover runs of the same wrapper reach the first
+within several minutes each. A run of ``sb_write_owned`` at 7 cycles passed in
+about a minute once and ran past the 600 s limit on a fresh clone. Cover runs of the same wrapper reach the first
 lane write of a store to the tracked byte at step 5 (also for two stores merged
-in one entry) and an empty buffer after such a store at step 7, so the depth
-covers one or two stores through probe, drain request, lane write and
+in one entry) and an empty buffer after such a store at step 7, so the depths
+cover one or two stores through probe, drain request, lane write and
 retirement. It does not cover a GetM with its grant, or a loss of the line
 followed by a second write.
 

@@ -102,7 +102,7 @@ Targets outside CI:
 | Target | What it runs |
 |---|---|
 | `make model` | The Murphi models of the coherence messages, of the L1 pipeline and of two-hart memory ordering with rumur (Debian package `rumur`) |
-| `make formal` | The SymbiYosys proofs of `dv/formal/` at small sizes: forwarding selection, store order in the store buffer, the line state's way into M, MSHR entry progress and the replay pick bound (see the formal proofs of the test plan for each depth and engine). It prints one line per proof and `N passed, N failed`, and fails on any proof that fails, errors, times out or is undecided. It took 3 minutes 48 seconds on a loaded 8-core machine |
+| `make formal` | The SymbiYosys proofs of `dv/formal/` at small sizes: forwarding selection, store order in the store buffer, the line state's way into M, MSHR entry progress and the replay pick bound (see the formal proofs of the test plan for each depth and engine). It prints one line per proof and `N passed, N failed`, and fails on any proof that fails, errors, times out or is undecided. It took about 4 minutes on a loaded 8-core machine |
 | `make synth` | The OpenROAD flow's synthesis of the full block on ASAP7, and a setup-timing report at the slow corner |
 
 The tools are those of the machine image: Verilator 5.052, slang, Yosys with
@@ -175,7 +175,7 @@ Verification not done yet:
   proved:
   - Store order and exactly-once delivery are proved on the store buffer
     alone, not on the SQ and store buffer together, and only by bounded proofs
-    of 7 and 8 cycles with at most 3 of the 16 entries in use. These reach one
+    of 6 and 8 cycles with at most 3 of the 16 entries in use. These reach one
     or two stores to a byte, but no GetM, grant or loss before a second write.
     The store buffer has a fixed 16 entries, and the solver did not finish a
     run of 10 cycles in 15 minutes. The SQ's push of committed stores in
