@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab ci model synth mutants clean
+.PHONY: all lint test elab ci model synth mutants coverage clean
 
 all: lint elab test
 
@@ -26,6 +26,9 @@ synth:
 
 mutants:
 	python3 scripts/mutants.py run
+
+coverage:
+	python3 scripts/coverage.py --jobs 4
 
 clean:
 	rm -rf build

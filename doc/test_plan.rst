@@ -362,6 +362,68 @@ anything for 2,000 cycles.
      - The AMO's GetM follows the grants of every older store's line, and
        results and memory match the reference model
 
+Coverage
+--------
+
+``make coverage`` builds the default and minimum builds with Verilator's
+``--coverage-line`` and ``--coverage-user`` into ``build/coverage``, runs the
+tests named in ``dv/coverage/tests.txt`` and the atomics unit bench with one
+coverage file per run, and merges the files with ``verilator_coverage`` (the
+lcov file is ``build/coverage/merged.info``). The list takes every scenario of
+the single-hart lists on both builds. The four-hart top is left out, because
+its coverage build needs more memory than the shared machines give it, so the
+atomics unit bench stands in for the four-hart atomics tests. The maximum build
+is left out, because its structure is that of the default build.
+
+Only files in ``rtl/`` count, not the checkers, the macro models or the
+testbench. A line counts when Verilator instruments it, so continuous
+assignments and generate branches that no tested build elaborates are not in
+the figures. The branch figure counts the if, else and ``?:`` arms and every
+case item. The targets are 90% of lines and 90% of branch arms. A line or arm
+that no input can reach is listed in ``dv/coverage/exclusions.txt`` with its
+reason, and an exclusion that matches nothing fails the run. The script prints
+the figures of every file, the files that miss most first, and writes the
+missed lines and arms to ``build/coverage/missed.txt``.
+
+The cover points are cover properties in the bound checker
+``rtl/checkers/flg_lsu_cover.sv`` and one in the atomics checker. Each must be
+hit at least once in the merged run, or ``make coverage`` fails. Their list,
+which the script reads, is ``dv/coverage/cover_points.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Cover point
+     - Case
+   * - ``c_replay_*``
+     - A load pass that ends in each replay cause of the LQ: bank conflict,
+       DTLB miss, L1 miss, no free MSHR, alias, forwarding wait, dependence
+       wait, split, cancelled, uncached and atomic
+   * - ``c_mispredict_bank_conflict``
+     - A way mispredict in the same cycle as a bank conflict
+   * - ``c_split_second_fault``
+     - A split load whose second part faults after its first part passed its
+       checks
+   * - ``c_inval_marks_two_loads``
+     - An invalidation that arrives after the data of a load and before its
+       commit while a younger load of the same line is already done, so both
+       are marked
+   * - ``c_marked_load_exposed``
+     - An older load that completes and exposes a younger marked load of its
+       bytes, which is then re-executed
+   * - ``c_sc_reserve_evicted``, ``c_sc_fail_after_eviction``
+     - The reserved line evicted by a conflicting fill, and the SC that then
+       fails
+   * - ``c_amo_aq_full_sb``
+     - An acquire AMO that is the oldest operation while all 16 store buffer
+       entries are in use
+   * - ``c_snoop_lockout_wait``, ``c_snoop_waits``
+     - A snoop that waits for the lock-out window or a locked line, and one
+       that waits for 8 cycles
+   * - ``c_mshr_handover``
+     - A load waiting for a free MSHR that takes one by direct hand-over
+
 Unit suites
 -----------
 

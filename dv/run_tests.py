@@ -20,6 +20,8 @@ KNOWN_FAILURES = ROOT / "dv" / "tests" / "known_failures.txt"
 MULTI_HART_BENCH_LIST = ROOT / "dv" / "tb" / "flg_tb_mh.f"
 MULTI_HART_TEST_LIST = ROOT / "dv" / "tests" / "cases" / "mh_tests.txt"
 BUILD_ROOT = ROOT / "build" / "vtop"
+COVERAGE_BUILD_ROOT = ROOT / "build" / "coverage"
+COVERAGE_TEST_LIST = ROOT / "dv" / "coverage" / "tests.txt"
 PROGRAM_TRACES = ROOT / "scripts" / "program_traces.py"
 UNIT_SUITES = [
     ("unit_l1", ROOT / "dv" / "unit" / "l1" / "run.sh"),
@@ -88,6 +90,17 @@ def read_known_failures(path):
     return known
 
 
+def read_name_list(path):
+    if not path.exists():
+        sys.exit(f"{path} is missing")
+    names = []
+    for line in path.read_text().splitlines():
+        line = line.split("#", 1)[0].strip()
+        if line:
+            names.append(line.split()[0])
+    return names
+
+
 def list_sources(file_list):
     sources = []
     for line in file_list.read_text().splitlines():
@@ -116,7 +129,11 @@ def multi_hart_command(command):
     return result + MULTI_HART_FLAGS
 
 
-def build(config, jobs, design_list):
+# Line and branch points come from --coverage-line, cover properties and covergroups from --coverage-user
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
+
+
+def build(config, jobs, design_list, coverage=False):
     """Build one configuration and return (binary or None, message)."""
     directory = BUILD_ROOT / config
     binary = directory / ("Vflg_tb_mh_top" if config in MULTI_HART_CONFIGS else "Vflg_tb_top")
@@ -130,11 +147,13 @@ def build(config, jobs, design_list):
     # Count the testbench's include files too, which no file list names
     newest = max([newest] + [header.stat().st_mtime for header in BENCH_LIST.parent.glob("*.svh")])
     stamp = directory / "sources.stamp"
-    signature = f"{design_list} {newest}"
+    signature = f"{design_list} {newest}" + (" coverage" if coverage else "")
     if binary.exists() and stamp.exists() and stamp.read_text() == signature:
         return binary, "up to date"
     directory.mkdir(parents=True, exist_ok=True)
     command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "-Mdir", str(directory)]
+    if coverage:
+        command += COVERAGE_FLAGS
     if config in MULTI_HART_CONFIGS:
         command = multi_hart_command(command)
     command += [f"-G{name}={value}" for name, value in CONFIGS[config].items()]
@@ -153,11 +172,16 @@ def build(config, jobs, design_list):
     return binary, f"built in {time.time() - start:.0f} s"
 
 
-def run_test(test, binary, timeout):
+def run_test(test, binary, timeout, coverage=False):
     log = BUILD_ROOT / "logs" / f"{test['name']}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     knobs = dict(test["knobs"])
     command = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{knobs['seed']}", f"+test={test['scenario']}"]
+    if coverage:
+        database = BUILD_ROOT / "data" / f"{test['name']}.dat"
+        database.parent.mkdir(parents=True, exist_ok=True)
+        database.unlink(missing_ok=True)
+        command.append(f"+verilator+coverage+file+{database}")
     command += [f"+{name}={value}" for name, value in knobs.items()]
     start = time.time()
     try:
@@ -203,10 +227,21 @@ def main():
     parser.add_argument("--no-units", action="store_true", help="skip the unit suites")
     parser.add_argument("--mutant", action="store_true",
                         help="exit with 3 when a build fails, for the mutant runner")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with coverage into build/coverage, run the tests of dv/coverage/tests.txt "
+                             "(or of --only) and write one coverage file per test")
     args = parser.parse_args()
     BUILD_ROOT = args.build_root
+    if args.coverage and args.build_root == parser.get_default("build_root"):
+        BUILD_ROOT = COVERAGE_BUILD_ROOT
 
     tests = read_test_list(TEST_LIST) + read_test_list(MULTI_HART_TEST_LIST)
+    if args.coverage and not args.only:
+        chosen = read_name_list(COVERAGE_TEST_LIST)
+        unknown = sorted(set(chosen) - {test["name"] for test in tests})
+        if unknown:
+            sys.exit(f"{COVERAGE_TEST_LIST}: not in the test lists: {', '.join(unknown)}")
+        tests = [test for test in tests if test["name"] in chosen]
     if args.only:
         tests = [test for test in tests if re.search(args.only, test["name"])]
     known = read_known_failures(KNOWN_FAILURES)
@@ -229,7 +264,7 @@ def main():
     # Each build has serial phases, so give every one the full job count
     build_jobs = max(1, args.jobs)
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs) or 1) as pool:
-        futures = {pool.submit(build, config, build_jobs, args.file_list): config for config in configs}
+        futures = {pool.submit(build, config, build_jobs, args.file_list, args.coverage): config for config in configs}
         for future in concurrent.futures.as_completed(futures):
             config = futures[future]
             binaries[config], message = future.result()
@@ -252,7 +287,7 @@ def main():
                 finished += 1
                 print(f"[{finished:{width}}/{len(tests)}] FAIL  {test['name']} ({test['config']}): not built", flush=True)
                 continue
-            futures[pool.submit(run_test, test, binary, args.timeout)] = test
+            futures[pool.submit(run_test, test, binary, args.timeout, args.coverage)] = test
         for future in concurrent.futures.as_completed(futures):
             test = futures[future]
             passed, seconds, details, test_targets, timed_out = future.result()
@@ -274,7 +309,8 @@ def main():
 
     # Run the unit suites, each with its own closing count
     unit_passed = unit_failed = 0
-    if not args.only and not args.no_units:
+    # The unit suites build their own benches without coverage, so a coverage run leaves them out
+    if not args.only and not args.no_units and not args.coverage:
         for name, script in UNIT_SUITES:
             print(f"unit suite {name}:", flush=True)
             suite_passed, suite_failed, lines = run_suite(name, script)

@@ -20,3 +20,4 @@ rtl/checkers/flg_split_load_checker.sv
 rtl/checkers/flg_split_store_checker.sv
 rtl/checkers/flg_sq_checker.sv
 rtl/checkers/flg_uncached_checker.sv
+rtl/checkers/flg_lsu_cover.sv

@@ -8,12 +8,19 @@ build="build/unit_amo"
 seeds=(1 2)
 passed=0
 failed=0
+
+# Build with coverage into its own folder when the coverage run asks for it
+coverage_flags=()
+if [[ -n "${FLG_COVERAGE_DIR:-}" ]]; then
+  build="build/coverage/unit_amo"
+  coverage_flags=(--coverage-line --coverage-user)
+fi
 mkdir -p "${build}"
 
 # Build with assertions on, from random initial state
 echo "unit amo: building"
 if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
-    --x-initial unique --x-assign unique -f rtl/flg_lsu_sim.f +incdir+dv/tb \
+    --x-initial unique --x-assign unique "${coverage_flags[@]}" -f rtl/flg_lsu_sim.f +incdir+dv/tb \
     dv/tb/flg_tb_mem_pkg.sv dv/tb/flg_tb_pkg.sv \
     dv/models/flg_l2_model.sv dv/models/flg_l2tlb_model.sv dv/unit/amo/flg_amo_tb.sv \
     --top-module flg_amo_tb -Mdir "${build}" -o flg_amo_tb -j 4 \
@@ -25,7 +32,11 @@ fi
 
 for seed in "${seeds[@]}"; do
   log="${build}/seed_${seed}.log"
-  timeout 600 "${build}/flg_amo_tb" +verilator+rand+reset+2 "+seed=${seed}" >"${log}" 2>&1
+  coverage_file=()
+  if [[ -n "${FLG_COVERAGE_DIR:-}" ]]; then
+    coverage_file=("+verilator+coverage+file+${FLG_COVERAGE_DIR}/unit_amo_seed_${seed}.dat")
+  fi
+  timeout 600 "${build}/flg_amo_tb" +verilator+rand+reset+2 "+seed=${seed}" "${coverage_file[@]}" >"${log}" 2>&1
   grep -E '^phase|checks' "${log}" | sed "s/^/unit amo: seed ${seed}: /"
   if grep -q '^1 passed, 0 failed' "${log}"; then
     passed=$((passed + 1))
