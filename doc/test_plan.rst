@@ -75,10 +75,11 @@ Top-level tests
        comparison, a sorted linked list with inserts, three sorts, a hash table
        with deletes, deep recursion, column walks over rows one L1 set apart
        that evict dirty lines, byte and halfword packing, misaligned
-       accesses, and LR/SC and AMO loops. The core model replays each program's
-       memory operations in bare M mode, out of order with random delays, also
-       on the minimum and maximum builds, under backpressure, snoops, flushes
-       and resets. Every committed load, LR, SC and AMO result must match the
+       accesses, LR/SC and AMO loops, and rounds of stores to more new lines
+       than the store buffer holds, each closed by an acquire AMO. The core
+       model replays each program's memory operations in bare M mode, out of
+       order with random delays, also on the minimum and maximum builds, under
+       backpressure, snoops, flushes and resets. Every committed load, LR, SC and AMO result must match the
        trace, and so must the final memory of the data region.
    * - ``figure_*``
      - Printed figures: data-way reads per load (target at most 1.15), loads per
@@ -369,17 +370,21 @@ Coverage
 ``--coverage-line`` and ``--coverage-user`` into ``build/coverage``, runs the
 tests named in ``dv/coverage/tests.txt`` and the atomics unit bench with one
 coverage file per run, and merges the files with ``verilator_coverage`` (the
-lcov file is ``build/coverage/merged.info``). The list takes every scenario of
-the single-hart lists on both builds. The four-hart top is left out, because
-its coverage build needs more memory than the shared machines give it, so the
-atomics unit bench stands in for the four-hart atomics tests. The maximum build
-is left out, because its structure is that of the default build.
+lcov file is ``build/coverage/merged.info``). The list is short so that the run
+fits in about 15 minutes. It was chosen from a coverage run of 80 single-hart
+tests of every scenario on both builds, greedily by what each test added per
+second, until it reached every line, arm and cover point that the long run
+reached, and it adds the tests aimed at the cover points. The four-hart top is
+left out, because its coverage build needs more memory than the shared machines
+give it, so the atomics unit bench stands in for the four-hart atomics tests.
+The maximum build is left out, because its structure is that of the default
+build.
 
 Only files in ``rtl/`` count, not the checkers, the macro models or the
 testbench. A line counts when Verilator instruments it, so continuous
 assignments and generate branches that no tested build elaborates are not in
-the figures. The branch figure counts the if, else and ``?:`` arms and every
-case item. The targets are 90% of lines and 90% of branch arms. A line or arm
+the figures. The branch figure counts the arms of every if, else-if, ``?:`` and
+case statement. The targets are 90% of lines and 90% of branch arms. A line or arm
 that no input can reach is listed in ``dv/coverage/exclusions.txt`` with its
 reason, and an exclusion that matches nothing fails the run. The script prints
 the figures of every file, the files that miss most first, and writes the
@@ -398,8 +403,9 @@ which the script reads, is ``dv/coverage/cover_points.txt``.
      - Case
    * - ``c_replay_*``
      - A load pass that ends in each replay cause of the LQ: bank conflict,
-       DTLB miss, L1 miss, no free MSHR, alias, forwarding wait, dependence
-       wait, split, cancelled, uncached and atomic
+       DTLB miss, L1 miss, no free MSHR, forwarding wait, dependence wait,
+       split, cancelled, uncached and atomic, and a load that replays under the
+       other alias index after the miss handling finds its line there
    * - ``c_mispredict_bank_conflict``
      - A way mispredict in the same cycle as a bank conflict
    * - ``c_split_second_fault``

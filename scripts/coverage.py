@@ -116,6 +116,7 @@ def run(command, env=None):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=4, help="tests run in parallel")
+    parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per test in seconds")
     parser.add_argument("--report-only", action="store_true",
                         help="merge and check the coverage files of the last run without running tests")
     args = parser.parse_args()
@@ -133,14 +134,17 @@ def main():
     rules = read_exclusions(EXCLUSIONS)
     failures = []
 
-    # Run the tests and the atomics unit bench with coverage
+    # Run the atomics unit bench beside the tests, both with coverage
     if not args.report_only:
         shutil.rmtree(DATA, ignore_errors=True)
         DATA.mkdir(parents=True)
-        if run([sys.executable, "dv/run_tests.py", "--coverage", "--jobs", str(args.jobs)]) != 0:
-            failures.append("a coverage test failed")
         env = dict(os.environ, FLG_COVERAGE_DIR=str(DATA))
-        if run(["bash", str(UNIT_AMO)], env=env) != 0:
+        print(f"coverage: running bash {UNIT_AMO.relative_to(ROOT)}", flush=True)
+        unit = subprocess.Popen(["bash", str(UNIT_AMO)], cwd=ROOT, env=env)
+        if run([sys.executable, "dv/run_tests.py", "--coverage", "--jobs", str(max(1, args.jobs - 1)),
+                "--timeout", str(args.timeout)]) != 0:
+            failures.append("a coverage test failed")
+        if unit.wait() != 0:
             failures.append("the atomics unit bench failed")
 
     # Merge every file that the run must have written

@@ -12,6 +12,11 @@ module flg_lsu_cover
     input logic [LOAD_PIPES-1:0]                         wb_valid,
     input logic [LOAD_PIPES-1:0][LOAD_OUTCOME_WIDTH-1:0] wb_outcome,
 
+    // Pipe passes and hand-over answers that switch a load to the other alias index
+    input logic [LOAD_PIPES:0] resolved_valid,
+    input logic [LOAD_PIPES:0] alias_toggle,
+    input logic                fill_alias,
+
     // Way mispredicts and bank conflicts
     input logic [LOAD_PIPES-1:0] way_mispredict,
     input logic [LOAD_PIPES-1:0] bank_conflict,
@@ -23,6 +28,7 @@ module flg_lsu_cover
     input logic                  loss_valid,
     input logic                  loss_snoop,
     input logic [LQ_ENTRIES-1:0] mark_set,
+    input logic [LOAD_PIPES-1:0] wb_mark,
     input logic                  expose_valid,
 
     // Reservation and line losses seen by the atomics
@@ -36,6 +42,7 @@ module flg_lsu_cover
 
     // Atomic at the LQ head and the store buffer
     input logic                  head_valid,
+    input logic                  head_fault,
     input logic [KIND_WIDTH-1:0] head_kind,
     input logic                  head_aq,
     input logic [SB_ENTRIES-1:0] sb_entry_valid,
@@ -66,7 +73,7 @@ module flg_lsu_cover
   c_replay_no_mshr :
   cover property (@(posedge clk) disable iff (rst) outcome_seen(OUTCOME_NO_MSHR));
   c_replay_alias :
-  cover property (@(posedge clk) disable iff (rst) outcome_seen(OUTCOME_ALIAS));
+  cover property (@(posedge clk) disable iff (rst) |(resolved_valid & alias_toggle) || fill_alias);
   c_replay_fwd_wait :
   cover property (@(posedge clk) disable iff (rst) outcome_seen(OUTCOME_FWD_WAIT));
   c_replay_dependence :
@@ -88,10 +95,10 @@ module flg_lsu_cover
   c_split_second_fault :
   cover property (@(posedge clk) disable iff (rst) |split_second_fault);
 
-  // Invalidation marking two or more completed loads of one line
+  // Invalidation marking two or more completed loads of one line, or loads in WB
   c_inval_marks_two_loads :
   cover property (@(posedge clk) disable iff (rst) loss_valid && loss_snoop && $countones(
-      mark_set
+      {mark_set, wb_mark}
   ) >= 2);
 
   // Marked load exposed by an older load of its bytes
@@ -116,7 +123,8 @@ module flg_lsu_cover
   // Acquire AMO at the LQ head with the store buffer full
   c_amo_aq_full_sb :
   cover property (@(posedge clk) disable iff (rst)
-      head_valid && mem_kind_e'(head_kind) == KIND_AMO && head_aq && &sb_entry_valid);
+      head_valid && !head_fault && mem_kind_e'(head_kind) == KIND_AMO && head_aq &&
+      &sb_entry_valid);
 
   // Snoop held by the lock-out window or a locked line
   c_snoop_lockout_wait :
@@ -135,6 +143,9 @@ bind flg_lsu flg_lsu_cover #(
     .rst(rst),
     .wb_valid(u_lq.wb_valid),
     .wb_outcome(u_lq.wb_outcome),
+    .resolved_valid({handover.done_valid, u_lq.wb_valid}),
+    .alias_toggle(u_lq.resolved_alias_toggle),
+    .fill_alias(lq_wake.fill_valid && lq_wake.fill_alias),
     .way_mispredict(evt_way_mispredict),
     .bank_conflict(evt_bank_conflict),
     .split_second_fault({
@@ -148,6 +159,7 @@ bind flg_lsu flg_lsu_cover #(
     .loss_valid(u_lq.u_mark.loss_q),
     .loss_snoop(u_lq.u_mark.loss_snoop_q),
     .mark_set(u_lq.u_mark.mark_set),
+    .wb_mark(u_lq.u_mark.wb_mark),
     .expose_valid(u_lq.u_mark.expose_valid),
     .reserve_valid(u_amo.reserve_valid),
     .reserve_line(u_amo.reserve_line),
@@ -157,6 +169,7 @@ bind flg_lsu flg_lsu_cover #(
     .sc_done(u_amo.sc_done),
     .sc_fail(u_amo.result_sc_fail),
     .head_valid(atomic.head_valid),
+    .head_fault(atomic.head_fault),
     .head_kind(atomic.head_kind),
     .head_aq(atomic.head_aq),
     .sb_entry_valid(u_sq.u_sb.entry_valid),
