@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab ci model synth mutants formal clean
+.PHONY: all lint test elab ci model synth mutants formal coverage clean
 
 all: lint elab test
 
@@ -29,6 +29,9 @@ mutants:
 
 formal:
 	scripts/formal.sh
+
+coverage:
+	python3 scripts/coverage.py --jobs 4
 
 clean:
 	rm -rf build

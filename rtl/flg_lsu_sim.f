@@ -26,3 +26,4 @@ rtl/checkers/flg_split_store_checker.sv
 rtl/checkers/flg_sq_checker.sv
 rtl/checkers/flg_stlf_checker.sv
 rtl/checkers/flg_uncached_checker.sv
+rtl/checkers/flg_lsu_cover.sv
