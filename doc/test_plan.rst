@@ -28,9 +28,22 @@ Top-level tests
    * - ``load_*``
      - Loads of every size and alignment over Sv39, Sv48 and bare mappings,
        three-wide dispatch, out-of-order issue, random flushes, faults with their
-       cause and tval, aliases (VA bit 12), resets in mid-traffic with an access
-       in the first cycle after reset, and backpressure on the L2 TLB and
-       coherence channels, on the default, minimum and maximum builds.
+       cause and tval, aliases (VA bit 12), resets in mid-traffic, and
+       backpressure on the L2 TLB and coherence channels, on the default,
+       minimum and maximum builds. In ``load_reset``, ``store_reset`` and
+       ``pmp_reset`` the first cycle after a reset carries only CSR accesses,
+       because the core model writes the PMP before it dispatches, and in the
+       bare M-mode reset tests an operation may be dispatched in that cycle but
+       nothing checks that it is. The ``reset_first_*`` tests below check it.
+   * - ``reset_first_*``
+     - Four resets in mid-traffic in bare M mode. After each, the core model
+       puts a load, a doubleword store, an LR or AMO (alternating), or an I/O
+       load or store (alternating) first, dispatches it in the first cycle after
+       the reset and issues it in the second. The CSR port is read in that
+       first cycle too. Every dispatch and issue must happen in those cycles,
+       every load, LR and AMO result must match the reference model (which
+       computes AMOs from the A extension), and the stored words are read back
+       at the end. The load case also runs on the minimum build.
    * - ``latency``, ``bank_pairs``
      - Issue-to-writeback latency of a predicted hit (target 4), a way
        mispredict (target 5) and a forwarded load (target 4), and of two loads
@@ -164,7 +177,30 @@ against the ROB and the committed stores.
      - A store whose address and data come late and a load of its bytes in a
        loop, with the predictor on and off (``lsuctrl.MDP_EN``).
      - Values match. Replays per load and ordering flushes per 1,000 loads are
-       printed.
+       printed. With the predictor off no load may be tied (``evt_mdp_wait``
+       stays 0), and with it on some load of the loop must be tied.
+   * - ``mdp_train*``, ``mdp_merge``, ``mdp_write_clear``, ``mdp_periodic_clear``, ``mdp_model_*``
+     - Rounds of a slow store and a load of its bytes with fixed PCs, one round
+       at a time, with two independent loads after each. ``mdp_merge`` cycles
+       through rounds with store A, with store B, and with A late and B's
+       address early and data late, so that A, B and the load end in one set.
+       ``mdp_train_off`` runs with ``MDP_EN`` clear, ``mdp_write_clear``
+       rewrites ``lsuctrl`` halfway, and ``mdp_periodic_clear`` sets
+       ``MDP_CLEAR`` to 1. The ``mdp_model_*`` tests run the predictor model
+       on the two figure loops.
+     - A predictor model follows the specification: the SSIT indexed by the PC
+       hash, the LFST of pending stores, training on every ordering flush
+       (new set, join, smaller number), and clears at reset, at an ``lsuctrl``
+       write and every ``MDP_CLEAR`` times 1,024 cycles. ``evt_mdp_wait`` must
+       equal the model's ties in every cycle whose dispatches are not within a
+       few cycles of a clear, a training or a flush (the specification does not
+       fix those cycles to the cycle). A tied load must never be flushed by its
+       own store, and one issued early must not write back before the fifth
+       cycle after its store's third address cycle and data issue. An untied
+       round load that wrote back before its store's address issued must get an
+       ordering flush, so each clear gives exactly one flush before the pair is
+       tied again. Every store completes in its fourth cycle, so a store is
+       never held behind an older store of its set. Values match.
    * - ``mdp_clear``
      - The same loop run one round at a time, trained, then cleared by an
        ``lsuctrl`` write, then cleared every 1,024 cycles.
@@ -178,7 +214,31 @@ against the ROB and the committed stores.
        about once every 10 cycles.
      - Values match and at least 100 snoops arrive. Full LQ searches per
        snoop are printed against the target of at most 0.25, with the share of
-       snoops to a line that a load in flight reads.
+       snoops to a line that a load in flight reads. The figure does not decide
+       the result.
+   * - ``figure_snoop_filter_dropped``
+     - Loads over 300 lines at one line offset of the data pages (two L1 sets),
+       so nearly every line has been dropped when the other agent takes it,
+       about once every 5 cycles.
+     - Values match and full LQ searches stay at or under 25% of snoops, the
+       target of the requirements.
+   * - ``filter_races*``
+     - Loads, stores and split loads over 4 lines with flushes and full
+       dispatch, while the other agent reads or takes these lines about once
+       every 4 cycles.
+     - Every load value and the final memory match the model, and at least 20
+       snoops and 20 store addresses to a line that an issued load reads fall
+       in a cycle with a dispatch and 20 in a cycle with a load commit. The
+       bound checkers assert that no filter skips a matching search.
+   * - ``split_alias_first*``
+     - Split loads that cross from line k to line k+1 of a page mapped at two
+       names that differ in VA bit 12. Line k was loaded through the other
+       name (the first part ends in the alias outcome), or line k+1 was (the
+       second part does), or line k was never loaded (the first part waits for
+       its fill while the second part hits). Default and minimum builds, and
+       Sv48 in U mode.
+     - Values match, and every line of the rounds is requested from the L2
+       exactly once, so no alias outcome sends a request.
 
 Program traces
 --------------
@@ -262,6 +322,10 @@ anything for 2,000 cycles.
        start delay of hart H that steps from MIN to MAX over the iterations
    * - ``snoop_bound``
      - Check the snoop wait of lines that atomics use (see ``litmus_lr_spin``)
+   * - ``adjacent``
+     - Put the locations in consecutive lines of one page, each line cleared
+       to zero before the initial values, so that a split access (a location
+       plus an offset) reads known bytes of two locations
 
 .. list-table::
    :header-rows: 1
@@ -288,6 +352,13 @@ anything for 2,000 cycles.
        invalidation swept across two completed loads that an older miss keeps
        from committing
      - The younger load never reads an older value than the older load
+   * - ``litmus_corr_split_second``
+     - A split load across x and y (``ld r1 x+60``) and a younger load of y
+       complete, then an invalidation from the other hart's store takes y
+       alone, then an older load of y reads the new value. The writer is swept
+       over 41 start delays
+     - The split load never keeps the old bytes of y after the older load has
+       read the new ones
    * - ``litmus_corr_two_stores``, ``litmus_corr_own_line``
      - The CoRR shapes of the memory ordering model: two stores to x against
        two loads of x, and the same where the reader stores to x first and may
@@ -330,10 +401,11 @@ anything for 2,000 cycles.
      - Four harts increment one counter with LR/SC retry loops, and with
        doubleword and word AMOs
      - The final count is exact
-   * - ``coherence_2h``, ``coherence_4h``, ``coherence_4h_amo``
+   * - ``coherence_2h``, ``coherence_4h``, ``coherence_4h_amo``, ``coherence_2h_one_line``
      - Random loads, stores, fences (and AMO swaps) of doublewords on a few
        shared lines from two and four harts, every store with a value unique to
-       its location
+       its location. ``coherence_2h_one_line`` puts all traffic of two harts on
+       one line, so that snoops meet LQ entries as they are written and freed
      - Every load reads a value written to its location or the initial value.
        Two loads of one hart to one location never read in the reverse of the
        coherence order, which is rebuilt from the L2 model's record of the data

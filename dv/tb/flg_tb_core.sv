@@ -260,6 +260,7 @@ module flg_tb_core
   // Reset state
   function automatic void clear_state();
     if (rob.size() > 0) fetch_index = rob[0].prog_index;
+    plan_reset_probe();
     foreach (rob[i]) discarded_at[rob[i].rob_id] = cycle;
     rob.delete();
     foreach (wakes[p]) wakes[p].delete();
@@ -690,7 +691,10 @@ module flg_tb_core
       KIND_STORE:
       expected = rob[slot].fault ? env.reference.check(op.va, op.size, 1'b1) :
           env.reference.store(op);
-      KIND_LR, KIND_SC, KIND_AMO: expected = env.reference.check_atomic(op.va, op.size, op.kind);
+      KIND_LR, KIND_AMO:
+      expected = flg_tb_program_pkg::program_trace == null ? env.reference.atomic(op) :
+          env.reference.check_atomic(op.va, op.size, op.kind);
+      KIND_SC: expected = env.reference.check_atomic(op.va, op.size, op.kind);
       default: begin
         if (rob[slot].fault) error($sformatf("%s reported an exception", describe(slot)));
         return;
@@ -722,7 +726,8 @@ module flg_tb_core
               expected.tval
               ));
       end
-    end else if (op.kind == KIND_LOAD && expected.value != rob[slot].data) begin
+    end else if ((op.kind == KIND_LOAD || (op.kind inside {KIND_LR, KIND_AMO} &&
+                   flg_tb_program_pkg::program_trace == null)) && expected.value != rob[slot].data) begin
       error($sformatf(
             "%s pa %h loaded %h, expected %h",
             describe(
@@ -876,6 +881,7 @@ module flg_tb_core
       candidates.push_back(i);
     end
     if (candidates.size() == 0) return -1;
+    foreach (candidates[i]) if (rob[candidates[i]].op.urgent) return candidates[i];
 
     // Pick oldest first when the core must not hold issue, because a random pick strands old loads and fills the LQ
     if (env.knobs.full_issue != 0) return candidates[0];
@@ -1037,10 +1043,15 @@ module flg_tb_core
       slot = pick_load(p);
       if (window_open && slot < 0) window_no_load++;
       if (slot < 0) continue;
-      if (rob[slot].op.issue_gap < 0 && env.knobs.full_issue == 0 && !chance(80)) continue;
+      if (rob[slot].op.issue_gap < 0 && env.knobs.full_issue == 0 && !rob[slot].op.urgent &&
+          !chance(
+              80
+          ))
+        continue;
       rob[slot].issued = 1'b1;
       rob[slot].issue_cycle = cycle;
       rob[slot].issue_pipe = p;
+      note_probe_issue(slot);
       if (rob[slot].op.issue_gap >= 0 && slot > 0 && (rob[slot].op.issue_gap == 0 || rob[slot-1].issue_pipe == p) &&
           cycle == rob[slot-1].issue_cycle + longint'(rob[slot].op.issue_gap)) begin
         exact_gap_issues++;
@@ -1074,11 +1085,13 @@ module flg_tb_core
         end
         candidates.push_back(i);
       end
+      foreach (candidates[i]) if (slot < 0 && rob[candidates[i]].op.urgent) slot = candidates[i];
       if (slot < 0 && candidates.size() > 0 && (env.knobs.full_issue != 0 || chance(85)))
         slot = candidates[urange(0, candidates.size()-1)];
       if (slot >= 0) begin
         rob[slot].issued = 1'b1;
         rob[slot].issue_cycle = cycle;
+        note_probe_issue(slot);
         sta_issue_valid = 1'b1;
         sta_issue_sq_index = SqIndexWidth'(rob[slot].sq_pos % (1 << SqIndexWidth));
         sta_issue_base = rob[slot].op.base;
@@ -1100,10 +1113,13 @@ module flg_tb_core
         if (cycle < rob[i].dispatch_cycle + 1 + longint'(rob[i].op.data_delay)) continue;
         candidates.push_back(i);
       end
-      if (candidates.size() > 0 && (env.knobs.full_issue != 0 || chance(85))) begin
+      slot = -1;
+      foreach (candidates[i]) if (slot < 0 && rob[candidates[i]].op.urgent) slot = candidates[i];
+      if (slot < 0 && candidates.size() > 0 && (env.knobs.full_issue != 0 || chance(85)))
         slot = candidates[urange(0, candidates.size()-1)];
+      if (slot >= 0) begin
         rob[slot].data_issued = 1'b1;
-        rob[slot].data_cycle = cycle;
+        rob[slot].data_cycle  = cycle;
         if (recent_store.prog_index == rob[slot].prog_index) recent_store = rob[slot];
         std_issue_valid = 1'b1;
         std_issue_sq_index = SqIndexWidth'(rob[slot].sq_pos % (1 << SqIndexWidth));
@@ -1210,6 +1226,7 @@ module flg_tb_core
       commit();
       dispatch();
     end
+    check_reset_probe_dispatch();
     issue();
     first_after_reset = 1'b0;
   endfunction

@@ -85,7 +85,40 @@
     else env.reference.pmp.write(step.addr, step.wdata);
   endfunction
 
+  // Put the scenario's probe first after a reset in mid-traffic, to be dispatched in the
+  // first cycle after the reset and issued in the next
+  int probes_planned;
+  int probes_dispatched;
+  int probes_issued;
+  bit probe_pending;
+
+  function automatic void plan_reset_probe();
+    if (env.workload.reset_first == "" || fetch_index >= env.workload.ops.size()) return;
+    env.workload.ops.insert(fetch_index, env.workload.reset_probe(probes_planned));
+    probes_planned++;
+    probe_pending = 1'b1;
+  endfunction
+
+  function automatic void check_reset_probe_dispatch();
+    if (!first_after_reset || !probe_pending) return;
+    probe_pending = 1'b0;
+    if (rob.size() > 0 && rob[0].op.urgent && rob[0].dispatch_cycle == cycle) begin
+      probes_dispatched++;
+      if (trace) $display("[%0d] reset probe %s dispatched", cycle, describe(0));
+    end else error("the operation planned for the first cycle after reset was not dispatched in it");
+  endfunction
+
+  function automatic void note_probe_issue(int slot);
+    if (!rob[slot].op.urgent) return;
+    if (cycle == rob[slot].dispatch_cycle + 1) probes_issued++;
+    else
+      error($sformatf("reset probe %s issued in cycle %0d, dispatched in %0d", describe(slot), cycle,
+                      rob[slot].dispatch_cycle));
+  endfunction
+
   function automatic void reset_singlehart();
+    // Reset drops committed stores, uncached ones included
+    uncached_stores.delete();
     env.reference.pmp.reset();
     ctrl_value = CtrlReset;
     foreach (split_load_cycle[p]) split_load_cycle[p] = -1;
@@ -263,6 +296,14 @@
         error("too few pairs issued at their gap, so the scenario was not exercised");
       if (ordering_rounds_hit < env.workload.expect_ordering_rounds / 2)
         error("too few younger loads were flushed by a split ordering check");
+    end
+    if (env.workload.reset_first != "") begin
+      $display(
+          "core: %0d %s operations placed after resets, %0d dispatched in the first cycle, %0d issued in the second",
+          probes_planned, env.workload.reset_first, probes_dispatched, probes_issued);
+      if (probes_planned == 0) error("no reset met the workload, so the scenario was not exercised");
+      if (probes_dispatched != probes_planned || probes_issued != probes_planned)
+        error("not every operation after a reset was dispatched and issued at once");
     end
     if (test == "pmp_rewrite" && csr_discarded == 0)
       error("no younger access was in flight at a PMP write, so the scenario was not exercised");

@@ -20,6 +20,7 @@ package flg_tb_mem_pkg;
   localparam int CHECK_SPLIT_HIT = 1;
   localparam int CHECK_PAIR = 2;
   localparam int CHECK_ORDERING = 3;
+  localparam int CHECK_MDP_PAIR = 4;
 
   // One CSR access of a setup or of a CSR instruction in the program
   typedef struct {

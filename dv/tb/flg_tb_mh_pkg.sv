@@ -143,6 +143,7 @@ package flg_tb_mh_pkg;
     int latency_min;
     int latency_max;
     bit snoop_bound;
+    bit adjacent;
     int line_number;
     int labels[MAX_HARTS][string];
     int pending_targets[MAX_HARTS][$];
@@ -548,6 +549,7 @@ package flg_tb_mh_pkg;
           "warm": warm_percent = int'(number(tokens[1]));
           "watchdog": watchdog = int'(number(tokens[1]));
           "snoop_bound": snoop_bound = 1'b1;
+          "adjacent": adjacent = 1'b1;
           "latency": begin
             latency_min = int'(number(tokens[1]));
             latency_max = int'(number(tokens[2]));

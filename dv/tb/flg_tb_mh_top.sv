@@ -613,6 +613,7 @@ module flg_tb_mh_top
     flg_litmus test;
     int iterations;
     int next_line;
+    int first_line;
     int counts[string];
     string order[$];
     int forbidden;
@@ -641,11 +642,22 @@ module flg_tb_mh_top
       pas.delete();
       foreach (test.locations[i]) begin
         next_line = (next_line + 37) % SHARED_LINES;
+
+        // Keep adjacent locations in consecutive lines of one page
+        if (test.adjacent) begin
+          if (i == 0)
+            first_line = next_line - next_line % 64 + next_line % (65 - test.locations.size());
+          next_line = first_line + i;
+        end
         vas.push_back(SHARED_VA + VA_WIDTH'(next_line * 64));
         pas.push_back(physical(vas[i]));
         if (test.atomic_location[i]) mh.atomic_lines[line_of(pas[i])] = 1'b1;
       end
       reclaim_lines(pas);
+
+      // Clear the whole line of an adjacent location, because a split access reads past its word
+      if (test.adjacent)
+        foreach (pas[i]) l2.backdoor_write_line(pas[i][PA_WIDTH-1:LINE_OFFSET_WIDTH], '0);
       foreach (pas[i]) l2.backdoor_write_word(pas[i], test.initial_values[i], '1);
       shake_l2();
       if (test.latency_min >= 0) l2.latency = urange(test.latency_min, test.latency_max);

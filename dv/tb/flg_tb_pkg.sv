@@ -68,6 +68,7 @@ package flg_tb_pkg;
     logic [AMO_OP_WIDTH-1:0] amo_op;
     bit aq;
     bit rl;
+    bit urgent;
   } prog_op_t;
 
   // Outcome predicted for one access
@@ -482,6 +483,55 @@ package flg_tb_pkg;
       for (int i = 0; i < bytes; i++) raw[8*i+:8] = read_byte(byte_pa(result, i));
       if (!op.is_unsigned && bytes < 8 && raw[8*bytes-1]) raw |= ~((64'd1 << (8 * bytes)) - 1);
       result.value = raw;
+      return result;
+    endfunction
+
+    // Value an AMO computes from the old memory value and its operand
+    function logic [XLEN-1:0] amo_value(logic [AMO_OP_WIDTH-1:0] amo_op, mem_size_e size,
+                                        logic [XLEN-1:0] old, logic [XLEN-1:0] operand);
+      logic signed [XLEN-1:0] a;
+      logic signed [XLEN-1:0] b;
+      a = size == SIZE_WORD ? {{32{old[31]}}, old[31:0]} : old;
+      b = size == SIZE_WORD ? {{32{operand[31]}}, operand[31:0]} : operand;
+      case (amo_op_e'(amo_op))
+        AMO_SWAP: return b;
+        AMO_ADD: return a + b;
+        AMO_XOR: return a ^ b;
+        AMO_AND: return a & b;
+        AMO_OR: return a | b;
+        AMO_MIN: return a < b ? a : b;
+        AMO_MAX: return a > b ? a : b;
+        AMO_MINU:
+        return size == SIZE_WORD ? (a[31:0] < b[31:0] ? a : b) : ($unsigned(
+            a
+        ) < $unsigned(
+            b
+        ) ? a : b);
+        default:
+        return size == SIZE_WORD ? (a[31:0] > b[31:0] ? a : b) : ($unsigned(
+            a
+        ) > $unsigned(
+            b
+        ) ? a : b);
+      endcase
+    endfunction
+
+    // Result of an LR or AMO in program order: the old value, sign-extended for a word,
+    // and for an AMO the new value written
+    function access_result_t atomic(prog_op_t op);
+      access_result_t result;
+      logic [XLEN-1:0] old;
+      logic [XLEN-1:0] updated;
+      result = check_atomic(op.va, op.size, op.kind);
+      if (result.fault || !(op.kind inside {KIND_LR, KIND_AMO})) return result;
+      old = read_dword(result.pa);
+      if (op.size == SIZE_WORD) old = {{32{old[31]}}, old[31:0]};
+      result.value = old;
+      if (op.kind == KIND_AMO) begin
+        updated = amo_value(op.amo_op, op.size, old, op.data);
+        for (int i = 0; i < size_bytes(op.size); i++)
+        write_byte(result.pa + PA_WIDTH'(i), updated[8*i+:8]);
+      end
       return result;
     endfunction
 

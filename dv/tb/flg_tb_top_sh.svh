@@ -18,6 +18,14 @@
   longint snoops_seen;
   longint snoops_to_loads;
   longint window_mdp_waits;
+  int once_gets[logic [PA_WIDTH-1:0]];
+  longint race_snoops_at_write;
+  longint race_snoops_at_free;
+  longint race_snoops_at_flush;
+  longint race_snoops_to_loads;
+  longint race_stores_at_write;
+  longint race_stores_at_free;
+  longint race_stores_to_loads;
 
   function automatic logic [PA_WIDTH-1:0] line_of(logic [PA_WIDTH-1:0] pa);
     return {pa[PA_WIDTH-1:LINE_OFFSET_WIDTH], {LINE_OFFSET_WIDTH{1'b0}}};
@@ -98,6 +106,13 @@
     return 1'b0;
   endfunction
 
+  // Does an issued, uncommitted load read the line of this store address
+  function automatic bit store_meets_load(logic [VA_WIDTH-1:0] va);
+    access_result_t expected;
+    expected = env.reference.check(va, SIZE_BYTE, 1'b1);
+    return !expected.fault && load_in_flight(line_of(expected.pa));
+  endfunction
+
   always @(posedge clk) begin
     int slot;
     if (rst) io_busy_rob_id = -1;
@@ -117,6 +132,8 @@
         if (creq_opcode == REQ_UNCACHED_READ) check_device_read();
         if (creq_opcode == REQ_UNCACHED_WRITE) check_device_write();
         if (creq_opcode inside {REQ_GET_S, REQ_GET_M}) begin
+          foreach (env.workload.once_lines[i])
+          if (env.workload.once_lines[i] == creq_addr) once_gets[creq_addr]++;
           foreach (env.workload.quiet_lines[i]) begin
             if (line_of(env.workload.quiet_lines[i]) == creq_addr) begin
               quiet_requests++;
@@ -146,6 +163,23 @@
       if (snp_valid && snp_ready && env.workload.filter_agent != 0) begin
         snoops_seen++;
         snoops_to_loads += load_in_flight(line_of(snp_addr));
+      end
+
+      // Snoops and store addresses in the cycles that LQ entries are written and freed
+      if (env.workload.filter_race != 0) begin
+        if (snp_valid && snp_ready && load_in_flight(line_of(snp_addr))) begin
+          race_snoops_to_loads++;
+          race_snoops_at_write += dispatch_valid != 0;
+          race_snoops_at_free += commit_lq_count != 0;
+          race_snoops_at_flush += flush_valid;
+        end
+        if (sta_issue_valid && sta_issue_ready && store_meets_load(sta_issue_base + sext_offset(
+                sta_issue_offset
+            ))) begin
+          race_stores_to_loads++;
+          race_stores_at_write += dispatch_valid != 0;
+          race_stores_at_free += commit_lq_count != 0;
+        end
       end
     end
   end
@@ -196,6 +230,12 @@
           "TARGET ordering flushes per 1,000 loads behind a slow store producer, predictor %s: %s (no target)",
           predictor, per_thousand(core.window_ordering_requests, core.window_loads_committed));
       $display("mdp: %0d loads tied to a store in the timed part", window_mdp_waits);
+
+      // No load is tied with the predictor off, and a trained loop ties its loads
+      if (!core.ctrl_value[CTRL_MDP_ENABLE_BIT] && mdp_waits != 0)
+        env.error($sformatf("%0d loads tied with MDP_EN clear", mdp_waits));
+      if (core.ctrl_value[CTRL_MDP_ENABLE_BIT] && window_mdp_waits == 0)
+        env.error("no load of the trained loop was tied to its store");
     end
 
     // Predictor clears: by a write to lsuctrl, then every 1,024 cycles
@@ -229,6 +269,28 @@
       end
     end
 
+    mdp_summary();
+
+    // Each line of the split alias rounds is fetched once, by its first load or the split load
+    if (env.workload.once_lines.size() > 0) begin
+      int twice;
+      int never;
+      twice = 0;
+      never = 0;
+      foreach (env.workload.once_lines[i]) begin
+        if (!once_gets.exists(env.workload.once_lines[i])) never++;
+        else if (once_gets[env.workload.once_lines[i]] > 1) begin
+          twice++;
+          if (twice <= 4)
+            env.error($sformatf("line %h was requested %0d times, once expected",
+                                env.workload.once_lines[i], once_gets[env.workload.once_lines[i]]));
+        end
+      end
+      $display("split alias: %0d lines, %0d requested more than once, %0d never requested",
+               env.workload.once_lines.size(), twice, never);
+      if (never > 0) env.error($sformatf("%0d lines of the rounds were never requested", never));
+    end
+
     if (env.workload.filter_agent != 0) begin
       $display(
           "TARGET full LQ searches per snoop, agent over held and dropped lines: %s (target at most 0.25)",
@@ -238,5 +300,21 @@
       if (full_searches > snoops)
         $display("snoops: %0d full LQ searches counted for %0d snoops", full_searches, snoops);
       if (snoops_seen < 100) env.error("fewer than 100 snoops, so the scenario was not exercised");
+      if (env.workload.snoop_limit != 0 && full_searches * 4 > snoops)
+        env.error($sformatf("%0d full LQ searches for %0d snoops, more than the 25%% target",
+                            full_searches, snoops));
+    end
+    if (env.workload.filter_race != 0) begin
+      $display(
+          "filter races: %0d snoops to lines of loads in flight, %0d with an LQ write, %0d with an LQ free, %0d with a flush",
+          race_snoops_to_loads, race_snoops_at_write, race_snoops_at_free, race_snoops_at_flush);
+      $display(
+          "filter races: %0d store addresses on lines of loads in flight, %0d with an LQ write, %0d with an LQ free",
+          race_stores_to_loads, race_stores_at_write, race_stores_at_free);
+      if (race_snoops_at_write < 20 || race_snoops_at_free < 20 || race_stores_at_write < 20 ||
+          race_stores_at_free < 20)
+        env.error("fewer than 20 of some kind of race, so the scenario was not exercised");
     end
   endfunction
+
+  `include "flg_tb_mdp_sh.svh"

@@ -19,6 +19,15 @@
     int filter_agent;
     int expect_pair_rounds;
     int expect_ordering_rounds;
+  string mdp_case;
+  int mdp_interval;
+  int mdp_write_round;
+  int mdp_model;
+  logic [PA_WIDTH-1:0] once_lines[$];
+  string reset_first;
+  int filter_race;
+  int snoop_limit;
+  logic [VA_WIDTH-1:0] probe_io_line;
 
     function void read_singlehart_knobs();
       split_pct = 60;
@@ -35,6 +44,16 @@
       void'($value$plusargs("mdp_off=%d", mdp_off));
       void'($value$plusargs("pmp_shadow=%d", pmp_shadow));
       void'($value$plusargs("filter_agent=%d", filter_agent));
+      mdp_case = "train";
+      void'($value$plusargs("mdp_case=%s", mdp_case));
+      void'($value$plusargs("mdp_interval=%d", mdp_interval));
+      mdp_write_round = -1;
+      void'($value$plusargs("mdp_write_round=%d", mdp_write_round));
+      void'($value$plusargs("mdp_model=%d", mdp_model));
+      reset_first = "";
+      void'($value$plusargs("filter_race=%d", filter_race));
+      void'($value$plusargs("snoop_limit=%d", snoop_limit));
+      void'($value$plusargs("reset_first=%s", reset_first));
       ctx.mprv = mprv != 0;
       ctx.mpp  = PRIV_WIDTH'(mpp);
     endfunction
@@ -42,7 +61,8 @@
     function bit singlehart_scenario();
       return knobs.test inside {"split_random", "split_page_fault", "split_banks", "io_mix",
                                 "pma_map", "pmp_modes", "pmp_rewrite", "pmp_warl",
-                                "mdp_producer", "mdp_clear", "filter_snoops", "atomic_pma"};
+                                "mdp_producer", "mdp_clear", "filter_snoops", "atomic_pma",
+                                "mdp_directed", "split_alias_directed"};
     endfunction
 
     function void build_singlehart();
@@ -56,6 +76,8 @@
         "pmp_rewrite": build_pmp_rewrite();
         "pmp_warl": build_pmp_warl();
         "mdp_producer", "mdp_clear": build_mdp();
+        "mdp_directed": build_mdp_directed();
+        "split_alias_directed": build_split_alias_directed();
         "filter_snoops": build_filter_snoops();
         "atomic_pma": build_atomic_pma();
         default: ;
@@ -90,8 +112,11 @@
       access_result_t part;
       logic [VA_WIDTH-1:0] second;
       if (pmp_self_test() != 0) $fatal(1, "the PMP reference model fails its own cases");
-      if (mdp_off != 0 && knobs.test != "mdp_clear")
+      if (mdp_off != 0 && !(knobs.test inside {"mdp_clear", "mdp_directed"}))
         add_csr(csr_setup, CSR_LSU_CTRL, 1'b1, lsuctrl_value(CTRL_MDP_CLEAR_RESET, 1'b0));
+      if (reset_first == "uncached") probe_io_line = uncached_line(IO_PAGE, 1);
+      if (reset_first inside {"store", "atomic"} && stored_words.size() == 0)
+        $fatal(1, "reset_first=%s needs stored words", reset_first);
       probe = new(tables, ctx);
       foreach (ops[i]) begin
         if (ops[i].pc == 0) ops[i].pc = CODE_BASE + VA_WIDTH'(4 * i);
@@ -747,6 +772,162 @@
         end
       end
       stored_words.push_back(target);
+    endfunction
+
+    // The operation placed first after the given reset: a load, a store, an LR or AMO, or an
+    // uncached load or store, each on a line that the read-back or the device checks
+    function prog_op_t reset_probe(int count);
+      prog_op_t op;
+      case (reset_first)
+        "load": op = access_op(1'b0, mem_size_e'(urange(0, 3)), 64'd0);
+        "store": op = access_op(1'b1, SIZE_DOUBLE, 64'd0);
+        "atomic": begin
+          op = blank_op(count % 2 == 0 ? KIND_AMO : KIND_LR);
+          op.size = chance(50) ? SIZE_WORD : SIZE_DOUBLE;
+          op.amo_op = AMO_OP_WIDTH'(urange(0, 8));
+          op.data = {$urandom, $urandom};
+        end
+        "uncached": op = access_op(count % 2 == 1, SIZE_WORD, 64'd0);
+        default: $fatal(1, "reset_first=%s is not a probe kind", reset_first);
+      endcase
+      case (reset_first)
+        "load": set_address(op, pick_address(op.size, 1'b0));
+        "uncached": set_address(op, probe_io_line + VA_WIDTH'(4 * urange(0, 15)));
+        "store": set_address(op, stored_words[urange(0, stored_words.size()-1)]);
+        default: begin
+          op.va = stored_words[urange(0, stored_words.size()-1)];
+          op.base = op.va;
+          op.offset = '0;
+        end
+      endcase
+      op.operand_delay = 0;
+      op.data_delay = 0;
+      op.urgent = 1'b1;
+      return op;
+    endfunction
+
+    // One store of a directed predictor round, its address and data late by the given delays
+    function prog_op_t mdp_store(logic [VA_WIDTH-1:0] va, logic [VA_WIDTH-1:0] pc,
+                                 int address_delay, int data_delay);
+      prog_op_t op;
+      op = blank_op(KIND_STORE);
+      set_address(op, va);
+      op.data = {$urandom, $urandom};
+      op.operand_delay = address_delay;
+      op.data_delay = data_delay;
+      op.pc = pc;
+      return op;
+    endfunction
+
+    // Rounds of slow stores and a load of their bytes with fixed PCs, one round at a time.
+    // Case train: store A, load L. Case merge: rounds of A then L, B then L, and A, B, L with
+    // B's address early and its data late, so that A and B join the set of L. Independent
+    // loads with their own PCs follow every round and must never wait.
+    function void build_mdp_directed();
+      logic [VA_WIDTH-1:0] page;
+      logic [VA_WIDTH-1:0] target;
+      prog_op_t op;
+      int group;
+      int kind;
+      if (!translating()) $fatal(1, "%s needs translation", knobs.test);
+      page = DATA_VA + 64'h2000;
+      target = page + 64'h0C8;
+      for (int line = 0; line < 4; line++) begin
+        op = blank_op(KIND_LOAD);
+        op.operand_delay = 0;
+        set_address(op, page + VA_WIDTH'(64 * line));
+        ops.push_back(op);
+      end
+      add_csr(csr_setup, CSR_LSU_CTRL, 1'b1, lsuctrl_value(mdp_interval, mdp_off == 0));
+
+      for (int round = 0; round < knobs.rounds; round++) begin
+        // Clear the predictor with a write to lsuctrl in the middle of the run
+        if (round == mdp_write_round) begin
+          group = add_csr_op();
+          add_csr(csr_program, CSR_LSU_CTRL, 1'b1, lsuctrl_value(mdp_interval, mdp_off == 0),
+                  group);
+        end
+
+        // Pick the stores of this round
+        kind = mdp_case == "merge" ? round % 3 : 0;
+        case (kind)
+          0: ops.push_back(mdp_store(target, CODE_BASE + 64'h300, 18, 20));
+          1: ops.push_back(mdp_store(target, CODE_BASE + 64'h340, 18, 20));
+          default: begin
+            ops.push_back(mdp_store(target, CODE_BASE + 64'h300, 24, 20));
+            ops.push_back(mdp_store(target, CODE_BASE + 64'h340, 0, 10));
+          end
+        endcase
+        ops[ops.size()-(kind==2 ? 2 : 1)].barrier = 1'b1;
+
+        op = blank_op(KIND_LOAD);
+        set_address(op, target);
+        op.operand_delay = 0;
+        op.pc = CODE_BASE + 64'h380;
+        op.check_kind = CHECK_MDP_PAIR;
+        ops.push_back(op);
+        for (int i = 0; i < 2; i++) begin
+          op = blank_op(KIND_LOAD);
+          set_address(op, page + VA_WIDTH'(64 * (1 + i) + 8 * urange(0, 7)));
+          op.operand_delay = 0;
+          op.pc = CODE_BASE + 64'h3C0 + VA_WIDTH'(4 * i);
+          ops.push_back(op);
+        end
+      end
+      stored_words.push_back(target);
+    endfunction
+
+    // Split loads across two lines of a page mapped at two virtual pages that differ in VA
+    // bit 12. Each round uses two fresh lines k and k+1 and one of three cases: line k loaded
+    // through the other name, so that the first part finds it in the alias set; line k+1
+    // loaded through the other name, for the second part; line k never loaded, so that the
+    // first part waits for its fill while the second part hits.
+    function void build_split_alias_directed();
+      logic [VA_WIDTH-1:0] name[2];
+      logic [VA_WIDTH-1:0] first;
+      logic [PA_WIDTH-1:0] frame;
+      prog_op_t op;
+      int line;
+      int pick;
+      int slot;
+      if (!translating()) $fatal(1, "%s needs translation", knobs.test);
+      for (int round = 0; round < knobs.rounds; round++) begin
+        slot = round % 8;
+        line = (3 * (round / 8) * 8 + 5 * slot) % 62;
+        frame = data_page[8 + slot];
+        name[0] = DATA_VA + 64'h40_0000 + VA_WIDTH'(slot * 8192);
+        name[1] = name[0] + 64'h1000;
+        if (round < 8) begin
+          tables.map(name[0], frame, 0, FLAGS_RW | (effective_priv() == PRIV_U ? 8'h10 : 8'h00));
+          tables.map(name[1], frame, 0, FLAGS_RW | (effective_priv() == PRIV_U ? 8'h10 : 8'h00));
+        end
+        once_lines.push_back(frame + PA_WIDTH'(64 * line));
+        once_lines.push_back(frame + PA_WIDTH'(64 * (line + 1)));
+
+        // Bring in the lines of the case, through the name the split load does not use
+        pick = urange(0, 1);
+        case (round % 3)
+          0: begin
+            ops.push_back(isolated_load(name[1-pick] + VA_WIDTH'(64 * line + 8), -1, 0));
+            ops.push_back(isolated_load(name[pick] + VA_WIDTH'(64 * (line + 1) + 8), -1, 0));
+          end
+          1: begin
+            ops.push_back(isolated_load(name[pick] + VA_WIDTH'(64 * line + 8), -1, 0));
+            ops.push_back(isolated_load(name[1-pick] + VA_WIDTH'(64 * (line + 1) + 8), -1, 0));
+          end
+          default: ops.push_back(isolated_load(name[pick] + VA_WIDTH'(64 * (line + 1) + 8), -1, 0));
+        endcase
+
+        // The split load, alone
+        op = blank_op(KIND_LOAD);
+        op.size = wide_size();
+        first = name[pick] + VA_WIDTH'(64 * line + 64 - urange(1, size_bytes(op.size) - 1));
+        set_address(op, first);
+        op.is_unsigned = op.size != SIZE_DOUBLE && chance(50);
+        op.operand_delay = 0;
+        op.barrier = 1'b1;
+        ops.push_back(op);
+      end
     endfunction
 
     function logic [XLEN-1:0] lsuctrl_value(int clear_interval, bit mdp_enable);

@@ -282,6 +282,29 @@ Verification gaps:
   and reason).
 - The flushed-miss and hand-over tests run at 4 and 16 MSHRs, the ends of the
   parameter range. The formal size of 2 MSHRs is not simulated.
+- The reset tests that run below M mode (`load_reset`, `store_reset`,
+  `pmp_reset`) send only CSR accesses in the first cycle after a reset, because
+  the core model writes the PMP before it dispatches. The `reset_first_*` tests
+  dispatch a load, store, LR or AMO, or I/O access in that cycle and issue it in
+  the next, in bare M mode only. Atomics after a reset run on the single-hart
+  top, whose reference model computes LR and AMO results but not SC outcomes.
+- The dependence predictor model of `mdp_*` compares `evt_mdp_wait` only in
+  cycles whose dispatches are not near a clear, a training or a flush, because
+  the specification does not fix the cycle of a periodic clear or of the SSIT
+  writes. Each run prints how many cycles it compared and skipped. A load left
+  waiting when `MDP_EN` is cleared is not tested, because the core model runs a
+  CSR write only as the oldest operation, when no load can be waiting.
+- `figure_snoop_filter` prints full LQ searches per snoop but does not fail
+  above the 25% target. `figure_snoop_filter_dropped`, whose snoops go mostly
+  to dropped lines, fails above it.
+- `evt_lq_full_search` did not pulse once in any filter test run on this design
+  (0 of 279 snoops on `figure_snoop_filter` with its listed seed, where the
+  figure above gives 19.3%, 0 of 851 on `figure_snoop_filter_dropped` and 0 of
+  170 on `filter_races`), while the LQ line filter's bound checker in the same
+  runs prints 100, 810 and 137 full searches of its first query. So the
+  searches-per-snoop figure and the 25% checks now pass whatever the filter
+  does. The event has not been traced to its cause, and no test yet ties it to
+  `evt_lq_mark`.
 - Lint waivers are listed with their reasons in `lint/verilator_waivers.vlt`.
   The bound checkers, which hold the concurrent assertions, are not read by
   `make elab`, because Yosys does not take concurrent assertions.
