@@ -187,6 +187,10 @@ Tests that fail on the design, listed in `dv/tests/known_failures.txt`:
   than the interface specification. This has not been confirmed in the run.
 - `atomic_faults` stops on its no-commit watchdog before all faulting atomics
   have trapped.
+- `litmus_corr_split_second` observes an older load of y reading the new value
+  while a younger split load across x and y keeps the old bytes of y (11 of 82
+  iterations). Only the plain younger load of y is re-executed, as the limit of
+  the load marks above predicts for a loss of a split load's second line.
 
 Figures and measured weaknesses:
 
