@@ -248,6 +248,10 @@ Tests that fail on the design, listed in `dv/tests/known_failures.txt`:
   when upgrades of shared lines started to mark loads, which changes the run's
   timing, and four other seeds gave 1, 2, 4 and 4. The count has not been
   compared with a run of the design before that change.
+- `litmus_corr_split_second` observes an older load of y reading the new value
+  while a younger split load across x and y keeps the old bytes of y (11 of 82
+  iterations). Only the plain younger load of y is re-executed, as the limit of
+  the load marks above predicts for a loss of a split load's second line.
 
 Figures and measured weaknesses:
 
@@ -348,6 +352,21 @@ Verification gaps:
   that port was added. Its proof has not been rerun since then.
 - The flushed-miss and hand-over tests run at 4 and 16 MSHRs, the ends of the
   parameter range. The formal size of 2 MSHRs is not simulated.
+- The reset tests that run below M mode (`load_reset`, `store_reset`,
+  `pmp_reset`) send only CSR accesses in the first cycle after a reset, because
+  the core model writes the PMP before it dispatches. The `reset_first_*` tests
+  dispatch a load, store, LR or AMO, or I/O access in that cycle and issue it in
+  the next, in bare M mode only. Atomics after a reset run on the single-hart
+  top, whose reference model computes LR and AMO results but not SC outcomes.
+- The dependence predictor model of `mdp_*` compares `evt_mdp_wait` only in
+  cycles whose dispatches are not near a clear, a training or a flush, because
+  the specification does not fix the cycle of a periodic clear or of the SSIT
+  writes. Each run prints how many cycles it compared and skipped. A load left
+  waiting when `MDP_EN` is cleared is not tested, because the core model runs a
+  CSR write only as the oldest operation, when no load can be waiting.
+- `figure_snoop_filter` prints full LQ searches per snoop but does not fail
+  above the 25% target. `figure_snoop_filter_dropped`, whose snoops go mostly
+  to dropped lines, fails above it.
 - Lint waivers are listed with their reasons in `lint/verilator_waivers.vlt`.
   The bound checkers, which hold the concurrent assertions, are not read by
   `make elab`, because Yosys does not take concurrent assertions.
