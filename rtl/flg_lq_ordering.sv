@@ -104,7 +104,9 @@ module flg_lq_ordering
   flg_line_filter #(
       .ENTRIES(2 * LQ_ENTRIES),
       .FILLS  (2 * LOAD_PIPES),
-      .QUERIES(2)
+      .QUERIES(2),
+      .HASHES (4),
+      .BUCKETS(256)
   ) u_filter (
       .clk         (clk),
       .rst         (rst),

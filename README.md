@@ -129,7 +129,7 @@ before it and its result from the registers after it.
 | Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.67 | `make test` (test `figure_streaming`) |
 | Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 15.57 | `make test` (unit suite `unit_l1`) |
 | Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.43 (0.98 with one MSHR kept for stores) | `make test` (test `figure_store_streaming`) |
-| Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 24.2% | `make test` (test `figure_snoop_filter`) |
+| Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 20.4% | `make test` (test `figure_snoop_filter`) |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
 | Line coverage of `rtl/` (27 tests on the default and minimum builds, and the atomics unit bench) | at least 90% | 98.9% (4,061 of 4,106 lines, 7 default arms excluded) | `make coverage` |
@@ -287,15 +287,17 @@ Figures and measured weaknesses:
   four-entry write queue full, and a load dispatched in a cycle in which the
   SSIT is written finds no set. The SSIT macros are 2,048 x 39, of which 6 bits
   are used, because no narrower 2,048-row ASAP7 macro exists.
-- The line filters recompute three maps of 128 bucket bits (64 in the store
-  buffer) from every entry each cycle, which costs logic of about the size of a
-  decoder per entry. The LQ filter hashes two lines per entry, because a
+- The line filters recompute their bucket maps (four maps of 256 bits in the
+  LQ, three of 64 in the store buffer) from every entry each cycle, which costs
+  logic of about the size of a decoder per entry. With three maps of 128 bits
+  the LQ searched on 26.5% of the snoops of `figure_snoop_filter`, over the
+  target. The LQ filter hashes two lines per entry, because a
   completed split load can hold two. A snoop to a line that a completed load
   holds still searches, so workloads whose snoops hit the hart's recent loads
   search on most snoops (192 of 211 on `sb_snoop_min`). These counts take the
   snoop flag of a loss notice from the same cycle as the notice. Before that
   was fixed, the flag was read a cycle late and the count gave 19.3% on
-  `figure_snoop_filter`.
+  `figure_snoop_filter`, and 0 once the loss notices were registered.
 - Synthesis has not been run since the predictor and the filters were added.
 - The way predictor's update buffer drops updates when both pipes leave it few
   free cycles. Predictions stay correct, only their accuracy falls.
