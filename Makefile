@@ -16,7 +16,7 @@ test:
 elab:
 	scripts/elab.sh
 
-ci: lint elab mutants test
+ci: lint elab mutants formal coverage test
 
 model:
 	models/run_models.sh

@@ -17,6 +17,7 @@ DATA = BUILD / "data"
 TEST_LIST = ROOT / "dv" / "coverage" / "tests.txt"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 COVER_POINTS = ROOT / "dv" / "coverage" / "cover_points.txt"
+KNOWN_MISSES = ROOT / "dv" / "coverage" / "known_misses.txt"
 UNIT_AMO = ROOT / "dv" / "unit" / "amo" / "run.sh"
 UNIT_AMO_SEEDS = ["unit_amo_seed_1", "unit_amo_seed_2"]
 LINE_TARGET = 90.0
@@ -236,17 +237,26 @@ def main():
     print(f"missed lines and arms: {(BUILD / 'missed.txt').relative_to(ROOT)}, lcov file: "
           f"{info.relative_to(ROOT)}")
 
-    # Check the test plan's cover points
+    # Check the test plan's cover points; a listed miss is reported but does not fail the run
+    known_misses = dict(read_cover_points(KNOWN_MISSES)) if KNOWN_MISSES.exists() else {}
+    for name in known_misses:
+        if name not in {point for point, _ in cover_points}:
+            failures.append(f"{KNOWN_MISSES.name} names {name}, which is not a cover point")
     print("cover points:")
     for name, text in cover_points:
         if name not in covers:
             state = "ABSENT"
             failures.append(f"cover point {name} is not in the coverage database")
+        elif covers[name] == 0 and name in known_misses:
+            state = "KNOWN"
+            print(f"  {name} is a listed miss: {known_misses[name]}")
         elif covers[name] == 0:
             state = "MISSED"
             failures.append(f"cover point {name} was never hit")
         else:
             state = f"{covers[name]}"
+            if name in known_misses:
+                print(f"  {name} is listed in {KNOWN_MISSES.name} but was hit; take it off the list")
         print(f"  {name:28} {state:>8}  {text}")
     unlisted = sorted(set(covers) - {name for name, _ in cover_points})
     if unlisted:
