@@ -157,6 +157,10 @@ module flg_amo
   logic [LINE_ADDR_WIDTH-1:0] used_line_q;
   logic                       active;
   logic                       ports_owned;
+  logic                       probe_request;
+  logic                       merge_request;
+  logic                       write_request;
+  logic                       getm_request;
   logic                       probe_fire;
   logic                       merge_fire;
   logic                       write_fire;
@@ -169,15 +173,12 @@ module flg_amo
 
   assign active = step != STEP_IDLE;
 
-  // Take the store buffer's ports only between the start and the write. A faulting atomic
-  // starts without waiting for the buffer to drain, so it must leave them to the buffer.
-  assign ports_owned = active && step != STEP_RESULT;
   assign op_line = op_pa[PA_WIDTH-1:LINE_OFFSET_WIDTH];
   assign op_set = l1_set(op_va, 1'b0);
-  assign probe_fire = step == STEP_PROBE && dc.probe_ready;
-  assign merge_fire = step == STEP_READ && dc.merge_ready;
-  assign write_fire = step == STEP_WRITE && dc.write_ready;
-  assign getm_fire = step == STEP_GETM && coh.getm_ready;
+  assign probe_fire = probe_request && dc.probe_ready;
+  assign merge_fire = merge_request && dc.merge_ready;
+  assign write_fire = write_request && dc.write_ready;
+  assign getm_fire = getm_request && coh.getm_ready;
   assign wb_fire = step == STEP_RESULT && wb.ready;
   assign owned_answer = dc.probe_resp_hit &&
       (dc.probe_resp_state == LINE_EXCLUSIVE || dc.probe_resp_state == LINE_MODIFIED);
@@ -186,20 +187,20 @@ module flg_amo
   flg_amo_mux u_mux (
       .rst            (rst),
       .active         (ports_owned),
-      .probe_valid    (!rst && step == STEP_PROBE),
+      .probe_valid    (probe_request),
       .probe_set      (op_set),
       .probe_ptag     (op_pa[PA_WIDTH-1:PAGE_OFFSET_WIDTH]),
-      .merge_valid    (!rst && step == STEP_READ),
+      .merge_valid    (merge_request),
       .merge_set      (lock_set),
       .merge_way      (lock_way),
       .merge_bank     (op_pa[LINE_OFFSET_WIDTH-1:3]),
-      .write_valid    (!rst && step == STEP_WRITE),
+      .write_valid    (write_request),
       .write_set      (lock_set),
       .write_way      (lock_way),
       .write_bank     (op_pa[LINE_OFFSET_WIDTH-1:3]),
       .write_lane_mask(lane_mask),
       .write_data     (new_word),
-      .getm_valid     (!rst && step == STEP_GETM),
+      .getm_valid     (getm_request),
       .getm_line      (op_line),
       .getm_set       (op_set),
       .used_valid     (used_valid_q),
@@ -211,114 +212,137 @@ module flg_amo
   );
 
   // Step through the atomic
+  amo_step_e step_next;
+  logic      hold_next;
+
+  always_comb begin
+    step_next = step;
+    hold_next = hold;
+    unique case (step)
+      STEP_IDLE: begin
+        if (start) begin
+          // A line the window already holds stays held
+          hold_next = window_open && lock_line == head_line;
+          if (atomic.head_fault || !head_cacheable) begin
+            step_next = STEP_RESULT;
+          end else if (head_sc && !head_reserved) begin
+            step_next = STEP_RESULT;
+          end else if (head_sc && window_open && lock_line == head_line) begin
+            // The window has kept the line in E or M since the LR, so write at once
+            step_next = STEP_WRITE;
+          end else begin
+            step_next = STEP_PROBE;
+          end
+        end
+      end
+
+      STEP_PROBE: begin
+        if (probe_fire) step_next = STEP_PROBE_WAIT;
+      end
+
+      // Hold the line from the answer on. A snoop or eviction that got past the lock
+      // before it was visible shows as a loss in one of the two cycles after the answer,
+      // because loss notices leave the miss handling from registers.
+      STEP_PROBE_WAIT: begin
+        if (dc.probe_resp_valid) begin
+          if (owned_answer && !line_lost) begin
+            hold_next = 1'b1;
+            step_next = STEP_SETTLE;
+          end else if (op_sc) begin
+            step_next = STEP_RESULT;
+          end else if (line_lost) begin
+            step_next = STEP_PROBE;
+          end else begin
+            step_next = STEP_GETM;
+          end
+        end
+      end
+
+      STEP_SETTLE: begin
+        if (line_lost) begin
+          hold_next = 1'b0;
+          step_next = STEP_PROBE;
+        end else begin
+          step_next = STEP_SETTLE_LAST;
+        end
+      end
+
+      STEP_SETTLE_LAST: begin
+        if (line_lost) begin
+          hold_next = 1'b0;
+          step_next = STEP_PROBE;
+        end else if (op_sc) begin
+          step_next = reserve_valid && reserve_line == op_line ? STEP_WRITE : STEP_RESULT;
+        end else begin
+          step_next = STEP_READ;
+        end
+      end
+
+      STEP_GETM: begin
+        if (getm_fire) step_next = STEP_GRANT_WAIT;
+      end
+
+      STEP_GRANT_WAIT: begin
+        if (grant_mine) begin
+          if (coh.grant_error) begin
+            step_next = STEP_RESULT;
+          end else begin
+            hold_next = 1'b1;
+            step_next = STEP_SETTLE;
+          end
+        end
+      end
+
+      STEP_READ: begin
+        if (merge_fire) step_next = STEP_READ_WAIT;
+      end
+
+      STEP_READ_WAIT: begin
+        step_next = op_lr ? STEP_RESULT : STEP_COMPUTE;
+      end
+
+      STEP_COMPUTE: begin
+        step_next = STEP_WRITE;
+      end
+
+      STEP_WRITE: begin
+        if (write_fire) step_next = STEP_RESULT;
+      end
+
+      // An LR keeps its line to its writeback, which can come after a short window
+      STEP_RESULT: begin
+        if (!op_lr || wb_fire) hold_next = 1'b0;
+        if (wb_fire) step_next = STEP_IDLE;
+      end
+
+      default: step_next = STEP_IDLE;
+    endcase
+  end
+
+  // Register the step and the requests it makes, so the shared ports see only flops
   always_ff @(posedge clk) begin
     if (rst) begin
       step <= STEP_IDLE;
       hold <= 1'b0;
       done_q <= 1'b0;
       used_valid_q <= 1'b0;
+      ports_owned <= 1'b0;
+      probe_request <= 1'b0;
+      merge_request <= 1'b0;
+      write_request <= 1'b0;
+      getm_request <= 1'b0;
     end else begin
+      step <= step_next;
+      hold <= hold_next;
       done_q <= wb_fire;
       used_valid_q <= wb_fire && op_granted;
-      unique case (step)
-        STEP_IDLE: begin
-          if (start) begin
-            // A line the window already holds stays held
-            hold <= window_open && lock_line == head_line;
-            if (atomic.head_fault || !head_cacheable) begin
-              step <= STEP_RESULT;
-            end else if (head_sc && !head_reserved) begin
-              step <= STEP_RESULT;
-            end else if (head_sc && window_open && lock_line == head_line) begin
-              // The window has kept the line in E or M since the LR, so write at once
-              step <= STEP_WRITE;
-            end else begin
-              step <= STEP_PROBE;
-            end
-          end
-        end
-
-        STEP_PROBE: begin
-          if (probe_fire) step <= STEP_PROBE_WAIT;
-        end
-
-        // Hold the line from the answer on. A snoop or eviction that got past the lock
-        // before it was visible shows as a loss in one of the two cycles after the answer,
-        // because loss notices leave the miss handling from registers.
-        STEP_PROBE_WAIT: begin
-          if (dc.probe_resp_valid) begin
-            if (owned_answer && !line_lost) begin
-              hold <= 1'b1;
-              step <= STEP_SETTLE;
-            end else if (op_sc) begin
-              step <= STEP_RESULT;
-            end else if (line_lost) begin
-              step <= STEP_PROBE;
-            end else begin
-              step <= STEP_GETM;
-            end
-          end
-        end
-
-        STEP_SETTLE: begin
-          if (line_lost) begin
-            hold <= 1'b0;
-            step <= STEP_PROBE;
-          end else begin
-            step <= STEP_SETTLE_LAST;
-          end
-        end
-
-        STEP_SETTLE_LAST: begin
-          if (line_lost) begin
-            hold <= 1'b0;
-            step <= STEP_PROBE;
-          end else if (op_sc) begin
-            step <= reserve_valid && reserve_line == op_line ? STEP_WRITE : STEP_RESULT;
-          end else begin
-            step <= STEP_READ;
-          end
-        end
-
-        STEP_GETM: begin
-          if (getm_fire) step <= STEP_GRANT_WAIT;
-        end
-
-        STEP_GRANT_WAIT: begin
-          if (grant_mine) begin
-            if (coh.grant_error) begin
-              step <= STEP_RESULT;
-            end else begin
-              hold <= 1'b1;
-              step <= STEP_SETTLE;
-            end
-          end
-        end
-
-        STEP_READ: begin
-          if (merge_fire) step <= STEP_READ_WAIT;
-        end
-
-        STEP_READ_WAIT: begin
-          step <= op_lr ? STEP_RESULT : STEP_COMPUTE;
-        end
-
-        STEP_COMPUTE: begin
-          step <= STEP_WRITE;
-        end
-
-        STEP_WRITE: begin
-          if (write_fire) step <= STEP_RESULT;
-        end
-
-        // An LR keeps its line to its writeback, which can come after a short window
-        STEP_RESULT: begin
-          if (!op_lr || wb_fire) hold <= 1'b0;
-          if (wb_fire) step <= STEP_IDLE;
-        end
-
-        default: step <= STEP_IDLE;
-      endcase
+      // Take the store buffer's ports only between the start and the write. A faulting
+      // atomic starts without waiting for the buffer to drain, so it leaves them to the buffer.
+      ports_owned <= step_next != STEP_IDLE && step_next != STEP_RESULT;
+      probe_request <= step_next == STEP_PROBE;
+      merge_request <= step_next == STEP_READ;
+      write_request <= step_next == STEP_WRITE;
+      getm_request <= step_next == STEP_GETM;
     end
   end
 

@@ -1074,7 +1074,7 @@ interface flg_uncached_store_if;
   import flg_pkg::*;
   localparam int SbIndexWidth = $clog2(SB_ENTRIES);
 
-  // Registered offer, taken in the cycle of accept
+  // Registered offer, held until a registered accept one cycle after the unit takes it
   logic                      offer_valid;
   logic [  SbIndexWidth-1:0] offer_index;
   logic [      PA_WIDTH-1:0] offer_pa;

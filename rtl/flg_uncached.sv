@@ -75,6 +75,7 @@ module flg_uncached
   logic                             store_error_q;
   logic                             sent_q;
   logic                             lost_q;
+  logic                             accept_q;
 
   logic                             idle;
   logic                             take_store;
@@ -87,8 +88,7 @@ module flg_uncached
   assign idle = state_q == UNC_IDLE;
 
   // Take the oldest uncached store first, then a load once no store is left
-  assign store.accept = !rst && idle && store.offer_valid;
-  assign take_store = store.accept;
+  assign take_store = !rst && idle && store.offer_valid;
   assign load_live = load.offer_valid && !discarded(load.offer_pos);
   assign take_load = !rst && idle && !store.offer_valid && load_live && store.quiet;
 
@@ -183,6 +183,15 @@ module flg_uncached
       word_q <= cresp_data[WORD_WIDTH*word_select_q+:WORD_WIDTH];
     end
   end
+
+  // Acknowledge a taken store a cycle later. The store buffer keeps offering the same entry
+  // until then, and the unit is no longer idle, so the offer is not taken twice.
+  always_ff @(posedge clk) begin
+    if (rst) accept_q <= 1'b0;
+    else accept_q <= take_store;
+  end
+
+  assign store.accept = accept_q;
 
   // Report answers and events one cycle later
   always_ff @(posedge clk) begin
