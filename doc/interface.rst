@@ -1172,7 +1172,9 @@ cycles.
 The first three rows are found by the address pass, so an SC or AMO reports
 them on its completion and again on its writeback, and an LR on its writeback,
 which comes on load pipe 0 when the LR is the oldest operation. The last row is
-found only when the atomic runs, and is reported on the writeback alone.
+found only when the atomic runs, and is reported on the writeback alone. An SC
+sends no request outside the block (it fails when its line is not held), so it
+never takes the last row's fault.
 
 SC and AMO entries in the SQ never forward data to younger loads. A younger
 load that needs a byte of one waits until the atomic completes, then replays

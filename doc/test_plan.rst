@@ -350,7 +350,9 @@ anything for 2,000 cycles.
      - Misaligned atomics, atomics to a read-only page, a page with D clear, an
        unmapped page, non-cacheable memory, I/O, and a line whose GetM gets an
        error response
-     - Cause and tval as the specification's table, and the hart goes on
+     - Cause and tval as the specification's table, and the hart goes on with
+       a load and an LR/SC pair after each. An SC to the line that gets error
+       answers fails without a fault, because an SC sends no request
    * - ``sc_evict``
      - An SC whose dirty reserved line is evicted by 16 conflicting fills after
        the lock-out window
@@ -359,8 +361,11 @@ anything for 2,000 cycles.
    * - ``amo_full_sb``
      - An aq AMO (rl in two of three rounds) behind 20 committed stores to
        missing lines, more than the store buffer holds
-     - The AMO's GetM follows the grants of every older store's line, and
-       results and memory match the reference model
+     - The AMO writes back only after every older store's line was granted in
+       E or M, its own line was granted in E or M with no snoop of it between
+       that grant and the writeback (a younger load may fetch the line in E
+       first, so a GetM is not required), and results and memory match the
+       reference model
 
 Unit suites
 -----------

@@ -199,6 +199,11 @@ module flg_tb_mh_core
   // Check that the completion and the writeback of an SC or AMO report the same fault
   function automatic void check_atomic_fault(int slot);
     if (!(rob[slot].op.kind inside {KIND_SC, KIND_AMO})) return;
+    // An error answer to the AMO's own GetM comes only when it runs, so only its writeback
+    // reports the access fault
+    if (rob[slot].op.kind == KIND_AMO && !rob[slot].completion_fault && rob[slot].fault &&
+        rob[slot].cause == CAUSE_STORE_ACCESS)
+      return;
     if (rob[slot].completion_fault != rob[slot].fault ||
         (rob[slot].fault && (rob[slot].completion_cause != rob[slot].cause ||
                              rob[slot].completion_tval != rob[slot].tval)))
@@ -298,6 +303,7 @@ module flg_tb_mh_core
         error($sformatf("writeback dest %0d for %s", wb_dest[p], describe(slot)));
       if (int'(wb_lq_index[p]) != rob[slot].lq_pos % (1 << LqIndexWidth))
         error($sformatf("writeback LQ index %0d for %s", wb_lq_index[p], describe(slot)));
+      if (rob[slot].op.kind == KIND_AMO && !wb_exception[p]) ctl.atomic_writebacks.push_back(cycle);
       rob[slot].done = 1'b1;
       rob[slot].done_cycle = cycle;
       rob[slot].fault = wb_exception[p];

@@ -100,6 +100,7 @@ package flg_tb_mh_pkg;
     int mispredicts;
     int traps;
     mh_commit_t trap_log[$];
+    longint atomic_writebacks[$];
 
     function new(int hart_in);
       hart = hart_in;
@@ -111,6 +112,7 @@ package flg_tb_mh_pkg;
       location_va = va_in;
       foreach (registers[i]) registers[i] = '0;
       start_delay = delay;
+      atomic_writebacks.delete();
       generation++;
       busy = 1'b1;
       run  = 1'b1;
@@ -891,9 +893,10 @@ package flg_tb_mh_pkg;
       return PMA_NONE;
     endfunction
 
-    // Check an atomic: misaligned first, then translation, then the region and the L2 answer
-    function access_result_t atomic_fault_check(logic [VA_WIDTH-1:0] va, mem_size_e size,
-                                                bit is_lr);
+    // Check an atomic: misaligned first, then translation, then the region and the L2 answer.
+    // An SC never requests its line, so it gets no error answer and only fails.
+    function access_result_t atomic_fault_check(logic [VA_WIDTH-1:0] va, mem_size_e size, bit is_lr,
+                                                bit is_sc);
       access_result_t result;
       result = '{default: '0};
       result.tval = va;
@@ -906,7 +909,7 @@ package flg_tb_mh_pkg;
       if (result.fault) return result;
       if (region_class(
               result.pa
-          ) != PMA_MEMORY || (result.pa >= ERROR_BASE && result.pa < ERROR_LIMIT)) begin
+          ) != PMA_MEMORY || (!is_sc && result.pa >= ERROR_BASE && result.pa < ERROR_LIMIT)) begin
         result.fault = 1'b1;
         result.cause = is_lr ? CAUSE_LOAD_ACCESS : CAUSE_STORE_ACCESS;
       end
@@ -963,7 +966,7 @@ package flg_tb_mh_pkg;
     function access_result_t atomic(mh_op_t op, logic [XLEN-1:0] operand, bit line_lost);
       access_result_t result;
       logic [XLEN-1:0] old;
-      result = atomic_fault_check(op.va, op.size, op.kind == KIND_LR);
+      result = atomic_fault_check(op.va, op.size, op.kind == KIND_LR, op.kind == KIND_SC);
       if (result.fault) return result;
       case (op.kind)
         KIND_LR: begin

@@ -98,6 +98,10 @@ module flg_tb_mh_top
 
   assign l2_rst = {NUM_HARTS{rst}};
 
+  // Grants in E or M and snoops of hart 0 by line, each in cycle order
+  longint owned_grants[logic [PA_WIDTH-1:0]][$];
+  longint snoops_of_hart0[logic [PA_WIDTH-1:0]][$];
+
   for (genvar h = 0; h < NUM_HARTS; h++) begin : hart
     logic                                                dispatch_ready;
     logic [    DISPATCH_WIDTH-1:0]                       dispatch_valid;
@@ -371,6 +375,12 @@ module flg_tb_mh_top
                 int'(cresp_id)
             ))
           grant_cycle[get_line[int'(cresp_id)]] = cycle;
+        if (!rst && cresp_valid && cresp_ready && !cresp_beat && get_line.exists(
+                int'(cresp_id)
+            ) && (cresp_opcode == RESP_DATA_E || cresp_opcode == RESP_DATA_M ||
+                  cresp_opcode == RESP_UPGRADE))
+          owned_grants[get_line[int'(cresp_id)]].push_back(cycle);
+        if (!rst && snp_valid && snp_ready) snoops_of_hart0[line_of(snp_addr)].push_back(cycle);
         if (!rst && snp_valid && snp_ready && mh != null)
           mh.lost_lines[{snp_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH], {LINE_OFFSET_WIDTH{1'b0}}}] = 1'b1;
       end
@@ -484,6 +494,8 @@ module flg_tb_mh_top
     env.tables.map(UNCACHED_VA, UNCACHED_PA, 0, FLAGS_RW);
     env.tables.map(IO_VA, IO_PA, 0, FLAGS_RW);
     env.tables.map(ERROR_VA, ERROR_BASE + 56'h800, 0, FLAGS_RW);
+    l2.error_base  = ERROR_BASE;
+    l2.error_limit = ERROR_LIMIT;
     foreach (env.tables.ptes[pa]) begin
       for (int i = 0; i < 8; i++)
       env.reference.write_byte(pa + PA_WIDTH'(i), env.tables.ptes[pa][8*i+:8]);
@@ -953,15 +965,15 @@ module flg_tb_mh_top
     mh_op_t op;
     bit expired;
     mh.reference = new(env.tables, env.workload.ctx);
-    vas.push_back(SHARED_VA + 64'h4_0040);
+    vas.push_back(SHARED_VA + 64'h4040);
     lines.push_back(physical(vas[0]));
     init_from_reference(lines[0]);
     init_from_reference(READ_ONLY_PA + 56'h40);
     init_from_reference(CLEAN_PA + 56'h40);
     targets = '{
-        SHARED_VA + 64'h4_0044,
-        SHARED_VA + 64'h4_0042,
-        SHARED_VA + 64'h4_0041,
+        SHARED_VA + 64'h4044,
+        SHARED_VA + 64'h4042,
+        SHARED_VA + 64'h4041,
         READ_ONLY_VA + 64'h40,
         CLEAN_VA + 64'h40,
         UNCACHED_VA + 64'h40,
@@ -1099,32 +1111,74 @@ module flg_tb_mh_top
     mh.harts[0].launch(code, vas, 0);
     wait_idle(1, knobs.max_cycles, "AMO behind a full store buffer", expired);
 
-    // The AMO asks for its line only after every older store has its line in M
+    // The AMO runs only after every older store has drained, which needs an M grant of each
+    // store's line, and it writes its line while holding it in E or M. A younger load of the
+    // AMO's line may bring the line in E first, so no GetM is required.
     late = 0;
+    if (mh.harts[0].atomic_writebacks.size() != amo_lines.size())
+      mh.error(
+          $sformatf(
+          "%0d AMO writebacks for %0d AMOs", mh.harts[0].atomic_writebacks.size(), amo_lines.size()
+          ));
     foreach (amo_lines[round]) begin
-      if (!get_m_cycle.exists(amo_lines[round])) begin
-        mh.error($sformatf("round %0d: the AMO line %h was never requested", round, amo_lines[round]
-                 ));
-        continue;
-      end
+      longint done;
+      longint owned;
+      if (round >= mh.harts[0].atomic_writebacks.size()) break;
+      done = mh.harts[0].atomic_writebacks[round];
       foreach (store_lines[round][k]) begin
-        if (!grant_cycle.exists(
-                store_lines[round][k]
-            ) || grant_cycle[store_lines[round][k]] > get_m_cycle[amo_lines[round]]) begin
+        bit granted;
+        granted = 1'b0;
+        if (owned_grants.exists(store_lines[round][k])) begin
+          foreach (owned_grants[store_lines[round][k]][g]) begin
+            if (owned_grants[store_lines[round][k]][g] < done) granted = 1'b1;
+          end
+        end
+        if (!granted) begin
           late++;
           mh.error($sformatf(
-                   "round %0d: AMO requested line %h in cycle %0d before the older store to %h had its grant",
+                   "round %0d: AMO wrote back in cycle %0d before the older store to %h had its line in E or M",
                    round,
-                   amo_lines[round],
-                   get_m_cycle[amo_lines[round]],
+                   done,
                    store_lines[round][k]
                    ));
         end
       end
+      owned = -1;
+      if (owned_grants.exists(amo_lines[round])) begin
+        foreach (owned_grants[amo_lines[round]][g]) begin
+          if (owned_grants[amo_lines[round]][g] < done) owned = owned_grants[amo_lines[round]][g];
+        end
+      end
+      if (owned < 0) begin
+        mh.error($sformatf(
+                 "round %0d: the AMO line %h was never granted in E or M before cycle %0d",
+                 round,
+                 amo_lines[round],
+                 done
+                 ));
+        continue;
+      end
+      if (snoops_of_hart0.exists(amo_lines[round])) begin
+        foreach (snoops_of_hart0[amo_lines[round]][n]) begin
+          if (snoops_of_hart0[amo_lines[round]][n] > owned &&
+              snoops_of_hart0[amo_lines[round]][n] < done)
+            mh.error($sformatf(
+                     "round %0d: a snoop took the AMO line %h in cycle %0d, after its grant in %0d and before the AMO wrote back in %0d",
+                     round,
+                     amo_lines[round],
+                     snoops_of_hart0[amo_lines[round]][n],
+                     owned,
+                     done
+                     ));
+        end
+      end
+      $display(
+          "amo full sb: round %0d, AMO line granted in E or M in cycle %0d, GetM %s, writeback in cycle %0d",
+          round, owned, get_m_cycle.exists(amo_lines[round]) ? "sent" : "not sent", done);
     end
     compare_memory(lines);
-    $display("amo full sb: %0d rounds, %0d older stores granted after the AMO asked", knobs.rounds,
-             late);
+    $display("amo full sb: %0d rounds, %0d older stores without a grant before their AMO",
+             knobs.rounds, late);
   endtask
 
   function automatic void summarize();

@@ -182,11 +182,10 @@ Tests that fail on the design, listed in `dv/tests/known_failures.txt`:
   later with no further notice, so some transition that makes a line
   unreadable does not reach the load marks. It passed on its seed before the
   registered loss notices of the timing cut were merged with the atomics.
-- `amo_full_sb` expects a GetM for each AMO's line and sees none. A younger
-  load of that line can bring it in E first, so the expectation is stricter
-  than the interface specification. This has not been confirmed in the run.
-- `atomic_faults` stops on its no-commit watchdog before all faulting atomics
-  have trapped.
+- `atomic_faults` has not yet been seen to pass. Its last run failed only a
+  check of the core model that the specification does not require (an AMO
+  whose own GetM gets an error answer reports the fault on its writeback
+  alone), and that check has since been corrected without a new run.
 
 Figures and measured weaknesses:
 
@@ -248,6 +247,17 @@ Figures and measured weaknesses:
   take, which removes the replacement walk from that path, but the block has
   not been synthesized again. Two synthesis runs have been made, and the last
   took 95 minutes.
+- The store buffer's requests reach the L1 through the atomics unit's port
+  mux, a 2:1 select whose choice is a register, and the store buffer's tag
+  probe is still picked from its entries in the same cycle. The atomics unit's
+  own requests and the choice are registers, and so is the uncached unit's
+  accept of an uncached store, which it raises in the cycle its uncached write
+  request is first offered to the L2. A register on the store buffer's side of the mux would
+  cost one request every two cycles, because the buffer counts a lane as
+  written only in the cycle the L1 takes it (forwarding and the drop of a
+  request whose line was lost rely on this). A register without that cost needs
+  the store buffer to present its next request to the mux, which has not been
+  done.
 
 Known corner cases in the design, found by reading and not yet covered by a
 failing test:
