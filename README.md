@@ -182,10 +182,6 @@ Tests that fail on the design, listed in `dv/tests/known_failures.txt`:
   later with no further notice, so some transition that makes a line
   unreadable does not reach the load marks. It passed on its seed before the
   registered loss notices of the timing cut were merged with the atomics.
-- `atomic_faults` has not yet been seen to pass. Its last run failed only a
-  check of the core model that the specification does not require (an AMO
-  whose own GetM gets an error answer reports the fault on its writeback
-  alone), and that check has since been corrected without a new run.
 
 Figures and measured weaknesses:
 
