@@ -238,11 +238,6 @@ Coverage:
 
 Tests that fail on the design, listed in `dv/tests/known_failures.txt`:
 
-- `amo_full_sb` expects a GetM for each AMO's line and sees none. A younger
-  load of that line can bring it in E first, so the expectation is stricter
-  than the interface specification. This has not been confirmed in the run.
-- `atomic_faults` stops on its no-commit watchdog before all faulting atomics
-  have trapped.
 - `race_overtaken_upgrade` sees only one upgrade answered without data on its
   seed, and its knob check asks for two. Its data checks pass. It began to fail
   when upgrades of shared lines started to mark loads, which changes the run's
@@ -317,6 +312,17 @@ Figures and measured weaknesses:
   take, which removes the replacement walk from that path, but the block has
   not been synthesized again. Two synthesis runs have been made, and the last
   took 95 minutes.
+- The store buffer's requests reach the L1 through the atomics unit's port
+  mux, a 2:1 select whose choice is a register, and the store buffer's tag
+  probe is still picked from its entries in the same cycle. The atomics unit's
+  own requests and the choice are registers, and so is the uncached unit's
+  accept of an uncached store, which it raises in the cycle its uncached write
+  request is first offered to the L2. A register on the store buffer's side of the mux would
+  cost one request every two cycles, because the buffer counts a lane as
+  written only in the cycle the L1 takes it (forwarding and the drop of a
+  request whose line was lost rely on this). A register without that cost needs
+  the store buffer to present its next request to the mux, which has not been
+  done.
 
 Known corner cases in the design, found by reading and not yet covered by a
 failing test:
