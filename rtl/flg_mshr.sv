@@ -535,11 +535,7 @@ module flg_mshr
     wake.alloc_valid = !rst && announce_pick_valid;
     wake.alloc_mshr_id = MSHR_ID_WIDTH'(announce_pick);
     wake.alloc_line = entry_line[announce_pick];
-      .lost_snoop            (lost_snoop),
-      .lost_line             (sb.lost_line),
-      .load_lost_valid       (wake.lost_valid),
-      .load_lost_snoop       (wake.lost_snoop),
-      .load_lost_line        (wake.lost_line)
+    sb.lost_snoop = lost_snoop;
     for (int m = 0; m < MSHR_COUNT; m++) begin
       wake_grant[m] = wake.fill_valid && (wake_pick == EntryIdWidth'(m));
       announce_grant[m] = wake.alloc_valid && (announce_pick == EntryIdWidth'(m));
