@@ -99,6 +99,7 @@ module flg_mshr
   logic [        MSHR_COUNT-1:0]                        state_grant;
   logic [        MSHR_COUNT-1:0]                        fill_request;
   logic [        MSHR_COUNT-1:0]                        fill_beat;
+  logic [        MSHR_COUNT-1:0]                        fill_second_ready;
   logic [        MSHR_COUNT-1:0]                        fill_grant;
   logic [        MSHR_COUNT-1:0]                        get_request;
   logic [        MSHR_COUNT-1:0][ REQ_OPCODE_WIDTH-1:0] get_opcode;
@@ -240,6 +241,7 @@ module flg_mshr
         .state_grant        (state_grant[m]),
         .fill_request       (fill_request[m]),
         .fill_beat          (fill_beat[m]),
+        .fill_second_ready  (fill_second_ready[m]),
         .fill_grant         (fill_grant[m]),
         .get_request        (get_request[m]),
         .get_opcode         (get_opcode[m]),
@@ -329,6 +331,7 @@ module flg_mshr
       .state_grant           (state_grant),
       .fill_request          (fill_request),
       .fill_beat             (fill_beat),
+      .fill_second_ready     (fill_second_ready),
       .fill_grant            (fill_grant),
       .fill_pick             (fill_pick),
       .fill_pick_beat        (fill_pick_beat),

@@ -39,6 +39,7 @@ module flg_mshr_dc_arb
     // Entry fill beats, with data from the fill buffer
     input  logic [  MSHR_COUNT-1:0] fill_request,
     input  logic [  MSHR_COUNT-1:0] fill_beat,
+    input  logic [  MSHR_COUNT-1:0] fill_second_ready,
     output logic [  MSHR_COUNT-1:0] fill_grant,
     output logic [EntryIdWidth-1:0] fill_pick,
     output logic                    fill_pick_beat,
@@ -94,9 +95,18 @@ module flg_mshr_dc_arb
   localparam int UrgentWidth = 5;
   localparam logic [UrgentWidth-1:0] FillUrgentCycles = 5'd16;
 
-  logic [     MSHR_COUNT-1:0]                   state_eligible;
+  logic [MSHR_COUNT-1:0] state_eligible;
+
+  function automatic logic [MSHR_COUNT-1:0] entry_bit(input logic valid,
+                                                      input logic [EntryIdWidth-1:0] entry);
+    return valid ? MSHR_COUNT'(1) << entry : '0;
+  endfunction
 
   // Arbitrate the tag probe port
+  // Entry requests reach the L1 ports from offer registers, so the round-robin picks and
+  // field muxes never meet the tag-port claim or the bank arbiter in their own cycle. An
+  // offer holds until it is taken, and its entry stays out of the next pick meanwhile.
+  // Snoop requests come from the snoop unit's step register and go first.
 
   logic [     OwnerDepth-1:0]                   owner_snoop;
   logic [     OwnerDepth-1:0][EntryIdWidth-1:0] owner_entry;
@@ -106,14 +116,23 @@ module flg_mshr_dc_arb
   logic                                         probe_pick_valid;
   logic [   EntryIdWidth-1:0]                   probe_pick;
   logic                                         probe_issue;
+  logic                                         probe_entry_issue;
+  logic                                         probe_offer_valid;
+  logic [   EntryIdWidth-1:0]                   probe_offer_entry;
+  logic [      SET_WIDTH-1:0]                   probe_offer_set;
+  logic [      TAG_WIDTH-1:0]                   probe_offer_ptag;
+  logic                                         probe_offer_load;
+  logic [     MSHR_COUNT-1:0]                   probe_candidates;
+
+  assign probe_candidates = probe_request & ~entry_bit(probe_offer_valid, probe_offer_entry);
 
   flg_mshr_arb #(
       .REQUESTERS(MSHR_COUNT)
   ) u_probe_arb (
       .clk        (clk),
       .rst        (rst),
-      .request    (probe_request),
-      .advance    (probe_issue && !snoop_probe_request),
+      .request    (probe_candidates),
+      .advance    (probe_offer_load),
       .grant_valid(probe_pick_valid),
       .grant_index(probe_pick)
   );
@@ -121,19 +140,34 @@ module flg_mshr_dc_arb
   always_comb begin
     logic room;
     room = (owner_count != OwnerCountWidth'(OwnerDepth));
-    dc.probe_valid = !rst && room && (snoop_probe_request || probe_pick_valid);
+    dc.probe_valid = !rst && room && (snoop_probe_request || probe_offer_valid);
     dc.probe_snoop = snoop_probe_request;
-    dc.probe_set = snoop_probe_request ? snoop_probe_set : entry_target_set[probe_pick];
-    dc.probe_ptag = snoop_probe_request ? snoop_probe_ptag :
-        entry_line[probe_pick][LINE_ADDR_WIDTH-1:SET_WIDTH-1];
+    dc.probe_set = snoop_probe_request ? snoop_probe_set : probe_offer_set;
+    dc.probe_ptag = snoop_probe_request ? snoop_probe_ptag : probe_offer_ptag;
     probe_issue = dc.probe_valid && dc.probe_ready;
+    probe_entry_issue = probe_issue && !snoop_probe_request;
+    probe_offer_load = !probe_offer_valid || probe_entry_issue;
     snoop_probe_grant = probe_issue && snoop_probe_request;
     for (int m = 0; m < MSHR_COUNT; m++) begin
-      probe_grant[m] = probe_issue && !snoop_probe_request && (probe_pick == EntryIdWidth'(m));
+      probe_grant[m] = probe_entry_issue && (probe_offer_entry == EntryIdWidth'(m));
       probe_resp_mine[m] = dc.probe_resp_valid && !owner_snoop[owner_head] &&
           (owner_entry[owner_head] == EntryIdWidth'(m));
     end
     snoop_probe_resp = dc.probe_resp_valid && owner_snoop[owner_head];
+  end
+
+  // Load the probe offer
+  always_ff @(posedge clk) begin
+    if (rst) probe_offer_valid <= 1'b0;
+    else if (probe_offer_load) probe_offer_valid <= probe_pick_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (probe_offer_load && probe_pick_valid) begin
+      probe_offer_entry <= probe_pick;
+      probe_offer_set   <= entry_target_set[probe_pick];
+      probe_offer_ptag  <= entry_line[probe_pick][LINE_ADDR_WIDTH-1:SET_WIDTH-1];
+    end
   end
 
   // Remember who owns each probe answer, in issue order
@@ -157,39 +191,62 @@ module flg_mshr_dc_arb
   always_ff @(posedge clk) begin
     if (probe_issue) begin
       owner_snoop[owner_tail] <= snoop_probe_request;
-      owner_entry[owner_tail] <= probe_pick;
+      owner_entry[owner_tail] <= probe_offer_entry;
     end
   end
 
   // Arbitrate the victim port
+  // The victim offer also moves on when its entry stops asking, because a read-ahead ends
+  // without a take when the probe finds the line
 
   logic                    victim_pick_valid;
   logic [EntryIdWidth-1:0] victim_pick;
   logic                    victim_take;
   logic                    victim_clean_drop;
+  logic                    victim_offer_valid;
+  logic [EntryIdWidth-1:0] victim_offer_entry;
+  logic [   SET_WIDTH-1:0] victim_offer_set;
+  logic                    victim_offer_load;
+  logic [  MSHR_COUNT-1:0] victim_candidates;
+
+  assign victim_candidates = victim_request & ~entry_bit(victim_offer_valid, victim_offer_entry);
 
   flg_mshr_arb #(
       .REQUESTERS(MSHR_COUNT)
   ) u_victim_arb (
       .clk        (clk),
       .rst        (rst),
-      .request    (victim_request),
-      .advance    (victim_take),
+      .request    (victim_candidates),
+      .advance    (victim_offer_load),
       .grant_valid(victim_pick_valid),
       .grant_index(victim_pick)
   );
 
   always_comb begin
-    dc.victim_valid = !rst && victim_pick_valid && !snoop_hold;
-    dc.victim_set = victim_set[victim_pick];
-    victim_take = dc.victim_valid && dc.victim_ready && victim_choose[victim_pick] &&
+    dc.victim_valid = !rst && victim_offer_valid && !snoop_hold;
+    dc.victim_set = victim_offer_set;
+    victim_take = dc.victim_valid && dc.victim_ready && victim_choose[victim_offer_entry] &&
         ((dc.victim_state != LINE_MODIFIED) || writeback_free_any);
     dc.victim_take = victim_take;
     writeback_alloc = victim_take && (dc.victim_state == LINE_MODIFIED);
     victim_clean_drop = victim_take &&
         ((dc.victim_state == LINE_SHARED) || (dc.victim_state == LINE_EXCLUSIVE));
+    victim_offer_load = !victim_offer_valid || !victim_request[victim_offer_entry] || victim_take;
     for (int m = 0; m < MSHR_COUNT; m++) begin
-      victim_taken[m] = victim_take && (victim_pick == EntryIdWidth'(m));
+      victim_taken[m] = victim_take && (victim_offer_entry == EntryIdWidth'(m));
+    end
+  end
+
+  // Load the victim offer
+  always_ff @(posedge clk) begin
+    if (rst) victim_offer_valid <= 1'b0;
+    else if (victim_offer_load) victim_offer_valid <= victim_pick_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (victim_offer_load && victim_pick_valid) begin
+      victim_offer_entry <= victim_pick;
+      victim_offer_set   <= victim_set[victim_pick];
     end
   end
 
@@ -215,9 +272,24 @@ module flg_mshr_dc_arb
 
   // Arbitrate the line state port
 
-  logic                    state_pick_valid;
-  logic [EntryIdWidth-1:0] state_pick;
-  logic                    state_issue;
+  logic                         state_pick_valid;
+  logic [     EntryIdWidth-1:0] state_pick;
+  logic                         state_issue;
+  logic                         state_entry_issue;
+  logic                         state_offer_valid;
+  logic [     EntryIdWidth-1:0] state_offer_entry;
+  logic [        SET_WIDTH-1:0] state_offer_set;
+  logic [        WAY_WIDTH-1:0] state_offer_way;
+  logic [                  2:0] state_offer_value;
+  logic                         state_offer_write_tag;
+  logic                         state_offer_write_state;
+  logic                         state_offer_lock_set;
+  logic                         state_offer_lock_clear;
+  logic [        TAG_WIDTH-1:0] state_offer_ptag;
+  logic [PARTIAL_TAG_WIDTH-1:0] state_offer_va_hash;
+  logic                         state_offer_blocked;
+  logic                         state_offer_load;
+  logic [       MSHR_COUNT-1:0] state_candidates;
 
   always_comb begin
     for (int m = 0; m < MSHR_COUNT; m++) begin
@@ -226,6 +298,7 @@ module flg_mshr_dc_arb
       state_eligible[m] = state_request[m] &&
           !((snoop_hold || touch_valid) && (state_value[m] == LINE_FILLING));
     end
+    state_candidates = state_eligible & ~entry_bit(state_offer_valid, state_offer_entry);
   end
 
   flg_mshr_arb #(
@@ -233,14 +306,19 @@ module flg_mshr_dc_arb
   ) u_state_arb (
       .clk        (clk),
       .rst        (rst),
-      .request    (state_eligible),
-      .advance    (state_issue && !snoop_state_request),
+      .request    (state_candidates),
+      .advance    (state_offer_load),
       .grant_valid(state_pick_valid),
       .grant_index(state_pick)
   );
 
+  // Give the port back when an offered mark must wait, so that installs and unlocks pass it.
+  // A mark whose line changed state meanwhile is dropped with it, and its entry starts over.
+  assign state_offer_blocked = state_offer_valid && (state_offer_value == LINE_FILLING) &&
+      (snoop_hold || touch_valid);
+
   always_comb begin
-    dc.state_valid = !rst && (snoop_state_request || state_pick_valid);
+    dc.state_valid = !rst && (snoop_state_request || (state_offer_valid && !state_offer_blocked));
     if (snoop_state_request) begin
       dc.state_set = snoop_state_set;
       dc.state_way = snoop_state_way;
@@ -250,49 +328,103 @@ module flg_mshr_dc_arb
       dc.state_lock_set = 1'b0;
       dc.state_lock_clear = 1'b0;
     end else begin
-      dc.state_set = entry_target_set[state_pick];
-      dc.state_way = entry_target_way[state_pick];
-      dc.state_value = state_value[state_pick];
-      dc.state_write_state = state_write_state[state_pick];
-      dc.state_write_tag = state_write_tag[state_pick];
-      dc.state_lock_set = state_lock_set[state_pick];
-      dc.state_lock_clear = state_lock_clear[state_pick];
+      dc.state_set = state_offer_set;
+      dc.state_way = state_offer_way;
+      dc.state_value = state_offer_value;
+      dc.state_write_state = state_offer_write_state;
+      dc.state_write_tag = state_offer_write_tag;
+      dc.state_lock_set = state_offer_lock_set;
+      dc.state_lock_clear = state_offer_lock_clear;
     end
-    dc.state_ptag = entry_line[state_pick][LINE_ADDR_WIDTH-1:SET_WIDTH-1];
-    dc.state_va_hash = entry_va_hash[state_pick];
+    dc.state_ptag = state_offer_ptag;
+    dc.state_va_hash = state_offer_va_hash;
     state_issue = dc.state_valid && dc.state_ready;
+    state_entry_issue = state_issue && !snoop_state_request;
+    state_offer_load = !state_offer_valid || state_entry_issue || state_offer_blocked;
     snoop_state_grant = state_issue && snoop_state_request;
     for (int m = 0; m < MSHR_COUNT; m++) begin
-      state_grant[m] = state_issue && !snoop_state_request && (state_pick == EntryIdWidth'(m));
+      state_grant[m] = state_entry_issue && (state_offer_entry == EntryIdWidth'(m));
+    end
+  end
+
+  // Load the state offer
+  always_ff @(posedge clk) begin
+    if (rst) state_offer_valid <= 1'b0;
+    else if (state_offer_load) state_offer_valid <= state_pick_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (state_offer_load && state_pick_valid) begin
+      state_offer_entry       <= state_pick;
+      state_offer_set         <= entry_target_set[state_pick];
+      state_offer_way         <= entry_target_way[state_pick];
+      state_offer_value       <= state_value[state_pick];
+      state_offer_write_tag   <= state_write_tag[state_pick];
+      state_offer_write_state <= state_write_state[state_pick];
+      state_offer_lock_set    <= state_lock_set[state_pick];
+      state_offer_lock_clear  <= state_lock_clear[state_pick];
+      state_offer_ptag        <= entry_line[state_pick][LINE_ADDR_WIDTH-1:SET_WIDTH-1];
+      state_offer_va_hash     <= entry_va_hash[state_pick];
     end
   end
 
   // Arbitrate the fill data port
+  // The second beat of a line follows its first directly when it has already arrived
 
-  logic                   fill_pick_valid;
-  logic                   fill_issue;
-  logic [UrgentWidth-1:0] fill_wait;
+  logic                    fill_pick_valid;
+  logic [EntryIdWidth-1:0] fill_pick_index;
+  logic                    fill_issue;
+  logic [ UrgentWidth-1:0] fill_wait;
+  logic                    fill_offer_valid;
+  logic [EntryIdWidth-1:0] fill_offer_entry;
+  logic [   SET_WIDTH-1:0] fill_offer_set;
+  logic [   WAY_WIDTH-1:0] fill_offer_way;
+  logic                    fill_offer_beat;
+  logic                    fill_offer_load;
+  logic                    fill_offer_second;
+  logic [  MSHR_COUNT-1:0] fill_candidates;
+
+  assign fill_candidates = fill_request & ~entry_bit(fill_offer_valid, fill_offer_entry);
 
   flg_mshr_arb #(
       .REQUESTERS(MSHR_COUNT)
   ) u_fill_arb (
       .clk        (clk),
       .rst        (rst),
-      .request    (fill_request),
-      .advance    (fill_issue),
+      .request    (fill_candidates),
+      .advance    (fill_offer_load && !fill_offer_second),
       .grant_valid(fill_pick_valid),
-      .grant_index(fill_pick)
+      .grant_index(fill_pick_index)
   );
 
   always_comb begin
-    dc.fill_valid = !rst && fill_pick_valid;
-    dc.fill_set = entry_target_set[fill_pick];
-    dc.fill_way = entry_target_way[fill_pick];
-    dc.fill_beat = fill_beat[fill_pick];
+    dc.fill_valid = !rst && fill_offer_valid;
+    dc.fill_set = fill_offer_set;
+    dc.fill_way = fill_offer_way;
+    dc.fill_beat = fill_offer_beat;
     dc.fill_urgent = (fill_wait >= FillUrgentCycles);
     fill_issue = dc.fill_valid && dc.fill_ready;
+    fill_offer_load = !fill_offer_valid || fill_issue;
+    fill_offer_second = fill_issue && !fill_offer_beat && fill_second_ready[fill_offer_entry];
     for (int m = 0; m < MSHR_COUNT; m++) begin
-      fill_grant[m] = fill_issue && (fill_pick == EntryIdWidth'(m));
+      fill_grant[m] = fill_issue && (fill_offer_entry == EntryIdWidth'(m));
+    end
+  end
+
+  // Load the fill offer
+  always_ff @(posedge clk) begin
+    if (rst) fill_offer_valid <= 1'b0;
+    else if (fill_offer_load) fill_offer_valid <= fill_offer_second || fill_pick_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_offer_second) begin
+      fill_offer_beat <= 1'b1;
+    end else if (fill_offer_load && fill_pick_valid) begin
+      fill_offer_entry <= fill_pick_index;
+      fill_offer_set   <= entry_target_set[fill_pick_index];
+      fill_offer_way   <= entry_target_way[fill_pick_index];
+      fill_offer_beat  <= fill_beat[fill_pick_index];
     end
   end
 
@@ -352,8 +484,9 @@ module flg_mshr_dc_arb
     end
   end
 
-  assign fill_pick_beat = fill_beat[fill_pick];
-  assign fill_release = fill_issue && fill_beat[fill_pick];
+  assign fill_pick = fill_offer_entry;
+  assign fill_pick_beat = fill_offer_beat;
+  assign fill_release = fill_issue && fill_offer_beat;
   assign dc.fill_data = fill_data;
   assign writeback_resp_id = reader_entry[reader_head];
 

@@ -63,6 +63,7 @@ module flg_mshr_entry
     // Fill data write
     output logic fill_request,
     output logic fill_beat,
+    output logic fill_second_ready,
     input  logic fill_grant,
 
     // Get request
@@ -450,6 +451,7 @@ module flg_mshr_entry
   end
 
   assign fill_beat = second_beat;
+  assign fill_second_ready = second_arrived;
 
   // Count the hold and note store-buffer use
   always_ff @(posedge clk) begin

@@ -212,31 +212,51 @@ module flg_sb
   end
 
   // Probe the tags
+  // The oldest entry that needs a probe is chosen a cycle ahead into an offer register, which
+  // alone reaches the tag-port claim. An offer whose entry receives a grant is withdrawn.
   logic                       probe_busy;
   logic [   SbIndexWidth-1:0] probe_index;
   logic [ProbeCountWidth-1:0] probe_wait;
   logic [     SB_ENTRIES-1:0] probe_pick;
+  logic [     SB_ENTRIES-1:0] probe_choice;
   logic                       probe_fire;
   logic                       probe_answer;
   logic                       probe_lost;
   logic                       probe_owned;
   logic                       probe_line_waiting;
+  logic                       probe_offer_valid;
+  logic [   SbIndexWidth-1:0] probe_offer_index;
+  logic [      SET_WIDTH-1:0] probe_offer_set;
+  logic [      TAG_WIDTH-1:0] probe_offer_ptag;
+  logic                       probe_offer_load;
+  logic                       probe_offer_granted;
+  logic [      SET_WIDTH-1:0] probe_choice_set;
+  logic [      TAG_WIDTH-1:0] probe_choice_ptag;
 
   always_comb begin
     logic [SB_ENTRIES-1:0] want;
     for (int entry = 0; entry < SB_ENTRIES; entry++)
     want[entry] = entry_valid[entry] && entry_state[entry] == SB_PROBE && |pending_banks[entry];
-    probe_pick = oldest_of(want);
-    dc.probe_valid = !rst && |want && !probe_busy;
-    dc.probe_set = '0;
-    dc.probe_ptag = '0;
-    for (int entry = 0; entry < SB_ENTRIES; entry++)
-    if (probe_pick[entry]) begin
-      dc.probe_set  = dc.probe_set | entry_set[entry];
-      dc.probe_ptag = dc.probe_ptag | entry_line[entry][LINE_ADDR_WIDTH-1:TagShift];
+    probe_pick = '0;
+    if (probe_offer_valid) begin
+      probe_pick[probe_offer_index] = 1'b1;
+      want[probe_offer_index] = 1'b0;
     end
+    probe_choice = oldest_of(want);
+    probe_choice_set = '0;
+    probe_choice_ptag = '0;
+    for (int entry = 0; entry < SB_ENTRIES; entry++)
+    if (probe_choice[entry]) begin
+      probe_choice_set  = probe_choice_set | entry_set[entry];
+      probe_choice_ptag = probe_choice_ptag | entry_line[entry][LINE_ADDR_WIDTH-1:TagShift];
+    end
+    dc.probe_valid = !rst && probe_offer_valid && !probe_busy;
+    dc.probe_set = probe_offer_set;
+    dc.probe_ptag = probe_offer_ptag;
     dc.probe_urgent = probe_wait == ProbeCountWidth'(PROBE_BOUND);
     probe_fire = dc.probe_valid && dc.probe_ready;
+    probe_offer_granted = probe_offer_valid && grant_hit[probe_offer_index];
+    probe_offer_load = !probe_offer_valid || probe_fire || probe_offer_granted;
 
     probe_answer = probe_busy && dc.probe_resp_valid && entry_valid[probe_index] &&
         entry_state[probe_index] == SB_PROBING;
@@ -247,6 +267,20 @@ module flg_sb
     for (int entry = 0; entry < SB_ENTRIES; entry++)
     if (still_waiting[entry] && entry_line[entry] == entry_line[probe_index])
       probe_line_waiting = 1'b1;
+  end
+
+  // Load the probe offer, and drop a choice that a grant reaches in the same cycle
+  always_ff @(posedge clk) begin
+    if (rst) probe_offer_valid <= 1'b0;
+    else if (probe_offer_load) probe_offer_valid <= |(probe_choice & ~grant_hit);
+  end
+
+  always_ff @(posedge clk) begin
+    if (probe_offer_load) begin
+      probe_offer_index <= encode(probe_choice);
+      probe_offer_set   <= probe_choice_set;
+      probe_offer_ptag  <= probe_choice_ptag;
+    end
   end
 
   // Choose the next lane write
@@ -562,7 +596,7 @@ module flg_sb
   end
 
   always_ff @(posedge clk) begin
-    if (probe_fire) probe_index <= encode(probe_pick);
+    if (probe_fire) probe_index <= probe_offer_index;
   end
 
   always_ff @(posedge clk) begin

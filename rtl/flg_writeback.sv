@@ -86,16 +86,50 @@ module flg_writeback
     end
   end
 
+  // Offer line reads from a register, so the read pick stays out of the bank arbiter. An
+  // offer holds until it is taken, and the second beat follows the first directly.
+  logic                         read_offer_valid;
+  logic [          IdWidth-1:0] read_offer_id;
+  logic [        SET_WIDTH-1:0] read_offer_set;
+  logic [        WAY_WIDTH-1:0] read_offer_way;
+  logic                         read_offer_beat;
+  logic                         read_offer_load;
+  logic                         read_offer_second;
+  logic [WRITEBACK_ENTRIES-1:0] read_candidates;
+
+  always_comb begin
+    read_candidates = read_wanted;
+    if (read_offer_valid) read_candidates[read_offer_id] = 1'b0;
+    read_offer_load   = !read_offer_valid || read_grant;
+    read_offer_second = read_grant && !read_offer_beat;
+  end
+
   flg_mshr_arb #(
       .REQUESTERS(WRITEBACK_ENTRIES)
   ) u_read_arb (
       .clk        (clk),
       .rst        (rst),
-      .request    (read_wanted),
-      .advance    (read_grant),
+      .request    (read_candidates),
+      .advance    (read_offer_load && !read_offer_second),
       .grant_valid(read_pick_valid),
       .grant_index(read_pick)
   );
+
+  always_ff @(posedge clk) begin
+    if (rst) read_offer_valid <= 1'b0;
+    else if (read_offer_load) read_offer_valid <= read_offer_second || read_pick_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_offer_second) begin
+      read_offer_beat <= 1'b1;
+    end else if (read_offer_load && read_pick_valid) begin
+      read_offer_id   <= read_pick;
+      read_offer_set  <= entry_set[read_pick];
+      read_offer_way  <= entry_way[read_pick];
+      read_offer_beat <= beat_issued[read_pick][0];
+    end
+  end
 
   flg_mshr_arb #(
       .REQUESTERS(WRITEBACK_ENTRIES)
@@ -110,11 +144,11 @@ module flg_writeback
 
   // Present one line read
   always_comb begin
-    read_request = read_pick_valid;
-    read_id = read_pick;
-    read_set = entry_set[read_pick];
-    read_way = entry_way[read_pick];
-    read_beat = beat_issued[read_pick][0];
+    read_request = read_offer_valid;
+    read_id = read_offer_id;
+    read_set = read_offer_set;
+    read_way = read_offer_way;
+    read_beat = read_offer_beat;
   end
 
   // Present PutM beats back to back
@@ -156,7 +190,7 @@ module flg_writeback
         beat_present[i] <= '0;
         put_done[i] <= 1'b0;
       end else begin
-        if (read_grant && (read_pick == IdWidth'(i))) begin
+        if (read_grant && (read_offer_id == IdWidth'(i))) begin
           beat_issued[i][read_beat] <= 1'b1;
         end
         if (read_resp_valid && (read_resp_id == IdWidth'(i))) begin
