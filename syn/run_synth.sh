@@ -37,6 +37,7 @@ read_verilog $netlist
 link_design flg_lsu
 read_sdc $PWD/syn/constraint.sdc
 report_checks -path_delay max -group_path_count 5 -format full_clock_expanded -digits 1
+report_checks -path_delay max -group_path_count 20 -format end -digits 1
 report_worst_slack -max -digits 1
 report_tns -digits 1
 TCL

@@ -122,16 +122,16 @@ before it and its result from the registers after it.
 | Load-to-use latency, way mispredict | 5 cycles | 5 | `make test` (test `latency`) |
 | Load-to-use latency, forwarded load | 4 cycles | 4 | `make test` (test `latency`) |
 | Load-to-use latency, pipe 1 of a bank conflict | none | 5 (10 before the AG-stage retry) | `make test` (test `bank_pairs`) |
-| Loads per cycle, L1-resident trace (one store per four loads, random banks) | at least 1.8 | 1.846 | `make test` (test `figure_resident`) |
-| Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.106 | `make test` (test `figure_way_reads`) |
-| Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.67 | `make test` (test `figure_streaming`) |
-| Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 15.57 | `make test` (unit suite `unit_l1`) |
-| Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.43 (0.98 with one MSHR kept for stores) | `make test` (test `figure_store_streaming`) |
+| Loads per cycle, L1-resident trace (one store per four loads, random banks) | at least 1.8 | 1.845 | `make test` (test `figure_resident`) |
+| Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.083 | `make test` (test `figure_way_reads`) |
+| Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.83 | `make test` (test `figure_streaming`) |
+| Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 15.86 | `make test` (unit suite `unit_l1`) |
+| Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.46 (0.98 with one MSHR kept for stores) | `make test` (test `figure_store_streaming`) |
 | Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 19.3% | `make test` (test `figure_snoop_filter`) |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
 | Mutants killed by their test | all but at most two waived | 32 of 39 killed, 5 proved equivalent, 2 waived | `make mutants` |
-| Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | -0.39 ns (missed), 681,998 cells, measured before the registered victim choice (see Known issues) | `make synth` |
+| Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | -0.39 ns (missed), 681,998 cells, measured before the registered victim choice, the dependence predictor and the registered port offers. No later run has finished (see Known issues) | `make synth` |
 
 ## Known issues
 
@@ -211,13 +211,24 @@ Figures and measured weaknesses:
 - A load issued one cycle after the address of an older store to the same bytes
   is always flushed and re-executed, even when the store data is present
   (`stl_distance_p1_*`). Values are correct. It costs a flush.
-- Behind a store with a slow data producer a load replays 1.02 times on
-  average with the dependence predictor on and 2.05 with it off, with 50 and
-  1,275 ordering flushes per 1,000 loads (tests `figure_slow_producer` and
+- Behind a store with a slow data producer a load replays 1.20 times on
+  average with the dependence predictor on and 2.66 with it off, with 175 and
+  1,375 ordering flushes per 1,000 loads (tests `figure_slow_producer` and
   `figure_slow_producer_mdp_off`). On `figure_mdp_on` and `figure_mdp_off` the
-  predictor cuts the flushes from 489 to 17 per 1,000 loads and raises the
-  replays from 0.05 to 0.33 per load, because the held pass in the TLB stage
+  predictor cuts the flushes from 522 to 5.6 per 1,000 loads and raises the
+  replays from 0.06 to 0.35 per load, because the held pass in the TLB stage
   counts as a replay.
+- Offering the miss-handling, writeback and store-buffer requests to the L1
+  ports from registers adds a cycle between each request and its port. On the
+  same tests just before that change, `figure_slow_producer` measured 1.02
+  replays and 50 ordering flushes per 1,000 loads, and
+  `figure_slow_producer_mdp_off` 2.21 replays and 1,225 flushes. Why the
+  flushes behind a slow store rose this much has not been checked. The
+  streaming figure rose from 14.67 to 14.83 (the unit's from 15.57 to 15.86),
+  because each MSHR is held a few cycles longer while the workload finished in
+  6,166 cycles instead of 6,183. The memset of `figure_store_streaming` took
+  5,282 cycles instead of 5,210, and loads per cycle on the resident trace went
+  from 1.846 to 1.845.
 - The dependence predictor drops a training whose SSIT writes find the
   four-entry write queue full, and a load dispatched in a cycle in which the
   SSIT is written finds no set. The SSIT macros are 2,048 x 39, of which 6 bits
@@ -229,25 +240,38 @@ Figures and measured weaknesses:
   holds still searches, so workloads whose snoops hit the hart's recent loads
   search on most snoops (144 of 162 on `sb_snoop_min`, where 208 of the 210
   full searches for line losses found a load).
-- Synthesis has not been run since the predictor and the filters were added.
 - The way predictor's update buffer drops updates when both pipes leave it few
   free cycles. Predictions stay correct, only their accuracy falls.
-- Timing at 2.78 ns is not closed. The last synthesis of the full block
-  (`make synth`, slow corner, ideal clock, no placement) gave a worst setup
-  slack of -0.39 ns and a total negative slack of -1,556 ns, down from -4.82 ns.
-  It ran on the design with the victim taken a step after the probe answer,
-  line losses sent from registers and store-buffer writes drained from a
-  request register, but before the MSHR sharing, the bank retry and the
-  registered victim choice. Its 3,000 worst endpoints were all line-state flops,
+- Timing at 2.78 ns is not closed. The last synthesis of the full block that
+  finished (`make synth`, slow corner, ideal clock, no placement) gave a worst
+  setup slack of -0.39 ns and a total negative slack of -1,556 ns, down from
+  -4.82 ns. It ran on the design with the victim taken a step after the probe
+  answer, line losses sent from registers and store-buffer writes drained from
+  a request register, but before the MSHR sharing, the bank retry, the
+  registered victim choice, the dependence predictor, the line filters and the
+  registered port offers. Its 3,000 worst endpoints were all line-state flops,
   MSHR entry steps and target sets, writeback entry lines, and
   `evt_data_way_reads` (-0.30 ns). Registers in the other units met timing, the
   store buffer's with the least margin (+0.23 ns) and then the LQ's (+0.32 ns).
   The forwarding result registers had +1.2 ns. The worst path ran from an MSHR
   entry's step through the victim arbiter, the victim set, the replacement
-  walk, the victim take and the line-state write (3.15 ns). The victim choice has since been registered a cycle before the
-  take, which removes the replacement walk from that path, but the block has
-  not been synthesized again. Two synthesis runs have been made, and the last
-  took 95 minutes.
+  walk, the victim take and the line-state write (3.15 ns). The registered
+  victim choice has since taken the replacement walk out of that path, and the
+  victim offer register has taken out the victim arbiter and the victim set
+  mux.
+- The design with the dependence predictor and the line filters has not been
+  timed. Two runs of `make synth` on it were stopped by the out-of-memory
+  killer inside Yosys, after the technology mapping, at a peak of 7.2 GB on a
+  machine whose other jobs held the rest of its 24 GB. Allow at least 8 GB of
+  free memory for the run, which took 95 minutes when it last finished.
+- Every request that the miss handling and the store buffer make of the
+  tag-port claim and the data bank arbiter now comes from a register or from
+  the decode of a step register. The MSHR entries' tag probes, victim reads,
+  line-state and tag writes and fill beats are each offered from a register in
+  the MSHRs' port arbiter, the writeback entries' line reads from a register in
+  the writeback unit, and the store buffer's tag probes from a register in the
+  store buffer. Snoop requests still come straight from the snoop unit's step
+  register and go ahead of an offer.
 
 Known corner cases in the design, found by reading and not yet covered by a
 failing test:
