@@ -144,23 +144,23 @@ bind flg_lsu flg_lsu_cover #(
     .wb_valid(u_lq.wb_valid),
     .wb_outcome(u_lq.wb_outcome),
     .resolved_valid({handover.done_valid, u_lq.wb_valid}),
-    .alias_toggle(u_lq.resolved_alias_toggle),
+    .alias_toggle(u_lq.u_update.resolved_alias_toggle),
     .fill_alias(lq_wake.fill_valid && lq_wake.fill_alias),
     .way_mispredict(evt_way_mispredict),
     .bank_conflict(evt_bank_conflict),
     .split_second_fault({
-      u_load_pipe1.wb_live && u_load_pipe1.wb_second && u_load_pipe1.wb_fault &&
-          u_load_pipe1.u_split_load.held_valid_q &&
-          u_load_pipe1.u_split_load.held_outcome_q != flg_pkg::OUTCOME_FAULT,
-      u_load_pipe0.wb_live && u_load_pipe0.wb_second && u_load_pipe0.wb_fault &&
-          u_load_pipe0.u_split_load.held_valid_q &&
-          u_load_pipe0.u_split_load.held_outcome_q != flg_pkg::OUTCOME_FAULT
+      u_load_pipe1.wb_live && u_load_pipe1.u_writeback.wb_second && u_load_pipe1.wb_fault &&
+          u_load_pipe1.u_writeback.u_split_load.held_valid_q &&
+          u_load_pipe1.u_writeback.u_split_load.held_outcome_q != flg_pkg::OUTCOME_FAULT,
+      u_load_pipe0.wb_live && u_load_pipe0.u_writeback.wb_second && u_load_pipe0.wb_fault &&
+          u_load_pipe0.u_writeback.u_split_load.held_valid_q &&
+          u_load_pipe0.u_writeback.u_split_load.held_outcome_q != flg_pkg::OUTCOME_FAULT
     }),
-    .loss_valid(u_lq.u_mark.loss_q),
-    .loss_snoop(u_lq.u_mark.loss_snoop_q),
-    .mark_set(u_lq.u_mark.mark_set),
-    .wb_mark(u_lq.u_mark.wb_mark),
-    .expose_valid(u_lq.u_mark.expose_valid),
+    .loss_valid(u_lq.u_ordering.u_mark.loss_q),
+    .loss_snoop(u_lq.u_ordering.u_mark.loss_snoop_q),
+    .mark_set(u_lq.u_ordering.u_mark.mark_set),
+    .wb_mark(u_lq.u_ordering.u_mark.wb_mark),
+    .expose_valid(u_lq.u_ordering.u_mark.expose_valid),
     .reserve_valid(u_amo.reserve_valid),
     .reserve_line(u_amo.reserve_line),
     .lost_valid(sb_coh.lost_valid),
