@@ -380,7 +380,7 @@ module flg_load_pipe
 
   // Record an address fault, a forced replay fault first
   always_comb begin
-    if (ag_replay_fault) ag_status = resolve(OUTCOME_FAULT, lq.replay_cause);
+    if (ag_replay_fault) ag_status = resolve(OUTCOME_FAULT, CAUSE_LOAD_ACCESS);
     else if (ag_uncached_data) begin
       // Complete with the word that the uncached read returned
       ag_status = resolve(OUTCOME_DONE, '0);

@@ -576,7 +576,6 @@ module flg_lq
   assign pipe0.replay_va = result_q[replay_index[0]].va;
   assign pipe0.replay_alias_flip = control_q[replay_index[0]].alias_flip;
   assign pipe0.replay_fault = control_q[replay_index[0]].fault;
-  assign pipe0.replay_cause = CAUSE_LOAD_ACCESS;
   assign pipe0.replay_alias_flip2 = control_q[replay_index[0]].alias_flip2;
   assign pipe0.replay_split_clean = control_q[replay_index[0]].split_clean;
   assign pipe0.replay_fault_second = control_q[replay_index[0]].wait_second;
@@ -587,7 +586,6 @@ module flg_lq
   assign pipe1.replay_va = result_q[replay_index[1]].va;
   assign pipe1.replay_alias_flip = control_q[replay_index[1]].alias_flip;
   assign pipe1.replay_fault = control_q[replay_index[1]].fault;
-  assign pipe1.replay_cause = CAUSE_LOAD_ACCESS;
   assign pipe1.replay_alias_flip2 = control_q[replay_index[1]].alias_flip2;
   assign pipe1.replay_split_clean = control_q[replay_index[1]].split_clean;
   assign pipe1.replay_fault_second = control_q[replay_index[1]].wait_second;

@@ -186,7 +186,6 @@ interface flg_lq_pipe_if #(
   logic [          VA_WIDTH-1:0]                      replay_va;
   logic                                               replay_alias_flip;
   logic                                               replay_fault;
-  logic [       CAUSE_WIDTH-1:0]                      replay_cause;
   logic                                               replay_alias_flip2;
   logic                                               replay_split_clean;
   logic                                               replay_fault_second;
@@ -244,7 +243,6 @@ interface flg_lq_pipe_if #(
       input replay_va,
       input replay_alias_flip,
       input replay_fault,
-      input replay_cause,
       input replay_alias_flip2,
       input replay_split_clean,
       input replay_fault_second,
@@ -295,7 +293,6 @@ interface flg_lq_pipe_if #(
       output replay_va,
       output replay_alias_flip,
       output replay_fault,
-      output replay_cause,
       output replay_alias_flip2,
       output replay_split_clean,
       output replay_fault_second,

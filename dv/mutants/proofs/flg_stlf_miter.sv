@@ -90,7 +90,6 @@ module flg_stlf_miter
       lq.replay_va,
       lq.replay_alias_flip,
       lq.replay_fault,
-      lq.replay_cause,
       lq.ag_atomic,
       lq.replay_alias_flip2,
       lq.replay_split_clean,
