@@ -124,12 +124,12 @@ before it and its result from the registers after it.
 | Load-to-use latency, way mispredict | 5 cycles | 5 | `make test` (test `latency`) |
 | Load-to-use latency, forwarded load | 4 cycles | 4 | `make test` (test `latency`) |
 | Load-to-use latency, pipe 1 of a bank conflict | none | 5 (10 before the AG-stage retry) | `make test` (test `bank_pairs`) |
-| Loads per cycle, L1-resident trace (one store per four loads, random banks) | at least 1.8 | 1.846 | `make test` (test `figure_resident`) |
-| Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.106 | `make test` (test `figure_way_reads`) |
-| Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.67 | `make test` (test `figure_streaming`) |
-| Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 15.57 | `make test` (unit suite `unit_l1`) |
-| Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.43 (0.98 with one MSHR kept for stores) | `make test` (test `figure_store_streaming`) |
-| Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 20.4% | `make test` (test `figure_snoop_filter`) |
+| Loads per cycle, L1-resident trace (one store per four loads, random banks) | at least 1.8 | 1.845 | `make test` (test `figure_resident`) |
+| Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.083 | `make test` (test `figure_way_reads`) |
+| Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.83 | `make test` (test `figure_streaming`) |
+| Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 15.86 | `make test` (unit suite `unit_l1`) |
+| Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.46 (0.98 with one MSHR kept for stores) | `make test` (test `figure_store_streaming`) |
+| Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 24.5% | `make test` (test `figure_snoop_filter`) |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
 | Line coverage of `rtl/` (27 tests on the default and minimum builds, and the atomics unit bench) | at least 90% | 98.9% (4,061 of 4,106 lines, 7 default arms excluded) | `make coverage` |
@@ -236,24 +236,23 @@ Coverage:
   12.6 minutes were the two coverage builds. The run that gave the figures above took 29.5 minutes, of which about
   28 were the two builds, which waited for the machine's build slots.
 
-Tests that fail on the design, listed in `dv/tests/known_failures.txt`:
+Tests that fail, listed in `dv/tests/known_failures.txt`:
 
-- `race_overtaken_upgrade` sees only one upgrade answered without data on its
-  seed, and its knob check asks for two. Its data checks pass. It began to fail
-  when upgrades of shared lines started to mark loads, which changes the run's
-  timing, and four other seeds gave 1, 2, 4 and 4. The count has not been
-  compared with a run of the design before that change.
-- `litmus_corr_split_second` observes an older load of y reading the new value
-  while a younger split load across x and y keeps the old bytes of y (11 of 82
-  iterations). Only the plain younger load of y is re-executed, as the limit of
-  the load marks above predicts for a loss of a split load's second line.
+- `figure_snoop_filter_dropped` fails its check of at most 25% full LQ
+  searches per snoop (520 for 853 snoops). Its workload was meant to snoop
+  mostly lines the hart has dropped, but 740 of the 853 snoops reach a line that
+  a load in flight reads, and the LQ filter's checker finds an entry for 811 of
+  the 818 searches it lets through. Those searches are required, so the check
+  cannot pass on this workload with any filter that meets the specification.
+  The test passed only while `evt_lq_full_search` read the snoop flag of a loss
+  a cycle late and never pulsed. Its workload or its check must change.
 
 Figures and measured weaknesses:
 
 - The store streaming figure counts busy MSHRs, and a store's MSHR stays busy
   while it holds the grant acknowledgement for the entry that drains first, so
   the figure is higher than the number of GetMs waiting for the L2.
-- The resident-trace figure of 1.846 loads per cycle is measured with the core
+- The resident-trace figure of 1.845 loads per cycle is measured with the core
   model issuing the oldest ready load first. With the core model's random pick
   the oldest load waits long enough to fill the LQ, and the figure is 1.75 to
   1.78.
@@ -297,7 +296,7 @@ Figures and measured weaknesses:
   LQ, three of 64 in the store buffer) from every entry each cycle, which costs
   logic of about the size of a decoder per entry. With three maps of 128 bits
   the LQ searched on 26.5% of the snoops of `figure_snoop_filter`, over the
-  target. The LQ filter hashes two lines per entry, because a
+  target, and the figure of 24.5% with four maps of 256 leaves little margin. The LQ filter hashes two lines per entry, because a
   completed split load can hold two. A snoop to a line that a completed load
   holds still searches, so workloads whose snoops hit the hart's recent loads
   search on most snoops (192 of 211 on `sb_snoop_min`). These counts take the
