@@ -28,7 +28,8 @@ test named below is run by ``make test``.
        address in the same cycle. The store-address pipe takes a fourth cycle.
      - Passes: the directed sweep of the store-to-load issue distance from -2
        to +4 cycles on both pipes, with and without store data
-       (``stl_distance_*``). The formal load-value property is not built
+       (``stl_distance_*``). The formal proof ``stlf_select`` (``make
+       formal``) proves the forwarding selection of the load-value property
    * - 2
      - All MSHRs are busy and two loads wait for line X. The first gets X filled,
        then the second receives a freed MSHR by hand-over and requests X again,
@@ -72,8 +73,9 @@ test named below is run by ``make test``.
        loads.
      - Passes: invalidations and conflicting fills aimed at lines held by the
        store buffer (``sb_snoop_min``, ``sb_snoop_default``,
-       ``store_probe_loss``, ``store_probe_loss_min``). The formal
-       store-progress bound is not built
+       ``store_probe_loss``, ``store_probe_loss_min``). The formal proof
+       ``sb_store_reaches`` (``make formal``) bounds store delivery at depth 8
+       only, without a GetM or a loss
    * - 6
      - A byte store reads its lane, loses the bank for the write, and a snoop
        invalidates the line in the gap. The write lands in an invalid line and
@@ -83,8 +85,9 @@ test named below is run by ``make test``.
        locked from read to write as for an AMO.
      - Passes: byte and halfword stores under invalidations and conflicting
        fills (``sb_snoop_min``, ``sb_snoop_default``), and the Murphi pipeline
-       model with the merge lock (``make model``). The formal exactly-once store
-       property is not built
+       model with the merge lock (``make model``). The formal proof
+       ``sb_store_once`` (``make formal``) checks exactly-once, in-order
+       delivery from the store buffer at depth 8
    * - 7
      - sd new_pte; sfence.vma; ld through the remapped page. The younger load
        hits the stale DTLB entry before the fence executes, and nothing squashes

@@ -469,8 +469,11 @@ missed lines and arms to ``build/coverage/missed.txt``.
 
 The cover points are cover properties in the bound checker
 ``rtl/checkers/flg_lsu_cover.sv`` and one in the atomics checker. Each must be
-hit at least once in the merged run, or ``make coverage`` fails. Their list,
-which the script reads, is ``dv/coverage/cover_points.txt``.
+hit at least once in the merged run, or ``make coverage`` fails, unless
+``dv/coverage/known_misses.txt`` lists it with its reason. A listed miss is
+printed, and a listed point that is hit is reported so that it can leave the
+list. The list of cover points, which the script reads, is
+``dv/coverage/cover_points.txt``.
 
 .. list-table::
    :header-rows: 1
