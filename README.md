@@ -132,9 +132,9 @@ before it and its result from the registers after it.
 | Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 24.5% | `make test` (test `figure_snoop_filter`) |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
-| Line coverage of `rtl/` (27 tests on the default and minimum builds, and the atomics unit bench) | at least 90% | 98.9% (4,061 of 4,106 lines, 7 default arms excluded) | `make coverage` |
-| Branch coverage of `rtl/`, same run | at least 90% | 97.4% (1,642 of 1,685 arms) | `make coverage` |
-| Test plan cover points hit, same run | all 21 | 20 of 21 (missed, see Known issues) | `make coverage` |
+| Line coverage of `rtl/` (27 tests on the default and minimum builds, and the atomics unit bench) | at least 90% | 98.7% (4,203 of 4,257 lines, 6 default arms excluded) | `make coverage` |
+| Branch coverage of `rtl/`, same run | at least 90% | 97.5% (1,689 of 1,732 arms) | `make coverage` |
+| Test plan cover points hit, same run | all 21 | 21 of 21 | `make coverage` |
 | Mutants killed by their test | all but at most two waived | 32 of 39 killed, 5 proved equivalent, 2 waived | `make mutants` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | -0.39 ns (missed), 681,998 cells, measured before the registered victim choice, the dependence predictor and the registered port offers. No later run has finished (see Known issues) | `make synth` |
 
@@ -211,30 +211,24 @@ Coverage:
 
 - The cover point `c_inval_marks_two_loads` (an invalidation that marks two
   completed loads of one line, or one and a load in its WB stage, before they
-  commit) is never hit, and is listed in `dv/coverage/known_misses.txt`. The test `inval_done_loads`
-  (loads on six lines under frequent invalidations behind 40-cycle misses) was
-  added for it and does not reach it either. The four-hart litmus test
-  `litmus_corr_inval` aims at this case but is not in the coverage run.
+  commit) was never hit while the snoop flag of a loss notice was read a cycle
+  late. It is now hit 186 times in the coverage run.
 - No load pass ever ends with the alias outcome, so the arm for it in the LQ's
   outcome decode is dead. The line figure counts it as hit only because the
   decode runs on the pipe's outcome whether or not the pass is valid. Alias
   replays come through the miss handling's wake, which `c_replay_alias` watches.
-- The four-hart top is not in the coverage run, because its coverage build was
-  killed (signal 9) while the shared machine's memory was nearly full. Its litmus tests
-  (`litmus_corr_inval` among them) are the ones aimed at the invalidation cover
-  point. The atomics unit bench covers the atomics points instead, and a program
+- The four-hart top is not in the coverage run, because its coverage build
+  needs more than 3 GB and was killed for memory while other builds ran. The
+  atomics unit bench covers the atomics points instead, and a program
   (`program_amo_store_flood`) fills the store buffer ahead of acquire AMOs on
   the single-hart top.
-- The files that miss most are `rtl/flg_amo.sv` (91.2% of lines, 87.7% of
+- The files that miss most are `rtl/flg_amo.sv` (92.6% of lines, 93.9% of
   arms, mostly an SC that finds its line not owned or not reserved, and a line
-  lost in the two cycles after an atomic's probe answer), `rtl/flg_sta_pipe.sv`
-  (94.4%, 95.2%) and `rtl/flg_sq.sv` (97.7%, 95.3%, mostly queue-position
-  wraps). The missed
-  lines and arms of a run are in `build/coverage/missed.txt`.
-- An earlier `make coverage` run with the same tests took 15.5 minutes on 4
-  jobs on a shared machine whose load average was between 11 and 30, of which
-  12.6 minutes were the two coverage builds. The run that gave the figures above took 29.5 minutes, of which about
-  28 were the two builds, which waited for the machine's build slots.
+  lost in the two cycles after an atomic's probe answer), `rtl/flg_snoop.sv`
+  (92.9%, 87.7%) and `rtl/flg_sta_pipe.sv` (94.4%, 95.2%). The missed lines
+  and arms of a run are in `build/coverage/missed.txt`.
+- `make coverage` took about 9 minutes on 8 cores while a mutant run and a
+  synthesis shared the machine.
 
 Tests that fail, listed in `dv/tests/known_failures.txt`:
 
