@@ -213,10 +213,9 @@ against the ROB and the committed stores.
        pages (about 256 lines in 32 sets, so clean lines are evicted), while
        another agent reads or invalidates one of these lines, held or dropped,
        about once every 10 cycles.
-     - Values match and at least 100 snoops arrive. Full LQ searches per
-       snoop are printed against the target of at most 0.25, with the share of
-       snoops to a line that a load in flight reads. The figure does not decide
-       the result.
+     - Values match, at least 100 snoops arrive, and full LQ searches per
+       snoop stay at or under the target of 0.25. The share of snoops to a line
+       that a load in flight reads is printed beside the figure.
    * - ``figure_snoop_filter_dropped``
      - Loads over 300 lines at one line offset of the data pages (two L1 sets),
        so nearly every line has been dropped when the other agent takes it,
