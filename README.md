@@ -88,7 +88,7 @@ C header [sw/flg_lsu_regs.h](sw/flg_lsu_regs.h).
 
 ## Build and test
 
-The test command is `make ci`. It runs six targets:
+The test command is `make ci`. It runs six targets, and `.ci/run` took 31 minutes on 8 cores on a fresh clone:
 
 | Target | What it runs |
 |---|---|
@@ -316,11 +316,20 @@ Figures and measured weaknesses:
   victim choice has since taken the replacement walk out of that path, and the
   victim offer register has taken out the victim arbiter and the victim set
   mux.
-- The design with the dependence predictor and the line filters has not been
-  timed. Two runs of `make synth` on it were stopped by the out-of-memory
-  killer inside Yosys, after the technology mapping, at a peak of 7.2 GB on a
-  machine whose other jobs held the rest of its 24 GB. Allow at least 8 GB of
-  free memory for the run, which took 95 minutes when it last finished.
+- `make synth` fails on the current design, so it has no timing figure. The
+  flow keeps the hierarchy (`SYNTH_HIERARCHICAL = 1`), and its final
+  `check -assert` finds 1,352 problems, all nets with two drivers: the child
+  modules that the LQ and the load pipe were split into (`flg_lq_head`,
+  `flg_lq_update`, `flg_lq_dependence`, `flg_lq_ordering`,
+  `flg_load_pipe_writeback`) each take their parent's whole interface modport,
+  so every output of the modport is a port of several children, although only
+  one of them drives it. The run took 58 minutes and 13 GB before the check.
+  Each child needs a modport of its own with only the signals it drives and
+  reads. `make elab` does not see this, because `read_slang` there inlines the
+  hierarchy before `check -assert`. Two earlier runs, on the design with the
+  dependence predictor and the line filters but before the split, were stopped
+  by the out-of-memory killer inside Yosys at 7.2 GB while other jobs held the
+  rest of the machine's 24 GB.
 - Every request that the miss handling and the store buffer make of the
   tag-port claim and the data bank arbiter now comes from a register or from
   the decode of a step register. The MSHR entries' tag probes, victim reads,
