@@ -930,39 +930,6 @@ package flg_tb_mh_pkg;
       for (int i = 0; i < size_of(size); i++) write_byte(pa + PA_WIDTH'(i), value[8*i+:8]);
     endfunction
 
-    function logic [XLEN-1:0] amo_result(amo_op_e amo_op, mem_size_e size, logic [XLEN-1:0] old,
-                                         logic [XLEN-1:0] operand);
-      logic signed [XLEN-1:0] a;
-      logic signed [XLEN-1:0] b;
-      if (size == SIZE_WORD) begin
-        a = {{32{old[31]}}, old[31:0]};
-        b = {{32{operand[31]}}, operand[31:0]};
-      end else begin
-        a = old;
-        b = operand;
-      end
-      case (amo_op)
-        AMO_SWAP: return b;
-        AMO_ADD: return a + b;
-        AMO_XOR: return a ^ b;
-        AMO_AND: return a & b;
-        AMO_OR: return a | b;
-        AMO_MIN: return a < b ? a : b;
-        AMO_MAX: return a > b ? a : b;
-        AMO_MINU:
-        return size == SIZE_WORD ? (a[31:0] < b[31:0] ? a : b) : ($unsigned(
-            a
-        ) < $unsigned(
-            b
-        ) ? a : b);
-        default:
-        return size == SIZE_WORD ? (a[31:0] > b[31:0] ? a : b) : ($unsigned(
-            a
-        ) > $unsigned(
-            b
-        ) ? a : b);
-      endcase
-    endfunction
 
     // Apply an LR, SC or AMO in program order; the line_lost flag says the line left the L1
     function access_result_t atomic(mh_op_t op, logic [XLEN-1:0] operand, bit line_lost);

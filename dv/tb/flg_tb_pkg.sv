@@ -176,6 +176,40 @@ package flg_tb_pkg;
     return int'($urandom_range(99)) < percent;
   endfunction
 
+  // New memory value written by an AMO
+  function automatic logic [XLEN-1:0] amo_result(logic [AMO_OP_WIDTH-1:0] amo_op, mem_size_e size,
+                                                 logic [XLEN-1:0] old, logic [XLEN-1:0] operand);
+    logic signed [XLEN-1:0] old_signed;
+    logic signed [XLEN-1:0] operand_signed;
+    logic [XLEN-1:0] old_unsigned;
+    logic [XLEN-1:0] operand_unsigned;
+
+    // Compare words as 32-bit values, signed and unsigned
+    if (size == SIZE_WORD) begin
+      old_signed = {{32{old[31]}}, old[31:0]};
+      operand_signed = {{32{operand[31]}}, operand[31:0]};
+      old_unsigned = {32'd0, old[31:0]};
+      operand_unsigned = {32'd0, operand[31:0]};
+    end else begin
+      old_signed = old;
+      operand_signed = operand;
+      old_unsigned = old;
+      operand_unsigned = operand;
+    end
+    case (amo_op)
+      AMO_SWAP: return operand;
+      AMO_ADD:  return old + operand;
+      AMO_XOR:  return old ^ operand;
+      AMO_AND:  return old & operand;
+      AMO_OR:   return old | operand;
+      AMO_MIN:  return old_signed < operand_signed ? old : operand;
+      AMO_MAX:  return old_signed > operand_signed ? old : operand;
+      AMO_MINU: return old_unsigned < operand_unsigned ? old : operand;
+      AMO_MAXU: return old_unsigned > operand_unsigned ? old : operand;
+      default:  return 'x;
+    endcase
+  endfunction
+
   // Sparse page tables shared by the L2 TLB model and the reference model
   class flg_page_tables;
     logic [XLEN-1:0] ptes[logic [PA_WIDTH-1:0]];
@@ -486,36 +520,6 @@ package flg_tb_pkg;
       return result;
     endfunction
 
-    // Value an AMO computes from the old memory value and its operand
-    function logic [XLEN-1:0] amo_value(logic [AMO_OP_WIDTH-1:0] amo_op, mem_size_e size,
-                                        logic [XLEN-1:0] old, logic [XLEN-1:0] operand);
-      logic signed [XLEN-1:0] a;
-      logic signed [XLEN-1:0] b;
-      a = size == SIZE_WORD ? {{32{old[31]}}, old[31:0]} : old;
-      b = size == SIZE_WORD ? {{32{operand[31]}}, operand[31:0]} : operand;
-      case (amo_op_e'(amo_op))
-        AMO_SWAP: return b;
-        AMO_ADD: return a + b;
-        AMO_XOR: return a ^ b;
-        AMO_AND: return a & b;
-        AMO_OR: return a | b;
-        AMO_MIN: return a < b ? a : b;
-        AMO_MAX: return a > b ? a : b;
-        AMO_MINU:
-        return size == SIZE_WORD ? (a[31:0] < b[31:0] ? a : b) : ($unsigned(
-            a
-        ) < $unsigned(
-            b
-        ) ? a : b);
-        default:
-        return size == SIZE_WORD ? (a[31:0] > b[31:0] ? a : b) : ($unsigned(
-            a
-        ) > $unsigned(
-            b
-        ) ? a : b);
-      endcase
-    endfunction
-
     // Result of an LR or AMO in program order: the old value, sign-extended for a word,
     // and for an AMO the new value written
     function access_result_t atomic(prog_op_t op);
@@ -528,7 +532,7 @@ package flg_tb_pkg;
       if (op.size == SIZE_WORD) old = {{32{old[31]}}, old[31:0]};
       result.value = old;
       if (op.kind == KIND_AMO) begin
-        updated = amo_value(op.amo_op, op.size, old, op.data);
+        updated = amo_result(op.amo_op, op.size, old, op.data);
         for (int i = 0; i < size_bytes(op.size); i++)
         write_byte(result.pa + PA_WIDTH'(i), updated[8*i+:8]);
       end

@@ -23,40 +23,6 @@ package flg_tb_program_pkg;
     logic [XLEN-1:0] pc;
   } trace_op_t;
 
-  // New memory value written by an AMO
-  function automatic logic [XLEN-1:0] amo_result(logic [AMO_OP_WIDTH-1:0] amo_op, mem_size_e size,
-                                                 logic [XLEN-1:0] old, logic [XLEN-1:0] operand);
-    logic signed [XLEN-1:0] old_signed;
-    logic signed [XLEN-1:0] operand_signed;
-    logic [XLEN-1:0] old_unsigned;
-    logic [XLEN-1:0] operand_unsigned;
-
-    // Compare words as 32-bit values, signed and unsigned
-    if (size == SIZE_WORD) begin
-      old_signed = {{32{old[31]}}, old[31:0]};
-      operand_signed = {{32{operand[31]}}, operand[31:0]};
-      old_unsigned = {32'd0, old[31:0]};
-      operand_unsigned = {32'd0, operand[31:0]};
-    end else begin
-      old_signed = old;
-      operand_signed = operand;
-      old_unsigned = old;
-      operand_unsigned = operand;
-    end
-    case (amo_op)
-      AMO_SWAP: return operand;
-      AMO_ADD:  return old + operand;
-      AMO_XOR:  return old ^ operand;
-      AMO_AND:  return old & operand;
-      AMO_OR:   return old | operand;
-      AMO_MIN:  return old_signed < operand_signed ? old : operand;
-      AMO_MAX:  return old_signed > operand_signed ? old : operand;
-      AMO_MINU: return old_unsigned < operand_unsigned ? old : operand;
-      AMO_MAXU: return old_unsigned > operand_unsigned ? old : operand;
-      default:  return 'x;
-    endcase
-  endfunction
-
   class flg_program_trace;
     string name;
     string path;
