@@ -307,14 +307,12 @@ module flg_mshr_dc_arb
   // upgrade. Loads miss on that line from then on, and an invalidation that reaches it before
   // the GetM is answered finds no valid line and sends no notice of its own.
   always_ff @(posedge clk) begin
-    if (rst) begin
-      load_lost_valid <= 1'b0;
-      load_lost_snoop <= 1'b0;
-    end else begin
+    if (rst) load_lost_valid <= 1'b0;
+    else
       load_lost_valid <= snoop_lost_valid || writeback_alloc || victim_clean_drop || upgrade_mark;
-      load_lost_snoop <= snoop_lost_valid;
-    end
   end
+
+  assign load_lost_snoop = lost_snoop;
 
   always_ff @(posedge clk) begin
     load_lost_line <= upgrade_mark ? {state_offer_ptag, state_offer_set[SET_WIDTH-2:0]} : touch_line_next;
