@@ -36,12 +36,44 @@ module flg_load_pipe_writeback
     input logic                         pma_cacheable,
 
     // Units
-    flg_dc_load_if.pipe       dc,
-    flg_miss_if.pipe          miss,
-    flg_lq_pipe_if.pipe       lq,
-    flg_stlf_if.pipe          stlf,
-    flg_uncached_load_if.pipe uncached,
-    flg_atomic_wb_if.pipe     atomic_wb,
+    input  logic                                          dc_data_hit,
+    input  logic                                          dc_wb_data_valid,
+    input  logic                 [        WORD_WIDTH-1:0] dc_wb_data,
+    input  logic                                          miss_result_valid,
+    input  logic                                          miss_result_allocated,
+    input  logic                                          miss_result_merged,
+    input  logic                                          miss_result_full,
+    input  logic                 [     MSHR_ID_WIDTH-1:0] miss_result_mshr_id,
+    output logic                                          lq_wb_valid,
+    output logic                 [      LqIndexWidth-1:0] lq_wb_lq_index,
+    output logic                 [LOAD_OUTCOME_WIDTH-1:0] lq_wb_outcome,
+    output logic                 [     MSHR_ID_WIDTH-1:0] lq_wb_wait_id,
+    output logic                                          lq_wb_wait_any,
+    output logic                 [        SqPosWidth-1:0] lq_wb_wait_sq_pos,
+    output logic                 [          VA_WIDTH-1:0] lq_wb_va,
+    output logic                 [          PA_WIDTH-1:0] lq_wb_pa,
+    output logic                                          lq_wb_alias_flip,
+    output logic                                          lq_wb_fwd_any,
+    output logic                 [        SqPosWidth-1:0] lq_wb_fwd_oldest,
+    output logic                 [    BYTES_PER_WORD-1:0] lq_wb_fwd_mask,
+    output logic                 [    BYTES_PER_WORD-1:0] lq_wb_byte_mask,
+    output logic                                          lq_wb_atomic_fault,
+    output logic                 [       CAUSE_WIDTH-1:0] lq_wb_cause,
+    output logic                                          lq_wb_split,
+    output logic                                          lq_wb_split_checked,
+    output logic                                          lq_wb_wait_second,
+    output logic                 [   WORD_ADDR_WIDTH-1:0] lq_wb_word2,
+    output logic                 [    BYTES_PER_WORD-1:0] lq_wb_byte_mask2,
+    output logic                                          lq_wb_alias_flip2,
+    output logic                                          lq_wb_split_slow,
+    input  logic                 [    BYTES_PER_WORD-1:0] stlf_wb_fwd_mask,
+    input  logic                 [        WORD_WIDTH-1:0] stlf_wb_fwd_data,
+    input  logic                                          stlf_wb_fwd_any,
+    input  logic                 [        SqPosWidth-1:0] stlf_wb_fwd_oldest,
+    input  logic                                          stlf_wb_wait,
+    input  logic                 [        SqPosWidth-1:0] stlf_wb_wait_sq_pos,
+    input  logic                 [        WORD_WIDTH-1:0] uncached_data_word,
+           flg_atomic_wb_if.pipe                          atomic_wb,
 
     // Writeback
     output logic                    wb_valid,
@@ -146,7 +178,7 @@ module flg_load_pipe_writeback
       wb_status_q <= data_status_next;
       wb_ppn_q <= data_ppn_q;
       wb_woken_q <= data_woken_q;
-      wb_hit_q <= dc.data_hit;
+      wb_hit_q <= dc_data_hit;
       wb_atomic_q <= data_info_q.atomic;
       wb_mispredict_q <= data_mispredict;
       wb_check_fault_q <= data_check_fault;
@@ -176,8 +208,8 @@ module flg_load_pipe_writeback
   assign wb_open = !wb_status_q.resolved;
 
   // Name the store a held pass waits for, which the predictor chose in the TLB stage
-  assign wb_wait_sq_pos = wb_open ? stlf.wb_wait_sq_pos : wb_status_q.wait_sq_pos;
-  assign wb_full_forward = (stlf.wb_fwd_mask & wb_byte_mask_q) == wb_byte_mask_q;
+  assign wb_wait_sq_pos = wb_open ? stlf_wb_wait_sq_pos : wb_status_q.wait_sq_pos;
+  assign wb_full_forward = (stlf_wb_fwd_mask & wb_byte_mask_q) == wb_byte_mask_q;
 
   // Decide the outcome of the pass
   always_comb begin
@@ -189,17 +221,17 @@ module flg_load_pipe_writeback
           wb_status_q.outcome;
     end else if (wb_check_fault_q) begin
       wb_outcome = OUTCOME_FAULT;
-    end else if (stlf.wb_wait) begin
+    end else if (stlf_wb_wait) begin
       wb_outcome = OUTCOME_FWD_WAIT;
     end else if (wb_full_forward) begin
       wb_outcome = OUTCOME_DONE;
     end else if (wb_hit_q) begin
       // A hit whose word did not come back replays at once
-      if (wb_mispredict_q || dc.wb_data_valid) wb_outcome = OUTCOME_DONE;
-    end else if (miss.result_valid && (miss.result_allocated || miss.result_merged)) begin
+      if (wb_mispredict_q || dc_wb_data_valid) wb_outcome = OUTCOME_DONE;
+    end else if (miss_result_valid && (miss_result_allocated || miss_result_merged)) begin
       wb_outcome = OUTCOME_L1_MISS;
-      wb_wait_id = miss.result_mshr_id;
-    end else if (miss.result_valid && miss.result_full) begin
+      wb_wait_id = miss_result_mshr_id;
+    end else if (miss_result_valid && miss_result_full) begin
       wb_outcome = OUTCOME_NO_MSHR;
     end
   end
@@ -255,9 +287,9 @@ module flg_load_pipe_writeback
       .wait_any          (!wb_open && wb_status_q.wait_any),
       .wait_sq_pos       (wb_wait_sq_pos),
       .checked           (wb_checked_q),
-      .fwd_mask          (reread_live ? reread_fwd_mask_q : stlf.wb_fwd_mask),
-      .fwd_data          (reread_live ? reread_fwd_data_q : stlf.wb_fwd_data),
-      .l1_word           (dc.wb_data),
+      .fwd_mask          (reread_live ? reread_fwd_mask_q : stlf_wb_fwd_mask),
+      .fwd_data          (reread_live ? reread_fwd_data_q : stlf_wb_fwd_data),
+      .l1_word           (dc_wb_data),
       .pa                ({wb_ppn_q, wb_info_q.va[PAGE_OFFSET_WIDTH-1:0]}),
       .byte_mask         (wb_byte_mask_q),
       .va                (wb_info_q.va),
@@ -296,28 +328,28 @@ module flg_load_pipe_writeback
   assign wb_cancel = wb_live && wb_woken_q && !report_done;
 
   // Report the pass to the LQ, once for both parts of a split load
-  assign lq.wb_valid = wb_report && !wb_first;
-  assign lq.wb_lq_index = wb_info_q.pos[LqIndexWidth-1:0];
-  assign lq.wb_outcome = report_outcome;
-  assign lq.wb_wait_id = wb_second ? split_wait_id : wb_wait_id;
-  assign lq.wb_wait_any = wb_second ? split_wait_any : !wb_open && wb_status_q.wait_any;
-  assign lq.wb_wait_sq_pos = wb_second ? split_wait_sq_pos : wb_wait_sq_pos;
-  assign lq.wb_va = wb_second ? split_first_va : wb_info_q.va;
-  assign lq.wb_pa = wb_second ? split_first_pa : {wb_ppn_q, wb_info_q.va[PAGE_OFFSET_WIDTH-1:0]};
-  assign lq.wb_alias_flip = wb_second ? split_first_alias_flip : wb_alias_flip_q;
-  assign lq.wb_fwd_any = wb_open && !wb_second && stlf.wb_fwd_any;
-  assign lq.wb_fwd_oldest = stlf.wb_fwd_oldest;
-  assign lq.wb_fwd_mask = (wb_open && !wb_second) ? stlf.wb_fwd_mask : '0;
-  assign lq.wb_byte_mask = wb_second ? split_first_byte_mask : wb_byte_mask_q;
-  assign lq.wb_split = wb_second;
-  assign lq.wb_split_checked = wb_second && split_checked;
-  assign lq.wb_wait_second = wb_second && split_wait_second;
-  assign lq.wb_word2 = {wb_ppn_q, wb_info_q.va[PAGE_OFFSET_WIDTH-1:ByteOffsetWidth]};
-  assign lq.wb_byte_mask2 = wb_byte_mask_q;
-  assign lq.wb_alias_flip2 = wb_alias_flip_q;
-  assign lq.wb_split_slow = wb_second && split_mispredict;
-  assign lq.wb_atomic_fault = wb_atomic_q && !wb_open && wb_status_q.outcome == OUTCOME_FAULT;
-  assign lq.wb_cause = wb_status_q.cause;
+  assign lq_wb_valid = wb_report && !wb_first;
+  assign lq_wb_lq_index = wb_info_q.pos[LqIndexWidth-1:0];
+  assign lq_wb_outcome = report_outcome;
+  assign lq_wb_wait_id = wb_second ? split_wait_id : wb_wait_id;
+  assign lq_wb_wait_any = wb_second ? split_wait_any : !wb_open && wb_status_q.wait_any;
+  assign lq_wb_wait_sq_pos = wb_second ? split_wait_sq_pos : wb_wait_sq_pos;
+  assign lq_wb_va = wb_second ? split_first_va : wb_info_q.va;
+  assign lq_wb_pa = wb_second ? split_first_pa : {wb_ppn_q, wb_info_q.va[PAGE_OFFSET_WIDTH-1:0]};
+  assign lq_wb_alias_flip = wb_second ? split_first_alias_flip : wb_alias_flip_q;
+  assign lq_wb_fwd_any = wb_open && !wb_second && stlf_wb_fwd_any;
+  assign lq_wb_fwd_oldest = stlf_wb_fwd_oldest;
+  assign lq_wb_fwd_mask = (wb_open && !wb_second) ? stlf_wb_fwd_mask : '0;
+  assign lq_wb_byte_mask = wb_second ? split_first_byte_mask : wb_byte_mask_q;
+  assign lq_wb_split = wb_second;
+  assign lq_wb_split_checked = wb_second && split_checked;
+  assign lq_wb_wait_second = wb_second && split_wait_second;
+  assign lq_wb_word2 = {wb_ppn_q, wb_info_q.va[PAGE_OFFSET_WIDTH-1:ByteOffsetWidth]};
+  assign lq_wb_byte_mask2 = wb_byte_mask_q;
+  assign lq_wb_alias_flip2 = wb_alias_flip_q;
+  assign lq_wb_split_slow = wb_second && split_mispredict;
+  assign lq_wb_atomic_fault = wb_atomic_q && !wb_open && wb_status_q.outcome == OUTCOME_FAULT;
+  assign lq_wb_cause = wb_status_q.cause;
 
   // Hold a mispredicted load for the re-read
   always_ff @(posedge clk) begin
@@ -331,8 +363,8 @@ module flg_load_pipe_writeback
       reread_first_q    <= wb_first;
       reread_second_q   <= wb_second;
       reread_info_q     <= wb_info_q;
-      reread_fwd_mask_q <= stlf.wb_fwd_mask;
-      reread_fwd_data_q <= stlf.wb_fwd_data;
+      reread_fwd_mask_q <= stlf_wb_fwd_mask;
+      reread_fwd_data_q <= stlf_wb_fwd_data;
     end
   end
 
@@ -352,14 +384,14 @@ module flg_load_pipe_writeback
   logic [WORD_WIDTH-1:0] wb_fwd_data;
 
   // Feed an uncached word in through the forwarding inputs
-  assign wb_fwd_mask = wb_status_q.uncached_data ? '1 : stlf.wb_fwd_mask;
-  assign wb_fwd_data = wb_status_q.uncached_data ? uncached.data_word : stlf.wb_fwd_data;
+  assign wb_fwd_mask = wb_status_q.uncached_data ? '1 : stlf_wb_fwd_mask;
+  assign wb_fwd_data = wb_status_q.uncached_data ? uncached_data_word : stlf_wb_fwd_data;
 
   // Share one aligner between the WB stage and the re-read
   flg_load_pipe_align u_align (
       .fwd_mask(reread_live ? reread_fwd_mask_q : wb_fwd_mask),
       .fwd_data(reread_live ? reread_fwd_data_q : wb_fwd_data),
-      .l1_word(dc.wb_data),
+      .l1_word(dc_wb_data),
       .byte_offset(reread_live ? reread_info_q.va[ByteOffsetWidth-1:0] :
           wb_info_q.va[ByteOffsetWidth-1:0]),
       .size(reread_live ? reread_info_q.size : wb_info_q.size),

@@ -17,9 +17,17 @@ module flg_lq_dependence
     output logic mdp_disabled,
 
     // Unit interfaces
-    flg_lq_pipe_if.lq pipe0,
-    flg_lq_pipe_if.lq pipe1,
-    flg_order_if.lq order,
+    input logic [LqIndexWidth-1:0] pipe0_tlb_lq_index,
+    output logic pipe0_tlb_dependence,
+    output logic [SqPosWidth-1:0] pipe0_tlb_dependence_sq_pos,
+    input logic [LqIndexWidth-1:0] pipe1_tlb_lq_index,
+    output logic pipe1_tlb_dependence,
+    output logic [SqPosWidth-1:0] pipe1_tlb_dependence_sq_pos,
+    input logic order_data_ready_valid,
+    input logic [SqPosWidth-1:0] order_data_ready_sq_pos,
+    input logic order_addr_ready_valid,
+    input logic [SqPosWidth-1:0] order_addr_ready_sq_pos,
+    input logic [SqPosWidth-1:0] order_sq_head,
     flg_mdp_if.lq mdp
 );
 
@@ -34,8 +42,8 @@ module flg_lq_dependence
 
   // Match a store whose address and data have both arrived
   function automatic logic store_ready(input logic [SqPosWidth-1:0] pos);
-    return (order.data_ready_valid && order.data_ready_sq_pos == pos) ||
-        (order.addr_ready_valid && order.addr_ready_sq_pos == pos);
+    return (order_data_ready_valid && order_data_ready_sq_pos == pos) ||
+        (order_addr_ready_valid && order_addr_ready_sq_pos == pos);
   endfunction
 
   // Release waiting loads once when the predictor is switched off
@@ -73,11 +81,11 @@ module flg_lq_dependence
       if (rst || !mdp.enable || alloc_hit[i] || kill[i]) begin
         dep_valid_q[i] <= 1'b0;
       end else if (dep_set[i]) begin
-        dep_valid_q[i] <= !store_ready(dep_set_pos[i]) && !sq_older(dep_set_pos[i], order.sq_head);
+        dep_valid_q[i] <= !store_ready(dep_set_pos[i]) && !sq_older(dep_set_pos[i], order_sq_head);
       end else if (dep_valid_q[i] && (store_ready(
               dep_pos_q[i]
           ) || sq_older(
-              dep_pos_q[i], order.sq_head
+              dep_pos_q[i], order_sq_head
           ))) begin
         dep_valid_q[i] <= 1'b0;
       end
@@ -98,7 +106,7 @@ module flg_lq_dependence
       logic [LqIndexWidth-1:0] index;
       logic                    tied;
       logic [  SqPosWidth-1:0] pos;
-      index = p == 0 ? pipe0.tlb_lq_index : pipe1.tlb_lq_index;
+      index = p == 0 ? pipe0_tlb_lq_index : pipe1_tlb_lq_index;
       tied  = dep_valid_q[index];
       pos   = dep_pos_q[index];
       if (dep_set[index]) begin
@@ -107,11 +115,11 @@ module flg_lq_dependence
       end
       tied = tied && mdp.enable;
       if (p == 0) begin
-        pipe0.tlb_dependence = tied;
-        pipe0.tlb_dependence_sq_pos = pos;
+        pipe0_tlb_dependence = tied;
+        pipe0_tlb_dependence_sq_pos = pos;
       end else begin
-        pipe1.tlb_dependence = tied;
-        pipe1.tlb_dependence_sq_pos = pos;
+        pipe1_tlb_dependence = tied;
+        pipe1_tlb_dependence_sq_pos = pos;
       end
     end
   end

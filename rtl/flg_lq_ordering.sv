@@ -42,9 +42,20 @@ module flg_lq_ordering
     output logic [LQ_ENTRIES-1:0] violation_flagged,
 
     // Unit interfaces
-    flg_lq_wake_if.lq wake,
-    flg_order_if.lq   order,
-
+    input logic wake_lost_valid,
+    input logic wake_lost_snoop,
+    input logic [LINE_ADDR_WIDTH-1:0] wake_lost_line,
+    input logic order_search_valid,
+    input logic [WORD_ADDR_WIDTH-1:0] order_search_word,
+    input logic [BYTES_PER_WORD-1:0] order_search_byte_mask,
+    input logic [SqPosWidth-1:0] order_search_sq_pos,
+    output logic order_violation_valid,
+    output logic [LqIndexWidth-1:0] order_violation_lq_index,
+    output logic [ROB_ID_WIDTH-1:0] order_violation_rob_id,
+    output logic order_expose_valid,
+    output logic [ROB_ID_WIDTH-1:0] order_expose_rob_id,
+    output logic order_marked_valid,
+    output logic [ROB_ID_WIDTH-1:0] order_marked_rob_id,
     output logic evt_lq_full_search,
     output logic evt_lq_mark
 );
@@ -97,8 +108,8 @@ module flg_lq_ordering
     end
     filter_query[FilterLoss] = loss_valid;
     filter_query_line[FilterLoss] = loss_line;
-    filter_query[FilterStore] = order.search_valid;
-    filter_query_line[FilterStore] = order.search_word[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
+    filter_query[FilterStore] = order_search_valid;
+    filter_query_line[FilterStore] = order_search_word[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
   end
 
   flg_line_filter #(
@@ -152,10 +163,10 @@ module flg_lq_ordering
   ) u_search (
       .clk               (clk),
       .rst               (rst),
-      .search_valid      (order.search_valid),
-      .search_word       (order.search_word),
-      .search_byte_mask  (order.search_byte_mask),
-      .search_sq_pos     (order.search_sq_pos),
+      .search_valid      (order_search_valid),
+      .search_word       (order_search_word),
+      .search_byte_mask  (order_search_byte_mask),
+      .search_sq_pos     (order_search_sq_pos),
       .completed         (search_completed & {LQ_ENTRIES{filter_search[FilterStore]}}),
       .in_flight         (search_in_flight),
       .entry_word        (entry_word),
@@ -174,9 +185,9 @@ module flg_lq_ordering
       .stage_byte_mask   (stage_byte_mask),
       .kill              (kill),
       .head              (head_q[LqIndexWidth-1:0]),
-      .violation_valid   (order.violation_valid),
-      .violation_lq_index(order.violation_lq_index),
-      .violation_rob_id  (order.violation_rob_id),
+      .violation_valid   (order_violation_valid),
+      .violation_lq_index(order_violation_lq_index),
+      .violation_rob_id  (order_violation_rob_id),
       .flagged           (violation_flagged)
   );
 
@@ -220,9 +231,9 @@ module flg_lq_ordering
       .rst            (rst),
       .flush_valid    (flush_valid),
       .flush_lq_tail  (flush_lq_tail),
-      .lost_valid     (wake.lost_valid),
-      .lost_snoop     (wake.lost_snoop),
-      .lost_line      (wake.lost_line),
+      .lost_valid     (wake_lost_valid),
+      .lost_snoop     (wake_lost_snoop),
+      .lost_line      (wake_lost_line),
       .loss_valid     (loss_valid),
       .loss_snoop     (loss_snoop),
       .loss_line      (loss_line),
@@ -253,10 +264,10 @@ module flg_lq_ordering
       .held_word      ({stage_word[1][MarkStage+1], stage_word[0][MarkStage+1]}),
       .mark_set       (mark_set),
       .wb_mark        (wb_mark),
-      .expose_valid   (order.expose_valid),
-      .expose_rob_id  (order.expose_rob_id),
-      .oldest_valid   (order.marked_valid),
-      .oldest_rob_id  (order.marked_rob_id),
+      .expose_valid   (order_expose_valid),
+      .expose_rob_id  (order_expose_rob_id),
+      .oldest_valid   (order_marked_valid),
+      .oldest_rob_id  (order_marked_rob_id),
       .evt_mark       (evt_lq_mark)
   );
 

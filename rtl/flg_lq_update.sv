@@ -57,13 +57,42 @@ module flg_lq_update
     output entry_result_t [LOAD_PIPES-1:0] pass_result,
 
     // Unit interfaces
-    flg_lq_pipe_if.lq pipe0,
-    flg_lq_pipe_if.lq pipe1,
-    flg_lq_wake_if.lq wake,
-    flg_handover_if.lq handover,
-    flg_order_if.lq order,
-    flg_atomic_if.lq atomic,
-    flg_uncached_load_if.lq uncached
+    input logic pipe0_wb_split,
+    input logic [WORD_ADDR_WIDTH-1:0] pipe0_wb_word2,
+    input logic [BYTES_PER_WORD-1:0] pipe0_wb_byte_mask2,
+    input logic pipe0_wb_split_slow,
+    input logic pipe1_wb_split,
+    input logic [WORD_ADDR_WIDTH-1:0] pipe1_wb_word2,
+    input logic [BYTES_PER_WORD-1:0] pipe1_wb_byte_mask2,
+    input logic pipe1_wb_split_slow,
+    input logic wake_tlb_refill_valid,
+    input logic [DTLB_MISS_ID_WIDTH-1:0] wake_tlb_refill_id,
+    input logic wake_fill_valid,
+    input logic [MSHR_ID_WIDTH-1:0] wake_fill_mshr_id,
+    input logic wake_fill_error,
+    input logic wake_fill_alias,
+    input logic wake_alloc_valid,
+    input logic [MSHR_ID_WIDTH-1:0] wake_alloc_mshr_id,
+    input logic [LINE_ADDR_WIDTH-1:0] wake_alloc_line,
+    input logic handover_done_valid,
+    input logic [LqIndexWidth-1:0] handover_done_lq_index,
+    input logic handover_done_present,
+    input logic [MSHR_ID_WIDTH-1:0] handover_done_mshr_id,
+    input logic order_data_ready_valid,
+    input logic [SqPosWidth-1:0] order_data_ready_sq_pos,
+    input logic order_addr_ready_valid,
+    input logic [SqPosWidth-1:0] order_addr_ready_sq_pos,
+    input logic [SqPosWidth-1:0] order_sq_head,
+    input logic atomic_done_valid,
+    input logic [LqIndexWidth-1:0] atomic_done_index,
+    input logic atomic_resolved_valid,
+    input logic [LqIndexWidth-1:0] atomic_resolved_lq_index,
+    input logic [VA_WIDTH-1:0] atomic_resolved_va,
+    input logic [WORD_ADDR_WIDTH-1:0] atomic_resolved_word,
+    input logic atomic_resolved_fault,
+    input logic uncached_done_valid,
+    input logic [LqIndexWidth-1:0] uncached_done_lq_index,
+    input logic uncached_done_error
 );
 
   localparam int Sources = LOAD_PIPES + 1;
@@ -97,8 +126,8 @@ module flg_lq_update
 
   // Match a store whose address and data have both arrived
   function automatic logic store_ready(input logic [SqPosWidth-1:0] pos);
-    return (order.data_ready_valid && order.data_ready_sq_pos == pos) ||
-        (order.addr_ready_valid && order.addr_ready_sq_pos == pos);
+    return (order_data_ready_valid && order_data_ready_sq_pos == pos) ||
+        (order_addr_ready_valid && order_addr_ready_sq_pos == pos);
   endfunction
 
   // Resolve outcomes against the wake window
@@ -111,19 +140,19 @@ module flg_lq_update
       .wait_id          (wb_wait_id),
       .wait_any         (wb_wait_any),
       .wait_sq_pos      (wb_wait_sq_pos),
-      .done_present     (handover.done_present),
-      .done_mshr_id     (handover.done_mshr_id),
-      .tlb_refill_valid (wake.tlb_refill_valid),
-      .tlb_refill_id    (wake.tlb_refill_id),
-      .fill_valid       (wake.fill_valid),
-      .fill_mshr_id     (wake.fill_mshr_id),
-      .fill_error       (wake.fill_error),
-      .fill_alias       (wake.fill_alias),
-      .data_ready_valid (order.data_ready_valid),
-      .data_ready_sq_pos(order.data_ready_sq_pos),
-      .addr_ready_valid (order.addr_ready_valid),
-      .addr_ready_sq_pos(order.addr_ready_sq_pos),
-      .sq_head          (order.sq_head),
+      .done_present     (handover_done_present),
+      .done_mshr_id     (handover_done_mshr_id),
+      .tlb_refill_valid (wake_tlb_refill_valid),
+      .tlb_refill_id    (wake_tlb_refill_id),
+      .fill_valid       (wake_fill_valid),
+      .fill_mshr_id     (wake_fill_mshr_id),
+      .fill_error       (wake_fill_error),
+      .fill_alias       (wake_fill_alias),
+      .data_ready_valid (order_data_ready_valid),
+      .data_ready_sq_pos(order_data_ready_sq_pos),
+      .addr_ready_valid (order_addr_ready_valid),
+      .addr_ready_sq_pos(order_addr_ready_sq_pos),
+      .sq_head          (order_sq_head),
       .complete         (resolved_complete),
       .checked          (resolved_checked),
       .ready            (resolved_ready),
@@ -144,7 +173,7 @@ module flg_lq_update
         update[src].wait_for.any = wb_wait_any[src];
         update[src].wait_for.sq_pos = wb_wait_sq_pos[src];
       end else begin
-        update[src].wait_for.id = handover.done_mshr_id;
+        update[src].wait_for.id = handover_done_mshr_id;
       end
       if (resolved_wait_tlb[src]) begin
         update[src].wait_for.cause = WAIT_TLB;
@@ -182,9 +211,9 @@ module flg_lq_update
       pass_result[p].fwd_any = wb_fwd_any[p];
       pass_result[p].fwd_oldest = wb_fwd_oldest[p];
       pass_result[p].fwd_mask = wb_fwd_mask[p];
-      pass_result[p].split = p == 0 ? pipe0.wb_split : pipe1.wb_split;
-      pass_result[p].word2 = p == 0 ? pipe0.wb_word2 : pipe1.wb_word2;
-      pass_result[p].byte_mask2 = p == 0 ? pipe0.wb_byte_mask2 : pipe1.wb_byte_mask2;
+      pass_result[p].split = p == 0 ? pipe0_wb_split : pipe1_wb_split;
+      pass_result[p].word2 = p == 0 ? pipe0_wb_word2 : pipe1_wb_word2;
+      pass_result[p].byte_mask2 = p == 0 ? pipe0_wb_byte_mask2 : pipe1_wb_byte_mask2;
     end
   end
 
@@ -195,10 +224,10 @@ module flg_lq_update
         wb_hit[p][i] = wb_valid[p] && wb_lq_index[p] == LqIndexWidth'(i);
       end
       picked[i] = pick_onehot[0][i] | pick_onehot[1][i];
-      done_hit[i] = handover.done_valid && handover.done_lq_index == LqIndexWidth'(i);
-      atomic_resolved_hit[i] = atomic.resolved_valid &&
-          atomic.resolved_lq_index == LqIndexWidth'(i);
-      atomic_done_hit[i] = atomic.done_valid && atomic.done_index == LqIndexWidth'(i);
+      done_hit[i] = handover_done_valid && handover_done_lq_index == LqIndexWidth'(i);
+      atomic_resolved_hit[i] = atomic_resolved_valid &&
+          atomic_resolved_lq_index == LqIndexWidth'(i);
+      atomic_done_hit[i] = atomic_done_valid && atomic_done_index == LqIndexWidth'(i);
     end
   end
 
@@ -215,7 +244,7 @@ module flg_lq_update
       logic           pass_wait_second;
       logic           store_gone;
       current = control_q[i];
-      store_gone = sq_older(current.wait_for.sq_pos, order.sq_head);
+      store_gone = sq_older(current.wait_for.sq_pos, order_sq_head);
       pass_update = wb_hit[1][i] ? update[1] : update[0];
       pass_alias = wb_hit[1][i] ? wb_alias_flip[1] : wb_alias_flip[0];
       pass_atomic = wb_hit[1][i] ? wb_outcome[1] == OUTCOME_ATOMIC :
@@ -242,11 +271,11 @@ module flg_lq_update
         control_enable[i] = 1'b1;
       end else if (atomic_resolved_hit[i]) begin
         control_next[i].state = ENTRY_ATOMIC;
-        control_next[i].fault = atomic.resolved_fault;
+        control_next[i].fault = atomic_resolved_fault;
         control_enable[i] = 1'b1;
         result_enable[i] = 1'b1;
-        result_next[i].va = atomic.resolved_va;
-        result_next[i].word = atomic.resolved_word;
+        result_next[i].va = atomic_resolved_va;
+        result_next[i].word = atomic_resolved_word;
       end else if (wb_hit[0][i] || wb_hit[1][i]) begin
         control_next[i].state = pass_atomic ? ENTRY_ATOMIC : pass_update.state;
         control_next[i].wait_for = pass_update.wait_for;
@@ -259,7 +288,7 @@ module flg_lq_update
         control_next[i].split_clean = current.split_clean ||
             (wb_hit[1][i] ? wb_split_checked[1] : wb_split_checked[0]);
         control_next[i].split_slow = current.split_slow ||
-            (wb_hit[1][i] ? pipe1.wb_split_slow : pipe0.wb_split_slow);
+            (wb_hit[1][i] ? pipe1_wb_split_slow : pipe0_wb_split_slow);
         control_next[i].marked = pass_marked;
         control_enable[i] = 1'b1;
         result_enable[i] = 1'b1;
@@ -275,20 +304,20 @@ module flg_lq_update
       end else if (current.state == ENTRY_WAIT) begin
         unique case (current.wait_for.cause)
           WAIT_TLB: begin
-            if (wake.tlb_refill_valid && (current.wait_for.any
-                || wake.tlb_refill_id == current.wait_for.id[DTLB_MISS_ID_WIDTH-1:0])) begin
+            if (wake_tlb_refill_valid && (current.wait_for.any
+                || wake_tlb_refill_id == current.wait_for.id[DTLB_MISS_ID_WIDTH-1:0])) begin
               control_next[i].state = ENTRY_READY;
               control_enable[i] = 1'b1;
             end
           end
           WAIT_FILL: begin
-            if (wake.fill_valid && wake.fill_mshr_id == current.wait_for.id) begin
+            if (wake_fill_valid && wake_fill_mshr_id == current.wait_for.id) begin
               control_next[i].state = ENTRY_READY;
-              control_next[i].fault = wake.fill_error;
+              control_next[i].fault = wake_fill_error;
               control_next[i].alias_flip = current.alias_flip ^
-                  (wake.fill_alias && !current.wait_second);
+                  (wake_fill_alias && !current.wait_second);
               control_next[i].alias_flip2 = current.alias_flip2 ^
-                  (wake.fill_alias && current.wait_second);
+                  (wake_fill_alias && current.wait_second);
               control_enable[i] = 1'b1;
             end
           end
@@ -296,9 +325,9 @@ module flg_lq_update
             if (accept_hit[i]) begin
               control_next[i].wait_for.cause = WAIT_HANDOVER;
               control_enable[i] = 1'b1;
-            end else if (wake.alloc_valid && wake.alloc_line == entry_line[i]) begin
+            end else if (wake_alloc_valid && wake_alloc_line == entry_line[i]) begin
               control_next[i].wait_for.cause = WAIT_FILL;
-              control_next[i].wait_for.id = wake.alloc_mshr_id;
+              control_next[i].wait_for.id = wake_alloc_mshr_id;
               control_enable[i] = 1'b1;
             end
           end
@@ -321,9 +350,9 @@ module flg_lq_update
             end
           end
           WAIT_UNCACHED: begin
-            if (uncached.done_valid && uncached.done_lq_index == LqIndexWidth'(i)) begin
+            if (uncached_done_valid && uncached_done_lq_index == LqIndexWidth'(i)) begin
               control_next[i].state = ENTRY_READY;
-              control_next[i].fault = uncached.done_error;
+              control_next[i].fault = uncached_done_error;
               control_enable[i] = 1'b1;
             end
           end
