@@ -37,12 +37,18 @@ Parameters
      - 8
      - 4 to 8
      - L1 data cache ways at 128 sets of 64 bytes (64 KiB at 8 ways, 32 KiB at 4)
+   * - ``SB_ENTRIES``
+     - 16
+     - 16
+     - Committed store buffer entries. Only the default is built and simulated.
+       The formal proofs build the store queue and store buffer at 4
 
 The physical memory attribute (PMA) map is set by three more parameters,
 ``PMA_BASE``, ``PMA_LIMIT`` and ``PMA_CLASS``, each an array of four regions.
-They are described under `Physical memory attributes`_. The store buffer has 16
-entries, the writeback buffer 8 and the DTLB 48. These are fixed. Widths below use ``LQI = $clog2(LQ_ENTRIES)`` and
-``SQI = $clog2(SQ_ENTRIES)``. Other widths come from the package ``flg_pkg``.
+They are described under `Physical memory attributes`_. The writeback buffer
+has 8 entries and the DTLB 48. These are fixed. Widths below use
+``LQI = $clog2(LQ_ENTRIES)`` and ``SQI = $clog2(SQ_ENTRIES)``. Other widths come
+from the package ``flg_pkg``.
 
 Queue positions
 ---------------

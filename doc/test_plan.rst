@@ -501,8 +501,8 @@ list. The list of cover points, which the script reads, is
      - The reserved line evicted by a conflicting fill, and the SC that then
        fails
    * - ``c_amo_aq_full_sb``
-     - An acquire AMO that is the oldest operation while all 16 store buffer
-       entries are in use
+     - An acquire AMO that is the oldest operation while every store buffer
+       entry is in use
    * - ``c_snoop_lockout_wait``, ``c_snoop_waits``
      - A snoop that waits for the lock-out window or a locked line, and one
        that waits for 8 cycles
@@ -567,7 +567,7 @@ L1 takes store writes only into lines in E or M) rather than per byte.
        that byte in the SQ, else in the store buffer, supplies it, and with no
        such store the byte comes from the L1. A load whose youngest older store
        has no data waits.
-     - ``flg_stlf``, 4 SQ entries, 16 store-buffer entries (fixed)
+     - ``flg_stlf``, 4 SQ entries, 16 store-buffer entries
      - Unbounded, k-induction at depth 4, smtbmc with bitwuzla
      - ``flg_stlf_checker``
    * - ``sb_store_once``

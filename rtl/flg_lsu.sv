@@ -6,6 +6,7 @@ module flg_lsu
     parameter int LQ_ENTRIES = 72,
     parameter int SQ_ENTRIES = 48,
     parameter int MSHR_COUNT = 16,
+    parameter int SB_ENTRIES = 16,
     parameter int L1_WAYS = 8,
     parameter logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] PMA_BASE = PMA_BASE_DEFAULT,
     parameter logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] PMA_LIMIT = PMA_LIMIT_DEFAULT,
@@ -237,7 +238,7 @@ module flg_lsu
   ) mdp ();
   flg_pmp_if pmp ();
   flg_uncached_load_if #(.LQ_ENTRIES(LQ_ENTRIES)) uncached_load ();
-  flg_uncached_store_if uncached_store ();
+  flg_uncached_store_if #(.SB_ENTRIES(SB_ENTRIES)) uncached_store ();
   flg_uncached_req_if uncached_req ();
 
   logic [         XLATE_WIDTH-1:0] xlate_mode;
@@ -413,6 +414,7 @@ module flg_lsu
   flg_sq #(
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES),
+      .SB_ENTRIES(SB_ENTRIES),
       .PMA_BASE  (PMA_BASE),
       .PMA_LIMIT (PMA_LIMIT),
       .PMA_CLASS (PMA_CLASS)
@@ -642,7 +644,8 @@ module flg_lsu
 
   // Uncached and I/O accesses
   flg_uncached #(
-      .LQ_ENTRIES(LQ_ENTRIES)
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SB_ENTRIES(SB_ENTRIES)
   ) u_uncached (
       .clk            (clk),
       .rst            (rst),

@@ -1067,7 +1067,9 @@ interface flg_uncached_load_if #(
 endinterface
 
 // Uncached stores: the store buffer offers its oldest uncached entry
-interface flg_uncached_store_if;
+interface flg_uncached_store_if #(
+    parameter int SB_ENTRIES = 16
+);
   import flg_pkg::*;
   localparam int SbIndexWidth = $clog2(SB_ENTRIES);
 

@@ -185,8 +185,7 @@ package flg_pkg;
     LINE_FILLING   = 3'd4
   } line_state_e;
 
-  // Store buffer and predictor sizes
-  localparam int SB_ENTRIES = 16;
+  // Dependence predictor sizes
   localparam int SSIT_ENTRIES = 2048;
   localparam int LFST_ENTRIES = 64;
 

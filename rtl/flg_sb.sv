@@ -3,6 +3,7 @@
 module flg_sb
   import flg_pkg::*;
 #(
+    parameter int SB_ENTRIES = 16,
     parameter int PROBE_BOUND = 8,
     parameter int DRAIN_BOUND = 16,
     localparam int LineBits = LINE_BYTES * 8,

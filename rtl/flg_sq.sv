@@ -5,6 +5,7 @@ module flg_sq
 #(
     parameter int LQ_ENTRIES = 72,
     parameter int SQ_ENTRIES = 48,
+    parameter int SB_ENTRIES = 16,
     parameter logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] PMA_BASE = PMA_BASE_DEFAULT,
     parameter logic [PMA_REGIONS-1:0][PA_WIDTH-1:0] PMA_LIMIT = PMA_LIMIT_DEFAULT,
     parameter logic [PMA_REGIONS-1:0][PMA_CLASS_WIDTH-1:0] PMA_CLASS = PMA_CLASS_DEFAULT,
@@ -478,7 +479,9 @@ module flg_sq
        ((entry_pred[head_index][FENCE_BIT_W] || entry_pred[head_index][FENCE_BIT_O]) &&
         (entry_succ[head_index][FENCE_BIT_W] || entry_succ[head_index][FENCE_BIT_O])));
 
-  flg_sb u_sb (
+  flg_sb #(
+      .SB_ENTRIES(SB_ENTRIES)
+  ) u_sb (
       .clk            (clk),
       .rst            (rst),
       .push_valid     (head_committed && head_store),
@@ -521,7 +524,8 @@ module flg_sq
   end
 
   flg_stlf #(
-      .SQ_ENTRIES(SQ_ENTRIES)
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .SB_ENTRIES(SB_ENTRIES)
   ) u_stlf0 (
       .clk          (clk),
       .rst          (rst),
@@ -545,7 +549,8 @@ module flg_sq
   );
 
   flg_stlf #(
-      .SQ_ENTRIES(SQ_ENTRIES)
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .SB_ENTRIES(SB_ENTRIES)
   ) u_stlf1 (
       .clk          (clk),
       .rst          (rst),

@@ -4,6 +4,7 @@ module flg_stlf
   import flg_pkg::*;
 #(
     parameter int SQ_ENTRIES = 48,
+    parameter int SB_ENTRIES = 16,
     localparam int SqIndexWidth = $clog2(SQ_ENTRIES),
     localparam int SqPosWidth = SqIndexWidth + 1,
     localparam int LineBits = LINE_BYTES * 8

@@ -4,6 +4,7 @@ module flg_uncached
   import flg_pkg::*;
 #(
     parameter  int LQ_ENTRIES   = 72,
+    parameter  int SB_ENTRIES   = 16,
     localparam int LqIndexWidth = $clog2(LQ_ENTRIES)
 ) (
     input logic clk,

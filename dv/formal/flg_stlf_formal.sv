@@ -4,6 +4,7 @@ module flg_stlf_formal
   import flg_pkg::*;
 #(
     parameter  int SQ_ENTRIES   = 4,
+    parameter  int SB_ENTRIES   = 16,
     localparam int SqIndexWidth = $clog2(SQ_ENTRIES),
     localparam int SqPosWidth   = SqIndexWidth + 1,
     localparam int SbRankWidth  = $clog2(SB_ENTRIES),
@@ -49,7 +50,8 @@ module flg_stlf_formal
 
   // Split stores are left to simulation
   flg_stlf #(
-      .SQ_ENTRIES(SQ_ENTRIES)
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .SB_ENTRIES(SB_ENTRIES)
   ) u_stlf (
       .clk          (clk),
       .rst          (rst),

@@ -3,7 +3,8 @@
 module flg_lsu_cover
   import flg_pkg::*;
 #(
-    parameter int LQ_ENTRIES = 72
+    parameter int LQ_ENTRIES = 72,
+    parameter int SB_ENTRIES = 16
 ) (
     input logic clk,
     input logic rst,
@@ -137,7 +138,8 @@ module flg_lsu_cover
 endmodule
 
 bind flg_lsu flg_lsu_cover #(
-    .LQ_ENTRIES(LQ_ENTRIES)
+    .LQ_ENTRIES(LQ_ENTRIES),
+    .SB_ENTRIES(SB_ENTRIES)
 ) u_cover (
     .clk(clk),
     .rst(rst),

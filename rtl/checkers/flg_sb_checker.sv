@@ -2,7 +2,9 @@
 
 module flg_sb_checker
   import flg_pkg::*;
-(
+#(
+    parameter int SB_ENTRIES = 16
+) (
     input logic clk,
     input logic rst,
 
@@ -296,7 +298,9 @@ module flg_sb_checker
 
 endmodule
 
-bind flg_sb flg_sb_checker u_sb_checker (
+bind flg_sb flg_sb_checker #(
+    .SB_ENTRIES(SB_ENTRIES)
+) u_sb_checker (
     .clk                (clk),
     .rst                (rst),
     .entry_valid        (entry_valid),

@@ -3,6 +3,7 @@
 module flg_sb_delivery_checker
   import flg_pkg::*;
 #(
+    parameter  int SB_ENTRIES   = 16,
     localparam int SbIndexWidth = $clog2(SB_ENTRIES)
 ) (
     input logic clk,
@@ -84,7 +85,9 @@ module flg_sb_delivery_checker
 
 endmodule
 
-bind flg_sb flg_sb_delivery_checker u_delivery_checker (
+bind flg_sb flg_sb_delivery_checker #(
+    .SB_ENTRIES(SB_ENTRIES)
+) u_delivery_checker (
     .clk             (clk),
     .rst             (rst),
     .push_fire       (push_fire),

@@ -4,6 +4,7 @@ module flg_stlf_checker
   import flg_pkg::*;
 #(
     parameter  int SQ_ENTRIES   = 48,
+    parameter  int SB_ENTRIES   = 16,
     localparam int SqIndexWidth = $clog2(SQ_ENTRIES),
     localparam int SqPosWidth   = SqIndexWidth + 1,
     localparam int LineBits     = LINE_BYTES * 8
@@ -198,7 +199,8 @@ module flg_stlf_checker
 endmodule
 
 bind flg_stlf flg_stlf_checker #(
-    .SQ_ENTRIES(SQ_ENTRIES)
+    .SQ_ENTRIES(SQ_ENTRIES),
+    .SB_ENTRIES(SB_ENTRIES)
 ) u_stlf_checker (
     .clk          (clk),
     .rst          (rst),

@@ -2,6 +2,7 @@
 
 module flg_uncached_checker #(
     parameter  int LQ_ENTRIES   = 72,
+    parameter  int SB_ENTRIES   = 16,
     localparam int LqIndexWidth = $clog2(LQ_ENTRIES),
     localparam int LqPosWidth   = LqIndexWidth + 1
 ) (
@@ -37,8 +38,8 @@ module flg_uncached_checker #(
     input logic [flg_pkg::WORD_ADDR_WIDTH-1:0] sb_push_word,
     input logic [ flg_pkg::BYTES_PER_WORD-1:0] sb_push_byte_mask,
     input logic [     flg_pkg::WORD_WIDTH-1:0] sb_push_data,
-    input logic [     flg_pkg::SB_ENTRIES-1:0] sb_coalesce_hit,
-    input logic [     flg_pkg::SB_ENTRIES-1:0] sb_entry_uncached
+    input logic [              SB_ENTRIES-1:0] sb_coalesce_hit,
+    input logic [              SB_ENTRIES-1:0] sb_entry_uncached
 );
 
   import flg_pkg::*;
@@ -199,7 +200,8 @@ module flg_uncached_checker #(
 endmodule
 
 bind flg_lsu flg_uncached_checker #(
-    .LQ_ENTRIES(LQ_ENTRIES)
+    .LQ_ENTRIES(LQ_ENTRIES),
+    .SB_ENTRIES(SB_ENTRIES)
 ) u_uncached_checker (
     .clk              (clk),
     .rst              (rst),

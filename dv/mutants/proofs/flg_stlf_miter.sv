@@ -5,6 +5,7 @@ module flg_stlf_miter
 #(
     localparam int LqEntries = 72,
     localparam int SqEntries = 48,
+    localparam int SbEntries = 16,
     localparam int LqIndexWidth = $clog2(LqEntries),
     localparam int LineBits = LINE_BYTES * 8,
     localparam int UnitAnswerBits = 1024,
@@ -33,11 +34,11 @@ module flg_stlf_miter
     input logic [      SqEntries-1:0][PAGE_OFFSET_WIDTH-1:3] sq_page_word2,
     input logic [      SqEntries-1:0][   BYTES_PER_WORD-1:0] sq_byte_mask2,
 
-    input logic [SB_ENTRIES-1:0]                      sb_valid,
-    input logic [SB_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] sb_line,
-    input logic [SB_ENTRIES-1:0][     LINE_BYTES-1:0] sb_byte_mask,
-    input logic [SB_ENTRIES-1:0][       LineBits-1:0] sb_data,
-    input logic [SB_ENTRIES-1:0][     SB_ENTRIES-1:0] sb_older,
+    input logic [SbEntries-1:0]                      sb_valid,
+    input logic [SbEntries-1:0][LINE_ADDR_WIDTH-1:0] sb_line,
+    input logic [SbEntries-1:0][     LINE_BYTES-1:0] sb_byte_mask,
+    input logic [SbEntries-1:0][       LineBits-1:0] sb_data,
+    input logic [SbEntries-1:0][      SbEntries-1:0] sb_older,
 
     input logic [UnitAnswerBits-1:0] unit_answers,
     input logic [ PmpAnswerBits-1:0] pmp_answers
@@ -165,7 +166,8 @@ module flg_stlf_miter
   assign stlf_gate.data_pa         = stlf_gold.data_pa;
 
   flg_stlf #(
-      .SQ_ENTRIES(SqEntries)
+      .SQ_ENTRIES(SqEntries),
+      .SB_ENTRIES(SbEntries)
   ) gold (
       .clk          (clk),
       .rst          (rst),
@@ -189,7 +191,8 @@ module flg_stlf_miter
   );
 
   flg_stlf_gate #(
-      .SQ_ENTRIES(SqEntries)
+      .SQ_ENTRIES(SqEntries),
+      .SB_ENTRIES(SbEntries)
   ) gate (
       .clk          (clk),
       .rst          (rst),
