@@ -28,6 +28,8 @@ module flg_dcache_checker
 
     // Arrays
     input logic [DATA_BANKS-1:0][LANES_PER_BANK-1:0][MacrosPerLane-1:0] data_ce,
+    input logic [DATA_BANKS-1:0][ MacrosPerLane-1:0][      SET_WIDTH:0] data_addr,
+    input logic [DATA_BANKS-1:0]                                        data_we,
     input logic [DATA_BANKS-1:0][               4:0]                    bank_user,
     input logic                                                         fill_probe_q,
     input logic                                                         store_probe_q,
@@ -112,6 +114,29 @@ module flg_dcache_checker
   assert property (@(posedge clk) disable iff (rst) write_take |-> state_at(
       write_set, write_way
   ) inside {LINE_EXCLUSIVE, LINE_MODIFIED});
+
+  // Data macros take a write other than a fill beat only into a line held in E or M. The row
+  // address holds the set and the low way bit, and the macro the high way bits.
+  logic macro_write_unowned;
+
+  always_comb begin
+    macro_write_unowned = 1'b0;
+    for (int bank = 0; bank < DATA_BANKS; bank++) begin
+      for (int lane = 0; lane < LANES_PER_BANK; lane++) begin
+        for (int macro = 0; macro < MacrosPerLane; macro++) begin
+          if (data_we[bank] && !bank_user[bank][2] && data_ce[bank][lane][macro] && !(state_at(
+                  data_addr[bank][macro][SET_WIDTH:1],
+                  WAY_WIDTH'(2 * macro + int'(data_addr[bank][macro][0]))
+              ) inside {LINE_EXCLUSIVE, LINE_MODIFIED}))
+            macro_write_unowned = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_macro_write_owned :
+  assert property (@(posedge clk) disable iff (rst) !macro_write_unowned)
+  else $error("dcache: a data macro took a store write into a line not held in E or M");
 
   // The reserved merge write always gets its bank
   a_merge_slot_granted :
@@ -214,6 +239,8 @@ bind flg_dcache flg_dcache_checker #(
     .reread_way_q       (reread_way_q),
     .reread_lanes_q     (reread_lanes_q),
     .data_ce            (data_ce),
+    .data_addr          (data_addr),
+    .data_we            (data_we),
     .bank_user          (bank_user),
     .fill_probe_q       (fill.probe_resp_valid),
     .store_probe_q      (store.probe_resp_valid),
