@@ -3,8 +3,8 @@
 module flg_sb_formal
   import flg_pkg::*;
 #(
-    parameter  int OCCUPANCY    = 3,
     parameter  int CHECK        = 0,
+    parameter  int SB_ENTRIES   = 4,
     localparam int LineBits     = LINE_BYTES * 8,
     localparam int SbIndexWidth = $clog2(SB_ENTRIES),
     localparam int TagShift     = PAGE_OFFSET_WIDTH - LINE_OFFSET_WIDTH
@@ -43,7 +43,7 @@ module flg_sb_formal
 
   flg_dc_store_if dc ();
   flg_sb_coh_if coh ();
-  flg_uncached_store_if uncached ();
+  flg_uncached_store_if #(.SB_ENTRIES(SB_ENTRIES)) uncached ();
 
   logic                                       push_ready;
   logic                                       empty;
@@ -86,7 +86,9 @@ module flg_sb_formal
   assign uncached.done_index = '0;
 
   // Uncached stores and grant errors are left to simulation
-  flg_sb u_sb (
+  flg_sb #(
+      .SB_ENTRIES(SB_ENTRIES)
+  ) u_sb (
       .clk            (clk),
       .rst            (rst),
       .push_valid     (push_valid),
@@ -273,12 +275,6 @@ module flg_sb_formal
     else if (push_tracked) push_count <= push_count + 1'b1;
   end
 
-  // Keep at most OCCUPANCY entries in use, because the buffer's 16 entries are fixed and the
-  // solver cannot unroll them all
-  always_comb begin
-    if (!rst && push_valid) assume ($countones(u_sb.entry_valid) < OCCUPANCY);
-  end
-
   always_comb begin
     if (!rst) begin
       assume (push_byte_mask != '0);
@@ -332,6 +328,39 @@ module flg_sb_formal
   always_comb begin
     if (CHECK == 2 && !rst && ((write_fire && write_place) || (merge_fire && merge_line)))
       a_write_owned : assert (held_owned);
+  end
+
+  // Reach a write after two stores coalesced, after a GetM grant, and after a loss of the line
+  // that followed an earlier write, and an empty buffer after two written stores
+  logic       write_changes;
+  logic       coalesced;
+  logic       granted;
+  logic       lost_after_write;
+  logic [1:0] writes;
+
+  assign write_changes = write_tracked && write_byte != memory_byte;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      coalesced        <= 1'b0;
+      granted          <= 1'b0;
+      lost_after_write <= 1'b0;
+      writes           <= '0;
+    end else begin
+      if (u_sb.push_coalesce && u_sb.push_line == tracked_line) coalesced <= 1'b1;
+      if (grant_tracked) granted <= 1'b1;
+      if (lost_tracked && writes != '0) lost_after_write <= 1'b1;
+      if (write_changes && writes != 2'd3) writes <= writes + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (CHECK == 3 && !rst) begin
+      c_coalesced_write : cover (coalesced && write_changes);
+      c_granted_write : cover (granted && write_changes);
+      c_write_loss_write : cover (lost_after_write && write_changes);
+      c_two_writes_drained : cover (empty && writes >= 2'd2 && last_written == push_count);
+    end
   end
 
 endmodule

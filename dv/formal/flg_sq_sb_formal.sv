@@ -1,0 +1,591 @@
+// Committed store delivery proof
+
+module flg_sq_sb_formal
+  import flg_pkg::*;
+#(
+    parameter  int CHECK        = 0,
+    parameter  int LQ_ENTRIES   = 4,
+    parameter  int SQ_ENTRIES   = 4,
+    parameter  int SB_ENTRIES   = 4,
+    localparam int SqIndexWidth = $clog2(SQ_ENTRIES),
+    localparam int SqPosWidth   = SqIndexWidth + 1,
+    localparam int SqCountWidth = $clog2(SQ_ENTRIES + 1),
+    localparam int LqPosWidth   = $clog2(LQ_ENTRIES) + 1,
+    localparam int TagShift     = PAGE_OFFSET_WIDTH - LINE_OFFSET_WIDTH
+) (
+    input logic clk,
+    input logic rst,
+
+    // Core
+    input logic [DISPATCH_WIDTH-1:0]                      dispatch_valid,
+    input logic [DISPATCH_WIDTH-1:0]                      dispatch_fence,
+    input logic [DISPATCH_WIDTH-1:0][     SIZE_WIDTH-1:0] dispatch_size,
+    input logic [DISPATCH_WIDTH-1:0][FENCE_SET_WIDTH-1:0] dispatch_fence_pred,
+    input logic [DISPATCH_WIDTH-1:0][FENCE_SET_WIDTH-1:0] dispatch_fence_succ,
+    input logic [DISPATCH_WIDTH-1:0]                      dispatch_fence_tso,
+
+    input logic                        sta_issue_valid,
+    input logic [    SqIndexWidth-1:0] sta_issue_sq_index,
+    input logic [            XLEN-1:0] sta_issue_base,
+    input logic [OFFSET_IMM_WIDTH-1:0] sta_issue_offset,
+    input logic                        std_issue_valid,
+    input logic [    SqIndexWidth-1:0] std_issue_sq_index,
+
+    input logic [COMMIT_COUNT_WIDTH-1:0] commit_sq_count,
+    input logic                          flush_valid,
+    input logic [        SqPosWidth-1:0] flush_sq_tail,
+
+    // DTLB
+    input logic                 tlb_page_fault,
+    input logic                 tlb_access_fault,
+    input logic [PPN_WIDTH-1:0] tlb_ppn,
+
+    // L1
+    input logic                  probe_ready,
+    input logic                  probe_resp_hit,
+    input logic [ SET_WIDTH-1:0] probe_resp_set,
+    input logic [ WAY_WIDTH-1:0] probe_resp_way,
+    input logic [           2:0] probe_resp_state,
+    input logic                  write_ready,
+    input logic                  merge_ready,
+    input logic [WORD_WIDTH-1:0] merge_resp_data,
+
+    // Miss handling
+    input logic                       getm_ready,
+    input logic                       grant_valid,
+    input logic [LINE_ADDR_WIDTH-1:0] grant_line,
+    input logic [      SET_WIDTH-1:0] grant_set,
+    input logic [      WAY_WIDTH-1:0] grant_way,
+    input logic                       lost_valid,
+    input logic                       lost_snoop,
+    input logic [LINE_ADDR_WIDTH-1:0] lost_line,
+    input logic                       gain_valid,
+    input logic                       gain_owned
+);
+
+  localparam logic [PMA_REGIONS-1:0][PMA_CLASS_WIDTH-1:0] AllMemory = {PMA_REGIONS{PMA_MEMORY}};
+  localparam logic [7:0] ForeignValue = 8'hff;
+  localparam int IdWidth = 5;
+  localparam int IdCount = 1 << IdWidth;
+
+  flg_tlb_lookup_if tlb ();
+  flg_pmp_if pmp ();
+  flg_order_if #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) order ();
+  flg_stlf_if #(.SQ_ENTRIES(SQ_ENTRIES)) stlf0 ();
+  flg_stlf_if #(.SQ_ENTRIES(SQ_ENTRIES)) stlf1 ();
+  flg_dc_store_if dc ();
+  flg_sb_coh_if coh ();
+  flg_sfence_if sfence ();
+  flg_atomic_if #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) atomic ();
+  flg_mdp_if #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) mdp ();
+  flg_uncached_store_if #(.SB_ENTRIES(SB_ENTRIES)) uncached ();
+
+  // Number every SQ operation in program order, and use the number as ROB id and store data
+  logic [7:0] next_id;
+  logic [DISPATCH_WIDTH-1:0][KIND_WIDTH-1:0] dispatch_kind;
+  logic [DISPATCH_WIDTH-1:0][ROB_ID_WIDTH-1:0] dispatch_rob_id;
+  logic [DISPATCH_WIDTH-1:0][SqPosWidth-1:0] dispatch_pos;
+  logic [1:0] dispatch_count;
+  logic [7:0] oldest_rob_id;
+
+  logic dispatch_ready;
+  logic [SqPosWidth-1:0] sq_tail;
+  logic [SqCountWidth-1:0] sq_free_count;
+  logic sta_issue_ready;
+  logic std_issue_ready;
+  logic [XLEN-1:0] std_issue_data;
+  logic st_done_valid;
+  logic [SqIndexWidth-1:0] st_done_sq_index;
+  logic st_done_exception;
+
+  always_comb begin
+    logic [1:0] earlier;
+    earlier = '0;
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      dispatch_kind[slot] = dispatch_fence[slot] ? KIND_FENCE : KIND_STORE;
+      dispatch_rob_id[slot] = next_id + 8'(earlier);
+      dispatch_pos[slot] = sq_tail + SqPosWidth'(earlier);
+      if (dispatch_valid[slot]) earlier = earlier + 1'b1;
+    end
+    dispatch_count = earlier;
+  end
+
+  // Leave loads, atomics, SFENCE.VMA, uncached stores and the load pipes to their own proofs
+  assign tlb.hit = !tlb_page_fault && !tlb_access_fault;
+  assign tlb.miss = 1'b0;
+  assign tlb.miss_id_valid = 1'b0;
+  assign tlb.miss_id = '0;
+  assign tlb.page_fault = tlb_page_fault;
+  assign tlb.access_fault = tlb_access_fault;
+  assign tlb.ppn = tlb_ppn;
+  assign pmp.machine_mode = 1'b1;
+  assign pmp.rule_on = '0;
+  assign pmp.rule_low = '0;
+  assign pmp.rule_high = '0;
+  assign pmp.rule_read = '0;
+  assign pmp.rule_write = '0;
+  assign pmp.rule_locked = '0;
+  assign order.violation_valid = 1'b0;
+  assign order.violation_lq_index = '0;
+  assign order.violation_rob_id = '0;
+  assign order.expose_valid = 1'b0;
+  assign order.expose_rob_id = '0;
+  assign order.marked_valid = 1'b0;
+  assign order.marked_rob_id = '0;
+  assign stlf0.tlb_valid = 1'b0;
+  assign stlf0.tlb_page_offset = '0;
+  assign stlf0.tlb_byte_mask = '0;
+  assign stlf0.tlb_sq_tail = '0;
+  assign stlf0.data_valid = 1'b0;
+  assign stlf0.data_pa = '0;
+  assign stlf1.tlb_valid = 1'b0;
+  assign stlf1.tlb_page_offset = '0;
+  assign stlf1.tlb_byte_mask = '0;
+  assign stlf1.tlb_sq_tail = '0;
+  assign stlf1.data_valid = 1'b0;
+  assign stlf1.data_pa = '0;
+  assign sfence.req_ready = 1'b0;
+  assign sfence.done = 1'b0;
+  assign atomic.head_sq_index = '0;
+  assign atomic.exposer_done = 1'b0;
+  assign uncached.accept = 1'b0;
+  assign uncached.done_valid = 1'b0;
+  assign uncached.done_index = '0;
+
+  // Abstract L1 and miss handling answers
+  logic probe_resp_valid_q;
+  logic merge_resp_valid_q;
+
+  assign dc.probe_ready      = probe_ready;
+  assign dc.probe_resp_valid = probe_resp_valid_q;
+  assign dc.probe_resp_hit   = probe_resp_hit;
+  assign dc.probe_resp_set   = probe_resp_set;
+  assign dc.probe_resp_way   = probe_resp_way;
+  assign dc.probe_resp_state = probe_resp_state;
+  assign dc.write_ready      = write_ready;
+  assign dc.merge_ready      = merge_ready;
+  assign dc.merge_resp_valid = merge_resp_valid_q;
+  assign dc.merge_resp_data  = merge_resp_data;
+  assign coh.getm_ready      = getm_ready;
+  assign coh.grant_valid     = grant_valid;
+  assign coh.grant_line      = grant_line;
+  assign coh.grant_set       = grant_set;
+  assign coh.grant_way       = grant_way;
+  assign coh.grant_error     = 1'b0;
+  assign coh.lost_valid      = lost_valid;
+  assign coh.lost_snoop      = lost_snoop;
+  assign coh.lost_line       = lost_line;
+  assign coh.put_error       = 1'b0;
+  assign coh.snoop_waiting   = 1'b0;
+  assign coh.snoop_line      = '0;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  flg_sq #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .SB_ENTRIES(SB_ENTRIES),
+      .PMA_CLASS (AllMemory)
+  ) u_sq (
+      .clk                   (clk),
+      .rst                   (rst),
+      .dispatch_ready        (dispatch_ready),
+      .dispatch_valid        (dispatch_valid),
+      .dispatch_kind         (dispatch_kind),
+      .dispatch_rob_id       (dispatch_rob_id),
+      .dispatch_size         (dispatch_size),
+      .dispatch_aq           ('0),
+      .dispatch_rl           ('0),
+      .dispatch_fence_pred   (dispatch_fence_pred),
+      .dispatch_fence_succ   (dispatch_fence_succ),
+      .dispatch_fence_tso    (dispatch_fence_tso),
+      .sq_tail               (sq_tail),
+      .sq_free_count         (sq_free_count),
+      .lq_tail               (LqPosWidth'(0)),
+      .sta_issue_valid       (sta_issue_valid),
+      .sta_issue_ready       (sta_issue_ready),
+      .sta_issue_sq_index    (sta_issue_sq_index),
+      .sta_issue_base        (sta_issue_base),
+      .sta_issue_offset      (sta_issue_offset),
+      .std_issue_valid       (std_issue_valid),
+      .std_issue_ready       (std_issue_ready),
+      .std_issue_sq_index    (std_issue_sq_index),
+      .std_issue_data        (std_issue_data),
+      .st_done_valid         (st_done_valid),
+      .st_done_sq_index      (st_done_sq_index),
+      .st_done_rob_id        (),
+      .st_done_exception     (st_done_exception),
+      .st_done_cause         (),
+      .st_done_tval          (),
+      .commit_sq_count       (commit_sq_count),
+      .oldest_rob_id         (oldest_rob_id),
+      .flush_valid           (flush_valid),
+      .flush_sq_tail         (flush_sq_tail),
+      .flush_req_valid       (),
+      .flush_req_rob_id      (),
+      .flush_req_younger_only(),
+      .nonspec_busy          (),
+      .xlate_mode            (XLATE_BARE),
+      .tlb                   (tlb),
+      .pmp                   (pmp),
+      .order                 (order),
+      .stlf0                 (stlf0),
+      .stlf1                 (stlf1),
+      .dc                    (dc),
+      .coh                   (coh),
+      .sfence                (sfence),
+      .atomic                (atomic),
+      .mdp                   (mdp),
+      .uncached              (uncached),
+      .evt_store_error       (),
+      .evt_sb_full_search    (),
+      .evt_split             ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Start in reset
+  logic started;
+
+  initial started = 1'b0;
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (rst);
+  end
+
+  // Track one byte, placed in one set and way of the L1, chosen freely by the solver
+  logic [WORD_ADDR_WIDTH-1:0] tracked_word;
+  logic [                2:0] tracked_byte;
+  logic [      SET_WIDTH-1:0] tracked_set;
+  logic [      WAY_WIDTH-1:0] tracked_way;
+  logic [LINE_ADDR_WIDTH-1:0] tracked_line;
+  logic [     BANK_WIDTH-1:0] tracked_bank;
+
+  always_ff @(posedge clk) begin
+    tracked_word <= tracked_word;
+    tracked_byte <= tracked_byte;
+    tracked_set  <= tracked_set;
+    tracked_way  <= tracked_way;
+  end
+
+  assign tracked_line = tracked_word[WORD_ADDR_WIDTH-1:BANK_WIDTH];
+  assign tracked_bank = tracked_word[BANK_WIDTH-1:0];
+
+  always_comb begin
+    assume (tracked_set[SET_WIDTH-2:0] == tracked_line[SET_WIDTH-2:0]);
+  end
+
+  // Keep a shadow of every SQ entry as the core sees it
+  logic [SQ_ENTRIES-1:0]      live;
+  logic [SQ_ENTRIES-1:0]      wrap;
+  logic [SQ_ENTRIES-1:0]      fence;
+  logic [SQ_ENTRIES-1:0][7:0] entry_id;
+  logic [SQ_ENTRIES-1:0]      addr_issued;
+  logic [SQ_ENTRIES-1:0]      data_issued;
+  logic [SQ_ENTRIES-1:0]      done;
+  logic [SQ_ENTRIES-1:0]      faulted;
+  logic [SQ_ENTRIES-1:0]      covers;
+  logic [SqPosWidth-1:0]      commit_pos;
+
+  logic                       sta_fire;
+  logic                       std_fire;
+
+  assign sta_fire = sta_issue_valid && sta_issue_ready;
+  assign std_fire = std_issue_valid && std_issue_ready;
+  assign std_issue_data = {BYTES_PER_WORD{entry_id[std_issue_sq_index]}};
+
+  function automatic logic [SqPosWidth-1:0] distance(input logic [SqPosWidth-1:0] from,
+                                                     input logic [SqPosWidth-1:0] to);
+    return to - from;
+  endfunction
+
+  function automatic logic [SqPosWidth-1:0] position(input int entry, input logic entry_wrap);
+    return {entry_wrap, SqIndexWidth'(entry)};
+  endfunction
+
+  // Commit each operation at the commit point once it has completed
+  logic [SqPosWidth-1:0] commit_next;
+  logic [SQ_ENTRIES-1:0] commit_now;
+
+  assign commit_next = commit_pos + SqPosWidth'(commit_sq_count);
+
+  always_comb begin
+    for (int entry = 0; entry < SQ_ENTRIES; entry++)
+    commit_now[entry] = live[entry] &&
+        distance(commit_pos, position(entry, wrap[entry])) < SqPosWidth'(commit_sq_count);
+  end
+
+  always_comb begin
+    if (!rst) begin
+      assume (SqPosWidth'(commit_sq_count) <= distance(commit_pos, sq_tail));
+      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+        if (commit_now[entry]) begin
+          assume (done[entry] && !faulted[entry] && (fence[entry] || data_issued[entry]));
+        end
+      end
+      if (commit_sq_count != '0) assume (!flush_valid);
+      if (flush_valid) begin
+        assume (dispatch_valid == '0);
+        assume (distance(commit_pos, flush_sq_tail) <= distance(commit_pos, sq_tail));
+      end
+      if (dispatch_valid != '0) assume (SqCountWidth'(dispatch_count) <= sq_free_count);
+      for (int slot = 1; slot < DISPATCH_WIDTH; slot++)
+      if (dispatch_valid[slot]) assume (dispatch_valid[slot-1]);
+      if (sta_issue_valid) begin
+        assume (live[sta_issue_sq_index] && !fence[sta_issue_sq_index] &&
+                !addr_issued[sta_issue_sq_index]);
+      end
+      if (std_issue_valid) begin
+        assume (live[std_issue_sq_index] && !fence[std_issue_sq_index] &&
+                !data_issued[std_issue_sq_index]);
+      end
+      assume (next_id < 8'(IdCount - DISPATCH_WIDTH));
+    end
+  end
+
+  // The oldest uncommitted operation is the one at the commit point
+  always_comb begin
+    oldest_rob_id = next_id;
+    for (int entry = 0; entry < SQ_ENTRIES; entry++)
+    if (live[entry] && position(entry, wrap[entry]) == commit_pos) oldest_rob_id = entry_id[entry];
+  end
+
+  // Record each committed store that writes the tracked byte
+  logic [IdCount-1:0] committed_ids;
+  logic [7:0] youngest_committed;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      next_id            <= 8'd1;
+      commit_pos         <= '0;
+      live               <= '0;
+      committed_ids      <= '0;
+      youngest_committed <= '0;
+    end else begin
+      next_id    <= next_id + 8'(dispatch_count);
+      commit_pos <= commit_next;
+      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+        if (commit_now[entry]) begin
+          live[entry] <= 1'b0;
+          if (!fence[entry] && covers[entry]) begin
+            committed_ids[entry_id[entry][IdWidth-1:0]] <= 1'b1;
+            youngest_committed <= entry_id[entry];
+          end
+        end
+        if (flush_valid && live[entry] && distance(
+                commit_pos, position(entry, wrap[entry])
+            ) >= distance(
+                commit_pos, flush_sq_tail
+            ))
+          live[entry] <= 1'b0;
+      end
+      for (int slot = 0; slot < DISPATCH_WIDTH; slot++)
+      if (dispatch_valid[slot] && dispatch_ready)
+        live[dispatch_pos[slot][SqIndexWidth-1:0]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
+      if (dispatch_valid[slot] && dispatch_ready) begin
+        wrap[dispatch_pos[slot][SqIndexWidth-1:0]]        <= dispatch_pos[slot][SqIndexWidth];
+        fence[dispatch_pos[slot][SqIndexWidth-1:0]]       <= dispatch_fence[slot];
+        entry_id[dispatch_pos[slot][SqIndexWidth-1:0]]    <= dispatch_rob_id[slot];
+        addr_issued[dispatch_pos[slot][SqIndexWidth-1:0]] <= 1'b0;
+        data_issued[dispatch_pos[slot][SqIndexWidth-1:0]] <= 1'b0;
+        done[dispatch_pos[slot][SqIndexWidth-1:0]]        <= 1'b0;
+        faulted[dispatch_pos[slot][SqIndexWidth-1:0]]     <= 1'b0;
+        covers[dispatch_pos[slot][SqIndexWidth-1:0]]      <= 1'b0;
+      end
+    end
+    if (sta_fire) addr_issued[sta_issue_sq_index] <= 1'b1;
+    if (std_fire) data_issued[std_issue_sq_index] <= 1'b1;
+    if (st_done_valid) begin
+      done[st_done_sq_index]    <= 1'b1;
+      faulted[st_done_sq_index] <= st_done_exception;
+    end
+    if (order.search_valid && order.search_word == tracked_word &&
+        order.search_byte_mask[tracked_byte])
+      covers[order.search_sq_pos[SqIndexWidth-1:0]] <= 1'b1;
+  end
+
+  // Answer probes a cycle after they are taken, and merge reads likewise
+  logic                 probe_fire;
+  logic                 probe_tracked;
+  logic [SET_WIDTH-1:0] probe_set_q;
+  logic                 merge_fire;
+  logic                 merge_tracked;
+  logic                 merge_tracked_q;
+
+  assign probe_fire = dc.probe_valid && dc.probe_ready;
+  assign merge_fire = dc.merge_valid && dc.merge_ready;
+  assign merge_tracked = dc.merge_set == tracked_set && dc.merge_way == tracked_way &&
+      dc.merge_bank == tracked_bank;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      probe_resp_valid_q <= 1'b0;
+      merge_resp_valid_q <= 1'b0;
+    end else begin
+      probe_resp_valid_q <= probe_fire;
+      merge_resp_valid_q <= merge_fire;
+    end
+    probe_tracked <= dc.probe_ptag == tracked_line[LINE_ADDR_WIDTH-1:TagShift] &&
+        dc.probe_set[SET_WIDTH-2:0] == tracked_line[SET_WIDTH-2:0];
+    merge_tracked_q <= merge_tracked;
+    probe_set_q <= dc.probe_set;
+  end
+
+  // Model the tracked line: held in E or M (owned), in S, or absent
+  // A loss reaches the store buffer in the cycle the L1 gives the line up, and another agent
+  // may then write the byte, which leaves it with a value that no tracked store carries.
+  logic       held_owned;
+  logic       held_shared;
+  logic       getm_out;
+  logic       lost_tracked;
+  logic       grant_tracked;
+  logic [7:0] memory_byte;
+
+  assign lost_tracked  = lost_valid && lost_line == tracked_line;
+  assign grant_tracked = grant_valid && grant_line == tracked_line;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      held_owned  <= 1'b0;
+      held_shared <= 1'b0;
+      getm_out    <= 1'b0;
+    end else begin
+      if (coh.getm_valid && coh.getm_ready && coh.getm_line == tracked_line) getm_out <= 1'b1;
+      else if (grant_tracked) getm_out <= 1'b0;
+      if (grant_tracked) begin
+        held_owned  <= 1'b1;
+        held_shared <= 1'b0;
+      end else if (lost_tracked) begin
+        held_owned  <= 1'b0;
+        held_shared <= 1'b0;
+      end else if (gain_valid && !held_owned && !held_shared) begin
+        held_owned  <= gain_owned;
+        held_shared <= !gain_owned;
+      end
+    end
+  end
+
+  always_comb begin
+    if (!rst) begin
+      assume (!grant_tracked || getm_out);
+      assume (!grant_valid || grant_tracked ||
+              grant_set != tracked_set || grant_way != tracked_way);
+      if (grant_tracked) assume (grant_set == tracked_set && grant_way == tracked_way);
+      assume (!(grant_valid && lost_valid && grant_line == lost_line));
+      assume (!(gain_valid && lost_tracked));
+      assume (grant_set[SET_WIDTH-2:0] == grant_line[SET_WIDTH-2:0]);
+    end
+  end
+
+  // Answer a probe of the tracked line from the model, and no other probe with its place
+  always_comb begin
+    if (!rst && probe_resp_valid_q) begin
+      assume (probe_resp_set[SET_WIDTH-2:0] == probe_set_q[SET_WIDTH-2:0]);
+      if (probe_tracked) begin
+        assume (probe_resp_hit == (held_owned || held_shared));
+        if (probe_resp_hit) begin
+          assume (probe_resp_set == tracked_set && probe_resp_way == tracked_way);
+          if (held_owned)
+            assume (probe_resp_state == LINE_EXCLUSIVE || probe_resp_state == LINE_MODIFIED);
+            else assume (probe_resp_state == LINE_SHARED);
+        end
+      end else if (probe_resp_hit) begin
+        assume (probe_resp_set != tracked_set || probe_resp_way != tracked_way);
+      end
+    end
+  end
+
+  // Return the L1's byte to a merge read of its lane
+  always_comb begin
+    if (!rst && merge_resp_valid_q && merge_tracked_q)
+      assume (merge_resp_data[8*tracked_byte+:8] == memory_byte);
+  end
+
+  // Keep the line while a merge is between its read and its write
+  logic merge_line;
+  logic merge_open;
+
+  assign merge_line = dc.merge_set == tracked_set && dc.merge_way == tracked_way;
+
+  always_ff @(posedge clk) begin
+    if (rst) merge_open <= 1'b0;
+    else if (merge_fire && merge_line) merge_open <= 1'b1;
+    else if (u_sq.u_sb.merge_write_fire) merge_open <= 1'b0;
+  end
+
+  always_comb begin
+    if (!rst && (merge_open || (merge_fire && merge_line))) assume (!lost_tracked);
+  end
+
+  // Watch L1 writes of the tracked byte
+  logic       write_fire;
+  logic       write_tracked;
+  logic       write_changes;
+  logic [7:0] write_byte;
+  logic [7:0] last_written;
+
+  assign write_fire = dc.write_valid && dc.write_ready;
+  assign write_tracked = write_fire && dc.write_set == tracked_set &&
+      dc.write_way == tracked_way && dc.write_bank == tracked_bank &&
+      dc.write_lane_mask[tracked_byte[2]];
+  assign write_byte = dc.write_data[8*tracked_byte+:8];
+  assign write_changes = write_tracked && write_byte != memory_byte;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      memory_byte  <= '0;
+      last_written <= '0;
+    end else begin
+      if (lost_tracked) memory_byte <= ForeignValue;
+      else if (write_tracked) memory_byte <= write_byte;
+      if (write_changes) last_written <= write_byte;
+    end
+  end
+
+  // A write that changes the byte carries a committed store to it that is younger than every
+  // store written earlier, so no store is written twice or after a younger one
+  always_comb begin
+    if (CHECK == 0 && !rst && write_changes) begin
+      a_store_once_in_order :
+      assert (write_byte > last_written && write_byte < 8'(IdCount) &&
+              committed_ids[write_byte[IdWidth-1:0]]);
+    end
+  end
+
+  // Once no committed store is left in the SQ or the store buffer, the youngest committed
+  // store to the byte is the last one written
+  always_comb begin
+    if (CHECK == 1 && !rst && started) begin
+      a_store_reaches : assert (!atomic.sq_drained || last_written == youngest_committed);
+    end
+  end
+
+  // Reach a write of a committed store, and one of a store that coalesced with an older one
+  logic coalesced;
+
+  always_ff @(posedge clk) begin
+    if (rst) coalesced <= 1'b0;
+    else if (u_sq.u_sb.push_coalesce && u_sq.u_sb.push_line == tracked_line) coalesced <= 1'b1;
+  end
+
+  always_comb begin
+    if (CHECK == 2 && !rst) begin
+      c_store_write : cover (write_changes);
+      c_coalesced_write : cover (coalesced && write_changes);
+    end
+  end
+
+endmodule

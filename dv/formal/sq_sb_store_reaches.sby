@@ -1,0 +1,24 @@
+[options]
+vcd off
+mode bmc
+depth 14
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --top flg_sq_sb_formal -G CHECK=1 flg_pkg.sv flg_lsu_if.sv flg_line_filter.sv flg_pma.sv flg_pmp.sv flg_split.sv flg_sta_pipe.sv flg_stlf.sv flg_sb.sv flg_sq.sv flg_sq_sb_formal.sv
+prep -top flg_sq_sb_formal
+
+[files]
+../../rtl/flg_pkg.sv
+../../rtl/flg_lsu_if.sv
+../../rtl/flg_line_filter.sv
+../../rtl/flg_pma.sv
+../../rtl/flg_pmp.sv
+../../rtl/flg_split.sv
+../../rtl/flg_sta_pipe.sv
+../../rtl/flg_stlf.sv
+../../rtl/flg_sb.sv
+../../rtl/flg_sq.sv
+flg_sq_sb_formal.sv
