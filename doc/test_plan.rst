@@ -541,17 +541,26 @@ Formal proofs
 -------------
 
 ``make formal`` runs every SymbiYosys proof in ``dv/formal/`` and prints one
-line per proof and a closing count. A proof that fails, errors, is undecided or
-runs past its time limit (600 s, ``FORMAL_TIMEOUT``) counts as failed. Each
-proof takes one unit, places it in a small wrapper that constrains its
-environment with the rules of the interface specification, and tracks one
-freely chosen entry, byte or line place, so that the proof covers every choice.
-The full block does not fit a solver, so the properties are proved on the units
-that own them. Each property also has a concurrent assertion in a bound checker
-(last column), which runs in every simulation. For ``sb_store_once`` and
-``sb_write_owned`` the checkers state the rule in the buffer's own terms
-(same-line entries drain in program order, only owned entries drain, and the
-L1 takes store writes only into lines in E or M) rather than per byte.
+line per proof, with its wall-clock and CPU seconds, and a closing count. It
+runs four proofs at a time (``FORMAL_JOBS``). A proof that fails, errors, is
+undecided or runs past its time limit (600 s of wall clock,
+``FORMAL_TIMEOUT``) counts as failed. Each
+proof takes one unit, or the SQ with the store buffer inside it, places it in
+a small wrapper that constrains its environment with the rules of the interface
+specification, and tracks one freely chosen entry, byte or line place, so that
+the proof covers every choice. The full block does not fit a solver, so the
+properties are proved on the units that own them, at the formal size of 4 SQ
+entries, 4 LQ positions and 4 store-buffer entries (``SB_ENTRIES``) with every
+entry usable. Each property also has a concurrent assertion in a bound checker
+(last column), which runs in every simulation at the full size. For
+``sb_store_once`` and ``sb_write_owned`` the checkers state the rule in the
+buffer's own terms (same-line entries drain in program order, only owned
+entries drain, and the L1 takes store writes only into lines in E or M) rather
+than per byte, and ``flg_sq_push_checker`` states the SQ's half of the
+``sq_sb_*`` properties: every push into the store buffer is the oldest
+committed store part not yet pushed, and the SQ holds no committed store only
+once every one was pushed. A proof whose name ends in ``_cover`` runs in cover
+mode and fails unless every cover statement is reached within its depth.
 
 .. list-table::
    :header-rows: 1
@@ -570,10 +579,42 @@ L1 takes store writes only into lines in E or M) rather than per byte.
      - ``flg_stlf``, 4 SQ entries, 16 store-buffer entries
      - Unbounded, k-induction at depth 4, smtbmc with bitwuzla
      - ``flg_stlf_checker``
+   * - ``sq_sb_store_once``
+     - A write of the L1 that changes the tracked byte carries a committed
+       store to that byte, younger than every store written to it before. No
+       committed store reaches the L1 twice, and none after a younger store to
+       its byte.
+     - ``flg_sq`` with ``flg_sb``, ``flg_sta_pipe`` and ``flg_stlf``, from the
+       commit port to the L1 write port, 4 SQ and 4 store-buffer entries
+     - Bounded, depth 13, smtbmc with yices
+     - ``flg_sq_push_checker`` (``a_push_committed_in_order``),
+       ``flg_sb_checker`` (``drain_order_p``)
+   * - ``sq_sb_store_reaches``
+     - Once neither the SQ nor the store buffer holds a committed store, the
+       youngest committed store to the tracked byte is the last value written
+       to it.
+     - As above
+     - Bounded, depth 13, smtbmc with yices
+     - ``flg_sq_push_checker`` (``a_committed_pushed``),
+       ``flg_sb_delivery_checker``
+   * - ``sq_sb_cover``
+     - The same wrapper reaches a write of the tracked byte by a committed
+       store, and one by a store that coalesced with an older store to its
+       line.
+     - As above
+     - Cover, depth 13, smtbmc with bitwuzla
+     - ``flg_sq_push_checker`` (its count of compared pushes)
+   * - ``sb_cover``
+     - The store-buffer wrapper reaches a write of the tracked byte after two
+       stores coalesced, after a GetM grant, and after a loss of the line that
+       followed an earlier write, and an empty buffer after two written stores.
+     - ``flg_sb``, 4 entries, all of them usable
+     - Cover, depth 16, smtbmc with bitwuzla
+     - ``flg_sb_checker`` (its count of probe and loss races)
    * - ``sb_store_once``
      - A store reaches the L1 at most once and after every older store to its
        byte.
-     - ``flg_sb``, 16 entries (fixed) with at most 3 in use
+     - ``flg_sb``, 4 entries, all of them usable
      - Bounded, depth 8, smtbmc with bitwuzla
      - ``flg_sb_checker`` (``drain_order_p``)
    * - ``sb_store_reaches``
@@ -587,6 +628,22 @@ L1 takes store writes only into lines in E or M) rather than per byte.
      - Bounded, depth 6, smtbmc with bitwuzla
      - ``flg_sb_checker`` (``drain_owned_p``), ``flg_dcache_checker``
        (``a_store_write_owned``)
+   * - ``dcache_write_owned``
+     - A data-macro write into the tracked line that is not a fill beat
+       happens only while the line-state flops hold the line in E or M (the
+       write turns E into M).
+     - ``flg_dcache`` with its children, 4 ways and 128 sets, every data, tag
+       and way-predictor macro a black box whose read data is free and whose
+       enables are watched
+     - Unbounded, k-induction at depth 2, smtbmc with bitwuzla
+     - ``flg_dcache_checker`` (``a_macro_write_owned``,
+       ``a_store_write_owned``)
+   * - ``dcache_write_cover``
+     - The same wrapper reaches a merge write and a whole-lane write of the
+       tracked line.
+     - As above
+     - Cover, depth 8, smtbmc with bitwuzla
+     - ``flg_dcache_checker``
    * - ``dcache_state_m``
      - A line becomes M only by a store write to it in E or by a state write
        of M from the miss handling after a grant.
@@ -618,6 +675,21 @@ The wrappers assume these rules of the environment:
   store that resolves then. Store-buffer entries are totally ordered. Split
   stores are not driven, because they never forward and are covered by the
   split tests.
+- ``sq_sb_store_once``, ``sq_sb_store_reaches`` and ``sq_sb_cover`` share one
+  wrapper that plays the core and the L1. It dispatches up to three stores or
+  fences a cycle into free SQ entries, numbers every SQ operation in program
+  order from 1 and uses the number as its ROB id and as every byte of a
+  store's data, so a value in the L1 names its store. It issues each store
+  address and each store data once, after dispatch, commits in order from the
+  commit point only operations that completed without an exception (and
+  stores whose data it issued), gives ``oldest_rob_id`` as the operation at the
+  commit point, and flushes only uncommitted entries, in a cycle without
+  commit or dispatch. Translation is bare, the DTLB hits or faults in the
+  same cycle, the PMP is open in M mode and the PMA map is all cacheable
+  memory, so uncached stores are not driven. No load, atomic, SFENCE.VMA or
+  FENCE.I is dispatched, no ordering violation is reported, and at most 30
+  operations are dispatched. The L1 and miss handling follow the rules of the
+  store-buffer wrapper below.
 - ``sb_store_once``, ``sb_store_reaches`` and ``sb_write_owned`` share one
   wrapper: the L1 answers a tag probe one cycle after taking it and
   a merge read likewise, finds a line only in its own set or the alias set, and
@@ -627,6 +699,14 @@ The wrappers assume these rules of the environment:
   between a merge read and its write, because the line is locked then. Another
   agent may write the byte after every loss. Uncached stores and grant errors
   are not driven, and at most 200 stores go to the tracked byte.
+- ``dcache_write_owned`` and ``dcache_write_cover``: the load pipes are idle,
+  because they only read the data macros. Every other request of the store
+  buffer, miss handling and atomics is free, except that a merge write comes
+  two cycles after its merge read was taken, to the same place and bank, and
+  no merge read is offered in between. A state write that takes E or M away
+  from a line comes two cycles after a tag probe of its set pair was taken, as
+  a snoop's does, and never while the atomics hold a lock on the line or in
+  the two cycles before.
 - ``mshr_entry_bound``: an entry is allocated only when idle. Every shared port
   grants only a request and within two cycles, a tag probe is answered within
   two cycles, the L2 sends both data beats, or one upgrade grant, each within
@@ -646,15 +726,36 @@ proof takes one entry, so it holds for any MSHR count. The MSHR count itself
 cannot be set to 2, because its range is 4 to 16, and the allocation across
 entries (``flg_mshr``) is not proved.
 
-The store-buffer proofs are bounded at 8 cycles from reset (6 for
-``sb_write_owned``), because deeper runs of the 16-entry buffer did not finish
-within several minutes each. A run of ``sb_write_owned`` at 7 cycles passed in
-about a minute once and ran past the 600 s limit on a fresh clone. Cover runs of the same wrapper reach the first
-lane write of a store to the tracked byte at step 5 (also for two stores merged
-in one entry) and an empty buffer after such a store at step 7, so the depths
-cover one or two stores through probe, drain request, lane write and
-retirement. It does not cover a GetM with its grant, or a loss of the line
-followed by a second write.
+``dcache_write_owned`` is unbounded. It needs the invariants that the L1's
+merge slot and probe registers match the wrapper's record of them and that the
+line of a merge in flight stays in E or M until its write, which the proof
+asserts and proves too.
+
+The ``sq_sb_*`` proofs are bounded, because the SQ with its store buffer and
+address pipe does not close under k-induction at any depth that fits the time
+limit. A committed store reaches the L1
+at the earliest in step 12 from reset: dispatch, address and data issue, the
+address pipe's translation and resolution, completion, commit, the push into the
+store buffer, the tag probe and its answer, the drain request and the lane
+write. ``sq_sb_cover`` reaches that step both for a single store and for a store
+that coalesced with an older one in one store-buffer entry. A depth of 13
+(steps 0 to 12) therefore checks the first write of the tracked byte, from one store or from two
+coalesced stores, with up to three dispatches a cycle, flushes, fences and other
+stores around it. It does not reach a second write of the byte, a GetM grant
+before a write, a loss between two writes or an empty buffer after a write,
+so ``sq_sb_store_reaches`` checks only that the SQ and store buffer never
+report themselves empty while a committed store has not been written. The store-buffer proofs below reach
+those, and the bound checkers check the whole path in every simulation.
+
+The store-buffer proofs of ``flg_sb`` alone are bounded at 8 cycles (``sb_store_once`` and ``sb_store_reaches``) and 6 (``sb_write_owned``). Starting
+from the push port, they reach further into the buffer than the ``sq_sb_*``
+proofs at the same depth. ``sb_cover`` reaches a write of the
+tracked byte after two stores coalesced at step 6 and a write after a GetM grant
+of its line at step 8. Its other two cover statements, a write after a loss that
+followed an earlier write and an empty buffer after two written stores, need
+more steps (up to its depth of 16), so the bounded depths check one or two
+stores through probe or GetM and grant, lane write and retirement, but not a
+loss between two writes.
 
 Planned tests for parts not built
 ---------------------------------

@@ -1,7 +1,7 @@
 [options]
 vcd off
 mode bmc
-depth 14
+depth 13
 
 [engines]
 smtbmc yices
