@@ -1,7 +1,7 @@
 [options]
 vcd off
 mode prove
-depth 4
+depth 2
 
 [engines]
 smtbmc bitwuzla

@@ -1,4 +1,5 @@
 [options]
+vcd off
 mode bmc
 depth 8
 
