@@ -1367,10 +1367,18 @@ store's first part trains as well. If neither has a set, a
 new set is allocated (set numbers are handed out in turn, so a new set can take
 the number of an old one). If one has a set, the other joins it. If both have
 sets, both take the smaller set number. The sets of the store and the load are
-those their SSIT entries held at their dispatch. Training writes the SSIT one
-entry a cycle, and up to four writes wait. A violation whose writes do not fit
-is not trained. A load or store dispatched in a cycle in which the SSIT is
-written finds no set.
+those their SSIT entries held at their dispatch.
+
+The SSIT keeps eight sets in each 64-bit row of a single-port macro (bits 10:3
+of the index select the row and bits 2:0 the set in it), in three copies, one
+per dispatch slot. The macros have no write mask, so each training write is a
+read of its row in one cycle and a write of the merged row to all three copies
+in the next. Up to four writes wait, and a violation whose writes do not fit is
+not trained. A training write takes effect for loads and stores dispatched in
+the cycle after its write cycle. A load or store dispatched in a write cycle
+finds no set. In a read cycle the row is read from the copy of the highest
+slot that dispatches no load or store, so no lookup is lost, unless all three
+slots dispatch loads or stores: the one in slot 2 then finds no set.
 
 The SSIT and the LFST are cleared every ``lsuctrl.MDP_CLEAR`` times 1,024 cycles
 (0 never clears them), and in the cycle after any write to ``lsuctrl``, which

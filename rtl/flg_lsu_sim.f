@@ -3,7 +3,6 @@ rtl/macros/fakeram7_256x32.sv
 rtl/macros/fakeram_256x128.sv
 rtl/macros/fakeram_256x64.sv
 rtl/macros/fakeram_32x46.sv
-rtl/macros/fakeram7_2048x39.sv
 rtl/checkers/flg_amo_checker.sv
 rtl/checkers/flg_dcache_checker.sv
 rtl/checkers/flg_dcache_state_checker.sv

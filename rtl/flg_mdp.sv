@@ -38,7 +38,12 @@ module flg_mdp
 
   localparam int SetWidth = STORE_SET_WIDTH;
   localparam int HashWidth = SSIT_INDEX_WIDTH;
-  localparam int SsitWidth = 39;
+  localparam int SsitRowWidth = 64;
+  localparam int SetsPerRow = 8;
+  localparam int SlotWidth = $clog2(SetsPerRow);
+  localparam int RowIndexWidth = HashWidth - SlotWidth;
+  localparam int SsitRows = SSIT_ENTRIES / SetsPerRow;
+  localparam int CopyWidth = $clog2(DISPATCH_WIDTH);
   localparam int ClearCountWidth = CTRL_MDP_CLEAR_WIDTH + 10;
 
   typedef struct packed {
@@ -154,35 +159,74 @@ module flg_mdp
     end
   end
 
-  // Training writes, one a cycle to every SSIT copy
+  // Training writes, one packed row at a time to every SSIT copy
+  // The macros have no write mask, so each write reads its row in one cycle and writes the
+  // merged row to all copies in the next.
   localparam int PendingDepth = 4;
   localparam int PendingCountWidth = $clog2(PendingDepth + 1);
 
   ssit_write_t [PendingDepth-1:0] pending;
   logic [PendingCountWidth-1:0] pending_count;
-  logic write_now;
+  logic row_read;
+  logic row_write;
+  logic row_read_q;
+  logic [CopyWidth-1:0] row_copy;
+  logic [CopyWidth-1:0] row_copy_q;
   ssit_write_t write_entry;
+  logic [RowIndexWidth-1:0] write_row;
+  logic [SlotWidth-1:0] write_slot;
+  logic [SsitRowWidth-1:0] write_data;
 
-  assign write_now   = pending_count != '0;
+  assign row_read    = pending_count != '0 && !row_read_q;
+  assign row_write   = row_read_q;
   assign write_entry = pending[0];
+  assign write_row   = write_entry.hash[HashWidth-1:SlotWidth];
+  assign write_slot  = write_entry.hash[SlotWidth-1:0];
+
+  always_ff @(posedge clk) begin
+    if (rst || clear_q) row_read_q <= 1'b0;
+    else row_read_q <= row_read;
+  end
+
+  // Read the row from the copy of the last slot without a lookup
+  always_comb begin
+    row_copy = CopyWidth'(DISPATCH_WIDTH - 1);
+    for (int s = 0; s < DISPATCH_WIDTH; s++) begin
+      if (!slot_load[s] && !slot_store[s]) row_copy = CopyWidth'(s);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (row_read) row_copy_q <= row_copy;
+  end
+
+  // Merge the new set into the row read last cycle
+  logic [DISPATCH_WIDTH-1:0][SsitRowWidth-1:0] ssit_rdata;
+
+  always_comb begin
+    write_data = ssit_rdata[row_copy_q];
+    write_data[write_slot*SetWidth+:SetWidth] = write_entry.set;
+  end
 
   // Read the SSIT copies and valid bits in the dispatch cycle
-  logic [SSIT_ENTRIES-1:0] ssit_valid;
-  logic [DISPATCH_WIDTH-1:0][SsitWidth-1:0] ssit_rdata;
+  logic [  SSIT_ENTRIES-1:0] ssit_valid;
   logic [DISPATCH_WIDTH-1:0] read_enable;
+  logic [DISPATCH_WIDTH-1:0] copy_row_read;
 
   for (genvar s = 0; s < DISPATCH_WIDTH; s++) begin : g_copy
-    assign read_enable[s] = ctrl_enable && (slot_load[s] || slot_store[s]) && !write_now;
+    assign copy_row_read[s] = row_read && row_copy == CopyWidth'(s);
+    assign read_enable[s] = ctrl_enable && (slot_load[s] || slot_store[s]) && !row_write &&
+        !copy_row_read[s];
 
     flg_ram_sp #(
-        .DEPTH(SSIT_ENTRIES),
-        .WIDTH(SsitWidth)
+        .DEPTH(SsitRows),
+        .WIDTH(SsitRowWidth)
     ) u_ssit (
         .clk  (clk),
-        .ce   (read_enable[s] || write_now),
-        .we   (write_now),
-        .addr (write_now ? write_entry.hash : slot_hash[s]),
-        .wdata(SsitWidth'(write_entry.set)),
+        .ce   (read_enable[s] || copy_row_read[s] || row_write),
+        .we   (row_write),
+        .addr (row_write || copy_row_read[s] ? write_row : slot_hash[s][HashWidth-1:SlotWidth]),
+        .wdata(write_data),
         .rdata(ssit_rdata[s])
     );
   end
@@ -234,7 +278,7 @@ module flg_mdp
   always_comb begin
     for (int s = 0; s < DISPATCH_WIDTH; s++) begin
       logic [SqPosWidth-1:0] table_pos;
-      look_set[s] = ssit_rdata[s][SetWidth-1:0];
+      look_set[s] = ssit_rdata[s][look_hash[s][SlotWidth-1:0]*SetWidth+:SetWidth];
       look_live[s] = (look_load[s] || look_store[s]) && !clear_q &&
           !(flush_valid && look_load[s] && !lq_older(look_lq_pos[s], flush_lq_tail)) &&
           !(flush_valid && look_store[s] && !sq_older(look_sq_pos[s], flush_sq_tail));
@@ -381,7 +425,7 @@ module flg_mdp
     train_count = PendingCountWidth'(train_write_valid[0]) + PendingCountWidth'(train_write_valid[1]);
     pending_next = pending;
     pending_count_next = pending_count;
-    if (write_now) begin
+    if (row_write) begin
       for (int k = 0; k < PendingDepth - 1; k++) pending_next[k] = pending[k+1];
       pending_count_next = pending_count - 1'b1;
     end
@@ -409,13 +453,13 @@ module flg_mdp
   end
 
   always_ff @(posedge clk) begin
-    if (write_now || train_accept) pending <= pending_next;
+    if (row_write || train_accept) pending <= pending_next;
   end
 
   // Keep the SSIT valid bits in flops, so a clear takes one cycle
   always_ff @(posedge clk) begin
     if (rst || clear_q) ssit_valid <= '0;
-    else if (write_now) ssit_valid[write_entry.hash] <= 1'b1;
+    else if (row_write) ssit_valid[write_entry.hash] <= 1'b1;
   end
 
   // Tell the LQ whether loads may wait
@@ -423,9 +467,5 @@ module flg_mdp
     if (rst) port.enable <= 1'b0;
     else port.enable <= ctrl_enable;
   end
-
-  logic unused_rdata;
-  assign unused_rdata = ^{ssit_rdata[0][SsitWidth-1:SetWidth], ssit_rdata[1][SsitWidth-1:SetWidth],
-                          ssit_rdata[2][SsitWidth-1:SetWidth]};
 
 endmodule

@@ -50,15 +50,6 @@ module flg_ram_sp #(
         .clk    (clk),
         .ce_in  (ce)
     );
-  end else if (DEPTH == 2048 && WIDTH == 39) begin : g_2048x39
-    fakeram7_2048x39 u_macro (
-        .rd_out (rdata),
-        .addr_in(addr),
-        .we_in  (we),
-        .wd_in  (wdata),
-        .clk    (clk),
-        .ce_in  (ce)
-    );
   end else begin : g_no_macro
     $error("flg_ram_sp: no ASAP7 macro is %0d x %0d", DEPTH, WIDTH);
   end
