@@ -856,6 +856,13 @@ never skips a search that would find an entry. The LQ filter also screens the
 store-address ordering check against completed loads. A completed split load
 enters the LQ filter with both of its lines.
 
+The LQ filter counts the lines of its loads in buckets. A load's count is
+raised when it writes back and lowered when it commits, is flushed or leaves
+its completed state, at most four loads a cycle, so for some cycles after a
+flush the LQ searches for lines that no load holds any longer. A load that
+waits for a miss to be handed over to it keeps its line counted, because it can
+complete without another pass.
+
 Load timing
 -----------
 

@@ -608,6 +608,13 @@ L1 takes store writes only into lines in E or M) rather than per byte.
      - ``flg_replay``, 4 LQ entries
      - Unbounded, abc pdr
      - ``flg_replay_checker``
+   * - ``line_count_filter_search``
+     - The counting line filter never lets a lookup skip the search while an
+       entry holds the line looked up.
+     - ``flg_line_count_filter``, 4 entries in 2 drain banks, 2 takes a
+       cycle, 2 maps of 4 buckets, 3-bit line addresses
+     - Unbounded, abc pdr
+     - ``flg_line_filter_checker``
 
 The wrappers assume these rules of the environment:
 
@@ -637,14 +644,27 @@ The wrappers assume these rules of the environment:
   and never past a ready load, a picked load is not ready for the next four
   cycles (its pass through the pipe), a starved load stays starved while it is
   ready, and the head stays ROB-oldest until it moves.
+- ``line_count_filter_search``: an entry's line register changes only when
+  the entry takes a line or is written otherwise, and the entry holds its line
+  only from the cycle after a take until it drops the line or is written again.
+  Two takes never name one entry in a cycle, and no take arrives in reset. The
+  writes, takes and drops are otherwise free, so a take may land on an entry
+  whose drop has not been counted down yet.
 
-``stlf_select``, ``dcache_state_m``, ``mshr_entry_bound`` and ``replay_bound``
-are unbounded. Each stated bound is tight: the proof fails with the bound one
+``stlf_select``, ``dcache_state_m``, ``mshr_entry_bound``, ``replay_bound`` and
+``line_count_filter_search`` are unbounded. Each stated bound is tight: the proof fails with the bound one
 lower. With the entry's step bound and step count, an MSHR entry frees within
 about 12 x 64 of its own cycles plus its waits on other units and the L2. The
 proof takes one entry, so it holds for any MSHR count. The MSHR count itself
 cannot be set to 2, because its range is 4 to 16, and the allocation across
 entries (``flg_mshr``) is not proved.
+
+``line_count_filter_search`` passed in 20 to 80 s on a loaded machine. A copy
+of the filter that counts down an entry still holding its line fails it at
+step 3, and at 4 buckets per map with 4-bit lines the proof did not finish
+within a few minutes. It covers the counting filter of the LQ. The store
+buffer's filter, which rebuilds its bucket maps from the entries every cycle, is
+not proved and is checked in simulation only.
 
 The store-buffer proofs are bounded at 8 cycles from reset (6 for
 ``sb_write_owned``), because deeper runs of the 16-entry buffer did not finish

@@ -24,11 +24,13 @@ module flg_lq_ordering
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [LQ_ENTRIES-1:0] kill,
     input logic [LQ_ENTRIES-1:0] commit_hit,
+    input logic [LQ_ENTRIES-1:0] result_enable,
     input logic flush_valid,
     input logic [LqIndexWidth:0] flush_lq_tail,
 
     // Pipe passes and search stages
     input logic [LOAD_PIPES-1:0] wb_valid,
+    input logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] wb_lq_index,
     input logic [LOAD_PIPES-1:0][PA_WIDTH-1:0] wb_pa,
     input entry_result_t [LOAD_PIPES-1:0] pass_result,
     input logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0] stage_valid,
@@ -74,15 +76,19 @@ module flg_lq_ordering
   logic [LQ_ENTRIES-1:0][ROB_ID_WIDTH-1:0] entry_rob_id;
 
   // Filter the searches by the lines of completed loads
-  // A split load can hold a second line, so each entry and each write brings two filter
-  // slots, the second one valid only for a split load.
+  // A split load can hold a second line, so each entry brings two filter slots side by
+  // side, the second one valid only for a split load. A load waiting for a hand-over is
+  // counted as well, because it can complete without another pass.
   localparam int FilterLoss = 0;
   localparam int FilterStore = 1;
+  localparam int FilterIndexWidth = LqIndexWidth + 1;
 
-  logic [1:0][LQ_ENTRIES-1:0] filter_entry;
-  logic [1:0][LQ_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] filter_entry_line;
-  logic [1:0][LOAD_PIPES-1:0] filter_fill;
-  logic [1:0][LOAD_PIPES-1:0][LINE_ADDR_WIDTH-1:0] filter_fill_line;
+  logic [LQ_ENTRIES-1:0][1:0] filter_entry;
+  logic [LQ_ENTRIES-1:0][1:0][LINE_ADDR_WIDTH-1:0] filter_entry_line;
+  logic [LQ_ENTRIES-1:0][1:0] filter_entry_write;
+  logic [LOAD_PIPES-1:0][1:0] filter_take;
+  logic [LOAD_PIPES-1:0][1:0][FilterIndexWidth-1:0] filter_take_index;
+  logic [LOAD_PIPES-1:0][1:0][LINE_ADDR_WIDTH-1:0] filter_take_line;
   logic [1:0] filter_query;
   logic [1:0][LINE_ADDR_WIDTH-1:0] filter_query_line;
   logic [1:0] filter_search;
@@ -92,18 +98,24 @@ module flg_lq_ordering
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      filter_entry[0][i] = mem_kind_e'(static_q[i].kind) == KIND_LOAD &&
-          control_q[i].state == ENTRY_DONE;
-      filter_entry[1][i] = filter_entry[0][i] && result_q[i].split;
-      filter_entry_line[0][i] = result_q[i].word[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
-      filter_entry_line[1][i] =
+      logic handover;
+      handover = control_q[i].state == ENTRY_WAIT &&
+          control_q[i].wait_for.cause inside {WAIT_MSHR, WAIT_HANDOVER};
+      filter_entry[i][0] = mem_kind_e'(static_q[i].kind) == KIND_LOAD &&
+          (control_q[i].state == ENTRY_DONE || handover);
+      filter_entry[i][1] = filter_entry[i][0] && result_q[i].split;
+      filter_entry_line[i][0] = result_q[i].word[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
+      filter_entry_line[i][1] =
           result_q[i].word2[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
+      filter_entry_write[i] = {2{result_enable[i]}};
     end
     for (int p = 0; p < LOAD_PIPES; p++) begin
-      filter_fill[0][p] = wb_valid[p];
-      filter_fill[1][p] = wb_valid[p] && pass_result[p].split;
-      filter_fill_line[0][p] = wb_pa[p][PA_WIDTH-1:LINE_OFFSET_WIDTH];
-      filter_fill_line[1][p] =
+      filter_take[p][0] = wb_valid[p];
+      filter_take[p][1] = wb_valid[p] && pass_result[p].split;
+      filter_take_index[p][0] = {wb_lq_index[p], 1'b0};
+      filter_take_index[p][1] = {wb_lq_index[p], 1'b1};
+      filter_take_line[p][0] = wb_pa[p][PA_WIDTH-1:LINE_OFFSET_WIDTH];
+      filter_take_line[p][1] =
           pass_result[p].word2[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
     end
     filter_query[FilterLoss] = loss_valid;
@@ -112,9 +124,10 @@ module flg_lq_ordering
     filter_query_line[FilterStore] = order_search_word[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
   end
 
-  flg_line_filter #(
+  flg_line_count_filter #(
       .ENTRIES(2 * LQ_ENTRIES),
-      .FILLS  (2 * LOAD_PIPES),
+      .TAKES  (2 * LOAD_PIPES),
+      .DRAINS (4),
       .QUERIES(2),
       .HASHES (4),
       .BUCKETS(256)
@@ -123,8 +136,10 @@ module flg_lq_ordering
       .rst         (rst),
       .entry_valid (filter_entry),
       .entry_line  (filter_entry_line),
-      .fill_valid  (filter_fill),
-      .fill_line   (filter_fill_line),
+      .entry_write (filter_entry_write),
+      .take_valid  (filter_take),
+      .take_index  (filter_take_index),
+      .take_line   (filter_take_line),
       .query_valid (filter_query),
       .query_line  (filter_query_line),
       .query_search(filter_search)

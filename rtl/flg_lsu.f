@@ -19,6 +19,7 @@ rtl/flg_load_pipe_writeback.sv
 rtl/flg_load_pipe_align.sv
 rtl/flg_mdp.sv
 rtl/flg_line_filter.sv
+rtl/flg_line_count_filter.sv
 rtl/flg_lq.sv
 rtl/flg_lq_update.sv
 rtl/flg_lq_dependence.sv

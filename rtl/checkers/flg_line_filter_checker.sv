@@ -61,20 +61,29 @@ module flg_line_filter_checker
     assert property (@(posedge clk) disable iff (rst)
         query_valid[q] && full_match[q] |-> query_search[q])
     else
-      $error(
-          "flg_line_filter: query %0d skipped the search of line %h, which an entry holds",
-          q,
-          query_line[q]
-      );
+      $error("%m: query %0d skipped the search of line %h, which an entry holds", q, query_line[q]);
 
     a_search_only_on_query :
     assert property (@(posedge clk) disable iff (rst) query_search[q] |-> query_valid[q])
-    else $error("flg_line_filter: query %0d searched without a query", q);
+    else $error("%m: query %0d searched without a query", q);
   end
 
 endmodule
 
 bind flg_line_filter flg_line_filter_checker #(
+    .ENTRIES(ENTRIES),
+    .QUERIES(QUERIES)
+) u_flg_line_filter_checker (
+    .clk         (clk),
+    .rst         (rst),
+    .entry_valid (entry_valid),
+    .entry_line  (entry_line),
+    .query_valid (query_valid),
+    .query_line  (query_line),
+    .query_search(query_search)
+);
+
+bind flg_line_count_filter flg_line_filter_checker #(
     .ENTRIES(ENTRIES),
     .QUERIES(QUERIES)
 ) u_flg_line_filter_checker (
