@@ -249,11 +249,33 @@ module flg_mdp
     end
   end
 
+  // Take the set of a queued training write to the same entry, the youngest first
+  logic [DISPATCH_WIDTH-1:0] slot_queued;
+  logic [DISPATCH_WIDTH-1:0][SetWidth-1:0] slot_queued_set;
+  logic [DISPATCH_WIDTH-1:0] look_queued;
+  logic [DISPATCH_WIDTH-1:0][SetWidth-1:0] look_queued_set;
+
+  always_comb begin
+    for (int s = 0; s < DISPATCH_WIDTH; s++) begin
+      slot_queued[s] = 1'b0;
+      slot_queued_set[s] = '0;
+      for (int k = 0; k < PendingDepth; k++) begin
+        if (PendingCountWidth'(k) < pending_count && pending[k].hash == slot_hash[s]) begin
+          slot_queued[s] = 1'b1;
+          slot_queued_set[s] = pending[k].set;
+        end
+      end
+    end
+  end
+
   // A read that lost its copy to a training write, or met a clear, finds no set
   always_ff @(posedge clk) begin
     for (int s = 0; s < DISPATCH_WIDTH; s++) begin
       if (slot_load[s] || slot_store[s]) begin
-        look_set_valid[s] <= read_enable[s] && !clear_q && ssit_valid[slot_hash[s]];
+        look_queued[s] <= slot_queued[s];
+        look_queued_set[s] <= slot_queued_set[s];
+        look_set_valid[s] <= ctrl_enable && !clear_q &&
+            (slot_queued[s] || (read_enable[s] && ssit_valid[slot_hash[s]]));
         look_lq_pos[s] <= slot_lq_pos[s];
         look_sq_pos[s] <= slot_sq_pos[s];
         look_hash[s] <= slot_hash[s];
@@ -278,7 +300,8 @@ module flg_mdp
   always_comb begin
     for (int s = 0; s < DISPATCH_WIDTH; s++) begin
       logic [SqPosWidth-1:0] table_pos;
-      look_set[s] = ssit_rdata[s][look_hash[s][SlotWidth-1:0]*SetWidth+:SetWidth];
+      look_set[s] = look_queued[s] ? look_queued_set[s] :
+          ssit_rdata[s][look_hash[s][SlotWidth-1:0]*SetWidth+:SetWidth];
       look_live[s] = (look_load[s] || look_store[s]) && !clear_q &&
           !(flush_valid && look_load[s] && !lq_older(look_lq_pos[s], flush_lq_tail)) &&
           !(flush_valid && look_store[s] && !sq_older(look_sq_pos[s], flush_sq_tail));
