@@ -1381,11 +1381,13 @@ of the index select the row and bits 2:0 the set in it), in three copies, one
 per dispatch slot. The macros have no write mask, so each training write is a
 read of its row in one cycle and a write of the merged row to all three copies
 in the next. Up to four writes wait, and a violation whose writes do not fit is
-not trained. A training write takes effect for loads and stores dispatched in
-the cycle after its write cycle. A load or store dispatched in a write cycle
-finds no set. In a read cycle the row is read from the copy of the highest
-slot that dispatches no load or store, so no lookup is lost, unless all three
-slots dispatch loads or stores: the one in slot 2 then finds no set.
+not trained. A training takes effect for loads and stores dispatched from the
+cycle after the violation's writes are queued, because a lookup whose entry has
+a queued write takes the set of the youngest such write. Any other load or store
+dispatched in a write cycle finds no set. In a read cycle the row is read from
+the copy of the highest slot that dispatches no load or store, so no lookup is
+lost, unless all three slots dispatch loads or stores: the one in slot 2 then
+finds no set.
 
 The SSIT and the LFST are cleared every ``lsuctrl.MDP_CLEAR`` times 1,024 cycles
 (0 never clears them), and in the cycle after any write to ``lsuctrl``, which
