@@ -6,6 +6,10 @@ SECTIONS
 {
   . = 0x80000000;
   .text : { *(.text.start) *(.text .text.*) }
+  __text_end = .;
+
+  /* HTIF words for Spike, outside the traced region */
+  .tohost : ALIGN(64) { *(.tohost) }
 
   /* Data and stack sit in cacheable memory, one region that the trace covers */
   . = 0x80100000;
