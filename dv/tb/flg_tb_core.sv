@@ -1288,6 +1288,9 @@ module flg_tb_core
       if (latency_count[6] == 0) error("no way mispredict was produced");
       else if (latency_min[6] != 5 || latency_max[6] != 5)
         error("mispredict latency is not 5 cycles");
+      if (latency_count[3] == 0) error("no load was forwarded");
+      else if (latency_min[3] != 4 || latency_max[3] != 4)
+        error("forwarded load latency is not 4 cycles");
       if (latency_count[3] == 0 || latency_min[3] != 4 || latency_max[3] != 4)
         error("forwarded latency is not 4 cycles");
     end

@@ -792,7 +792,7 @@ module flg_tb_top
     return loads > 0 ? $sformatf("%0.3f", real'(count) / real'(loads)) : "not measured";
   endfunction
 
-  // Check that the directed scenario ran, then print figures, which never decide a result
+  // Check that the directed scenario ran, then print figures and check them against their targets
   function automatic void print_figures();
     string test;
     test = env.knobs.test;
@@ -843,6 +843,9 @@ module flg_tb_top
         $display(
             "TARGET data-way reads per load, directed sizes and resident mix: %s (target at most 1.15)",
             per_load(way_reads, loads_completed));
+        if (way_reads * 100 > loads_completed * 115)
+          env.error($sformatf("%0d data-way reads for %0d loads, more than the target of 1.15 per load",
+                              way_reads, loads_completed));
       end
       "resident": begin
         $display(
@@ -853,12 +856,22 @@ module flg_tb_top
                  per_load(window_mispredicts, window_loads));
         $display("TARGET data-way reads per load, L1-resident trace: %s (target at most 1.15)",
                  per_load(window_reads, window_loads));
+        if (window_loads * 10 < window_cycles * 18)
+          env.error($sformatf("%0d loads in %0d cycles, fewer than the target of 1.8 per cycle",
+                              window_loads, window_cycles));
+        if (window_reads * 100 > window_loads * 115)
+          env.error($sformatf("%0d data-way reads for %0d loads, more than the target of 1.15 per load",
+                              window_reads, window_loads));
       end
       "streaming": begin
         $display(
             "TARGET misses outstanding, one load per new line, clean victims, L2 latency %0d: %s over %0d cycles, peak %0d (target at least 14)",
             env.knobs.l2_latency, per_load(window_busy, window_cycles), window_cycles,
             peak_mshr_busy);
+        if (window_busy < window_cycles * 14)
+          env.error($sformatf(
+                    "%0d MSHR-cycles over %0d cycles, fewer than the target of 14 misses outstanding",
+                    window_busy, window_cycles));
       end
       "store_streaming": begin
         $display(
@@ -874,6 +887,9 @@ module flg_tb_top
                  window_replays, window_loads));
         $display("TARGET data-way reads per load, slow store data: %s (target at most 1.15)",
                  per_load(window_reads, window_loads));
+        if (window_reads * 100 > window_loads * 115)
+          env.error($sformatf("%0d data-way reads for %0d loads, more than the target of 1.15 per load",
+                              window_reads, window_loads));
       end
       default: ;
     endcase

@@ -16,6 +16,7 @@ module flg_l1_tb
   localparam int Pipes = 2;
   localparam int InFlight = 48;
   localparam int StreamLoads = 600;
+  localparam int TargetMshrs = 16;
   localparam int RandomLoads = 3000;
   localparam int MshrCountWidth = $clog2(MAX_MSHRS + 1);
   localparam int LqIndexWidth = $clog2(LQ_ENTRIES);
@@ -711,6 +712,11 @@ module flg_l1_tb
     run_until_done("phase 1", 100000);
     $display("phase 1: average misses outstanding %0.2f (target 14), data-way reads per load %0.2f",
              real'(busy_sum) / real'(busy_cycles), real'(way_reads) / real'(completed));
+
+    // Hold the default build to the streaming target, which a smaller MSHR count cannot reach
+    if (MSHR_COUNT == TargetMshrs && busy_sum < 14 * busy_cycles)
+      fail($sformatf("%0d MSHR-cycles over %0d cycles, fewer than the target of 14 misses outstanding",
+                     busy_sum, busy_cycles));
 
     // Random loads on few lines with aliases and another agent
     $display("phase 2: random loads with snoops");
