@@ -106,6 +106,28 @@
     return 1'b0;
   endfunction
 
+  // Does any uncommitted load, issued or not, read the line
+  function automatic bit load_in_rob(logic [PA_WIDTH-1:0] line);
+    access_result_t expected;
+    foreach (core.rob[i]) begin
+      if (core.rob[i].op.csr_group != 0 || core.rob[i].op.kind != KIND_LOAD) continue;
+      expected = env.reference.check(core.rob[i].op.va, core.rob[i].op.size, 1'b0);
+      if (expected.fault) continue;
+      if (line_of(expected.pa) == line) return 1'b1;
+      if (expected.split && line_of(expected.second_pa) == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Pick a workload line for the agent, one that no load in the ROB reads if the knob asks for it
+  function automatic bit pick_agent_line(output logic [PA_WIDTH-1:0] line);
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      line = env.workload.filter_lines[$urandom_range(env.workload.filter_lines.size() - 1)];
+      if (env.workload.snoop_idle_lines == 0 || !load_in_rob(line_of(line))) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // Does an issued, uncommitted load read the line of this store address
   function automatic bit store_meets_load(logic [VA_WIDTH-1:0] va);
     access_result_t expected;
@@ -115,6 +137,7 @@
 
   always @(posedge clk) begin
     int slot;
+    logic [PA_WIDTH-1:0] agent_line;
     if (rst) io_busy_rob_id = -1;
     else if (env != null) begin
       env.cycle = cycle;
@@ -155,10 +178,8 @@
 
       // Take the workload's lines, held or dropped, from the hart at the agent rate
       if (env.workload.filter_agent != 0 && env.workload.filter_lines.size() > 0 &&
-          int'($urandom_range(999)) < env.knobs.agent_rate)
-        l2.agent_request(env.workload.filter_lines[$urandom_range(
-                         env.workload.filter_lines.size() - 1)][PA_WIDTH-1:LINE_OFFSET_WIDTH],
-                         chance(50));
+          int'($urandom_range(999)) < env.knobs.agent_rate && pick_agent_line(agent_line))
+        l2.agent_request(agent_line[PA_WIDTH-1:LINE_OFFSET_WIDTH], chance(50));
 
       if (snp_valid && snp_ready && env.workload.filter_agent != 0) begin
         snoops_seen++;

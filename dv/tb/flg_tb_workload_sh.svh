@@ -27,6 +27,7 @@
   string reset_first;
   int filter_race;
   int snoop_limit;
+  int snoop_idle_lines;
   logic [VA_WIDTH-1:0] probe_io_line;
 
     function void read_singlehart_knobs();
@@ -53,6 +54,7 @@
       reset_first = "";
       void'($value$plusargs("filter_race=%d", filter_race));
       void'($value$plusargs("snoop_limit=%d", snoop_limit));
+      void'($value$plusargs("snoop_idle_lines=%d", snoop_idle_lines));
       void'($value$plusargs("reset_first=%s", reset_first));
       ctx.mprv = mprv != 0;
       ctx.mpp  = PRIV_WIDTH'(mpp);
