@@ -37,6 +37,15 @@ package flg_tb_program_pkg;
     int faults;
     bit loaded;
 
+    // Accept only hex digits and spaces after the keyword, because $sscanf reads x, z and ? as digits
+    function bit plain_fields(string line, int first);
+      for (int i = first; i < line.len(); i++)
+      if (!(line[i] inside {" ", "\t"} || (line[i] >= "0" && line[i] <= "9") ||
+            (line[i] >= "a" && line[i] <= "f")))
+        return 1'b0;
+      return 1'b1;
+    endfunction
+
     // Read the trace named by +program= from +program_dir= (build/programs by default)
     function bit load(flg_tb_env env);
       string directory;
@@ -81,6 +90,7 @@ package flg_tb_program_pkg;
         if (line.len() > 0 && line[line.len()-1] == "\n") line = line.substr(0, line.len() - 2);
         if (line.len() == 0 || line[0] == "#") continue;
         void'($sscanf(line, "%s", word));
+        if (word inside {"region", "init", "final", "op"} && !plain_fields(line, word.len())) break;
         if (word == "program") begin
           fields = $sscanf(line, "program %s %d", word, declared_ops);
           if (fields != 2) break;
