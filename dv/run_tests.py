@@ -34,16 +34,17 @@ CONFIGS = {
     "default": {"LQ_ENTRIES": 72, "SQ_ENTRIES": 48, "MSHR_COUNT": 16, "L1_WAYS": 8},
     "min": {"LQ_ENTRIES": 32, "SQ_ENTRIES": 24, "MSHR_COUNT": 4, "L1_WAYS": 4},
     "max": {"LQ_ENTRIES": 96, "SQ_ENTRIES": 64, "MSHR_COUNT": 16, "L1_WAYS": 8},
+    "harts2": {"NUM_HARTS": 2, "LQ_ENTRIES": 72, "SQ_ENTRIES": 48, "MSHR_COUNT": 16, "L1_WAYS": 8},
     "harts4": {"NUM_HARTS": 4, "LQ_ENTRIES": 72, "SQ_ENTRIES": 48, "MSHR_COUNT": 16, "L1_WAYS": 8},
 }
 
-# The multi-hart top compiles its fast path with -O1, because its litmus loops run long enough
+MULTI_HART_CONFIGS = {"harts2", "harts4"}
+
+# The four-hart top compiles its fast path with -O1, because its litmus loops run long enough
 # that simulation speed (about nine times that of -O0) outweighs the longer compile
-MULTI_HART_CONFIGS = {"harts4"}
-MULTI_HART_FLAGS = [
-    "--top-module", "flg_tb_mh_top",
-    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1",
-]
+OPTIMIZED_CONFIGS = {"harts4"}
+MULTI_HART_FLAGS = ["--top-module", "flg_tb_mh_top"]
+OPTIMIZED_MAKEFLAGS = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
 
 VERILATOR_FLAGS = [
     "--binary",
@@ -114,19 +115,19 @@ def list_sources(file_list):
     return sources
 
 
-def multi_hart_command(command):
-    """Swap the single-hart top and its compile options for the multi-hart ones."""
+def multi_hart_command(command, optimized):
+    """Swap the single-hart top, and the compile options of an optimized build, for the multi-hart ones."""
     result = []
     skip = 0
     for part in command:
         if skip:
             skip -= 1
             continue
-        if part in ("--top-module", "-MAKEFLAGS"):
+        if part == "--top-module" or (optimized and part == "-MAKEFLAGS"):
             skip = 1
             continue
         result.append(part)
-    return result + MULTI_HART_FLAGS
+    return result + MULTI_HART_FLAGS + (["-MAKEFLAGS", OPTIMIZED_MAKEFLAGS] if optimized else [])
 
 
 # Line and branch points come from --coverage-line, cover properties and covergroups from --coverage-user
@@ -155,7 +156,7 @@ def build(config, jobs, design_list, coverage=False):
     if coverage:
         command += COVERAGE_FLAGS
     if config in MULTI_HART_CONFIGS:
-        command = multi_hart_command(command)
+        command = multi_hart_command(command, config in OPTIMIZED_CONFIGS)
     command += [f"-G{name}={value}" for name, value in CONFIGS[config].items()]
     command += ["-f", str(design_list), "-f", str(bench_list.relative_to(ROOT))]
     stamp.unlink(missing_ok=True)
