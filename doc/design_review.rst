@@ -4,20 +4,28 @@ Design review
 Before design work, the microarchitecture was reviewed by reviewers who had no
 part in it and who worked concrete failing cases through it. A second reading of
 the same material found four more cases (rows 14 to 17). Each row below gives
-the failing case, its severity, the fix now in the design, and the test or run
-that covers it. The tests named ``litmus_*`` run on the four-hart top. "Not yet
-run" means that the covering test does not exist or does not pass yet. Every
-test named below is run by ``make test``.
+the failing case, its severity, the fix now in the design, the test, run or
+proof that covers it, and its status. Every test named below is run by
+``make test``, every proof by ``make formal`` (``scripts/formal.sh`` runs each
+``.sby`` file of ``dv/formal``) and every model by ``make model``. The tests
+named ``litmus_*`` with two harts run on the two-hart build of the multi-hart
+top, and those with three or four harts on the four-hart build.
+
+A row is done when every test that it names is in a test list and passes, and
+every proof that it names is in ``dv/formal``. A row is not done when a test
+that it names fails or does not exist, or when the proof that the finding
+needs has not been written yet. The status column gives the reason.
 
 .. list-table::
    :header-rows: 1
-   :widths: 4 40 7 30 19
+   :widths: 4 34 7 26 19 10
 
    * - #
      - Failing case
      - Severity
      - Fix
      - Covered by
+     - Status
    * - 1
      - A store resolves its address while a younger load to the same bytes is in
        the TLB, DATA or WB stage. Searching only completed loads misses it, and
@@ -28,8 +36,11 @@ test named below is run by ``make test``.
        address in the same cycle. The store-address pipe takes a fourth cycle.
      - Passes: the directed sweep of the store-to-load issue distance from -2
        to +4 cycles on both pipes, with and without store data
-       (``stl_distance_*``). The formal proof ``stlf_select`` (``make
-       formal``) proves the forwarding selection of the load-value property
+       (``stl_distance_*``). The formal proof ``stlf_select`` covers the
+       forwarding selection in ``flg_stlf`` only, not the merge with the L1
+       data in the load pipe
+     - Not done: the load-value proof over the load pipe merge is not in
+       ``dv/formal`` yet
    * - 2
      - All MSHRs are busy and two loads wait for line X. The first gets X filled,
        then the second receives a freed MSHR by hand-over and requests X again,
@@ -37,9 +48,11 @@ test named below is run by ``make test``.
      - High
      - The hand-over probes both alias sets and matches the other MSHRs first. A
        new MSHR collects the waiting loads for its line.
-     - Passes: many loads to few lines at 4 and 16 MSHRs with stores between
+     - many loads to few lines at 4 and 16 MSHRs with stores between
        (``mshr_handover_min``, ``mshr_handover_default``), with the assertion of
        at most one tag hit per physical line bound in every test
+     - Not done: ``mshr_handover_min`` not run on this branch yet
+       (``mshr_handover_default`` passes)
    * - 3
      - A wrong-path load misses and is flushed. Its grant acknowledgement waits
        for a waiter that never comes, the MSHR never frees, and the L2 never
@@ -51,7 +64,11 @@ test named below is run by ``make test``.
        at the fill. The line is kept out of victim selection until acknowledged.
      - Passes: loads flushed with misses in flight at 4 and 16 MSHRs, the
        smallest and largest builds (``miss_flush_min``, ``miss_flush_default``),
-       and the Murphi message model with a flushed requester (``make model``)
+       and the Murphi message model with a flushed requester (``make model``).
+       The proof ``mshr_entry_bound`` covers one MSHR entry, not the
+       allocation and hand-over across MSHRs
+     - Not done: the MSHR bound over ``flg_mshr`` at 2 MSHRs is not in
+       ``dv/formal`` yet
    * - 4
      - Hart 0 runs sd A; fence w,w; sd B and hart 1 runs sd B; fence w,w; sd A.
        Each hart holds back the acknowledgement of a younger-epoch grant behind
@@ -59,10 +76,11 @@ test named below is run by ``make test``.
      - High
      - Only a store-buffer entry that may drain now (the first for its line in
        the oldest epoch) holds back an acknowledgement.
-     - Passes: the four-hart top runs this pattern, and the same with
-       FENCE.TSO, under a cycle watchdog (``litmus_fence_epoch_ww``,
+     - The two-hart build runs this pattern, and the same with FENCE.TSO,
+       under a cycle watchdog (``litmus_fence_epoch_ww``,
        ``litmus_fence_epoch_tso``), and the Murphi message model runs it
        without deadlock (``make model``)
+     - Not done: the two litmus tests not run on the two-hart build yet
    * - 5
      - An owned store-buffer entry waits for a bank or an older epoch, a snoop or
        eviction clears its owned flag, and nothing asks for the line again. The
@@ -71,11 +89,14 @@ test named below is run by ``make test``.
      - An entry that lost ownership probes again and resends GetM once it may
        drain. The store buffer and atomics take the next free MSHR ahead of
        loads.
-     - Passes: invalidations and conflicting fills aimed at lines held by the
+     - invalidations and conflicting fills aimed at lines held by the
        store buffer (``sb_snoop_min``, ``sb_snoop_default``,
        ``store_probe_loss``, ``store_probe_loss_min``). The formal proof
        ``sb_store_reaches`` (``make formal``) bounds store delivery at depth 8
        only, without a GetM or a loss
+     - Not done: the proof of committed stores over the SQ and store
+       buffer together is not in ``dv/formal`` yet, and the ``_min``
+       tests were not run on this branch
    * - 6
      - A byte store reads its lane, loses the bank for the write, and a snoop
        invalidates the line in the gap. The write lands in an invalid line and
@@ -83,11 +104,14 @@ test named below is run by ``make test``.
      - High
      - The write's bank cycle is reserved with the merge read, and the line is
        locked from read to write as for an AMO.
-     - Passes: byte and halfword stores under invalidations and conflicting
+     - byte and halfword stores under invalidations and conflicting
        fills (``sb_snoop_min``, ``sb_snoop_default``), and the Murphi pipeline
        model with the merge lock (``make model``). The formal proof
        ``sb_store_once`` (``make formal``) checks exactly-once, in-order
        delivery from the store buffer at depth 8
+     - Not done: the proof that ``flg_dcache`` writes a line only in M is
+       not in ``dv/formal`` yet, and ``sb_snoop_min`` was not run on
+       this branch
    * - 7
      - sd new_pte; sfence.vma; ld through the remapped page. The younger load
        hits the stale DTLB entry before the fence executes, and nothing squashes
@@ -97,6 +121,7 @@ test named below is run by ``make test``.
        A satp change or SFENCE.VMA drops outstanding DTLB-miss answers.
      - Passes: ``sfence_younger``, ``sfence_miss_across`` and
        ``sfence_backpressure``
+     - Done
    * - 8
      - Two loads a cycle to one tag set-bank (a spin loop on a flag) take both
        tag ports every cycle and hold off the invalidation the spinner waits
@@ -104,9 +129,10 @@ test named below is run by ``make test``.
      - Medium
      - A snoop claims its set-bank's tag ports a cycle ahead and takes them from
        loads. Store and alias probes take a port after a bounded wait.
-     - Passes: a spin on a flag from both load pipes of one hart while another
+     - A spin on a flag from both load pipes of one hart while another
        hart's store to the flag waits for its invalidation, under a cycle
-       watchdog (``litmus_load_spin``)
+       watchdog, on the two-hart build (``litmus_load_spin``)
+     - Not done: ``litmus_load_spin`` not run on the two-hart build yet
    * - 9
      - The block is reset in mid-traffic while the L2 still holds its
        transactions. A late response lands on a reallocated MSHR.
@@ -116,6 +142,7 @@ test named below is run by ``make test``.
      - Passes: ``load_reset``, ``load_reset_bare`` and ``store_reset`` reset the
        block with the L2 and L2 TLB models in mid-traffic and access in the first
        cycle after reset
+     - Done
    * - 10
      - With 64-bit data rows and no write mask, every 32-bit store that does not
        pair up costs a merge read, about 0.25 reads per load on the resident
@@ -124,8 +151,9 @@ test named below is run by ``make test``.
      - Data is stored in 32-bit lanes (256x32 macros), so only byte and
        halfword stores merge. Merge reads are counted in the data-way read
        event.
-     - Measured 1.133 data-way reads per load on the directed workloads with
-       stores of every size, against at most 1.15 (``figure_way_reads``)
+     - Passes: 1.083 data-way reads per load on the directed workloads with
+       stores of every size (``figure_way_reads``), which fails above 1.15
+     - Done
    * - 11
      - 8-bit partial tags collide on about 2.7% of accesses, and each
        mispredict also blocks predictor reads while the single-port copies are
@@ -133,8 +161,10 @@ test named below is run by ``make test``.
      - Medium
      - 16-bit partial tags, and predictor updates buffered into cycles in which
        the copy is not read, with a bypass compare.
-     - Measured 1.834 loads per cycle, 1.037 data-way reads and no mispredicts
-       per load on the L1-resident trace (``figure_resident``)
+     - Passes: 1.845 loads per cycle and 1.037 data-way reads per load on the
+       L1-resident trace (``figure_resident``), which fails under 1.8 loads
+       per cycle or above 1.15 reads per load
+     - Done
    * - 12
      - A load issued before its store's data is ready replays and re-reads on
        every iteration, because the predictor trained only on violations and
@@ -144,9 +174,12 @@ test named below is run by ``make test``.
        missing data suppresses the data read. The specification trains the
        predictor on ordering violations only, so forwarding-data waits do not
        train it.
-     - Measured 1.07 replays and 0.63 data-way reads per load with the
-       predictor, against 2.27 and 1.02 before it was built
-       (``figure_slow_producer``)
+     - ``mdp_model_slow_producer`` compares the predictor's waits with a model
+       of the store sets cycle by cycle. ``figure_slow_producer`` measures 1.200
+       replays and 0.775 data-way reads per load with the predictor, against
+       2.27 and 1.02 before it was built, and fails above 1.15 reads
+     - Not done: ``mdp_model_slow_producer`` not run on this branch yet
+       (``figure_slow_producer`` passes)
    * - 13
      - A unit-stride stream puts eight loads on each line, so the 72-entry LQ
        covers only nine lines, and dirty victims are limited by the eight
@@ -156,8 +189,11 @@ test named below is run by ``make test``.
      - The streaming workload is one load to each new line with clean victims.
        The LQ and writeback limits are properties of the sizes. The writeback
        count stays at eight.
-     - Passes: ``figure_streaming`` measures 14.67 misses outstanding against
-       at least 14, and the L1 unit testbench 15.57 on the same workload
+     - ``figure_streaming`` measures 14.83 misses outstanding and fails under
+       14. The L1 unit testbench runs the same workload and fails under 14 at
+       16 MSHRs
+     - Not done: the L1 unit testbench not run on this branch yet
+       (``figure_streaming`` passes)
    * - 14
      - Hart A spins with lr.w and a branch back to it while hart B holds the
        lock. Every LR restarts the lock-out window before it ends, so B's
@@ -166,12 +202,14 @@ test named below is run by ``make test``.
      - High
      - An LR never restarts or extends an open window. When a window ends, a
        snoop waiting for that line is served before another window can open.
-     - Passes: the atomics unit suite (``dv/unit/amo``, phase ``lr spin``), in
+     - The atomics unit suite (``dv/unit/amo``, phase ``lr spin``), in
        which one hart spins on LR while the L2 model's second agent stores to
        the line. The snoop is answered within the bound and a later LR and SC
        pair succeeds. The bound checker asserts the snoop wait bound in every
-       run. The four-hart ``litmus_lr_spin`` runs to its end with every
-       outcome allowed and prints the worst snoop wait
+       run. ``litmus_lr_spin`` on the two-hart build runs to its end with
+       every outcome allowed and prints the worst snoop wait
+     - Not done: the atomics unit suite and ``litmus_lr_spin`` not run on
+       this branch yet
    * - 15
      - An SC that will fail, or an AMO, sits in the SQ with its data. A younger
        load of the same address forwards the SC or AMO operand and commits a
@@ -179,11 +217,12 @@ test named below is run by ``make test``.
      - High
      - SC and AMO entries never forward. A load that matches one waits until
        the atomic has completed, then replays and reads the L1.
-     - Passes: the atomics unit suite (``dv/unit/amo``, phase ``younger
+     - the atomics unit suite (``dv/unit/amo``, phase ``younger
        load``), in which a younger load of an AMO's doubleword issues after the
        AMO's address and data, or after a failing SC's. It does not write
        back before the atomic, and it returns the AMO's result or the memory
        value, never the operand
+     - Not done: the atomics unit suite not run on this branch yet
    * - 16
      - SFENCE.VMA invalidates the DTLB and then forwards the fence to the L2 TLB.
        A younger load misses meanwhile and the L2 TLB answers from its stale
@@ -195,6 +234,7 @@ test named below is run by ``make test``.
        for younger operations.
      - Passes: ``sfence_stale_l2tlb``, in which the L2 TLB model answers a
        younger load's miss from its stale entry before it acknowledges the fence
+     - Done
    * - 17
      - A load mispredicts its way and writes back in t+5. The next load on that
        pipe misses in the L1 but is fully forwarded (or faults), makes no data
@@ -203,3 +243,4 @@ test named below is run by ``make test``.
      - A way mispredict always cancels the load in the same pipe's TLB stage,
        whether or not it wanted a data read. That load replays.
      - Passes: ``mispredict_forward`` and ``mispredict_fault``
+     - Done

@@ -47,7 +47,8 @@ Top-level tests
    * - ``latency``, ``bank_pairs``
      - Issue-to-writeback latency of a predicted hit (target 4), a way
        mispredict (target 5) and a forwarded load (target 4), and of two loads
-       to one bank.
+       to one bank. ``latency`` fails unless every load of each of the three
+       kinds takes exactly its target.
    * - ``mispredict_forward``, ``mispredict_fault``
      - A way mispredict followed on the same pipe by a fully forwarded or a
        faulting load.
@@ -92,14 +93,24 @@ Top-level tests
        than the store buffer holds, each closed by an acquire AMO. The core
        model replays each program's memory operations in bare M mode, out of
        order with random delays, also on the minimum and maximum builds, under
-       backpressure, snoops, flushes and resets. Every committed load, LR, SC and AMO result must match the
-       trace, and so must the final memory of the data region.
+       backpressure, snoops, flushes and resets. Every committed load, LR, SC
+       and AMO result must match the trace, and so must the final memory of
+       the data region. The traces come from Spike's commit log, except for
+       the misaligned program, which Spike cannot run (see Program traces).
    * - ``figure_*``
      - Printed figures: data-way reads per load (target at most 1.15), loads per
        cycle on the L1-resident trace (target at least 1.8), misses outstanding
-       on the streaming workload (target at least 14), store misses outstanding
-       on a memset, and replays per load behind a slow store. A figure never
-       decides a test result.
+       on the streaming workload (target at least 14), full LQ searches per
+       snoop (target at most 0.25), store misses outstanding on a memset, and
+       replays per load behind a slow store. A test fails when its figure misses
+       the target of the requirements: ``figure_way_reads`` on data-way reads,
+       ``figure_resident`` on loads per cycle and on its data-way reads,
+       ``figure_slow_producer`` and ``figure_slow_producer_mdp_off`` on their
+       data-way reads, ``figure_streaming`` on misses outstanding, and ``figure_snoop_filter``
+       and ``figure_snoop_filter_dropped`` on full searches. The L1 unit bench
+       fails its streaming phase under 14 misses outstanding at 16 MSHRs.
+       Figures without a target (store misses outstanding, replays and
+       ordering flushes) are only printed.
 
 Split, memory attribute, PMP and predictor tests
 ------------------------------------------------
@@ -219,7 +230,11 @@ against the ROB and the committed stores.
    * - ``figure_snoop_filter_dropped``
      - Loads over 300 lines at one line offset of the data pages (two L1 sets),
        so nearly every line has been dropped when the other agent takes it,
-       about once every 5 cycles.
+       about once every 5 cycles. The agent takes only a line that no load in
+       the ROB reads, issued or not (``snoop_idle_lines=1``), and tries up to
+       eight lines a cycle before it gives up for that cycle. A load
+       dispatched while the request travels can still read the line when the
+       snoop arrives.
      - Values match and full LQ searches stay at or under 25% of snoops, the
        target of the requirements.
    * - ``filter_races*``
@@ -244,19 +259,42 @@ Program traces
 --------------
 
 The programs are in ``dv/tests/cases/programs``. They share one start code and
-one memory map: code at 0x8000_0000, and data, read-only data and a 32 KiB
-stack in one region from 0x8010_0000, which the default PMA map treats as
-cacheable memory. Spike is not served by any package registry reachable here,
-so QEMU's RISC-V user-mode emulator (Debian package ``qemu-user``) stands in
-for it. ``scripts/program_traces.py`` compiles each program with
-``gcc-riscv64-unknown-elf``, runs it in ``qemu-riscv64`` one instruction per
-translation block with the register log on, and decodes each memory
-instruction from the ELF. The address comes from the registers before the
-instruction and the result from the registers after it. The script replays
-every store and AMO on its own copy of the data region, checks every loaded
-value against that copy, and checks the copy against the region that the
-program writes to standard output before it exits. ``make test`` runs the
-script first, and it rebuilds only the traces whose sources have changed.
+one memory map: code at 0x8000_0000, the HTIF words ``tohost`` and
+``fromhost`` after the code, and data, read-only data and a 32 KiB stack in one
+region from 0x8010_0000, which the default PMA map treats as cacheable memory.
+``scripts/program_traces.py`` compiles each program bare-metal with
+``gcc-riscv64-unknown-elf`` (``-march=rv64gc``) and runs it in Spike from the
+Python package ``spike`` 0.0.5.dev20, which ``.ci/run`` installs with pip into
+``build/spike``. Spike needs ``dtc`` (Debian package ``device-tree-compiler``)
+at start. The package has no proxy kernel, so the start code points ``mtvec``
+at an exit path and ends the program by writing the result of ``main`` to
+``tohost`` (1 for a result of 0, and 0x100 plus ``mcause`` times two plus one
+for a trap). Spike also stops after 20 million instructions. A run that exits
+with an error, or whose commit log ends without the write of 1 to ``tohost``,
+fails.
+
+The script reads Spike's ``--log-commits`` log. Every line must parse, and
+instructions outside the program's code (Spike's boot ROM) are skipped. It keeps
+the register file from the logged register writes, decodes each memory
+instruction from the logged instruction word (checked against the ELF and
+against ``objdump``), and checks the logged address against the base register
+plus offset. It replays every logged store, SC and AMO write on its own copy of
+the data region, and checks every logged load, LR and AMO result against that
+copy, every logged store and AMO write against the source register and the AMO
+operation, and that a failed SC writes nothing. The final contents of the trace
+are that copy after the last operation before the write to ``tohost``.
+
+Spike in this package traps on misaligned loads and stores, so
+``misaligned.S``, which is made of them, is traced in QEMU's RISC-V user-mode
+emulator (Debian package ``qemu-user``) instead. The start code then ends with
+Linux system calls that write the data region to standard output and exit. The
+script runs ``qemu-riscv64`` one instruction per translation block with the
+register log on, takes each address from the registers before the instruction
+and each result from the registers after it, and checks its copy of the data
+region against the one that the program writes out. Every other program is
+traced in Spike. ``make test`` runs the script first, and it rebuilds only the
+traces whose sources have changed. A program whose trace cannot be built has
+no trace, and its tests fail.
 
 A trace (``build/programs/NAME.trace``) lists the data region, its initial
 contents line by line, one line per memory operation in program order, and the
@@ -273,11 +311,15 @@ error, because the simulator executed it.
 Multi-hart tests
 ----------------
 
-The multi-hart top (``dv/tb/flg_tb_mh_top.sv``) instantiates four copies of the
-block, each with its own behavioral core and L2 TLB model, around one shared L2
-model. Every channel of the L2 model has random stalls and gaps, and the snoop
-response channel of each hart is closed now and then for up to 8 cycles. A test
-uses one to four of the harts. The list is ``dv/tests/cases/mh_tests.txt``, and
+The multi-hart top (``dv/tb/flg_tb_mh_top.sv``) instantiates ``NUM_HARTS``
+copies of the block, each with its own behavioral core and L2 TLB model, around
+one shared L2 model. It is built with two harts (configuration ``harts2``) and
+with four (``harts4``), both with the default sizes. Every channel of the L2
+model has random stalls and gaps, and the snoop response channel of each hart
+is closed now and then for up to 8 cycles. A test uses one hart or more, up to
+the harts of its build. Tests of one or two harts run on the two-hart build, and
+tests of three or four harts on the four-hart build. The list is
+``dv/tests/cases/mh_tests.txt``, and
 every test also fails on a protocol error flagged by the L2 model, an L2 TLB
 port error, or a core check (a writeback or completion that does not match an
 operation in flight, a wrong tail, an atomic's result on load pipe 1 or before
@@ -442,7 +484,8 @@ anything for 2,000 cycles.
 Coverage
 --------
 
-``make coverage`` builds the default and minimum builds with Verilator's
+``make coverage`` builds the default and minimum builds and the two-hart build
+of the multi-hart top with Verilator's
 ``--coverage-line`` and ``--coverage-user`` into ``build/coverage``, runs the
 tests named in ``dv/coverage/tests.txt`` and the atomics unit bench with one
 coverage file per run, and merges the files with ``verilator_coverage`` (the
@@ -450,9 +493,13 @@ lcov file is ``build/coverage/merged.info``). The list is short so that the run
 fits in about 15 minutes. It was chosen from a coverage run of 80 single-hart
 tests of every scenario on both builds, greedily by what each test added per
 second, until it reached every line, arm and cover point that the long run
-reached, and it adds the tests aimed at the cover points. The four-hart top is
-left out, because its coverage build needs more memory than the shared machines
-give it, so the atomics unit bench stands in for the four-hart atomics tests.
+reached, and it adds the tests aimed at the cover points. Four tests of the
+two-hart build (``coherence_2h_amo``, ``litmus_sc_snoop_sweep``,
+``litmus_corr_split_inval`` and ``coherence_2h_one_line``) cover the atomics,
+the load marks and the snoop paths at the top with a second hart's traffic on
+the same lines. The four-hart build is left out, because its coverage build
+needs more than 3 GB and was killed for memory on the shared machines, and the
+two-hart build reaches the same logic in each copy of the block.
 The maximum build is left out, because its structure is that of the default
 build.
 
