@@ -499,7 +499,9 @@ two-hart build (``coherence_2h_amo``, ``litmus_sc_snoop_sweep``,
 the load marks and the snoop paths at the top with a second hart's traffic on
 the same lines. The four-hart build is left out, because its coverage build
 needs more than 3 GB and was killed for memory on the shared machines, and the
-two-hart build reaches the same logic in each copy of the block.
+two-hart build reaches the same logic in each copy of the block. The memory of
+the two-hart coverage build has not been measured, and no coverage run with it
+has finished yet.
 The maximum build is left out, because its structure is that of the default
 build.
 
