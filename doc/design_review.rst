@@ -174,12 +174,11 @@ needs has not been written yet. The status column gives the reason.
        missing data suppresses the data read. The specification trains the
        predictor on ordering violations only, so forwarding-data waits do not
        train it.
-     - ``mdp_model_slow_producer`` compares the predictor's waits with a model
+     - Passes: ``mdp_model_slow_producer`` compares the predictor's waits with a model
        of the store sets cycle by cycle. ``figure_slow_producer`` measures 1.200
        replays and 0.775 data-way reads per load with the predictor, against
        2.27 and 1.02 before it was built, and fails above 1.15 reads
-     - Not done: ``mdp_model_slow_producer`` not run on this branch yet
-       (``figure_slow_producer`` passes)
+     - Done
    * - 13
      - A unit-stride stream puts eight loads on each line, so the 72-entry LQ
        covers only nine lines, and dirty victims are limited by the eight
