@@ -233,12 +233,12 @@ against the ROB and the committed stores.
    * - ``split_alias_first*``
      - Split loads that cross from line k to line k+1 of a page mapped at two
        names that differ in VA bit 12. Line k was loaded through the other
-       name (the first part ends in the alias outcome), or line k+1 was (the
-       second part does), or line k was never loaded (the first part waits for
-       its fill while the second part hits). Default and minimum builds, and
-       Sv48 in U mode.
+       name (the miss of the first part finds the line at the other name),
+       or line k+1 was (the second part's miss does), or line k was never
+       loaded (the first part waits for its fill while the second part hits).
+       Default and minimum builds, and Sv48 in U mode.
      - Values match, and every line of the rounds is requested from the L2
-       exactly once, so no alias outcome sends a request.
+       exactly once, so no alias replay sends a request.
 
 Program traces
 --------------

@@ -120,21 +120,6 @@ module flg_load_pipe
       uncached_data: 1'b0
   };
 
-  function automatic logic position_older(input logic [LqPosWidth-1:0] a,
-                                          input logic [LqPosWidth-1:0] b);
-    return queue_older(
-        a[LqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(a[LqIndexWidth-1:0]),
-        b[LqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(b[LqIndexWidth-1:0])
-    );
-  endfunction
-
-  function automatic logic flushed(input logic flush, input logic [LqPosWidth-1:0] tail,
-                                   input logic [LqPosWidth-1:0] pos);
-    return flush && !position_older(pos, tail);
-  endfunction
-
   function automatic pass_status_t resolve(input load_outcome_e outcome,
                                            input logic [CAUSE_WIDTH-1:0] cause);
     pass_status_t status;
@@ -231,8 +216,8 @@ module flg_load_pipe
   // through the LQ.
   assign retry_next = ag_take && dc.ag_valid && !dc.ag_grant && !ag_status.resolved &&
       !ag_crosses && !second_pending_q && !retry_q && !lq.replay_claim &&
-      !flushed(
-      flush_valid, flush_lq_tail, ag_pos
+      !position_flushed(
+      flush_valid, QUEUE_POS_MAX_WIDTH'(flush_lq_tail), QUEUE_POS_MAX_WIDTH'(ag_pos), LqIndexWidth
   );
 
   always_ff @(posedge clk) begin
@@ -331,9 +316,17 @@ module flg_load_pipe
       second_gap_q     <= 1'b0;
       second_pending_q <= 1'b0;
     end else begin
-      second_gap_q <= ag_pair && ag_info.slow && !flushed(flush_valid, flush_lq_tail, ag_pos);
-      second_pending_q <= ((ag_pair && !ag_info.slow) || second_gap_q) && !flushed(
-          flush_valid, flush_lq_tail, ag_pair ? ag_pos : second_base_q.pos
+      second_gap_q <= ag_pair && ag_info.slow && !position_flushed(
+          flush_valid,
+          QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+          QUEUE_POS_MAX_WIDTH'(ag_pos),
+          LqIndexWidth
+      );
+      second_pending_q <= ((ag_pair && !ag_info.slow) || second_gap_q) && !position_flushed(
+          flush_valid,
+          QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+          QUEUE_POS_MAX_WIDTH'(ag_pair ? ag_pos : second_base_q.pos),
+          LqIndexWidth
       );
     end
   end
@@ -398,7 +391,13 @@ module flg_load_pipe
 
   always_ff @(posedge clk) begin
     if (rst) tlb_valid_q <= 1'b0;
-    else tlb_valid_q <= pipe_take && !flushed(flush_valid, flush_lq_tail, pipe_info.pos);
+    else
+      tlb_valid_q <= pipe_take && !position_flushed(
+          flush_valid,
+          QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+          QUEUE_POS_MAX_WIDTH'(pipe_info.pos),
+          LqIndexWidth
+      );
   end
 
   always_ff @(posedge clk) begin
@@ -430,7 +429,12 @@ module flg_load_pipe
   // Hold a load that the predictor ties to an older store, before the DTLB and data read
   assign lq.tlb_lq_index = tlb_info_q.pos[LqIndexWidth-1:0];
   assign tlb_dependence = tlb_open && lq.tlb_dependence;
-  assign tlb_kill = flushed(flush_valid, flush_lq_tail, tlb_info_q.pos);
+  assign tlb_kill = position_flushed(
+      flush_valid,
+      QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+      QUEUE_POS_MAX_WIDTH'(tlb_info_q.pos),
+      LqIndexWidth
+  );
 
   // Look up the DTLB, except for a pass that is being retried
   assign tlb.valid = tlb_open && !tlb_dependence && !retry_q;
@@ -512,8 +516,13 @@ module flg_load_pipe
 
   assign data_live = data_valid_q && !rst;
   assign data_open = data_live && !data_status_q.resolved;
-  assign data_kill = flushed(flush_valid, flush_lq_tail, data_info_q.pos);
-  assign data_pa   = {data_ppn_q, data_info_q.va[PAGE_OFFSET_WIDTH-1:0]};
+  assign data_kill = position_flushed(
+      flush_valid,
+      QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+      QUEUE_POS_MAX_WIDTH'(data_info_q.pos),
+      LqIndexWidth
+  );
+  assign data_pa = {data_ppn_q, data_info_q.va[PAGE_OFFSET_WIDTH-1:0]};
 
   // Class the physical address
   flg_pma #(
@@ -700,7 +709,12 @@ module flg_load_pipe
     end
   end
 
-  assign wakeup_valid = wake_valid_q && !rst && !flushed(flush_valid, flush_lq_tail, wake_pos_q);
+  assign wakeup_valid = wake_valid_q && !rst && !position_flushed(
+      flush_valid,
+      QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+      QUEUE_POS_MAX_WIDTH'(wake_pos_q),
+      LqIndexWidth
+  );
   assign wakeup_dest = wake_dest_q;
 
 

@@ -107,21 +107,6 @@ module flg_load_pipe_writeback
 
   localparam int ByteOffsetWidth = $clog2(BYTES_PER_WORD);
 
-  function automatic logic position_older(input logic [LqPosWidth-1:0] a,
-                                          input logic [LqPosWidth-1:0] b);
-    return queue_older(
-        a[LqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(a[LqIndexWidth-1:0]),
-        b[LqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(b[LqIndexWidth-1:0])
-    );
-  endfunction
-
-  function automatic logic flushed(input logic flush, input logic [LqPosWidth-1:0] tail,
-                                   input logic [LqPosWidth-1:0] pos);
-    return flush && !position_older(pos, tail);
-  endfunction
-
   // WB stage
   logic wb_stage_valid_q;
   logic wb_woken_q;
@@ -203,7 +188,12 @@ module flg_load_pipe_writeback
   logic [SqPosWidth-1:0] wb_wait_sq_pos;
 
   assign wb_live = wb_stage_valid_q && !rst;
-  assign wb_kill = flushed(flush_valid, flush_lq_tail, wb_info_q.pos);
+  assign wb_kill = position_flushed(
+      flush_valid,
+      QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+      QUEUE_POS_MAX_WIDTH'(wb_info_q.pos),
+      LqIndexWidth
+  );
   assign wb_report = wb_live && !wb_kill;
   assign wb_open = !wb_status_q.resolved;
 
@@ -268,7 +258,12 @@ module flg_load_pipe_writeback
     if (wb_report && wb_first) held_pos_q <= wb_info_q.pos;
   end
 
-  assign held_discard  = flushed(flush_valid, flush_lq_tail, held_pos_q);
+  assign held_discard = position_flushed(
+      flush_valid,
+      QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+      QUEUE_POS_MAX_WIDTH'(held_pos_q),
+      LqIndexWidth
+  );
   assign wb_part_cause = wb_open ? CAUSE_LOAD_ACCESS : wb_status_q.cause;
 
   flg_split_load #(
@@ -369,8 +364,11 @@ module flg_load_pipe_writeback
   end
 
   assign reread_live = reread_valid_q && !rst;
-  assign reread_writes = reread_live && reread_complete_q && !reread_first_q && !flushed(
-      flush_valid, flush_lq_tail, reread_info_q.pos
+  assign reread_writes = reread_live && reread_complete_q && !reread_first_q && !position_flushed(
+      flush_valid,
+      QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+      QUEUE_POS_MAX_WIDTH'(reread_info_q.pos),
+      LqIndexWidth
   );
 
   // Revoke the re-wake of t+3 when the held load does not finish. Split parts
@@ -450,7 +448,12 @@ module flg_load_pipe_writeback
     end
   end
 
-  assign wb_valid = out_valid_q && !rst && !flushed(flush_valid, flush_lq_tail, out_pos_q);
+  assign wb_valid = out_valid_q && !rst && !position_flushed(
+      flush_valid,
+      QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+      QUEUE_POS_MAX_WIDTH'(out_pos_q),
+      LqIndexWidth
+  );
   assign wb_lq_index = out_pos_q[LqIndexWidth-1:0];
   assign wb_rob_id = out_rob_id_q;
   assign wb_dest = out_dest_q;

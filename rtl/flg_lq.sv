@@ -211,15 +211,6 @@ module flg_lq
   logic [LQ_ENTRIES-1:0] entry_handover;
   // verilator lint_on UNUSEDSIGNAL
 
-  function automatic logic lq_older(input logic [LqPosWidth-1:0] a, input logic [LqPosWidth-1:0] b);
-    return queue_older(
-        a[LqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(a[LqIndexWidth-1:0]),
-        b[LqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(b[LqIndexWidth-1:0])
-    );
-  endfunction
-
 
   function automatic logic [LqPosWidth-1:0] lq_advance(input logic [LqPosWidth-1:0] pos,
                                                        input logic [1:0] count);
@@ -385,8 +376,11 @@ module flg_lq
         commit_pos = lq_advance(commit_pos, 2'd1);
       end
 
-      kill[i] = flush_discards && control_q[i].state != ENTRY_FREE &&
-          !lq_older({control_q[i].wrap, LqIndexWidth'(i)}, flush_lq_tail);
+      kill[i] = flush_discards && control_q[i].state != ENTRY_FREE && !position_older(
+        QUEUE_POS_MAX_WIDTH'({control_q[i].wrap, LqIndexWidth'(i)}),
+        QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+        LqIndexWidth
+      );
     end
   end
 

@@ -31,15 +31,6 @@ module flg_lq_dependence
     flg_mdp_if.lq mdp
 );
 
-  function automatic logic sq_older(input logic [SqPosWidth-1:0] a, input logic [SqPosWidth-1:0] b);
-    return queue_older(
-        a[SqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(a[SqIndexWidth-1:0]),
-        b[SqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(b[SqIndexWidth-1:0])
-    );
-  endfunction
-
   // Match a store whose address and data have both arrived
   function automatic logic store_ready(input logic [SqPosWidth-1:0] pos);
     return (order_data_ready_valid && order_data_ready_sq_pos == pos) ||
@@ -81,11 +72,13 @@ module flg_lq_dependence
       if (rst || !mdp.enable || alloc_hit[i] || kill[i]) begin
         dep_valid_q[i] <= 1'b0;
       end else if (dep_set[i]) begin
-        dep_valid_q[i] <= !store_ready(dep_set_pos[i]) && !sq_older(dep_set_pos[i], order_sq_head);
+        dep_valid_q[i] <= !store_ready(dep_set_pos[i]) &&
+            !position_older(QUEUE_POS_MAX_WIDTH'(dep_set_pos[i]),
+                            QUEUE_POS_MAX_WIDTH'(order_sq_head), SqIndexWidth);
       end else if (dep_valid_q[i] && (store_ready(
               dep_pos_q[i]
-          ) || sq_older(
-              dep_pos_q[i], order_sq_head
+          ) || position_older(
+              QUEUE_POS_MAX_WIDTH'(dep_pos_q[i]), QUEUE_POS_MAX_WIDTH'(order_sq_head), SqIndexWidth
           ))) begin
         dep_valid_q[i] <= 1'b0;
       end

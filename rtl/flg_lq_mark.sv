@@ -70,15 +70,6 @@ module flg_lq_mark
   localparam int LqPosWidth = LqIndexWidth + 1;
   localparam int LineShift = WORD_ADDR_WIDTH - LINE_ADDR_WIDTH;
 
-  function automatic logic lq_older(input logic [LqPosWidth-1:0] a, input logic [LqPosWidth-1:0] b);
-    return queue_older(
-        a[LqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(a[LqIndexWidth-1:0]),
-        b[LqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(b[LqIndexWidth-1:0])
-    );
-  endfunction
-
   // Register the loss, then compare it with completed loads and the WB stages
   logic                       loss_q;
   logic [LINE_ADDR_WIDTH-1:0] loss_line_q;
@@ -160,8 +151,10 @@ module flg_lq_mark
             parts_overlap(entry_word2[i], entry_mask2[i], wb_word[p], wb_byte_mask[p]);
         second_second = entry_split[i] && wb_split[p] &&
             parts_overlap(entry_word2[i], entry_mask2[i], wb_word2[p], wb_byte_mask2[p]);
-        if (wb_valid[p] && completed[i] && marked[i] && lq_older(
-                {wb_wrap[p], wb_lq_index[p]}, {wrap[i], LqIndexWidth'(i)}
+        if (wb_valid[p] && completed[i] && marked[i] && position_older(
+                QUEUE_POS_MAX_WIDTH'({wb_wrap[p], wb_lq_index[p]}),
+                QUEUE_POS_MAX_WIDTH'({wrap[i], LqIndexWidth'(i)}),
+                LqIndexWidth
             ) && (first_first || first_second || second_first || second_second)) begin
           exposed[i] = 1'b1;
         end
@@ -219,7 +212,12 @@ module flg_lq_mark
   end
 
   // Name no load that a flush in this cycle discards
-  assign oldest_valid = oldest_valid_q && !(flush_valid && !lq_older(oldest_pos_q, flush_lq_tail));
+  assign oldest_valid = oldest_valid_q && !position_flushed(
+      flush_valid,
+      QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+      QUEUE_POS_MAX_WIDTH'(oldest_pos_q),
+      LqIndexWidth
+  );
 
   always_ff @(posedge clk) begin
     if (rst) evt_mark <= 1'b0;

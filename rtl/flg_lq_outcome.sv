@@ -64,15 +64,6 @@ module flg_lq_outcome
   logic [WakeHistory:0]                         addr_window_valid;
   logic [WakeHistory:0][        SqPosWidth-1:0] addr_window_pos;
 
-  function automatic logic sq_older(input logic [SqPosWidth-1:0] a, input logic [SqPosWidth-1:0] b);
-    return queue_older(
-        a[SqPosWidth-1],
-        QUEUE_INDEX_MAX_WIDTH'(a[SqPosWidth-2:0]),
-        b[SqPosWidth-1],
-        QUEUE_INDEX_MAX_WIDTH'(b[SqPosWidth-2:0])
-    );
-  endfunction
-
   assign tlb_window_valid[0] = tlb_refill_valid;
   assign tlb_window_id[0] = tlb_refill_id;
   assign fill_window_valid[0] = fill_valid;
@@ -146,10 +137,6 @@ module flg_lq_outcome
           OUTCOME_NO_MSHR: wait_mshr[src] = 1'b1;
           OUTCOME_FWD_WAIT, OUTCOME_DEPENDENCE: wait_store[src] = 1'b1;
           OUTCOME_UNCACHED: wait_uncached[src] = 1'b1;
-          OUTCOME_ALIAS: begin
-            ready_now = 1'b1;
-            alias_toggle[src] = 1'b1;
-          end
           default: ready_now = 1'b1;
         endcase
       end else begin
@@ -178,7 +165,9 @@ module flg_lq_outcome
           seen = 1'b1;
         end
       end
-      if (wait_store[src] && sq_older(sq_pos, sq_head)) begin
+      if (wait_store[src] && position_older(
+              QUEUE_POS_MAX_WIDTH'(sq_pos), QUEUE_POS_MAX_WIDTH'(sq_head), SqPosWidth - 1
+          )) begin
         seen = 1'b1;
       end
       for (int w = 0; w <= FillHistory; w++) begin

@@ -51,15 +51,6 @@ module flg_lq_search
   logic [LQ_ENTRIES-1:0] oldest_onehot;
   logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0] stage_hit;
 
-  function automatic logic sq_older(input logic [SqPosWidth-1:0] a, input logic [SqPosWidth-1:0] b);
-    return queue_older(
-        a[SqPosWidth-1],
-        QUEUE_INDEX_MAX_WIDTH'(a[SqPosWidth-2:0]),
-        b[SqPosWidth-1],
-        QUEUE_INDEX_MAX_WIDTH'(b[SqPosWidth-2:0])
-    );
-  endfunction
-
   // Compare completed loads
   // A load whose overlapping bytes all came from this store or younger ones
   // read the right data and is left alone.
@@ -68,9 +59,13 @@ module flg_lq_search
       logic [BYTES_PER_WORD-1:0] overlap;
       logic                      covered;
       overlap = entry_byte_mask[e] & search_byte_mask;
-      covered = entry_fwd_any[e] && ((overlap & ~entry_fwd_mask[e]) == '0) &&
-          !sq_older(entry_fwd_oldest[e], search_sq_pos);
-      younger[e] = sq_older(search_sq_pos, entry_sq_tail[e]);
+      covered = entry_fwd_any[e] && ((overlap & ~entry_fwd_mask[e]) == '0) && !position_older(
+        QUEUE_POS_MAX_WIDTH'(entry_fwd_oldest[e]),
+        QUEUE_POS_MAX_WIDTH'(search_sq_pos),
+        SqPosWidth - 1
+      );
+      younger[e] = position_older(QUEUE_POS_MAX_WIDTH'(search_sq_pos),
+                                  QUEUE_POS_MAX_WIDTH'(entry_sq_tail[e]), SqPosWidth - 1);
       completed_match[e] = completed[e] && (entry_word[e] == search_word) && (|overlap) && !covered;
       // A split load records no forwarding, so its second word is never covered
       completed_match[e] = completed_match[e] || (completed[e] && entry_split[e] &&

@@ -115,15 +115,6 @@ module flg_lq_update
   logic [Sources-1:0] resolved_alias_toggle;
   entry_update_t [Sources-1:0] update;
 
-  function automatic logic sq_older(input logic [SqPosWidth-1:0] a, input logic [SqPosWidth-1:0] b);
-    return queue_older(
-        a[SqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(a[SqIndexWidth-1:0]),
-        b[SqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(b[SqIndexWidth-1:0])
-    );
-  endfunction
-
   // Match a store whose address and data have both arrived
   function automatic logic store_ready(input logic [SqPosWidth-1:0] pos);
     return (order_data_ready_valid && order_data_ready_sq_pos == pos) ||
@@ -244,7 +235,11 @@ module flg_lq_update
       logic           pass_wait_second;
       logic           store_gone;
       current = control_q[i];
-      store_gone = sq_older(current.wait_for.sq_pos, order_sq_head);
+      store_gone = position_older(
+        QUEUE_POS_MAX_WIDTH'(current.wait_for.sq_pos),
+        QUEUE_POS_MAX_WIDTH'(order_sq_head),
+        SqIndexWidth
+      );
       pass_update = wb_hit[1][i] ? update[1] : update[0];
       pass_alias = wb_hit[1][i] ? wb_alias_flip[1] : wb_alias_flip[0];
       pass_atomic = wb_hit[1][i] ? wb_outcome[1] == OUTCOME_ATOMIC :

@@ -52,24 +52,6 @@ module flg_mdp
     logic [SetWidth-1:0]  set;
   } ssit_write_t;
 
-  function automatic logic lq_older(input logic [LqPosWidth-1:0] a, input logic [LqPosWidth-1:0] b);
-    return queue_older(
-        a[LqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(a[LqIndexWidth-1:0]),
-        b[LqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(b[LqIndexWidth-1:0])
-    );
-  endfunction
-
-  function automatic logic sq_older(input logic [SqPosWidth-1:0] a, input logic [SqPosWidth-1:0] b);
-    return queue_older(
-        a[SqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(a[SqIndexWidth-1:0]),
-        b[SqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(b[SqIndexWidth-1:0])
-    );
-  endfunction
-
   function automatic logic [LqPosWidth-1:0] lq_advance(input logic [LqPosWidth-1:0] pos,
                                                        input logic [1:0] count);
     logic [LqIndexWidth:0] sum;
@@ -236,14 +218,23 @@ module flg_mdp
       logic [SqPosWidth-1:0] table_pos;
       look_set[s] = ssit_rdata[s][SetWidth-1:0];
       look_live[s] = (look_load[s] || look_store[s]) && !clear_q &&
-          !(flush_valid && look_load[s] && !lq_older(look_lq_pos[s], flush_lq_tail)) &&
-          !(flush_valid && look_store[s] && !sq_older(look_sq_pos[s], flush_sq_tail));
+          !(look_load[s] && position_flushed(
+        flush_valid,
+        QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+        QUEUE_POS_MAX_WIDTH'(look_lq_pos[s]),
+        LqIndexWidth
+      )) && !(look_store[s] && position_flushed(
+        flush_valid,
+        QUEUE_POS_MAX_WIDTH'(flush_sq_tail),
+        QUEUE_POS_MAX_WIDTH'(look_sq_pos[s]),
+        SqIndexWidth
+      ));
       look_set_known[s] = look_live[s] && look_set_valid[s];
 
       // Take the youngest older store of the same set in this group, else the table
       table_pos = lfst_pos[look_set[s]];
-      dep_valid[s] = lfst_valid[look_set[s]] && !store_ready_now(table_pos) &&
-          !sq_older(table_pos, order.sq_head);
+      dep_valid[s] = lfst_valid[look_set[s]] && !store_ready_now(table_pos) && !position_older(
+          QUEUE_POS_MAX_WIDTH'(table_pos), QUEUE_POS_MAX_WIDTH'(order.sq_head), SqIndexWidth);
       dep_pos[s] = table_pos;
       for (int older = 0; older < s; older++) begin
         if (look_store[older] && look_set_known[older] && look_set[older] == look_set[s]) begin
@@ -297,9 +288,12 @@ module flg_mdp
         lfst_valid[e] <= 1'b1;
       end else if (store_ready_now(
               lfst_pos[e]
-          ) || (flush_valid && !sq_older(
-              lfst_pos[e], flush_sq_tail
-          ))) begin
+          ) || position_flushed(
+              flush_valid,
+              QUEUE_POS_MAX_WIDTH'(flush_sq_tail),
+              QUEUE_POS_MAX_WIDTH'(lfst_pos[e]),
+              SqIndexWidth
+          )) begin
         lfst_valid[e] <= 1'b0;
       end
       if (write) lfst_pos[e] <= write_pos;

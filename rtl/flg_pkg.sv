@@ -247,7 +247,6 @@ package flg_pkg;
     OUTCOME_TLB_MISS      = 4'd3,
     OUTCOME_L1_MISS       = 4'd4,
     OUTCOME_NO_MSHR       = 4'd5,
-    OUTCOME_ALIAS         = 4'd6,
     OUTCOME_FWD_WAIT      = 4'd7,
     OUTCOME_DEPENDENCE    = 4'd8,
     OUTCOME_SPLIT         = 4'd9,
@@ -283,6 +282,29 @@ package flg_pkg;
       input logic [QUEUE_INDEX_MAX_WIDTH-1:0] b_index);
     if (a_wrap == b_wrap) return a_index < b_index;
     return a_index >= b_index;
+  endfunction
+
+  // Positions of a queue with index_width index bits, zero-extended to the widest queue
+  localparam int QUEUE_POS_MAX_WIDTH = QUEUE_INDEX_MAX_WIDTH + 1;
+
+  function automatic logic position_older(input logic [QUEUE_POS_MAX_WIDTH-1:0] a,
+                                          input logic [QUEUE_POS_MAX_WIDTH-1:0] b,
+                                          input int index_width);
+    logic [QUEUE_INDEX_MAX_WIDTH-1:0] index_mask;
+    index_mask = QUEUE_INDEX_MAX_WIDTH'((1 << index_width) - 1);
+    return queue_older(
+        a[index_width],
+        a[QUEUE_INDEX_MAX_WIDTH-1:0] & index_mask,
+        b[index_width],
+        b[QUEUE_INDEX_MAX_WIDTH-1:0] & index_mask
+    );
+  endfunction
+
+  // A flush discards every position at or after its tail
+  function automatic logic position_flushed(
+      input logic flush, input logic [QUEUE_POS_MAX_WIDTH-1:0] tail,
+      input logic [QUEUE_POS_MAX_WIDTH-1:0] pos, input int index_width);
+    return flush && !position_older(pos, tail, index_width);
   endfunction
 
   // Invert the alias bit of an L1 set index, which is VA bit 12

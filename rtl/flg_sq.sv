@@ -90,16 +90,6 @@ module flg_sq
     SFENCE_WAIT
   } sfence_state_e;
 
-  function automatic logic older_than_tail(input logic [SqPosWidth-1:0] pos,
-                                           input logic [SqPosWidth-1:0] tail);
-    return queue_older(
-        pos[SqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(pos[SqIndexWidth-1:0]),
-        tail[SqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(tail[SqIndexWidth-1:0])
-    );
-  endfunction
-
   function automatic logic [SqPosWidth-1:0] pos_add(input logic [SqPosWidth-1:0] pos,
                                                     input logic [1:0] count);
     logic [SqIndexWidth:0] index;
@@ -337,7 +327,8 @@ module flg_sq
     sta_block = head_oldest && head_fence_kind && head_operands;
     fence_complete = sta_block && !sta_busy && (!head_needs_empty || sb_empty) &&
         (head_kind != KIND_SFENCE || (sfence_state == SFENCE_WAIT && sfence.done)) &&
-        !(flush_valid && !older_than_tail(head, flush_sq_tail));
+        !position_flushed(flush_valid, QUEUE_POS_MAX_WIDTH'(flush_sq_tail),
+                          QUEUE_POS_MAX_WIDTH'(head), SqIndexWidth);
   end
 
   // Request SFENCE.VMA from the DTLB
@@ -599,14 +590,20 @@ module flg_sq
 
   assign data_completes = std_fire && entry_kind[std_index] == KIND_STORE &&
       (entry_addr_valid[std_index] || (resolve_valid && resolve_index == std_index)) &&
-      !(flush_valid && !older_than_tail(
-      {entry_wrap[std_index], std_index}, flush_sq_tail
-  ));
+      !position_flushed(
+      flush_valid,
+      QUEUE_POS_MAX_WIDTH'(flush_sq_tail),
+      QUEUE_POS_MAX_WIDTH'({entry_wrap[std_index], std_index}),
+      SqIndexWidth
+  );
   assign addr_completes = resolve_valid && entry_kind[resolve_index] == KIND_STORE &&
       (resolve_fault || entry_data_valid[resolve_index]) &&
-      !(flush_valid && !older_than_tail(
-      resolve_pos, flush_sq_tail
-  ));
+      !position_flushed(
+      flush_valid,
+      QUEUE_POS_MAX_WIDTH'(flush_sq_tail),
+      QUEUE_POS_MAX_WIDTH'(resolve_pos),
+      SqIndexWidth
+  );
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -662,8 +659,11 @@ module flg_sq
     end else begin
       for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
         if (depart && head_index == SqIndexWidth'(entry)) entry_valid[entry] <= 1'b0;
-        else if (flush_valid && entry_valid[entry] && !older_than_tail(
-                {entry_wrap[entry], SqIndexWidth'(entry)}, flush_sq_tail
+        else if (entry_valid[entry] && position_flushed(
+                flush_valid,
+                QUEUE_POS_MAX_WIDTH'(flush_sq_tail),
+                QUEUE_POS_MAX_WIDTH'({entry_wrap[entry], SqIndexWidth'(entry)}),
+                SqIndexWidth
             ))
           entry_valid[entry] <= 1'b0;
         else if (entry_alloc[entry]) entry_valid[entry] <= 1'b1;

@@ -78,12 +78,8 @@ module flg_sta_pipe
   } sta_op_t;
 
   function automatic logic discarded(input logic [SqPosWidth-1:0] pos);
-    return flush_valid && !queue_older(
-        pos[SqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(pos[SqIndexWidth-1:0]),
-        flush_sq_tail[SqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(flush_sq_tail[SqIndexWidth-1:0])
-    );
+    return position_flushed(flush_valid, QUEUE_POS_MAX_WIDTH'(flush_sq_tail),
+                            QUEUE_POS_MAX_WIDTH'(pos), SqIndexWidth);
   endfunction
 
   function automatic logic [BYTES_PER_WORD-1:0] size_mask(input logic [2:0] offset,

@@ -39,16 +39,6 @@ module flg_stlf
   localparam int PageWordWidth = PAGE_OFFSET_WIDTH - 3;
   localparam int WideEntries = 2 * SQ_ENTRIES;
 
-  function automatic logic older_than_tail(input logic [SqPosWidth-1:0] pos,
-                                           input logic [SqPosWidth-1:0] tail);
-    return queue_older(
-        pos[SqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(pos[SqIndexWidth-1:0]),
-        tail[SqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(tail[SqIndexWidth-1:0])
-    );
-  endfunction
-
   // Highest and lowest set bit as one-hot, with log-depth prefix ORs
   function automatic logic [WideEntries-1:0] highest_one(input logic [WideEntries-1:0] value);
     logic [WideEntries-1:0] above;
@@ -103,8 +93,10 @@ module flg_stlf
     tlb_load_mask = port.tlb_byte_mask;
     for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
       tlb_offset_bytes[entry] = '0;
-      if (sq_valid[entry] && sq_addr_valid[entry] && older_than_tail(
-              {sq_wrap[entry], SqIndexWidth'(entry)}, port.tlb_sq_tail
+      if (sq_valid[entry] && sq_addr_valid[entry] && position_older(
+              QUEUE_POS_MAX_WIDTH'({sq_wrap[entry], SqIndexWidth'(entry)}),
+              QUEUE_POS_MAX_WIDTH'(port.tlb_sq_tail),
+              SqIndexWidth
           ) && sq_word[entry][PageWordWidth-1:0] == port.tlb_page_offset[PAGE_OFFSET_WIDTH-1:3])
         tlb_offset_bytes[entry] = sq_byte_mask[entry] & tlb_load_mask;
       tlb_unready[entry] = |tlb_offset_bytes[entry] && !sq_data_ready[entry];
@@ -112,8 +104,11 @@ module flg_stlf
       // A split store never forwards its second part. A load that may overlap
       // it on the page offset alone waits for the store to leave the SQ.
       tlb_split_block[entry] = sq_valid[entry] && sq_addr_valid[entry] && sq_split[entry] &&
-          older_than_tail({sq_wrap[entry], SqIndexWidth'(entry)}, port.tlb_sq_tail) &&
-          sq_page_word2[entry] == port.tlb_page_offset[PAGE_OFFSET_WIDTH-1:3] &&
+          position_older(
+        QUEUE_POS_MAX_WIDTH'({sq_wrap[entry], SqIndexWidth'(entry)}),
+        QUEUE_POS_MAX_WIDTH'(port.tlb_sq_tail),
+        SqIndexWidth
+      ) && sq_page_word2[entry] == port.tlb_page_offset[PAGE_OFFSET_WIDTH-1:3] &&
           |(sq_byte_mask2[entry] & tlb_load_mask);
     end
     tlb_unready_pos = encode_pos(pick_oldest(tlb_unready));
@@ -159,9 +154,12 @@ module flg_stlf
 
   always_comb begin
     for (int entry = 0; entry < SQ_ENTRIES; entry++)
-    sq_match[entry] = sq_valid[entry] && sq_addr_valid[entry] &&
-        older_than_tail({sq_wrap[entry], SqIndexWidth'(entry)}, data_sq_tail) && sq_word[entry][
-        WORD_ADDR_WIDTH-1:PageWordWidth] == port.data_pa[PA_WIDTH-1:PAGE_OFFSET_WIDTH];
+    sq_match[entry] = sq_valid[entry] && sq_addr_valid[entry] && position_older(
+      QUEUE_POS_MAX_WIDTH'({sq_wrap[entry], SqIndexWidth'(entry)}),
+      QUEUE_POS_MAX_WIDTH'(data_sq_tail),
+      SqIndexWidth
+    ) && sq_word[entry][WORD_ADDR_WIDTH-1:PageWordWidth] ==
+        port.data_pa[PA_WIDTH-1:PAGE_OFFSET_WIDTH];
     for (int entry = 0; entry < SB_ENTRIES; entry++)
     sb_match[entry] = sb_valid[entry] &&
           sb_line[entry] == port.data_pa[PA_WIDTH-1:LINE_OFFSET_WIDTH];

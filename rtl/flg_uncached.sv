@@ -50,12 +50,8 @@ module flg_uncached
 
   // A full LQ keeps its head a whole ring behind a flush to its tail
   function automatic logic discarded(input logic [LqPosWidth-1:0] pos);
-    return flush_valid && !queue_older(
-        pos[LqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(pos[LqIndexWidth-1:0]),
-        flush_lq_tail[LqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(flush_lq_tail[LqIndexWidth-1:0])
-    );
+    return position_flushed(flush_valid, QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+                            QUEUE_POS_MAX_WIDTH'(pos), LqIndexWidth);
   endfunction
 
   unc_state_e                       state_q;

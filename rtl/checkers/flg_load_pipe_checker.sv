@@ -43,16 +43,6 @@ module flg_load_pipe_checker #(
     input logic [flg_pkg::DEST_WIDTH-1:0] cancel_dest
 );
 
-  function automatic logic position_older(input logic [LqPosWidth-1:0] a,
-                                          input logic [LqPosWidth-1:0] b);
-    return flg_pkg::queue_older(
-        a[LqIndexWidth],
-        flg_pkg::QUEUE_INDEX_MAX_WIDTH'(a[LqIndexWidth-1:0]),
-        b[LqIndexWidth],
-        flg_pkg::QUEUE_INDEX_MAX_WIDTH'(b[LqIndexWidth-1:0])
-    );
-  endfunction
-
   logic report_complete;
   logic past_valid;
 
@@ -142,18 +132,24 @@ module flg_load_pipe_checker #(
   else $error("load pipe: writeback without a completed pass");
 
   // Flushed loads stay silent
-  assert property (@(posedge clk) disable iff (rst) wb_valid && flush_valid |-> position_older(
-      wb_pos, flush_lq_tail
+  assert property (@(posedge clk) disable iff (rst) wb_valid && flush_valid |-> flg_pkg::position_older(
+      flg_pkg::QUEUE_POS_MAX_WIDTH'(wb_pos),
+      flg_pkg::QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+      LqIndexWidth
   ))
   else $error("load pipe: writeback for a flushed load");
 
-  assert property (@(posedge clk) disable iff (rst) wakeup_valid && flush_valid |-> position_older(
-      wakeup_pos, flush_lq_tail
+  assert property (@(posedge clk) disable iff (rst) wakeup_valid && flush_valid |-> flg_pkg::position_older(
+      flg_pkg::QUEUE_POS_MAX_WIDTH'(wakeup_pos),
+      flg_pkg::QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+      LqIndexWidth
   ))
   else $error("load pipe: wakeup for a flushed load");
 
-  assert property (@(posedge clk) disable iff (rst) report_valid && flush_valid |-> position_older(
-      report_pos, flush_lq_tail
+  assert property (@(posedge clk) disable iff (rst) report_valid && flush_valid |-> flg_pkg::position_older(
+      flg_pkg::QUEUE_POS_MAX_WIDTH'(report_pos),
+      flg_pkg::QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+      LqIndexWidth
   ))
   else $error("load pipe: LQ report for a flushed load");
 

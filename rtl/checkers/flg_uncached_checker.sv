@@ -45,11 +45,11 @@ module flg_uncached_checker #(
 
   // A full LQ keeps its head a whole ring behind a flush to its tail
   function automatic logic discarded(input logic [LqPosWidth-1:0] pos);
-    return flush_valid && !flg_pkg::queue_older(
-        pos[LqIndexWidth],
-        flg_pkg::QUEUE_INDEX_MAX_WIDTH'(pos[LqIndexWidth-1:0]),
-        flush_lq_tail[LqIndexWidth],
-        flg_pkg::QUEUE_INDEX_MAX_WIDTH'(flush_lq_tail[LqIndexWidth-1:0])
+    return flg_pkg::position_flushed(
+        flush_valid,
+        flg_pkg::QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+        flg_pkg::QUEUE_POS_MAX_WIDTH'(pos),
+        LqIndexWidth
     );
   endfunction
 
