@@ -882,7 +882,7 @@ a replayed load takes the same stages.
      - t+2, and again t+3
      - t+3
      - t+5
-   * - L1 miss, forwarding wait, MSHRs full
+   * - L1 miss, forwarding wait, MSHRs full, or an older store address resolving over the load in its DATA or WB stage
      - t+2
      - t+3
      - after a later pass
@@ -1226,12 +1226,22 @@ load in t+1 and t+2. Such a load sends no wakeup and writes back in t+6, or in
 t+7 when its second part again hits in another way. With ``lsuctrl.WAYPRED_EN``
 clear every split load that hits takes this path after its first pass.
 
-A split store never forwards data. A younger load that needs any of its bytes
-waits until the store has left the SQ and then reads the store buffer. The
-second part is matched on its page offset only, so a load can also wait for a
-split store that it does not overlap. The ordering check of each part can raise
-a flush request, the first part's in t+3 and the second part's with the
-completion in t+4.
+Each part of a split store forwards its bytes to younger loads as an aligned
+store does, matched on the physical word of that part, so a part in another
+line or page forwards from there and a load at the same page offset in another
+page takes nothing from it. A load that needs bytes of both parts, or of a part
+and other stores, takes each byte from the youngest older store that writes it.
+A part whose bytes a load needs before the store's data has arrived makes the
+load wait and replay when the data arrives. Each part of a split load forwards
+on its own. The ordering check of each part can raise a flush request, the
+first part's in t+3 and the second part's with the completion in t+4.
+
+A completed split load keeps, for each of its two words, which bytes came from
+stores in the SQ, and the oldest of the stores that supplied either word. An
+older store that resolves later flushes the load only when a byte it overlaps
+did not come from that store or a younger one, as for an aligned load. A byte
+taken from the store buffer counts for neither word, because every store in the
+store buffer is older than every store in the SQ.
 
 Physical memory attributes
 --------------------------
@@ -1397,8 +1407,12 @@ Where requests meet
      - The snoop wins (it claims the ports a cycle ahead). The load replays
    * - A load and a fill or store-buffer write to one bank
      - The load wins, unless the write has waited past its bound
-   * - A store address resolving while a younger overlapping load is in a pipe or completed
-     - The load is flushed and re-executes (flush request), unless every overlapping byte came from this store or a younger one
+   * - A store address resolving while a younger overlapping load is in the TLB stage of a load pipe
+     - The load forwards from the store or waits for its data, as if the address had been known a cycle earlier. A load that meets an uncached or faulting store this way waits for it or replays. No flush request
+   * - A store address resolving while a younger overlapping load is in the DATA or WB stage, or is the first part of a split load waiting for its second part
+     - The load does not write back. Its wakeup is cancelled in the WB stage, and it replays. No flush request
+   * - A store address resolving while a younger overlapping load has completed
+     - The load is flushed and re-executes (flush request), unless every overlapping byte came from this store or a younger one in the SQ. A split load is judged on each of its words
    * - A load and an older store with the same address whose data is missing
      - The load waits and replays when the data arrives
    * - A load that the dependence predictor ties to an older store, issued before that store's address and data
@@ -1450,8 +1464,8 @@ Where requests meet
      - They cannot meet, because the parts of one access take consecutive cycles
    * - A split load issued by the core in a cycle whose next cycle a replay has already claimed
      - The load replays as a whole, and its replay takes two consecutive cycles
-   * - A load and an older split store that overlaps it, or shares a page offset with its second part
-     - The load waits until the store leaves the SQ, then replays and reads the store buffer
+   * - A load and an older split store that overlaps either part
+     - The load forwards from that part as from an aligned store, or waits for the store's data
    * - Reset and any traffic
      - Reset wins. Everything in flight is dropped, and the L2 and L2 TLB drop their side
 

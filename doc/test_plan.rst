@@ -61,7 +61,9 @@ Top-level tests
        evictions, and a flush that keeps a full store queue.
    * - ``stl_distance_*``
      - A store address and a younger load to the same bytes issued from -2 to +4
-       cycles apart on both pipes, with and without the store data.
+       cycles apart on both pipes, with and without the store data. From -1 on
+       the load is still in its pipe when the store address resolves, and no
+       ordering flush may name it.
    * - ``mshr_handover_*``, ``miss_flush_*``
      - Many loads to few lines with stores between, and loads flushed right
        after their miss leaves the block, at 4 and 16 MSHRs. Every grant must be
@@ -142,6 +144,18 @@ against the ROB and the committed stores.
        part.
      - Values match, at least one split hit writes back in t+5, and at least
        half of the pairs and of the younger loads meet their case.
+   * - ``split_forward*``
+     - Split stores across a word, a line and a page, held in the SQ behind a
+       slow load, and younger loads issued once their address is known: a
+       split load of the same bytes, a doubleword load of each part's word and
+       a load at the second part's page offset in the next page. The store data
+       is present, comes 20 cycles late, or the bytes are also written by an
+       older split store whose address comes 25 cycles late. Default and
+       minimum builds, and Sv48 in U mode.
+     - Values match. At least three quarters of the loads with the data
+       present write back in t+4 (t+5 for the split load) and of those without
+       it replay, and no load whose bytes all came from the younger store is
+       named by an ordering flush.
    * - ``io_mix_*``, ``io_errors``, ``io_split_sv39``
      - I/O and non-cacheable loads and stores among cacheable traffic, fences
        (FENCE.TSO among them) and flushes, with error responses in

@@ -66,7 +66,8 @@ module flg_load_pipe
 );
 
   localparam int LqPosWidth = LqIndexWidth + 1;
-  localparam int SqPosWidth = $clog2(SQ_ENTRIES) + 1;
+  localparam int SqIndexWidth = $clog2(SQ_ENTRIES);
+  localparam int SqPosWidth = SqIndexWidth + 1;
   localparam int ByteOffsetWidth = $clog2(BYTES_PER_WORD);
 
   localparam int StageTlb = 0;
@@ -152,6 +153,8 @@ module flg_load_pipe
   load_info_t data_info_q;
   pass_status_t data_status_q;
   logic [PPN_WIDTH-1:0] data_ppn_q;
+  logic [SqPosWidth-1:0] data_sq_tail_q;
+  logic data_conflict_q;
 
   // Wakeup registers
   logic wake_valid_q;
@@ -451,6 +454,18 @@ module flg_load_pipe
   assign stlf.tlb_byte_mask = tlb_info_q.byte_mask;
   assign stlf.tlb_sq_tail = tlb_sq_tail_q;
 
+  // Replay a load that meets a resolving store the forwarding port cannot take
+  // The forwarding port matches a store resolving in this cycle in the TLB stage. A store
+  // whose entry will not forward, and every store that resolves while the load is in the DATA
+  // or WB stage or held as a split load's first part, makes the pass replay instead of writing
+  // back, so the ordering check needs no flush for it.
+  logic tlb_conflict;
+
+  assign tlb_conflict = tlb_read && !stlf.resolve_forwards && stlf.resolve_valid && position_older(
+      QUEUE_POS_MAX_WIDTH'(stlf.resolve_sq_pos), QUEUE_POS_MAX_WIDTH'(tlb_sq_tail_q), SqIndexWidth
+  ) && stlf.resolve_word[PAGE_OFFSET_WIDTH-ByteOffsetWidth-1:0] == tlb_info_q.va[
+      PAGE_OFFSET_WIDTH-1:ByteOffsetWidth] && |(stlf.resolve_byte_mask & tlb_info_q.byte_mask);
+
   // A mispredict in DATA always takes the TLB-stage load out, so that the
   // re-read and this load never need the same writeback slot.
   assign data_mispredict = data_open && dc.data_mispredict;
@@ -497,6 +512,8 @@ module flg_load_pipe
       data_info_q   <= tlb_info_q;
       data_status_q <= tlb_status_next;
       data_ppn_q    <= tlb.ppn;
+      data_sq_tail_q <= tlb_sq_tail_q;
+      data_conflict_q <= tlb_conflict;
       data_woken_q  <= tlb_wake;
       data_translated_q <= tlb_open && tlb.hit && !tlb.page_fault && !tlb.access_fault;
     end
@@ -628,6 +645,8 @@ module flg_load_pipe
       .data_translated_q    (data_translated_q),
       .data_mispredict      (data_mispredict),
       .data_check_fault     (data_check_fault),
+      .data_conflict_q      (data_conflict_q),
+      .data_sq_tail         (data_sq_tail_q),
       .data_pmp_allowed     (data_pmp_allowed),
       .pma_cacheable        (pma_cacheable),
       .dc_data_hit          (dc.data_hit),
@@ -658,6 +677,7 @@ module flg_load_pipe
       .lq_wb_wait_second    (lq.wb_wait_second),
       .lq_wb_word2          (lq.wb_word2),
       .lq_wb_byte_mask2     (lq.wb_byte_mask2),
+      .lq_wb_fwd_mask2      (lq.wb_fwd_mask2),
       .lq_wb_alias_flip2    (lq.wb_alias_flip2),
       .lq_wb_split_slow     (lq.wb_split_slow),
       .stlf_wb_fwd_mask     (stlf.wb_fwd_mask),
@@ -666,6 +686,10 @@ module flg_load_pipe
       .stlf_wb_fwd_oldest   (stlf.wb_fwd_oldest),
       .stlf_wb_wait         (stlf.wb_wait),
       .stlf_wb_wait_sq_pos  (stlf.wb_wait_sq_pos),
+      .resolve_valid        (stlf.resolve_valid),
+      .resolve_word         (stlf.resolve_word),
+      .resolve_byte_mask    (stlf.resolve_byte_mask),
+      .resolve_sq_pos       (stlf.resolve_sq_pos),
       .uncached_data_word   (uncached.data_word),
       .atomic_wb            (atomic_wb),
       .wb_valid             (wb_valid),

@@ -10,7 +10,8 @@ module flg_load_pipe_writeback
     parameter  type pass_status_t = logic,
     localparam int  LqIndexWidth  = $clog2(LQ_ENTRIES),
     localparam int  LqPosWidth    = LqIndexWidth + 1,
-    localparam int  SqPosWidth    = $clog2(SQ_ENTRIES) + 1
+    localparam int  SqIndexWidth  = $clog2(SQ_ENTRIES),
+    localparam int  SqPosWidth    = SqIndexWidth + 1
 ) (
     input logic clk,
     input logic rst,
@@ -20,20 +21,22 @@ module flg_load_pipe_writeback
     input logic [LqIndexWidth:0] flush_lq_tail,
 
     // DATA stage
-    input logic                         data_live,
-    input logic                         data_kill,
+    input logic                          data_live,
+    input logic                          data_kill,
     // The pass fields that only the earlier stages use are not read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input load_info_t                   data_info_q,
+    input load_info_t                    data_info_q,
     /* verilator lint_on UNUSEDSIGNAL */
-    input pass_status_t                 data_status_next,
-    input logic         [PPN_WIDTH-1:0] data_ppn_q,
-    input logic                         data_woken_q,
-    input logic                         data_translated_q,
-    input logic                         data_mispredict,
-    input logic                         data_check_fault,
-    input logic                         data_pmp_allowed,
-    input logic                         pma_cacheable,
+    input pass_status_t                  data_status_next,
+    input logic         [ PPN_WIDTH-1:0] data_ppn_q,
+    input logic                          data_woken_q,
+    input logic                          data_translated_q,
+    input logic                          data_mispredict,
+    input logic                          data_check_fault,
+    input logic                          data_conflict_q,
+    input logic         [SqPosWidth-1:0] data_sq_tail,
+    input logic                          data_pmp_allowed,
+    input logic                          pma_cacheable,
 
     // Units
     input  logic                                          dc_data_hit,
@@ -64,6 +67,7 @@ module flg_load_pipe_writeback
     output logic                                          lq_wb_wait_second,
     output logic                 [   WORD_ADDR_WIDTH-1:0] lq_wb_word2,
     output logic                 [    BYTES_PER_WORD-1:0] lq_wb_byte_mask2,
+    output logic                 [    BYTES_PER_WORD-1:0] lq_wb_fwd_mask2,
     output logic                                          lq_wb_alias_flip2,
     output logic                                          lq_wb_split_slow,
     input  logic                 [    BYTES_PER_WORD-1:0] stlf_wb_fwd_mask,
@@ -72,6 +76,10 @@ module flg_load_pipe_writeback
     input  logic                 [        SqPosWidth-1:0] stlf_wb_fwd_oldest,
     input  logic                                          stlf_wb_wait,
     input  logic                 [        SqPosWidth-1:0] stlf_wb_wait_sq_pos,
+    input  logic                                          resolve_valid,
+    input  logic                 [   WORD_ADDR_WIDTH-1:0] resolve_word,
+    input  logic                 [    BYTES_PER_WORD-1:0] resolve_byte_mask,
+    input  logic                 [        SqPosWidth-1:0] resolve_sq_pos,
     input  logic                 [        WORD_WIDTH-1:0] uncached_data_word,
            flg_atomic_wb_if.pipe                          atomic_wb,
 
@@ -107,8 +115,27 @@ module flg_load_pipe_writeback
 
   localparam int ByteOffsetWidth = $clog2(BYTES_PER_WORD);
 
+  // Match a resolving store against a pass that took its forwarding before the store was seen
+  function automatic logic meets_resolve(input logic [SqPosWidth-1:0] load_sq_tail,
+                                         input logic [WORD_ADDR_WIDTH-1:0] word,
+                                         input logic [BYTES_PER_WORD-1:0] byte_mask);
+    return resolve_valid && position_older(QUEUE_POS_MAX_WIDTH'(resolve_sq_pos),
+                                           QUEUE_POS_MAX_WIDTH'(load_sq_tail), SqIndexWidth) &&
+        resolve_word == word && |(resolve_byte_mask & byte_mask);
+  endfunction
+
+  logic data_conflict;
+
+  assign data_conflict = data_conflict_q || meets_resolve(
+      data_sq_tail,
+      {data_ppn_q, data_info_q.va[PAGE_OFFSET_WIDTH-1:ByteOffsetWidth]},
+      data_info_q.byte_mask
+  );
+
   // WB stage
   logic wb_stage_valid_q;
+  logic wb_conflict_q;
+  logic [SqPosWidth-1:0] wb_sq_tail_q;
   logic wb_woken_q;
   logic wb_hit_q;
   logic wb_atomic_q;
@@ -167,6 +194,8 @@ module flg_load_pipe_writeback
       wb_atomic_q <= data_info_q.atomic;
       wb_mispredict_q <= data_mispredict;
       wb_check_fault_q <= data_check_fault;
+      wb_conflict_q <= data_conflict;
+      wb_sq_tail_q <= data_sq_tail;
       wb_checked_q <= data_translated_q && data_pmp_allowed &&
           !(data_info_q.split && !pma_cacheable);
     end
@@ -201,7 +230,13 @@ module flg_load_pipe_writeback
   assign wb_wait_sq_pos = wb_open ? stlf_wb_wait_sq_pos : wb_status_q.wait_sq_pos;
   assign wb_full_forward = (stlf_wb_fwd_mask & wb_byte_mask_q) == wb_byte_mask_q;
 
-  // Decide the outcome of the pass
+  // Decide the outcome of the pass, and replay a finished pass that a resolving store meets
+  logic wb_conflict;
+
+  assign wb_conflict = wb_conflict_q || meets_resolve(
+      wb_sq_tail_q, {wb_ppn_q, wb_info_q.va[PAGE_OFFSET_WIDTH-1:ByteOffsetWidth]}, wb_byte_mask_q
+  );
+
   always_comb begin
     wb_outcome = OUTCOME_CANCELLED;
     wb_wait_id = wb_status_q.wait_id;
@@ -224,6 +259,7 @@ module flg_load_pipe_writeback
     end else if (miss_result_valid && miss_result_full) begin
       wb_outcome = OUTCOME_NO_MSHR;
     end
+    if (wb_open && wb_conflict && wb_outcome == OUTCOME_DONE) wb_outcome = OUTCOME_CANCELLED;
   end
 
   // Combine the parts of a split load in the second part's WB stage
@@ -254,8 +290,23 @@ module flg_load_pipe_writeback
       OUTCOME_CANCELLED : wb_outcome;
 
   // Drop a held first part whose load a flush discards
+  logic [SqPosWidth-1:0] held_sq_tail_q;
+  logic held_conflict;
+  logic held_fwd_any_q;
+  logic held_fwd_clean_q;
+  logic [SqPosWidth-1:0] held_fwd_oldest_q;
+  logic [BYTES_PER_WORD-1:0] held_fwd_mask_q;
+
+  // Keep the first part's forwarding, which the LQ records with the second part's
   always_ff @(posedge clk) begin
-    if (wb_report && wb_first) held_pos_q <= wb_info_q.pos;
+    if (wb_report && wb_first) begin
+      held_pos_q <= wb_info_q.pos;
+      held_sq_tail_q <= wb_sq_tail_q;
+      held_fwd_any_q <= stlf_wb_fwd_any;
+      held_fwd_clean_q <= stlf_wb_fwd_any || stlf_wb_fwd_mask == '0;
+      held_fwd_oldest_q <= stlf_wb_fwd_oldest;
+      held_fwd_mask_q <= stlf_wb_fwd_mask;
+    end
   end
 
   assign held_discard = position_flushed(
@@ -275,6 +326,7 @@ module flg_load_pipe_writeback
       .first_word_valid  (reread_live && reread_first_q),
       .second_valid      (wb_report && wb_second),
       .discard           (held_discard),
+      .first_conflict    (held_conflict),
       .mispredict        (wb_mispredict_q),
       .outcome           (wb_part_outcome),
       .cause             (wb_part_cause),
@@ -308,6 +360,10 @@ module flg_load_pipe_writeback
       .first_held_done   (split_held_done)
   );
 
+  assign held_conflict = meets_resolve(
+      held_sq_tail_q, split_first_pa[PA_WIDTH-1:ByteOffsetWidth], split_first_byte_mask
+  );
+
   // A PMP fault found beside a mispredict writes back at once, and the
   // re-read of the next cycle is left unused.
   logic report_done;
@@ -322,6 +378,23 @@ module flg_load_pipe_writeback
   // Revoke the wakeup unless the load writes back two cycles later
   assign wb_cancel = wb_live && wb_woken_q && !report_done;
 
+  // Combine the forwarding of both parts. A part whose bytes came partly from the store buffer
+  // leaves the whole load unforwarded, and the older of the two oldest suppliers stands for both.
+  logic split_fwd_any;
+  logic [SqPosWidth-1:0] split_fwd_oldest;
+
+  always_comb begin
+    split_fwd_any = (held_fwd_any_q || stlf_wb_fwd_any) && held_fwd_clean_q &&
+        (stlf_wb_fwd_any || stlf_wb_fwd_mask == '0);
+    split_fwd_oldest = held_fwd_any_q ? held_fwd_oldest_q : stlf_wb_fwd_oldest;
+    if (held_fwd_any_q && stlf_wb_fwd_any && position_older(
+            QUEUE_POS_MAX_WIDTH'(stlf_wb_fwd_oldest),
+            QUEUE_POS_MAX_WIDTH'(held_fwd_oldest_q),
+            SqIndexWidth
+        ))
+      split_fwd_oldest = stlf_wb_fwd_oldest;
+  end
+
   // Report the pass to the LQ, once for both parts of a split load
   assign lq_wb_valid = wb_report && !wb_first;
   assign lq_wb_lq_index = wb_info_q.pos[LqIndexWidth-1:0];
@@ -332,9 +405,10 @@ module flg_load_pipe_writeback
   assign lq_wb_va = wb_second ? split_first_va : wb_info_q.va;
   assign lq_wb_pa = wb_second ? split_first_pa : {wb_ppn_q, wb_info_q.va[PAGE_OFFSET_WIDTH-1:0]};
   assign lq_wb_alias_flip = wb_second ? split_first_alias_flip : wb_alias_flip_q;
-  assign lq_wb_fwd_any = wb_open && !wb_second && stlf_wb_fwd_any;
-  assign lq_wb_fwd_oldest = stlf_wb_fwd_oldest;
-  assign lq_wb_fwd_mask = (wb_open && !wb_second) ? stlf_wb_fwd_mask : '0;
+  assign lq_wb_fwd_any = wb_open && (wb_second ? split_fwd_any : stlf_wb_fwd_any);
+  assign lq_wb_fwd_oldest = wb_second ? split_fwd_oldest : stlf_wb_fwd_oldest;
+  assign lq_wb_fwd_mask = !wb_open ? '0 : (wb_second ? held_fwd_mask_q : stlf_wb_fwd_mask);
+  assign lq_wb_fwd_mask2 = (wb_open && wb_second) ? stlf_wb_fwd_mask : '0;
   assign lq_wb_byte_mask = wb_second ? split_first_byte_mask : wb_byte_mask_q;
   assign lq_wb_split = wb_second;
   assign lq_wb_split_checked = wb_second && split_checked;

@@ -82,6 +82,7 @@ module flg_lq
     logic                       split;
     logic [WORD_ADDR_WIDTH-1:0] word2;
     logic [BYTES_PER_WORD-1:0]  byte_mask2;
+    logic [BYTES_PER_WORD-1:0]  fwd_mask2;
   } entry_result_t;
 
   typedef struct packed {
@@ -459,10 +460,12 @@ module flg_lq
       .pipe0_wb_split          (pipe0.wb_split),
       .pipe0_wb_word2          (pipe0.wb_word2),
       .pipe0_wb_byte_mask2     (pipe0.wb_byte_mask2),
+      .pipe0_wb_fwd_mask2      (pipe0.wb_fwd_mask2),
       .pipe0_wb_split_slow     (pipe0.wb_split_slow),
       .pipe1_wb_split          (pipe1.wb_split),
       .pipe1_wb_word2          (pipe1.wb_word2),
       .pipe1_wb_byte_mask2     (pipe1.wb_byte_mask2),
+      .pipe1_wb_fwd_mask2      (pipe1.wb_fwd_mask2),
       .pipe1_wb_split_slow     (pipe1.wb_split_slow),
       .wake_tlb_refill_valid   (wake.tlb_refill_valid),
       .wake_tlb_refill_id      (wake.tlb_refill_id),

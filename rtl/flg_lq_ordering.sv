@@ -31,10 +31,13 @@ module flg_lq_ordering
     input logic [LOAD_PIPES-1:0] wb_valid,
     input logic [LOAD_PIPES-1:0][PA_WIDTH-1:0] wb_pa,
     input entry_result_t [LOAD_PIPES-1:0] pass_result,
+    // Only the WB and held stages are read here, for the marks
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0] stage_valid,
     input logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0][LqIndexWidth-1:0] stage_lq_index,
     input logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0][WORD_ADDR_WIDTH-1:0] stage_word,
     input logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0][BYTES_PER_WORD-1:0] stage_byte_mask,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Marks and violations
     output logic [LQ_ENTRIES-1:0] mark_set,
@@ -61,7 +64,6 @@ module flg_lq_ordering
 );
 
   logic [LQ_ENTRIES-1:0] search_completed;
-  logic [LQ_ENTRIES-1:0] search_in_flight;
   logic [LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word;
   logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] entry_byte_mask;
   logic [LQ_ENTRIES-1:0] entry_split2;
@@ -71,6 +73,7 @@ module flg_lq_ordering
   logic [LQ_ENTRIES-1:0] entry_fwd_any;
   logic [LQ_ENTRIES-1:0][SqPosWidth-1:0] entry_fwd_oldest;
   logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] entry_fwd_mask;
+  logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] entry_fwd_mask2;
   logic [LQ_ENTRIES-1:0][ROB_ID_WIDTH-1:0] entry_rob_id;
 
   // Filter the searches by the lines of completed loads
@@ -142,8 +145,6 @@ module flg_lq_ordering
       logic plain_load;
       plain_load = mem_kind_e'(static_q[i].kind) == KIND_LOAD;
       search_completed[i] = plain_load && control_q[i].state == ENTRY_DONE && control_q[i].checked;
-      search_in_flight[i] = plain_load
-          && (control_q[i].state == ENTRY_ISSUE || control_q[i].state == ENTRY_PIPE);
       entry_word[i] = result_q[i].word;
       entry_byte_mask[i] = result_q[i].byte_mask;
       entry_split2[i] = result_q[i].split;
@@ -153,6 +154,7 @@ module flg_lq_ordering
       entry_fwd_any[i] = result_q[i].fwd_any;
       entry_fwd_oldest[i] = result_q[i].fwd_oldest;
       entry_fwd_mask[i] = result_q[i].fwd_mask;
+      entry_fwd_mask2[i] = result_q[i].fwd_mask2;
       entry_rob_id[i] = static_q[i].rob_id;
     end
   end
@@ -168,7 +170,6 @@ module flg_lq_ordering
       .search_byte_mask  (order_search_byte_mask),
       .search_sq_pos     (order_search_sq_pos),
       .completed         (search_completed & {LQ_ENTRIES{filter_search[FilterStore]}}),
-      .in_flight         (search_in_flight),
       .entry_word        (entry_word),
       .entry_byte_mask   (entry_byte_mask),
       .entry_split       (entry_split2),
@@ -178,11 +179,8 @@ module flg_lq_ordering
       .entry_fwd_any     (entry_fwd_any),
       .entry_fwd_oldest  (entry_fwd_oldest),
       .entry_fwd_mask    (entry_fwd_mask),
+      .entry_fwd_mask2   (entry_fwd_mask2),
       .entry_rob_id      (entry_rob_id),
-      .stage_valid       (stage_valid),
-      .stage_lq_index    (stage_lq_index),
-      .stage_word        (stage_word),
-      .stage_byte_mask   (stage_byte_mask),
       .kill              (kill),
       .head              (head_q[LqIndexWidth-1:0]),
       .violation_valid   (order_violation_valid),

@@ -17,7 +17,6 @@ module flg_lq_search
     input logic [     SqPosWidth-1:0] search_sq_pos,
 
     input logic [LQ_ENTRIES-1:0]                      completed,
-    input logic [LQ_ENTRIES-1:0]                      in_flight,
     input logic [LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word,
     input logic [LQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_byte_mask,
     input logic [LQ_ENTRIES-1:0]                      entry_split,
@@ -27,12 +26,8 @@ module flg_lq_search
     input logic [LQ_ENTRIES-1:0]                      entry_fwd_any,
     input logic [LQ_ENTRIES-1:0][     SqPosWidth-1:0] entry_fwd_oldest,
     input logic [LQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_fwd_mask,
+    input logic [LQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_fwd_mask2,
     input logic [LQ_ENTRIES-1:0][   ROB_ID_WIDTH-1:0] entry_rob_id,
-
-    input logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0]                      stage_valid,
-    input logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0][   LqIndexWidth-1:0] stage_lq_index,
-    input logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0][WORD_ADDR_WIDTH-1:0] stage_word,
-    input logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0][ BYTES_PER_WORD-1:0] stage_byte_mask,
 
     input logic [  LQ_ENTRIES-1:0] kill,
     input logic [LqIndexWidth-1:0] head,
@@ -45,62 +40,39 @@ module flg_lq_search
 
   logic [LQ_ENTRIES-1:0] younger;
   logic [LQ_ENTRIES-1:0] completed_match;
-  logic [LQ_ENTRIES-1:0] pipe_match;
   logic [LQ_ENTRIES-1:0] flag_next;
   logic [LQ_ENTRIES-1:0] remaining;
   logic [LQ_ENTRIES-1:0] oldest_onehot;
-  logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0] stage_hit;
 
-  // Compare completed loads
-  // A load whose overlapping bytes all came from this store or younger ones
-  // read the right data and is left alone.
+  // Compare completed loads, each word of a split load on its own
+  // A load whose overlapping bytes all came from this store or younger ones read the right data
+  // and is left alone. Loads still in a pipe replay there instead (see the load pipe).
   always_comb begin
     for (int e = 0; e < LQ_ENTRIES; e++) begin
       logic [BYTES_PER_WORD-1:0] overlap;
-      logic                      covered;
+      logic [BYTES_PER_WORD-1:0] overlap2;
+      logic                      after_store;
       overlap = entry_byte_mask[e] & search_byte_mask;
-      covered = entry_fwd_any[e] && ((overlap & ~entry_fwd_mask[e]) == '0) && !position_older(
+      overlap2 = entry_byte_mask2[e] & search_byte_mask;
+      after_store = entry_fwd_any[e] && !position_older(
         QUEUE_POS_MAX_WIDTH'(entry_fwd_oldest[e]),
         QUEUE_POS_MAX_WIDTH'(search_sq_pos),
         SqPosWidth - 1
       );
       younger[e] = position_older(QUEUE_POS_MAX_WIDTH'(search_sq_pos),
                                   QUEUE_POS_MAX_WIDTH'(entry_sq_tail[e]), SqPosWidth - 1);
-      completed_match[e] = completed[e] && (entry_word[e] == search_word) && (|overlap) && !covered;
-      // A split load records no forwarding, so its second word is never covered
+      completed_match[e] = completed[e] && (entry_word[e] == search_word) && (|overlap) &&
+          !(after_store && (overlap & ~entry_fwd_mask[e]) == '0);
       completed_match[e] = completed_match[e] || (completed[e] && entry_split[e] &&
-          (entry_word2[e] == search_word) && (|(entry_byte_mask2[e] & search_byte_mask)));
-    end
-  end
-
-  // Compare loads in the pipe stages
-  always_comb begin
-    for (int p = 0; p < LOAD_PIPES; p++) begin
-      for (int s = 0; s < PIPE_SEARCH_STAGES; s++) begin
-        stage_hit[p][s] = stage_valid[p][s] && (stage_word[p][s] == search_word)
-            && (|(stage_byte_mask[p][s] & search_byte_mask));
-      end
-    end
-  end
-
-  always_comb begin
-    for (int e = 0; e < LQ_ENTRIES; e++) begin
-      pipe_match[e] = 1'b0;
-      for (int p = 0; p < LOAD_PIPES; p++) begin
-        for (int s = 0; s < PIPE_SEARCH_STAGES; s++) begin
-          if (stage_hit[p][s] && (stage_lq_index[p][s] == LqIndexWidth'(e))) begin
-            pipe_match[e] = 1'b1;
-          end
-        end
-      end
+          (entry_word2[e] == search_word) && (|overlap2) &&
+          !(after_store && (overlap2 & ~entry_fwd_mask2[e]) == '0));
     end
   end
 
   // Register the matches of this search
   // The oldest pick and ROB id read are left to the next cycle because they do
   // not fit behind the address compare in one cycle.
-  assign flag_next = {LQ_ENTRIES{search_valid}} & younger & ~kill
-      & (completed_match | (pipe_match & in_flight));
+  assign flag_next = {LQ_ENTRIES{search_valid}} & younger & ~kill & completed_match;
 
   always_ff @(posedge clk) begin
     if (rst) begin

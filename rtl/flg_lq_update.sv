@@ -60,10 +60,12 @@ module flg_lq_update
     input logic pipe0_wb_split,
     input logic [WORD_ADDR_WIDTH-1:0] pipe0_wb_word2,
     input logic [BYTES_PER_WORD-1:0] pipe0_wb_byte_mask2,
+    input logic [BYTES_PER_WORD-1:0] pipe0_wb_fwd_mask2,
     input logic pipe0_wb_split_slow,
     input logic pipe1_wb_split,
     input logic [WORD_ADDR_WIDTH-1:0] pipe1_wb_word2,
     input logic [BYTES_PER_WORD-1:0] pipe1_wb_byte_mask2,
+    input logic [BYTES_PER_WORD-1:0] pipe1_wb_fwd_mask2,
     input logic pipe1_wb_split_slow,
     input logic wake_tlb_refill_valid,
     input logic [DTLB_MISS_ID_WIDTH-1:0] wake_tlb_refill_id,
@@ -205,6 +207,7 @@ module flg_lq_update
       pass_result[p].split = p == 0 ? pipe0_wb_split : pipe1_wb_split;
       pass_result[p].word2 = p == 0 ? pipe0_wb_word2 : pipe1_wb_word2;
       pass_result[p].byte_mask2 = p == 0 ? pipe0_wb_byte_mask2 : pipe1_wb_byte_mask2;
+      pass_result[p].fwd_mask2 = p == 0 ? pipe0_wb_fwd_mask2 : pipe1_wb_fwd_mask2;
     end
   end
 

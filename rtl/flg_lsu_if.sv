@@ -214,6 +214,7 @@ interface flg_lq_pipe_if #(
   logic                                               wb_wait_second;
   logic [   WORD_ADDR_WIDTH-1:0]                      wb_word2;
   logic [    BYTES_PER_WORD-1:0]                      wb_byte_mask2;
+  logic [    BYTES_PER_WORD-1:0]                      wb_fwd_mask2;
   logic                                               wb_alias_flip2;
   logic                                               wb_split_slow;
 
@@ -270,6 +271,7 @@ interface flg_lq_pipe_if #(
       output wb_wait_second,
       output wb_word2,
       output wb_byte_mask2,
+      output wb_fwd_mask2,
       output wb_alias_flip2,
       output wb_split_slow,
       output stage_valid,
@@ -320,6 +322,7 @@ interface flg_lq_pipe_if #(
       input wb_wait_second,
       input wb_word2,
       input wb_byte_mask2,
+      input wb_fwd_mask2,
       input wb_alias_flip2,
       input wb_split_slow,
       input stage_valid,
@@ -715,6 +718,13 @@ interface flg_stlf_if #(
   logic                         wb_wait;
   logic [       SqPosWidth-1:0] wb_wait_sq_pos;
 
+  // Store address resolving in this cycle, for the loads already past the TLB-stage match
+  logic                         resolve_valid;
+  logic                         resolve_forwards;
+  logic [  WORD_ADDR_WIDTH-1:0] resolve_word;
+  logic [   BYTES_PER_WORD-1:0] resolve_byte_mask;
+  logic [       SqPosWidth-1:0] resolve_sq_pos;
+
   modport pipe(
       output tlb_valid,
       output tlb_page_offset,
@@ -728,7 +738,12 @@ interface flg_stlf_if #(
       input wb_fwd_any,
       input wb_fwd_oldest,
       input wb_wait,
-      input wb_wait_sq_pos
+      input wb_wait_sq_pos,
+      input resolve_valid,
+      input resolve_forwards,
+      input resolve_word,
+      input resolve_byte_mask,
+      input resolve_sq_pos
   );
 
   modport stlf(
@@ -744,7 +759,12 @@ interface flg_stlf_if #(
       output wb_fwd_any,
       output wb_fwd_oldest,
       output wb_wait,
-      output wb_wait_sq_pos
+      output wb_wait_sq_pos,
+      output resolve_valid,
+      output resolve_forwards,
+      output resolve_word,
+      output resolve_byte_mask,
+      output resolve_sq_pos
   );
 endinterface
 

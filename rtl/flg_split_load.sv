@@ -14,6 +14,7 @@ module flg_split_load
     input logic                               first_word_valid,
     input logic                               second_valid,
     input logic                               discard,
+    input logic                               first_conflict,
     input logic                               mispredict,
     input load_outcome_e                      outcome,
     input logic          [   CAUSE_WIDTH-1:0] cause,
@@ -67,6 +68,7 @@ module flg_split_load
   logic                               held_alias_flip_q;
   logic                               held_mispredict_q;
 
+  load_outcome_e                      held_outcome;
   logic          [    WORD_WIDTH-1:0] merged_word;
   logic          [  2*WORD_WIDTH-1:0] pair_word;
   logic          [    WORD_WIDTH-1:0] shifted_word;
@@ -87,6 +89,10 @@ module flg_split_load
     else if (second_valid || discard) held_valid_q <= 1'b0;
   end
 
+  // A store that resolves over a finished first part makes the whole load replay
+  assign held_outcome = first_conflict && held_outcome_q == OUTCOME_DONE ? OUTCOME_CANCELLED :
+      held_outcome_q;
+
   always_ff @(posedge clk) begin
     if (first_valid) begin
       held_outcome_q     <= outcome;
@@ -100,11 +106,13 @@ module flg_split_load
       held_va_q          <= va;
       held_alias_flip_q  <= alias_flip;
       held_mispredict_q  <= mispredict;
+    end else if (first_conflict) begin
+      held_outcome_q <= held_outcome;
     end
     if (first_valid || first_word_valid) held_word_q <= merged_word;
   end
 
-  assign held_done = held_valid_q && held_outcome_q == OUTCOME_DONE;
+  assign held_done = held_valid_q && held_outcome == OUTCOME_DONE;
   assign first_held_done = held_done;
   assign result_mispredict = (held_valid_q && held_mispredict_q) || mispredict;
 
@@ -121,9 +129,9 @@ module flg_split_load
     result_wait_second = 1'b1;
     if (!held_valid_q) begin
       result_outcome = OUTCOME_CANCELLED;
-    end else if (held_outcome_q == OUTCOME_FAULT || !held_checked_q ||
+    end else if (held_outcome == OUTCOME_FAULT || !held_checked_q ||
                  (!held_done && outcome != OUTCOME_FAULT)) begin
-      result_outcome     = held_outcome_q;
+      result_outcome     = held_outcome;
       result_cause       = held_cause_q;
       result_tval        = held_va_q;
       result_wait_id     = held_wait_id_q;

@@ -121,6 +121,10 @@ module flg_sq
         kind == KIND_FENCE_I || kind == KIND_SFENCE;
   endfunction
 
+  function automatic logic writes_memory(input logic [KIND_WIDTH-1:0] kind);
+    return kind == KIND_STORE || kind == KIND_SC || kind == KIND_AMO;
+  endfunction
+
   function automatic logic takes_lq(input logic [KIND_WIDTH-1:0] kind);
     return kind == KIND_LOAD || kind == KIND_LR || kind == KIND_SC || kind == KIND_AMO;
   endfunction
@@ -153,6 +157,7 @@ module flg_sq
 
   // Second part of a split store
   logic [  SQ_ENTRIES-1:0]                      entry_split;
+  logic [  SQ_ENTRIES-1:0]                      entry_addr2_valid;
   logic [  SQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word2;
   logic [  SQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_byte_mask2;
   logic [  SQ_ENTRIES-1:0]                      entry_va_bit2;
@@ -274,25 +279,32 @@ module flg_sq
   assign order.search_sq_pos    = resolve_pos;
 
   // Align store data to its bytes once the address is known
+  // A split store's data is rotated instead, which puts the bytes of both parts in place within
+  // their own words, so forwarding and the store buffer push read one word for either part.
   logic                    std_fire;
   logic [SqIndexWidth-1:0] std_index;
   logic                    std_with_resolve;
   logic [             2:0] std_offset;
   logic                    std_aligned;
+  logic                    std_split;
 
   // Hold ready high through reset and mask it, so the first cycle after reset accepts traffic
   logic                    ready_q;
+
+  function automatic logic [WORD_WIDTH-1:0] rotate_bytes(input logic [WORD_WIDTH-1:0] data,
+                                                         input logic [2:0] offset);
+    return (data << {offset, 3'b000}) | (data >> {~offset + 3'd1, 3'b000});
+  endfunction
 
   assign std_issue_ready = ready_q && !rst;
   assign dispatch_ready = ready_q && !rst;
   assign std_fire = std_issue_valid && std_issue_ready && entry_valid[std_issue_sq_index];
   assign std_index = std_issue_sq_index;
   assign std_with_resolve = resolve_valid && !resolve_fault && !resolve_sfence &&
-      resolve_index == std_index;
-  // A split store keeps its data unshifted, and the store buffer push shifts each part
+      !resolve_second && resolve_index == std_index;
   assign std_aligned = entry_kind[std_index] != KIND_SFENCE &&
-      ((entry_addr_valid[std_index] && !entry_fault[std_index] && !entry_split[std_index]) ||
-       (std_with_resolve && !resolve_split && !resolve_second));
+      ((entry_addr_valid[std_index] && !entry_fault[std_index]) || std_with_resolve);
+  assign std_split = std_with_resolve ? resolve_split : entry_split[std_index];
   assign std_offset = std_with_resolve ? resolve_offset : entry_offset[std_index];
 
   // Complete fences at the head
@@ -449,10 +461,7 @@ module flg_sq
     if (head_split && head_second_q) begin
       push_word      = entry_word2[head_index];
       push_byte_mask = entry_byte_mask2[head_index];
-      push_data      = entry_data[head_index] >> {~entry_offset[head_index] + 3'd1, 3'b000};
       push_va_bit    = entry_va_bit2[head_index];
-    end else if (head_split) begin
-      push_data = entry_data[head_index] << {entry_offset[head_index], 3'b000};
     end
   end
 
@@ -495,68 +504,84 @@ module flg_sq
   );
 
   // Forward to both load pipes
-  logic [SQ_ENTRIES-1:0][PAGE_OFFSET_WIDTH-1:3] entry_page_word2;
   logic [SQ_ENTRIES-1:0] fwd_addr_valid;
+  logic [SQ_ENTRIES-1:0] fwd_addr2_valid;
   logic [SQ_ENTRIES-1:0] fwd_data_ready;
+  logic                  fwd_resolve_valid;
+  logic                  fwd_resolve_forwards;
 
   always_comb begin
     for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
       fwd_addr_valid[entry] = entry_addr_valid[entry] && !entry_fault[entry] &&
-          !entry_uncached[entry] &&
-          (entry_kind[entry] == KIND_STORE || entry_kind[entry] == KIND_SC ||
-           entry_kind[entry] == KIND_AMO);
-      entry_page_word2[entry] = entry_word2[entry][PAGE_OFFSET_WIDTH-4:0];
-      fwd_data_ready[entry] = entry_data_valid[entry] && entry_kind[entry] == KIND_STORE &&
-          !entry_split[entry];
+          !entry_uncached[entry] && writes_memory(entry_kind[entry]);
+      fwd_addr2_valid[entry] = fwd_addr_valid[entry] && entry_addr2_valid[entry];
+      fwd_data_ready[entry] = entry_data_valid[entry] && entry_kind[entry] == KIND_STORE;
     end
   end
+
+  // Show a resolving address to the pipes before the fault and PMA checks of its entry. Only
+  // stores, SCs, AMOs and SFENCE.VMA take the store-address pipe.
+  assign fwd_resolve_valid = resolve_valid && !resolve_sfence;
+  assign fwd_resolve_forwards = !resolve_fault && !resolve_uncached;
 
   flg_stlf #(
       .SQ_ENTRIES(SQ_ENTRIES)
   ) u_stlf0 (
-      .clk          (clk),
-      .rst          (rst),
-      .sq_valid     (entry_valid),
-      .sq_wrap      (entry_wrap),
-      .sq_addr_valid(fwd_addr_valid),
-      .sq_data_ready(fwd_data_ready),
-      .sq_word      (entry_word),
-      .sq_byte_mask (entry_byte_mask),
-      .sq_data      (entry_data),
-      .sq_head      (head),
-      .sq_split     (entry_split),
-      .sq_page_word2(entry_page_word2),
-      .sq_byte_mask2(entry_byte_mask2),
-      .sb_valid     (sb_fwd_valid),
-      .sb_line      (sb_fwd_line),
-      .sb_byte_mask (sb_fwd_byte_mask),
-      .sb_data      (sb_fwd_data),
-      .sb_older     (sb_fwd_older),
-      .port         (stlf0)
+      .clk              (clk),
+      .rst              (rst),
+      .sq_valid         (entry_valid),
+      .sq_wrap          (entry_wrap),
+      .sq_addr_valid    (fwd_addr_valid),
+      .sq_data_ready    (fwd_data_ready),
+      .sq_word          (entry_word),
+      .sq_byte_mask     (entry_byte_mask),
+      .sq_data          (entry_data),
+      .sq_head          (head),
+      .sq_addr2_valid   (fwd_addr2_valid),
+      .sq_word2         (entry_word2),
+      .sq_byte_mask2    (entry_byte_mask2),
+      .resolve_valid    (fwd_resolve_valid),
+      .resolve_forwards (fwd_resolve_forwards),
+      .resolve_second   (resolve_second),
+      .resolve_word     (resolve_word),
+      .resolve_byte_mask(resolve_byte_mask),
+      .resolve_pos      (resolve_pos),
+      .sb_valid         (sb_fwd_valid),
+      .sb_line          (sb_fwd_line),
+      .sb_byte_mask     (sb_fwd_byte_mask),
+      .sb_data          (sb_fwd_data),
+      .sb_older         (sb_fwd_older),
+      .port             (stlf0)
   );
 
   flg_stlf #(
       .SQ_ENTRIES(SQ_ENTRIES)
   ) u_stlf1 (
-      .clk          (clk),
-      .rst          (rst),
-      .sq_valid     (entry_valid),
-      .sq_wrap      (entry_wrap),
-      .sq_addr_valid(fwd_addr_valid),
-      .sq_data_ready(fwd_data_ready),
-      .sq_word      (entry_word),
-      .sq_byte_mask (entry_byte_mask),
-      .sq_data      (entry_data),
-      .sq_head      (head),
-      .sq_split     (entry_split),
-      .sq_page_word2(entry_page_word2),
-      .sq_byte_mask2(entry_byte_mask2),
-      .sb_valid     (sb_fwd_valid),
-      .sb_line      (sb_fwd_line),
-      .sb_byte_mask (sb_fwd_byte_mask),
-      .sb_data      (sb_fwd_data),
-      .sb_older     (sb_fwd_older),
-      .port         (stlf1)
+      .clk              (clk),
+      .rst              (rst),
+      .sq_valid         (entry_valid),
+      .sq_wrap          (entry_wrap),
+      .sq_addr_valid    (fwd_addr_valid),
+      .sq_data_ready    (fwd_data_ready),
+      .sq_word          (entry_word),
+      .sq_byte_mask     (entry_byte_mask),
+      .sq_data          (entry_data),
+      .sq_head          (head),
+      .sq_addr2_valid   (fwd_addr2_valid),
+      .sq_word2         (entry_word2),
+      .sq_byte_mask2    (entry_byte_mask2),
+      .resolve_valid    (fwd_resolve_valid),
+      .resolve_forwards (fwd_resolve_forwards),
+      .resolve_second   (resolve_second),
+      .resolve_word     (resolve_word),
+      .resolve_byte_mask(resolve_byte_mask),
+      .resolve_pos      (resolve_pos),
+      .sb_valid         (sb_fwd_valid),
+      .sb_line          (sb_fwd_line),
+      .sb_byte_mask     (sb_fwd_byte_mask),
+      .sb_data          (sb_fwd_data),
+      .sb_older         (sb_fwd_older),
+      .port             (stlf1)
   );
 
   // Advance the pointers and counts
@@ -692,14 +717,13 @@ module flg_sq
           resolve_index == SqIndexWidth'(entry);
 
       // Shift data that came before its address into its bytes
-      // A split store keeps its data unshifted, and the store buffer push shifts each part.
       data_enable[entry] = std_here || (resolve_enable[entry] && entry_data_valid[entry] &&
-          !resolve_sfence && !resolve_fault && !resolve_split);
-      if (std_here) begin
-        data_next[entry] = std_aligned ? std_issue_data << {std_offset, 3'b000} : std_issue_data;
-      end else begin
-        data_next[entry] = entry_data[entry] << {resolve_offset, 3'b000};
-      end
+          !resolve_sfence && !resolve_fault);
+      if (std_here && !std_aligned) data_next[entry] = std_issue_data;
+      else if (std_here && std_split) data_next[entry] = rotate_bytes(std_issue_data, std_offset);
+      else if (std_here) data_next[entry] = std_issue_data << {std_offset, 3'b000};
+      else if (resolve_split) data_next[entry] = rotate_bytes(entry_data[entry], resolve_offset);
+      else data_next[entry] = entry_data[entry] << {resolve_offset, 3'b000};
     end
   end
 
@@ -746,11 +770,12 @@ module flg_sq
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
       if (entry_alloc[entry]) begin
-        entry_addr_valid[entry] <= 1'b0;
-        entry_fault[entry]      <= 1'b0;
-        entry_split[entry]      <= 1'b0;
-        entry_data_valid[entry] <= 1'b0;
-        entry_done[entry]       <= 1'b0;
+        entry_addr_valid[entry]  <= 1'b0;
+        entry_fault[entry]       <= 1'b0;
+        entry_split[entry]       <= 1'b0;
+        entry_addr2_valid[entry] <= 1'b0;
+        entry_data_valid[entry]  <= 1'b0;
+        entry_done[entry]        <= 1'b0;
       end
       if (resolve_enable[entry]) begin
         entry_addr_valid[entry] <= 1'b1;
@@ -758,6 +783,7 @@ module flg_sq
         entry_fault[entry]      <= resolve_fault;
       end
       if (second_enable[entry] && resolve_fault) entry_fault[entry] <= 1'b1;
+      if (second_enable[entry]) entry_addr2_valid[entry] <= 1'b1;
       if (std_fire && std_index == SqIndexWidth'(entry)) entry_data_valid[entry] <= 1'b1;
 
       // Mark completion

@@ -21,10 +21,18 @@ module flg_stlf
     input logic [SQ_ENTRIES-1:0][     WORD_WIDTH-1:0] sq_data,
     input logic [SqPosWidth-1:0]                      sq_head,
 
-    // Second parts of split stores, by page offset
-    input logic [SQ_ENTRIES-1:0]                        sq_split,
-    input logic [SQ_ENTRIES-1:0][PAGE_OFFSET_WIDTH-1:3] sq_page_word2,
-    input logic [SQ_ENTRIES-1:0][   BYTES_PER_WORD-1:0] sq_byte_mask2,
+    // Second parts of split stores, which share the entry's data
+    input logic [SQ_ENTRIES-1:0]                      sq_addr2_valid,
+    input logic [SQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] sq_word2,
+    input logic [SQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] sq_byte_mask2,
+
+    // Store address resolving in this cycle, either part of a split store
+    input logic                       resolve_valid,
+    input logic                       resolve_forwards,
+    input logic                       resolve_second,
+    input logic [WORD_ADDR_WIDTH-1:0] resolve_word,
+    input logic [ BYTES_PER_WORD-1:0] resolve_byte_mask,
+    input logic [     SqPosWidth-1:0] resolve_pos,
 
     // Store buffer view
     input logic [SB_ENTRIES-1:0]                      sb_valid,
@@ -82,39 +90,55 @@ module flg_stlf
     return pos;
   endfunction
 
-  // Match the page offset in the TLB stage
+  // Match the page offset of each part in the TLB stage
+  // The store resolving in this cycle is matched as if its entry already held the address, so
+  // a load one cycle behind it forwards or waits. Its fault and PMA class are left to the DATA
+  // stage, where its entry shows them, to keep the PMP check off the data read enable.
   logic [BYTES_PER_WORD-1:0] tlb_load_mask;
+  logic [PageWordWidth-1:0] tlb_page_word;
   logic [SQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] tlb_offset_bytes;
+  logic [SQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] tlb_offset_bytes2;
   logic [SQ_ENTRIES-1:0] tlb_unready;
   logic [SqPosWidth-1:0] tlb_unready_pos;
-  logic [SQ_ENTRIES-1:0] tlb_split_block;
+
+  assign tlb_load_mask = port.tlb_byte_mask;
+  assign tlb_page_word = port.tlb_page_offset[PAGE_OFFSET_WIDTH-1:3];
 
   always_comb begin
-    tlb_load_mask = port.tlb_byte_mask;
     for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
-      tlb_offset_bytes[entry] = '0;
-      if (sq_valid[entry] && sq_addr_valid[entry] && position_older(
-              QUEUE_POS_MAX_WIDTH'({sq_wrap[entry], SqIndexWidth'(entry)}),
-              QUEUE_POS_MAX_WIDTH'(port.tlb_sq_tail),
-              SqIndexWidth
-          ) && sq_word[entry][PageWordWidth-1:0] == port.tlb_page_offset[PAGE_OFFSET_WIDTH-1:3])
-        tlb_offset_bytes[entry] = sq_byte_mask[entry] & tlb_load_mask;
-      tlb_unready[entry] = |tlb_offset_bytes[entry] && !sq_data_ready[entry];
-
-      // A split store never forwards its second part. A load that may overlap
-      // it on the page offset alone waits for the store to leave the SQ.
-      tlb_split_block[entry] = sq_valid[entry] && sq_addr_valid[entry] && sq_split[entry] &&
-          position_older(
+      logic older;
+      logic resolving;
+      older = sq_valid[entry] && position_older(
         QUEUE_POS_MAX_WIDTH'({sq_wrap[entry], SqIndexWidth'(entry)}),
         QUEUE_POS_MAX_WIDTH'(port.tlb_sq_tail),
         SqIndexWidth
-      ) && sq_page_word2[entry] == port.tlb_page_offset[PAGE_OFFSET_WIDTH-1:3] &&
-          |(sq_byte_mask2[entry] & tlb_load_mask);
+      );
+      resolving = resolve_valid && resolve_pos[SqIndexWidth-1:0] == SqIndexWidth'(entry) &&
+          resolve_word[PageWordWidth-1:0] == tlb_page_word;
+      tlb_offset_bytes[entry] = '0;
+      tlb_offset_bytes2[entry] = '0;
+      if (older && sq_addr_valid[entry] && sq_word[entry][PageWordWidth-1:0] == tlb_page_word)
+        tlb_offset_bytes[entry] = sq_byte_mask[entry] & tlb_load_mask;
+      if (older && sq_addr2_valid[entry] && sq_word2[entry][PageWordWidth-1:0] == tlb_page_word)
+        tlb_offset_bytes2[entry] = sq_byte_mask2[entry] & tlb_load_mask;
+      if (older && resolving && !resolve_second)
+        tlb_offset_bytes[entry] = tlb_offset_bytes[entry] | (resolve_byte_mask & tlb_load_mask);
+      if (older && resolving && resolve_second)
+        tlb_offset_bytes2[entry] = tlb_offset_bytes2[entry] | (resolve_byte_mask & tlb_load_mask);
+      tlb_unready[entry] = |(tlb_offset_bytes[entry] | tlb_offset_bytes2[entry]) &&
+          !sq_data_ready[entry];
     end
     tlb_unready_pos = encode_pos(pick_oldest(tlb_unready));
   end
 
-  assign port.tlb_no_read = port.tlb_valid && (|tlb_unready || |tlb_split_block);
+  assign port.tlb_no_read = port.tlb_valid && |tlb_unready;
+
+  // Show the resolving store to the later stages of the pipes
+  assign port.resolve_valid = resolve_valid;
+  assign port.resolve_forwards = resolve_forwards;
+  assign port.resolve_word = resolve_word;
+  assign port.resolve_byte_mask = resolve_byte_mask;
+  assign port.resolve_sq_pos = resolve_pos;
 
   // The byte mask already holds the offset within the word
   logic unused_offset;
@@ -125,9 +149,9 @@ module flg_stlf
   logic [BYTES_PER_WORD-1:0]                     data_load_mask;
   logic [    SqPosWidth-1:0]                     data_sq_tail;
   logic [    SQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] data_offset_bytes;
+  logic [    SQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] data_offset_bytes2;
   logic                                          data_no_read;
   logic [    SqPosWidth-1:0]                     data_no_read_pos;
-  logic [    SQ_ENTRIES-1:0]                     data_split_block;
 
   always_ff @(posedge clk) begin
     if (rst) data_stage_valid <= 1'b0;
@@ -136,30 +160,38 @@ module flg_stlf
 
   always_ff @(posedge clk) begin
     if (port.tlb_valid) begin
-      data_load_mask    <= tlb_load_mask;
-      data_sq_tail      <= port.tlb_sq_tail;
-      data_offset_bytes <= tlb_offset_bytes;
-      data_no_read      <= |tlb_unready;
-      data_no_read_pos  <= tlb_unready_pos;
-      data_split_block  <= tlb_split_block;
+      data_load_mask     <= tlb_load_mask;
+      data_sq_tail       <= port.tlb_sq_tail;
+      data_offset_bytes  <= tlb_offset_bytes;
+      data_offset_bytes2 <= tlb_offset_bytes2;
+      data_no_read       <= |tlb_unready;
+      data_no_read_pos   <= tlb_unready_pos;
     end
   end
 
-  // Confirm the physical match
+  // Confirm the physical match, each part on its own page
   logic [SQ_ENTRIES-1:0] sq_match;
+  logic [SQ_ENTRIES-1:0] sq_match2;
   logic [SB_ENTRIES-1:0] sb_match;
   logic [BANK_WIDTH-1:0] load_bank;
 
   assign load_bank = port.data_pa[LINE_OFFSET_WIDTH-1:3];
 
   always_comb begin
-    for (int entry = 0; entry < SQ_ENTRIES; entry++)
-    sq_match[entry] = sq_valid[entry] && sq_addr_valid[entry] && position_older(
-      QUEUE_POS_MAX_WIDTH'({sq_wrap[entry], SqIndexWidth'(entry)}),
-      QUEUE_POS_MAX_WIDTH'(data_sq_tail),
-      SqIndexWidth
-    ) && sq_word[entry][WORD_ADDR_WIDTH-1:PageWordWidth] ==
-        port.data_pa[PA_WIDTH-1:PAGE_OFFSET_WIDTH];
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      logic older;
+      older = sq_valid[entry] && position_older(
+        QUEUE_POS_MAX_WIDTH'({sq_wrap[entry], SqIndexWidth'(entry)}),
+        QUEUE_POS_MAX_WIDTH'(data_sq_tail),
+        SqIndexWidth
+      );
+      sq_match[entry] = older && sq_addr_valid[entry] &&
+          sq_word[entry][WORD_ADDR_WIDTH-1:PageWordWidth] ==
+          port.data_pa[PA_WIDTH-1:PAGE_OFFSET_WIDTH];
+      sq_match2[entry] = older && sq_addr2_valid[entry] &&
+          sq_word2[entry][WORD_ADDR_WIDTH-1:PageWordWidth] ==
+          port.data_pa[PA_WIDTH-1:PAGE_OFFSET_WIDTH];
+    end
     for (int entry = 0; entry < SB_ENTRIES; entry++)
     sb_match[entry] = sb_valid[entry] &&
           sb_line[entry] == port.data_pa[PA_WIDTH-1:LINE_OFFSET_WIDTH];
@@ -177,7 +209,7 @@ module flg_stlf
 
   always_comb begin
     suppliers = '0;
-    blockers  = data_split_block;
+    blockers  = '0;
     fwd_data  = '0;
     for (int b = 0; b < BYTES_PER_WORD; b++) begin
       logic [SQ_ENTRIES-1:0] candidates;
@@ -188,7 +220,8 @@ module flg_stlf
       logic [           7:0] sb_byte;
 
       for (int entry = 0; entry < SQ_ENTRIES; entry++)
-      candidates[entry] = sq_match[entry] && data_offset_bytes[entry][b];
+      candidates[entry] = (sq_match[entry] && data_offset_bytes[entry][b]) ||
+          (sq_match2[entry] && data_offset_bytes2[entry][b]);
       select = pick_youngest(candidates);
       sq_hit[b] = |candidates;
       sq_ready[b] = |(select & sq_data_ready);

@@ -47,29 +47,35 @@ module flg_stlf_formal
   assign port.data_valid      = data_valid;
   assign port.data_pa         = data_pa;
 
-  // Split stores are left to simulation
+  // Split stores and a store resolving beside the TLB stage are left to simulation
   flg_stlf #(
       .SQ_ENTRIES(SQ_ENTRIES)
   ) u_stlf (
-      .clk          (clk),
-      .rst          (rst),
-      .sq_valid     (sq_valid),
-      .sq_wrap      (sq_wrap),
-      .sq_addr_valid(sq_addr_valid),
-      .sq_data_ready(sq_data_ready),
-      .sq_word      (sq_word),
-      .sq_byte_mask (sq_byte_mask),
-      .sq_data      (sq_data),
-      .sq_head      (sq_head),
-      .sq_split     ('0),
-      .sq_page_word2('0),
-      .sq_byte_mask2('0),
-      .sb_valid     (sb_valid),
-      .sb_line      (sb_line),
-      .sb_byte_mask (sb_byte_mask),
-      .sb_data      (sb_data),
-      .sb_older     (sb_older),
-      .port         (port)
+      .clk              (clk),
+      .rst              (rst),
+      .sq_valid         (sq_valid),
+      .sq_wrap          (sq_wrap),
+      .sq_addr_valid    (sq_addr_valid),
+      .sq_data_ready    (sq_data_ready),
+      .sq_word          (sq_word),
+      .sq_byte_mask     (sq_byte_mask),
+      .sq_data          (sq_data),
+      .sq_head          (sq_head),
+      .sq_addr2_valid   ('0),
+      .sq_word2         ('0),
+      .sq_byte_mask2    ('0),
+      .resolve_valid    (1'b0),
+      .resolve_forwards (1'b0),
+      .resolve_second   (1'b0),
+      .resolve_word     ('0),
+      .resolve_byte_mask('0),
+      .resolve_pos      ('0),
+      .sb_valid         (sb_valid),
+      .sb_line          (sb_line),
+      .sb_byte_mask     (sb_byte_mask),
+      .sb_data          (sb_data),
+      .sb_older         (sb_older),
+      .port             (port)
   );
 
   // Start in reset

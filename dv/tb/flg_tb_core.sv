@@ -184,6 +184,8 @@ module flg_tb_core
   bit trace;
   int distance_pairs;
   int distance_hits;
+  int distance_flushes;
+  bit distance_loads[int];
   longint miss_sent_cycle;
   int miss_flushes;
   int violation_flushes;
@@ -643,6 +645,8 @@ module flg_tb_core
       request = flush_requests[chosen];
       flush_requests.delete(chosen);
       answered_requests++;
+      if (!request.younger_only && distance_loads.exists(rob[chosen_slot].prog_index))
+        distance_flushes++;
       if (request.younger_only) begin
         for (int i = chosen_slot + 1; i < rob.size(); i++)
         fence_squashed_loads += rob[i].op.kind == KIND_LOAD && rob[i].done;
@@ -900,8 +904,10 @@ module flg_tb_core
     data_absent = !store.data_issued;
     distance_pairs++;
     if (distance == longint'(env.knobs.distance) && load.issue_pipe == env.knobs.pipe &&
-        (env.knobs.data_ready != 0 ? data_present : data_absent))
+        (env.knobs.data_ready != 0 ? data_present : data_absent)) begin
       distance_hits++;
+      distance_loads[load.prog_index] = 1'b1;
+    end
     if (trace)
       $display(
           "[%0d] pair at distance %0d, data present %0d absent %0d",
@@ -1309,10 +1315,20 @@ module flg_tb_core
       $display("core: %0d store and load pairs, %0d at distance %0d on pipe %0d with data %0s",
                distance_pairs, distance_hits, env.knobs.distance, env.knobs.pipe,
                env.knobs.data_ready != 0 ? "present" : "absent");
-      $display("core: %0d flush requests for %0d rounds", answered_requests, env.knobs.rounds);
+      $display("core: %0d flush requests for %0d rounds, %0d for a load at the distance",
+               answered_requests, env.knobs.rounds, distance_flushes);
       if (distance_hits < env.knobs.rounds / 3)
         error($sformatf(
               "only %0d pairs met the distance, so the scenario was not exercised", distance_hits));
+
+      // A load issued at most one cycle before its store is still in a pipe when the store
+      // address resolves, so it must forward or replay there and never be flushed
+      if (env.knobs.distance >= -1 && env.knobs.violation_flush == 0 && distance_flushes != 0)
+        error($sformatf(
+              "%0d loads at distance %0d were flushed by the ordering check",
+              distance_flushes,
+              env.knobs.distance
+              ));
     end
     if (timed_total > 0) begin
       $display(

@@ -18,6 +18,12 @@
   int pair_hits;
   bit ordering_named[int];
   int ordering_rounds_hit;
+  int forward_loads;
+  int forward_on_time;
+  int forward_wait_loads;
+  int forward_wait_replayed;
+  int covered_loads;
+  int covered_flushes;
   int ordering_requests;
   int window_ordering_requests;
   int window_loads_committed;
@@ -242,6 +248,25 @@
       end
     end
 
+    // Loads that the split stores of split_forward serve
+    foreach (rob[i]) begin
+      if (!rob[i].done || rob[i].done_cycle != cycle || rob[i].fault ||
+          !(rob[i].op.check_kind inside {CHECK_FORWARD, CHECK_FORWARD_WAIT, CHECK_NO_FLUSH}))
+        continue;
+      latency = int'(cycle - rob[i].issue_cycle);
+      case (rob[i].op.check_kind)
+        CHECK_FORWARD: begin
+          forward_loads++;
+          forward_on_time += latency == (split_access(rob[i].op) ? 5 : 4);
+        end
+        CHECK_FORWARD_WAIT: begin
+          forward_wait_loads++;
+          forward_wait_replayed += latency > (split_access(rob[i].op) ? 5 : 4);
+        end
+        default: covered_loads++;
+      endcase
+    end
+
     // Pairs issued at their gap on different pipes
     foreach (rob[i]) begin
       if (i == 0 || rob[i].op.check_kind != CHECK_PAIR || !rob[i].issued ||
@@ -259,6 +284,11 @@
       clear_window = 1'b0;
       if (window_open) window_ordering_requests++;
       slot = find_rob(flush_req_rob_id);
+      if (slot >= 0 && rob[slot].op.check_kind == CHECK_NO_FLUSH) begin
+        covered_flushes++;
+        error($sformatf("ordering flush of %s, whose bytes all came from a younger store",
+                        describe(slot)));
+      end
       if (slot >= 0 && rob[slot].op.check_kind == CHECK_ORDERING &&
           !ordering_named.exists(rob[slot].prog_index)) begin
         ordering_named[rob[slot].prog_index] = 1'b1;
@@ -296,6 +326,17 @@
         error("too few pairs issued at their gap, so the scenario was not exercised");
       if (ordering_rounds_hit < env.workload.expect_ordering_rounds / 2)
         error("too few younger loads were flushed by a split ordering check");
+    end
+    if (test == "split_forward") begin
+      $display("core: %0d forwarded loads, %0d in t+4 or t+5 for a split load; %0d loads waited for store data, %0d replayed; %0d loads covered by a younger store, %0d flushed",
+               forward_loads, forward_on_time, forward_wait_loads, forward_wait_replayed,
+               covered_loads, covered_flushes);
+      if (forward_loads == 0 || forward_on_time < forward_loads * 3 / 4)
+        error("too few loads were forwarded from split stores without a replay");
+      if (forward_wait_loads == 0 || forward_wait_replayed < forward_wait_loads * 3 / 4)
+        error("too few loads waited for the data of a split store");
+      if (covered_loads < env.workload.expect_covered_rounds)
+        error("not every load covered by a younger split store completed");
     end
     if (env.workload.reset_first != "") begin
       $display(

@@ -21,6 +21,9 @@ package flg_tb_mem_pkg;
   localparam int CHECK_PAIR = 2;
   localparam int CHECK_ORDERING = 3;
   localparam int CHECK_MDP_PAIR = 4;
+  localparam int CHECK_FORWARD = 5;
+  localparam int CHECK_FORWARD_WAIT = 6;
+  localparam int CHECK_NO_FLUSH = 7;
 
   // One CSR access of a setup or of a CSR instruction in the program
   typedef struct {

@@ -19,6 +19,7 @@
     int filter_agent;
     int expect_pair_rounds;
     int expect_ordering_rounds;
+    int expect_covered_rounds;
   string mdp_case;
   int mdp_interval;
   int mdp_write_round;
@@ -62,7 +63,7 @@
       return knobs.test inside {"split_random", "split_page_fault", "split_banks", "io_mix",
                                 "pma_map", "pmp_modes", "pmp_rewrite", "pmp_warl",
                                 "mdp_producer", "mdp_clear", "filter_snoops", "atomic_pma",
-                                "mdp_directed", "split_alias_directed"};
+                                "mdp_directed", "split_alias_directed", "split_forward"};
     endfunction
 
     function void build_singlehart();
@@ -70,6 +71,7 @@
         "split_random": build_split_random();
         "split_page_fault": build_split_page_fault();
         "split_banks": build_split_banks();
+        "split_forward": build_split_forward();
         "io_mix": build_io_mix();
         "pma_map": build_pma_map();
         "pmp_modes": build_pmp_modes();
@@ -381,6 +383,95 @@
         op.check_kind = CHECK_ORDERING;
         ops.push_back(op);
         expect_ordering_rounds++;
+      end
+    endfunction
+
+    // Split stores across a word, a line or a page, with younger loads of their bytes issued
+    // once the store address is known. A round's loads forward, or wait for store data that comes
+    // late, or forward from a younger split store before an older one to the same bytes resolves.
+    function void build_split_forward();
+      logic [VA_WIDTH-1:0] base;
+      logic [VA_WIDTH-1:0] boundary;
+      logic [VA_WIDTH-1:0] other;
+      logic [VA_WIDTH-1:0] store_va;
+      mem_size_e size;
+      prog_op_t op;
+      int page;
+      int kind;
+      if (!translating()) $fatal(1, "%s needs translation", knobs.test);
+
+      for (int round = 0; round < knobs.rounds; round++) begin
+        page = urange(0, DATA_PAGES - 3);
+        base = DATA_VA + VA_WIDTH'(page * 4096);
+        kind = round % 3;
+        case (round % 4)
+          0, 3: boundary = base + VA_WIDTH'(64 * urange(0, 62) + 8 * urange(1, 7));
+          1: boundary = base + VA_WIDTH'(64 * urange(1, 63));
+          default: boundary = base + VA_WIDTH'(4096);
+        endcase
+
+        // The same page offset as the second part, one page further on
+        other = boundary + VA_WIDTH'(4096);
+        size = wide_size();
+        store_va = boundary - VA_WIDTH'(urange(1, size_bytes(size) - 1));
+
+        // Warm both words, then hold commit behind a slow load so the stores stay in the SQ
+        ops.push_back(isolated_load(boundary - VA_WIDTH'(8), -1, 0));
+        ops.push_back(isolated_load(boundary, -1, 0));
+        ops.push_back(isolated_load(other, -1, 0));
+        op = blank_op(KIND_LOAD);
+        set_address(op, boundary - VA_WIDTH'(8));
+        op.operand_delay = 30;
+        op.barrier = 1'b1;
+        ops.push_back(op);
+
+        // An older store to the same bytes whose address comes last
+        if (kind == 2) begin
+          op = blank_op(KIND_STORE);
+          op.size = size;
+          set_address(op, store_va);
+          op.data = {$urandom, $urandom};
+          op.operand_delay = 25;
+          op.data_delay = 0;
+          ops.push_back(op);
+        end
+
+        op = blank_op(KIND_STORE);
+        op.size = size;
+        set_address(op, store_va);
+        op.data = {$urandom, $urandom};
+        op.operand_delay = 0;
+        op.data_delay = kind == 1 ? 20 : 0;
+        stored_words.push_back(boundary - VA_WIDTH'(8));
+        stored_words.push_back(boundary);
+        ops.push_back(op);
+
+        // A split load of the store's bytes
+        op = blank_op(KIND_LOAD);
+        op.size = size;
+        set_address(op, store_va);
+        op.operand_delay = 6;
+        op.check_kind = kind == 0 ? CHECK_FORWARD : kind == 1 ? CHECK_FORWARD_WAIT : CHECK_NO_FLUSH;
+        ops.push_back(op);
+        if (kind == 2) begin
+          expect_covered_rounds++;
+          continue;
+        end
+
+        // Doubleword loads of each part's word, which merge the store's bytes with the L1's
+        for (int part = 0; part < 2; part++) begin
+          op = blank_op(KIND_LOAD);
+          set_address(op, boundary - VA_WIDTH'(8 - 8 * part));
+          op.operand_delay = 8 + 2 * part;
+          op.check_kind = kind == 0 ? CHECK_FORWARD : CHECK_FORWARD_WAIT;
+          ops.push_back(op);
+        end
+
+        // A load at the second part's page offset in another page takes nothing from the store
+        op = blank_op(KIND_LOAD);
+        set_address(op, other);
+        op.operand_delay = 12;
+        ops.push_back(op);
       end
     endfunction
 

@@ -18,7 +18,9 @@ module flg_stlf_checker
     input logic [SQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] sq_word,
     input logic [SQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] sq_byte_mask,
     input logic [SQ_ENTRIES-1:0][     WORD_WIDTH-1:0] sq_data,
-    input logic [SQ_ENTRIES-1:0]                      sq_split,
+    input logic [SQ_ENTRIES-1:0]                      sq_addr2_valid,
+    input logic [SQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] sq_word2,
+    input logic [SQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] sq_byte_mask2,
     input logic [SqPosWidth-1:0]                      sq_head,
 
     input logic [SB_ENTRIES-1:0]                      sb_valid,
@@ -56,22 +58,28 @@ module flg_stlf_checker
   logic [    SQ_ENTRIES-1:0]                      sq_addr_valid_q;
   logic [    SQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] sq_word_q;
   logic [    SQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] sq_byte_mask_q;
+  logic [    SQ_ENTRIES-1:0]                      sq_addr2_valid_q;
+  logic [    SQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] sq_word2_q;
+  logic [    SQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] sq_byte_mask2_q;
   logic [    SqPosWidth-1:0]                      sq_head_q;
 
   always_ff @(posedge clk) begin
     if (rst) tlb_valid_q <= 1'b0;
     else tlb_valid_q <= tlb_valid;
-    load_mask_q     <= tlb_byte_mask;
-    load_tail_q     <= tlb_sq_tail;
-    sq_valid_q      <= sq_valid;
-    sq_addr_valid_q <= sq_addr_valid;
-    sq_word_q       <= sq_word;
-    sq_byte_mask_q  <= sq_byte_mask;
-    sq_head_q       <= sq_head;
+    load_mask_q      <= tlb_byte_mask;
+    load_tail_q      <= tlb_sq_tail;
+    sq_valid_q       <= sq_valid;
+    sq_addr_valid_q  <= sq_addr_valid;
+    sq_word_q        <= sq_word;
+    sq_byte_mask_q   <= sq_byte_mask;
+    sq_addr2_valid_q <= sq_addr2_valid;
+    sq_word2_q       <= sq_word2;
+    sq_byte_mask2_q  <= sq_byte_mask2;
+    sq_head_q        <= sq_head;
   end
 
   // Check a load only when no store older than it resolved or left between its TLB and DATA
-  // stages, because the ordering check owns that case, and when no split store is older
+  // stages, because the pipe replays the load in that case
   logic                  view_stable;
   logic [SQ_ENTRIES-1:0] older;
 
@@ -85,7 +93,8 @@ module flg_stlf_checker
       if ((older[entry] || sq_valid_q[entry]) &&
           (sq_valid[entry] != sq_valid_q[entry] || sq_addr_valid[entry] != sq_addr_valid_q[entry] ||
            sq_word[entry] != sq_word_q[entry] || sq_byte_mask[entry] != sq_byte_mask_q[entry] ||
-           sq_split[entry]))
+           sq_addr2_valid[entry] != sq_addr2_valid_q[entry] ||
+           sq_word2[entry] != sq_word2_q[entry] || sq_byte_mask2[entry] != sq_byte_mask2_q[entry]))
         view_stable = 1'b0;
     end
   end
@@ -113,8 +122,11 @@ module flg_stlf_checker
       for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
         int gap;
         gap = distance({sq_wrap[entry], SqIndexWidth'(entry)}, load_tail_q);
-        if (older[entry] && sq_addr_valid[entry] && sq_word[entry] == data_pa[PA_WIDTH-1:3] &&
-            sq_byte_mask[entry][b] && load_mask_q[b] && (!sq_found || gap < sq_best)) begin
+        if (older[entry] && load_mask_q[b] && (!sq_found || gap < sq_best) &&
+            ((sq_addr_valid[entry] && sq_word[entry] == data_pa[PA_WIDTH-1:3] &&
+              sq_byte_mask[entry][b]) ||
+             (sq_addr2_valid[entry] && sq_word2[entry] == data_pa[PA_WIDTH-1:3] &&
+              sq_byte_mask2[entry][b]))) begin
           sq_found = 1'b1;
           sq_best = gap;
           expect_wait[b] = !sq_data_ready[entry];
@@ -200,28 +212,30 @@ endmodule
 bind flg_stlf flg_stlf_checker #(
     .SQ_ENTRIES(SQ_ENTRIES)
 ) u_stlf_checker (
-    .clk          (clk),
-    .rst          (rst),
-    .sq_valid     (sq_valid),
-    .sq_wrap      (sq_wrap),
-    .sq_addr_valid(sq_addr_valid),
-    .sq_data_ready(sq_data_ready),
-    .sq_word      (sq_word),
-    .sq_byte_mask (sq_byte_mask),
-    .sq_data      (sq_data),
-    .sq_split     (sq_split),
-    .sq_head      (sq_head),
-    .sb_valid     (sb_valid),
-    .sb_line      (sb_line),
-    .sb_byte_mask (sb_byte_mask),
-    .sb_data      (sb_data),
-    .sb_older     (sb_older),
-    .tlb_valid    (port.tlb_valid),
-    .tlb_byte_mask(port.tlb_byte_mask),
-    .tlb_sq_tail  (port.tlb_sq_tail),
-    .data_valid   (port.data_valid),
-    .data_pa      (port.data_pa),
-    .wb_fwd_mask  (port.wb_fwd_mask),
-    .wb_fwd_data  (port.wb_fwd_data),
-    .wb_wait      (port.wb_wait)
+    .clk           (clk),
+    .rst           (rst),
+    .sq_valid      (sq_valid),
+    .sq_wrap       (sq_wrap),
+    .sq_addr_valid (sq_addr_valid),
+    .sq_data_ready (sq_data_ready),
+    .sq_word       (sq_word),
+    .sq_byte_mask  (sq_byte_mask),
+    .sq_data       (sq_data),
+    .sq_addr2_valid(sq_addr2_valid),
+    .sq_word2      (sq_word2),
+    .sq_byte_mask2 (sq_byte_mask2),
+    .sq_head       (sq_head),
+    .sb_valid      (sb_valid),
+    .sb_line       (sb_line),
+    .sb_byte_mask  (sb_byte_mask),
+    .sb_data       (sb_data),
+    .sb_older      (sb_older),
+    .tlb_valid     (port.tlb_valid),
+    .tlb_byte_mask (port.tlb_byte_mask),
+    .tlb_sq_tail   (port.tlb_sq_tail),
+    .data_valid    (port.data_valid),
+    .data_pa       (port.data_pa),
+    .wb_fwd_mask   (port.wb_fwd_mask),
+    .wb_fwd_data   (port.wb_fwd_data),
+    .wb_wait       (port.wb_wait)
 );
