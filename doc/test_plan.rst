@@ -193,7 +193,11 @@ against the ROB and the committed stores.
        loop, with the predictor on and off (``lsuctrl.MDP_EN``).
      - Values match. Replays per load and ordering flushes per 1,000 loads are
        printed. With the predictor off no load may be tied (``evt_mdp_wait``
-       stays 0), and with it on some load of the loop must be tied.
+       stays 0). With it on some load of the loop must be tied in
+       ``figure_mdp_on``, and in ``figure_slow_producer`` whenever an ordering
+       flush trained the predictor. The loads of ``figure_slow_producer`` issue
+       beside their store's address and replay in their pipe, so they
+       normally cause no flush.
    * - ``mdp_train*``, ``mdp_merge``, ``mdp_write_clear``, ``mdp_periodic_clear``, ``mdp_model_*``
      - Rounds of a slow store and a load of its bytes with fixed PCs, one round
        at a time, with two independent loads after each. ``mdp_merge`` cycles

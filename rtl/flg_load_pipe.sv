@@ -609,7 +609,7 @@ module flg_load_pipe
 
   // WB stage, re-read and writeback port
   load_outcome_e report_outcome;
-  // The search export reads the position and address of a pass, and whole words
+  // The stage export reads the position and address of a pass, and whole words
   /* verilator lint_off UNUSEDSIGNAL */
   held_load_t wb_info_q;
   logic [PA_WIDTH-1:0] split_first_pa;
@@ -742,10 +742,8 @@ module flg_load_pipe
   assign wakeup_dest = wake_dest_q;
 
 
-  // Store-address search export
+  // Stage export for the line-loss marks and the LQ checker
 
-  // Leave the cancels out of the TLB-stage entry to keep the tag compare off
-  // the search path. A cancelled load shown here can only cause a spare flush.
   assign lq.stage_valid[StageTlb] = tlb_read && tlb.hit && !tlb.page_fault && !tlb.access_fault;
   assign lq.stage_lq_index[StageTlb] = tlb_info_q.pos[LqIndexWidth-1:0];
   assign lq.stage_word[StageTlb] = {tlb.ppn, tlb_info_q.va[PAGE_OFFSET_WIDTH-1:ByteOffsetWidth]};

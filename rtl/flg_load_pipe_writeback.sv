@@ -289,7 +289,8 @@ module flg_load_pipe_writeback
   assign wb_part_outcome = (wb_mispredict_q && !wb_slow_q && wb_outcome == OUTCOME_DONE) ?
       OUTCOME_CANCELLED : wb_outcome;
 
-  // Drop a held first part whose load a flush discards
+  // Hold the first part's position, store tail and forwarding, which the LQ records with the
+  // second part's
   logic [SqPosWidth-1:0] held_sq_tail_q;
   logic held_conflict;
   logic held_fwd_any_q;
@@ -297,7 +298,6 @@ module flg_load_pipe_writeback
   logic [SqPosWidth-1:0] held_fwd_oldest_q;
   logic [BYTES_PER_WORD-1:0] held_fwd_mask_q;
 
-  // Keep the first part's forwarding, which the LQ records with the second part's
   always_ff @(posedge clk) begin
     if (wb_report && wb_first) begin
       held_pos_q <= wb_info_q.pos;
@@ -309,6 +309,7 @@ module flg_load_pipe_writeback
     end
   end
 
+  // Drop a held first part whose load a flush discards
   assign held_discard = position_flushed(
       flush_valid,
       QUEUE_POS_MAX_WIDTH'(flush_lq_tail),

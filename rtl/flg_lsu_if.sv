@@ -223,7 +223,7 @@ interface flg_lq_pipe_if #(
   logic                                               tlb_dependence;
   logic [        SqPosWidth-1:0]                      tlb_dependence_sq_pos;
 
-  // Loads in the TLB, DATA and WB stages and a held split part, for the store-address search
+  // Loads in the TLB, DATA and WB stages and a held split part, for the marks and the checker
   logic [PIPE_SEARCH_STAGES-1:0]                      stage_valid;
   logic [PIPE_SEARCH_STAGES-1:0][   LqIndexWidth-1:0] stage_lq_index;
   logic [PIPE_SEARCH_STAGES-1:0][WORD_ADDR_WIDTH-1:0] stage_word;

@@ -231,10 +231,13 @@
           predictor, per_thousand(core.window_ordering_requests, core.window_loads_committed));
       $display("mdp: %0d loads tied to a store in the timed part", window_mdp_waits);
 
-      // No load is tied with the predictor off, and a trained loop ties its loads
+      // No load is tied with the predictor off, and a trained loop ties its loads. The loads of
+      // slow_producer meet their store's address in the pipe and replay there, so they train the
+      // predictor only if an ordering flush happened.
       if (!core.ctrl_value[CTRL_MDP_ENABLE_BIT] && mdp_waits != 0)
         env.error($sformatf("%0d loads tied with MDP_EN clear", mdp_waits));
-      if (core.ctrl_value[CTRL_MDP_ENABLE_BIT] && window_mdp_waits == 0)
+      if (core.ctrl_value[CTRL_MDP_ENABLE_BIT] && window_mdp_waits == 0 &&
+          (test == "mdp_producer" || core.ordering_requests != 0))
         env.error("no load of the trained loop was tied to its store");
     end
 
