@@ -62,7 +62,9 @@ Top-level tests
        evictions, and a flush that keeps a full store queue.
    * - ``stl_distance_*``
      - A store address and a younger load to the same bytes issued from -2 to +4
-       cycles apart on both pipes, with and without the store data.
+       cycles apart on both pipes, with and without the store data. From -1 on
+       the load is still in its pipe when the store address resolves, and no
+       ordering flush may name it.
    * - ``mshr_handover_*``, ``miss_flush_*``
      - Many loads to few lines with stores between, and loads flushed right
        after their miss leaves the block, at 4 and 16 MSHRs. Every grant must be
@@ -153,6 +155,18 @@ against the ROB and the committed stores.
        part.
      - Values match, at least one split hit writes back in t+5, and at least
        half of the pairs and of the younger loads meet their case.
+   * - ``split_forward*``
+     - Split stores across a word, a line and a page, held in the SQ behind a
+       slow load, and younger loads issued once their address is known: a
+       split load of the same bytes, a doubleword load of each part's word and
+       a load at the second part's page offset in the next page. The store data
+       is present, comes 20 cycles late, or the bytes are also written by an
+       older split store whose address comes 25 cycles late. Default and
+       minimum builds, and Sv48 in U mode.
+     - Values match. At least three quarters of the loads with the data
+       present write back in t+4 (t+5 for the split load) and of those without
+       it replay, and no load whose bytes all came from the younger store is
+       named by an ordering flush.
    * - ``io_mix_*``, ``io_errors``, ``io_split_sv39``
      - I/O and non-cacheable loads and stores among cacheable traffic, fences
        (FENCE.TSO among them) and flushes, with error responses in
@@ -190,7 +204,11 @@ against the ROB and the committed stores.
        loop, with the predictor on and off (``lsuctrl.MDP_EN``).
      - Values match. Replays per load and ordering flushes per 1,000 loads are
        printed. With the predictor off no load may be tied (``evt_mdp_wait``
-       stays 0), and with it on some load of the loop must be tied.
+       stays 0). With it on some load of the loop must be tied in
+       ``figure_mdp_on``, and in ``figure_slow_producer`` whenever an ordering
+       flush trained the predictor. The loads of ``figure_slow_producer`` issue
+       beside their store's address and replay in their pipe, so they
+       normally cause no flush.
    * - ``mdp_train*``, ``mdp_merge``, ``mdp_write_clear``, ``mdp_periodic_clear``, ``mdp_model_*``
      - Rounds of a slow store and a load of its bytes with fixed PCs, one round
        at a time, with two independent loads after each. ``mdp_merge`` cycles
@@ -248,12 +266,12 @@ against the ROB and the committed stores.
    * - ``split_alias_first*``
      - Split loads that cross from line k to line k+1 of a page mapped at two
        names that differ in VA bit 12. Line k was loaded through the other
-       name (the first part ends in the alias outcome), or line k+1 was (the
-       second part does), or line k was never loaded (the first part waits for
-       its fill while the second part hits). Default and minimum builds, and
-       Sv48 in U mode.
+       name (the miss of the first part finds the line at the other name),
+       or line k+1 was (the second part's miss does), or line k was never
+       loaded (the first part waits for its fill while the second part hits).
+       Default and minimum builds, and Sv48 in U mode.
      - Values match, and every line of the rounds is requested from the L2
-       exactly once, so no alias outcome sends a request.
+       exactly once, so no alias replay sends a request.
 
 Program traces
 --------------

@@ -66,7 +66,8 @@ module flg_load_pipe
 );
 
   localparam int LqPosWidth = LqIndexWidth + 1;
-  localparam int SqPosWidth = $clog2(SQ_ENTRIES) + 1;
+  localparam int SqIndexWidth = $clog2(SQ_ENTRIES);
+  localparam int SqPosWidth = SqIndexWidth + 1;
   localparam int ByteOffsetWidth = $clog2(BYTES_PER_WORD);
 
   localparam int StageTlb = 0;
@@ -120,21 +121,6 @@ module flg_load_pipe
       uncached_data: 1'b0
   };
 
-  function automatic logic position_older(input logic [LqPosWidth-1:0] a,
-                                          input logic [LqPosWidth-1:0] b);
-    return queue_older(
-        a[LqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(a[LqIndexWidth-1:0]),
-        b[LqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(b[LqIndexWidth-1:0])
-    );
-  endfunction
-
-  function automatic logic flushed(input logic flush, input logic [LqPosWidth-1:0] tail,
-                                   input logic [LqPosWidth-1:0] pos);
-    return flush && !position_older(pos, tail);
-  endfunction
-
   function automatic pass_status_t resolve(input load_outcome_e outcome,
                                            input logic [CAUSE_WIDTH-1:0] cause);
     pass_status_t status;
@@ -167,6 +153,8 @@ module flg_load_pipe
   load_info_t data_info_q;
   pass_status_t data_status_q;
   logic [PPN_WIDTH-1:0] data_ppn_q;
+  logic [SqPosWidth-1:0] data_sq_tail_q;
+  logic data_conflict_q;
 
   // Wakeup registers
   logic wake_valid_q;
@@ -231,8 +219,8 @@ module flg_load_pipe
   // through the LQ.
   assign retry_next = ag_take && dc.ag_valid && !dc.ag_grant && !ag_status.resolved &&
       !ag_crosses && !second_pending_q && !retry_q && !lq.replay_claim &&
-      !flushed(
-      flush_valid, flush_lq_tail, ag_pos
+      !position_flushed(
+      flush_valid, QUEUE_POS_MAX_WIDTH'(flush_lq_tail), QUEUE_POS_MAX_WIDTH'(ag_pos), LqIndexWidth
   );
 
   always_ff @(posedge clk) begin
@@ -331,9 +319,17 @@ module flg_load_pipe
       second_gap_q     <= 1'b0;
       second_pending_q <= 1'b0;
     end else begin
-      second_gap_q <= ag_pair && ag_info.slow && !flushed(flush_valid, flush_lq_tail, ag_pos);
-      second_pending_q <= ((ag_pair && !ag_info.slow) || second_gap_q) && !flushed(
-          flush_valid, flush_lq_tail, ag_pair ? ag_pos : second_base_q.pos
+      second_gap_q <= ag_pair && ag_info.slow && !position_flushed(
+          flush_valid,
+          QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+          QUEUE_POS_MAX_WIDTH'(ag_pos),
+          LqIndexWidth
+      );
+      second_pending_q <= ((ag_pair && !ag_info.slow) || second_gap_q) && !position_flushed(
+          flush_valid,
+          QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+          QUEUE_POS_MAX_WIDTH'(ag_pair ? ag_pos : second_base_q.pos),
+          LqIndexWidth
       );
     end
   end
@@ -398,7 +394,13 @@ module flg_load_pipe
 
   always_ff @(posedge clk) begin
     if (rst) tlb_valid_q <= 1'b0;
-    else tlb_valid_q <= pipe_take && !flushed(flush_valid, flush_lq_tail, pipe_info.pos);
+    else
+      tlb_valid_q <= pipe_take && !position_flushed(
+          flush_valid,
+          QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+          QUEUE_POS_MAX_WIDTH'(pipe_info.pos),
+          LqIndexWidth
+      );
   end
 
   always_ff @(posedge clk) begin
@@ -430,7 +432,12 @@ module flg_load_pipe
   // Hold a load that the predictor ties to an older store, before the DTLB and data read
   assign lq.tlb_lq_index = tlb_info_q.pos[LqIndexWidth-1:0];
   assign tlb_dependence = tlb_open && lq.tlb_dependence;
-  assign tlb_kill = flushed(flush_valid, flush_lq_tail, tlb_info_q.pos);
+  assign tlb_kill = position_flushed(
+      flush_valid,
+      QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+      QUEUE_POS_MAX_WIDTH'(tlb_info_q.pos),
+      LqIndexWidth
+  );
 
   // Look up the DTLB, except for a pass that is being retried
   assign tlb.valid = tlb_open && !tlb_dependence && !retry_q;
@@ -446,6 +453,18 @@ module flg_load_pipe
   assign stlf.tlb_page_offset = tlb_info_q.va[PAGE_OFFSET_WIDTH-1:0];
   assign stlf.tlb_byte_mask = tlb_info_q.byte_mask;
   assign stlf.tlb_sq_tail = tlb_sq_tail_q;
+
+  // Replay a load that meets a resolving store the forwarding port cannot take
+  // The forwarding port matches a store resolving in this cycle in the TLB stage. A store
+  // whose entry will not forward, and every store that resolves while the load is in the DATA
+  // or WB stage or held as a split load's first part, makes the pass replay instead of writing
+  // back, so the ordering check needs no flush for it.
+  logic tlb_conflict;
+
+  assign tlb_conflict = tlb_read && !stlf.resolve_forwards && stlf.resolve_valid && position_older(
+      QUEUE_POS_MAX_WIDTH'(stlf.resolve_sq_pos), QUEUE_POS_MAX_WIDTH'(tlb_sq_tail_q), SqIndexWidth
+  ) && stlf.resolve_word[PAGE_OFFSET_WIDTH-ByteOffsetWidth-1:0] == tlb_info_q.va[
+      PAGE_OFFSET_WIDTH-1:ByteOffsetWidth] && |(stlf.resolve_byte_mask & tlb_info_q.byte_mask);
 
   // A mispredict in DATA always takes the TLB-stage load out, so that the
   // re-read and this load never need the same writeback slot.
@@ -493,6 +512,8 @@ module flg_load_pipe
       data_info_q   <= tlb_info_q;
       data_status_q <= tlb_status_next;
       data_ppn_q    <= tlb.ppn;
+      data_sq_tail_q <= tlb_sq_tail_q;
+      data_conflict_q <= tlb_conflict;
       data_woken_q  <= tlb_wake;
       data_translated_q <= tlb_open && tlb.hit && !tlb.page_fault && !tlb.access_fault;
     end
@@ -512,8 +533,13 @@ module flg_load_pipe
 
   assign data_live = data_valid_q && !rst;
   assign data_open = data_live && !data_status_q.resolved;
-  assign data_kill = flushed(flush_valid, flush_lq_tail, data_info_q.pos);
-  assign data_pa   = {data_ppn_q, data_info_q.va[PAGE_OFFSET_WIDTH-1:0]};
+  assign data_kill = position_flushed(
+      flush_valid,
+      QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+      QUEUE_POS_MAX_WIDTH'(data_info_q.pos),
+      LqIndexWidth
+  );
+  assign data_pa = {data_ppn_q, data_info_q.va[PAGE_OFFSET_WIDTH-1:0]};
 
   // Class the physical address
   flg_pma #(
@@ -583,7 +609,7 @@ module flg_load_pipe
 
   // WB stage, re-read and writeback port
   load_outcome_e report_outcome;
-  // The search export reads the position and address of a pass, and whole words
+  // The stage export reads the position and address of a pass, and whole words
   /* verilator lint_off UNUSEDSIGNAL */
   held_load_t wb_info_q;
   logic [PA_WIDTH-1:0] split_first_pa;
@@ -619,6 +645,8 @@ module flg_load_pipe
       .data_translated_q    (data_translated_q),
       .data_mispredict      (data_mispredict),
       .data_check_fault     (data_check_fault),
+      .data_conflict_q      (data_conflict_q),
+      .data_sq_tail         (data_sq_tail_q),
       .data_pmp_allowed     (data_pmp_allowed),
       .pma_cacheable        (pma_cacheable),
       .dc_data_hit          (dc.data_hit),
@@ -649,6 +677,7 @@ module flg_load_pipe
       .lq_wb_wait_second    (lq.wb_wait_second),
       .lq_wb_word2          (lq.wb_word2),
       .lq_wb_byte_mask2     (lq.wb_byte_mask2),
+      .lq_wb_fwd_mask2      (lq.wb_fwd_mask2),
       .lq_wb_alias_flip2    (lq.wb_alias_flip2),
       .lq_wb_split_slow     (lq.wb_split_slow),
       .stlf_wb_fwd_mask     (stlf.wb_fwd_mask),
@@ -657,6 +686,10 @@ module flg_load_pipe
       .stlf_wb_fwd_oldest   (stlf.wb_fwd_oldest),
       .stlf_wb_wait         (stlf.wb_wait),
       .stlf_wb_wait_sq_pos  (stlf.wb_wait_sq_pos),
+      .resolve_valid        (stlf.resolve_valid),
+      .resolve_word         (stlf.resolve_word),
+      .resolve_byte_mask    (stlf.resolve_byte_mask),
+      .resolve_sq_pos       (stlf.resolve_sq_pos),
       .uncached_data_word   (uncached.data_word),
       .atomic_wb            (atomic_wb),
       .wb_valid             (wb_valid),
@@ -700,14 +733,17 @@ module flg_load_pipe
     end
   end
 
-  assign wakeup_valid = wake_valid_q && !rst && !flushed(flush_valid, flush_lq_tail, wake_pos_q);
+  assign wakeup_valid = wake_valid_q && !rst && !position_flushed(
+      flush_valid,
+      QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+      QUEUE_POS_MAX_WIDTH'(wake_pos_q),
+      LqIndexWidth
+  );
   assign wakeup_dest = wake_dest_q;
 
 
-  // Store-address search export
+  // Stage export for the line-loss marks and the LQ checker
 
-  // Leave the cancels out of the TLB-stage entry to keep the tag compare off
-  // the search path. A cancelled load shown here can only cause a spare flush.
   assign lq.stage_valid[StageTlb] = tlb_read && tlb.hit && !tlb.page_fault && !tlb.access_fault;
   assign lq.stage_lq_index[StageTlb] = tlb_info_q.pos[LqIndexWidth-1:0];
   assign lq.stage_word[StageTlb] = {tlb.ppn, tlb_info_q.va[PAGE_OFFSET_WIDTH-1:ByteOffsetWidth]};

@@ -82,6 +82,7 @@ module flg_lq
     logic                       split;
     logic [WORD_ADDR_WIDTH-1:0] word2;
     logic [BYTES_PER_WORD-1:0]  byte_mask2;
+    logic [BYTES_PER_WORD-1:0]  fwd_mask2;
   } entry_result_t;
 
   typedef struct packed {
@@ -210,15 +211,6 @@ module flg_lq
   logic [LQ_ENTRIES-1:0] entry_done;
   logic [LQ_ENTRIES-1:0] entry_handover;
   // verilator lint_on UNUSEDSIGNAL
-
-  function automatic logic lq_older(input logic [LqPosWidth-1:0] a, input logic [LqPosWidth-1:0] b);
-    return queue_older(
-        a[LqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(a[LqIndexWidth-1:0]),
-        b[LqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(b[LqIndexWidth-1:0])
-    );
-  endfunction
 
 
   function automatic logic [LqPosWidth-1:0] lq_advance(input logic [LqPosWidth-1:0] pos,
@@ -385,8 +377,11 @@ module flg_lq
         commit_pos = lq_advance(commit_pos, 2'd1);
       end
 
-      kill[i] = flush_discards && control_q[i].state != ENTRY_FREE &&
-          !lq_older({control_q[i].wrap, LqIndexWidth'(i)}, flush_lq_tail);
+      kill[i] = flush_discards && control_q[i].state != ENTRY_FREE && !position_older(
+        QUEUE_POS_MAX_WIDTH'({control_q[i].wrap, LqIndexWidth'(i)}),
+        QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+        LqIndexWidth
+      );
     end
   end
 
@@ -465,10 +460,12 @@ module flg_lq
       .pipe0_wb_split          (pipe0.wb_split),
       .pipe0_wb_word2          (pipe0.wb_word2),
       .pipe0_wb_byte_mask2     (pipe0.wb_byte_mask2),
+      .pipe0_wb_fwd_mask2      (pipe0.wb_fwd_mask2),
       .pipe0_wb_split_slow     (pipe0.wb_split_slow),
       .pipe1_wb_split          (pipe1.wb_split),
       .pipe1_wb_word2          (pipe1.wb_word2),
       .pipe1_wb_byte_mask2     (pipe1.wb_byte_mask2),
+      .pipe1_wb_fwd_mask2      (pipe1.wb_fwd_mask2),
       .pipe1_wb_split_slow     (pipe1.wb_split_slow),
       .wake_tlb_refill_valid   (wake.tlb_refill_valid),
       .wake_tlb_refill_id      (wake.tlb_refill_id),

@@ -60,10 +60,12 @@ module flg_lq_update
     input logic pipe0_wb_split,
     input logic [WORD_ADDR_WIDTH-1:0] pipe0_wb_word2,
     input logic [BYTES_PER_WORD-1:0] pipe0_wb_byte_mask2,
+    input logic [BYTES_PER_WORD-1:0] pipe0_wb_fwd_mask2,
     input logic pipe0_wb_split_slow,
     input logic pipe1_wb_split,
     input logic [WORD_ADDR_WIDTH-1:0] pipe1_wb_word2,
     input logic [BYTES_PER_WORD-1:0] pipe1_wb_byte_mask2,
+    input logic [BYTES_PER_WORD-1:0] pipe1_wb_fwd_mask2,
     input logic pipe1_wb_split_slow,
     input logic wake_tlb_refill_valid,
     input logic [DTLB_MISS_ID_WIDTH-1:0] wake_tlb_refill_id,
@@ -114,15 +116,6 @@ module flg_lq_update
   logic [Sources-1:0] resolved_fault;
   logic [Sources-1:0] resolved_alias_toggle;
   entry_update_t [Sources-1:0] update;
-
-  function automatic logic sq_older(input logic [SqPosWidth-1:0] a, input logic [SqPosWidth-1:0] b);
-    return queue_older(
-        a[SqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(a[SqIndexWidth-1:0]),
-        b[SqIndexWidth],
-        QUEUE_INDEX_MAX_WIDTH'(b[SqIndexWidth-1:0])
-    );
-  endfunction
 
   // Match a store whose address and data have both arrived
   function automatic logic store_ready(input logic [SqPosWidth-1:0] pos);
@@ -214,6 +207,7 @@ module flg_lq_update
       pass_result[p].split = p == 0 ? pipe0_wb_split : pipe1_wb_split;
       pass_result[p].word2 = p == 0 ? pipe0_wb_word2 : pipe1_wb_word2;
       pass_result[p].byte_mask2 = p == 0 ? pipe0_wb_byte_mask2 : pipe1_wb_byte_mask2;
+      pass_result[p].fwd_mask2 = p == 0 ? pipe0_wb_fwd_mask2 : pipe1_wb_fwd_mask2;
     end
   end
 
@@ -244,7 +238,11 @@ module flg_lq_update
       logic           pass_wait_second;
       logic           store_gone;
       current = control_q[i];
-      store_gone = sq_older(current.wait_for.sq_pos, order_sq_head);
+      store_gone = position_older(
+        QUEUE_POS_MAX_WIDTH'(current.wait_for.sq_pos),
+        QUEUE_POS_MAX_WIDTH'(order_sq_head),
+        SqIndexWidth
+      );
       pass_update = wb_hit[1][i] ? update[1] : update[0];
       pass_alias = wb_hit[1][i] ? wb_alias_flip[1] : wb_alias_flip[0];
       pass_atomic = wb_hit[1][i] ? wb_outcome[1] == OUTCOME_ATOMIC :
