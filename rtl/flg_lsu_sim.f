@@ -9,11 +9,14 @@ rtl/checkers/flg_dcache_checker.sv
 rtl/checkers/flg_dcache_state_checker.sv
 rtl/checkers/flg_dtlb_checker.sv
 rtl/checkers/flg_load_pipe_checker.sv
+rtl/checkers/flg_load_value_checker.sv
 rtl/checkers/flg_hold_checker.sv
 rtl/checkers/flg_line_filter_checker.sv
 rtl/checkers/flg_loss_checker.sv
 rtl/checkers/flg_lq_checker.sv
+rtl/checkers/flg_lq_wake_checker.sv
 rtl/checkers/flg_lsu_csr_checker.sv
+rtl/checkers/flg_mshr_bound_checker.sv
 rtl/checkers/flg_mshr_checker.sv
 rtl/checkers/flg_mshr_entry_checker.sv
 rtl/checkers/flg_mshr_progress_checker.sv
