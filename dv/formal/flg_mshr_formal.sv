@@ -1,0 +1,388 @@
+// MSHR completion proof at two entries
+
+module flg_mshr_formal
+  import flg_pkg::*;
+#(
+    parameter  int MSHR_COUNT    = 2,
+    parameter  int LQ_ENTRIES    = 4,
+    parameter  int PORT_WAIT     = 2,
+    parameter  int L2_WAIT       = 4,
+    parameter  int ACK_WAIT      = 2,
+    parameter  int BUSY_BOUND    = 160,
+    parameter  int STEP_BOUND    = 80,
+    parameter  int STEP_CHANGES  = 13,
+    parameter  bit CHECK_TOTAL   = 1'b1,
+    localparam int LqIndexWidth  = $clog2(LQ_ENTRIES),
+    localparam int WbIdWidth     = $clog2(WRITEBACK_ENTRIES),
+    localparam int EntryIdWidth  = $clog2(MSHR_COUNT),
+    localparam int MshrCountBits = $clog2(MAX_MSHRS + 1)
+) (
+    input logic clk,
+    input logic rst,
+
+    // Load pipe lookups
+    input logic [LOAD_PIPES-1:0]                        lookup_valid,
+    input logic [LOAD_PIPES-1:0]                        lookup_miss,
+    input logic [LOAD_PIPES-1:0][  LINE_ADDR_WIDTH-1:0] lookup_line,
+    input logic [LOAD_PIPES-1:0][        SET_WIDTH-1:0] lookup_set,
+    input logic [LOAD_PIPES-1:0][PARTIAL_TAG_WIDTH-1:0] lookup_va_hash,
+
+    // Load queue hand-over
+    input logic                         handover_valid,
+    input logic [     LqIndexWidth-1:0] handover_lq_index,
+    input logic [  LINE_ADDR_WIDTH-1:0] handover_line,
+    input logic [        SET_WIDTH-1:0] handover_set,
+    input logic [PARTIAL_TAG_WIDTH-1:0] handover_va_hash,
+    input logic                         oldest_valid,
+    input logic [    MSHR_ID_WIDTH-1:0] oldest_mshr_id,
+
+    // L1 answers
+    input logic                  probe_ready,
+    input logic                  probe_resp_hit,
+    input logic [ SET_WIDTH-1:0] probe_resp_set,
+    input logic [ WAY_WIDTH-1:0] probe_resp_way,
+    input logic [           2:0] probe_resp_state,
+    input logic                  probe_resp_locked,
+    input logic                  victim_ready,
+    input logic [ WAY_WIDTH-1:0] victim_way,
+    input logic [           2:0] victim_state,
+    input logic [ TAG_WIDTH-1:0] victim_ptag,
+    input logic                  state_ready,
+    input logic                  fill_ready,
+    input logic                  read_ready,
+    input logic [BEAT_WIDTH-1:0] read_resp_data,
+
+    // Store buffer
+    input logic                       getm_valid,
+    input logic [LINE_ADDR_WIDTH-1:0] getm_line,
+    input logic [      SET_WIDTH-1:0] getm_set,
+    input logic                       getm_oldest,
+    input logic                       used_valid,
+    input logic [LINE_ADDR_WIDTH-1:0] used_line,
+    input logic                       sb_empty,
+
+    // L2 answers
+    input logic                         creq_ready,
+    input logic                         cresp_valid,
+    input logic [RESP_OPCODE_WIDTH-1:0] cresp_opcode,
+    input logic [     COH_ID_WIDTH-1:0] cresp_id,
+    input logic                         cresp_beat,
+    input logic [       BEAT_WIDTH-1:0] cresp_data,
+    input logic                         cresp_error,
+    input logic                         srsp_ready
+);
+
+  flg_miss_if miss0 ();
+  flg_miss_if miss1 ();
+  flg_lq_wake_if wake ();
+  flg_handover_if #(.LQ_ENTRIES(LQ_ENTRIES)) handover ();
+  flg_dc_fill_if dc ();
+  flg_sb_coh_if sb ();
+  flg_uncached_req_if uncached ();
+
+  logic                          creq_valid;
+  logic [  REQ_OPCODE_WIDTH-1:0] creq_opcode;
+  logic [      COH_ID_WIDTH-1:0] creq_id;
+  logic [          PA_WIDTH-1:0] creq_addr;
+  logic                          creq_beat;
+  logic [        BEAT_WIDTH-1:0] creq_data;
+  logic [        BEAT_BYTES-1:0] creq_mask;
+  logic                          cresp_ready;
+  logic                          snp_ready;
+  logic                          srsp_valid;
+  logic [SRESP_OPCODE_WIDTH-1:0] srsp_opcode;
+  logic [      COH_ID_WIDTH-1:0] srsp_id;
+  logic [          PA_WIDTH-1:0] srsp_addr;
+  logic                          srsp_beat;
+  logic [        BEAT_WIDTH-1:0] srsp_data;
+  logic [     MshrCountBits-1:0] evt_mshr_busy;
+  logic                          evt_snoop;
+
+  // Drive the environment side of each interface
+  assign miss0.lookup_valid      = lookup_valid[0];
+  assign miss0.lookup_miss       = lookup_miss[0];
+  assign miss0.lookup_line       = lookup_line[0];
+  assign miss0.lookup_set        = lookup_set[0];
+  assign miss0.lookup_va_hash    = lookup_va_hash[0];
+  assign miss1.lookup_valid      = lookup_valid[1];
+  assign miss1.lookup_miss       = lookup_miss[1];
+  assign miss1.lookup_line       = lookup_line[1];
+  assign miss1.lookup_set        = lookup_set[1];
+  assign miss1.lookup_va_hash    = lookup_va_hash[1];
+
+  assign handover.valid          = handover_valid;
+  assign handover.lq_index       = handover_lq_index;
+  assign handover.line           = handover_line;
+  assign handover.set            = handover_set;
+  assign handover.va_hash        = handover_va_hash;
+  assign handover.oldest_valid   = oldest_valid;
+  assign handover.oldest_mshr_id = oldest_mshr_id;
+
+  assign dc.probe_ready          = probe_ready;
+  assign dc.probe_resp_hit       = probe_resp_hit;
+  assign dc.probe_resp_set       = probe_resp_set;
+  assign dc.probe_resp_way       = probe_resp_way;
+  assign dc.probe_resp_state     = probe_resp_state;
+  assign dc.probe_resp_locked    = probe_resp_locked;
+  assign dc.victim_ready         = victim_ready;
+  assign dc.victim_way           = victim_way;
+  assign dc.victim_state         = victim_state;
+  assign dc.victim_ptag          = victim_ptag;
+  assign dc.state_ready          = state_ready;
+  assign dc.fill_ready           = fill_ready;
+  assign dc.read_ready           = read_ready;
+  assign dc.read_resp_data       = read_resp_data;
+
+  assign sb.getm_valid           = getm_valid;
+  assign sb.getm_line            = getm_line;
+  assign sb.getm_set             = getm_set;
+  assign sb.getm_oldest          = getm_oldest;
+  assign sb.used_valid           = used_valid;
+  assign sb.used_line            = used_line;
+  assign sb.sb_empty             = sb_empty;
+
+  // Uncached accesses and snoops are left to simulation
+  assign uncached.valid          = 1'b0;
+  assign uncached.write          = 1'b0;
+  assign uncached.addr           = '0;
+  assign uncached.data           = '0;
+  assign uncached.mask           = '0;
+
+  flg_mshr #(
+      .MSHR_COUNT(MSHR_COUNT),
+      .LQ_ENTRIES(LQ_ENTRIES)
+  ) u_mshr (
+      .clk          (clk),
+      .rst          (rst),
+      .miss0        (miss0),
+      .miss1        (miss1),
+      .wake         (wake),
+      .handover     (handover),
+      .dc           (dc),
+      .sb           (sb),
+      .uncached     (uncached),
+      .creq_valid   (creq_valid),
+      .creq_ready   (creq_ready),
+      .creq_opcode  (creq_opcode),
+      .creq_id      (creq_id),
+      .creq_addr    (creq_addr),
+      .creq_beat    (creq_beat),
+      .creq_data    (creq_data),
+      .creq_mask    (creq_mask),
+      .cresp_valid  (cresp_valid),
+      .cresp_ready  (cresp_ready),
+      .cresp_opcode (cresp_opcode),
+      .cresp_id     (cresp_id),
+      .cresp_beat   (cresp_beat),
+      .cresp_data   (cresp_data),
+      .cresp_error  (cresp_error),
+      .snp_valid    (1'b0),
+      .snp_ready    (snp_ready),
+      .snp_opcode   (SNOOP_INVALIDATE),
+      .snp_addr     ('0),
+      .srsp_valid   (srsp_valid),
+      .srsp_ready   (srsp_ready),
+      .srsp_opcode  (srsp_opcode),
+      .srsp_id      (srsp_id),
+      .srsp_addr    (srsp_addr),
+      .srsp_beat    (srsp_beat),
+      .srsp_data    (srsp_data),
+      .evt_mshr_busy(evt_mshr_busy),
+      .evt_snoop    (evt_snoop)
+  );
+
+  // Start in reset
+  logic started;
+
+  initial started = 1'b0;
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (rst);
+  end
+
+  // Take each L1 port request within PORT_WAIT cycles
+  localparam int Ports = 5;
+  logic [Ports-1:0] port_valid;
+  logic [Ports-1:0] port_ready;
+  logic [Ports-1:0][3:0] port_wait;
+
+  assign port_valid = {
+    dc.probe_valid, dc.victim_valid, dc.state_valid, dc.fill_valid, dc.read_valid
+  };
+  assign port_ready = {probe_ready, victim_ready, state_ready, fill_ready, read_ready};
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < Ports; port++) begin
+      if (rst || !port_valid[port] || port_ready[port]) port_wait[port] <= '0;
+      else if (port_wait[port] != 4'hf) port_wait[port] <= port_wait[port] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (!rst) begin
+      for (int port = 0; port < Ports; port++) assume (port_wait[port] < 4'(PORT_WAIT));
+    end
+  end
+
+  // Answer a tag probe and a line read in the cycle after the L1 takes it
+  logic probe_taken_q;
+  logic read_taken_q;
+  logic read_beat_q;
+
+  logic read_beat;
+
+  assign read_beat = dc.read_beat;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      probe_taken_q <= 1'b0;
+      read_taken_q  <= 1'b0;
+    end else begin
+      probe_taken_q <= port_valid[4] && probe_ready;
+      read_taken_q  <= port_valid[0] && read_ready;
+    end
+    if (port_valid[0] && read_ready) read_beat_q <= read_beat;
+  end
+
+  assign dc.probe_resp_valid = probe_taken_q;
+  assign dc.read_resp_valid  = read_taken_q;
+  assign dc.read_resp_beat   = read_beat_q;
+
+  // Model the L2: it holds one request at a time and answers a Get with two data beats, or a
+  // GetM with one upgrade grant, and the second beat of a PutM with its acknowledgement, each
+  // answer within L2_WAIT cycles
+  logic                         l2_busy;
+  logic                         l2_put;
+  logic                         l2_getm;
+  logic                         l2_second;
+  logic [     COH_ID_WIDTH-1:0] l2_id;
+  logic [RESP_OPCODE_WIDTH-1:0] l2_opcode;
+  logic [                  3:0] l2_wait;
+  logic                         creq_fire;
+  logic                         cresp_fire;
+  logic                         resp_data;
+
+  assign creq_fire = creq_valid && creq_ready;
+  assign cresp_fire = cresp_valid && cresp_ready;
+  assign resp_data = cresp_opcode == RESP_DATA_S || cresp_opcode == RESP_DATA_E ||
+      cresp_opcode == RESP_DATA_M;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      l2_busy <= 1'b0;
+      l2_wait <= '0;
+    end else if (creq_fire && (creq_opcode != REQ_PUT_M || creq_beat)) begin
+      l2_busy   <= 1'b1;
+      l2_put    <= creq_opcode == REQ_PUT_M;
+      l2_getm   <= creq_opcode == REQ_GET_M;
+      l2_second <= 1'b0;
+      l2_id     <= creq_id;
+      l2_wait   <= '0;
+    end else if (cresp_fire) begin
+      l2_busy   <= resp_data && !cresp_beat;
+      l2_second <= 1'b1;
+      l2_opcode <= cresp_opcode;
+      l2_wait   <= '0;
+    end else if (l2_busy && l2_wait != 4'hf) begin
+      l2_wait <= l2_wait + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (!rst) begin
+      // The second beat of a PutM follows its first
+      if (l2_busy) assume (!creq_ready);
+      assume (!cresp_valid || l2_busy);
+      assume (!l2_busy || l2_wait < 4'(L2_WAIT));
+      if (cresp_valid) assume (cresp_id == l2_id);
+      if (cresp_valid && l2_put) assume (cresp_opcode == RESP_PUT_ACK && !cresp_error);
+      if (cresp_valid && !l2_put && !l2_second) begin
+        assume (!cresp_beat);
+        if (l2_getm)
+          assume (cresp_opcode == RESP_DATA_M || cresp_opcode == RESP_UPGRADE);
+          else assume (cresp_opcode == RESP_DATA_S || cresp_opcode == RESP_DATA_E);
+      end
+      if (cresp_valid && !l2_put && l2_second)
+        assume (cresp_beat && cresp_opcode == l2_opcode && cresp_error == 1'b0);
+      // Take every response, as the block does
+      assume (!cresp_valid || cresp_ready);
+    end
+  end
+
+  // Take a snoop response or grant acknowledgement within ACK_WAIT cycles
+  logic [3:0] srsp_wait;
+
+  always_ff @(posedge clk) begin
+    if (rst || !srsp_valid || srsp_ready) srsp_wait <= '0;
+    else if (srsp_wait != 4'hf) srsp_wait <= srsp_wait + 1'b1;
+  end
+
+  always_comb begin
+    if (!rst) assume (srsp_wait < 4'(ACK_WAIT));
+  end
+
+  // Count each entry's cycles since its allocation, its cycles in its current step and its
+  // steps
+  logic [MSHR_COUNT-1:0]      entry_busy;
+  logic [MSHR_COUNT-1:0]      alloc_store;
+  logic                       merge_answer;
+  logic                       handover_answer;
+  logic [MSHR_COUNT-1:0][7:0] busy_cycles;
+  logic [MSHR_COUNT-1:0][3:0] step_q;
+  logic [MSHR_COUNT-1:0][7:0] step_cycles;
+  logic [MSHR_COUNT-1:0][4:0] step_changes;
+
+  assign entry_busy = u_mshr.entry_busy;
+  assign alloc_store = u_mshr.alloc_store;
+  assign merge_answer = miss0.result_valid && miss0.result_merged;
+  assign handover_answer = handover.done_valid && handover.done_present;
+
+  for (genvar m = 0; m < MSHR_COUNT; m++) begin : g_bound
+    logic [3:0] step_now;
+
+    assign step_now = u_mshr.g_entry[m].u_entry.step;
+
+    always_ff @(posedge clk) begin
+      step_q[m] <= step_now;
+      if (rst || !entry_busy[m]) begin
+        busy_cycles[m]  <= '0;
+        step_cycles[m]  <= '0;
+        step_changes[m] <= '0;
+      end else begin
+        if (busy_cycles[m] != 8'hff) busy_cycles[m] <= busy_cycles[m] + 1'b1;
+        if (step_now != step_q[m]) step_cycles[m] <= '0;
+        else if (step_cycles[m] != 8'hff) step_cycles[m] <= step_cycles[m] + 1'b1;
+        if (step_now != step_q[m] && step_changes[m] != 5'h1f)
+          step_changes[m] <= step_changes[m] + 1'b1;
+      end
+    end
+
+    // An entry frees within BUSY_BOUND cycles of its allocation, or, for the proof that
+    // finishes, spends fewer than STEP_BOUND cycles in any step and takes fewer than
+    // STEP_CHANGES steps
+    always_comb begin
+      if (!rst) begin
+        if (CHECK_TOTAL)
+          a_mshr_frees :
+          assert (busy_cycles[m] < 8'(BUSY_BOUND));
+          else begin
+            a_step_leaves : assert (step_cycles[m] < 8'(STEP_BOUND));
+            a_steps_bounded : assert (step_changes[m] < 5'(STEP_CHANGES));
+          end
+      end
+    end
+  end
+
+  // Reach allocation by a miss, a secondary merge, the hand-over and a store GetM
+  always_comb begin
+    if (!rst) begin
+      c_both_busy : cover (&entry_busy);
+      c_merge : cover (merge_answer);
+      c_handover : cover (handover_answer);
+      c_store : cover (|alloc_store);
+      c_free_after_fill : cover (busy_cycles[0] > 8'd20 && !entry_busy[0]);
+    end
+  end
+
+endmodule
