@@ -301,6 +301,22 @@ module flg_load_value_formal
   assign pipe_data_unsigned = u_pipe.data_info_q.is_unsigned;
   assign pipe_reread_fwd_mask = u_pipe.u_writeback.reread_fwd_mask_q;
 
+  // Hold every stage free of split parts, which the proof leaves out. Stating this for each
+  // stage lets the induction close.
+  logic split_free;
+
+  assign split_free = !u_pipe.second_pending_q && !u_pipe.second_gap_q &&
+      !(u_pipe.tlb_valid_q && (u_pipe.tlb_info_q.split || u_pipe.tlb_info_q.second)) &&
+      !(u_pipe.data_valid_q && (u_pipe.data_info_q.split || u_pipe.data_info_q.second)) &&
+      !(u_pipe.u_writeback.wb_stage_valid_q &&
+        (u_pipe.u_writeback.wb_split_q || u_pipe.u_writeback.wb_second_q)) &&
+      !(u_pipe.u_writeback.reread_valid_q &&
+        (u_pipe.u_writeback.reread_first_q || u_pipe.u_writeback.reread_second_q));
+
+  always_comb begin
+    if (!rst) a_split_free : assert (split_free);
+  end
+
   // Start in reset
   logic started;
 
