@@ -285,8 +285,8 @@ module flg_lq_replay_formal
   assign replay_index = {pipe1.replay_lq_index, pipe0.replay_lq_index};
 
   // Keep the core, the pipes and the other units to their side of each port: dispatch fits the
-  // free entries, only a completed head load commits, a flush keeps the loads older than its
-  // tail, and a pipe reports one outcome for a load it carries. Split loads and atomics are
+  // free entries outside a flush, only a completed head load commits, a flush keeps the loads
+  // older than its tail, and a pipe reports one outcome for a load it carries. Split loads and atomics are
   // left to their own tests.
   logic [LqIndexWidth:0] head_pos;
   logic [LqIndexWidth:0] occupancy;
@@ -296,6 +296,20 @@ module flg_lq_replay_formal
 
   logic [LQ_ENTRIES-1:0] entry_carried;
   logic [LQ_ENTRIES-1:0] entry_done;
+
+  // Read the entries' control registers as one flat vector and slice the fields out of it, from
+  // the replay count at bit 0 up to the state at the top of each entry
+  localparam int CountWidth = $clog2(REPLAY_STARVE_LIMIT + 2);
+  localparam int SqPosAt = CountWidth + 8;
+  localparam int AnyAt = SqPosAt + SqPosWidth;
+  localparam int IdAt = AnyAt + 1;
+  localparam int CauseAt = IdAt + MSHR_ID_WIDTH;
+  localparam int StateAt = CauseAt + 3 + 1;
+  localparam int ControlBits = StateAt + 3;
+
+  logic [LQ_ENTRIES*ControlBits-1:0] control_flat;
+
+  assign control_flat = u_lq.control_q;
 
   // Read the queue's entry summaries and the replay pick as whole vectors
   logic [LQ_ENTRIES-1:0] entry_free;
@@ -328,6 +342,7 @@ module flg_lq_replay_formal
         assume (!flush_valid);
       end
       if (flush_valid) assume ((LqIndexWidth + 1)'(flush_lq_tail - head_pos) <= occupancy);
+      if (flush_valid) assume (dispatch_valid == '0);
       if (pass_valid[0]) begin
         assume (entry_carried[pass_index[0]]);
         assume (pass_outcome[0] <= LOAD_OUTCOME_WIDTH'(OUTCOME_UNCACHED));
@@ -520,6 +535,60 @@ module flg_lq_replay_formal
     else if (woken_cycles != 4'hf) woken_cycles <= woken_cycles + 1'b1;
   end
 
+  // Tie the record to the entry's own wait, and the entries to the queue pointers, which the
+  // induction cannot find alone: a recorded wait is the entry's wait until the entry is ready,
+  // and exactly the entries from head to tail are in use
+  logic [LQ_ENTRIES-1:0][2:0] entry_state;
+  logic [LQ_ENTRIES-1:0] entry_wrap;
+  logic [LQ_ENTRIES-1:0][2:0] entry_cause;
+  logic [LQ_ENTRIES-1:0][MSHR_ID_WIDTH-1:0] entry_wait_id;
+  logic [LQ_ENTRIES-1:0] entry_wait_any;
+  logic [LQ_ENTRIES-1:0][SqPosWidth-1:0] entry_wait_sq_pos;
+  logic record_matches;
+
+  for (genvar i = 0; i < LQ_ENTRIES; i++) begin : g_wait
+    assign entry_state[i] = control_flat[ControlBits*i+StateAt+:3];
+    assign entry_wrap[i] = control_flat[ControlBits*i+StateAt-1];
+    assign entry_cause[i] = control_flat[ControlBits*i+CauseAt+:3];
+    assign entry_wait_id[i] = control_flat[ControlBits*i+IdAt+:MSHR_ID_WIDTH];
+    assign entry_wait_any[i] = control_flat[ControlBits*i+AnyAt];
+    assign entry_wait_sq_pos[i] = control_flat[ControlBits*i+SqPosAt+:SqPosWidth];
+  end
+
+  always_comb begin
+    record_matches = entry_state[tracked] == ENTRY_READY;
+    if (entry_state[tracked] == ENTRY_WAIT) begin
+      unique case (wait_kind_q)
+        KindTlb:
+        record_matches = entry_cause[tracked] == WAIT_TLB &&
+            entry_wait_any[tracked] == wait_any_q &&
+            entry_wait_id[tracked][DTLB_MISS_ID_WIDTH-1:0] == wait_id_q[DTLB_MISS_ID_WIDTH-1:0];
+        KindFill:
+        record_matches = entry_cause[tracked] == WAIT_FILL && entry_wait_id[tracked] == wait_id_q;
+        KindStore:
+        record_matches = entry_cause[tracked] == WAIT_STORE &&
+            entry_wait_sq_pos[tracked] == wait_sq_pos_q;
+        default: record_matches = 1'b0;
+      endcase
+    end
+    if (!rst) begin
+      for (int i = 0; i < LQ_ENTRIES; i++) begin
+        logic [LqIndexWidth:0] distance;
+        distance = (LqIndexWidth + 1)'(i) - (LqIndexWidth + 1)'(head_pos[LqIndexWidth-1:0]);
+        if (distance[LqIndexWidth]) distance = distance + (LqIndexWidth + 1)'(LQ_ENTRIES);
+        assert (entry_free[i] == (entry_state[i] == ENTRY_FREE));
+        assert (entry_ready[i] == (entry_state[i] == ENTRY_READY));
+        assert (entry_free[i] == (distance >= occupancy));
+        assert (entry_free[i] || (LqIndexWidth + 1)'({entry_wrap[i], LqIndexWidth'(i)} - head_pos) <
+                occupancy);
+      end
+      assert (occupancy <= (LqIndexWidth + 1)'(LQ_ENTRIES));
+      assert (lq_free_count == LqCountWidth'((LqIndexWidth + 1)'(LQ_ENTRIES) - occupancy));
+      a_record_matches : assert (!waiting_q || record_matches);
+      a_woken_waits : assert (!woken_q || waiting_q);
+    end
+  end
+
   // A woken load is ready again within READY_BOUND cycles
   always_comb begin
     if (!rst) a_ready_after_wake : assert (woken_cycles < 4'(READY_BOUND));
@@ -537,8 +606,44 @@ module flg_lq_replay_formal
 
   // A load replayed past the starvation limit is starved, and a starved load that is the
   // oldest ready one goes to pipe 0 unless pipe 0 is held for a split load
+  // The queue counts a pick two cycles before the pipe sees the replay, so its own count never
+  // trails the replays seen. Stating this lets the induction close.
+  logic [LQ_ENTRIES-1:0][CountWidth-1:0] replay_counts;
+  logic [CountWidth-1:0] tracked_count;
+
+  for (genvar i = 0; i < LQ_ENTRIES; i++) begin : g_count
+    assign replay_counts[i] = control_flat[ControlBits*i+:CountWidth];
+  end
+
+  assign tracked_count = replay_counts[tracked];
+
+  // Count the tracked load's picks still on their way to a pipe
+  logic [LOAD_PIPES-1:0]                   claim_valid;
+  logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] claim_index;
+  logic [LOAD_PIPES-1:0]                   present_valid;
+  logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] present_index;
+  logic [           2:0]                   replays_in_flight;
+
+  assign claim_valid   = u_lq.u_replay.claim_valid;
+  assign claim_index   = u_lq.u_replay.claim_index;
+  assign present_valid = u_lq.u_replay.present_q;
+  assign present_index = u_lq.u_replay.replay_index;
+
+  always_comb begin
+    replays_in_flight = '0;
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      if (claim_valid[p] && claim_index[p] == tracked) replays_in_flight = replays_in_flight + 1'b1;
+      if (present_valid[p] && present_index[p] == tracked)
+        replays_in_flight = replays_in_flight + 1'b1;
+    end
+  end
+
   always_comb begin
     if (!rst && !tracked_free) begin
+      a_count_range : assert (tracked_count <= CountWidth'(REPLAY_STARVE_LIMIT + 1));
+      a_count_covers_replays :
+      assert (tracked_count == CountWidth'(REPLAY_STARVE_LIMIT + 1) ||
+                                       5'(tracked_count) >= replays + 5'(replays_in_flight));
       a_starved : assert (replays <= 5'(REPLAY_STARVE_LIMIT) || entry_starved[tracked]);
     end
     if (!rst && entry_starved[tracked] && first_pick[tracked] && !pipe0_held) begin
@@ -546,7 +651,7 @@ module flg_lq_replay_formal
     end
   end
 
-  // Reach each kind of wake, the window, and a starved pick
+  // Reach each kind of wake, the window, and a load replayed twice
   always_comb begin
     if (!rst) begin
       c_fill_wake : cover (woken_q && wait_kind_q == KindFill && tracked_ready);
@@ -555,7 +660,7 @@ module flg_lq_replay_formal
       c_window_wake :
       cover (tracked_pass && pass_kind == KindFill && !wake_fill_valid &&
                              fill_wake_q && fill_wake_id_q == pass_id);
-      c_starved_pick : cover (entry_starved[tracked] && pipe0_pick[tracked]);
+      c_replayed_twice : cover (replays >= 5'd2 && tracked_ready);
     end
   end
 

@@ -3,7 +3,7 @@ mode cover
 depth 16
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang --top flg_lq_replay_formal flg_pkg.sv flg_lsu_if.sv flg_line_filter.sv flg_lq_pick.sv flg_replay.sv flg_lq_outcome.sv flg_lq_update.sv flg_lq_head.sv flg_lq_dependence.sv flg_lq_handover.sv flg_lq_search.sv flg_lq_mark.sv flg_lq_ordering.sv flg_lq.sv flg_lq_replay_formal.sv
