@@ -11,8 +11,33 @@ mkdir -p build/formal
 passed=0
 failed=0
 
-for proof in dv/formal/*.sby; do
-  name=$(basename "$proof" .sby)
+# Name every proof, one a line
+proofs=(
+  stlf_select
+  sb_store_once
+  sb_store_reaches
+  sb_write_owned
+  dcache_state_m
+  mshr_entry_bound
+  replay_bound
+  load_value
+  load_value_cover
+  lq_replay
+  lq_replay_cover
+  mshr_surround
+  mshr_bound_cover
+)
+
+# Fail on a proof file that the list leaves out
+for file in dv/formal/*.sby; do
+  name=$(basename "$file" .sby)
+  if [[ " ${proofs[*]} " != *" $name "* ]]; then
+    echo "formal: $name is not in the proof list"
+    failed=$((failed + 1))
+  fi
+done
+
+for name in "${proofs[@]}"; do
   start=$SECONDS
 
   # Run the proof from its own folder, so the paths in the .sby file resolve

@@ -11,7 +11,9 @@ module flg_mshr_formal
     parameter  int BUSY_BOUND    = 160,
     parameter  int STEP_BOUND    = 80,
     parameter  int STEP_CHANGES  = 13,
-    parameter  bit CHECK_TOTAL   = 1'b1,
+    parameter  int CHECK         = 0,
+    parameter  int GRANT_BOUND   = 16,
+    parameter  int ANSWER_BOUND  = 24,
     localparam int LqIndexWidth  = $clog2(LQ_ENTRIES),
     localparam int WbIdWidth     = $clog2(WRITEBACK_ENTRIES),
     localparam int EntryIdWidth  = $clog2(MSHR_COUNT),
@@ -268,6 +270,13 @@ module flg_mshr_formal
   assign resp_data = cresp_opcode == RESP_DATA_S || cresp_opcode == RESP_DATA_E ||
       cresp_opcode == RESP_DATA_M;
 
+  logic [3:0] creq_wait;
+
+  always_ff @(posedge clk) begin
+    if (rst || !creq_valid || creq_ready || l2_busy) creq_wait <= '0;
+    else if (creq_wait != 4'hf) creq_wait <= creq_wait + 1'b1;
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       l2_busy <= 1'b0;
@@ -291,8 +300,9 @@ module flg_mshr_formal
 
   always_comb begin
     if (!rst) begin
-      // The second beat of a PutM follows its first
+      // An idle L2 takes a request within PORT_WAIT cycles, a busy one none
       if (l2_busy) assume (!creq_ready);
+      assume (creq_wait < 4'(PORT_WAIT));
       assume (!cresp_valid || l2_busy);
       assume (!l2_busy || l2_wait < 4'(L2_WAIT));
       if (cresp_valid) assume (cresp_id == l2_id);
@@ -363,13 +373,120 @@ module flg_mshr_formal
     // STEP_CHANGES steps
     always_comb begin
       if (!rst) begin
-        if (CHECK_TOTAL)
+        if (CHECK == 0)
           a_mshr_frees :
           assert (busy_cycles[m] < 8'(BUSY_BOUND));
           else begin
             a_step_leaves : assert (step_cycles[m] < 8'(STEP_BOUND));
             a_steps_bounded : assert (step_changes[m] < 5'(STEP_CHANGES));
           end
+      end
+    end
+  end
+
+  // Give each entry what the one-entry proof assumes of its surroundings: it is allocated only
+  // when idle, every shared port grants it within GRANT_BOUND cycles, a granted tag probe and a
+  // granted acknowledgement complete within GRANT_BOUND cycles, and the L2 answers its Get
+  // within ANSWER_BOUND cycles of the grant
+  localparam int EntryPorts = 9;
+
+  logic [MSHR_COUNT-1:0][EntryPorts-1:0] entry_request;
+  logic [MSHR_COUNT-1:0][EntryPorts-1:0] entry_grant;
+  logic [MSHR_COUNT-1:0]                 entry_alloc;
+  logic [MSHR_COUNT-1:0]                 entry_probe_grant;
+  logic [MSHR_COUNT-1:0]                 entry_probe_answer;
+  logic [MSHR_COUNT-1:0]                 entry_ack_grant;
+  logic [MSHR_COUNT-1:0]                 entry_ack_sent;
+  logic [MSHR_COUNT-1:0]                 entry_get_grant;
+  logic [MSHR_COUNT-1:0]                 entry_answer;
+
+  assign entry_alloc        = u_mshr.alloc_valid;
+  assign entry_probe_grant  = u_mshr.probe_grant;
+  assign entry_probe_answer = u_mshr.probe_resp_mine;
+  assign entry_ack_grant    = u_mshr.ack_grant;
+  assign entry_ack_sent     = u_mshr.ack_sent;
+  assign entry_get_grant    = u_mshr.get_grant;
+  assign entry_answer       = u_mshr.resp_mine;
+
+  for (genvar m = 0; m < MSHR_COUNT; m++) begin : g_surround
+    logic [EntryPorts-1:0][4:0] grant_wait;
+    logic                       probe_open;
+    logic [           4:0]      probe_wait;
+    logic                       ack_open;
+    logic [           4:0]      ack_wait;
+    logic                       get_open;
+    logic [           4:0]      get_wait;
+
+    assign entry_request[m] = {
+      u_mshr.probe_request[m],
+      u_mshr.victim_choose[m],
+      u_mshr.state_request[m],
+      u_mshr.fill_request[m],
+      u_mshr.get_request[m],
+      u_mshr.wake_request[m],
+      u_mshr.announce_request[m],
+      u_mshr.done_request[m],
+      u_mshr.ack_request[m]
+    };
+    assign entry_grant[m] = {
+      u_mshr.probe_grant[m],
+      u_mshr.victim_taken[m],
+      u_mshr.state_grant[m],
+      u_mshr.fill_grant[m],
+      u_mshr.get_grant[m],
+      u_mshr.wake_grant[m],
+      u_mshr.announce_grant[m],
+      u_mshr.done_grant[m],
+      u_mshr.ack_grant[m]
+    };
+
+    always_ff @(posedge clk) begin
+      for (int port = 0; port < EntryPorts; port++) begin
+        if (rst || !entry_request[m][port] || entry_grant[m][port]) grant_wait[port] <= '0;
+        else if (grant_wait[port] != 5'h1f) grant_wait[port] <= grant_wait[port] + 1'b1;
+      end
+      if (rst || entry_probe_answer[m]) begin
+        probe_open <= 1'b0;
+        probe_wait <= '0;
+      end else if (entry_probe_grant[m]) begin
+        probe_open <= 1'b1;
+        probe_wait <= '0;
+      end else if (probe_open && probe_wait != 5'h1f) begin
+        probe_wait <= probe_wait + 1'b1;
+      end
+      if (rst || entry_ack_sent[m]) begin
+        ack_open <= 1'b0;
+        ack_wait <= '0;
+      end else if (entry_ack_grant[m]) begin
+        ack_open <= 1'b1;
+        ack_wait <= '0;
+      end else if (ack_open && ack_wait != 5'h1f) begin
+        ack_wait <= ack_wait + 1'b1;
+      end
+      if (rst || entry_answer[m]) begin
+        get_open <= 1'b0;
+        get_wait <= '0;
+      end else if (entry_get_grant[m] && entry_request[m][4]) begin
+        get_open <= 1'b1;
+        get_wait <= '0;
+      end else if (get_open && get_wait != 5'h1f) begin
+        get_wait <= get_wait + 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (!rst && CHECK == 2) begin
+        a_alloc_idle : assert (!entry_alloc[m] || !entry_busy[m]);
+        a_grant_only_request : assert ((entry_grant[m] & ~entry_request[m]) == '0);
+        a_grant_bound :
+        assert (grant_wait[0] < 5'(GRANT_BOUND) && grant_wait[1] < 5'(GRANT_BOUND) &&
+                                grant_wait[2] < 5'(GRANT_BOUND) && grant_wait[3] < 5'(GRANT_BOUND) &&
+                                grant_wait[4] < 5'(GRANT_BOUND) && grant_wait[5] < 5'(GRANT_BOUND) &&
+                                grant_wait[6] < 5'(GRANT_BOUND) && grant_wait[7] < 5'(GRANT_BOUND) &&
+                                grant_wait[8] < 5'(GRANT_BOUND));
+        a_probe_answer : assert (!probe_open || probe_wait < 5'(GRANT_BOUND));
+        a_ack_sent : assert (!ack_open || ack_wait < 5'(GRANT_BOUND));
+        a_l2_answer : assert (!get_open || get_wait < 5'(ANSWER_BOUND));
       end
     end
   end

@@ -1,9 +1,9 @@
 [options]
 mode cover
-depth 40
+depth 26
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang --top flg_mshr_formal flg_pkg.sv flg_lsu_if.sv flg_mshr_entry.sv flg_mshr_alloc.sv flg_mshr_arb.sv flg_mshr_dc_arb.sv flg_fill_buffer.sv flg_writeback.sv flg_snoop.sv flg_coh_arb.sv flg_mshr.sv flg_mshr_formal.sv
