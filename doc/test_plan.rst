@@ -540,9 +540,12 @@ Unit suites
 Formal proofs
 -------------
 
-``make formal`` runs every SymbiYosys proof in ``dv/formal/`` and prints one
-line per proof and a closing count. A proof that fails, errors, is undecided or
-runs past its time limit (600 s, ``FORMAL_TIMEOUT``) counts as failed. Each
+``make formal`` runs every SymbiYosys proof listed in ``scripts/formal.sh`` and
+prints one line per proof and a closing count. A proof that fails, errors, is
+undecided or runs past its time limit (600 s, ``FORMAL_TIMEOUT``) counts as
+failed, and so does a ``.sby`` file in ``dv/formal/`` that the list leaves out.
+A cover run (a name ending in ``_cover``) fails when one of its cover statements
+is not reached. Each
 proof takes one unit, places it in a small wrapper that constrains its
 environment with the rules of the interface specification, and tracks one
 freely chosen entry, byte or line place, so that the proof covers every choice.
@@ -552,6 +555,15 @@ that own them. Each property also has a concurrent assertion in a bound checker
 ``sb_write_owned`` the checkers state the rule in the buffer's own terms
 (same-line entries drain in program order, only owned entries drain, and the
 L1 takes store writes only into lines in E or M) rather than per byte.
+``flg_load_value_checker`` checks the load pipe's merge and alignment against
+its own byte-by-byte merge and that a load writes back only with every byte
+forwarded or read from the L1, and leaves the choice of store to
+``flg_stlf_checker``. ``flg_mshr_bound_checker`` allows each MSHR 1,024 busy
+cycles, not counting cycles in which the L2 owes it an answer, the coherence
+channels or the L1 fill port hold a request back, or a snoop is in progress,
+because the full-size L2 model answers in 40 cycles and 16 MSHRs share the
+ports. ``flg_lq_wake_checker`` states the rules of ``lq_replay`` for every
+entry, and leaves split loads out.
 
 .. list-table::
    :header-rows: 1
@@ -602,12 +614,80 @@ L1 takes store writes only into lines in E or M) rather than per byte.
      - ``flg_mshr_entry`` (one entry of any MSHR count)
      - Unbounded, abc pdr
      - ``flg_mshr_progress_checker``
+   * - ``mshr_entry_wide``
+     - As ``mshr_entry_bound``, with the longer waits that ``mshr_surround``
+       shows at 2 MSHRs.
+     - ``flg_mshr_entry``
+     - Unbounded, abc pdr
+     - ``flg_mshr_progress_checker``
    * - ``replay_bound``
      - The oldest ready load in the LQ is picked for a load pipe within three
        cycles.
      - ``flg_replay``, 4 LQ entries
      - Unbounded, abc pdr
      - ``flg_replay_checker``
+   * - ``load_value``
+     - A load that writes back holds, in each byte it reads, the byte of the
+       youngest older store to that byte among the stores resolved by the load's
+       TLB stage (SQ first, then store buffer), or else the value the L1 read
+       for that byte, with the sign or zero extension of its size above its top
+       byte. A load whose youngest older store has no data does not write back.
+       A load whose older store resolves between its TLB and DATA stages is
+       shown to the store-address search in DATA.
+     - ``flg_load_pipe`` with ``flg_load_pipe_writeback`` and their children,
+       and ``flg_stlf``, 4 LQ and 4 SQ entries, 4 of the 16 store-buffer entries
+       in use
+     - Unbounded, k-induction at depth 6, smtbmc with yices
+     - ``flg_load_value_checker`` (the merge, and that every byte has a
+       source), ``flg_stlf_checker`` (the selection)
+   * - ``load_value_cover``
+     - Cover run of the same wrapper: a tracked byte from the SQ in a wider
+       load, from the store buffer, from the L1 beside forwarded bytes, from
+       the re-read after a way mispredict, a partial overlap that waits, and an
+       older store that resolves between the TLB and DATA stages.
+     - As above
+     - Cover, depth 10, smtbmc with yices
+     - 
+   * - ``lq_replay``
+     - A load whose pass ended in a DTLB miss, an L1 miss, a forwarding wait or
+       a predicted dependence is ready in the cycle after its wake event (the
+       refill of its DTLB slot, the fill wake of its MSHR, its store's data or
+       address, or its store leaving the SQ), where a wake in the pass's DATA
+       or WB cycle counts. A load whose pass ended in a bank conflict, an alias,
+       a split replay or a cancel is ready in the next cycle. A load replayed
+       more than 8 times is starved, and a starved load that is the oldest
+       ready one goes to pipe 0 unless pipe 0 is held for a split load.
+     - ``flg_lq`` and its children, 4 LQ and 4 SQ entries
+     - Unbounded, k-induction at depth 4, smtbmc with yices
+     - ``flg_lq_wake_checker``
+   * - ``lq_replay_cover``
+     - Cover run of the same wrapper: each kind of wake ending in a ready load,
+       a fill wake taken from the window, and a load replayed twice.
+     - As above
+     - Cover, depth 16, smtbmc with yices
+     - 
+   * - ``mshr_surround``
+     - At 2 MSHRs, every entry is allocated only when idle, each of its nine
+       shared ports (tag probe, victim, line state, fill, Get, wake,
+       announcement, hand-over answer, acknowledgement) grants only a request
+       and within 15 cycles, a granted tag probe is answered and a granted
+       acknowledgement is sent within 15 cycles, the L2 answers its Get
+       within 23 cycles of the grant, and a writeback entry holds the entry's
+       line, or the entry's dirty victim before its read, for fewer than 16
+       cycles an allocation. The block takes every L2 response it is sent.
+       These are the surroundings that ``mshr_entry_wide`` assumes of one
+       entry.
+     - ``flg_mshr`` with all its children (entries, allocation, port arbiter,
+       fill buffer, writeback entries, snoop unit, coherence arbiter), 2 MSHRs
+     - Bounded, depth 24, smtbmc with yices
+     - ``flg_mshr_bound_checker``, ``flg_mshr_progress_checker``
+   * - ``mshr_bound_cover``
+     - Cover run of the same wrapper: a store GetM allocation, both MSHRs
+       busy, a secondary merge, a hand-over answer, and an MSHR that frees
+       after more than 20 busy cycles.
+     - As above
+     - Cover, depth 26, smtbmc with yices
+     - 
 
 The wrappers assume these rules of the environment:
 
@@ -633,18 +713,76 @@ The wrappers assume these rules of the environment:
   four cycles, a taken acknowledgement is sent within two cycles, a writeback
   entry holds the entry's line or its victim read for at most four cycles, and
   the line changes under the entry at most once an allocation.
+- ``load_value``: the SQ and store-buffer views are those of ``stlf_select``,
+  except that an older store may resolve between the load's TLB and DATA stages
+  (a resolved store keeps its address). Only the first 4 store-buffer entries
+  are driven. The L1 is a model of the data cache's load port with its timing:
+  the read launches in the TLB stage, the tags compare in DATA, the word
+  returns in WB, and a way mispredict re-reads one cycle after DATA. Tag hits,
+  way predictions, bank conflicts, DTLB answers, MSHR answers and LQ fields
+  are free. A read returns, for the tracked byte, the byte's memory value in the
+  read cycle, and the memory value may change in any cycle. Split loads, LR,
+  atomics, uncached data and PMP rules are not driven (PMP checks pass in M
+  mode), and no pass crosses a word. The coherent value is thus the byte's value
+  when the L1 read it. That a store's byte stays visible to forwarding in the
+  store buffer in the cycle after its L1 write, which closes the window between
+  the read in the TLB stage and the match in DATA, follows from the buffer
+  retiring an entry a cycle after its last write and is not proved here.
+- ``lq_replay``: dispatch fits the free entries and never meets a flush, only a
+  completed head load commits, one at a time and never beside a flush, and a
+  flush keeps the loads older than its tail. A pipe reports at most one outcome
+  for a load it carries (an issued or replayed entry), with an outcome code up
+  to the uncached one, and the two pipes report different loads. Split loads
+  and atomics are not driven. The wake events, hand-over answers, store
+  events, predictor and uncached answers are free.
+- ``mshr_surround``: the L1 takes each request of the fill port (tag probe,
+  victim, line state, fill beat, line read) within two cycles and answers a tag
+  probe and a line read in the cycle after it takes them. Victim ways, victim
+  states, probe results and read data are free. The L2 holds one request at a
+  time and takes a request within two cycles when it holds none. It answers a
+  GetS with two beats of DataS or DataE, a GetM with two beats of DataM or with
+  one upgrade grant, and the second beat of a PutM with its acknowledgement,
+  each within four cycles, and the second beat carries no error. The snoop
+  response channel takes a message within two cycles. Load lookups, hand-over
+  requests, store-buffer GetMs and store-buffer uses are free. Snoops and
+  uncached accesses are not driven.
 - ``replay_bound``: the LQ head moves forward by at most three entries a cycle
   and never past a ready load, a picked load is not ready for the next four
   cycles (its pass through the pipe), a starved load stays starved while it is
   ready, and the head stays ROB-oldest until it moves.
 
-``stlf_select``, ``dcache_state_m``, ``mshr_entry_bound`` and ``replay_bound``
-are unbounded. Each stated bound is tight: the proof fails with the bound one
-lower. With the entry's step bound and step count, an MSHR entry frees within
-about 12 x 64 of its own cycles plus its waits on other units and the L2. The
-proof takes one entry, so it holds for any MSHR count. The MSHR count itself
-cannot be set to 2, because its range is 4 to 16, and the allocation across
-entries (``flg_mshr``) is not proved.
+``stlf_select``, ``dcache_state_m``, ``mshr_entry_bound``, ``replay_bound``,
+``load_value`` and ``lq_replay`` are unbounded. The bounds of the first four are
+tight: the proof fails with the bound one lower. The induction of
+``load_value`` and ``lq_replay`` closes only with a few facts of the design
+stated beside the property and proved with it: no pipe stage holds a split
+part, the recorded wait of the tracked load is the wait in its entry until the
+entry is ready, the LQ's own replay count covers the replays seen, and exactly
+the entries from head to tail are in use with the wrap bits of their
+positions.
+
+The MSHR bound is proved in two parts. ``mshr_entry_bound`` and
+``mshr_entry_wide`` bound the cycles an entry spends of its own in each step and
+its number of steps, the first with every wait of the entry at most 1 to 3
+cycles, the second with grants, probe answers and acknowledgements within 15
+cycles, each L2 answer within 23 cycles and writeback holds under 16 cycles an
+allocation. ``mshr_surround`` shows that at 2 MSHRs, with allocation, secondary
+merges, the direct hand-over, victim reads and writebacks between the two
+entries, each entry's surroundings keep to the waits that ``mshr_entry_wide``
+assumes, and that the block takes every L2 response it is sent. An MSHR
+therefore frees within 12 steps of at most 63 cycles of its own each, plus
+bounded waits. ``mshr_surround`` is bounded at 24 cycles. At that depth the
+cover run reaches a store GetM (step 1), both MSHRs busy (step 2), a secondary
+merge (step 3), a hand-over answer (step 7) and an MSHR freed after more than
+20 busy cycles (step 23), so the depth covers one complete allocation and the
+start of others. Two rules of ``mshr_entry_wide`` are not shown at 2 MSHRs: that
+the line changes under an entry at most once an allocation, because the
+wrapper's L1 answers victims freely and a bounded run found two changes in a
+row when a victim named the other MSHR's line, and that the whole busy time is
+bounded, which a single proof of at most 160 cycles and one of the absolute
+time per step tried with abc pdr for 15 and 20 minutes without finishing
+(frames 26 and 31). The MSHR count's simulated range stays 4 to 16. ``flg_mshr`` and its children
+elaborate at 2 for the proofs.
 
 The store-buffer proofs are bounded at 8 cycles from reset (6 for
 ``sb_write_owned``), because deeper runs of the 16-entry buffer did not finish

@@ -3,13 +3,14 @@
 module flg_mshr_entry_formal
   import flg_pkg::*;
 #(
-    parameter  int GRANT_WAIT       = 2,
-    parameter  int L2_WAIT          = 4,
-    parameter  int WRITEBACK_WAIT   = 4,
-    parameter  int TOUCH_MAX        = 1,
-    parameter  int STEP_CHANGES     = 13,
-    parameter  int STEP_BOUND       = 64,
-    localparam int WritebackIdWidth = $clog2(WRITEBACK_ENTRIES)
+    parameter int GRANT_WAIT = 2,
+    parameter int L2_WAIT = 4,
+    parameter int WRITEBACK_WAIT = 4,
+    parameter int TOUCH_MAX = 1,
+    parameter int STEP_CHANGES = 13,
+    parameter int STEP_BOUND = 64,
+    localparam int WritebackIdWidth = $clog2(WRITEBACK_ENTRIES),
+    localparam int WaitWidth = $clog2(L2_WAIT > GRANT_WAIT ? L2_WAIT + 1 : GRANT_WAIT + 1) + 1
 ) (
     input logic clk,
     input logic rst,
@@ -181,7 +182,7 @@ module flg_mshr_entry_formal
   localparam int Ports = 9;
   logic [Ports-1:0] port_request;
   logic [Ports-1:0] port_grant;
-  logic [Ports-1:0][3:0] port_wait;
+  logic [Ports-1:0][WaitWidth-1:0] port_wait;
 
   assign port_request = {
     probe_request,
@@ -209,7 +210,7 @@ module flg_mshr_entry_formal
   always_ff @(posedge clk) begin
     for (int port = 0; port < Ports; port++) begin
       if (rst || !port_request[port] || port_grant[port]) port_wait[port] <= '0;
-      else if (port_wait[port] != 4'hf) port_wait[port] <= port_wait[port] + 1'b1;
+      else if (port_wait[port] != '1) port_wait[port] <= port_wait[port] + 1'b1;
     end
   end
 
@@ -217,14 +218,14 @@ module flg_mshr_entry_formal
     if (!rst) begin
       for (int port = 0; port < Ports; port++) begin
         assume (!port_grant[port] || port_request[port]);
-        assume (port_wait[port] < 4'(GRANT_WAIT));
+        assume (port_wait[port] < WaitWidth'(GRANT_WAIT));
       end
     end
   end
 
   // Answer a granted tag probe within GRANT_WAIT cycles
-  logic       probe_out;
-  logic [3:0] probe_wait;
+  logic                 probe_out;
+  logic [WaitWidth-1:0] probe_wait;
 
   always_ff @(posedge clk) begin
     if (rst || probe_resp_valid) begin
@@ -233,7 +234,7 @@ module flg_mshr_entry_formal
     end else if (probe_grant) begin
       probe_out  <= 1'b1;
       probe_wait <= '0;
-    end else if (probe_out && probe_wait != 4'hf) begin
+    end else if (probe_out && probe_wait != '1) begin
       probe_wait <= probe_wait + 1'b1;
     end
   end
@@ -241,7 +242,7 @@ module flg_mshr_entry_formal
   always_comb begin
     if (!rst) begin
       assume (!probe_resp_valid || probe_out);
-      assume (!probe_out || probe_wait < 4'(GRANT_WAIT));
+      assume (!probe_out || probe_wait < WaitWidth'(GRANT_WAIT));
     end
   end
 
@@ -249,7 +250,7 @@ module flg_mshr_entry_formal
   logic                         l2_busy;
   logic                         l2_second;
   logic [RESP_OPCODE_WIDTH-1:0] l2_opcode;
-  logic [                  3:0] l2_wait;
+  logic [                  4:0] l2_wait;
   logic                         l2_data;
 
   assign l2_data = resp_opcode == RESP_DATA_S || resp_opcode == RESP_DATA_E ||
@@ -269,7 +270,7 @@ module flg_mshr_entry_formal
       l2_second <= 1'b1;
       l2_opcode <= resp_opcode;
       l2_wait   <= '0;
-    end else if (l2_busy && l2_wait != 4'hf) begin
+    end else if (l2_busy && l2_wait != '1) begin
       l2_wait <= l2_wait + 1'b1;
     end
   end
@@ -277,15 +278,15 @@ module flg_mshr_entry_formal
   always_comb begin
     if (!rst) begin
       assume (!resp_valid || l2_busy);
-      assume (!l2_busy || l2_wait < 4'(L2_WAIT));
+      assume (!l2_busy || l2_wait < WaitWidth'(L2_WAIT));
       if (resp_valid && !l2_second) assume (!resp_beat && (l2_data || resp_opcode == RESP_UPGRADE));
       if (resp_valid && l2_second) assume (resp_beat && resp_opcode == l2_opcode);
     end
   end
 
   // Send a granted acknowledgement within GRANT_WAIT cycles
-  logic       ack_out;
-  logic [3:0] ack_wait;
+  logic                 ack_out;
+  logic [WaitWidth-1:0] ack_wait;
 
   always_ff @(posedge clk) begin
     if (rst || ack_sent) begin
@@ -294,7 +295,7 @@ module flg_mshr_entry_formal
     end else if (ack_grant) begin
       ack_out  <= 1'b1;
       ack_wait <= '0;
-    end else if (ack_out && ack_wait != 4'hf) begin
+    end else if (ack_out && ack_wait != '1) begin
       ack_wait <= ack_wait + 1'b1;
     end
   end
@@ -302,7 +303,7 @@ module flg_mshr_entry_formal
   always_comb begin
     if (!rst) begin
       assume (!ack_sent || ack_out);
-      assume (!ack_out || ack_wait < 4'(GRANT_WAIT));
+      assume (!ack_out || ack_wait < WaitWidth'(GRANT_WAIT));
     end
   end
 
@@ -311,8 +312,8 @@ module flg_mshr_entry_formal
   logic                        put_pending;
   logic                        victim_wait;
   logic [WritebackIdWidth-1:0] victim_id;
-  logic [                 3:0] put_wait;
-  logic [                 3:0] read_wait;
+  logic [                 4:0] put_wait;
+  logic [                 4:0] read_wait;
 
   always_comb begin
     put_pending = 1'b0;
@@ -322,7 +323,7 @@ module flg_mshr_entry_formal
 
   always_ff @(posedge clk) begin
     if (rst || (alloc_valid && !busy)) put_wait <= '0;
-    else if (busy && put_pending && put_wait != 4'hf) put_wait <= put_wait + 1'b1;
+    else if (busy && put_pending && put_wait != '1) put_wait <= put_wait + 1'b1;
   end
 
   always_ff @(posedge clk) begin
@@ -335,15 +336,15 @@ module flg_mshr_entry_formal
       read_wait   <= '0;
     end else if (victim_wait && (writeback_read_done[victim_id] || !writeback_valid[victim_id])) begin
       victim_wait <= 1'b0;
-    end else if (victim_wait && read_wait != 4'hf) begin
+    end else if (victim_wait && read_wait != '1) begin
       read_wait <= read_wait + 1'b1;
     end
   end
 
   always_comb begin
     if (!rst) begin
-      if (busy && put_pending) assume (put_wait < 4'(WRITEBACK_WAIT));
-      assume (read_wait < 4'(WRITEBACK_WAIT));
+      if (busy && put_pending) assume (put_wait < WaitWidth'(WRITEBACK_WAIT));
+      assume (read_wait < WaitWidth'(WRITEBACK_WAIT));
     end
   end
 
