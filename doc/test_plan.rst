@@ -614,12 +614,6 @@ entry, and leaves split loads out.
      - ``flg_mshr_entry`` (one entry of any MSHR count)
      - Unbounded, abc pdr
      - ``flg_mshr_progress_checker``
-   * - ``mshr_entry_wide``
-     - As ``mshr_entry_bound``, with the longer waits that ``mshr_surround``
-       shows at 2 MSHRs.
-     - ``flg_mshr_entry``
-     - Unbounded, abc pdr
-     - ``flg_mshr_progress_checker``
    * - ``replay_bound``
      - The oldest ready load in the LQ is picked for a load pipe within three
        cycles.
@@ -671,12 +665,10 @@ entry, and leaves split loads out.
        shared ports (tag probe, victim, line state, fill, Get, wake,
        announcement, hand-over answer, acknowledgement) grants only a request
        and within 15 cycles, a granted tag probe is answered and a granted
-       acknowledgement is sent within 15 cycles, the L2 answers its Get
-       within 23 cycles of the grant, and a writeback entry holds the entry's
-       line, or the entry's dirty victim before its read, for fewer than 16
-       cycles an allocation. The block takes every L2 response it is sent.
-       These are the surroundings that ``mshr_entry_wide`` assumes of one
-       entry.
+       acknowledgement is sent within 15 cycles, and the L2 answers its Get
+       within 23 cycles of the grant. The block takes every L2 response it is
+       sent. These are most of the surroundings that ``mshr_entry_bound``
+       assumes of one entry.
      - ``flg_mshr`` with all its children (entries, allocation, port arbiter,
        fill buffer, writeback entries, snoop unit, coherence arbiter), 2 MSHRs
      - Bounded, depth 24, smtbmc with yices
@@ -761,27 +753,29 @@ entry is ready, the LQ's own replay count covers the replays seen, and exactly
 the entries from head to tail are in use with the wrap bits of their
 positions.
 
-The MSHR bound is proved in two parts. ``mshr_entry_bound`` and
-``mshr_entry_wide`` bound the cycles an entry spends of its own in each step and
-its number of steps, the first with every wait of the entry at most 1 to 3
-cycles, the second with grants, probe answers and acknowledgements within 15
-cycles, each L2 answer within 23 cycles and writeback holds under 16 cycles an
-allocation. ``mshr_surround`` shows that at 2 MSHRs, with allocation, secondary
-merges, the direct hand-over, victim reads and writebacks between the two
-entries, each entry's surroundings keep to the waits that ``mshr_entry_wide``
-assumes, and that the block takes every L2 response it is sent. An MSHR
-therefore frees within 12 steps of at most 63 cycles of its own each, plus
-bounded waits. ``mshr_surround`` is bounded at 24 cycles. At that depth the
-cover run reaches a store GetM (step 1), both MSHRs busy (step 2), a secondary
-merge (step 3), a hand-over answer (step 7) and an MSHR freed after more than
-20 busy cycles (step 23), so the depth covers one complete allocation and the
-start of others. Two rules of ``mshr_entry_wide`` are not shown at 2 MSHRs: that
-the line changes under an entry at most once an allocation, because the
-wrapper's L1 answers victims freely and a bounded run found two changes in a
-row when a victim named the other MSHR's line, and that the whole busy time is
-bounded, which a single proof of at most 160 cycles and one of the absolute
-time per step tried with abc pdr for 15 and 20 minutes without finishing
-(frames 26 and 31). The MSHR count's simulated range stays 4 to 16. ``flg_mshr`` and its children
+The MSHR bound is proved in two parts that do not yet meet.
+``mshr_entry_bound`` bounds the cycles an entry spends of its own in each step
+and its number of steps, with every wait of the entry at most 1 to 3 cycles. A
+run of it with every wait allowed up to 14 cycles (``-G GRANT_WAIT=15 -G
+L2_WAIT=15 -G WRITEBACK_WAIT=15``) also passed, in 12 minutes on a loaded
+machine, and is not in the list. ``mshr_surround`` bounds the waits at 2 MSHRs,
+with allocation, secondary merges, the direct hand-over, victim reads and
+writebacks between the two entries, and is bounded at 24 cycles. At that depth
+the cover run reaches a store GetM (step 1), both MSHRs busy (step 2), a
+secondary merge (step 3), a hand-over answer (step 7) and an MSHR freed after
+more than 20 busy cycles (step 23), so the depth covers one complete
+allocation and the start of others. Three rules of the one-entry proof are not
+shown at 2 MSHRs. The grant bound of 15 cycles and the L2 answer bound of 23
+are longer than the 14 of the wide run, because the L2 model takes one request
+at a time and a Get can wait behind the other MSHR's whole transaction. A
+writeback entry can hold an entry's line for more than 15 cycles, because its
+PutM waits behind the other MSHR's transaction in the same way, as a bounded
+run found when a dirty victim named the entry's own line. The line can change
+under an entry twice in an allocation when the L1 names the other MSHR's line
+as a victim, which the wrapper's free victim answers allow. A single proof of
+the whole busy time at 2 MSHRs (at most 160 cycles) and one of the absolute
+time per step ran with abc pdr for 15 and 20 minutes without finishing (frames
+26 and 31) and are not in the list. The MSHR count's simulated range stays 4 to 16. ``flg_mshr`` and its children
 elaborate at 2 for the proofs.
 
 The store-buffer proofs are bounded at 8 cycles from reset (6 for

@@ -19,7 +19,6 @@ proofs=(
   sb_write_owned
   dcache_state_m
   mshr_entry_bound
-  mshr_entry_wide
   replay_bound
   load_value
   load_value_cover

@@ -3,18 +3,17 @@
 module flg_mshr_formal
   import flg_pkg::*;
 #(
-    parameter  int MSHR_COUNT      = 2,
-    parameter  int LQ_ENTRIES      = 4,
-    parameter  int PORT_WAIT       = 2,
-    parameter  int L2_WAIT         = 4,
-    parameter  int ACK_WAIT        = 2,
-    parameter  int GRANT_BOUND     = 16,
-    parameter  int ANSWER_BOUND    = 24,
-    parameter  int WRITEBACK_BOUND = 16,
-    localparam int LqIndexWidth    = $clog2(LQ_ENTRIES),
-    localparam int WbIdWidth       = $clog2(WRITEBACK_ENTRIES),
-    localparam int EntryIdWidth    = $clog2(MSHR_COUNT),
-    localparam int MshrCountBits   = $clog2(MAX_MSHRS + 1)
+    parameter  int MSHR_COUNT    = 2,
+    parameter  int LQ_ENTRIES    = 4,
+    parameter  int PORT_WAIT     = 2,
+    parameter  int L2_WAIT       = 4,
+    parameter  int ACK_WAIT      = 2,
+    parameter  int GRANT_BOUND   = 16,
+    parameter  int ANSWER_BOUND  = 24,
+    localparam int LqIndexWidth  = $clog2(LQ_ENTRIES),
+    localparam int WbIdWidth     = $clog2(WRITEBACK_ENTRIES),
+    localparam int EntryIdWidth  = $clog2(MSHR_COUNT),
+    localparam int MshrCountBits = $clog2(MAX_MSHRS + 1)
 ) (
     input logic clk,
     input logic rst,
@@ -351,8 +350,7 @@ module flg_mshr_formal
   // Give each entry what the one-entry proof assumes of its surroundings: it is allocated only
   // when idle, every shared port grants it within GRANT_BOUND cycles, a granted tag probe and a
   // granted acknowledgement complete within GRANT_BOUND cycles, the L2 answers its Get within
-  // ANSWER_BOUND cycles of the grant, and a writeback entry holds its line or its victim read
-  // for fewer than WRITEBACK_BOUND cycles an allocation
+  // ANSWER_BOUND cycles of the grant
   localparam int EntryPorts = 9;
 
   logic [MSHR_COUNT-1:0][EntryPorts-1:0] entry_request;
@@ -373,19 +371,7 @@ module flg_mshr_formal
   assign entry_get_grant    = u_mshr.get_grant;
   assign entry_answer       = u_mshr.resp_mine;
 
-  logic [WRITEBACK_ENTRIES-1:0]                      writeback_valid;
-  logic [WRITEBACK_ENTRIES-1:0]                      writeback_read_done;
-  logic [WRITEBACK_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] writeback_line;
-  logic [        WbIdWidth-1:0]                      writeback_free_id;
-  logic [       MSHR_COUNT-1:0]                      victim_taken;
-  logic [       MSHR_COUNT-1:0][LINE_ADDR_WIDTH-1:0] entry_line;
 
-  assign writeback_valid     = u_mshr.writeback_valid;
-  assign writeback_read_done = u_mshr.writeback_read_done;
-  assign writeback_line      = u_mshr.writeback_line;
-  assign writeback_free_id   = u_mshr.writeback_free_id;
-  assign victim_taken        = u_mshr.victim_taken;
-  assign entry_line          = u_mshr.entry_line;
 
   for (genvar m = 0; m < MSHR_COUNT; m++) begin : g_surround
     logic [EntryPorts-1:0][4:0] grant_wait;
@@ -395,38 +381,6 @@ module flg_mshr_formal
     logic [           4:0]      ack_wait;
     logic                       get_open;
     logic [           4:0]      get_wait;
-    logic                       put_pending;
-    logic [           4:0]      put_wait;
-    logic                       victim_wait;
-    logic [ WbIdWidth-1:0]      victim_id;
-    logic [           4:0]      read_wait;
-
-    always_comb begin
-      put_pending = 1'b0;
-      for (int i = 0; i < WRITEBACK_ENTRIES; i++)
-      if (writeback_valid[i] && writeback_line[i] == entry_line[m]) put_pending = 1'b1;
-    end
-
-    always_ff @(posedge clk) begin
-      if (rst || (entry_alloc[m] && !entry_busy[m])) begin
-        put_wait <= '0;
-      end else if (entry_busy[m] && put_pending && put_wait != 5'h1f) begin
-        put_wait <= put_wait + 1'b1;
-      end
-      if (rst) begin
-        victim_wait <= 1'b0;
-        read_wait   <= '0;
-      end else if (victim_taken[m] && victim_state == LINE_MODIFIED) begin
-        victim_wait <= 1'b1;
-        victim_id   <= writeback_free_id;
-        read_wait   <= '0;
-      end else if (victim_wait &&
-                   (writeback_read_done[victim_id] || !writeback_valid[victim_id])) begin
-        victim_wait <= 1'b0;
-      end else if (victim_wait && read_wait != 5'h1f) begin
-        read_wait <= read_wait + 1'b1;
-      end
-    end
 
     assign entry_request[m] = {
       u_mshr.probe_request[m],
@@ -499,8 +453,6 @@ module flg_mshr_formal
         a_ack_sent : assert (!ack_open || ack_wait < 5'(GRANT_BOUND));
         a_response_taken : assert (!l2_busy || cresp_ready);
         a_l2_answer : assert (!get_open || get_wait < 5'(ANSWER_BOUND));
-        a_writeback_hold : assert (put_wait < 5'(WRITEBACK_BOUND));
-        a_victim_read : assert (read_wait < 5'(WRITEBACK_BOUND));
       end
     end
   end

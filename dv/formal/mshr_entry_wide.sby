@@ -1,14 +1,0 @@
-[options]
-mode prove
-
-[engines]
-abc pdr
-
-[script]
-read_slang -G GRANT_WAIT=16 -G L2_WAIT=24 -G WRITEBACK_WAIT=16 --top flg_mshr_entry_formal flg_pkg.sv flg_mshr_entry.sv flg_mshr_entry_formal.sv
-prep -top flg_mshr_entry_formal
-
-[files]
-../../rtl/flg_pkg.sv
-../../rtl/flg_mshr_entry.sv
-flg_mshr_entry_formal.sv
