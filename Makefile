@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab ci model synth filter-area mutants formal coverage clean
+.PHONY: all lint test elab ci model synth filter-area mutants formal formal-long coverage clean
 
 all: lint elab test
 
@@ -31,7 +31,10 @@ mutants:
 	python3 scripts/mutants.py run
 
 formal:
-	scripts/formal.sh
+	scripts/formal.sh ci
+
+formal-long:
+	FORMAL_TIMEOUT=$${FORMAL_TIMEOUT:-3600} scripts/formal.sh long
 
 coverage:
 	python3 scripts/coverage.py --jobs 4

@@ -607,27 +607,38 @@ Unit suites
 Formal proofs
 -------------
 
-``make formal`` runs every SymbiYosys proof in ``dv/formal/`` and prints one
-line per proof, with its wall-clock and CPU seconds, and a closing count. It
-runs four proofs at a time (``FORMAL_JOBS``). A proof that fails, errors, is
-undecided or runs past its time limit (600 s of wall clock,
-``FORMAL_TIMEOUT``) counts as failed. Each
-proof takes one unit, or the SQ with the store buffer inside it, places it in
-a small wrapper that constrains its environment with the rules of the interface
-specification, and tracks one freely chosen entry, byte or line place, so that
-the proof covers every choice. The full block does not fit a solver, so the
-properties are proved on the units that own them, at the formal size of 4 SQ
-entries, 4 LQ positions and 4 store-buffer entries (``SB_ENTRIES``) with every
-entry usable. Each property also has a concurrent assertion in a bound checker
-(last column), which runs in every simulation at the full size. For
-``sb_store_once`` and ``sb_write_owned`` the checkers state the rule in the
-buffer's own terms (same-line entries drain in program order, only owned
-entries drain, and the L1 takes store writes only into lines in E or M) rather
-than per byte, and ``flg_sq_push_checker`` states the SQ's half of the
-``sq_sb_*`` properties: every push into the store buffer is the oldest
-committed store part not yet pushed, and the SQ holds no committed store only
-once every one was pushed. A proof whose name ends in ``_cover`` runs in cover
-mode and fails unless every cover statement is reached within its depth.
+``make formal`` runs the SymbiYosys proofs named in ``dv/formal/proofs_ci.txt``
+and ``make formal-long`` those of ``dv/formal/proofs_long.txt``, the proofs
+that take longer than CI allows. Each prints one line per proof, with its
+wall-clock and CPU seconds, and a closing count, and runs four proofs at a time
+(``FORMAL_JOBS``). A proof that fails, errors, is undecided or runs past its
+time limit (600 s of wall clock, ``FORMAL_TIMEOUT``) counts as failed, and so
+does a ``.sby`` file in ``dv/formal/`` that neither list names. A proof whose
+name ends in ``_cover`` runs in cover mode and fails unless every cover
+statement is reached within its depth. Each proof takes one unit, or the SQ
+with the store buffer inside it, places it in a small wrapper that constrains
+its environment with the rules of the interface specification, and tracks one
+freely chosen entry, byte or line place, so that the proof covers every choice.
+The full block does not fit a solver, so the properties are proved on the units
+that own them, at the formal size of 4 SQ entries, 4 LQ positions, 4
+store-buffer entries (``SB_ENTRIES``) with every entry usable and 2 MSHRs. Each
+property also has a concurrent assertion in a bound checker (last column),
+which runs in every simulation at the full size. For ``sb_store_once`` and
+``sb_write_owned`` the checkers state the rule in the buffer's own terms
+(same-line entries drain in program order, only owned entries drain, and the
+L1 takes store writes only into lines in E or M) rather than per byte, and
+``flg_sq_push_checker`` states the SQ's half of the ``sq_sb_*`` properties:
+every push into the store buffer is the oldest committed store part not yet
+pushed, and the SQ holds no committed store only once every one was pushed.
+``flg_load_value_checker`` checks the load pipe's merge and alignment against
+its own byte-by-byte merge and that a load writes back only with every byte
+forwarded or read from the L1, and leaves the choice of store to
+``flg_stlf_checker``. ``flg_mshr_bound_checker`` allows each MSHR 1,024 busy
+cycles, not counting cycles in which the L2 owes it an answer, the coherence
+channels or the L1 fill port hold a request back, or a snoop is in progress,
+because the full-size L2 model answers in 40 cycles and 16 MSHRs share the
+ports. ``flg_lq_wake_checker`` states the rules of ``lq_replay`` for every
+entry, and leaves split loads out.
 
 .. list-table::
    :header-rows: 1
@@ -732,13 +743,51 @@ mode and fails unless every cover statement is reached within its depth.
      - ``flg_replay``, 4 LQ entries
      - Unbounded, abc pdr
      - ``flg_replay_checker``
-   * - ``line_count_filter_search``
-     - The counting line filter never lets a lookup skip the search while an
-       entry holds the line looked up.
-     - ``flg_line_count_filter``, 4 entries in 2 drain banks, 2 takes a
-       cycle, 2 maps of 4 buckets, 3-bit line addresses
-     - Unbounded, abc pdr
-     - ``flg_line_filter_checker``
+``make formal`` runs every SymbiYosys proof in ``dv/formal/`` and prints one
+line per proof, with its wall-clock and CPU seconds, and a closing count. It
+runs four proofs at a time (``FORMAL_JOBS``). A proof that fails, errors, is
+undecided or runs past its time limit (600 s of wall clock,
+``FORMAL_TIMEOUT``) counts as failed. Each
+proof takes one unit, or the SQ with the store buffer inside it, places it in
+a small wrapper that constrains its environment with the rules of the interface
+specification, and tracks one freely chosen entry, byte or line place, so that
+the proof covers every choice. The full block does not fit a solver, so the
+properties are proved on the units that own them, at the formal size of 4 SQ
+entries, 4 LQ positions and 4 store-buffer entries (``SB_ENTRIES``) with every
+entry usable. Each property also has a concurrent assertion in a bound checker
+(last column), which runs in every simulation at the full size. For
+``sb_store_once`` and ``sb_write_owned`` the checkers state the rule in the
+buffer's own terms (same-line entries drain in program order, only owned
+entries drain, and the L1 takes store writes only into lines in E or M) rather
+than per byte, and ``flg_sq_push_checker`` states the SQ's half of the
+``sq_sb_*`` properties: every push into the store buffer is the oldest
+committed store part not yet pushed, and the SQ holds no committed store only
+once every one was pushed. A proof whose name ends in ``_cover`` runs in cover
+mode and fails unless every cover statement is reached within its depth.
+``make formal`` runs every SymbiYosys proof listed in ``scripts/formal.sh`` and
+prints one line per proof and a closing count. A proof that fails, errors, is
+undecided or runs past its time limit (600 s, ``FORMAL_TIMEOUT``) counts as
+failed, and so does a ``.sby`` file in ``dv/formal/`` that the list leaves out.
+A cover run (a name ending in ``_cover``) fails when one of its cover statements
+is not reached. Each
+proof takes one unit, places it in a small wrapper that constrains its
+environment with the rules of the interface specification, and tracks one
+freely chosen entry, byte or line place, so that the proof covers every choice.
+The full block does not fit a solver, so the properties are proved on the units
+that own them. Each property also has a concurrent assertion in a bound checker
+(last column), which runs in every simulation. For ``sb_store_once`` and
+``sb_write_owned`` the checkers state the rule in the buffer's own terms
+(same-line entries drain in program order, only owned entries drain, and the
+L1 takes store writes only into lines in E or M) rather than per byte.
+``flg_load_value_checker`` checks the load pipe's merge and alignment against
+its own byte-by-byte merge and that a load writes back only with every byte
+forwarded or read from the L1, and leaves the choice of store to
+``flg_stlf_checker``. ``flg_mshr_bound_checker`` allows each MSHR 1,024 busy
+cycles, not counting cycles in which the L2 owes it an answer, the coherence
+channels or the L1 fill port hold a request back, or a snoop is in progress,
+because the full-size L2 model answers in 40 cycles and 16 MSHRs share the
+ports. ``flg_lq_wake_checker`` states the rules of ``lq_replay`` for every
+entry, and leaves split loads out.
 
 The wrappers assume these rules of the environment:
 
@@ -787,6 +836,39 @@ The wrappers assume these rules of the environment:
   four cycles, a taken acknowledgement is sent within two cycles, a writeback
   entry holds the entry's line or its victim read for at most four cycles, and
   the line changes under the entry at most once an allocation.
+- ``load_value``: the SQ and store-buffer views are those of ``stlf_select``,
+  except that an older store may resolve between the load's TLB and DATA stages
+  (a resolved store keeps its address). Only the first 4 store-buffer entries
+  are driven. The L1 is a model of the data cache's load port with its timing:
+  the read launches in the TLB stage, the tags compare in DATA, the word
+  returns in WB, and a way mispredict re-reads one cycle after DATA. Tag hits,
+  way predictions, bank conflicts, DTLB answers, MSHR answers and LQ fields
+  are free. A read returns, for the tracked byte, the byte's memory value in the
+  read cycle, and the memory value may change in any cycle. Split loads, LR,
+  atomics, uncached data and PMP rules are not driven (PMP checks pass in M
+  mode), and no pass crosses a word. The coherent value is thus the byte's value
+  when the L1 read it. That a store's byte stays visible to forwarding in the
+  store buffer in the cycle after its L1 write, which closes the window between
+  the read in the TLB stage and the match in DATA, follows from the buffer
+  retiring an entry a cycle after its last write and is not proved here.
+- ``lq_replay``: dispatch fits the free entries and never meets a flush, only a
+  completed head load commits, one at a time and never beside a flush, and a
+  flush keeps the loads older than its tail. A pipe reports at most one outcome
+  for a load it carries (an issued or replayed entry), with an outcome code up
+  to the uncached one, and the two pipes report different loads. Split loads
+  and atomics are not driven. The wake events, hand-over answers, store
+  events, predictor and uncached answers are free.
+- ``mshr_surround``: the L1 takes each request of the fill port (tag probe,
+  victim, line state, fill beat, line read) within two cycles and answers a tag
+  probe and a line read in the cycle after it takes them. Victim ways, victim
+  states, probe results and read data are free. The L2 holds one request at a
+  time and takes a request within two cycles when it holds none. It answers a
+  GetS with two beats of DataS or DataE, a GetM with two beats of DataM or with
+  one upgrade grant, and the second beat of a PutM with its acknowledgement,
+  each within four cycles, and the second beat carries no error. The snoop
+  response channel takes a message within two cycles. Load lookups, hand-over
+  requests, store-buffer GetMs and store-buffer uses are free. Snoops and
+  uncached accesses are not driven.
 - ``replay_bound``: the LQ head moves forward by at most three entries a cycle
   and never past a ready load, a picked load is not ready for the next four
   cycles (its pass through the pipe), a starved load stays starved while it is
@@ -798,13 +880,40 @@ The wrappers assume these rules of the environment:
   writes, takes and drops are otherwise free, so a take may land on an entry
   whose drop has not been counted down yet.
 
-``stlf_select``, ``dcache_state_m``, ``mshr_entry_bound``, ``replay_bound`` and
-``line_count_filter_search`` are unbounded. Each stated bound is tight: the proof fails with the bound one
-lower. With the entry's step bound and step count, an MSHR entry frees within
-about 12 x 64 of its own cycles plus its waits on other units and the L2. The
-proof takes one entry, so it holds for any MSHR count. The MSHR count itself
-cannot be set to 2, because its range is 4 to 16, and the allocation across
-entries (``flg_mshr``) is not proved.
+``stlf_select``, ``dcache_state_m``, ``mshr_entry_bound``, ``replay_bound``,
+``load_value``, ``lq_replay`` and ``line_count_filter_search`` are unbounded. The bounds of the first four are
+tight: the proof fails with the bound one lower. The induction of
+``load_value`` and ``lq_replay`` closes only with a few facts of the design
+stated beside the property and proved with it: no pipe stage holds a split
+part, the recorded wait of the tracked load is the wait in its entry until the
+entry is ready, the LQ's own replay count covers the replays seen, and exactly
+the entries from head to tail are in use with the wrap bits of their
+positions.
+
+The MSHR bound is proved in two parts that do not yet meet.
+``mshr_entry_bound`` bounds the cycles an entry spends of its own in each step
+and its number of steps, with every wait of the entry at most 1 to 3 cycles. A
+run of it with every wait allowed up to 14 cycles (``-G GRANT_WAIT=15 -G
+L2_WAIT=15 -G WRITEBACK_WAIT=15``) also passed, in 12 minutes on a loaded
+machine, and is not in the list. ``mshr_surround`` bounds the waits at 2 MSHRs,
+with allocation, secondary merges, the direct hand-over, victim reads and
+writebacks between the two entries, and is bounded at 24 cycles. At that depth
+the cover run reaches a store GetM (step 1), both MSHRs busy (step 2), a
+secondary merge (step 3), a hand-over answer (step 7) and an MSHR freed after
+more than 20 busy cycles (step 23), so the depth covers one complete
+allocation and the start of others. Three rules of the one-entry proof are not
+shown at 2 MSHRs. The grant bound of 15 cycles and the L2 answer bound of 23
+are longer than the 14 of the wide run, because the L2 model takes one request
+at a time and a Get can wait behind the other MSHR's whole transaction. A
+writeback entry can hold an entry's line for more than 15 cycles, because its
+PutM waits behind the other MSHR's transaction in the same way, as a bounded
+run found when a dirty victim named the entry's own line. The line can change
+under an entry twice in an allocation when the L1 names the other MSHR's line
+as a victim, which the wrapper's free victim answers allow. A single proof of
+the whole busy time at 2 MSHRs (at most 160 cycles) and one of the absolute
+time per step ran with abc pdr for 15 and 20 minutes without finishing (frames
+26 and 31) and are not in the list. The MSHR count's simulated range stays 4 to 16. ``flg_mshr`` and its children
+elaborate at 2 for the proofs.
 
 ``dcache_write_owned`` is unbounded. It needs the invariants that the L1's
 merge slot and probe registers match the wrapper's record of them and that the

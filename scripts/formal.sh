@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Run every SymbiYosys proof under dv/formal
+# Run the SymbiYosys proofs of one proof list under dv/formal
 set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
@@ -8,17 +8,46 @@ for tool in sby /usr/bin/time; do
   command -v "$tool" >/dev/null || { echo "formal: $tool not found"; exit 1; }
 done
 
+set_name=${1:-ci}
 limit=${FORMAL_TIMEOUT:-600}
 jobs=${FORMAL_JOBS:-4}
 out=build/formal
 mkdir -p "$out"
+
+# Read the proof lists, one proof name a line
+read_list() {
+  grep -v '^\s*#' "dv/formal/proofs_$1.txt" | awk 'NF { print $1 }'
+}
+for list in ci long; do
+  [ -f "dv/formal/proofs_$list.txt" ] || { echo "formal: dv/formal/proofs_$list.txt is missing"; exit 1; }
+done
+case "$set_name" in
+  ci | long) mapfile -t proofs < <(read_list "$set_name") ;;
+  all) mapfile -t proofs < <(read_list ci; read_list long) ;;
+  *) echo "formal: unknown proof list $set_name"; exit 1 ;;
+esac
+[ "${#proofs[@]}" -gt 0 ] || { echo "formal: the $set_name list is empty"; exit 1; }
+
+# Fail on a proof file that neither list names, or a listed proof with no file
+listed=" $(read_list ci | tr '\n' ' ') $(read_list long | tr '\n' ' ') "
+unlisted=0
+for file in dv/formal/*.sby; do
+  name=$(basename "$file" .sby)
+  if [[ "$listed" != *" $name "* ]]; then
+    echo "formal: $name is in no proof list"
+    unlisted=$((unlisted + 1))
+  fi
+done
+for name in "${proofs[@]}"; do
+  [ -f "dv/formal/$name.sby" ] || { echo "formal: $name is listed but has no .sby file"; unlisted=$((unlisted + 1)); }
+done
 
 # Run one proof from its own folder, so the paths in the .sby file resolve, and record its status
 run_proof() {
   local name=$1
   local start=$SECONDS
   local rc status cpu
-  rm -rf "$out/$name"
+  rm -rf "${out:?}/$name"
   (cd dv/formal && /usr/bin/time -f "%U %S" -o "../../$out/$name.cpu" \
     timeout "$limit" sby -f -d "../../$out/$name" "$name.sby") >"$out/$name.log" 2>&1
   rc=$?
@@ -35,13 +64,10 @@ run_proof() {
 }
 
 # Start the proofs side by side, at most $jobs at a time
-proofs=()
-for proof in dv/formal/*.sby; do
-  proofs+=("$(basename "$proof" .sby)")
-done
-echo "formal: ${#proofs[@]} proofs, $jobs at a time, $limit s each"
+echo "formal: ${#proofs[@]} proofs of the $set_name list, $jobs at a time, $limit s each"
 for name in "${proofs[@]}"; do
   rm -f "$out/$name.status"
+  [ -f "dv/formal/$name.sby" ] || continue
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
@@ -49,9 +75,9 @@ for name in "${proofs[@]}"; do
 done
 wait
 
-# Count the results in proof order, and treat a proof with no status line as failed
+# Count the results in list order, and treat a proof with no status line as failed
 passed=0
-failed=0
+failed=$unlisted
 for name in "${proofs[@]}"; do
   if grep -q " PASS (" "$out/$name.status" 2>/dev/null; then
     passed=$((passed + 1))
