@@ -1305,8 +1305,10 @@ Physical memory protection
 The block checks every load, store, atomic and each part of a split access
 against the 16 PMP entries of ``pmpcfg0``, ``pmpcfg2`` and ``pmpaddr0`` to
 ``pmpaddr15``, following the RISC-V privileged specification with a
-granularity of 4 bytes. The check is made on the physical address in the DATA
-stage and adds no latency.
+granularity of 4 bytes. The check is made on the physical address as the DTLB
+gives it in the TLB stage, and its registered answer is used in the DATA stage
+of a load pipe and in the third cycle of the store-address pipe. It adds no
+latency.
 
 - The address-matching modes are OFF, TOR, NA4 and NAPOT. Entry 0 in TOR mode
   matches from address 0.
@@ -1323,9 +1325,10 @@ stage and adds no latency.
 - A failed check is an access fault (5 for a load or LR, 7 for a store, SC or
   AMO) with the access's tval.
 
-A PMP write changes the check for accesses that reach the DATA stage from the
-second cycle after the write, and a change of the privilege inputs from the
-next cycle. The core flushes younger operations after either, as required
+A PMP write changes the check for accesses that are in the TLB stage from the
+second cycle after the write, which are in the DATA stage from the third cycle,
+and a change of the privilege inputs changes it for accesses in the TLB stage
+from the next cycle. The core flushes younger operations after either, as required
 under `Contract with the core`_, so no access that it keeps sees the old rules.
 
 ``pmpcfg`` bytes are WARL. A write that would give R=0 and W=1 stores W as 0.

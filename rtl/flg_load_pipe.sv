@@ -488,8 +488,22 @@ module flg_load_pipe
     else data_valid_q <= tlb_live && !tlb_kill && !retry_q;
   end
 
+  // Check the PMP rules on the translated address, and use the registered answer in DATA
+  logic tlb_pmp_allowed;
+  logic data_pmp_allowed;
+
+  flg_pmp u_pmp (
+      .rules      (pmp),
+      .word       ({tlb.ppn, tlb_info_q.va[PAGE_OFFSET_WIDTH-1:ByteOffsetWidth]}),
+      .byte_mask  (tlb_info_q.byte_mask),
+      .needs_read (1'b1),
+      .needs_write(1'b0),
+      .allowed    (tlb_pmp_allowed)
+  );
+
   always_ff @(posedge clk) begin
     if (tlb_live) begin
+      data_pmp_allowed <= tlb_pmp_allowed;
       data_info_q   <= tlb_info_q;
       data_status_q <= tlb_status_next;
       data_ppn_q    <= tlb.ppn;
@@ -507,7 +521,6 @@ module flg_load_pipe
   logic pma_uncached;
   logic pma_fault;
   pass_status_t data_status_next;
-  logic data_pmp_allowed;
   logic data_lr;
 
   assign data_live = data_valid_q && !rst;
@@ -543,18 +556,9 @@ module flg_load_pipe
       data_status_next = resolve(OUTCOME_FAULT, CAUSE_LOAD_ACCESS);
   end
 
-  // Check the PMP rules, and keep both parts of a split load in cacheable memory
+  // Fault on the PMP answer, and keep both parts of a split load in cacheable memory
   logic data_check_fault;
   logic data_rewake;
-
-  flg_pmp u_pmp (
-      .rules      (pmp),
-      .word       (data_pa[PA_WIDTH-1:ByteOffsetWidth]),
-      .byte_mask  (data_info_q.byte_mask),
-      .needs_read (1'b1),
-      .needs_write(1'b0),
-      .allowed    (data_pmp_allowed)
-  );
 
   assign data_check_fault = data_open &&
       (!data_pmp_allowed || (data_info_q.split && !pma_cacheable));

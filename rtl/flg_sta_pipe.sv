@@ -323,10 +323,25 @@ module flg_sta_pipe
     end
   end
 
+  // Check the PMP rules on the translated address, for the third cycle
+  // The answer only enters a register, so the compare stays off the skip and retry decisions
+  // that read the DTLB result in this stage.
+  logic tlb_pmp_allowed;
+
+  flg_pmp u_pmp (
+      .rules      (pmp),
+      .word       ({tlb.ppn, tlb_stage_op.va[PAGE_OFFSET_WIDTH-1:3]}),
+      .byte_mask  (tlb_stage_op.byte_mask),
+      .needs_read (tlb_stage_op.reads),
+      .needs_write(1'b1),
+      .allowed    (tlb_pmp_allowed)
+  );
+
   always_ff @(posedge clk) begin
     if (tlb_advance) begin
-      third_op  <= tlb_result_op;
-      third_ppn <= tlb.ppn;
+      third_op          <= tlb_result_op;
+      third_ppn         <= tlb.ppn;
+      third_pmp_allowed <= tlb_pmp_allowed;
     end
     if (third_valid) begin
       fourth_pos    <= third_op.pos;
@@ -363,16 +378,6 @@ module flg_sta_pipe
       .access_fault(third_pma_fault)
   );
 
-  // Check the PMP rules, with read permission too for an AMO
-  flg_pmp u_pmp (
-      .rules      (pmp),
-      .word       (third_word),
-      .byte_mask  (third_op.byte_mask),
-      .needs_read (third_op.reads),
-      .needs_write(1'b1),
-      .allowed    (third_pmp_allowed)
-  );
-
   // Keep both parts of a split store in cacheable memory
   assign third_pma_checked = !third_op.fault && !third_op.sfence;
   // An SC or AMO must address cacheable memory
@@ -405,9 +410,10 @@ module flg_sta_pipe
   assign done_cause = (fourth_second && first_fault_q) ? first_cause_q : fourth_cause;
   assign done_tval = (fourth_second && first_fault_q) ? first_va_q : fourth_va;
 
-  // The size only builds the second part, from the first part's registered copy
+  // The size only builds the second part, from the first part's registered copy, and the read
+  // flag is only needed for the PMP check in the TLB stage
   logic unused_size;
-  assign unused_size = ^third_op.size;
+  assign unused_size = ^{third_op.size, third_op.reads};
 
   assign evt_split = issue_fire && ag_op.split;
 

@@ -20,21 +20,38 @@ module flg_pmp_checker
     input logic fault_reported
 );
 
+  // Compare with the rules of the cycle before, in which the pipe made the check
+  logic                   machine_mode_q;
+  logic [PMP_ENTRIES-1:0] rule_on_q;
+  logic [PMP_ENTRIES-1:0] rule_read_q;
+  logic [PMP_ENTRIES-1:0] rule_write_q;
+  logic                   started_q;
+
+  always_ff @(posedge clk) begin
+    started_q      <= !rst;
+    machine_mode_q <= machine_mode;
+    rule_on_q      <= rule_on;
+    rule_read_q    <= rule_read;
+    rule_write_q   <= rule_write;
+  end
+
   // Decide without rules by the privilege alone
   a_no_rules :
   assert property (@(posedge clk) disable iff (rst)
-      check_valid && rule_on == '0 |-> allowed == machine_mode)
+      started_q && check_valid && rule_on_q == '0 |-> allowed == machine_mode_q)
   else $error("pmp: access with no rule on not decided by the privilege");
 
   // Deny S and U when no rule grants the permission
   a_read_needs_rule :
   assert property (@(posedge clk) disable iff (rst)
-      check_valid && !machine_mode && needs_read && (rule_on & rule_read) == '0 |-> !allowed)
+      started_q && check_valid && !machine_mode_q && needs_read &&
+      (rule_on_q & rule_read_q) == '0 |-> !allowed)
   else $error("pmp: read allowed below M with no readable rule");
 
   a_write_needs_rule :
   assert property (@(posedge clk) disable iff (rst)
-      check_valid && !machine_mode && needs_write && (rule_on & rule_write) == '0 |-> !allowed)
+      started_q && check_valid && !machine_mode_q && needs_write &&
+      (rule_on_q & rule_write_q) == '0 |-> !allowed)
   else $error("pmp: write allowed below M with no writable rule");
 
   // Send nothing for a denied access and report its fault
