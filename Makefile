@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab ci model synth mutants formal coverage clean
+.PHONY: all lint test elab ci model synth area mutants formal coverage clean
 
 all: lint elab test
 
@@ -23,6 +23,9 @@ model:
 
 synth:
 	syn/run_synth.sh
+
+area:
+	syn/run_synth.sh --area-only
 
 mutants:
 	python3 scripts/mutants.py run

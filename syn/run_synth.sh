@@ -10,6 +10,13 @@ mkdir -p "$work"
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk"
       WORK_HOME="$work" FLOW_VARIANT=full NUM_CORES="$(nproc)")
 
+stat=$work/reports/asap7/flg_lsu/full/synth_stat.txt
+
+# Print the area by unit alone when asked
+if [ "${1:-}" = "--area-only" ]; then
+  exec python3 scripts/area_report.py "$stat"
+fi
+
 # Synthesize unless only the timing report is asked for
 if [ "${1:-}" != "--sta-only" ]; then
   echo "synth: running yosys through the flow"
@@ -44,3 +51,6 @@ TCL
 sta -no_splash -exit "$work/sta.tcl" | tee "$work/sta_wc.txt"
 grep -q "worst slack" "$work/sta_wc.txt" || { echo "synth: no slack in the report"; exit 1; }
 echo "synth: report in build/synth/sta_wc.txt"
+
+# Sum the area of each unit
+python3 scripts/area_report.py "$stat" | tee "$work/area.txt"
