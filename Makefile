@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab ci model synth area mutants formal coverage clean
+.PHONY: all lint test elab ci model synth area pnr mutants formal coverage clean
 
 all: lint elab test
 
@@ -26,6 +26,9 @@ synth:
 
 area:
 	syn/run_synth.sh --area-only
+
+pnr:
+	syn/run_pnr.sh
 
 mutants:
 	python3 scripts/mutants.py run

@@ -1,0 +1,126 @@
+#!/usr/bin/env python3
+"""Layout figures from the reports of a routed unit."""
+
+import argparse
+import json
+import re
+import sys
+from pathlib import Path
+
+
+class ReportError(Exception):
+    pass
+
+
+def read(path):
+    if not path.is_file():
+        raise ReportError(f"missing report {path}")
+    return path.read_text()
+
+
+def number(text):
+    try:
+        return float(text)
+    except ValueError:
+        raise ReportError(f"cannot parse number '{text}'") from None
+
+
+POWER_ROWS = ("Group", "Power", "Sequential", "Combinational", "Clock", "Macro", "Pad")
+
+
+def parse_corners(text, corners):
+    figures = {}
+    power_corner = None
+    for line in text.splitlines():
+        words = line.split()
+        if not words:
+            continue
+
+        # Power tables follow their corner line
+        if words[:2] == ["power", "corner"] and len(words) == 3:
+            power_corner = words[2]
+            continue
+        if power_corner is not None:
+            if words[0] == "Total" and len(words) >= 5:
+                figures[(power_corner, "power_w")] = number(words[4])
+            elif words[0] in POWER_ROWS or set(words[0]) == {"-"} or all(w.endswith("%") for w in words):
+                pass
+            else:
+                raise ReportError(f"unparsed power line: {line}")
+            continue
+
+        # Slack, area and utilization lines
+        if words[0] == "corner" and len(words) == 6:
+            figures[(words[1], words[2])] = number(words[3])
+            figures[(words[1], words[4])] = number(words[5])
+        elif words[0] in ("core_area_um2", "utilization_pct") and len(words) == 2:
+            figures[words[0]] = number(words[1])
+        elif words[0] in ("std_cell_area_um2", "macro_area_um2") and len(words) == 4:
+            figures[words[0]] = number(words[1])
+            figures[words[2]] = int(number(words[3]))
+        else:
+            raise ReportError(f"unparsed line: {line}")
+
+    # Check that every figure is there
+    needed = ["core_area_um2", "utilization_pct", "std_cell_area_um2", "macro_area_um2"]
+    for corner in corners:
+        needed += [(corner, k) for k in ("setup_wns_ps", "setup_tns_ps", "hold_wns_ps", "power_w")]
+    missing = [str(k) for k in needed if k not in figures]
+    if missing:
+        raise ReportError("missing figures in the corner report: " + ", ".join(missing))
+    return figures
+
+
+def drc_count(logs):
+    metrics = json.loads(read(logs / "5_2_route.json"))
+    key = "detailedroute__route__drc_errors"
+    if key not in metrics:
+        raise ReportError(f"no {key} in the route metrics")
+    return int(metrics[key])
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("reports", type=Path, help="flow reports folder of the run")
+    parser.add_argument("logs", type=Path, help="flow logs folder of the run")
+    parser.add_argument("--corners", default="WC BC")
+    args = parser.parse_args()
+    corners = args.corners.split()
+    slow, fast = corners[0], corners[-1]
+
+    try:
+        print(f"pnr report: reading {args.reports}")
+        figures = parse_corners(read(args.reports / "6_corners.rpt"), corners)
+        drc = drc_count(args.logs)
+    except (ReportError, json.JSONDecodeError) as error:
+        print(f"pnr report: FAILED, {error}")
+        return 1
+
+    rows = []
+    for corner in corners:
+        rows.append((f"Setup WNS at {corner}", f"{figures[(corner, 'setup_wns_ps')]:.1f} ps"))
+        rows.append((f"Setup TNS at {corner}", f"{figures[(corner, 'setup_tns_ps')]:.1f} ps"))
+    rows.append((f"Hold WNS at {fast}", f"{figures[(fast, 'hold_wns_ps')]:.1f} ps"))
+    rows.append((f"Hold WNS at {slow}", f"{figures[(slow, 'hold_wns_ps')]:.1f} ps"))
+    rows.append(("Core area", f"{figures['core_area_um2']:.0f} um2"))
+    rows.append(("Utilization", f"{figures['utilization_pct']:.1f}%"))
+    rows.append(("Standard-cell area", f"{figures['std_cell_area_um2']:.0f} um2 ({figures['std_cells']} cells)"))
+    rows.append(("Macro area", f"{figures['macro_area_um2']:.0f} um2 ({figures['macros']} macros)"))
+    rows.append(("DRC violations after routing", str(drc)))
+    rows.append((f"Total power at {slow}", f"{figures[(slow, 'power_w')] * 1e3:.2f} mW"))
+    width = max(len(name) for name, _ in rows)
+    for name, value in rows:
+        print(f"{name:<{width}}  {value}")
+
+    met = (
+        all(figures[(c, "setup_wns_ps")] >= 0 for c in corners)
+        and figures[(fast, "hold_wns_ps")] >= 0
+        and figures[(slow, "hold_wns_ps")] >= 0
+        and drc == 0
+    )
+    print("pnr report: timing and DRC " + ("met" if met else "NOT met"))
+    return 0 if met else 2
+
+
+if __name__ == "__main__":
+    sys.exit(main())

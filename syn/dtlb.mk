@@ -1,0 +1,15 @@
+# DTLB layout on ASAP7
+
+UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export DESIGN_NAME     = flg_dtlb
+export DESIGN_NICKNAME = flg_dtlb
+export UNIT_INSTANCE   = u_dtlb
+export SDC_FILE        = $(UNIT_DIR)dtlb.sdc
+
+export CORE_UTILIZATION  = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+
+include $(UNIT_DIR)unit.mk

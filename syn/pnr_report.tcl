@@ -1,0 +1,59 @@
+# Corner figures of a routed layout
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+
+# Read the extracted parasitics of the final step
+set spef $::env(RESULTS_DIR)/6_final.spef
+if { ![file exists $spef] } {
+  error "no extracted parasitics at $spef"
+}
+read_spef $spef
+set_propagated_clock [all_clocks]
+
+set out [open $::env(REPORTS_DIR)/6_corners.rpt w]
+
+# Report slack and negative slack per corner
+foreach corner $::env(CORNERS) {
+  set setup_wns [sta::worst_slack -corner $corner -max]
+  set setup_tns [sta::total_negative_slack -corner $corner -max]
+  set hold_wns [sta::worst_slack -corner $corner -min]
+  set hold_tns [sta::total_negative_slack -corner $corner -min]
+  puts $out [format "corner %s setup_wns_ps %.1f setup_tns_ps %.1f" $corner $setup_wns $setup_tns]
+  puts $out [format "corner %s hold_wns_ps %.1f hold_tns_ps %.1f" $corner $hold_wns $hold_tns]
+}
+
+# Sum the placed cell areas by kind
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set core_area [expr double([$core dx]) * [$core dy] / $dbu / $dbu]
+set std_area 0.0
+set macro_area 0.0
+set std_cells 0
+set macros 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr double([$master getWidth]) * [$master getHeight] / $dbu / $dbu]
+  if { [$master isBlock] } {
+    set macro_area [expr $macro_area + $area]
+    incr macros
+  } elseif { [$master isCore] && ![$master isFiller] && [$master getType] != "CORE_WELLTAP" } {
+    set std_area [expr $std_area + $area]
+    incr std_cells
+  }
+}
+puts $out [format "core_area_um2 %.1f" $core_area]
+puts $out [format "std_cell_area_um2 %.1f std_cells %d" $std_area $std_cells]
+puts $out [format "macro_area_um2 %.1f macros %d" $macro_area $macros]
+puts $out [format "utilization_pct %.2f" [expr 100.0 * ($std_area + $macro_area) / $core_area]]
+
+# Report total power per corner
+foreach corner $::env(CORNERS) {
+  puts $out "power corner $corner"
+  close $out
+  report_power -corner $corner >> $::env(REPORTS_DIR)/6_corners.rpt
+  set out [open $::env(REPORTS_DIR)/6_corners.rpt a]
+}
+close $out
+puts "pnr: corner figures in $::env(REPORTS_DIR)/6_corners.rpt"

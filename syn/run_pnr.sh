@@ -1,0 +1,71 @@
+#!/usr/bin/env bash
+# Lay out one unit with the OpenROAD flow and print its figures
+#
+#   syn/run_pnr.sh                 run the flow through detailed route, then report
+#   syn/run_pnr.sh --report-only   report a finished run
+#   syn/run_pnr.sh --budget        write the unit's SDC from the block netlist of make synth
+#
+# UNIT picks the config syn/$UNIT.mk (default dcache).
+set -euo pipefail
+cd "$(dirname "$0")/.."
+export TMPDIR=/tmp
+: "${FLOW_HOME:?FLOW_HOME is not set}"
+
+unit=${UNIT:-dcache}
+config=$PWD/syn/$unit.mk
+[ -f "$config" ] || { echo "pnr: no config $config"; exit 1; }
+setting() { sed -n "s/^export $1 *= *//p" "$config"; }
+design=$(setting DESIGN_NICKNAME)
+module=$(setting DESIGN_NAME)
+instance=$(setting UNIT_INSTANCE)
+
+work=$PWD/build/pnr/$unit
+variant=${FLOW_VARIANT:-base}
+mkdir -p "$work"
+flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work"
+      FLOW_VARIANT="$variant" NUM_CORES="${NUM_CORES:-6}")
+reports=$work/reports/asap7/$design/$variant
+logs=$work/logs/asap7/$design/$variant
+
+# Write the SDC from the times at the unit's pins in the block netlist
+if [ "${1:-}" = "--budget" ]; then
+  netlist=${BLOCK_NETLIST:-$PWD/build/synth/results/asap7/flg_lsu/full/1_2_yosys.v}
+  [ -f "$netlist" ] || { echo "pnr: no block netlist at $netlist, run make synth first"; exit 1; }
+  platform=$FLOW_HOME/platforms/asap7/lib/NLDM
+  libs="$(ls "$platform"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib.gz)"
+  libs="$libs $(ls "$platform"/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib | head -1)"
+  for macro in $(cat syn/macros.txt); do
+    libs="$libs $platform/$macro.lib"
+  done
+  echo "pnr: timing $instance in $netlist"
+  NETLIST=$netlist TOP=flg_lsu BLOCK_SDC=$PWD/syn/constraint.sdc UNIT=$instance LIBS="$libs" \
+    OUT="$work/pin_times.txt" sta -no_splash -exit syn/unit_budget.tcl >"$work/budget.log" 2>&1 || {
+    tail -5 "$work/budget.log"
+    echo "pnr: FAILED, the block timing stopped"
+    exit 1
+  }
+  python3 scripts/unit_sdc.py "$work/pin_times.txt" --design "$module" --instance "$instance" \
+    --title "$(sed -n '1s/^# *//p' "$config") constraints" \
+    --source "make synth" --output "syn/$unit.sdc"
+  exit 0
+fi
+
+# Run the flow through detailed route and the final report, unless only the figures are asked for
+if [ "${1:-}" != "--report-only" ]; then
+  echo "pnr: running the flow on $unit (log in build/pnr/$unit/flow.log)"
+  /usr/bin/time -v -o "$work/time.txt" "${flow[@]}" finish >"$work/flow.log" 2>&1 || {
+    tail -20 "$work/flow.log"
+    echo "pnr: FAILED, the flow stopped (see build/pnr/$unit/flow.log)"
+    exit 1
+  }
+  grep -E "Elapsed|Maximum resident" "$work/time.txt"
+fi
+
+# Time the routed layout at every corner
+echo "pnr: reporting the corners"
+"${flow[@]}" run RUN_SCRIPT="$PWD/syn/pnr_report.tcl" >"$work/report.log" 2>&1 || {
+  tail -20 "$work/report.log"
+  echo "pnr: FAILED, the corner report stopped"
+  exit 1
+}
+python3 scripts/pnr_report.py "$reports" "$logs"
