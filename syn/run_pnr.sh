@@ -45,7 +45,7 @@ if [ "${1:-}" = "--budget" ]; then
     exit 1
   }
   python3 scripts/unit_sdc.py "$work/pin_times.txt" --design "$module" --instance "$instance" \
-    --title "$(sed -n '1s/^# *//p' "$config") constraints" \
+    --title "$(sed -n '1s/^# *//;1s/ layout on ASAP7//p' "$config") constraints" \
     --source "make synth" --output "syn/$unit.sdc"
   exit 0
 fi
