@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab ci model synth filter-area mutants formal formal-long coverage clean
+.PHONY: all lint test elab ci model synth area pnr filter-area mutants formal formal-long coverage clean
 
 all: lint elab test
 
@@ -23,6 +23,12 @@ model:
 
 synth:
 	syn/run_synth.sh
+
+area:
+	syn/run_synth.sh --area-only
+
+pnr:
+	syn/run_pnr.sh
 
 filter-area:
 	syn/filter_area.sh
