@@ -5,13 +5,13 @@
 #   syn/run_pnr.sh --report-only   report a finished run
 #   syn/run_pnr.sh --budget        write the unit's SDC from the block netlist of make synth
 #
-# UNIT picks the config syn/$UNIT.mk (default dcache).
+# UNIT picks the config syn/$UNIT.mk (default amo, because the L1 does not fit the memory of these machines).
 set -euo pipefail
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 : "${FLOW_HOME:?FLOW_HOME is not set}"
 
-unit=${UNIT:-dcache}
+unit=${UNIT:-amo}
 config=$PWD/syn/$unit.mk
 [ -f "$config" ] || { echo "pnr: no config $config"; exit 1; }
 setting() { sed -n "s/^export $1 *= *//p" "$config"; }

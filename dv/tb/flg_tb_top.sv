@@ -844,8 +844,11 @@ module flg_tb_top
             "TARGET data-way reads per load, directed sizes and resident mix: %s (target at most 1.15)",
             per_load(way_reads, loads_completed));
         if (way_reads * 100 > loads_completed * 115)
-          env.error($sformatf("%0d data-way reads for %0d loads, more than the target of 1.15 per load",
-                              way_reads, loads_completed));
+          env.error($sformatf(
+                    "%0d data-way reads for %0d loads, more than the target of 1.15 per load",
+                    way_reads,
+                    loads_completed
+                    ));
       end
       "resident": begin
         $display(
@@ -857,11 +860,17 @@ module flg_tb_top
         $display("TARGET data-way reads per load, L1-resident trace: %s (target at most 1.15)",
                  per_load(window_reads, window_loads));
         if (window_loads * 10 < window_cycles * 18)
-          env.error($sformatf("%0d loads in %0d cycles, fewer than the target of 1.8 per cycle",
-                              window_loads, window_cycles));
+          env.error($sformatf(
+                    "%0d loads in %0d cycles, fewer than the target of 1.8 per cycle",
+                    window_loads,
+                    window_cycles
+                    ));
         if (window_reads * 100 > window_loads * 115)
-          env.error($sformatf("%0d data-way reads for %0d loads, more than the target of 1.15 per load",
-                              window_reads, window_loads));
+          env.error($sformatf(
+                    "%0d data-way reads for %0d loads, more than the target of 1.15 per load",
+                    window_reads,
+                    window_loads
+                    ));
       end
       "streaming": begin
         $display(
@@ -871,7 +880,9 @@ module flg_tb_top
         if (window_busy < window_cycles * 14)
           env.error($sformatf(
                     "%0d MSHR-cycles over %0d cycles, fewer than the target of 14 misses outstanding",
-                    window_busy, window_cycles));
+                    window_busy,
+                    window_cycles
+                    ));
       end
       "store_streaming": begin
         $display(
@@ -888,8 +899,11 @@ module flg_tb_top
         $display("TARGET data-way reads per load, slow store data: %s (target at most 1.15)",
                  per_load(window_reads, window_loads));
         if (window_reads * 100 > window_loads * 115)
-          env.error($sformatf("%0d data-way reads for %0d loads, more than the target of 1.15 per load",
-                              window_reads, window_loads));
+          env.error($sformatf(
+                    "%0d data-way reads for %0d loads, more than the target of 1.15 per load",
+                    window_reads,
+                    window_loads
+                    ));
       end
       default: ;
     endcase

@@ -715,8 +715,11 @@ module flg_l1_tb
 
     // Hold the default build to the streaming target, which a smaller MSHR count cannot reach
     if (MSHR_COUNT == TargetMshrs && busy_sum < 14 * busy_cycles)
-      fail($sformatf("%0d MSHR-cycles over %0d cycles, fewer than the target of 14 misses outstanding",
-                     busy_sum, busy_cycles));
+      fail($sformatf(
+           "%0d MSHR-cycles over %0d cycles, fewer than the target of 14 misses outstanding",
+           busy_sum,
+           busy_cycles
+           ));
 
     // Random loads on few lines with aliases and another agent
     $display("phase 2: random loads with snoops");
