@@ -5,6 +5,7 @@ module flg_load_value_formal
 #(
     parameter  int LQ_ENTRIES   = 4,
     parameter  int SQ_ENTRIES   = 4,
+    parameter  int SB_ENTRIES   = 16,
     parameter  int SB_USED      = 4,
     localparam int LqIndexWidth = $clog2(LQ_ENTRIES),
     localparam int SqIndexWidth = $clog2(SQ_ENTRIES),
@@ -224,27 +225,34 @@ module flg_load_value_formal
 
   // Split stores are left to simulation
   flg_stlf #(
-      .SQ_ENTRIES(SQ_ENTRIES)
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .SB_ENTRIES(SB_ENTRIES)
   ) u_stlf (
-      .clk          (clk),
-      .rst          (rst),
-      .sq_valid     (sq_valid),
-      .sq_wrap      (sq_wrap),
-      .sq_addr_valid(sq_addr_valid),
-      .sq_data_ready(sq_data_ready),
-      .sq_word      (sq_word),
-      .sq_byte_mask (sq_byte_mask),
-      .sq_data      (sq_data),
-      .sq_head      (sq_head),
-      .sq_split     ('0),
-      .sq_page_word2('0),
-      .sq_byte_mask2('0),
-      .sb_valid     (sb_valid),
-      .sb_line      (sb_line),
-      .sb_byte_mask (sb_byte_mask),
-      .sb_data      (sb_data),
-      .sb_older     (sb_older),
-      .port         (stlf)
+      .clk              (clk),
+      .rst              (rst),
+      .sq_valid         (sq_valid),
+      .sq_wrap          (sq_wrap),
+      .sq_addr_valid    (sq_addr_valid),
+      .sq_data_ready    (sq_data_ready),
+      .sq_word          (sq_word),
+      .sq_byte_mask     (sq_byte_mask),
+      .sq_data          (sq_data),
+      .sq_head          (sq_head),
+      .sq_addr2_valid   ('0),
+      .sq_word2         ('0),
+      .sq_byte_mask2    ('0),
+      .resolve_valid    (1'b0),
+      .resolve_forwards (1'b0),
+      .resolve_second   (1'b0),
+      .resolve_word     ('0),
+      .resolve_byte_mask('0),
+      .resolve_pos      ('0),
+      .sb_valid         (sb_valid),
+      .sb_line          (sb_line),
+      .sb_byte_mask     (sb_byte_mask),
+      .sb_data          (sb_data),
+      .sb_older         (sb_older),
+      .port             (stlf)
   );
 
   // Read the pipe's port outputs through plain copies
