@@ -8,7 +8,8 @@ module flg_stlf_miter
     localparam int LqIndexWidth = $clog2(LqEntries),
     localparam int LineBits = LINE_BYTES * 8,
     localparam int UnitAnswerBits = 1024,
-    localparam int PmpAnswerBits = 1 + PMP_ENTRIES * (2 * (PA_WIDTH - 2) + 5)
+    localparam int PmpAnswerBits = 1 + PMP_ENTRIES * (2 * (PA_WIDTH - 2) + 5),
+    localparam int AtomicAnswerBits = 512
 ) (
     input logic clk,
     input logic rst,
@@ -40,7 +41,8 @@ module flg_stlf_miter
     input logic [SB_ENTRIES-1:0][     SB_ENTRIES-1:0] sb_older,
 
     input logic [UnitAnswerBits-1:0] unit_answers,
-    input logic [ PmpAnswerBits-1:0] pmp_answers
+    input logic [PmpAnswerBits-1:0] pmp_answers,
+    input logic [AtomicAnswerBits-1:0] atomic_answers
 );
 
   flg_tlb_lookup_if tlb ();
@@ -52,6 +54,7 @@ module flg_stlf_miter
   ) lq ();
   flg_uncached_load_if #(.LQ_ENTRIES(LqEntries)) uncached ();
   flg_pmp_if pmp ();
+  flg_atomic_wb_if #(.LQ_ENTRIES(LqEntries)) atomic_wb ();
   flg_stlf_if #(.SQ_ENTRIES(SqEntries)) stlf_gold ();
   flg_stlf_if #(.SQ_ENTRIES(SqEntries)) stlf_gate ();
 
@@ -110,6 +113,18 @@ module flg_stlf_miter
       pmp.rule_locked
   } = pmp_answers;
 
+  // Let the atomics unit claim the WB port in any cycle
+  assign {
+      atomic_wb.valid,
+      atomic_wb.pos,
+      atomic_wb.rob_id,
+      atomic_wb.dest,
+      atomic_wb.data,
+      atomic_wb.exception,
+      atomic_wb.cause,
+      atomic_wb.tval
+  } = atomic_answers;
+
   // verilator lint_off PINCONNECTEMPTY
   flg_load_pipe #(
       .LQ_ENTRIES(LqEntries),
@@ -133,6 +148,7 @@ module flg_stlf_miter
       .stlf              (stlf_gold),
       .uncached          (uncached),
       .pmp               (pmp),
+      .atomic_wb         (atomic_wb),
       .wb_valid          (),
       .wb_lq_index       (),
       .wb_rob_id         (),
