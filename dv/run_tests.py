@@ -7,13 +7,13 @@ import hashlib
 import os
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
-DESIGN_LIST = ROOT / "rtl" / "flg_lsu_sim.f"
 BENCH_LIST = ROOT / "dv" / "tb" / "flg_tb.f"
 TEST_LIST = ROOT / "dv" / "tests" / "cases" / "top_tests.txt"
 KNOWN_FAILURES = ROOT / "dv" / "tests" / "known_failures.txt"
@@ -40,13 +40,19 @@ CONFIGS = {
 # The multi-hart top compiles its fast path with -O1, because its litmus loops run long enough
 # that simulation speed (about nine times that of -O0) outweighs the longer compile
 MULTI_HART_CONFIGS = {"harts4"}
-MULTI_HART_FLAGS = [
-    "--top-module", "flg_tb_mh_top",
-    "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1",
-]
+MULTI_HART_TOP = "flg_tb_mh_top"
+MULTI_HART_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
+# Compile the model without optimization, because the C++ build takes far longer than the short tests
+SINGLE_HART_TOP = "flg_tb_top"
+SINGLE_HART_OPT = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O0"]
+
+# Verilate without grouping the C++ files, so a one-line RTL change recompiles only the few files
+# it touches and ccache serves the rest from an earlier build of the same configuration
 VERILATOR_FLAGS = [
-    "--binary",
+    "--cc",
+    "--exe",
+    "--main",
     "--timing",
     "--assert",
     "--x-initial", "unique",
@@ -54,10 +60,9 @@ VERILATOR_FLAGS = [
     "-Wno-fatal",
     "-Wno-lint",
     "-Wno-style",
-    "--top-module", "flg_tb_top",
-    # Compile the model without optimization, because the C++ build takes far longer than the short tests
-    "-MAKEFLAGS", "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0",
+    "--output-groups", "0",
 ]
+CCACHE_DIR = ROOT / "build" / "ccache"
 
 
 def read_test_list(path):
@@ -101,75 +106,101 @@ def read_name_list(path):
     return names
 
 
-def list_sources(file_list):
+def list_sources(file_list, base=ROOT):
     sources = []
     for line in file_list.read_text().splitlines():
         line = line.split("//", 1)[0].strip()
         if not line:
             continue
         if line.startswith("-f "):
-            sources += list_sources(ROOT / line[3:].strip())
+            sources += list_sources(base / line[3:].strip(), base)
         elif not line.startswith(("+", "-")):
-            sources.append(ROOT / line)
+            sources.append(base / line)
     return sources
 
 
-def multi_hart_command(command):
-    """Swap the single-hart top and its compile options for the multi-hart ones."""
-    result = []
-    skip = 0
-    for part in command:
-        if skip:
-            skip -= 1
-            continue
-        if part in ("--top-module", "-MAKEFLAGS"):
-            skip = 1
-            continue
-        result.append(part)
-    return result + MULTI_HART_FLAGS
+def compile_environment():
+    """Environment of the C++ compile, with ccache when it is installed."""
+    env = dict(os.environ)
+    if shutil.which("ccache") is None:
+        return env, []
+    # The precompiled header differs from build to build in its bytes, so ccache hashes a
+    # checksum file of the generated headers in its place (written by write_header_sums)
+    env.update({
+        "CCACHE_DIR": str(CCACHE_DIR),
+        "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime,"
+                             "pch_external_checksum",
+        "CCACHE_NOHASHDIR": "1",
+        "CCACHE_MAXSIZE": "20G",
+    })
+    return env, ["OBJCACHE=ccache"]
+
+
+def write_header_sums(directory, prefix, options):
+    """Name the precompiled headers by a checksum of every generated header and the compile options."""
+    digest = hashlib.sha256(" ".join(options).encode())
+    for header in sorted(directory.glob("*.h")):
+        digest.update(header.name.encode())
+        digest.update(header.read_bytes())
+    for kind in ("fast", "slow"):
+        (directory / f"{prefix}__pch.h.{kind}.gch.sum").write_text(f"{digest.hexdigest()} {kind}\n")
 
 
 # Line and branch points come from --coverage-line, cover properties and covergroups from --coverage-user
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 
-def build(config, jobs, design_list, coverage=False):
-    """Build one configuration and return (binary or None, message)."""
+def build(config, jobs, source_root, coverage=False):
+    """Build one configuration from the rtl/ under source_root and return (binary or None, message)."""
     directory = BUILD_ROOT / config
-    binary = directory / ("Vflg_tb_mh_top" if config in MULTI_HART_CONFIGS else "Vflg_tb_top")
+    multi_hart = config in MULTI_HART_CONFIGS
+    top = MULTI_HART_TOP if multi_hart else SINGLE_HART_TOP
+    binary = directory / f"V{top}"
     log = directory / "build.log"
+    design_list = source_root / "rtl" / "flg_lsu_sim.f"
     if not design_list.exists():
         return None, f"{design_list} is missing"
-    bench_list = MULTI_HART_BENCH_LIST if config in MULTI_HART_CONFIGS else BENCH_LIST
-    sources = [design_list] + list_sources(design_list) + list_sources(bench_list) + [Path(__file__)]
-    # The stamp names the file list and the newest source seen when the build started
+    bench_list = MULTI_HART_BENCH_LIST if multi_hart else BENCH_LIST
+    sources = [design_list] + list_sources(design_list, source_root) + list_sources(bench_list) + [Path(__file__)]
+    # The stamp names the source tree and the newest source seen when the build started
     newest = max((source.stat().st_mtime for source in sources if source.exists()), default=0)
     # Count the testbench's include files too, which no file list names
     newest = max([newest] + [header.stat().st_mtime for header in BENCH_LIST.parent.glob("*.svh")])
     stamp = directory / "sources.stamp"
-    signature = f"{design_list} {newest}" + (" coverage" if coverage else "")
+    signature = f"{source_root} {newest}" + (" coverage" if coverage else "")
     if binary.exists() and stamp.exists() and stamp.read_text() == signature:
         return binary, "up to date"
     directory.mkdir(parents=True, exist_ok=True)
-    command = ["verilator", *VERILATOR_FLAGS, "-j", str(jobs), "-Mdir", str(directory)]
+    stamp.unlink(missing_ok=True)
+    binary.unlink(missing_ok=True)
+
+    # Verilate from the source root with relative paths, so that every copy of the RTL gives
+    # the same C++ text for the files its change does not reach
+    command = ["verilator", *VERILATOR_FLAGS, "--top-module", top, "-j", str(jobs), "-Mdir", str(directory)]
     if coverage:
         command += COVERAGE_FLAGS
-    if config in MULTI_HART_CONFIGS:
-        command = multi_hart_command(command)
     command += [f"-G{name}={value}" for name, value in CONFIGS[config].items()]
-    command += ["-f", str(design_list), "-f", str(bench_list.relative_to(ROOT))]
-    stamp.unlink(missing_ok=True)
+    command += ["-f", "rtl/flg_lsu_sim.f", "-f", str(bench_list.relative_to(ROOT))]
+    options = MULTI_HART_OPT if multi_hart else SINGLE_HART_OPT
+    env, cache = compile_environment()
+    make = ["make", "-C", str(directory), "-f", f"V{top}.mk", "-j", str(jobs), *options, *cache]
     start = time.time()
     with open(log, "w") as output:
         output.write(" ".join(shlex.quote(part) for part in command) + "\n")
         output.flush()
-        result = subprocess.run(command, cwd=ROOT, stdout=output, stderr=subprocess.STDOUT)
+        result = subprocess.run(command, cwd=source_root, stdout=output, stderr=subprocess.STDOUT)
+        if result.returncode == 0:
+            write_header_sums(directory, f"V{top}", options + (COVERAGE_FLAGS if coverage else []))
+            output.write(" ".join(shlex.quote(part) for part in make) + "\n")
+            output.flush()
+            result = subprocess.run(make, cwd=source_root, stdout=output, stderr=subprocess.STDOUT, env=env)
     if result.returncode != 0 or not binary.exists():
-        errors = [line for line in log.read_text().splitlines() if line.startswith("%Error")]
-        first = errors[0] if errors else f"verilator exited with {result.returncode}"
-        return None, f"build failed ({first}); see {log.relative_to(ROOT)}"
+        errors = [line for line in log.read_text().splitlines() if line.startswith("%Error") or " error: " in line]
+        first = errors[0] if errors else f"the build exited with {result.returncode}"
+        return None, f"build failed ({first}); see {log}"
     stamp.write_text(signature)
-    return binary, f"built in {time.time() - start:.0f} s"
+    note = "" if cache else " without ccache, which is not installed"
+    return binary, f"built in {time.time() - start:.0f} s{note}"
 
 
 def run_test(test, binary, timeout, coverage=False):
@@ -222,7 +253,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4, help="tests run in parallel")
     parser.add_argument("--timeout", type=int, default=300, help="wall-clock limit per test in seconds")
     parser.add_argument("--list", action="store_true", help="print the tests and exit")
-    parser.add_argument("--file-list", type=Path, default=DESIGN_LIST, help="design file list")
+    parser.add_argument("--source-root", type=Path, default=ROOT,
+                        help="folder whose rtl/ is built (a mutant's copy holds rtl/ and a link to dv/)")
+    parser.add_argument("--build-only", action="store_true", help="build the configurations of the chosen tests and exit")
     parser.add_argument("--build-root", type=Path, default=BUILD_ROOT, help="build folder")
     parser.add_argument("--no-units", action="store_true", help="skip the unit suites")
     parser.add_argument("--mutant", action="store_true",
@@ -231,7 +264,7 @@ def main():
                         help="build with coverage into build/coverage, run the tests of dv/coverage/tests.txt "
                              "(or of --only) and write one coverage file per test")
     args = parser.parse_args()
-    BUILD_ROOT = args.build_root
+    BUILD_ROOT = args.build_root.resolve()
     if args.coverage and args.build_root == parser.get_default("build_root"):
         BUILD_ROOT = COVERAGE_BUILD_ROOT
 
@@ -252,7 +285,7 @@ def main():
         return 0
 
     # Generate the traces that the program tests replay
-    if any(test["scenario"] == "program" for test in tests):
+    if not args.build_only and any(test["scenario"] == "program" for test in tests):
         command = [sys.executable, str(PROGRAM_TRACES), "--jobs", str(max(1, min(args.jobs, 4)))]
         if subprocess.run(command, cwd=ROOT).returncode != 0:
             print("program traces incomplete, so the program tests without one will fail", flush=True)
@@ -261,16 +294,24 @@ def main():
     configs = sorted({test["config"] for test in tests})
     binaries = {}
     print(f"building {len(configs)} configuration(s): {', '.join(configs)}", flush=True)
-    # Each build has serial phases, so give every one the full job count
-    build_jobs = max(1, args.jobs)
+    # Each build has serial phases, so give every one a little more than its share of the jobs
+    build_jobs = max(2, args.jobs // max(1, len(configs)) + 1)
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs) or 1) as pool:
-        futures = {pool.submit(build, config, build_jobs, args.file_list, args.coverage): config for config in configs}
+        futures = {pool.submit(build, config, build_jobs, args.source_root.resolve(), args.coverage): config for config in configs}
         for future in concurrent.futures.as_completed(futures):
             config = futures[future]
             binaries[config], message = future.result()
             print(f"  {config}: {message}", flush=True)
     if args.mutant and any(binary is None for binary in binaries.values()):
         return 3
+    if args.build_only:
+        return 0 if all(binary is not None for binary in binaries.values()) else 1
+
+    # Start the unit suites, which build their own benches, beside the top-level tests
+    # The unit suites build their own benches without coverage, so a coverage run leaves them out
+    run_units = not args.only and not args.no_units and not args.coverage
+    unit_pool = concurrent.futures.ThreadPoolExecutor(max_workers=len(UNIT_SUITES))
+    unit_futures = [(name, unit_pool.submit(run_suite, name, script)) for name, script in UNIT_SUITES] if run_units else []
 
     # Run the tests
     results = {}
@@ -307,17 +348,16 @@ def main():
         for line in targets:
             print(f"  {line}")
 
-    # Run the unit suites, each with its own closing count
+    # Collect the unit suites, each with its own closing count
     unit_passed = unit_failed = 0
-    # The unit suites build their own benches without coverage, so a coverage run leaves them out
-    if not args.only and not args.no_units and not args.coverage:
-        for name, script in UNIT_SUITES:
-            print(f"unit suite {name}:", flush=True)
-            suite_passed, suite_failed, lines = run_suite(name, script)
-            for line in lines:
-                print(f"  {line}", flush=True)
-            unit_passed += suite_passed
-            unit_failed += suite_failed
+    for name, future in unit_futures:
+        print(f"unit suite {name}:", flush=True)
+        suite_passed, suite_failed, lines = future.result()
+        for line in lines:
+            print(f"  {line}", flush=True)
+        unit_passed += suite_passed
+        unit_failed += suite_failed
+    unit_pool.shutdown()
 
     passed = [name for name, result in results.items() if result]
     known_failed = [name for name, result in results.items() if not result and name in known]

@@ -15,12 +15,15 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 CI_UNITS = os.path.join(ROOT, "dv", "mutants", "ci_units.txt")
 KNOWN_SURVIVORS = os.path.join(ROOT, "dv", "mutants", "known_survivors.txt")
+PROOFS = os.path.join(ROOT, "dv", "mutants", "proofs.txt")
+MAX_WAIVED = 2
 SEED_TEXT = "flagler-lsu mutant draw"
 FIELDS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 
@@ -114,6 +117,9 @@ UNIT_FILES = {
     "filters": {
         "rtl/flg_line_filter.sv": "figure_snoop_filter",
     },
+    "top": {
+        "rtl/flg_lsu.sv": "store_random",
+    },
     "store": {
         "rtl/flg_sq.sv": "store_random",
         "rtl/flg_sta_pipe.sv": "store_faults",
@@ -180,8 +186,27 @@ def read_table():
         return list(csv.DictReader(handle, delimiter="\t"))
 
 
+def new_row(next_id, unit, path, number, kind, test):
+    with open(os.path.join(ROOT, path)) as handle:
+        text = handle.readlines()[int(number) - 1].rstrip("\n")
+    operator, new_text = mutate(text)
+    return {"id": str(next_id), "unit": unit, "file": path, "line": number, "kind": kind,
+            "operator": operator, "old": text, "new": new_text, "test": test}
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer.writeheader()
+        writer.writerows(rows)
+    print(f"draw: table has {len(rows)} rows")
+
+
 def draw(args):
     """Draw the same number of lines from every unit, half of them control lines."""
+    if args.files:
+        return draw_files(args)
     rows = read_table()
     taken = {(row["file"], row["line"]) for row in rows}
     units = args.units.split(",") if args.units else list(UNIT_FILES)
@@ -204,85 +229,127 @@ def draw(args):
         for kind in ("control", "data"):
             for key in shuf(sorted(pools[kind]), counts[kind]):
                 path, number = key.split("\t")
-                with open(os.path.join(ROOT, path)) as handle:
-                    text = handle.readlines()[int(number) - 1].rstrip("\n")
-                operator, new_text = mutate(text)
-                rows.append({
-                    "id": str(next_id),
-                    "unit": unit,
-                    "file": path,
-                    "line": number,
-                    "kind": kind,
-                    "operator": operator,
-                    "old": text,
-                    "new": new_text,
-                    "test": files[path],
-                })
+                rows.append(new_row(next_id, unit, path, number, kind, files[path]))
                 next_id += 1
-    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
-    with open(TABLE, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
-        writer.writeheader()
-        writer.writerows(rows)
-    print(f"draw: table has {len(rows)} rows")
+    write_table(rows)
 
 
-def expand_file_list(path):
-    """Source paths of a file list, relative to the project root."""
-    sources = []
-    with open(path) as handle:
+def draw_files(args):
+    """Draw rows from each named file, half of them (rounded up) on control lines.
+
+    Only lines whose text is unique in their file are drawn, so a row can follow its line when
+    edits above it move it."""
+    rows = read_table()
+    taken = {(row["file"], row["line"]) for row in rows}
+    owner = {path: unit for unit, files in UNIT_FILES.items() for path in files}
+    next_id = max((int(row["id"]) for row in rows), default=0) + 1
+    for path in args.files.split(","):
+        if path not in owner:
+            print(f"draw: {path} belongs to no unit of the generator")
+            return 1
+        with open(os.path.join(ROOT, path)) as handle:
+            texts = [line.rstrip("\n") for line in handle]
+        pools = {"control": [], "data": []}
+        for number, text in candidate_lines(path):
+            if (path, str(number)) in taken or texts.count(text) != 1:
+                continue
+            kind = "control" if CONTROL_HINT.search(text.split("//")[0]) else "data"
+            pools[kind].append(f"{path}\t{number}")
+        counts = {"control": (args.per_file + 1) // 2, "data": args.per_file // 2}
+        # Take the rest from the other kind when a file has too few lines of one
+        for kind, other in (("control", "data"), ("data", "control")):
+            short = counts[kind] - len(pools[kind])
+            if short > 0:
+                counts[kind] -= short
+                counts[other] += short
+        print(f"draw: {path}: {len(pools['control'])} control and {len(pools['data'])} data candidate lines, "
+              f"drawing {counts['control']} and {counts['data']}")
+        for kind in ("control", "data"):
+            for key in shuf(sorted(pools[kind]), counts[kind]):
+                _, number = key.split("\t")
+                unit = owner[path]
+                rows.append(new_row(next_id, unit, path, number, kind, UNIT_FILES[unit][path]))
+                next_id += 1
+    write_table(rows)
+    return 0
+
+
+def default_jobs():
+    """Half the cores, and no more rows at once than 3 GB of memory each allows."""
+    memory_gb = 0
+    with open("/proc/meminfo") as handle:
         for line in handle:
-            line = line.split("//")[0].strip()
-            if line.startswith("-f "):
-                sources += expand_file_list(os.path.join(ROOT, line[3:].strip()))
-            elif line and not line.startswith(("+", "-")):
-                sources.append(line)
-    return sources
+            if line.startswith("MemTotal:"):
+                memory_gb = int(line.split()[1]) // (1024 * 1024)
+    return max(1, min((os.cpu_count() or 2) // 2, memory_gb // 3))
+
+
+def test_configs():
+    """The build each top-level test runs on."""
+    configs = {}
+    for name in ("top_tests.txt", "mh_tests.txt"):
+        with open(os.path.join(ROOT, "dv", "tests", "cases", name)) as handle:
+            for line in handle:
+                fields = line.split("#")[0].split()
+                if len(fields) >= 2:
+                    configs[fields[0]] = fields[1]
+    return configs
 
 
 def locate(lines, row):
-    """Index of the row's line: its recorded number, or the one line elsewhere with the same text."""
+    """Index of the row's line (its recorded number, or the one line elsewhere with the same text) and
+    how many lines carry the old text."""
     index = int(row["line"]) - 1
-    if index < len(lines) and lines[index].rstrip("\n") == row["old"]:
-        return index
     matches = [number for number, text in enumerate(lines) if text.rstrip("\n") == row["old"]]
-    return matches[0] if len(matches) == 1 else None
+    if index in matches:
+        return index, len(matches)
+    return (matches[0] if len(matches) == 1 else None), len(matches)
+
+
+def gone_reason(row, count):
+    if count == 0:
+        return f"LINE GONE: the old text is no longer in {row['file']}"
+    return f"LINE GONE: the old text is on {count} lines of {row['file']}, none of them line {row['line']}"
 
 
 def mutated_lines(path, row):
-    """The lines of path with the row applied and the applied line's index, or (None, None) when the line is gone."""
+    """The lines of path with the row applied and the applied line's index, or (None, reason) when the line is gone."""
     with open(path) as handle:
         lines = handle.readlines()
-    index = locate(lines, row)
+    index, count = locate(lines, row)
     if index is None:
-        return None, None
+        return None, gone_reason(row, count)
     lines[index] = row["new"] + "\n"
     return lines, index
 
 
-def run_row(row, only=None):
-    work = os.path.join(ROOT, "build", "mutants", row["id"])
+def prepare_copy(work):
+    """A fresh copy of rtl/ beside a link to dv/, built with the same relative paths as the original."""
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"))
+    os.symlink(os.path.join(ROOT, "dv"), os.path.join(work, "dv"))
+
+
+def run_row(row, only=None, jobs=2):
+    work = os.path.join(ROOT, "build", "mutants", row["id"])
+    prepare_copy(work)
     target = os.path.join(work, row["file"])
     # Follow a line that edits above it have moved, as long as its text is unique in the file
     lines, index = mutated_lines(target, row)
-    if index is None:
-        return row, "line gone"
+    if lines is None:
+        return row, index, 0
     row = dict(row, line=str(index + 1))
     with open(target, "w") as handle:
         handle.writelines(lines)
-    file_list = os.path.join(work, "flg_lsu_sim.f")
-    with open(file_list, "w") as handle:
-        for source in expand_file_list(os.path.join(ROOT, "rtl", "flg_lsu_sim.f")):
-            handle.write(os.path.join(work, source) + "\n")
+    start = time.time()
     proc = subprocess.run(
         [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"),
-         "--file-list", file_list, "--build-root", os.path.join(work, "build"),
-         "--only", only or ("^" + row["test"] + "$"), "--mutant", "--jobs", "2"],
+         "--source-root", work, "--build-root", os.path.join(work, "build"),
+         "--only", only or ("^" + row["test"] + "$"), "--mutant", "--jobs", str(jobs)],
         capture_output=True,
         text=True,
     )
+    seconds = time.time() - start
     with open(os.path.join(work, "run.log"), "w") as handle:
         handle.write(proc.stdout + proc.stderr)
     # Drop the mutant's build, which takes about 250 MB, and keep its test logs
@@ -290,15 +357,51 @@ def run_row(row, only=None):
         if os.path.basename(config) != "logs":
             shutil.rmtree(config, ignore_errors=True)
     if proc.returncode == 3:
-        return row, "no build"
+        return row, "no build", seconds
     if proc.returncode == 4:
-        return row, "wall-clock limit"
+        return row, "wall-clock limit", seconds
     if proc.returncode == 0:
-        return row, "survived"
-    return row, "killed"
+        return row, "survived", seconds
+    return row, "killed", seconds
+
+
+def read_known(path):
+    """Lines of ID then text, as in the known survivors and the proof list."""
+    known = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    number, _, text = line.partition(" ")
+                    known[number] = text.strip()
+    return known
+
+
+def warm_builds(selected, jobs):
+    """Build the unmutated configurations of the rows' tests, whose C++ objects the mutant builds reuse."""
+    tests = sorted({row["test"] for row in selected})
+    print(f"mutants: building the unmutated configurations of {len(tests)} tests", flush=True)
+    proc = subprocess.run(
+        [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--build-only",
+         "--only", "^(" + "|".join(re.escape(test) for test in tests) + ")$", "--jobs", str(jobs)],
+        capture_output=True, text=True)
+    for line in (proc.stdout + proc.stderr).splitlines():
+        if line.startswith("  "):
+            print(f"mutants: {line.strip()}", flush=True)
+    return proc.returncode == 0
+
+
+def run_proof(number, arguments):
+    """Rerun a listed survivor's equivalence proof; return its outcome line and whether it proved."""
+    command = [sys.executable, os.path.abspath(__file__), *arguments.split()]
+    proc = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    lines = [line for line in proc.stdout.splitlines() if line.strip()]
+    return number, proc.returncode == 0, lines[-1] if lines else "no output"
 
 
 def run(args):
+    started = time.time()
     rows = read_table()
     if not rows:
         print("mutants: the table is empty")
@@ -319,49 +422,86 @@ def run(args):
     if not selected:
         print("mutants: no unit is in CI yet")
         return 0
-    known = {}
-    if os.path.exists(KNOWN_SURVIVORS):
-        with open(KNOWN_SURVIVORS) as handle:
-            for line in handle:
-                line = line.strip()
-                if line and not line.startswith("#"):
-                    number, _, reason = line.partition(" ")
-                    known[number] = reason.strip()
-    killed = survived = listed = other = 0
+    configs = test_configs()
+    unknown = sorted({row["test"] for row in selected if row["test"] not in configs})
+    if unknown:
+        print(f"mutants: FAILED, rows name tests that no test list holds: {', '.join(unknown)}")
+        return 1
+    known = read_known(KNOWN_SURVIVORS)
+    proofs = read_known(PROOFS)
+    if not warm_builds(selected, args.jobs * 2):
+        print("mutants: an unmutated configuration does not build, so no row can run")
+        return 1
+
+    # Start the rows of the four-hart top first, whose builds take longest, so that none is left at the end
+    selected.sort(key=lambda row: (configs.get(row["test"]) != "harts4", int(row["id"])))
+    killed = survived = listed = 0
+    gone = []
+    other = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome in pool.map(run_row, selected):
+        for row, outcome, seconds in pool.map(run_row, selected):
             if outcome == "survived" and row["id"] in known:
                 outcome = "survived (known)"
             print(f"mutant {row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} "
-                  f"{row['operator']:<16} {row['test']:<20} {outcome}", flush=True)
+                  f"{row['operator']:<16} {row['test']:<24} {outcome} ({seconds:.0f} s)", flush=True)
             if outcome == "killed":
                 killed += 1
             elif outcome == "survived":
                 survived += 1
             elif outcome == "survived (known)":
                 listed += 1
+            elif outcome.startswith("LINE GONE"):
+                gone.append(row["id"])
             else:
-                other += 1
+                other.append(row["id"])
+
+    # Rerun the equivalence proof of every listed survivor that has one
+    waived = []
+    unproved = []
+    chosen = [number for number in known if any(row["id"] == number for row in selected)]
+    partial = {number for number, text in proofs.items() if text.startswith("partial ")}
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        results = pool.map(lambda number: run_proof(number, proofs[number].removeprefix("partial ")),
+                           [number for number in chosen if number in proofs])
+        for number, proved, line in results:
+            print(f"mutants: proof of row {number}{' (partial)' if number in partial else ''}: {line}", flush=True)
+            if not proved:
+                unproved.append(number)
+    waived = [number for number in chosen if number not in proofs or number in unproved or number in partial]
     if listed:
         print(f"mutants: {listed} known survivors, listed with their reasons in {os.path.relpath(KNOWN_SURVIVORS, ROOT)}:")
-        for number in sorted(known, key=int):
+        for number in sorted(chosen, key=int):
             print(f"  {number}: {known[number]}")
-    print(f"mutants: {killed} killed, {survived} survived, {listed} known survivors, {other} not run")
-    return 0 if survived == 0 and other == 0 else 1
+    print(f"mutants: {killed} killed, {survived} survived, {listed} known survivors "
+          f"({len(chosen) - len(waived)} proved equivalent in this run, {len(waived)} waived), "
+          f"{len(gone) + len(other)} not run, in {(time.time() - started) / 60:.1f} minutes")
+    if gone:
+        print(f"mutants: FAILED, rows {', '.join(gone)} name old text that is no longer on one line of their "
+              f"file: follow each line to its new text or remove the row (see the table's rules)")
+    if other:
+        print(f"mutants: FAILED, rows {', '.join(other)} did not build or hit the wall-clock limit, which is no kill")
+    if unproved:
+        print(f"mutants: FAILED, the proofs of rows {', '.join(unproved)} did not pass")
+    if len(waived) > MAX_WAIVED:
+        print(f"mutants: FAILED, {len(waived)} waived survivors ({', '.join(waived)}), "
+              f"the limit is {MAX_WAIVED}")
+    ok = survived == 0 and not gone and not other and not unproved and len(waived) <= MAX_WAIVED
+    return 0 if ok else 1
 
 
 def probe(args):
-    """Run chosen rows against the whole top-level suite and list the tests that fail."""
+    """Run chosen rows against the top-level tests (all, or those matching --tests) and list those that fail."""
     rows = [row for row in read_table() if row["id"] in args.ids.split(",")]
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome in pool.map(lambda row: run_row(row, "."), rows):
+        for row, outcome, _ in pool.map(lambda row: run_row(row, args.tests), rows):
             log = os.path.join(ROOT, "build", "mutants", row["id"], "run.log")
             failing = []
-            with open(log) as handle:
-                for line in handle:
-                    match = re.match(r"\[\s*\d+/\d+\] (FAIL|KNOWN)\s+(\S+)", line)
-                    if match:
-                        failing.append(match.group(2))
+            if os.path.exists(log):
+                with open(log) as handle:
+                    for line in handle:
+                        match = re.match(r"\[\s*\d+/\d+\] (FAIL|KNOWN)\s+(\S+)", line)
+                        if match:
+                            failing.append(match.group(2))
             print(f"mutant {row['id']:>3} {row['file']}:{row['line']} {outcome}: "
                   f"{', '.join(failing) if failing else 'no test fails'}", flush=True)
     return 0
@@ -375,8 +515,8 @@ def equiv(args):
     os.makedirs(work)
     mutated = os.path.join(work, os.path.basename(row["file"]))
     lines, index = mutated_lines(os.path.join(ROOT, row["file"]), row)
-    if index is None:
-        print(f"equiv: row {row['id']}: line gone")
+    if lines is None:
+        print(f"equiv: row {row['id']}: {index}")
         return 1
     with open(mutated, "w") as handle:
         handle.writelines(lines)
@@ -401,7 +541,8 @@ def equiv(args):
 def write_gate(work, path, row):
     """Write a copy of the file with the row applied and its module renamed to <module>_gate."""
     lines, index = mutated_lines(os.path.join(ROOT, path), row)
-    if index is None:
+    if lines is None:
+        print(f"prove: row {row['id']}: {index}")
         return None
     module = os.path.splitext(os.path.basename(path))[0]
     text = re.sub(rf"^module {module}\b", f"module {module}_gate", "".join(lines), count=1, flags=re.M)
@@ -424,7 +565,6 @@ def prove(args):
     # The miter reads the gate copy from the row's own folder
     index = write_gate(work, row["file"], applied)
     if index is None:
-        print(f"prove: row {applied['id']}: line gone")
         return 1
     run_dir = os.path.join(work, "control" if args.control else "proof")
     print(f"prove: row {row['id']} ({applied['file']}:{index + 1}) with "
@@ -457,12 +597,16 @@ def main():
     draw_parser = sub.add_parser("draw")
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--units", help="comma-separated units to draw from (default: every unit)")
+    draw_parser.add_argument("--files", help="comma-separated files to draw --per-file rows from each")
+    draw_parser.add_argument("--per-file", type=int, default=2)
     run_parser = sub.add_parser("run")
-    run_parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
+    run_parser.add_argument("--jobs", type=int, default=default_jobs(),
+                            help="rows built and run at once (default: half the cores, at most one per 3 GB of memory)")
     run_parser.add_argument("--ids", help="comma-separated rows to run (default: every row in CI)")
     probe_parser = sub.add_parser("probe")
     probe_parser.add_argument("--ids", required=True)
-    probe_parser.add_argument("--jobs", type=int, default=4)
+    probe_parser.add_argument("--jobs", type=int, default=3)
+    probe_parser.add_argument("--tests", default=".", help="regular expression of the tests to run")
     equiv_parser = sub.add_parser("equiv")
     equiv_parser.add_argument("--id", required=True)
     equiv_parser.add_argument("--top", required=True)
@@ -480,8 +624,7 @@ def main():
     if args.command == "probe":
         return probe(args)
     if args.command == "draw":
-        draw(args)
-        return 0
+        return draw(args) or 0
     return run(args)
 
 
