@@ -275,13 +275,14 @@ def draw_files(args):
 
 
 def default_jobs():
-    """Half the cores, and no more rows at once than 3 GB of memory each allows."""
+    """One row per core, because a row's Verilator run is single-threaded and the C++ objects it
+    changes are few, and no more rows at once than 3 GB of memory each allows."""
     memory_gb = 0
     with open("/proc/meminfo") as handle:
         for line in handle:
             if line.startswith("MemTotal:"):
                 memory_gb = int(line.split()[1]) // (1024 * 1024)
-    return max(1, min((os.cpu_count() or 2) // 2, memory_gb // 3))
+    return max(1, min(os.cpu_count() or 2, memory_gb // 3))
 
 
 def test_configs():
@@ -435,6 +436,13 @@ def run(args):
 
     # Start the rows of the four-hart top first, whose builds take longest, so that none is left at the end
     selected.sort(key=lambda row: (configs.get(row["test"]) != "harts4", int(row["id"])))
+    # Rerun the equivalence proof of every listed survivor that has one, beside the rows
+    chosen = [number for number in known if any(row["id"] == number for row in selected)]
+    partial = {number for number, text in proofs.items() if text.startswith("partial ")}
+    proof_pool = ThreadPoolExecutor(max_workers=2)
+    proof_runs = [proof_pool.submit(run_proof, number, proofs[number].removeprefix("partial "))
+                  for number in chosen if number in proofs]
+
     killed = survived = listed = 0
     gone = []
     other = []
@@ -455,18 +463,14 @@ def run(args):
             else:
                 other.append(row["id"])
 
-    # Rerun the equivalence proof of every listed survivor that has one
-    waived = []
+    # Collect the proofs
     unproved = []
-    chosen = [number for number in known if any(row["id"] == number for row in selected)]
-    partial = {number for number, text in proofs.items() if text.startswith("partial ")}
-    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = pool.map(lambda number: run_proof(number, proofs[number].removeprefix("partial ")),
-                           [number for number in chosen if number in proofs])
-        for number, proved, line in results:
-            print(f"mutants: proof of row {number}{' (partial)' if number in partial else ''}: {line}", flush=True)
-            if not proved:
-                unproved.append(number)
+    for future in proof_runs:
+        number, proved, line = future.result()
+        print(f"mutants: proof of row {number}{' (partial)' if number in partial else ''}: {line}", flush=True)
+        if not proved:
+            unproved.append(number)
+    proof_pool.shutdown()
     waived = [number for number in chosen if number not in proofs or number in unproved or number in partial]
     if listed:
         print(f"mutants: {listed} known survivors, listed with their reasons in {os.path.relpath(KNOWN_SURVIVORS, ROOT)}:")
@@ -601,7 +605,7 @@ def main():
     draw_parser.add_argument("--per-file", type=int, default=2)
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=default_jobs(),
-                            help="rows built and run at once (default: half the cores, at most one per 3 GB of memory)")
+                            help="rows built and run at once (default: one per core, at most one per 3 GB of memory)")
     run_parser.add_argument("--ids", help="comma-separated rows to run (default: every row in CI)")
     probe_parser = sub.add_parser("probe")
     probe_parser.add_argument("--ids", required=True)
