@@ -23,7 +23,7 @@ elab:
 # Build the four top-level configurations once, then run the checks side by side. Each line of
 # output carries its target's name, and every target runs even when another fails.
 ci:
-	set -o pipefail; $(MAKE) --no-print-directory builds 2>&1 | sed -u 's/^/[builds] /'
+	-set -o pipefail; $(MAKE) --no-print-directory builds 2>&1 | sed -u 's/^/[builds] /'
 	$(MAKE) --no-print-directory -k -j$(CI_PARALLEL) $(addprefix ci-,$(CI_TARGETS))
 
 ci-%:

@@ -276,13 +276,14 @@ def draw_files(args):
 
 def default_jobs():
     """One row per core, because a row's Verilator run is single-threaded and the C++ objects it
-    changes are few, and no more rows at once than 3 GB of memory each allows."""
+    changes are few, and no more rows at once than 4 GB of memory each allows, which leaves room for
+    the other targets of make ci."""
     memory_gb = 0
     with open("/proc/meminfo") as handle:
         for line in handle:
             if line.startswith("MemTotal:"):
                 memory_gb = int(line.split()[1]) // (1024 * 1024)
-    return max(1, min(os.cpu_count() or 2, memory_gb // 3))
+    return max(1, min(os.cpu_count() or 2, memory_gb // 4))
 
 
 def test_configs():
@@ -605,7 +606,7 @@ def main():
     draw_parser.add_argument("--per-file", type=int, default=2)
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=default_jobs(),
-                            help="rows built and run at once (default: one per core, at most one per 3 GB of memory)")
+                            help="rows built and run at once (default: one per core, at most one per 4 GB of memory)")
     run_parser.add_argument("--ids", help="comma-separated rows to run (default: every row in CI)")
     probe_parser = sub.add_parser("probe")
     probe_parser.add_argument("--ids", required=True)
