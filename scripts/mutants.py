@@ -445,6 +445,7 @@ def run(args):
                   for number in chosen if number in proofs]
 
     killed = survived = listed = 0
+    listed_ids = []
     gone = []
     other = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
@@ -459,6 +460,7 @@ def run(args):
                 survived += 1
             elif outcome == "survived (known)":
                 listed += 1
+                listed_ids.append(row["id"])
             elif outcome.startswith("LINE GONE"):
                 gone.append(row["id"])
             else:
@@ -472,13 +474,13 @@ def run(args):
         if not proved:
             unproved.append(number)
     proof_pool.shutdown()
-    waived = [number for number in chosen if number not in proofs or number in unproved or number in partial]
+    waived = [number for number in listed_ids if number not in proofs or number in unproved or number in partial]
     if listed:
         print(f"mutants: {listed} known survivors, listed with their reasons in {os.path.relpath(KNOWN_SURVIVORS, ROOT)}:")
-        for number in sorted(chosen, key=int):
+        for number in sorted(listed_ids, key=int):
             print(f"  {number}: {known[number]}")
     print(f"mutants: {killed} killed, {survived} survived, {listed} known survivors "
-          f"({len(chosen) - len(waived)} proved equivalent in this run, {len(waived)} waived), "
+          f"({len(listed_ids) - len(waived)} proved equivalent in this run, {len(waived)} waived), "
           f"{len(gone) + len(other)} not run, in {(time.time() - started) / 60:.1f} minutes")
     if gone:
         print(f"mutants: FAILED, rows {', '.join(gone)} name old text that is no longer on one line of their "
