@@ -202,6 +202,27 @@ against the ROB and the committed stores.
        ordering flush, so each clear gives exactly one flush before the pair is
        tied again. Every store completes in its fourth cycle, so a store is
        never held behind an older store of its set. Values match.
+   * - ``mdp_two_pairs``
+     - Pair A (store and load of one word) and pair B (of another word) are
+       trained one after the other. Each later round dispatches store B with
+       its address and data at once and lets it commit, then store A with
+       late address and data, load A and load B.
+     - The checks of the ``mdp_*`` row above. Load A is tied to store A and
+       load B is not tied, because the last store of its set has its address
+       and data, so a predictor that puts both pairs in one set counts two
+       waits where the model counts one. At least half the rounds must compare
+       an untied load of a trained set.
+   * - ``mdp_clear_wait``
+     - Pair A is trained, then one of its stores waits 1,600 cycles for its
+       address with ``MDP_CLEAR`` at 1. Behind it a chain of new pairs runs,
+       each load flushed when its store's address arrives, so that trainings
+       continue after the periodic clear. Each round also loads a word that no
+       store writes with the load PC of the pair trained five rounds before.
+     - The checks of the ``mdp_*`` row above. After the clear the LFST holds
+       no store, so a load of a set trained after the clear is not tied to the
+       store of pair A that still waits, although the first set trained after
+       the clear has the same number as pair A's. Some such load must be
+       compared while that store waits.
    * - ``mdp_clear``
      - The same loop run one round at a time, trained, then cleared by an
        ``lsuctrl`` write, then cleared every 1,024 cycles.

@@ -46,6 +46,9 @@
   int mdp_periodic_clears;
   bit mdp_in_reset;
   int mdp_store_checks;
+  int mdp_clear_serial;
+  int mdp_known_untied;
+  int mdp_stale_checks;
 
   // SSIT index: the 11-bit fields of the PC above bit 0, folded with XOR
   function automatic int mdp_index(logic [XLEN-1:0] pc);
@@ -64,6 +67,7 @@
     mdp_lfst.delete();
     mdp_fuzzy_pc.delete();
     mdp_clears++;
+    mdp_clear_serial = mdp_serial;
   endfunction
 
   // A dispatch near a clear may or may not see it. Either way a set trained from it holds
@@ -179,6 +183,7 @@
     end
     mdp_cycles_compared++;
     mdp_tied_loads += expected;
+    mdp_count_cases(now);
     if (int'(evt_mdp_wait) != expected)
       env.error($sformatf(
                 "evt_mdp_wait is %0d for the loads dispatched in cycle %0d, the predictor model ties %0d",
@@ -187,6 +192,27 @@
                 expected
                 ));
     else mdp_waits_matched += expected;
+  endfunction
+
+  // Count the compared loads that the directed cases need: a load of a trained set left
+  // untied, and one of a set trained after a clear while a store that had a set before the
+  // clear still lacks its address or data
+  function automatic void mdp_count_cases(longint now);
+    bit waiting_old;
+    waiting_old = 1'b0;
+    foreach (mdp_records[serial]) begin
+      if (!mdp_records[serial].is_store || mdp_records[serial].gone ||
+          serial >= mdp_clear_serial || mdp_records[serial].set < 0)
+        continue;
+      if (mdp_store_ready_cycle(serial) < 0) waiting_old = 1'b1;
+    end
+    foreach (mdp_records[serial]) begin
+      if (mdp_records[serial].is_store || mdp_records[serial].dispatch_cycle != now - 2 ||
+          mdp_records[serial].gone || mdp_records[serial].set < 0)
+        continue;
+      if (!mdp_records[serial].tied) mdp_known_untied++;
+      if (waiting_old && serial >= mdp_clear_serial && mdp_clears > 1) mdp_stale_checks++;
+    end
   endfunction
 
   // Train on an ordering flush: the flushed load and the store that found it join one set
@@ -384,6 +410,23 @@
     if (mdp_cycles_compared < 20)
       env.error("fewer than 20 dispatch cycles compared with the predictor model");
     if (env.knobs.test != "mdp_directed") return;
+    $display("mdp model: %0d compared loads of a trained set left untied, %0d of a set trained after a clear while an older store waited",
+             mdp_known_untied, mdp_stale_checks);
+
+    // The two-pair and clear cases have checks of their own
+    if (env.workload.mdp_case == "pairs") begin
+      if (mdp_tied_loads < env.knobs.rounds / 2)
+        env.error("fewer loads tied than half the rounds, so pair A was not trained");
+      if (mdp_known_untied < env.knobs.rounds / 2)
+        env.error("fewer loads of a trained set left untied than half the rounds, so pair B was not trained or never compared");
+      return;
+    end
+    if (env.workload.mdp_case == "clear_wait") begin
+      if (mdp_periodic_clears == 0) env.error("no periodic clear");
+      if (mdp_stale_checks == 0)
+        env.error("no load of a set trained after a clear was compared while a store from before the clear waited");
+      return;
+    end
 
     // Each directed case must reach its outcome
     if (core.ctrl_value[CTRL_MDP_ENABLE_BIT] && mdp_tied_loads < env.knobs.rounds / 2)

@@ -20,6 +20,12 @@
     int expect_pair_rounds;
     int expect_ordering_rounds;
   string mdp_case;
+  localparam int MdpTrainRounds = 4;
+  localparam int MdpClearWaitDelay = 1600;
+  localparam logic [VA_WIDTH-1:0] MdpStoreA = CODE_BASE + 64'h300;
+  localparam logic [VA_WIDTH-1:0] MdpStoreB = CODE_BASE + 64'h340;
+  localparam logic [VA_WIDTH-1:0] MdpLoadA = CODE_BASE + 64'h380;
+  localparam logic [VA_WIDTH-1:0] MdpLoadB = CODE_BASE + 64'h384;
   int mdp_interval;
   int mdp_write_round;
   int mdp_model;
@@ -839,6 +845,14 @@
         ops.push_back(op);
       end
       add_csr(csr_setup, CSR_LSU_CTRL, 1'b1, lsuctrl_value(mdp_interval, mdp_off == 0));
+      if (mdp_case == "pairs") begin
+        build_mdp_pairs(target, page + 64'h0E0);
+        return;
+      end
+      if (mdp_case == "clear_wait") begin
+        build_mdp_clear_wait(target, page + 64'h0E0, page + 64'h040);
+        return;
+      end
 
       for (int round = 0; round < knobs.rounds; round++) begin
         // Clear the predictor with a write to lsuctrl in the middle of the run
@@ -875,6 +889,72 @@
         end
       end
       stored_words.push_back(target);
+    endfunction
+
+    // One directed load of a predictor round
+    function prog_op_t mdp_load(logic [VA_WIDTH-1:0] va, logic [VA_WIDTH-1:0] pc, bit pair);
+      prog_op_t op;
+      op = blank_op(KIND_LOAD);
+      set_address(op, va);
+      op.operand_delay = 0;
+      op.pc = pc;
+      if (pair) op.check_kind = CHECK_MDP_PAIR;
+      return op;
+    endfunction
+
+    // Two pairs trained into two sets, store A with load A and store B with load B. Each later
+    // round dispatches store B with its address and data at once and lets it commit, then store
+    // A with late address and data, load A and load B. Load A must wait for store A, and load B
+    // must not wait, because the last store of its set has its address and data.
+    function void build_mdp_pairs(logic [VA_WIDTH-1:0] target_a, logic [VA_WIDTH-1:0] target_b);
+      for (int round = 0; round < knobs.rounds; round++) begin
+        if (round < 2 * MdpTrainRounds) begin
+          ops.push_back(mdp_store(round < MdpTrainRounds ? target_a : target_b,
+                                  round < MdpTrainRounds ? MdpStoreA : MdpStoreB, 18, 20));
+          ops[ops.size()-1].barrier = 1'b1;
+          ops.push_back(mdp_load(round < MdpTrainRounds ? target_a : target_b,
+                                 round < MdpTrainRounds ? MdpLoadA : MdpLoadB, 1'b1));
+          continue;
+        end
+        ops.push_back(mdp_store(target_b, MdpStoreB, 0, 0));
+        ops[ops.size()-1].barrier = 1'b1;
+        ops.push_back(mdp_store(target_a, MdpStoreA, 18, 20));
+        ops[ops.size()-1].barrier = 1'b1;
+        ops.push_back(mdp_load(target_a, MdpLoadA, 1'b1));
+        ops.push_back(mdp_load(target_b, MdpLoadB, 1'b1));
+      end
+      stored_words.push_back(target_a);
+      stored_words.push_back(target_b);
+    endfunction
+
+    // Pair A is trained into the first set, then a store of it waits for its address across the
+    // next periodic clear. Behind it runs a chain of new pairs: each load runs ahead of its
+    // store and is flushed when the store's address arrives, which dispatches the younger rounds
+    // again, so trainings go on after the clear and the first of them takes the first set
+    // again. Each round also loads a word that no store writes with the load PC of the pair
+    // trained five rounds earlier, so that it looks up that pair's set while the old store of
+    // the same set number still waits.
+    function void build_mdp_clear_wait(logic [VA_WIDTH-1:0] target_a, logic [VA_WIDTH-1:0] target_b,
+                                       logic [VA_WIDTH-1:0] quiet);
+      logic [VA_WIDTH-1:0] pc;
+      if (mdp_interval != 1) $fatal(1, "mdp_case=clear_wait needs mdp_interval=1");
+      for (int round = 0; round < MdpTrainRounds; round++) begin
+        ops.push_back(mdp_store(target_a, MdpStoreA, 18, 20));
+        ops[ops.size()-1].barrier = 1'b1;
+        ops.push_back(mdp_load(target_a, MdpLoadA, 1'b1));
+      end
+      ops.push_back(mdp_store(target_a, MdpStoreA, MdpClearWaitDelay, 0));
+      ops[ops.size()-1].barrier = 1'b1;
+      for (int round = 0; round < knobs.rounds; round++) begin
+        pc = CODE_BASE + 64'h1000 + VA_WIDTH'(16 * round);
+        ops.push_back(mdp_store(target_b, pc, 40, 0));
+        ops.push_back(mdp_load(target_b, pc + 64'h4, 1'b1));
+        if (round < 5) continue;
+        for (int i = 0; i < 2; i++)
+        ops.push_back(mdp_load(quiet + VA_WIDTH'(8 * i), pc - 64'h50 + 64'h4, 1'b0));
+      end
+      stored_words.push_back(target_a);
+      stored_words.push_back(target_b);
     endfunction
 
     // Split loads across two lines of a page mapped at two virtual pages that differ in VA
