@@ -3,7 +3,11 @@
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab ci model synth area pnr filter-area mutants formal formal-long coverage clean
+.PHONY: all lint test elab ci builds model synth area pnr filter-area mutants mutants-all formal formal-long coverage clean
+
+# Targets of make ci, longest first, and how many of them run at once
+CI_TARGETS := mutants test coverage formal lint elab
+CI_PARALLEL ?= 4
 
 all: lint elab test
 
@@ -16,7 +20,24 @@ test:
 elab:
 	scripts/elab.sh
 
-ci: lint elab mutants formal coverage test
+# Build the top-level configurations once, then run the checks side by side. Each line of output
+# carries its target's name, every target runs even when another fails, and the run ends with the
+# test runner's closing count.
+ci:
+	-set -o pipefail; $(MAKE) --no-print-directory builds 2>&1 | sed -u 's/^/[builds] /'
+	@mkdir -p build/ci; status=0; \
+	  $(MAKE) --no-print-directory -k -j$(CI_PARALLEL) $(addprefix ci-,$(CI_TARGETS)) || status=1; \
+	  for target in $(CI_TARGETS); do tail -n 1 build/ci/$$target.time 2>/dev/null || { echo "[$$target] no result"; status=1; }; done; \
+	  grep -E '^[0-9]+ passed, [0-9]+ failed$$' build/ci/test.log | tail -n 1 | grep . || { echo "0 passed, 1 failed"; status=1; }; \
+	  exit $$status
+
+ci-%:
+	@mkdir -p build/ci; start=$$SECONDS; $(MAKE) --no-print-directory $* 2>&1 | tee build/ci/$*.log | sed -u 's/^/[$*] /'; \
+	  status=$${PIPESTATUS[0]}; echo "[$*] make $* took $$(( (SECONDS - start) / 60 )) min $$(( (SECONDS - start) % 60 )) s, exit $$status" | tee build/ci/$*.time; \
+	  exit $$status
+
+builds:
+	python3 dv/run_tests.py --build-only
 
 model:
 	models/run_models.sh
@@ -35,6 +56,9 @@ filter-area:
 
 mutants:
 	python3 scripts/mutants.py run
+
+mutants-all:
+	python3 scripts/mutants.py run --all
 
 formal:
 	scripts/formal.sh ci
