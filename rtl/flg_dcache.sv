@@ -167,7 +167,6 @@ module flg_dcache
   logic                                                                   write_take;
   logic                                                                   read_take;
   logic                                                                   state_take;
-  logic                                                                   victim_take;
   logic                                                                   tag_write_grant;
   logic                                                                   read_urgent;
   logic [ReadWaitWidth-1:0]                                               read_wait_q;
@@ -211,12 +210,7 @@ module flg_dcache
       .rdata             (tag_rdata)
   );
 
-  // Hold store writes and merge reads off a line that has just lost ownership
-  // The store buffer and the atomics unit ask only for lines they hold in E or M as far as the
-  // loss notices have told them. A notice leaves the miss handling from a register in the
-  // cycle after the state write, so a request can still name a line whose state write or
-  // victim take came one cycle earlier. The gate compares the request with those two writes,
-  // held in registers, instead of reading the line state through a set and way mux.
+  // Hold store writes and merge reads off a line that is not owned
   // No probe answer or victim choice reaches the bank arbiter in its own cycle. The victim
   // choice keeps off the ways that the store buffer and the state port ask for instead. A
   // merge read also waits while a probe answer for its set pair is out, because a snoop acts
@@ -234,14 +228,6 @@ module flg_dcache
   logic [WAY_WIDTH-1:0] choice_way;
   logic                 choice_guard;
   logic                 merge_locked;
-  logic                 loss_update_q;
-  logic [SET_WIDTH-1:0] loss_update_set_q;
-  logic [WAY_WIDTH-1:0] loss_update_way_q;
-  logic                 loss_take_q;
-  logic [SET_WIDTH-1:0] loss_take_set_q;
-  logic [WAY_WIDTH-1:0] loss_take_way_q;
-  logic                 write_lost;
-  logic                 merge_lost;
 
   assign merge_locked = amo_lock.valid && amo_lock.set == store.merge_set &&
       amo_lock.way == store.merge_way;
@@ -262,41 +248,17 @@ module flg_dcache
     if (fill_probe_q) fill_probe_late_pair_q <= fill_probe_pair_q;
   end
 
-  // Register the state writes and victim takes that leave a way not owned
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      loss_update_q <= 1'b0;
-      loss_take_q   <= 1'b0;
-    end else begin
-      loss_update_q <= state_take && fill.state_write_state && !line_owned(fill.state_value);
-      loss_take_q   <= victim_take;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (state_take) begin
-      loss_update_set_q <= fill.state_set;
-      loss_update_way_q <= fill.state_way;
-    end
-    if (victim_take) begin
-      loss_take_set_q <= fill.victim_set;
-      loss_take_way_q <= choice_way;
-    end
-  end
-
-  assign write_lost = (loss_update_q && loss_update_set_q == store.write_set &&
-                       loss_update_way_q == store.write_way) ||
-      (loss_take_q && loss_take_set_q == store.write_set && loss_take_way_q == store.write_way);
-  assign merge_lost = (loss_update_q && loss_update_set_q == store.merge_set &&
-                       loss_update_way_q == store.merge_way) ||
-      (loss_take_q && loss_take_set_q == store.merge_set && loss_take_way_q == store.merge_way);
-
   always_comb begin
     store_write_valid = store.write_valid;
-    if (!store_write_reserved && write_lost) store_write_valid = 1'b0;
+    if (!store_write_reserved && !line_owned(
+            state_at(line_state, store.write_set, store.write_way)
+        ))
+      store_write_valid = 1'b0;
 
     store_merge_valid = store.merge_valid;
-    if (merge_lost) store_merge_valid = 1'b0;
+    if (!line_owned(state_at(line_state, store.merge_set, store.merge_way))) begin
+      store_merge_valid = 1'b0;
+    end
     // Let a merge read of the line that an atomic holds go ahead, because every probe answer
     // for that line carries the lock, and a snoop that keeps probing it would stall the atomic
     if (!merge_locked && fill_probe_q && fill_probe_pair_q == store.merge_set[SET_WIDTH-2:0]) begin
@@ -403,8 +365,6 @@ module flg_dcache
 
   // Line state, locks and replacement
   logic [  L1_WAYS-1:0]                victim_exclude;
-  logic [  L1_WAYS-1:0][          2:0] victim_row_state;
-  logic [  L1_WAYS-1:0]                victim_row_lock;
   logic                                victim_found;
   logic [WAY_WIDTH-1:0]                victim_way;
   logic [          2:0]                touch_valid;
@@ -412,7 +372,6 @@ module flg_dcache
   logic [          2:0][WAY_WIDTH-1:0] touch_way;
 
   assign state_take  = fill.state_valid && fill.state_ready;
-  assign victim_take = fill.victim_valid && fill.victim_ready && fill.victim_take;
   assign write_take  = store_write_valid && store.write_ready;
   assign merge_take  = store_merge_valid && store.merge_ready;
   assign read_take   = fill.read_valid && fill.read_ready;
@@ -429,7 +388,7 @@ module flg_dcache
       .dirty_valid       (write_take),
       .dirty_set         (store.write_set),
       .dirty_way         (store.write_way),
-      .take_valid        (victim_take),
+      .take_valid        (fill.victim_valid && fill.victim_ready && fill.victim_take),
       .take_set          (fill.victim_set),
       .take_way          (choice_way),
       .update_valid      (state_take),
@@ -446,8 +405,6 @@ module flg_dcache
       .victim_exclude    (victim_exclude),
       .victim_found      (victim_found),
       .victim_way        (victim_way),
-      .victim_row_state  (victim_row_state),
-      .victim_row_lock   (victim_row_lock),
       .line_state        (line_state),
       .line_lock         (line_lock)
   );
@@ -724,8 +681,6 @@ module flg_dcache
       .rst             (rst),
       .line_state      (line_state),
       .line_lock       (line_lock),
-      .victim_row_state(victim_row_state),
-      .victim_row_lock (victim_row_lock),
       .tag_rdata       (tag_rdata),
       .merge_valid     ({amo_lock.valid, reserve_now_valid_q, reserve_next_valid_q}),
       .merge_set       ({amo_lock.set, reserve_now_set_q, reserve_next_set_q}),
