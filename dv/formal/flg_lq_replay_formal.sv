@@ -391,7 +391,7 @@ module flg_lq_replay_formal
     pass_checked = 1'b1;
     pass_kind = KindReady;
     unique case (outcome)
-      OUTCOME_BANK_CONFLICT, OUTCOME_ALIAS, OUTCOME_SPLIT, OUTCOME_CANCELLED: pass_kind = KindReady;
+      OUTCOME_BANK_CONFLICT, OUTCOME_SPLIT, OUTCOME_CANCELLED: pass_kind = KindReady;
       OUTCOME_TLB_MISS: pass_kind = KindTlb;
       OUTCOME_L1_MISS: pass_kind = KindFill;
       OUTCOME_FWD_WAIT, OUTCOME_DEPENDENCE: pass_kind = KindStore;
