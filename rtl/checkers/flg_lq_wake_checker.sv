@@ -72,7 +72,7 @@ module flg_lq_wake_checker
 
   function automatic logic kind_checked(input logic [LOAD_OUTCOME_WIDTH-1:0] outcome);
     unique case (load_outcome_e'(outcome))
-      OUTCOME_BANK_CONFLICT, OUTCOME_ALIAS, OUTCOME_SPLIT, OUTCOME_CANCELLED,
+      OUTCOME_BANK_CONFLICT, OUTCOME_SPLIT, OUTCOME_CANCELLED,
       OUTCOME_TLB_MISS, OUTCOME_L1_MISS, OUTCOME_FWD_WAIT, OUTCOME_DEPENDENCE:
       return 1'b1;
       default: return 1'b0;
