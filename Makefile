@@ -5,9 +5,9 @@ export TMPDIR := /tmp
 
 .PHONY: all lint test elab ci builds model synth area pnr filter-area mutants mutants-all formal formal-long coverage clean
 
-# Targets of make ci, longest first, and how many of them run at once
+# Targets of make ci and how many of them run at once
 CI_TARGETS := mutants test coverage formal lint elab
-CI_PARALLEL ?= 4
+CI_PARALLEL ?= 3
 
 all: lint elab test
 

@@ -8,7 +8,7 @@ cache and the miss handling also have a unit testbench of their own. Every test
 runs on a fixed seed from random initial state with assertions on, and
 ``make test`` prints one line per test and a closing count. The test list is
 ``dv/tests/cases/top_tests.txt``, and a test that fails on the design is listed
-with its reason in ``dv/tests/known_failures.txt`` and in the README.
+with its reason in ``dv/tests/known_failures.txt`` and in the known issues (``doc/known_issues.rst``).
 
 The bound checkers in ``rtl/checkers/`` run in every test. Among their
 assertions, a line filter of the load queue or the store buffer must never skip

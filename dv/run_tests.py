@@ -134,6 +134,9 @@ def compile_environment():
         "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime,"
                              "pch_external_checksum",
         "CCACHE_NOHASHDIR": "1",
+        # Rewrite absolute paths below the project as relative ones, so that a mutant's copy, built in
+        # another folder, hashes like the unmutated build
+        "CCACHE_BASEDIR": str(ROOT),
         "CCACHE_MAXSIZE": "20G",
     })
     return env, ["OBJCACHE=ccache"]
@@ -254,7 +257,9 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--only", help="run only tests whose name matches this regular expression")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 4, help="tests run in parallel")
-    parser.add_argument("--timeout", type=int, default=300, help="wall-clock limit per test in seconds")
+    # The limit is wide, because make ci runs the tests beside the mutants and coverage, and a hang
+    # is caught sooner by the testbench's cycle watchdog
+    parser.add_argument("--timeout", type=int, default=1200, help="wall-clock limit per test in seconds")
     parser.add_argument("--list", action="store_true", help="print the tests and exit")
     parser.add_argument("--source-root", type=Path, default=ROOT,
                         help="folder whose rtl/ is built (a mutant's copy holds rtl/ and a link to dv/)")

@@ -117,7 +117,7 @@ def run(command, env=None):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=4, help="tests run in parallel")
-    parser.add_argument("--timeout", type=int, default=900, help="wall-clock limit per test in seconds")
+    parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit per test in seconds")
     parser.add_argument("--report-only", action="store_true",
                         help="merge and check the coverage files of the last run without running tests")
     args = parser.parse_args()
