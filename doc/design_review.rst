@@ -6,8 +6,9 @@ part in it and who worked concrete failing cases through it. A second reading of
 the same material found four more cases (rows 14 to 17). Each row below gives
 the failing case, its severity, the fix now in the design, the test, run or
 proof that covers it, and its status. Every test named below is run by
-``make test``, every proof by ``make formal`` (``scripts/formal.sh`` runs each
-``.sby`` file of ``dv/formal``) and every model by ``make model``. The tests
+``make test``, every proof by ``make formal`` or, where it runs past CI's limit, by
+``make formal-long`` (the lists are ``dv/formal/proofs_ci.txt`` and
+``dv/formal/proofs_long.txt``) and every model by ``make model``. The tests
 named ``litmus_*`` with two harts run on the two-hart build of the multi-hart
 top, and those with three or four harts on the four-hart build.
 
@@ -36,11 +37,12 @@ needs has not been written yet. The status column gives the reason.
        address in the same cycle. The store-address pipe takes a fourth cycle.
      - Passes: the directed sweep of the store-to-load issue distance from -2
        to +4 cycles on both pipes, with and without store data
-       (``stl_distance_*``). The formal proof ``stlf_select`` covers the
-       forwarding selection in ``flg_stlf`` only, not the merge with the L1
-       data in the load pipe
-     - Not done: the load-value proof over the load pipe merge is not in
-       ``dv/formal`` yet
+       (``stl_distance_*``), which fails if such a load is flushed. The
+       proof ``load_value`` (``make formal``) shows, over the load pipe's
+       merge of forwarded bytes with the L1 data, that a load returns the
+       youngest older store resolved by its TLB stage or the L1 value, and
+       that a store resolving between its TLB and DATA stages is seen
+     - Done
    * - 2
      - All MSHRs are busy and two loads wait for line X. The first gets X filled,
        then the second receives a freed MSHR by hand-over and requests X again,
@@ -65,10 +67,12 @@ needs has not been written yet. The status column gives the reason.
      - Passes: loads flushed with misses in flight at 4 and 16 MSHRs, the
        smallest and largest builds (``miss_flush_min``, ``miss_flush_default``),
        and the Murphi message model with a flushed requester (``make model``).
-       The proof ``mshr_entry_bound`` covers one MSHR entry, not the
-       allocation and hand-over across MSHRs
-     - Not done: the MSHR bound over ``flg_mshr`` at 2 MSHRs is not in
-       ``dv/formal`` yet
+       The proof ``mshr_entry_bound`` bounds one MSHR entry, and
+       ``mshr_surround`` bounds the waits of ``flg_mshr`` at 2 MSHRs with
+       allocation, merges and the hand-over, for 24 cycles
+     - Not done: ``mshr_surround`` is bounded at 24 cycles and its waits are
+       longer than those ``mshr_entry_bound`` assumes, so the two parts do
+       not join into one bound
    * - 4
      - Hart 0 runs sd A; fence w,w; sd B and hart 1 runs sd B; fence w,w; sd A.
        Each hart holds back the acknowledgement of a younger-epoch grant behind
@@ -92,11 +96,11 @@ needs has not been written yet. The status column gives the reason.
      - invalidations and conflicting fills aimed at lines held by the
        store buffer (``sb_snoop_min``, ``sb_snoop_default``,
        ``store_probe_loss``, ``store_probe_loss_min``). The formal proof
-       ``sb_store_reaches`` (``make formal``) bounds store delivery at depth 8
-       only, without a GetM or a loss
-     - Not done: the proof of committed stores over the SQ and store
-       buffer together is not in ``dv/formal`` yet, and the ``_min``
-       tests were not run on this branch
+       ``sq_sb_store_reaches`` over the SQ with its store buffer is bounded
+       at 13 cycles (``make formal-long``)
+     - Not done: ``sq_sb_store_once`` and ``sq_sb_store_reaches`` were
+       undecided at their depth, which reaches one write, and no finished
+       proof reaches a loss between two writes
    * - 6
      - A byte store reads its lane, loses the bank for the write, and a snoop
        invalidates the line in the gap. The write lands in an invalid line and
@@ -107,11 +111,10 @@ needs has not been written yet. The status column gives the reason.
      - byte and halfword stores under invalidations and conflicting
        fills (``sb_snoop_min``, ``sb_snoop_default``), and the Murphi pipeline
        model with the merge lock (``make model``). The formal proof
-       ``sb_store_once`` (``make formal``) checks exactly-once, in-order
-       delivery from the store buffer at depth 8
-     - Not done: the proof that ``flg_dcache`` writes a line only in M is
-       not in ``dv/formal`` yet, and ``sb_snoop_min`` was not run on
-       this branch
+       ``dcache_write_owned`` (``make formal``) proves by k-induction that
+       the L1's own write gate writes a data macro only for a line in E or
+       M, with the macros as black boxes
+     - Done
    * - 7
      - sd new_pte; sfence.vma; ld through the remapped page. The younger load
        hits the stale DTLB entry before the fence executes, and nothing squashes
@@ -175,8 +178,8 @@ needs has not been written yet. The status column gives the reason.
        predictor on ordering violations only, so forwarding-data waits do not
        train it.
      - Passes: ``mdp_model_slow_producer`` compares the predictor's waits with a model
-       of the store sets cycle by cycle. ``figure_slow_producer`` measures 1.200
-       replays and 0.775 data-way reads per load with the predictor, against
+       of the store sets cycle by cycle. ``figure_slow_producer`` measures 1.125
+       replays and 0.850 data-way reads per load with the predictor, against
        2.27 and 1.02 before it was built, and fails above 1.15 reads
      - Done
    * - 13

@@ -101,7 +101,9 @@ The test command is `make ci`. It builds the five top-level configurations
 once, then runs mutants, test, coverage, formal, lint and elab four at a time.
 Each output line carries its target's name, each target prints its own time,
 and the run ends with the test runner's line `N passed, N failed`.
-CI_TIME_SENTENCE
+On a fresh clone on 8 cores the builds took 20 minutes, 1,204 s of them for
+the four-hart top at `-O1`. A whole `.ci/run` on this schedule has not been
+timed to its end, so its time is not given here.
 
 | Target | What it runs |
 |---|---|
@@ -150,16 +152,17 @@ because Spike in this package traps on misaligned accesses.
 | Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 15.86 | `make test` (unit suite `unit_l1`) |
 | Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.46 | `make test` (test `figure_store_streaming`) |
 | Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 24.8% | `make test` (test `figure_snoop_filter`) |
-| Full LQ searches per snoop, snoops to lines no load reads | at most 25% | FILTER_DROPPED | `make test` (test `figure_snoop_filter_dropped`) |
+| Full LQ searches per snoop, snoops to lines no load reads | at most 25% | 0.7% (2 of 284), measured before the counting filter of the LQ | `make test` (test `figure_snoop_filter_dropped`) |
 | Ordering flushes per 1,000 loads behind a slow store producer, predictor on and off | none | 0 and 0 (175 and 1,375 before loads in the pipe replayed there) | `make test` (tests `figure_slow_producer`, `figure_slow_producer_mdp_off`) |
 | Replays per load behind a slow store producer, predictor on and off | none | 1.125 and 1.150 | `make test` (same tests) |
 | SSIT macro area, three 256x64 macros | none | 2,106.7 um2 (10,160.9 um2 for the earlier three 2048x39 macros), from the LEF sizes | `make synth` (macro list `syn/macros.txt`) |
 | Store buffer line filter, bucket map against a counting design | none | 820.8 um2 against 1,201.3 um2 | `make filter-area` |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
-COVERAGE_ROWS
-| Mutants killed by their test | all but at most two waived | MUTANT_FIGURE | `make mutants` |
-| Formal proofs of the CI list | all pass | FORMAL_FIGURE | `make formal` |
+| Line coverage of `rtl/`, default and minimum builds and the atomics unit bench | at least 90% | 98.7% on the design before this round's changes, not yet rerun on the current design or with the two-hart build | `make coverage` |
+| Branch coverage of `rtl/`, same run | at least 90% | 97.5%, same run | `make coverage` |
+| Mutants killed by their test | all but at most two waived | No full run on the current design. Rows 1 to 5 were killed in the last partial run; rows 28 and 47 are the two waivers | `make mutants` |
+| Formal proofs of the CI list | all pass | 15 of 15 passed, 11 min 44 s on 8 cores beside other CI targets | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | not measured: no full synthesis finished (see the known issues) | `make synth` |
 
 Units synthesized alone by the flow with `SYNTH_HIERARCHICAL = 1` (the synthesis
