@@ -192,4 +192,4 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 - The committed-store proofs over the SQ with its store buffer are bounded and
   undecided at their depth, and run outside CI (`make formal-long`). The MSHR
   bound is proved in two parts that do not join.
-- 28 mutant rows have not had a full run and are left out of `make mutants`.
+- 31 mutant rows are left out of `make mutants`: 28 new rows without a full run, and rows 49 to 51, which their test no longer kills since the LQ's filter changed.
