@@ -98,9 +98,9 @@ Mutants
 - Rows 58 and 59 left the table before they ran, because the lines they named
   in ``flg_dcache_probe`` were rewritten. Rows 80 and 81 were drawn in their
   place. Row 46 left the table because its line went with the old SSIT.
-- Rows 49 and 50 survived their test ``figure_snoop_filter`` on the current
-  design, because their file is now the store buffer's filter only and the
-  test measures the LQ's. They and row 51 are left out of ``make mutants``
+- Rows 49, 50 and 51 survived their test ``figure_snoop_filter`` on the
+  current design, because their file is now the store buffer's filter only and
+  the test measures the LQ's. They are left out of ``make mutants``
   (``dv/mutants/pending_rows.txt``) until a test of the store buffer's
   filter searches kills them, so the whole table holds more than two
   survivors without a proof.
