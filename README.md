@@ -161,7 +161,7 @@ because Spike in this package traps on misaligned accesses.
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
 | Line coverage of `rtl/`, default and minimum builds and the atomics unit bench | at least 90% | 98.7% on the design before this round's changes, not yet rerun on the current design or with the two-hart build | `make coverage` |
 | Branch coverage of `rtl/`, same run | at least 90% | 97.5%, same run | `make coverage` |
-| Mutants killed by their test | all but at most two waived | No full run on the current design. In the last partial run, rows 1 to 27 were killed or are listed survivors with a passing proof, and rows 28 and 47 are the two waivers | `make mutants` |
+| Mutants killed by their test | all but at most two waived | No full run on the current design. In a partial run, the first 27 rows run were killed or survived as listed survivors (9, 10, 15, 19 and 28), whose proofs had not finished. Rows 28 and 47 are the two waivers | `make mutants` |
 | Formal proofs of the CI list | all pass | 15 of 15 passed, 11 min 44 s on 8 cores beside other CI targets | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | not measured: no full synthesis finished (see the known issues) | `make synth` |
 
