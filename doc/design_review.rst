@@ -53,8 +53,7 @@ needs has not been written yet. The status column gives the reason.
      - many loads to few lines at 4 and 16 MSHRs with stores between
        (``mshr_handover_min``, ``mshr_handover_default``), with the assertion of
        at most one tag hit per physical line bound in every test
-     - Not done: ``mshr_handover_min`` not run on this branch yet
-       (``mshr_handover_default`` passes)
+     - Done
    * - 3
      - A wrong-path load misses and is flushed. Its grant acknowledgement waits
        for a waiter that never comes, the MSHR never frees, and the L2 never
