@@ -83,7 +83,7 @@ needs has not been written yet. The status column gives the reason.
        under a cycle watchdog (``litmus_fence_epoch_ww``,
        ``litmus_fence_epoch_tso``), and the Murphi message model runs it
        without deadlock (``make model``)
-     - Not done: the two litmus tests not run on the two-hart build yet
+     - Done
    * - 5
      - An owned store-buffer entry waits for a bank or an older epoch, a snoop or
        eviction clears its owned flag, and nothing asks for the line again. The
@@ -134,7 +134,7 @@ needs has not been written yet. The status column gives the reason.
      - A spin on a flag from both load pipes of one hart while another
        hart's store to the flag waits for its invalidation, under a cycle
        watchdog, on the two-hart build (``litmus_load_spin``)
-     - Not done: ``litmus_load_spin`` not run on the two-hart build yet
+     - Done
    * - 9
      - The block is reset in mid-traffic while the L2 still holds its
        transactions. A late response lands on a reallocated MSHR.
