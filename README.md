@@ -152,7 +152,7 @@ because Spike in this package traps on misaligned accesses.
 | Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 15.86 | `make test` (unit suite `unit_l1`) |
 | Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.46 | `make test` (test `figure_store_streaming`) |
 | Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 24.8% | `make test` (test `figure_snoop_filter`) |
-| Full LQ searches per snoop, snoops to lines no load reads | at most 25% | 0.7% (2 of 284), measured before the counting filter of the LQ | `make test` (test `figure_snoop_filter_dropped`) |
+| Full LQ searches per snoop, snoops to lines no load reads | at most 25% | 12.3% | `make test` (test `figure_snoop_filter_dropped`) |
 | Ordering flushes per 1,000 loads behind a slow store producer, predictor on and off | none | 0 and 0 (175 and 1,375 before loads in the pipe replayed there) | `make test` (tests `figure_slow_producer`, `figure_slow_producer_mdp_off`) |
 | Replays per load behind a slow store producer, predictor on and off | none | 1.125 and 1.150 | `make test` (same tests) |
 | SSIT macro area, three 256x64 macros | none | 2,106.7 um2 (10,160.9 um2 for the earlier three 2048x39 macros), from the LEF sizes | `make synth` (macro list `syn/macros.txt`) |
