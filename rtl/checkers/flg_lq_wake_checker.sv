@@ -53,12 +53,7 @@ module flg_lq_wake_checker
 
   function automatic logic sq_gone(input logic [SqPosWidth-1:0] pos,
                                    input logic [SqPosWidth-1:0] head);
-    return queue_older(
-        pos[SqPosWidth-1],
-        QUEUE_INDEX_MAX_WIDTH'(pos[SqPosWidth-2:0]),
-        head[SqPosWidth-1],
-        QUEUE_INDEX_MAX_WIDTH'(head[SqPosWidth-2:0])
-    );
+    return position_older(QUEUE_POS_MAX_WIDTH'(pos), QUEUE_POS_MAX_WIDTH'(head), SqPosWidth - 1);
   endfunction
 
   function automatic logic [1:0] kind_of(input logic [LOAD_OUTCOME_WIDTH-1:0] outcome);
