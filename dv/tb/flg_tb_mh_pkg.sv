@@ -172,7 +172,7 @@ package flg_tb_mh_pkg;
       token = "";
       for (int i = 0; i < text.len(); i++) begin
         if (text[i] == "#") break;
-        if (text[i] == " " || text[i] == "\t" || text[i] == "\n" || text[i] == "\r") begin
+        if (text[i] == " " || text[i] == "\t" || text[i] == "\n" || text[i] == "\015") begin
           if (token.len() > 0) tokens.push_back(token);
           token = "";
         end else token = {token, string'(text[i])};

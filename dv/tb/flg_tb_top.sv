@@ -384,6 +384,15 @@ module flg_tb_top
     end
   end
 
+  // Watch the MSHR lines and held acknowledgements
+  logic [MSHR_COUNT-1:0] mshr_ack_pending;
+  logic [MSHR_COUNT-1:0][LINE_ADDR_WIDTH-1:0] mshr_line;
+
+  for (genvar entry = 0; entry < MSHR_COUNT; entry++) begin : g_mshr_view
+    assign mshr_ack_pending[entry] = dut.u_mshr.g_entry[entry].u_entry.ack_pending;
+    assign mshr_line[entry] = dut.u_mshr.g_entry[entry].u_entry.line;
+  end
+
   // Count the coherence races that the Murphi models found
   // An overtaken upgrade is an invalidation that reaches a line while its upgrade GetM is open.
   // A repeated writeback answer is a second snoop answered with data from one writeback entry.
@@ -494,14 +503,6 @@ module flg_tb_top
           alias_handovers <= alias_handovers + 1;
       end
     end
-  end
-
-  logic [MSHR_COUNT-1:0] mshr_ack_pending;
-  logic [MSHR_COUNT-1:0][LINE_ADDR_WIDTH-1:0] mshr_line;
-
-  for (genvar entry = 0; entry < MSHR_COUNT; entry++) begin : g_mshr_view
-    assign mshr_ack_pending[entry] = dut.u_mshr.g_entry[entry].u_entry.ack_pending;
-    assign mshr_line[entry] = dut.u_mshr.g_entry[entry].u_entry.line;
   end
 
   function automatic knobs_t read_knobs();

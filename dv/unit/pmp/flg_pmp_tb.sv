@@ -50,6 +50,7 @@ module flg_pmp_tb;
       .ctrl_mdp_clear_interval(ctrl_mdp_clear_interval),
       .ctrl_waypred_enable    (ctrl_waypred_enable),
       .ctrl_mdp_enable        (ctrl_mdp_enable),
+      .ctrl_write             (),
       .priv                   (priv),
       .status_mprv            (status_mprv),
       .status_mpp             (status_mpp),

@@ -107,7 +107,7 @@ timed to its end, so its time is not given here.
 
 | Target | What it runs |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the default build and at both ends of every parameter range, and the Verible format check. Every waiver is in `lint/verilator_waivers.vlt` with its reason |
+| `make lint` | Verilator `-Wall` and slang on the default build and at both ends of every parameter range, slang on the testbenches around those builds, on the two- and four-hart tops and on the unit benches, and the Verible format check. Every waiver is in `lint/verilator_waivers.vlt` with its reason |
 | `make elab` | Yosys reads the whole design with its hierarchy kept, as the synthesis flow does, and checks it for latches, combinational loops, undriven and multiply driven nets, then flattens it and checks again |
 | `make builds` | The default, minimum and maximum single-hart tops and the two- and four-hart tops, Verilated without grouping and compiled through ccache |
 | `make mutants` | The one-line RTL mutants of `dv/mutants/table.tsv` for the units of `dv/mutants/ci_units.txt`, except the rows of `dv/mutants/pending_rows.txt`, each applied to a copy of `rtl/` and run against its test, one row per core, with the equivalence proofs of `dv/mutants/proofs.txt` beside them. It fails on a survivor that `dv/mutants/known_survivors.txt` does not list, on a row whose line is gone, on a build failure or wall-clock limit, on a proof that does not pass, and on more than two waived survivors |
