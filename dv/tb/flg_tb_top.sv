@@ -375,6 +375,13 @@ module flg_tb_top
         foreach (env.workload.conflict_lines[i])
         if (env.workload.conflict_lines[i] == creq_addr) conflict_gets++;
       end
+      if (snp_valid && snp_ready && core.trace)
+        $display(
+            "[%0d] snoop %s for %h",
+            core.cycle,
+            snp_opcode == SNOOP_INVALIDATE ? "invalidate" : "downgrade",
+            snp_addr
+        );
       if (snp_valid && snp_ready && snp_opcode == SNOOP_INVALIDATE) begin
         invalidations++;
         line = {snp_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH], {LINE_OFFSET_WIDTH{1'b0}}};
@@ -424,8 +431,11 @@ module flg_tb_top
       ack_was_stalled.delete();
     end else begin
       id = int'(creq_id);
-      if (creq_valid && creq_ready && creq_opcode == REQ_GET_M)
+      if (creq_valid && creq_ready && creq_opcode == REQ_GET_M) begin
         upgrade_open[creq_addr] = l2.upgrade_held[0][id];
+        if (core.trace && l2.upgrade_held[0][id])
+          $display("[%0d] upgrade GetM id %0d for %h", core.cycle, id, creq_addr);
+      end
       if (creq_valid && creq_ready && creq_opcode inside {REQ_GET_S, REQ_GET_M} && ack_cycle.exists(
               id
           ) && ack_was_stalled[id] && cycle - ack_cycle[id] <= 16)
@@ -436,8 +446,17 @@ module flg_tb_top
       end
       if (cresp_valid && cresp_ready && !cresp_beat && get_lines.exists(
               int'(cresp_id)
-          ) && cresp_opcode inside {RESP_DATA_S, RESP_DATA_E, RESP_DATA_M, RESP_UPGRADE})
+          ) && cresp_opcode inside {RESP_DATA_S, RESP_DATA_E, RESP_DATA_M, RESP_UPGRADE}) begin
+        if (core.trace && upgrade_open.exists(get_lines[int'(cresp_id)]))
+          $display(
+              "[%0d] grant %s id %0d for %h",
+              core.cycle,
+              cresp_opcode == RESP_UPGRADE ? "without data" : "with data",
+              cresp_id,
+              get_lines[int'(cresp_id)]
+          );
         upgrade_open.delete(get_lines[int'(cresp_id)]);
+      end
       if (cresp_valid && cresp_ready && cresp_opcode == RESP_PUT_ACK && put_line_of_id.exists(
               int'(cresp_id)
           )) begin
@@ -449,6 +468,8 @@ module flg_tb_top
       if (snp_valid && snp_ready && snp_opcode == SNOOP_INVALIDATE && upgrade_open.exists(
               line
           ) && upgrade_open[line]) begin
+        if (core.trace)
+          $display("[%0d] invalidation overtakes the upgrade of %h", core.cycle, line);
         overtaken_upgrades++;
         upgrade_open[line] = 1'b0;
       end
@@ -1049,7 +1070,7 @@ module flg_tb_top
       l2.agent_change_percent = 0;
     end
     if (env.workload.agent_lines > 0) begin
-      l2.agent_write_percent = 70;
+      l2.agent_write_percent = knobs.agent_write_pct > 0 ? knobs.agent_write_pct : 70;
       l2.agent_change_percent = 0;
       l2.agent_target = 0;
       l2.agent_base = env.workload.agent_base;
