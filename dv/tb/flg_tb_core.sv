@@ -1386,6 +1386,33 @@ module flg_tb_core
       if (exact_gap_issues == 0)
         error("no following load issued one cycle behind, so the scenario was not exercised");
     end
+    if (env.knobs.test == "mispredict_bank" && env.knobs.waypred_off == 0) begin
+      print_latency("load-to-use latency, way mispredict with bank conflicts behind it", 6, 5);
+      print_latency("load-to-use latency, predicted hit with bank conflicts behind it", 1, 4);
+      $display("core: %0d loads issued at their gap", exact_gap_issues);
+      if (latency_count[1] + latency_count[6] != env.knobs.rounds)
+        error($sformatf(
+              "%0d lead loads for %0d rounds", latency_count[1] + latency_count[6], env.knobs.rounds
+              ));
+      if (latency_count[6] < env.knobs.rounds / 4)
+        error("fewer lead loads mispredicted than a quarter of the rounds");
+      else if (latency_min[6] != 5 || latency_max[6] != 5)
+        error("a mispredicted lead load did not write back in t+5");
+      if (latency_count[1] > 0 && (latency_min[1] != 4 || latency_max[1] != 4))
+        error("a lead load that hit in its predicted way did not write back in t+4");
+      if (exact_gap_issues < env.knobs.rounds)
+        error("fewer loads issued at their gap than rounds, so the scenario was not exercised");
+    end
+    if (env.knobs.test == "mispredict_bank" && env.knobs.waypred_off != 0) begin
+      print_latency("mispredict path with WAYPRED_EN clear, bank conflicts behind it", 4, 5);
+      $display("core: %0d loads issued at their gap", exact_gap_issues);
+      if (latency_count[4] != env.knobs.rounds)
+        error($sformatf("%0d lead loads for %0d rounds", latency_count[4], env.knobs.rounds));
+      else if (latency_min[4] != 5 || latency_max[4] != 5)
+        error("a lead load on the mispredict path did not write back in t+5");
+      if (exact_gap_issues < env.knobs.rounds)
+        error("fewer loads issued at their gap than rounds, so the scenario was not exercised");
+    end
     summarize_singlehart();
   endfunction
 

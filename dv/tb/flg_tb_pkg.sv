@@ -605,6 +605,7 @@ package flg_tb_pkg;
         "latency": build_latency();
         "bank_pairs": build_bank_pairs();
         "mispredict_forward", "mispredict_fault": build_mispredict_follow();
+        "mispredict_bank": build_mispredict_bank();
         "sfence_younger", "sfence_miss_across", "sfence_stale_l2tlb": build_sfence();
         "store_load_distance": build_distance();
         "mshr_handover": build_handover();
@@ -964,6 +965,75 @@ package flg_tb_pkg;
         op.pipe = 1;
         op.issue_gap = 0;
         op.measure = round % 2 == 0 ? 9 : 11;
+        ops.push_back(op);
+      end
+    endfunction
+
+    // A load on the mispredict path, then loads of its bank in other sets issued two to four
+    // cycles later, as a pair on both pipes in one cycle or as a lone load on the other pipe.
+    // With the way predictor on, the lead alternates between two lines of one set whose partial
+    // tags collide, as in the latency scenario, so that one of the two mispredicts, and a lone
+    // load two cycles behind reads its bank in the cycle of the lead's second read.
+    function void build_mispredict_bank();
+      logic [VA_WIDTH-1:0] base;
+      logic [VA_WIDTH-1:0] twin;
+      logic [VA_WIDTH-1:0] lead;
+      logic [VA_WIDTH-1:0] first;
+      logic [VA_WIDTH-1:0] second;
+      logic [PA_WIDTH-1:0] twin_pa;
+      prog_op_t op;
+      bit predicted;
+      int step;
+      int lead_pipe;
+      int gap;
+      predicted = knobs.waypred_off == 0;
+      base = DATA_VA + 64'h0000_0140;
+      twin = base ^ 64'h2000_2000;
+      if (predicted) begin
+        if (!translating()) $fatal(1, "%s with the way predictor on needs translation", knobs.test);
+        twin_pa = DATA_BASE + 56'h20_0000;
+        tables.map({twin[63:12], 12'd0}, twin_pa, 0,
+                   FLAGS_RW | (effective_priv() == PRIV_U ? 8'h10 : 8'h00));
+        for (int line = 4; line < 8; line++)
+        touched_lines.push_back(twin_pa + PA_WIDTH'(64 * line));
+      end
+
+      for (int round = 0; round < knobs.rounds; round++) begin
+        step = predicted ? round / 2 : round;
+        lead_pipe = (step / 4) % 2;
+        gap = step % 4 inside {0, 2} ? 2 : (step % 4 == 1 ? 3 : 4);
+        if (predicted) begin
+          lead = round % 2 == 0 ? base : twin;
+          ops.push_back(isolated_load(base, -1, 0));
+          ops.push_back(isolated_load(twin, -1, 0));
+        end else begin
+          lead = good_lines[urange(0, knobs.lines-1)] + VA_WIDTH'(8 * urange(0, 7));
+          ops.push_back(isolated_load(lead, -1, 0));
+        end
+        first  = lead ^ 64'h40;
+        second = lead ^ 64'h80;
+        ops.push_back(isolated_load(first, -1, 0));
+        ops.push_back(isolated_load(second, -1, 0));
+
+        op = isolated_load(lead, lead_pipe, predicted ? 2 : 4);
+        op.operand_delay = 3;
+        ops.push_back(op);
+
+        // Issue one load on the other pipe, or a pair on both pipes in one cycle, pipe 0 first
+        op = blank_op(KIND_LOAD);
+        set_address(op, first);
+        op.issue_gap = gap;
+        if (step % 4 == 2) begin
+          op.pipe = 1 - lead_pipe;
+          ops.push_back(op);
+          continue;
+        end
+        op.pipe = 0;
+        ops.push_back(op);
+        op = blank_op(KIND_LOAD);
+        set_address(op, second);
+        op.pipe = 1;
+        op.issue_gap = 0;
         ops.push_back(op);
       end
     endfunction

@@ -263,6 +263,7 @@ module flg_tb_top
   longint replays;
   longint bank_conflicts;
   longint mispredicts;
+  longint mispredict_conflicts;
   longint dtlb_misses;
   longint l1_misses;
   longint way_reads;
@@ -297,6 +298,8 @@ module flg_tb_top
       replays <= replays + $countones(evt_load_replay);
       bank_conflicts <= bank_conflicts + $countones(evt_bank_conflict);
       mispredicts <= mispredicts + $countones(evt_way_mispredict);
+      if (evt_way_mispredict != 0 && evt_bank_conflict != 0)
+        mispredict_conflicts <= mispredict_conflicts + 1;
       dtlb_misses <= dtlb_misses + $countones(evt_dtlb_miss);
       l1_misses <= l1_misses + $countones(evt_l1_miss);
       way_reads <= way_reads + longint'(evt_data_way_reads);
@@ -855,6 +858,13 @@ module flg_tb_top
                   "so the scenario was not exercised"
                   });
       if (fence_checks.size() > 0) env.error("some snooped lines were never compared");
+    end
+    if (test == "mispredict_bank") begin
+      $display("events: %0d cycles with a way mispredict and a bank conflict",
+               mispredict_conflicts);
+      if (mispredict_conflicts < longint'(env.knobs.rounds / 4))
+        env.error(
+            "too few way mispredicts met a bank conflict in one cycle, so the scenario was not exercised");
     end
     if (test == "way_reads" && loads_completed == 0) env.error("no load completed");
     if (test inside {"resident", "streaming", "store_streaming", "slow_producer"} &&
