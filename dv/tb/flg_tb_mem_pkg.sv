@@ -24,6 +24,8 @@ package flg_tb_mem_pkg;
   localparam int CHECK_FORWARD = 5;
   localparam int CHECK_FORWARD_WAIT = 6;
   localparam int CHECK_NO_FLUSH = 7;
+  localparam int CHECK_INVAL_OLDER = 8;
+  localparam int CHECK_INVAL_YOUNGER = 9;
 
   // One CSR access of a setup or of a CSR instruction in the program
   typedef struct {

@@ -1091,6 +1091,9 @@ module flg_tb_top
     l2.put_error_percent = knobs.put_error_pct;
     l2.upgrade_percent = knobs.upgrade_pct;
     l2.agent_put_percent = knobs.agent_put_pct;
+
+    // Keep every byte of a directed invalidation too, so memory stays what the reference model holds
+    if (knobs.test == "inval_window") l2.agent_change_percent = 0;
     load_l2_memory();
 
     reset_cycles(6);

@@ -135,11 +135,146 @@
     return !expected.fault && load_in_flight(line_of(expected.pa));
   endfunction
 
+  // Invalidation window: the older and younger load of one round, the invalidation of their
+  // line and what the block did about them, in core cycles (-1 until seen)
+  int inval_older_index;
+  int inval_last_index;
+  logic [ROB_ID_WIDTH-1:0] inval_older_id;
+  logic [ROB_ID_WIDTH-1:0] inval_younger_id;
+  logic [PA_WIDTH-1:0] inval_line;
+  bit inval_younger_seen;
+  bit inval_marked;
+  longint inval_older_done;
+  longint inval_younger_done;
+  longint inval_asked;
+  longint inval_accepted;
+  longint inval_answered;
+  longint inval_younger_flush;
+  longint inval_older_flush;
+  int inval_rounds;
+  int inval_after_both;
+  int inval_before_older;
+  int inval_other;
+
+  // Open a round at the dispatch of its older load
+  function automatic void open_inval_round();
+    access_result_t expected;
+    foreach (core.rob[i]) begin
+      if (core.rob[i].op.check_kind != CHECK_INVAL_OLDER || core.rob[i].prog_index <= inval_last_index)
+        continue;
+      inval_older_index = core.rob[i].prog_index;
+      inval_older_id = core.rob[i].rob_id;
+      expected = env.reference.check(core.rob[i].op.va, SIZE_BYTE, 1'b0);
+      inval_line = line_of(expected.pa);
+      inval_younger_seen = 1'b0;
+      inval_marked = 1'b0;
+      inval_older_done = -1;
+      inval_younger_done = -1;
+      inval_asked = -1;
+      inval_accepted = -1;
+      inval_answered = -1;
+      inval_younger_flush = -1;
+      inval_older_flush = -1;
+      return;
+    end
+  endfunction
+
+  // Judge a round once its older load has committed
+  function automatic void close_inval_round();
+    inval_last_index = inval_older_index;
+    inval_older_index = -1;
+    inval_rounds++;
+    if (inval_accepted < 0 || inval_younger_done < 0) begin
+      inval_other++;
+      return;
+    end
+
+    // Both loads had written back, so both are marked and nothing older exposes them
+    if (inval_accepted > inval_older_done && inval_accepted > inval_younger_done) begin
+      inval_after_both++;
+      if (!inval_marked)
+        env.error($sformatf("the invalidation of %h in cycle %0d marked no load", inval_line,
+                            inval_accepted));
+      if (inval_younger_flush >= 0 || inval_older_flush >= 0)
+        env.error($sformatf(
+                  "a load of %h was flushed although its line was invalidated in cycle %0d, after both loads wrote back (%0d and %0d)",
+                  inval_line,
+                  inval_accepted,
+                  inval_older_done,
+                  inval_younger_done
+                  ));
+      return;
+    end
+
+    // The younger load was marked before the older one completed, so that completion must flush it
+    if (inval_younger_done < inval_accepted && inval_answered >= 0 &&
+        inval_answered + 3 <= inval_older_done) begin
+      inval_before_older++;
+      if (!inval_marked)
+        env.error($sformatf("the invalidation of %h in cycle %0d marked no load", inval_line,
+                            inval_accepted));
+      if (inval_younger_flush < 0 || inval_younger_flush > inval_older_done)
+        env.error($sformatf(
+                  "the younger load of %h, marked by the invalidation answered in cycle %0d, got no flush request by the older load's writeback in cycle %0d",
+                  inval_line,
+                  inval_answered,
+                  inval_older_done
+                  ));
+      return;
+    end
+    inval_other++;
+  endfunction
+
+  // Follow one round, and ask for the invalidation a swept number of cycles after the younger
+  // load writes back
+  function automatic void follow_inval_window();
+    int older;
+    int younger;
+    longint now;
+    now = core.cycle;
+    if (inval_older_index < 0) open_inval_round();
+    if (inval_older_index < 0) return;
+
+    older = core.find_rob(inval_older_id);
+    if (older >= 0 && core.rob[older].prog_index != inval_older_index) older = -1;
+    if (older >= 0 && core.rob[older].done && inval_older_done < 0)
+      inval_older_done = core.rob[older].done_cycle;
+    foreach (core.rob[i]) begin
+      if (core.rob[i].prog_index != inval_older_index + 1 || inval_younger_flush >= 0) continue;
+      inval_younger_id = core.rob[i].rob_id;
+      inval_younger_seen = 1'b1;
+      if (core.rob[i].done && inval_younger_done < 0) inval_younger_done = core.rob[i].done_cycle;
+    end
+
+    if (inval_asked < 0 && inval_younger_done >= 0 &&
+        now >= inval_younger_done + longint'(inval_rounds % 16)) begin
+      l2.agent_request(inval_line[PA_WIDTH-1:LINE_OFFSET_WIDTH], 1'b1);
+      inval_asked = now;
+    end
+    if (snp_valid && snp_ready && snp_opcode == SNOOP_INVALIDATE && inval_asked >= 0 &&
+        inval_accepted < 0 && line_of(snp_addr) == inval_line)
+      inval_accepted = now;
+    if (srsp_valid && srsp_ready && srsp_opcode != SRESP_GRANT_ACK && !srsp_beat &&
+        inval_accepted >= 0 && inval_answered < 0 && line_of(srsp_addr) == inval_line)
+      inval_answered = now;
+    if (evt_lq_mark && inval_accepted >= 0) inval_marked = 1'b1;
+    if (flush_req_valid && !flush_req_younger_only) begin
+      if (inval_younger_seen && flush_req_rob_id == inval_younger_id && inval_younger_flush < 0)
+        inval_younger_flush = now;
+      if (flush_req_rob_id == inval_older_id && older >= 0 && inval_older_flush < 0)
+        inval_older_flush = now;
+    end
+    if (older < 0) close_inval_round();
+  endfunction
+
   always @(posedge clk) begin
     int slot;
     logic [PA_WIDTH-1:0] agent_line;
-    if (rst) io_busy_rob_id = -1;
-    else if (env != null) begin
+    if (rst) begin
+      io_busy_rob_id = -1;
+      inval_older_index = -1;
+      inval_last_index = -1;
+    end else if (env != null) begin
       env.cycle = cycle;
       mdp_waits += longint'(evt_mdp_wait);
       if (env.knobs.test == "mdp_clear") begin
@@ -147,6 +282,7 @@
         if (core.clear_window && cycle > 0) mdp_waits_after_clear += longint'(evt_mdp_wait);
       end
       if (core.window_open) window_mdp_waits += longint'(evt_mdp_wait);
+      if (env.knobs.test == "inval_window") follow_inval_window();
       split_events += longint'(evt_split);
       uncached_events += longint'(evt_uncached);
 
@@ -220,6 +356,15 @@
     test = env.knobs.test;
     $display("events: %0d split accesses, %0d uncached requests, %0d loads tied by the predictor",
              split_events, uncached_events, mdp_waits);
+    if (test == "inval_window") begin
+      $display(
+          "invalidations: %0d rounds, %0d after both loads wrote back, %0d before the older load wrote back, %0d at other times",
+          inval_rounds, inval_after_both, inval_before_older, inval_other);
+      if (inval_rounds != env.knobs.rounds)
+        env.error($sformatf("%0d of %0d rounds were judged", inval_rounds, env.knobs.rounds));
+      if (inval_after_both < 4 || inval_before_older < 2)
+        env.error("too few invalidations fell in either window, so the scenario was not exercised");
+    end
     if (device_reads + device_writes > 0 || core.uncached_stores.size() > 0)
       $display("device: %0d reads, %0d writes, %0d uncached stores never sent, %0d store errors of %0d expected",
                device_reads, device_writes, core.uncached_stores.size(), store_errors,

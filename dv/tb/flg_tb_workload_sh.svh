@@ -71,7 +71,8 @@
       return knobs.test inside {"split_random", "split_page_fault", "split_banks", "io_mix",
                                 "pma_map", "pmp_modes", "pmp_rewrite", "pmp_warl",
                                 "mdp_producer", "mdp_clear", "filter_snoops", "atomic_pma",
-                                "mdp_directed", "split_alias_directed", "split_forward"};
+                                "mdp_directed", "split_alias_directed", "split_forward",
+                                "inval_window"};
     endfunction
 
     function void build_singlehart();
@@ -90,6 +91,7 @@
         "split_alias_directed": build_split_alias_directed();
         "filter_snoops": build_filter_snoops();
         "atomic_pma": build_atomic_pma();
+        "inval_window": build_inval_window();
         default: ;
       endcase
     endfunction
@@ -1048,6 +1050,34 @@
       end
       stored_words.push_back(target_a);
       stored_words.push_back(target_b);
+    endfunction
+
+    // Two loads of one resident word, the younger issued first, held from commit by an older
+    // miss to a line that no other round uses. The testbench asks the other agent to invalidate
+    // the word's line at a swept time around the writebacks of the two loads.
+    function void build_inval_window();
+      logic [VA_WIDTH-1:0] target;
+      logic [VA_WIDTH-1:0] hold;
+      prog_op_t op;
+      if (!translating()) $fatal(1, "%s needs translation", knobs.test);
+      if (knobs.rounds > DATA_PAGES * 48) $fatal(1, "%s has at most %0d rounds", knobs.test, DATA_PAGES * 48);
+      for (int round = 0; round < knobs.rounds; round++) begin
+        target = DATA_VA + VA_WIDTH'((round % DATA_PAGES) * 4096 + 64 * (round % 16) + 8 * urange(0, 7));
+        hold = DATA_VA + VA_WIDTH'((round % DATA_PAGES) * 4096 + 64 * (16 + round / DATA_PAGES));
+        ops.push_back(isolated_load(target, -1, 0));
+        ops.push_back(isolated_load(hold, -1, 0));
+
+        op = blank_op(KIND_LOAD);
+        set_address(op, target);
+        op.operand_delay = 10;
+        op.check_kind = CHECK_INVAL_OLDER;
+        ops.push_back(op);
+        op = blank_op(KIND_LOAD);
+        set_address(op, target);
+        op.operand_delay = 0;
+        op.check_kind = CHECK_INVAL_YOUNGER;
+        ops.push_back(op);
+      end
     endfunction
 
     // Split loads across two lines of a page mapped at two virtual pages that differ in VA
