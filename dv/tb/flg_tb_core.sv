@@ -684,6 +684,7 @@ module flg_tb_core
   function automatic void check_commit(int slot);
     access_result_t expected;
     prog_op_t op;
+    bit crosses;
     if (flg_tb_program_pkg::program_trace != null) begin
       env.cycle = cycle;
       flg_tb_program_pkg::program_trace.check_commit(env, rob[slot].prog_index, rob[slot].fault,
@@ -718,6 +719,8 @@ module flg_tb_core
             ) : "no fault"
             ));
     end else if (expected.fault) begin
+      crosses = int'(op.va[2:0]) + size_bytes(op.size) > 8;
+      if (op.kind == KIND_LOAD && crosses && expected.tval != op.va) second_part_faults++;
       if (expected.cause != rob[slot].cause || expected.tval != rob[slot].tval) begin
         error($sformatf(
               "%s cause %0d tval %h, expected cause %0d tval %h",

@@ -10,6 +10,7 @@
   longint split_load_cycle[LOAD_PIPES] = '{default: -1};
   longint split_store_cycle = -1;
   int csr_ops_done;
+  int second_part_faults;
   int csr_discarded;
   int split_loads_done;
   int split_stores_done;
@@ -313,6 +314,12 @@
     if (split_loads_done + split_stores_done > 0)
       $display("core: %0d split loads written back, %0d split stores completed", split_loads_done,
                split_stores_done);
+    if (test == "split_page_fault") begin
+      $display("core: %0d split loads compared with a fault of their second part",
+               second_part_faults);
+      if (second_part_faults == 0)
+        error("no split load faulted in its second part, so the scenario was not exercised");
+    end
     if (test == "split_random" && split_loads_done + split_stores_done < 100)
       error("fewer than 100 split accesses completed, so the scenario was not exercised");
     if (test == "split_banks") begin
