@@ -462,6 +462,7 @@ module flg_tb_mh_core
     item.tval = rob[slot].tval;
     item.cycle = cycle;
     if (item.fault) ctl.trap_log.push_back(item);
+    if (item.op.kind == KIND_STORE && !item.fault) ctl.store_commits.push_back(cycle);
     mh.cycle = cycle;
     mh.commit(item);
   endfunction

@@ -101,6 +101,7 @@ package flg_tb_mh_pkg;
     int traps;
     mh_commit_t trap_log[$];
     longint atomic_writebacks[$];
+    longint store_commits[$];
 
     function new(int hart_in);
       hart = hart_in;
@@ -113,6 +114,7 @@ package flg_tb_mh_pkg;
       foreach (registers[i]) registers[i] = '0;
       start_delay = delay;
       atomic_writebacks.delete();
+      store_commits.delete();
       generation++;
       busy = 1'b1;
       run  = 1'b1;

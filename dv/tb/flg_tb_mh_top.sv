@@ -18,6 +18,7 @@ module flg_tb_mh_top
   localparam int SqCountWidth = $clog2(SQ_ENTRIES + 1);
   localparam int MshrCountWidth = $clog2(MAX_MSHRS + 1);
   localparam int AtomicHoldLimit = 8;
+  localparam int SbEntries = 16;
   localparam int ProgressLimit = 2000;
 
   // Set by a litmus test that checks the snoop wait of atomics
@@ -1090,6 +1091,9 @@ module flg_tb_mh_top
     mh_op_t op;
     bit expired;
     int late;
+    int full;
+    int waiting;
+    longint oldest;
     mh.reference = new(env.tables, env.workload.ctx);
     shake_l2();
     l2.latency = 60;
@@ -1127,6 +1131,13 @@ module flg_tb_mh_top
     // store's line, and it writes its line while holding it in E or M. A younger load of the
     // AMO's line may bring the line in E first, so no GetM is required.
     late = 0;
+    full = 0;
+    if (mh.harts[0].store_commits.size() != 20 * amo_lines.size())
+      mh.error($sformatf(
+               "%0d stores committed for %0d rounds of 20",
+               mh.harts[0].store_commits.size(),
+               amo_lines.size()
+               ));
     if (mh.harts[0].atomic_writebacks.size() != amo_lines.size())
       mh.error(
           $sformatf(
@@ -1137,6 +1148,25 @@ module flg_tb_mh_top
       longint owned;
       if (round >= mh.harts[0].atomic_writebacks.size()) break;
       done = mh.harts[0].atomic_writebacks[round];
+
+      // Count the committed stores still without their line in E or M a few cycles after the
+      // AMO became the oldest. Each has its own line and cannot drain, so as many as the store
+      // buffer has entries mean that the buffer was full.
+      if (20 * round + 19 < mh.harts[0].store_commits.size()) begin
+        oldest  = mh.harts[0].store_commits[20*round+19] + 4;
+        waiting = 0;
+        foreach (store_lines[round][k]) begin
+          bit granted;
+          granted = 1'b0;
+          if (owned_grants.exists(store_lines[round][k]))
+            foreach (owned_grants[store_lines[round][k]][g])
+            if (owned_grants[store_lines[round][k]][g] <= oldest) granted = 1'b1;
+          waiting += !granted;
+        end
+        if (waiting >= SbEntries && oldest < done) full++;
+        $display("amo full sb: round %0d, %0d committed stores without an owned line in cycle %0d",
+                 round, waiting, oldest);
+      end
       foreach (store_lines[round][k]) begin
         bit granted;
         granted = 1'b0;
@@ -1189,8 +1219,13 @@ module flg_tb_mh_top
           round, owned, get_m_cycle.exists(amo_lines[round]) ? "sent" : "not sent", done);
     end
     compare_memory(lines);
-    $display("amo full sb: %0d rounds, %0d older stores without a grant before their AMO",
-             knobs.rounds, late);
+    $display(
+        "amo full sb: %0d rounds, %0d older stores without a grant before their AMO, %0d AMOs oldest behind a full store buffer",
+        knobs.rounds, late, full);
+    if (full != knobs.rounds)
+      mh.error($sformatf(
+               "only %0d of %0d AMOs were the oldest behind a full store buffer", full, knobs.rounds
+               ));
   endtask
 
   function automatic void summarize();
