@@ -206,6 +206,17 @@ Verification gaps
   ``program_misaligned`` is traced in QEMU's user-mode emulator. Spike keeps an
   LR reservation across the same hart's own plain store.
 - Only the default store-buffer size (``SB_ENTRIES`` of 16) is simulated.
+- The interface specification does not say which address bits select a data
+  bank, or which of a way-mispredict re-read and a new load wins a bank they
+  both want. ``bank_pairs`` and ``mispredict_bank*`` take the bank from VA
+  bits 5:3. ``mispredict_bank*`` check the lead load's writeback cycle and
+  that a mispredict and a bank conflict are counted in one cycle, and
+  ``mispredict_bank_predicted`` relies on the partial-tag collision that
+  ``latency`` uses, which the specification does not give either.
+- ``litmus_corr_inval`` sweeps an invalidation across two loads of one address
+  but does not check which iterations met the window. ``inval_window`` checks
+  the window on one hart, and its other agent changes no byte, so its value
+  check cannot see a stale value. It checks the mark and flush rules instead.
 - The flushed-miss and hand-over tests run at 4 and 16 MSHRs. The formal size
   of 2 MSHRs is not simulated.
 - The bound checkers, which hold the concurrent assertions, are not read by

@@ -52,6 +52,21 @@ Top-level tests
    * - ``mispredict_forward``, ``mispredict_fault``
      - A way mispredict followed on the same pipe by a fully forwarded or a
        faulting load.
+   * - ``mispredict_bank*``
+     - A lead load takes the mispredict path. Two, three or four cycles after
+       its issue, a pair of loads to its bank in two other sets issues on both
+       pipes in one cycle, so pipe 1 loses the bank, or in every fourth step a
+       lone load of the bank issues on the other pipe two cycles after the
+       lead. ``mispredict_bank`` clears ``lsuctrl.WAYPRED_EN``, so every hit
+       takes the mispredict path. ``mispredict_bank_predicted`` leaves the
+       predictor on and alternates the lead between two lines of one set whose
+       partial tags collide (those of ``latency``), so one of them mispredicts,
+       and its lone load reads its bank in the TLB stage in the cycle of the
+       lead's second read. A mispredicted lead must write back in exactly t+5
+       and a lead that hits in its predicted way in t+4, every value must
+       match the reference model, and ``evt_way_mispredict`` and
+       ``evt_bank_conflict`` must both be counted in one cycle in at least a
+       quarter of the rounds.
    * - ``sfence_*``
      - A page remapped through its PTE, then SFENCE.VMA, with a younger load
        issued before the fence, with a DTLB miss outstanding across it, and with
@@ -85,6 +100,23 @@ Top-level tests
        from one writeback entry, a store to a line whose grant acknowledgement
        is held for another operation, and an MSHR id taken again soon after an
        acknowledgement that waited for ``srsp_ready``.
+       In ``race_overtaken_upgrade`` the other agent downgrades 60% of the
+       lines it takes and invalidates the rest (``agent_write_pct=40``), so a
+       store often upgrades a shared line and is sometimes overtaken. The test
+       needs at least 5 overtaken upgrades and 2 upgrades answered without
+       data.
+   * - ``inval_window``
+     - Two loads of one resident doubleword, the younger issued first, are
+       kept from committing by an older miss (L2 latency 80). Another agent
+       invalidates their line, without changing a byte, at a time swept from 0
+       to 15 cycles after the younger load's writeback. Every value must match
+       the reference model. When the invalidation is accepted after both loads
+       wrote back, ``evt_lq_mark`` must pulse and no flush request may name
+       either load, because nothing older exposes them. When the younger load
+       wrote back before the invalidation and the older one writes back at
+       least three cycles after the snoop answer, a flush request must name
+       the younger load no later than that writeback. At least 4 rounds of
+       the first kind and 2 of the second must occur.
    * - ``program_*``
      - Freestanding RV64GC programs in C and assembly: copies, overlapping
        moves and fills of odd sizes and alignments, string length and
@@ -113,6 +145,39 @@ Top-level tests
        fails its streaming phase under 14 misses outstanding at 16 MSHRs.
        Figures without a target (store misses outstanding, replays and
        ordering flushes) are only printed.
+
+Corner cases
+------------
+
+Each corner case that the Flagler-LSU requirements name has a test that checks
+the block against the reference model or the allowed litmus outcomes, and fails
+when the case is not reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Case
+     - Tests
+     - Reached when
+   * - A misaligned load across a page whose second half faults
+     - ``split_page_fault*``, ``pmp_mprv_sv39_split``
+     - A split load is compared with a fault of its second part
+   * - An invalidation after a load's data and before its commit, with a
+       younger load of the same address already done
+     - ``inval_window``
+     - The invalidation is accepted after both loads wrote back, or after the
+       younger one and before the older one
+   * - An SC whose reserved line is evicted by a conflicting fill
+     - ``sc_evict``
+     - A PutM of the reserved line comes before the SC
+   * - An aq/rl AMO behind a full store buffer
+     - ``amo_full_sb``
+     - The AMO is the oldest operation while 16 committed stores wait for
+       their lines
+   * - A way mispredict in the same cycle as a bank conflict
+     - ``mispredict_bank*``
+     - Both events are counted in one cycle
 
 Split, memory attribute, PMP and predictor tests
 ------------------------------------------------
@@ -147,7 +212,8 @@ against the ROB and the committed stores.
        unmapped, has A clear, is denied by the PMP, is I/O or is read-only, or
        whose first page is unmapped, in S and U mode and in M mode with MPRV.
      - Cause and tval of the faulting part, and no Get for the lines that only
-       faulting accesses name.
+       faulting accesses name. At least one split load must be compared with
+       a fault of its second part.
    * - ``split_banks*``
      - Lone split hits, a split load meeting a load of the same bank in another
        set on the other pipe in the cycle of either part, a split load over two
@@ -518,7 +584,11 @@ anything for 2,000 cycles.
        E or M, its own line was granted in E or M with no snoop of it between
        that grant and the writeback (a younger load may fetch the line in E
        first, so a GetM is not required), and results and memory match the
-       reference model
+       reference model. In every round, four cycles after the last older
+       store commits and before the AMO writes back, at least 16 of the
+       round's stores must still lack their line in E or M. Each has a line of
+       its own and cannot drain, so the AMO is then the oldest operation
+       behind a full store buffer
 
 Coverage
 --------
