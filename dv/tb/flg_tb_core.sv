@@ -684,6 +684,7 @@ module flg_tb_core
   function automatic void check_commit(int slot);
     access_result_t expected;
     prog_op_t op;
+    bit crosses;
     if (flg_tb_program_pkg::program_trace != null) begin
       env.cycle = cycle;
       flg_tb_program_pkg::program_trace.check_commit(env, rob[slot].prog_index, rob[slot].fault,
@@ -718,6 +719,8 @@ module flg_tb_core
             ) : "no fault"
             ));
     end else if (expected.fault) begin
+      crosses = int'(op.va[2:0]) + size_bytes(op.size) > 8;
+      if (op.kind == KIND_LOAD && crosses && expected.tval != op.va) second_part_faults++;
       if (expected.cause != rob[slot].cause || expected.tval != rob[slot].tval) begin
         error($sformatf(
               "%s cause %0d tval %h, expected cause %0d tval %h",
@@ -1385,6 +1388,33 @@ module flg_tb_core
                exact_gap_issues);
       if (exact_gap_issues == 0)
         error("no following load issued one cycle behind, so the scenario was not exercised");
+    end
+    if (env.knobs.test == "mispredict_bank" && env.knobs.waypred_off == 0) begin
+      print_latency("load-to-use latency, way mispredict with bank conflicts behind it", 6, 5);
+      print_latency("load-to-use latency, predicted hit with bank conflicts behind it", 1, 4);
+      $display("core: %0d loads issued at their gap", exact_gap_issues);
+      if (latency_count[1] + latency_count[6] != env.knobs.rounds)
+        error($sformatf(
+              "%0d lead loads for %0d rounds", latency_count[1] + latency_count[6], env.knobs.rounds
+              ));
+      if (latency_count[6] < env.knobs.rounds / 4)
+        error("fewer lead loads mispredicted than a quarter of the rounds");
+      else if (latency_min[6] != 5 || latency_max[6] != 5)
+        error("a mispredicted lead load did not write back in t+5");
+      if (latency_count[1] > 0 && (latency_min[1] != 4 || latency_max[1] != 4))
+        error("a lead load that hit in its predicted way did not write back in t+4");
+      if (exact_gap_issues < env.knobs.rounds)
+        error("fewer loads issued at their gap than rounds, so the scenario was not exercised");
+    end
+    if (env.knobs.test == "mispredict_bank" && env.knobs.waypred_off != 0) begin
+      print_latency("mispredict path with WAYPRED_EN clear, bank conflicts behind it", 4, 5);
+      $display("core: %0d loads issued at their gap", exact_gap_issues);
+      if (latency_count[4] != env.knobs.rounds)
+        error($sformatf("%0d lead loads for %0d rounds", latency_count[4], env.knobs.rounds));
+      else if (latency_min[4] != 5 || latency_max[4] != 5)
+        error("a lead load on the mispredict path did not write back in t+5");
+      if (exact_gap_issues < env.knobs.rounds)
+        error("fewer loads issued at their gap than rounds, so the scenario was not exercised");
     end
     summarize_singlehart();
   endfunction

@@ -101,6 +101,7 @@ package flg_tb_mh_pkg;
     int traps;
     mh_commit_t trap_log[$];
     longint atomic_writebacks[$];
+    longint store_commits[$];
 
     function new(int hart_in);
       hart = hart_in;
@@ -113,6 +114,7 @@ package flg_tb_mh_pkg;
       foreach (registers[i]) registers[i] = '0;
       start_delay = delay;
       atomic_writebacks.delete();
+      store_commits.delete();
       generation++;
       busy = 1'b1;
       run  = 1'b1;
@@ -172,7 +174,7 @@ package flg_tb_mh_pkg;
       token = "";
       for (int i = 0; i < text.len(); i++) begin
         if (text[i] == "#") break;
-        if (text[i] == " " || text[i] == "\t" || text[i] == "\n" || text[i] == "\r") begin
+        if (text[i] == " " || text[i] == "\t" || text[i] == "\n" || text[i] == "\015") begin
           if (token.len() > 0) tokens.push_back(token);
           token = "";
         end else token = {token, string'(text[i])};

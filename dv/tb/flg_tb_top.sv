@@ -263,6 +263,7 @@ module flg_tb_top
   longint replays;
   longint bank_conflicts;
   longint mispredicts;
+  longint mispredict_conflicts;
   longint dtlb_misses;
   longint l1_misses;
   longint way_reads;
@@ -297,6 +298,8 @@ module flg_tb_top
       replays <= replays + $countones(evt_load_replay);
       bank_conflicts <= bank_conflicts + $countones(evt_bank_conflict);
       mispredicts <= mispredicts + $countones(evt_way_mispredict);
+      if (evt_way_mispredict != 0 && evt_bank_conflict != 0)
+        mispredict_conflicts <= mispredict_conflicts + 1;
       dtlb_misses <= dtlb_misses + $countones(evt_dtlb_miss);
       l1_misses <= l1_misses + $countones(evt_l1_miss);
       way_reads <= way_reads + longint'(evt_data_way_reads);
@@ -375,6 +378,13 @@ module flg_tb_top
         foreach (env.workload.conflict_lines[i])
         if (env.workload.conflict_lines[i] == creq_addr) conflict_gets++;
       end
+      if (snp_valid && snp_ready && core.trace)
+        $display(
+            "[%0d] snoop %s for %h",
+            core.cycle,
+            snp_opcode == SNOOP_INVALIDATE ? "invalidate" : "downgrade",
+            snp_addr
+        );
       if (snp_valid && snp_ready && snp_opcode == SNOOP_INVALIDATE) begin
         invalidations++;
         line = {snp_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH], {LINE_OFFSET_WIDTH{1'b0}}};
@@ -382,6 +392,15 @@ module flg_tb_top
           buffered_invalidations++;
       end
     end
+  end
+
+  // Watch the MSHR lines and held acknowledgements
+  logic [MSHR_COUNT-1:0] mshr_ack_pending;
+  logic [MSHR_COUNT-1:0][LINE_ADDR_WIDTH-1:0] mshr_line;
+
+  for (genvar entry = 0; entry < MSHR_COUNT; entry++) begin : g_mshr_view
+    assign mshr_ack_pending[entry] = dut.u_mshr.g_entry[entry].u_entry.ack_pending;
+    assign mshr_line[entry] = dut.u_mshr.g_entry[entry].u_entry.line;
   end
 
   // Count the coherence races that the Murphi models found
@@ -415,8 +434,11 @@ module flg_tb_top
       ack_was_stalled.delete();
     end else begin
       id = int'(creq_id);
-      if (creq_valid && creq_ready && creq_opcode == REQ_GET_M)
+      if (creq_valid && creq_ready && creq_opcode == REQ_GET_M) begin
         upgrade_open[creq_addr] = l2.upgrade_held[0][id];
+        if (core.trace && l2.upgrade_held[0][id])
+          $display("[%0d] upgrade GetM id %0d for %h", core.cycle, id, creq_addr);
+      end
       if (creq_valid && creq_ready && creq_opcode inside {REQ_GET_S, REQ_GET_M} && ack_cycle.exists(
               id
           ) && ack_was_stalled[id] && cycle - ack_cycle[id] <= 16)
@@ -427,8 +449,17 @@ module flg_tb_top
       end
       if (cresp_valid && cresp_ready && !cresp_beat && get_lines.exists(
               int'(cresp_id)
-          ) && cresp_opcode inside {RESP_DATA_S, RESP_DATA_E, RESP_DATA_M, RESP_UPGRADE})
+          ) && cresp_opcode inside {RESP_DATA_S, RESP_DATA_E, RESP_DATA_M, RESP_UPGRADE}) begin
+        if (core.trace && upgrade_open.exists(get_lines[int'(cresp_id)]))
+          $display(
+              "[%0d] grant %s id %0d for %h",
+              core.cycle,
+              cresp_opcode == RESP_UPGRADE ? "without data" : "with data",
+              cresp_id,
+              get_lines[int'(cresp_id)]
+          );
         upgrade_open.delete(get_lines[int'(cresp_id)]);
+      end
       if (cresp_valid && cresp_ready && cresp_opcode == RESP_PUT_ACK && put_line_of_id.exists(
               int'(cresp_id)
           )) begin
@@ -440,6 +471,8 @@ module flg_tb_top
       if (snp_valid && snp_ready && snp_opcode == SNOOP_INVALIDATE && upgrade_open.exists(
               line
           ) && upgrade_open[line]) begin
+        if (core.trace)
+          $display("[%0d] invalidation overtakes the upgrade of %h", core.cycle, line);
         overtaken_upgrades++;
         upgrade_open[line] = 1'b0;
       end
@@ -494,14 +527,6 @@ module flg_tb_top
           alias_handovers <= alias_handovers + 1;
       end
     end
-  end
-
-  logic [MSHR_COUNT-1:0] mshr_ack_pending;
-  logic [MSHR_COUNT-1:0][LINE_ADDR_WIDTH-1:0] mshr_line;
-
-  for (genvar entry = 0; entry < MSHR_COUNT; entry++) begin : g_mshr_view
-    assign mshr_ack_pending[entry] = dut.u_mshr.g_entry[entry].u_entry.ack_pending;
-    assign mshr_line[entry] = dut.u_mshr.g_entry[entry].u_entry.line;
   end
 
   function automatic knobs_t read_knobs();
@@ -834,6 +859,13 @@ module flg_tb_top
                   });
       if (fence_checks.size() > 0) env.error("some snooped lines were never compared");
     end
+    if (test == "mispredict_bank") begin
+      $display("events: %0d cycles with a way mispredict and a bank conflict",
+               mispredict_conflicts);
+      if (mispredict_conflicts < longint'(env.knobs.rounds / 4))
+        env.error(
+            "too few way mispredicts met a bank conflict in one cycle, so the scenario was not exercised");
+    end
     if (test == "way_reads" && loads_completed == 0) env.error("no load completed");
     if (test inside {"resident", "streaming", "store_streaming", "slow_producer"} &&
         window_cycles == 0)
@@ -1048,7 +1080,7 @@ module flg_tb_top
       l2.agent_change_percent = 0;
     end
     if (env.workload.agent_lines > 0) begin
-      l2.agent_write_percent = 70;
+      l2.agent_write_percent = knobs.agent_write_pct > 0 ? knobs.agent_write_pct : 70;
       l2.agent_change_percent = 0;
       l2.agent_target = 0;
       l2.agent_base = env.workload.agent_base;
@@ -1059,6 +1091,9 @@ module flg_tb_top
     l2.put_error_percent = knobs.put_error_pct;
     l2.upgrade_percent = knobs.upgrade_pct;
     l2.agent_put_percent = knobs.agent_put_pct;
+
+    // Keep every byte of a directed invalidation too, so memory stays what the reference model holds
+    if (knobs.test == "inval_window") l2.agent_change_percent = 0;
     load_l2_memory();
 
     reset_cycles(6);
