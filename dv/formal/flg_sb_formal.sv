@@ -5,6 +5,7 @@ module flg_sb_formal
 #(
     parameter  int CHECK        = 0,
     parameter  int SB_ENTRIES   = 4,
+    parameter  int TRACKED_BYTE = 5,
     localparam int LineBits     = LINE_BYTES * 8,
     localparam int SbIndexWidth = $clog2(SB_ENTRIES),
     localparam int TagShift     = PAGE_OFFSET_WIDTH - LINE_OFFSET_WIDTH
@@ -124,6 +125,9 @@ module flg_sb_formal
   end
 
   // Track one byte, placed in one set and way of the L1, chosen freely by the solver
+  // The byte's place within its word is fixed, because the buffer treats the eight byte places
+  // of a word alike once uncached stores are tied off. Only the tracked byte place of each
+  // entry then stays in the proof's cone.
   logic [WORD_ADDR_WIDTH-1:0] tracked_word;
   logic [                2:0] tracked_byte;
   logic [      SET_WIDTH-1:0] tracked_set;
@@ -133,11 +137,11 @@ module flg_sb_formal
 
   always_ff @(posedge clk) begin
     tracked_word <= tracked_word;
-    tracked_byte <= tracked_byte;
     tracked_set  <= tracked_set;
     tracked_way  <= tracked_way;
   end
 
+  assign tracked_byte = 3'(TRACKED_BYTE);
   assign tracked_line = tracked_word[WORD_ADDR_WIDTH-1:BANK_WIDTH];
   assign tracked_bank = tracked_word[BANK_WIDTH-1:0];
 
@@ -306,6 +310,170 @@ module flg_sb_formal
       if (lost_tracked) memory_byte <= ForeignValue;
       else if (write_tracked) memory_byte <= write_byte;
       if (write_tracked && write_byte != memory_byte) last_written <= write_byte;
+    end
+  end
+
+  // Strengthen the induction with facts of the buffer, each asserted and proved beside the
+  // property
+  localparam logic [2:0] StateProbe = 3'd0;
+  localparam logic [2:0] StateProbing = 3'd1;
+  localparam logic [2:0] StateOwned = 3'd4;
+  localparam int LaneBytes = BYTES_PER_WORD / LANES_PER_BANK;
+
+  logic [SB_ENTRIES-1:0]      line_hit;
+  logic [SB_ENTRIES-1:0]      has_byte;
+  logic [SB_ENTRIES-1:0][7:0] entry_byte;
+  logic [SB_ENTRIES-1:0]      bank_issued;
+  logic [SB_ENTRIES-1:0]      request_here;
+  logic [SB_ENTRIES-1:0]      merge_here;
+  logic                       merge_busy;
+  logic                       youngest_held;
+
+  function automatic logic lanes_match(input logic [BYTES_PER_WORD-1:0] byte_mask,
+                                       input logic [LANES_PER_BANK-1:0] lanes, input logic whole);
+    logic expect_whole;
+    expect_whole = 1'b1;
+    for (int lane = 0; lane < LANES_PER_BANK; lane++) begin
+      if (lanes[lane] != |byte_mask[LaneBytes*lane+:LaneBytes]) return 1'b0;
+      if (lanes[lane] && !(&byte_mask[LaneBytes*lane+:LaneBytes])) expect_whole = 1'b0;
+    end
+    return whole == expect_whole;
+  endfunction
+
+  always_comb begin
+    merge_busy = u_sb.merge_read_valid || u_sb.merge_write_valid;
+    youngest_held = 1'b0;
+    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+      line_hit[entry] = u_sb.entry_valid[entry] && u_sb.entry_line[entry] == tracked_line;
+      has_byte[entry] = line_hit[entry] &&
+          u_sb.entry_byte_mask[entry][BYTES_PER_WORD*tracked_bank+tracked_byte];
+      entry_byte[entry] = u_sb.entry_data[entry][8*(BYTES_PER_WORD*tracked_bank+tracked_byte)+:8];
+      bank_issued[entry] = u_sb.entry_bank_issued[entry][tracked_bank];
+      request_here[entry] = u_sb.request_valid && u_sb.request_index == SbIndexWidth'(entry) &&
+          u_sb.request_bank == tracked_bank;
+      merge_here[entry] = merge_busy && u_sb.merge_index == SbIndexWidth'(entry) &&
+          u_sb.merge_bank == tracked_bank;
+      if (has_byte[entry] && entry_byte[entry] == push_count) youngest_held = 1'b1;
+    end
+  end
+
+  // Check the entries, their age order and the tracked byte in each
+  always_comb begin
+    if (CHECK <= 1 && !rst) begin
+      a_count_order : assert (last_written <= push_count && push_count <= 8'd200);
+      a_youngest_kept : assert (youngest_held || last_written == push_count);
+      a_memory_known : assert (memory_byte == last_written || memory_byte == ForeignValue);
+      for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+        if (u_sb.entry_valid[entry]) begin
+          assert (!u_sb.entry_uncached[entry] && u_sb.entry_byte_mask[entry] != '0);
+          assert (u_sb.entry_set[entry][SET_WIDTH-2:0] == u_sb.entry_line[entry][SET_WIDTH-2:0]);
+          assert (!u_sb.older[entry][entry]);
+          if (u_sb.owned[entry] && u_sb.entry_set[entry] == tracked_set &&
+              u_sb.entry_way[entry] == tracked_way)
+            assert (u_sb.entry_line[entry] == tracked_line);
+          if (u_sb.entry_state[entry] == StateProbing)
+            assert (u_sb.probe_busy && u_sb.probe_index == SbIndexWidth'(entry));
+          if (u_sb.entry_state[entry] < StateOwned) assert (|u_sb.pending_banks[entry]);
+        end
+        if (line_hit[entry] && u_sb.owned[entry]) begin
+          assert (u_sb.entry_set[entry] == tracked_set && u_sb.entry_way[entry] == tracked_way);
+        end
+        if (has_byte[entry]) begin
+          assert (entry_byte[entry] != '0 && entry_byte[entry] <= push_count);
+          if (!bank_issued[entry] || request_here[entry] || merge_here[entry])
+            assert (entry_byte[entry] > last_written);
+          else assert (entry_byte[entry] <= last_written);
+        end
+        for (int other = 0; other < SB_ENTRIES; other++) begin
+          if (other != entry && u_sb.entry_valid[entry] && u_sb.entry_valid[other])
+            assert (u_sb.older[entry][other] != u_sb.older[other][entry]);
+          for (int third = 0; third < SB_ENTRIES; third++) begin
+            if (u_sb.entry_valid[third] && u_sb.older[entry][other] && u_sb.older[other][third])
+              assert (u_sb.older[entry][third] || !u_sb.entry_valid[entry] ||
+                      !u_sb.entry_valid[other]);
+          end
+          if (other != entry && line_hit[entry] && line_hit[other] && u_sb.older[entry][other])
+            assert (u_sb.depends[other][entry] && u_sb.entry_bank_issued[other] == '0);
+          if (other != entry && has_byte[entry] && has_byte[other] && u_sb.older[entry][other])
+            assert (entry_byte[entry] < entry_byte[other]);
+        end
+      end
+    end
+  end
+
+  // Check the probe offer, the probe in flight and the L1's answer to it
+  always_comb begin
+    if (CHECK <= 1 && !rst) begin
+      a_probe_answer_timed : assert (probe_resp_valid_q == u_sb.probe_busy);
+      if (u_sb.probe_offer_valid) begin
+        a_offer_entry :
+        assert (u_sb.entry_valid[u_sb.probe_offer_index] &&
+                u_sb.entry_state[u_sb.probe_offer_index] == StateProbe &&
+                u_sb.probe_offer_set == u_sb.entry_set[u_sb.probe_offer_index] &&
+                u_sb.probe_offer_ptag ==
+                u_sb.entry_line[u_sb.probe_offer_index][LINE_ADDR_WIDTH-1:TagShift]);
+      end
+      if (u_sb.probe_busy && u_sb.entry_valid[u_sb.probe_index] &&
+          u_sb.entry_state[u_sb.probe_index] == StateProbing) begin
+        a_probe_line :
+        assert (probe_tracked == (u_sb.entry_line[u_sb.probe_index] == tracked_line) &&
+                probe_set_q == u_sb.entry_set[u_sb.probe_index]);
+      end
+    end
+  end
+
+  // Check the lane write request and the merge in flight against their entries
+  always_comb begin
+    if (CHECK <= 1 && !rst) begin
+      if (u_sb.request_valid) begin
+        a_request_entry :
+        assert (u_sb.entry_valid[u_sb.request_index] && u_sb.owned[u_sb.request_index] &&
+                u_sb.entry_bank_issued[u_sb.request_index][u_sb.request_bank] &&
+                u_sb.request_set == u_sb.entry_set[u_sb.request_index] &&
+                u_sb.request_way == u_sb.entry_way[u_sb.request_index] &&
+                u_sb.request_byte_mask ==
+                u_sb.entry_byte_mask[u_sb.request_index][BYTES_PER_WORD*u_sb.request_bank+:BYTES_PER_WORD] &&
+                u_sb.request_data[8*tracked_byte+:8] ==
+                u_sb.entry_data[u_sb.request_index][8*(BYTES_PER_WORD*u_sb.request_bank+tracked_byte)+:8] &&
+                lanes_match(u_sb.request_byte_mask, u_sb.request_lanes, u_sb.request_whole));
+      end
+      a_merge_one_phase : assert (!(u_sb.merge_read_valid && u_sb.merge_write_valid));
+      a_merge_answer_timed : assert (merge_resp_valid_q == u_sb.merge_read_valid);
+      a_merge_open :
+      assert (merge_open == (merge_busy && u_sb.merge_set == tracked_set &&
+                             u_sb.merge_way == tracked_way));
+      if (merge_busy) begin
+        a_merge_entry :
+        assert (u_sb.entry_valid[u_sb.merge_index] &&
+                u_sb.entry_bank_issued[u_sb.merge_index][u_sb.merge_bank] &&
+                u_sb.merge_byte_mask ==
+                u_sb.entry_byte_mask[u_sb.merge_index][BYTES_PER_WORD*u_sb.merge_bank+:BYTES_PER_WORD] &&
+                u_sb.merge_data[8*tracked_byte+:8] ==
+                u_sb.entry_data[u_sb.merge_index][8*(BYTES_PER_WORD*u_sb.merge_bank+tracked_byte)+:8] &&
+                lanes_match(u_sb.merge_byte_mask, u_sb.merge_lanes, 1'b0));
+        a_merge_place :
+        assert ((u_sb.merge_set == tracked_set && u_sb.merge_way == tracked_way) ==
+                (u_sb.entry_line[u_sb.merge_index] == tracked_line));
+        if (u_sb.merge_set == tracked_set && u_sb.merge_way == tracked_way)
+          a_merge_line :
+          assert (u_sb.owned[u_sb.merge_index] && u_sb.entry_set[u_sb.merge_index] == tracked_set &&
+                  u_sb.entry_way[u_sb.merge_index] == tracked_way);
+        if (u_sb.request_valid)
+          a_merge_apart :
+          assert (u_sb.request_index != u_sb.merge_index || u_sb.request_bank != u_sb.merge_bank);
+      end
+      if (u_sb.merge_read_valid) begin
+        a_merge_read :
+        assert (!u_sb.merge_resp_held && merge_tracked_q ==
+                (u_sb.merge_set == tracked_set && u_sb.merge_way == tracked_way &&
+                 u_sb.merge_bank == tracked_bank));
+      end
+      if (u_sb.merge_write_valid) begin
+        a_merge_held : assert (u_sb.merge_resp_held);
+        if (u_sb.merge_set == tracked_set && u_sb.merge_way == tracked_way &&
+            u_sb.merge_bank == tracked_bank)
+          a_merge_old_byte : assert (u_sb.merge_resp_data[8*tracked_byte+:8] == memory_byte);
+      end
     end
   end
 
