@@ -359,7 +359,7 @@ module flg_sb_formal
 
   // Check the entries, their age order and the tracked byte in each
   always_comb begin
-    if (CHECK <= 1 && !rst) begin
+    if (CHECK <= 2 && !rst) begin
       a_count_order : assert (last_written <= push_count && push_count <= 8'd200);
       a_youngest_kept : assert (youngest_held || last_written == push_count);
       a_memory_known : assert (memory_byte == last_written || memory_byte == ForeignValue);
@@ -376,7 +376,8 @@ module flg_sb_formal
           if (u_sb.entry_state[entry] < StateOwned) assert (|u_sb.pending_banks[entry]);
         end
         if (line_hit[entry] && u_sb.owned[entry]) begin
-          assert (u_sb.entry_set[entry] == tracked_set && u_sb.entry_way[entry] == tracked_way);
+          assert (u_sb.entry_set[entry] == tracked_set && u_sb.entry_way[entry] == tracked_way &&
+                  held_owned);
         end
         if (has_byte[entry]) begin
           assert (entry_byte[entry] != '0 && entry_byte[entry] <= push_count);
@@ -401,9 +402,24 @@ module flg_sb_formal
     end
   end
 
+  // Check that the loss filter searches for every line the buffer holds
+  logic [SB_ENTRIES-1:0] filter_finds;
+
+  always_comb begin
+    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+      filter_finds[entry] = u_sb.u_filter.fill_valid_q[0] &&
+          u_sb.u_filter.fill_line_q[0] == u_sb.entry_line[entry];
+      if (&{u_sb.u_filter.occupied_q[0][u_sb.u_filter.entry_bucket[0][entry]],
+            u_sb.u_filter.occupied_q[1][u_sb.u_filter.entry_bucket[1][entry]],
+            u_sb.u_filter.occupied_q[2][u_sb.u_filter.entry_bucket[2][entry]]})
+        filter_finds[entry] = 1'b1;
+      if (CHECK <= 2 && !rst && u_sb.entry_valid[entry]) assert (filter_finds[entry]);
+    end
+  end
+
   // Check the probe offer, the probe in flight and the L1's answer to it
   always_comb begin
-    if (CHECK <= 1 && !rst) begin
+    if (CHECK <= 2 && !rst) begin
       a_probe_answer_timed : assert (probe_resp_valid_q == u_sb.probe_busy);
       if (u_sb.probe_offer_valid) begin
         a_offer_entry :
@@ -424,7 +440,7 @@ module flg_sb_formal
 
   // Check the lane write request and the merge in flight against their entries
   always_comb begin
-    if (CHECK <= 1 && !rst) begin
+    if (CHECK <= 2 && !rst) begin
       if (u_sb.request_valid) begin
         a_request_entry :
         assert (u_sb.entry_valid[u_sb.request_index] && u_sb.owned[u_sb.request_index] &&
@@ -519,6 +535,19 @@ module flg_sb_formal
       if (grant_tracked) granted <= 1'b1;
       if (lost_tracked && writes != '0) lost_after_write <= 1'b1;
       if (write_changes && writes != 2'd3) writes <= writes + 1'b1;
+    end
+  end
+
+  // Place the tracked byte at address and place zero, send only whole-word stores to its word,
+  // name only its line in grants and losses, and keep the L1 ports ready in the cover run, so
+  // the solver reaches the deep covers within the time limit. A cover reached under these extra
+  // rules is reached without them too.
+  always_comb begin
+    if (CHECK == 3 && !rst) begin
+      assume (tracked_word == '0 && tracked_set == '0 && tracked_way == '0);
+      assume (push_word == tracked_word && push_byte_mask == '1 && !push_va_bit && !epoch_start);
+      assume (probe_ready && write_ready && merge_ready && getm_ready && !gain_valid);
+      assume (grant_line == tracked_line && lost_line == tracked_line);
     end
   end
 
