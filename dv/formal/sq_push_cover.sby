@@ -1,0 +1,23 @@
+[options]
+vcd off
+mode cover
+depth 11
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top flg_sq_push_formal -G CHECK=2 flg_pkg.sv flg_lsu_if.sv flg_pma.sv flg_pmp.sv flg_split.sv flg_sta_pipe.sv flg_stlf.sv flg_sb_open.sv flg_sq.sv flg_sq_push_formal.sv
+prep -top flg_sq_push_formal
+
+[files]
+../../rtl/flg_pkg.sv
+../../rtl/flg_lsu_if.sv
+../../rtl/flg_pma.sv
+../../rtl/flg_pmp.sv
+../../rtl/flg_split.sv
+../../rtl/flg_sta_pipe.sv
+../../rtl/flg_stlf.sv
+flg_sb_open.sv
+../../rtl/flg_sq.sv
+flg_sq_push_formal.sv
