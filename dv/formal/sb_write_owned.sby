@@ -1,7 +1,7 @@
 [options]
 vcd off
-mode bmc
-depth 6
+mode prove
+depth 4
 
 [engines]
 smtbmc bitwuzla
