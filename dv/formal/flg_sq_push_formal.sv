@@ -375,6 +375,271 @@ module flg_sq_push_formal
     else if (push_tracked) pushed_ids[push_byte[IdWidth-1:0]] <= 1'b1;
   end
 
+  // Strengthen the induction with facts of the SQ, each asserted and proved beside the property
+  logic [SqPosWidth-1:0] queue_count;
+  logic [SqPosWidth-1:0] committed_count;
+  logic [SQ_ENTRIES-1:0] in_queue;
+  logic [SQ_ENTRIES-1:0] held;
+  logic [SQ_ENTRIES-1:0] first_part_hit;
+  logic [SQ_ENTRIES-1:0] second_part_hit;
+  logic [SQ_ENTRIES-1:0][SqPosWidth-1:0] queue_pos;
+  logic [IdCount-1:0] expect_unpushed;
+
+  always_comb begin
+    queue_count = distance(u_sq.head, u_sq.tail);
+    committed_count = distance(u_sq.head, commit_pos);
+    expect_unpushed = '0;
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      logic [SqIndexWidth-1:0] offset;
+      offset = SqIndexWidth'(entry) - u_sq.head_index;
+      queue_pos[entry] = u_sq.head + SqPosWidth'(offset);
+      in_queue[entry] = distance(u_sq.head, queue_pos[entry]) < queue_count;
+      held[entry] = distance(u_sq.head, queue_pos[entry]) < committed_count;
+      first_part_hit[entry] = u_sq.entry_word[entry] == tracked_word &&
+          u_sq.entry_byte_mask[entry][tracked_byte];
+      second_part_hit[entry] = u_sq.entry_split[entry] && u_sq.entry_word2[entry] == tracked_word &&
+          u_sq.entry_byte_mask2[entry][tracked_byte];
+      if (held[entry] && !fence[entry] && covers[entry] &&
+          !(SqIndexWidth'(entry) == u_sq.head_index && u_sq.head_second_q && first_part_hit[entry]))
+        expect_unpushed[entry_id[entry][IdWidth-1:0]] = 1'b1;
+    end
+  end
+
+  function automatic logic lowest_byte(input logic [BYTES_PER_WORD-1:0] byte_mask,
+                                       input logic [2:0] offset);
+    return byte_mask[offset] && (byte_mask & ((BYTES_PER_WORD'(1) << offset) - 1'b1)) == '0;
+  endfunction
+
+  // Check the pointers, the entries in use and their order
+  always_comb begin
+    if (CHECK <= 1 && !rst) begin
+      a_commit_point : assert (u_sq.commit_pos == commit_pos && u_sq.tail == sq_tail);
+      a_counts :
+      assert (queue_count <= SqPosWidth'(SQ_ENTRIES) && committed_count <= queue_count);
+      a_unpushed : assert (unpushed_ids == expect_unpushed && (pushed_ids & ~committed_ids) == '0);
+      a_ids_start : assert (next_id >= 8'd1 && next_id <= 8'(IdCount));
+      if (u_sq.head_second_q) begin
+        a_second_head :
+        assert (held[u_sq.head_index] && !fence[u_sq.head_index] &&
+                u_sq.entry_split[u_sq.head_index]);
+      end
+      for (int id = 0; id < IdCount; id++) begin
+        if (8'(id) >= next_id) assert (!committed_ids[id]);
+      end
+      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+        assert (u_sq.entry_valid[entry] == in_queue[entry]);
+        assert (live[entry] == (in_queue[entry] && !held[entry]));
+        if (in_queue[entry]) begin
+          assert (u_sq.entry_wrap[entry] == queue_pos[entry][SqIndexWidth] &&
+                  wrap[entry] == queue_pos[entry][SqIndexWidth] &&
+                  u_sq.entry_rob_id[entry] == ROB_ID_WIDTH'(entry_id[entry]) &&
+                  u_sq.entry_kind[entry] == (fence[entry] ? KIND_FENCE : KIND_STORE) &&
+                  entry_id[entry] >= 8'd1 && entry_id[entry] < next_id);
+          if (data_issued[entry]) assert (u_sq.entry_data_valid[entry]);
+          if (fence[entry])
+            assert (!covers[entry] && !u_sq.entry_addr_valid[entry] &&
+                    !u_sq.entry_addr2_valid[entry]);
+          if (!fence[entry] && !addr_issued[entry])
+            assert (!done[entry] && !u_sq.entry_addr_valid[entry] && !covers[entry]);
+          if (!fence[entry] && u_sq.entry_addr2_valid[entry])
+            assert (u_sq.entry_addr_valid[entry] && u_sq.entry_split[entry]);
+          if (covers[entry])
+            assert ((u_sq.entry_addr_valid[entry] && first_part_hit[entry]) ||
+                    (u_sq.entry_addr2_valid[entry] && second_part_hit[entry]));
+          if (!fence[entry] && !u_sq.entry_fault[entry] &&
+              ((u_sq.entry_addr_valid[entry] && first_part_hit[entry]) ||
+               (u_sq.entry_addr2_valid[entry] && second_part_hit[entry])))
+            assert (covers[entry]);
+          if (!fence[entry] && u_sq.entry_addr_valid[entry] && !u_sq.entry_fault[entry])
+            assert (u_sq.entry_byte_mask[entry] != '0 && !u_sq.entry_uncached[entry] &&
+                    (!u_sq.entry_addr2_valid[entry] || u_sq.entry_byte_mask2[entry] != '0));
+          if (data_issued[entry] && (!u_sq.entry_addr_valid[entry] || u_sq.entry_split[entry]))
+            assert (u_sq.entry_data[entry] == {BYTES_PER_WORD{entry_id[entry]}});
+          if (u_sq.entry_addr_valid[entry] && !u_sq.entry_split[entry] &&
+              !u_sq.entry_fault[entry]) begin
+            assert (lowest_byte(u_sq.entry_byte_mask[entry], u_sq.entry_offset[entry]));
+            if (data_issued[entry] && u_sq.entry_byte_mask[entry][tracked_byte])
+              assert (u_sq.entry_data[entry][8*tracked_byte+:8] == entry_id[entry]);
+          end
+          if (!held[entry]) assert (!committed_ids[entry_id[entry][IdWidth-1:0]]);
+          for (int other = 0; other < SQ_ENTRIES; other++) begin
+            if (in_queue[other] && distance(u_sq.head, queue_pos[entry]) <
+                distance(u_sq.head, queue_pos[other]))
+              assert (entry_id[entry] < entry_id[other]);
+          end
+        end
+        if (held[entry] && !fence[entry])
+          assert (done[entry] && !faulted[entry] && data_issued[entry]);
+        if (held[entry] && !fence[entry] && covers[entry])
+          assert (committed_ids[entry_id[entry][IdWidth-1:0]] &&
+                  pushed_ids[entry_id[entry][IdWidth-1:0]] ==
+                  (SqIndexWidth'(entry) == u_sq.head_index && u_sq.head_second_q &&
+                   first_part_hit[entry]));
+        if (in_queue[entry] && !fence[entry] && u_sq.entry_addr2_valid[entry])
+          assert (u_sq.entry_word2[entry][PAGE_OFFSET_WIDTH-4:0] ==
+                  u_sq.entry_word[entry][PAGE_OFFSET_WIDTH-4:0] + 1'b1);
+        if (in_queue[entry] && !fence[entry] && done[entry] && !faulted[entry]) begin
+          assert (u_sq.entry_addr_valid[entry] && !u_sq.entry_fault[entry] &&
+                  !u_sq.entry_uncached[entry] && u_sq.entry_byte_mask[entry] != '0 &&
+                  (!u_sq.entry_split[entry] ||
+                   (u_sq.entry_addr2_valid[entry] && u_sq.entry_byte_mask2[entry] != '0)));
+          assert (covers[entry] == (first_part_hit[entry] || second_part_hit[entry]));
+          if (data_issued[entry] && (first_part_hit[entry] || second_part_hit[entry]))
+            assert (u_sq.entry_data[entry][8*tracked_byte+:8] == entry_id[entry]);
+        end
+      end
+    end
+  end
+
+  // Check that every operation in the address pipe belongs to a live entry that has not completed
+  function automatic logic pipe_entry_open(input logic [SqPosWidth-1:0] pos);
+    return live[pos[SqIndexWidth-1:0]] && wrap[pos[SqIndexWidth-1:0]] == pos[SqIndexWidth] &&
+        !fence[pos[SqIndexWidth-1:0]] &&
+        addr_issued[pos[SqIndexWidth-1:0]] && !done[pos[SqIndexWidth-1:0]];
+  endfunction
+
+  // List the pipe's slots, oldest last, with the part of a split store each holds
+  localparam int PipeSlots = 5;
+  logic [PipeSlots-1:0] slot_valid;
+  logic [PipeSlots-1:0] slot_split;
+  logic [PipeSlots-1:0] slot_second;
+  logic [PipeSlots-1:0][SqPosWidth-1:0] slot_pos;
+  logic [PipeSlots-1:0][PAGE_OFFSET_WIDTH-4:0] slot_word;
+
+  always_comb begin
+    slot_valid = {u_sq.u_sta_pipe.second_pending_q, u_sq.u_sta_pipe.skid_valid,
+                  u_sq.u_sta_pipe.tlb_stage_valid, u_sq.u_sta_pipe.third_valid,
+                  u_sq.u_sta_pipe.fourth_valid};
+    slot_split = {1'b1, u_sq.u_sta_pipe.skid_op.split, u_sq.u_sta_pipe.tlb_stage_op.split,
+                  u_sq.u_sta_pipe.third_op.split, u_sq.u_sta_pipe.fourth_split};
+    slot_second = {1'b1, u_sq.u_sta_pipe.skid_op.second, u_sq.u_sta_pipe.tlb_stage_op.second,
+                   u_sq.u_sta_pipe.third_op.second, u_sq.u_sta_pipe.fourth_second};
+    slot_word = {u_sq.u_sta_pipe.second_base_q.va[PAGE_OFFSET_WIDTH-1:3],
+                 u_sq.u_sta_pipe.skid_op.va[PAGE_OFFSET_WIDTH-1:3],
+                 u_sq.u_sta_pipe.tlb_stage_op.va[PAGE_OFFSET_WIDTH-1:3],
+                 u_sq.u_sta_pipe.third_op.va[PAGE_OFFSET_WIDTH-1:3],
+                 u_sq.u_sta_pipe.fourth_va[PAGE_OFFSET_WIDTH-1:3]};
+    slot_pos = {u_sq.u_sta_pipe.second_base_q.pos, u_sq.u_sta_pipe.skid_op.pos,
+                u_sq.u_sta_pipe.tlb_stage_op.pos, u_sq.u_sta_pipe.third_op.pos,
+                u_sq.u_sta_pipe.fourth_pos};
+  end
+
+  always_comb begin
+    if (CHECK <= 1 && !rst) begin
+      if (u_sq.u_sta_pipe.tlb_stage_valid)
+        assert (pipe_entry_open(u_sq.u_sta_pipe.tlb_stage_op.pos) &&
+                u_sq.u_sta_pipe.tlb_stage_op.byte_mask != '0);
+      if (u_sq.u_sta_pipe.skid_valid)
+        assert (pipe_entry_open(u_sq.u_sta_pipe.skid_op.pos) &&
+                u_sq.u_sta_pipe.skid_op.byte_mask != '0);
+      if (u_sq.u_sta_pipe.second_pending_q)
+        assert (pipe_entry_open(u_sq.u_sta_pipe.second_base_q.pos) &&
+                u_sq.u_sta_pipe.second_base_q.split && !u_sq.u_sta_pipe.second_base_q.second &&
+                {1'b0, u_sq.u_sta_pipe.second_base_q.va[2:0]} +
+                (4'd1 << u_sq.u_sta_pipe.second_base_q.size) > 4'd8);
+      if (u_sq.u_sta_pipe.third_valid)
+        assert (pipe_entry_open(u_sq.u_sta_pipe.third_op.pos) &&
+                u_sq.u_sta_pipe.third_op.byte_mask != '0);
+      if (u_sq.u_sta_pipe.tlb_stage_valid && !u_sq.u_sta_pipe.tlb_stage_op.second)
+        assert (lowest_byte(u_sq.u_sta_pipe.tlb_stage_op.byte_mask,
+                            u_sq.u_sta_pipe.tlb_stage_op.va[2:0]));
+      if (u_sq.u_sta_pipe.skid_valid && !u_sq.u_sta_pipe.skid_op.second)
+        assert (lowest_byte(u_sq.u_sta_pipe.skid_op.byte_mask, u_sq.u_sta_pipe.skid_op.va[2:0]));
+      if (u_sq.u_sta_pipe.third_valid && !u_sq.u_sta_pipe.third_op.second)
+        assert (lowest_byte(u_sq.u_sta_pipe.third_op.byte_mask,
+                            u_sq.u_sta_pipe.third_op.va[2:0]));
+      if (u_sq.u_sta_pipe.fourth_valid) assert (pipe_entry_open(u_sq.u_sta_pipe.fourth_pos));
+      if (u_sq.u_sta_pipe.tlb_stage_valid)
+        assert (!u_sq.u_sta_pipe.tlb_stage_op.sfence && !u_sq.u_sta_pipe.tlb_stage_op.atomic);
+      if (u_sq.u_sta_pipe.skid_valid)
+        assert (!u_sq.u_sta_pipe.skid_op.sfence && !u_sq.u_sta_pipe.skid_op.atomic);
+      if (u_sq.u_sta_pipe.second_pending_q)
+        assert (!u_sq.u_sta_pipe.second_base_q.sfence && !u_sq.u_sta_pipe.second_base_q.atomic);
+      if (u_sq.u_sta_pipe.third_valid)
+        assert (!u_sq.u_sta_pipe.third_op.sfence && !u_sq.u_sta_pipe.third_op.atomic);
+      if (u_sq.u_sta_pipe.fourth_valid) assert (!u_sq.u_sta_pipe.fourth_sfence);
+      if (u_sq.u_sta_pipe.fourth_valid)
+        assert (u_sq.entry_fault[u_sq.u_sta_pipe.fourth_pos[SqIndexWidth-1:0]] ==
+                (u_sq.u_sta_pipe.fourth_fault ||
+                 (u_sq.u_sta_pipe.fourth_second && u_sq.u_sta_pipe.first_fault_q)));
+      for (int slot = 0; slot < PipeSlots; slot++) begin
+        if (slot_valid[slot] && slot_second[slot] &&
+            !u_sq.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]]) begin
+          logic first_ahead;
+          first_ahead = 1'b0;
+          for (int other = 1; other < slot; other++) begin
+            if (slot_valid[other] && slot_pos[other] == slot_pos[slot] && !slot_second[other])
+              first_ahead = 1'b1;
+          end
+          assert (first_ahead);
+        end
+
+        // Check that a split store's second part follows its first with nothing between them
+        if (slot_valid[slot] && slot <= 3 && slot_split[slot] && !slot_second[slot]) begin
+          logic second_seen;
+          second_seen = 1'b0;
+          for (int other = slot + 1; other < PipeSlots; other++) begin
+            if (slot_valid[other] && slot_pos[other] == slot_pos[slot] && slot_second[other])
+              second_seen = 1'b1;
+            else if (slot_valid[other]) assert (second_seen);
+          end
+          assert (second_seen);
+        end
+
+        // Check that nothing is ahead of a second part whose first part has left the pipe
+        if (slot_valid[slot] && slot_second[slot]) begin
+          logic first_in_pipe;
+          first_in_pipe = 1'b0;
+          for (int other = 0; other < slot; other++) begin
+            if (slot_valid[other] && slot_pos[other] == slot_pos[slot] && !slot_second[other])
+              first_in_pipe = 1'b1;
+          end
+          for (int other = 0; other < slot; other++) begin
+            if (!first_in_pipe) assert (!slot_valid[other]);
+          end
+        end
+
+        // Check the second part's word against the first part's, resolved or in the pipe
+        if (slot_valid[slot] && slot >= 1 && slot_second[slot]) begin
+          logic [PAGE_OFFSET_WIDTH-4:0] first_word;
+          first_word = u_sq.entry_word[slot_pos[slot][SqIndexWidth-1:0]][PAGE_OFFSET_WIDTH-4:0];
+          if (!u_sq.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]]) begin
+            for (int other = 1; other < slot; other++) begin
+              if (slot_valid[other] && slot_pos[other] == slot_pos[slot] && !slot_second[other])
+                first_word = slot_word[other];
+            end
+          end
+          if (slot == PipeSlots - 1) assert (slot_word[slot] == first_word);
+          else assert (slot_word[slot] == first_word + 1'b1);
+        end
+        if (slot_valid[slot] && slot >= 1 && slot_second[slot] &&
+            u_sq.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]] &&
+            !u_sq.u_sta_pipe.third_first)
+          assert (u_sq.entry_fault[slot_pos[slot][SqIndexWidth-1:0]] ==
+                  u_sq.u_sta_pipe.first_fault_q);
+        if (slot_valid[slot] && slot_second[slot] &&
+            u_sq.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]])
+          assert (u_sq.entry_split[slot_pos[slot][SqIndexWidth-1:0]]);
+        if (slot_valid[slot] && slot == 0 && !slot_second[slot])
+          assert (u_sq.entry_split[slot_pos[slot][SqIndexWidth-1:0]] == slot_split[slot]);
+        if (slot_valid[slot] && slot >= 1 && slot <= 3 && !slot_second[slot])
+          assert (!u_sq.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]] &&
+                  !u_sq.entry_addr2_valid[slot_pos[slot][SqIndexWidth-1:0]] &&
+                  !covers[slot_pos[slot][SqIndexWidth-1:0]]);
+        if (slot_valid[slot] && slot >= 1 && slot_second[slot])
+          assert (!u_sq.entry_addr2_valid[slot_pos[slot][SqIndexWidth-1:0]]);
+        if (slot_valid[slot] && slot <= 1 && (slot == 0 || slot_second[slot]))
+          assert (u_sq.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]]);
+        if (slot_valid[slot] && slot == 0 && slot_second[slot])
+          assert (u_sq.entry_addr2_valid[slot_pos[slot][SqIndexWidth-1:0]]);
+        for (int other = slot + 1; other < PipeSlots; other++) begin
+          if (slot_valid[slot] && slot_valid[other] && slot_pos[slot] == slot_pos[other])
+            assert (slot_split[slot] && slot_split[other] && slot_second[slot] != slot_second[other]);
+        end
+      end
+    end
+  end
+
   // Give the store buffer only cached stores with at least one byte, as its proofs assume
   always_comb begin
     if (CHECK <= 1 && !rst && push_valid) begin
