@@ -94,12 +94,13 @@ needs has not been written yet. The status column gives the reason.
        loads.
      - invalidations and conflicting fills aimed at lines held by the
        store buffer (``sb_snoop_min``, ``sb_snoop_default``,
-       ``store_probe_loss``, ``store_probe_loss_min``). The formal proof
-       ``sq_sb_store_reaches`` over the SQ with its store buffer is bounded
-       at 13 cycles (``make formal-long``)
-     - Not done: ``sq_sb_store_once`` and ``sq_sb_store_reaches`` were
-       undecided at their depth, which reaches one write, and no finished
-       proof reaches a loss between two writes
+       ``store_probe_loss``, ``store_probe_loss_min``). The proof
+       ``sb_store_reaches`` shows without a bound that an empty store
+       buffer has written the youngest store of every byte, with losses
+       between writes (``sb_cover`` reaches a write after one), and
+       ``sq_push_reaches`` that the SQ pushes every committed store
+     - Not done: no proof shows that the buffer drains after a loss, because
+       both proofs are safety properties
    * - 6
      - A byte store reads its lane, loses the bank for the write, and a snoop
        invalidates the line in the gap. The write lands in an invalid line and

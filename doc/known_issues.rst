@@ -50,16 +50,19 @@ These are listed in ``dv/tests/known_failures.txt`` and do not fail CI.
 Formal proofs
 -------------
 
-- The committed-store proofs over the SQ with its store buffer
-  (``sq_sb_store_once``, ``sq_sb_store_reaches``) are bounded at 13 cycles and
-  were undecided after 60 minutes, and a depth of 12 contains no write. They
-  and the store-buffer proofs at 4 entries with all in use
-  (``sb_store_once``, ``sb_store_reaches``, ``sb_cover``) run past CI's
-  limit, so they are in ``dv/formal/proofs_long.txt`` and run only by ``make
-  formal-long``, which has not finished. ``sq_sb_cover`` and
-  ``sb_write_owned`` are in CI. A GetM grant before a write and a loss between
-  two writes are reached only by ``sb_cover``, and the loss case was not
-  reached in a finished run.
+- Committed-store delivery is proved without a bound in two parts that meet
+  at the store buffer's push port (``sq_push_*`` and ``sb_store_*``). Their
+  join is argued, not run: the store-buffer wrapper numbers the stores to the
+  tracked byte itself, which stands for the SQ's ids only because the buffer
+  moves data without looking at it. Both parts leave out uncached stores,
+  atomics, SFENCE.VMA and grant errors. The end-to-end proofs
+  ``sq_sb_store_once`` and ``sq_sb_store_reaches`` are bounded at 13 cycles,
+  which holds one write of the tracked byte, and were undecided after 60
+  minutes, so they run only in ``make formal-long``, which has not finished.
+- The store-buffer proofs track byte 5 of a word. The other byte places rest
+  on the buffer handling every byte place alike, which is read from the RTL
+  and not proved. ``sb_cover`` reaches its covers only with the narrowed
+  environment of its cover run.
 - The MSHR bound is proved in two parts that do not join. ``mshr_surround`` at
   2 MSHRs is bounded at 24 cycles, and its waits (grants within 15 cycles, the
   L2 answer within 23) are longer than those that ``mshr_entry_bound`` assumes
@@ -79,7 +82,9 @@ Formal proofs
 - ``lq_replay`` does not cover MSHR-full, hand-over and uncached waits or split
   loads, and no cover reaches a starved pick.
 - ``line_count_filter_search`` proves the counting filter of the LQ only. The
-  store buffer's bucket-map filter is checked in simulation only.
+  store buffer's bucket-map filter is proved only at 4 entries, as an
+  invariant of the store-buffer proofs that it searches for every line the
+  buffer holds, and only for losses.
 - A signal marked ``anyseq``, or an undriven interface signal, that a wrapper
   reads in several places gets an independent value at each read in the
   solver's front end, so assumptions on it do nothing. The wrappers drive

@@ -648,10 +648,10 @@ which runs in every simulation at the full size. For ``sb_store_once`` and
 ``sb_write_owned`` the checkers state the rule in the buffer's own terms
 (same-line entries drain in program order, only owned entries drain, and the
 L1 takes store writes only into lines in E or M) rather than per byte, and
-``flg_sq_push_checker`` states the SQ's half of the ``sq_sb_*`` properties:
-every push into the store buffer is the oldest committed store part not yet
-pushed, and the SQ holds no committed store only once every one was pushed.
-``flg_load_value_checker`` checks the load pipe's merge and alignment against
+``flg_sq_push_checker`` states the SQ's half of the committed-store
+properties: every push into the store buffer is the oldest committed store
+part not yet pushed, and the SQ holds no committed store only once every one
+was pushed. ``flg_load_value_checker`` checks the load pipe's merge and alignment against
 its own byte-by-byte merge and that a load writes back only with every byte
 forwarded or read from the L1, and leaves the choice of store to
 ``flg_stlf_checker``. ``flg_mshr_bound_checker`` allows each MSHR 1,024 busy
@@ -678,24 +678,65 @@ entry, and leaves split loads out.
      - ``flg_stlf``, 4 SQ entries, 16 store-buffer entries
      - Unbounded, k-induction at depth 4, smtbmc with bitwuzla
      - ``flg_stlf_checker``
+   * - ``sq_push_once``
+     - Every push of the tracked byte into the store buffer carries the oldest
+       committed store to that byte not yet pushed, so each committed store is
+       pushed once and in program order. Every push names a cached store with
+       at least one byte.
+     - ``flg_sq`` with ``flg_sta_pipe`` and ``flg_stlf``, from the commit port
+       to the push port, 4 SQ entries, the store buffer left open
+     - Unbounded, k-induction at depth 3, smtbmc with bitwuzla
+     - ``flg_sq_push_checker`` (``a_push_committed_in_order``)
+   * - ``sq_push_reaches``
+     - Once the SQ holds no committed store, every committed store to the
+       tracked byte has been pushed.
+     - As above
+     - Unbounded, k-induction at depth 3, smtbmc with bitwuzla
+     - ``flg_sq_push_checker`` (``a_committed_pushed``)
+   * - ``sq_push_cover``
+     - The same wrapper reaches two pushes of the tracked byte and the push of
+       a split store's second part.
+     - As above
+     - Cover, depth 11, smtbmc with bitwuzla
+     - ``flg_sq_push_checker`` (its count of compared pushes)
+   * - ``sb_store_once``
+     - A store reaches the L1 at most once and after every older store to its
+       byte.
+     - ``flg_sb``, 4 entries, all of them usable
+     - Unbounded, k-induction at depth 4, smtbmc with bitwuzla
+     - ``flg_sb_checker`` (``drain_order_p``)
+   * - ``sb_store_reaches``
+     - Once the buffer is empty, the youngest store to a byte is in the L1.
+     - ``flg_sb``, as above
+     - Unbounded, k-induction at depth 4, smtbmc with bitwuzla
+     - ``flg_sb_delivery_checker``
+   * - ``sb_cover``
+     - The store-buffer wrapper reaches a write of the tracked byte after two
+       stores coalesced, after a GetM grant, and after a loss of the line that
+       followed an earlier write, and an empty buffer after two written stores.
+     - ``flg_sb``, as above
+     - Cover, depth 16, smtbmc with bitwuzla
+     - ``flg_sb_checker`` (its count of probe and loss races)
+   * - ``sb_write_owned``
+     - The buffer writes and merges only into a line held in E or M.
+     - ``flg_sb``, as above
+     - Unbounded, k-induction at depth 4, smtbmc with bitwuzla
+     - ``flg_sb_checker`` (``drain_owned_p``), ``flg_dcache_checker``
+       (``a_store_write_owned``)
    * - ``sq_sb_store_once``
      - A write of the L1 that changes the tracked byte carries a committed
-       store to that byte, younger than every store written to it before. No
-       committed store reaches the L1 twice, and none after a younger store to
-       its byte.
+       store to that byte, younger than every store written to it before.
      - ``flg_sq`` with ``flg_sb``, ``flg_sta_pipe`` and ``flg_stlf``, from the
        commit port to the L1 write port, 4 SQ and 4 store-buffer entries
-     - Bounded, depth 13, smtbmc with yices
-     - ``flg_sq_push_checker`` (``a_push_committed_in_order``),
-       ``flg_sb_checker`` (``drain_order_p``)
+     - Bounded, depth 13, smtbmc with yices (``make formal-long``)
+     - ``flg_sq_push_checker``, ``flg_sb_checker``
    * - ``sq_sb_store_reaches``
      - Once neither the SQ nor the store buffer holds a committed store, the
        youngest committed store to the tracked byte is the last value written
        to it.
      - As above
-     - Bounded, depth 13, smtbmc with yices
-     - ``flg_sq_push_checker`` (``a_committed_pushed``),
-       ``flg_sb_delivery_checker``
+     - Bounded, depth 13, smtbmc with yices (``make formal-long``)
+     - ``flg_sq_push_checker``, ``flg_sb_delivery_checker``
    * - ``sq_sb_cover``
      - The same wrapper reaches a write of the tracked byte by a committed
        store, and one by a store that coalesced with an older store to its
@@ -703,30 +744,6 @@ entry, and leaves split loads out.
      - As above
      - Cover, depth 13, smtbmc with bitwuzla
      - ``flg_sq_push_checker`` (its count of compared pushes)
-   * - ``sb_cover``
-     - The store-buffer wrapper reaches a write of the tracked byte after two
-       stores coalesced, after a GetM grant, and after a loss of the line that
-       followed an earlier write, and an empty buffer after two written stores.
-     - ``flg_sb``, 4 entries, all of them usable
-     - Cover, depth 16, smtbmc with bitwuzla
-     - ``flg_sb_checker`` (its count of probe and loss races)
-   * - ``sb_store_once``
-     - A store reaches the L1 at most once and after every older store to its
-       byte.
-     - ``flg_sb``, 4 entries, all of them usable
-     - Bounded, depth 8, smtbmc with bitwuzla
-     - ``flg_sb_checker`` (``drain_order_p``)
-   * - ``sb_store_reaches``
-     - Once the buffer is empty, the youngest store to a byte is in the L1.
-     - ``flg_sb``, as above
-     - Bounded, depth 8, smtbmc with bitwuzla
-     - ``flg_sb_delivery_checker``
-   * - ``sb_write_owned``
-     - The buffer writes and merges only into a line held in E or M.
-     - ``flg_sb``, as above
-     - Bounded, depth 6, smtbmc with bitwuzla
-     - ``flg_sb_checker`` (``drain_owned_p``), ``flg_dcache_checker``
-       (``a_store_write_owned``)
    * - ``dcache_write_owned``
      - A data-macro write into the tracked line that is not a fill beat
        happens only while the line-state flops hold the line in E or M (the
@@ -764,51 +781,6 @@ entry, and leaves split loads out.
      - ``flg_replay``, 4 LQ entries
      - Unbounded, abc pdr
      - ``flg_replay_checker``
-``make formal`` runs every SymbiYosys proof in ``dv/formal/`` and prints one
-line per proof, with its wall-clock and CPU seconds, and a closing count. It
-runs four proofs at a time (``FORMAL_JOBS``). A proof that fails, errors, is
-undecided or runs past its time limit (600 s of wall clock,
-``FORMAL_TIMEOUT``) counts as failed. Each
-proof takes one unit, or the SQ with the store buffer inside it, places it in
-a small wrapper that constrains its environment with the rules of the interface
-specification, and tracks one freely chosen entry, byte or line place, so that
-the proof covers every choice. The full block does not fit a solver, so the
-properties are proved on the units that own them, at the formal size of 4 SQ
-entries, 4 LQ positions and 4 store-buffer entries (``SB_ENTRIES``) with every
-entry usable. Each property also has a concurrent assertion in a bound checker
-(last column), which runs in every simulation at the full size. For
-``sb_store_once`` and ``sb_write_owned`` the checkers state the rule in the
-buffer's own terms (same-line entries drain in program order, only owned
-entries drain, and the L1 takes store writes only into lines in E or M) rather
-than per byte, and ``flg_sq_push_checker`` states the SQ's half of the
-``sq_sb_*`` properties: every push into the store buffer is the oldest
-committed store part not yet pushed, and the SQ holds no committed store only
-once every one was pushed. A proof whose name ends in ``_cover`` runs in cover
-mode and fails unless every cover statement is reached within its depth.
-``make formal`` runs every SymbiYosys proof listed in ``scripts/formal.sh`` and
-prints one line per proof and a closing count. A proof that fails, errors, is
-undecided or runs past its time limit (600 s, ``FORMAL_TIMEOUT``) counts as
-failed, and so does a ``.sby`` file in ``dv/formal/`` that the list leaves out.
-A cover run (a name ending in ``_cover``) fails when one of its cover statements
-is not reached. Each
-proof takes one unit, places it in a small wrapper that constrains its
-environment with the rules of the interface specification, and tracks one
-freely chosen entry, byte or line place, so that the proof covers every choice.
-The full block does not fit a solver, so the properties are proved on the units
-that own them. Each property also has a concurrent assertion in a bound checker
-(last column), which runs in every simulation. For ``sb_store_once`` and
-``sb_write_owned`` the checkers state the rule in the buffer's own terms
-(same-line entries drain in program order, only owned entries drain, and the
-L1 takes store writes only into lines in E or M) rather than per byte.
-``flg_load_value_checker`` checks the load pipe's merge and alignment against
-its own byte-by-byte merge and that a load writes back only with every byte
-forwarded or read from the L1, and leaves the choice of store to
-``flg_stlf_checker``. ``flg_mshr_bound_checker`` allows each MSHR 1,024 busy
-cycles, not counting cycles in which the L2 owes it an answer, the coherence
-channels or the L1 fill port hold a request back, or a snoop is in progress,
-because the full-size L2 model answers in 40 cycles and 16 MSHRs share the
-ports. ``flg_lq_wake_checker`` states the rules of ``lq_replay`` for every
-entry, and leaves split loads out.
 
 The wrappers assume these rules of the environment:
 
@@ -819,8 +791,9 @@ The wrappers assume these rules of the environment:
   store that resolves then. Store-buffer entries are totally ordered. Split
   stores are not driven, because they never forward and are covered by the
   split tests.
-- ``sq_sb_store_once``, ``sq_sb_store_reaches`` and ``sq_sb_cover`` share one
-  wrapper that plays the core and the L1. It dispatches up to three stores or
+- ``sq_push_once``, ``sq_push_reaches`` and ``sq_push_cover`` share one
+  wrapper that plays the core, and ``sq_sb_store_once``, ``sq_sb_store_reaches``
+  and ``sq_sb_cover`` one that plays the core and the L1. Both dispatch up to three stores or
   fences a cycle into free SQ entries, numbers every SQ operation in program
   order from 1 and uses the number as its ROB id and as every byte of a
   store's data, so a value in the L1 names its store. It issues each store
@@ -832,17 +805,26 @@ The wrappers assume these rules of the environment:
   same cycle, the PMP is open in M mode and the PMA map is all cacheable
   memory, so uncached stores are not driven. No load, atomic, SFENCE.VMA or
   FENCE.I is dispatched, no ordering violation is reported, and at most 30
-  operations are dispatched. The L1 and miss handling follow the rules of the
-  store-buffer wrapper below.
-- ``sb_store_once``, ``sb_store_reaches`` and ``sb_write_owned`` share one
-  wrapper: the L1 answers a tag probe one cycle after taking it and
+  operations are dispatched. In the ``sq_push_*`` wrapper the store buffer is
+  left out and its push handshake is free. In the ``sq_sb_*`` wrapper the L1
+  and miss handling follow the rules of the store-buffer wrapper below.
+- ``sb_store_once``, ``sb_store_reaches``, ``sb_write_owned`` and
+  ``sb_cover`` share one wrapper: the L1 answers a tag probe one cycle after taking it and
   a merge read likewise, finds a line only in its own set or the alias set, and
   places the tracked line in one set and way that no other line uses while it
   is held. A grant of the tracked line answers a GetM for it. A loss of the line
   reaches the store buffer in the cycle the L1 gives it up, and never falls
   between a merge read and its write, because the line is locked then. Another
   agent may write the byte after every loss. Uncached stores and grant errors
-  are not driven, and at most 200 stores go to the tracked byte.
+  are not driven, and at most 200 stores go to the tracked byte. The tracked
+  byte is byte 5 of its word (``TRACKED_BYTE``), because the buffer handles
+  every byte place of a word the same way once uncached stores are tied off,
+  and a fixed place keeps the other seven out of the solver's cone. Its word,
+  and so its line and bank, is free. Each store carries its number among the
+  stores to the tracked byte as that byte's data, which is enough because the
+  buffer moves data without looking at it. ``sb_cover`` sends only whole-word
+  stores to the tracked word and keeps the L1 and GetM ports ready, which can
+  only make its covers harder to reach.
 - ``dcache_write_owned`` and ``dcache_write_cover``: the load pipes are idle,
   because they only read the data macros. Every other request of the store
   buffer, miss handling and atomics is free, except that a merge write comes
@@ -902,7 +884,9 @@ The wrappers assume these rules of the environment:
   whose drop has not been counted down yet.
 
 ``stlf_select``, ``dcache_state_m``, ``mshr_entry_bound``, ``replay_bound``,
-``load_value``, ``lq_replay`` and ``line_count_filter_search`` are unbounded. The bounds of the first four are
+``load_value``, ``lq_replay``, ``line_count_filter_search``, ``sq_push_once``,
+``sq_push_reaches``, ``sb_store_once``, ``sb_store_reaches`` and
+``sb_write_owned`` are unbounded. The bounds of the first four are
 tight: the proof fails with the bound one lower. The induction of
 ``load_value`` and ``lq_replay`` closes only with a few facts of the design
 stated beside the property and proved with it: no pipe stage holds a split
@@ -941,38 +925,63 @@ merge slot and probe registers match the wrapper's record of them and that the
 line of a merge in flight stays in E or M until its write, which the proof
 asserts and proves too.
 
-The ``sq_sb_*`` proofs are bounded, because the SQ with its store buffer and
-address pipe does not close under k-induction at any depth that fits the time
-limit. A committed store reaches the L1
-at the earliest in step 12 from reset: dispatch, address and data issue, the
-address pipe's translation and resolution, completion, commit, the push into the
-store buffer, the tag probe and its answer, the drain request and the lane
-write. ``sq_sb_cover`` reaches that step both for a single store and for a store
-that coalesced with an older one in one store-buffer entry. A depth of 13
-(steps 0 to 12) therefore checks the first write of the tracked byte, from one store or from two
-coalesced stores, with up to three dispatches a cycle, flushes, fences and other
-stores around it. It does not reach a second write of the byte, a GetM grant
-before a write, a loss between two writes or an empty buffer after a write,
-so ``sq_sb_store_reaches`` checks only that the SQ and store buffer never
-report themselves empty while a committed store has not been written. The store-buffer proofs below reach
-those, and the bound checkers check the whole path in every simulation.
+Committed-store delivery is proved in two parts that meet at the store
+buffer's push port. The SQ's part (``sq_push_once``, ``sq_push_reaches``)
+shows that the push port carries exactly the committed stores to the tracked
+byte, each once and oldest first, and that every push names a cached store with
+at least one byte. The store buffer's part (``sb_store_once``,
+``sb_store_reaches``) takes any sequence of such pushes to the L1, each store at
+most once and in order, with the youngest in the L1 once the buffer is empty.
+The store-buffer wrapper assumes of its pushes only what the SQ's part proves,
+so the two parts join into the property from the commit port to the L1.
 
-The store-buffer proofs of ``flg_sb`` alone are bounded at 8 cycles (``sb_store_once`` and ``sb_store_reaches``) and 6 (``sb_write_owned``). Starting
-from the push port, they reach further into the buffer than the ``sq_sb_*``
-proofs at the same depth. ``sb_cover`` reaches a write of the
-tracked byte after two stores coalesced at step 6 and a write after a GetM grant
-of its line at step 8. Its other two cover statements, a write after a loss that
-followed an earlier write and an empty buffer after two written stores, need
-more steps (up to its depth of 16), so the bounded depths check one or two
-stores through probe or GetM and grant, lane write and retirement, but not a
-loss between two writes.
+The store buffer's part is unbounded, and so is ``sb_write_owned``. Their
+induction closes at depth 4 with these facts of the buffer stated beside the
+properties and proved with them: the age order of the entries is total and
+transitive, a younger entry of the tracked line depends on every older one and
+has issued no lane, every entry has a byte and is cached, the tracked byte of
+an entry holds a store number no larger than the count of stores and larger
+than the last written value until its lane is written, the lane write request
+and the merge in flight match their entries, an entry is at the tracked place
+only if it holds the tracked line and owns it, an owned entry of the tracked
+line finds the line in E or M, the loss filter searches for every line the
+buffer holds, the probe offer and the probe in flight match their entries, and
+the byte in the L1 is the last written value or another agent's. ``sb_cover``
+reaches a write after two stores coalesced and a write after a GetM grant at
+step 8, an empty buffer after two written stores at step 13, and a write after
+a loss of the line that followed an earlier write at step 15.
+
+The SQ's part is unbounded too. Its induction closes at depth 3 with facts of
+the SQ and its store-address pipe stated beside the properties and proved with
+them: the SQ's pointers match the wrapper's, exactly the entries from head to
+tail are in use with the wrap bits, ROB ids and kinds the wrapper gave them,
+ids rise from head to tail, the committed stores not yet pushed are exactly
+those from head to the commit point, a resolved store has a byte, its mask
+starts at its offset, a split store's second word follows its first within the
+page, the tracked byte of a store holds its id once the data has come, a store
+covers the tracked byte exactly when a resolved part without a fault names it,
+and every operation in the address pipe belongs to a live store that has not
+completed. In the pipe, a split store's second part follows its first with
+nothing between them, a part that has not resolved has not written its entry,
+and the first part's recorded fault matches its entry. ``sq_push_cover``
+reaches two pushes of the tracked byte at step 9 and the push of a split
+store's second part at step 10.
+
+The end-to-end proofs ``sq_sb_store_once`` and ``sq_sb_store_reaches`` check
+the same property over the SQ with its store buffer in one wrapper, from the
+commit port to the L1 write port, without the join at the push port. They are
+bounded at 13 cycles and were undecided after 60 minutes, so they run only in
+``make formal-long``. A committed store reaches the L1 at the earliest in step
+12 from reset, and ``sq_sb_cover`` reaches that step both for a single store
+and for a store that coalesced with an older one, so that depth checks the
+first write of the tracked byte only.
 
 ``line_count_filter_search`` passed in 20 to 80 s on a loaded machine. A copy
 of the filter that counts down an entry still holding its line fails it at
 step 3, and at 4 buckets per map with 4-bit lines the proof did not finish
 within a few minutes. It covers the counting filter of the LQ. The store
 buffer's filter, which rebuilds its bucket maps from the entries every cycle, is
-not proved and is checked in simulation only.
+proved at 4 entries only as an invariant of the store-buffer proofs.
 
 Planned tests for parts not built
 ---------------------------------

@@ -389,6 +389,8 @@ module flg_sq_push_formal
     queue_count = distance(u_sq.head, u_sq.tail);
     committed_count = distance(u_sq.head, commit_pos);
     expect_unpushed = '0;
+    // Place each entry by plain position arithmetic, which holds because the formal SQ has a
+    // power-of-two size
     for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
       logic [SqIndexWidth-1:0] offset;
       offset = SqIndexWidth'(entry) - u_sq.head_index;

@@ -1,7 +1,7 @@
 [options]
 vcd off
-mode bmc
-depth 11
+mode prove
+depth 3
 
 [engines]
 smtbmc bitwuzla

@@ -119,7 +119,7 @@ Targets outside CI:
 
 | Target | What it runs |
 |---|---|
-| `make formal-long` | The proofs of `dv/formal/proofs_long.txt`, which run past CI's time limit: committed stores over the SQ with its store buffer, and the store-buffer proofs at 4 entries with all in use (3,600 s each) |
+| `make formal-long` | The proofs of `dv/formal/proofs_long.txt`, which run past CI's time limit: committed stores over the SQ with its store buffer from the commit port to the L1 write port (3,600 s each) |
 | `make mutants-all` | Every row of the mutant table, the pending rows included |
 | `make model` | The Murphi models of the coherence messages, of the L1 pipeline and of two-hart memory ordering with rumur (Debian package `rumur`) |
 | `make synth` | The OpenROAD flow's synthesis of the full block on ASAP7 with its hierarchy kept, a setup-timing report at the slow corner, and the per-unit area table |
@@ -180,6 +180,19 @@ out on these machines, and neither can the full block (about 680,000 cells at
 the last synthesis that finished), because routing 60,000 cells on ASAP7 takes
 about 18 GB and the machines have 24 GB. No unit has been laid out yet.
 
+## Formal proofs
+
+Every proof runs at the formal size on the unit that owns its property, and
+the test plan's formal section gives each wrapper's environment. A bounded
+proof checks every trace up to its depth from reset. An unbounded proof closes
+by k-induction (the depth is k) or by abc pdr. The times are wall-clock
+seconds of one `make formal` run with two proofs at a time on a loaded machine
+(`FORMAL_JOBS=2`), and of a run alone for the proofs of `make formal-long`.
+
+| Proof | Property | Engine | Depth | Time |
+|---|---|---|---|---|
+@TABLE@
+
 ## Known issues
 
 Every missed target, failing test, unproved property and measured weakness is
@@ -189,7 +202,8 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   no full-block synthesis has finished on the current design.
 - No unit has been laid out.
 - `mdp_clear_wait` fails and is listed in `dv/tests/known_failures.txt`.
-- The committed-store proofs over the SQ with its store buffer are bounded and
-  undecided at their depth, and run outside CI (`make formal-long`). The MSHR
+- Committed-store delivery is proved in two unbounded parts joined at the
+  store buffer's push port, and the end-to-end proofs over both units are
+  undecided at their depth and run outside CI (`make formal-long`). The MSHR
   bound is proved in two parts that do not join.
 - 31 mutant rows are left out of `make mutants`: 28 new rows without a full run, and rows 49 to 51, which their test no longer kills since the LQ's filter changed.
