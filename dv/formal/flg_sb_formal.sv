@@ -383,7 +383,7 @@ module flg_sb_formal
           assert (entry_byte[entry] != '0 && entry_byte[entry] <= push_count);
           if (!bank_issued[entry] || request_here[entry] || merge_here[entry])
             assert (entry_byte[entry] > last_written);
-          else assert (entry_byte[entry] <= last_written);
+            else assert (entry_byte[entry] <= last_written);
         end
         for (int other = 0; other < SB_ENTRIES; other++) begin
           if (other != entry && u_sb.entry_valid[entry] && u_sb.entry_valid[other])
@@ -451,7 +451,9 @@ module flg_sb_formal
                 u_sb.entry_byte_mask[u_sb.request_index][BYTES_PER_WORD*u_sb.request_bank+:BYTES_PER_WORD] &&
                 u_sb.request_data[8*tracked_byte+:8] ==
                 u_sb.entry_data[u_sb.request_index][8*(BYTES_PER_WORD*u_sb.request_bank+tracked_byte)+:8] &&
-                lanes_match(u_sb.request_byte_mask, u_sb.request_lanes, u_sb.request_whole));
+                lanes_match(
+            u_sb.request_byte_mask, u_sb.request_lanes, u_sb.request_whole
+        ));
       end
       a_merge_one_phase : assert (!(u_sb.merge_read_valid && u_sb.merge_write_valid));
       a_merge_answer_timed : assert (merge_resp_valid_q == u_sb.merge_read_valid);
@@ -466,7 +468,9 @@ module flg_sb_formal
                 u_sb.entry_byte_mask[u_sb.merge_index][BYTES_PER_WORD*u_sb.merge_bank+:BYTES_PER_WORD] &&
                 u_sb.merge_data[8*tracked_byte+:8] ==
                 u_sb.entry_data[u_sb.merge_index][8*(BYTES_PER_WORD*u_sb.merge_bank+tracked_byte)+:8] &&
-                lanes_match(u_sb.merge_byte_mask, u_sb.merge_lanes, 1'b0));
+                lanes_match(
+            u_sb.merge_byte_mask, u_sb.merge_lanes, 1'b0
+        ));
         a_merge_place :
         assert ((u_sb.merge_set == tracked_set && u_sb.merge_way == tracked_way) ==
                 (u_sb.entry_line[u_sb.merge_index] == tracked_line));

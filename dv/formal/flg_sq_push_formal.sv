@@ -302,10 +302,10 @@ module flg_sq_push_formal
 
   always_ff @(posedge clk) begin
     if (rst) begin
-      next_id            <= 8'd1;
-      commit_pos         <= '0;
-      live               <= '0;
-      committed_ids      <= '0;
+      next_id       <= 8'd1;
+      commit_pos    <= '0;
+      live          <= '0;
+      committed_ids <= '0;
     end else begin
       next_id    <= next_id + 8'(dispatch_count);
       commit_pos <= commit_next;
@@ -354,13 +354,13 @@ module flg_sq_push_formal
   end
 
   // Watch the push port of the store buffer
-  logic                       push_valid;
-  logic                       push_fire;
-  logic                       push_tracked;
-  logic [                7:0] push_byte;
-  logic [        IdCount-1:0] pushed_ids;
-  logic [        IdCount-1:0] unpushed_ids;
-  logic [        IdCount-1:0] oldest_unpushed;
+  logic               push_valid;
+  logic               push_fire;
+  logic               push_tracked;
+  logic [        7:0] push_byte;
+  logic [IdCount-1:0] pushed_ids;
+  logic [IdCount-1:0] unpushed_ids;
+  logic [IdCount-1:0] oldest_unpushed;
 
   assign push_valid = u_sq.head_committed && u_sq.head_store;
   assign push_fire = push_valid && u_sq.sb_push_ready;
@@ -416,8 +416,7 @@ module flg_sq_push_formal
   always_comb begin
     if (CHECK <= 1 && !rst) begin
       a_commit_point : assert (u_sq.commit_pos == commit_pos && u_sq.tail == sq_tail);
-      a_counts :
-      assert (queue_count <= SqPosWidth'(SQ_ENTRIES) && committed_count <= queue_count);
+      a_counts : assert (queue_count <= SqPosWidth'(SQ_ENTRIES) && committed_count <= queue_count);
       a_unpushed : assert (unpushed_ids == expect_unpushed && (pushed_ids & ~committed_ids) == '0);
       a_ids_start : assert (next_id >= 8'd1 && next_id <= 8'(IdCount));
       if (u_sq.head_second_q) begin
@@ -465,8 +464,11 @@ module flg_sq_push_formal
           end
           if (!held[entry]) assert (!committed_ids[entry_id[entry][IdWidth-1:0]]);
           for (int other = 0; other < SQ_ENTRIES; other++) begin
-            if (in_queue[other] && distance(u_sq.head, queue_pos[entry]) <
-                distance(u_sq.head, queue_pos[other]))
+            if (in_queue[other] && distance(
+                    u_sq.head, queue_pos[entry]
+                ) < distance(
+                    u_sq.head, queue_pos[other]
+                ))
               assert (entry_id[entry] < entry_id[other]);
           end
         end
@@ -509,47 +511,71 @@ module flg_sq_push_formal
   logic [PipeSlots-1:0][PAGE_OFFSET_WIDTH-4:0] slot_word;
 
   always_comb begin
-    slot_valid = {u_sq.u_sta_pipe.second_pending_q, u_sq.u_sta_pipe.skid_valid,
-                  u_sq.u_sta_pipe.tlb_stage_valid, u_sq.u_sta_pipe.third_valid,
-                  u_sq.u_sta_pipe.fourth_valid};
-    slot_split = {1'b1, u_sq.u_sta_pipe.skid_op.split, u_sq.u_sta_pipe.tlb_stage_op.split,
-                  u_sq.u_sta_pipe.third_op.split, u_sq.u_sta_pipe.fourth_split};
-    slot_second = {1'b1, u_sq.u_sta_pipe.skid_op.second, u_sq.u_sta_pipe.tlb_stage_op.second,
-                   u_sq.u_sta_pipe.third_op.second, u_sq.u_sta_pipe.fourth_second};
-    slot_word = {u_sq.u_sta_pipe.second_base_q.va[PAGE_OFFSET_WIDTH-1:3],
-                 u_sq.u_sta_pipe.skid_op.va[PAGE_OFFSET_WIDTH-1:3],
-                 u_sq.u_sta_pipe.tlb_stage_op.va[PAGE_OFFSET_WIDTH-1:3],
-                 u_sq.u_sta_pipe.third_op.va[PAGE_OFFSET_WIDTH-1:3],
-                 u_sq.u_sta_pipe.fourth_va[PAGE_OFFSET_WIDTH-1:3]};
-    slot_pos = {u_sq.u_sta_pipe.second_base_q.pos, u_sq.u_sta_pipe.skid_op.pos,
-                u_sq.u_sta_pipe.tlb_stage_op.pos, u_sq.u_sta_pipe.third_op.pos,
-                u_sq.u_sta_pipe.fourth_pos};
+    slot_valid = {
+      u_sq.u_sta_pipe.second_pending_q,
+      u_sq.u_sta_pipe.skid_valid,
+      u_sq.u_sta_pipe.tlb_stage_valid,
+      u_sq.u_sta_pipe.third_valid,
+      u_sq.u_sta_pipe.fourth_valid
+    };
+    slot_split = {
+      1'b1,
+      u_sq.u_sta_pipe.skid_op.split,
+      u_sq.u_sta_pipe.tlb_stage_op.split,
+      u_sq.u_sta_pipe.third_op.split,
+      u_sq.u_sta_pipe.fourth_split
+    };
+    slot_second = {
+      1'b1,
+      u_sq.u_sta_pipe.skid_op.second,
+      u_sq.u_sta_pipe.tlb_stage_op.second,
+      u_sq.u_sta_pipe.third_op.second,
+      u_sq.u_sta_pipe.fourth_second
+    };
+    slot_word = {
+      u_sq.u_sta_pipe.second_base_q.va[PAGE_OFFSET_WIDTH-1:3],
+      u_sq.u_sta_pipe.skid_op.va[PAGE_OFFSET_WIDTH-1:3],
+      u_sq.u_sta_pipe.tlb_stage_op.va[PAGE_OFFSET_WIDTH-1:3],
+      u_sq.u_sta_pipe.third_op.va[PAGE_OFFSET_WIDTH-1:3],
+      u_sq.u_sta_pipe.fourth_va[PAGE_OFFSET_WIDTH-1:3]
+    };
+    slot_pos = {
+      u_sq.u_sta_pipe.second_base_q.pos,
+      u_sq.u_sta_pipe.skid_op.pos,
+      u_sq.u_sta_pipe.tlb_stage_op.pos,
+      u_sq.u_sta_pipe.third_op.pos,
+      u_sq.u_sta_pipe.fourth_pos
+    };
   end
 
   always_comb begin
     if (CHECK <= 1 && !rst) begin
       if (u_sq.u_sta_pipe.tlb_stage_valid)
-        assert (pipe_entry_open(u_sq.u_sta_pipe.tlb_stage_op.pos) &&
-                u_sq.u_sta_pipe.tlb_stage_op.byte_mask != '0);
+        assert (pipe_entry_open(
+            u_sq.u_sta_pipe.tlb_stage_op.pos
+        ) && u_sq.u_sta_pipe.tlb_stage_op.byte_mask != '0);
       if (u_sq.u_sta_pipe.skid_valid)
-        assert (pipe_entry_open(u_sq.u_sta_pipe.skid_op.pos) &&
-                u_sq.u_sta_pipe.skid_op.byte_mask != '0);
+        assert (pipe_entry_open(
+            u_sq.u_sta_pipe.skid_op.pos
+        ) && u_sq.u_sta_pipe.skid_op.byte_mask != '0);
       if (u_sq.u_sta_pipe.second_pending_q)
-        assert (pipe_entry_open(u_sq.u_sta_pipe.second_base_q.pos) &&
-                u_sq.u_sta_pipe.second_base_q.split && !u_sq.u_sta_pipe.second_base_q.second &&
-                {1'b0, u_sq.u_sta_pipe.second_base_q.va[2:0]} +
-                (4'd1 << u_sq.u_sta_pipe.second_base_q.size) > 4'd8);
+        assert (pipe_entry_open(
+            u_sq.u_sta_pipe.second_base_q.pos
+        ) && u_sq.u_sta_pipe.second_base_q.split && !u_sq.u_sta_pipe.second_base_q.second &&
+            {1'b0, u_sq.u_sta_pipe.second_base_q.va[2:0]} +
+            (4'd1 << u_sq.u_sta_pipe.second_base_q.size) > 4'd8);
       if (u_sq.u_sta_pipe.third_valid)
-        assert (pipe_entry_open(u_sq.u_sta_pipe.third_op.pos) &&
-                u_sq.u_sta_pipe.third_op.byte_mask != '0);
+        assert (pipe_entry_open(
+            u_sq.u_sta_pipe.third_op.pos
+        ) && u_sq.u_sta_pipe.third_op.byte_mask != '0);
       if (u_sq.u_sta_pipe.tlb_stage_valid && !u_sq.u_sta_pipe.tlb_stage_op.second)
-        assert (lowest_byte(u_sq.u_sta_pipe.tlb_stage_op.byte_mask,
-                            u_sq.u_sta_pipe.tlb_stage_op.va[2:0]));
+        assert (lowest_byte(
+            u_sq.u_sta_pipe.tlb_stage_op.byte_mask, u_sq.u_sta_pipe.tlb_stage_op.va[2:0]
+        ));
       if (u_sq.u_sta_pipe.skid_valid && !u_sq.u_sta_pipe.skid_op.second)
         assert (lowest_byte(u_sq.u_sta_pipe.skid_op.byte_mask, u_sq.u_sta_pipe.skid_op.va[2:0]));
       if (u_sq.u_sta_pipe.third_valid && !u_sq.u_sta_pipe.third_op.second)
-        assert (lowest_byte(u_sq.u_sta_pipe.third_op.byte_mask,
-                            u_sq.u_sta_pipe.third_op.va[2:0]));
+        assert (lowest_byte(u_sq.u_sta_pipe.third_op.byte_mask, u_sq.u_sta_pipe.third_op.va[2:0]));
       if (u_sq.u_sta_pipe.fourth_valid) assert (pipe_entry_open(u_sq.u_sta_pipe.fourth_pos));
       if (u_sq.u_sta_pipe.tlb_stage_valid)
         assert (!u_sq.u_sta_pipe.tlb_stage_op.sfence && !u_sq.u_sta_pipe.tlb_stage_op.atomic);
@@ -611,8 +637,9 @@ module flg_sq_push_formal
                 first_word = slot_word[other];
             end
           end
-          if (slot == PipeSlots - 1) assert (slot_word[slot] == first_word);
-          else assert (slot_word[slot] == first_word + 1'b1);
+          if (slot == PipeSlots - 1)
+            assert (slot_word[slot] == first_word);
+            else assert (slot_word[slot] == first_word + 1'b1);
         end
         if (slot_valid[slot] && slot >= 1 && slot_second[slot] &&
             u_sq.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]] &&
