@@ -54,8 +54,10 @@ Formal proofs
   at the store buffer's push port (``sq_push_*`` and ``sb_store_*``). Their
   join is argued, not run: the store-buffer wrapper numbers the stores to the
   tracked byte itself, which stands for the SQ's ids only because the buffer
-  moves data without looking at it. Both parts leave out uncached stores,
-  atomics, SFENCE.VMA and grant errors. The end-to-end proofs
+  moves data without looking at it. The SQ's part dispatches no loads,
+  atomics, SFENCE.VMA or FENCE.I and maps all memory cacheable, and the store
+  buffer's part drives no uncached stores or grant errors. The end-to-end
+  proofs
   ``sq_sb_store_once`` and ``sq_sb_store_reaches`` are bounded at 13 cycles,
   which holds one write of the tracked byte, and were undecided after 60
   minutes, so they run only in ``make formal-long``, which has not finished.
