@@ -636,10 +636,12 @@ wall-clock and CPU seconds, and a closing count, and runs four proofs at a time
 time limit (600 s of wall clock, ``FORMAL_TIMEOUT``) counts as failed, and so
 does a ``.sby`` file in ``dv/formal/`` that neither list names. A proof whose
 name ends in ``_cover`` runs in cover mode and fails unless every cover
-statement is reached within its depth. Each proof takes one unit, or the SQ
-with the store buffer inside it, places it in a small wrapper that constrains
+statement is reached within its depth. Each proof takes one unit, the SQ with
+its store buffer left open, or the SQ with the store buffer inside it, places
+it in a small wrapper that constrains
 its environment with the rules of the interface specification, and tracks one
-freely chosen entry, byte or line place, so that the proof covers every choice.
+freely chosen entry, byte or line place, so that the proof covers every choice
+(the store-buffer proofs fix the byte's place within its word).
 The full block does not fit a solver, so the properties are proved on the units
 that own them, at the formal size of 4 SQ entries, 4 LQ positions, 4
 store-buffer entries (``SB_ENTRIES``) with every entry usable and 2 MSHRs. Each
@@ -822,9 +824,11 @@ The wrappers assume these rules of the environment:
   and a fixed place keeps the other seven out of the solver's cone. Its word,
   and so its line and bank, is free. Each store carries its number among the
   stores to the tracked byte as that byte's data, which is enough because the
-  buffer moves data without looking at it. ``sb_cover`` sends only whole-word
-  stores to the tracked word and keeps the L1 and GetM ports ready, which can
-  only make its covers harder to reach.
+  buffer moves data without looking at it. ``sb_cover`` narrows this further:
+  the tracked word and its L1 place are zero, every store is a whole-word store
+  to that word, grants and losses name only its line, no line is gained by a
+  fill, no fence epoch starts, and the L1 and GetM ports are always ready. A
+  cover reached under these rules is reached without them.
 - ``dcache_write_owned`` and ``dcache_write_cover``: the load pipes are idle,
   because they only read the data macros. Every other request of the store
   buffer, miss handling and atomics is free, except that a merge write comes
