@@ -1,9 +1,9 @@
 // Store buffer left open for proofs
 
-// The push handshake comes from an input of the SQ push proof, so that a proof of the SQ holds
-// for any store buffer behind its push port. The other outputs are left undriven and become free
-// inputs of the proof. Only push_ready is read in several places, which would give each read its
-// own free value if it were undriven too.
+// Take push_ready from an input of the SQ push proof, because the proof reads it beside the SQ
+// and an undriven signal gets a separate free value at each read. The other outputs are left
+// undriven, which only lets them take more values, so a proof of the SQ holds for any store
+// buffer behind its push port.
 module flg_sb
   import flg_pkg::*;
 #(
