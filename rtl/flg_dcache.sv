@@ -365,6 +365,8 @@ module flg_dcache
 
   // Line state, locks and replacement
   logic [  L1_WAYS-1:0]                victim_exclude;
+  logic [  L1_WAYS-1:0][          2:0] victim_row_state;
+  logic [  L1_WAYS-1:0]                victim_row_lock;
   logic                                victim_found;
   logic [WAY_WIDTH-1:0]                victim_way;
   logic [          2:0]                touch_valid;
@@ -405,6 +407,8 @@ module flg_dcache
       .victim_exclude    (victim_exclude),
       .victim_found      (victim_found),
       .victim_way        (victim_way),
+      .victim_row_state  (victim_row_state),
+      .victim_row_lock   (victim_row_lock),
       .line_state        (line_state),
       .line_lock         (line_lock)
   );
@@ -681,6 +685,8 @@ module flg_dcache
       .rst             (rst),
       .line_state      (line_state),
       .line_lock       (line_lock),
+      .victim_row_state(victim_row_state),
+      .victim_row_lock (victim_row_lock),
       .tag_rdata       (tag_rdata),
       .merge_valid     ({amo_lock.valid, reserve_now_valid_q, reserve_next_valid_q}),
       .merge_set       ({amo_lock.set, reserve_now_set_q, reserve_next_set_q}),

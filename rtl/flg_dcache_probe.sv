@@ -12,6 +12,8 @@ module flg_dcache_probe
 
     input logic [      L1_SETS-1:0][  L1_WAYS-1:0][        2:0]                line_state,
     input logic [      L1_SETS-1:0][  L1_WAYS-1:0]                             line_lock,
+    input logic [      L1_WAYS-1:0][          2:0]                             victim_row_state,
+    input logic [      L1_WAYS-1:0]                                            victim_row_lock,
     input logic [TAG_SET_BANKS-1:0][TagCopies-1:0][L1_WAYS-1:0][TAG_WIDTH-1:0] tag_rdata,
 
     // Lines between a merge read and its write, and the line an atomic holds
@@ -211,14 +213,30 @@ module flg_dcache_probe
     end
   end
 
-  assign choice_excluded = state_at(
-      line_state, choice_set_q, choice_way_q
-  ) == LINE_FILLING || locked_at(
-      line_lock, merge_valid, merge_set, merge_way, choice_set_q, choice_way_q
-  ) || choice_guard;
+  // Read the choice's state and lock from the victim set's registered row. A valid choice was
+  // made from last cycle's victim set, which is the set of that row.
+  logic [2:0] choice_state;
+  logic       choice_locked;
+
+  always_comb begin
+    choice_state  = LINE_INVALID;
+    choice_locked = 1'b0;
+    for (int way = 0; way < L1_WAYS; way++) begin
+      if (choice_way_q == WAY_WIDTH'(way)) begin
+        choice_state  = victim_row_state[way];
+        choice_locked = victim_row_lock[way];
+      end
+    end
+    for (int slot = 0; slot < MergeSlots; slot++) begin
+      if (merge_valid[slot] && merge_set[slot] == choice_set_q && merge_way[slot] == choice_way_q)
+        choice_locked = 1'b1;
+    end
+  end
+
+  assign choice_excluded = choice_state == LINE_FILLING || choice_locked || choice_guard;
   assign victim_ready = !rst && victim_valid && choice_valid_q && choice_set_q == victim_set &&
       !choice_excluded;
-  assign victim_state = state_at(line_state, choice_set_q, choice_way_q);
+  assign victim_state = choice_state;
   assign victim_ptag = choice_ptag_q;
   assign choice_set = choice_set_q;
   assign choice_way = choice_way_q;

@@ -38,6 +38,10 @@ module flg_dcache_state
     output logic                 victim_found,
     output logic [WAY_WIDTH-1:0] victim_way,
 
+    // States and locks of the victim set's ways one cycle on, for the victim take
+    output logic [L1_WAYS-1:0][2:0] victim_row_state,
+    output logic [L1_WAYS-1:0]      victim_row_lock,
+
     output logic [L1_SETS-1:0][L1_WAYS-1:0][2:0] line_state,
     output logic [L1_SETS-1:0][L1_WAYS-1:0]      line_lock
 );
@@ -78,6 +82,29 @@ module flg_dcache_state
         else if (hit_update && update_lock_set) line_lock[set][way] <= 1'b1;
         else if (hit_update && update_lock_clear) line_lock[set][way] <= 1'b0;
       end
+    end
+  end
+
+  // Register the victim set's row as the writes of this cycle leave it
+  // The victim take compares its choice with this row instead of reading the state flops
+  // through a set and way mux, which would sit between the choice and the take.
+  always_ff @(posedge clk) begin
+    for (int way = 0; way < L1_WAYS; way++) begin
+      logic row_update;
+      row_update = update_valid && update_set == victim_set && update_way == WAY_WIDTH'(way);
+      if (row_update && update_write_state) begin
+        victim_row_state[way] <= update_state;
+      end else if (take_valid && take_set == victim_set && take_way == WAY_WIDTH'(way)) begin
+        victim_row_state[way] <= LINE_FILLING;
+      end else if (dirty_valid && dirty_set == victim_set && dirty_way == WAY_WIDTH'(way) &&
+                   line_state[victim_set][way] == LINE_EXCLUSIVE) begin
+        victim_row_state[way] <= LINE_MODIFIED;
+      end else begin
+        victim_row_state[way] <= line_state[victim_set][way];
+      end
+      if (row_update && update_lock_set) victim_row_lock[way] <= 1'b1;
+      else if (row_update && update_lock_clear) victim_row_lock[way] <= 1'b0;
+      else victim_row_lock[way] <= line_lock[victim_set][way];
     end
   end
 

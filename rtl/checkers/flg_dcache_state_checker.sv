@@ -17,7 +17,12 @@ module flg_dcache_state_checker
     input logic                 update_write_state,
     input logic [          2:0] update_state,
 
-    input logic [L1_SETS-1:0][L1_WAYS-1:0][2:0] line_state
+    input logic [SET_WIDTH-1:0]      victim_set,
+    input logic [  L1_WAYS-1:0][2:0] victim_row_state,
+    input logic [  L1_WAYS-1:0]      victim_row_lock,
+
+    input logic [L1_SETS-1:0][L1_WAYS-1:0][2:0] line_state,
+    input logic [L1_SETS-1:0][L1_WAYS-1:0]      line_lock
 );
 
   // Note last cycle's states and the writes that reached them
@@ -61,6 +66,18 @@ module flg_dcache_state_checker
   assert property (@(posedge clk) disable iff (rst) started_q |-> !bad_entry)
   else $error("L1 line became M without a store write in E or a state write of M");
 
+  // The victim row holds the flops of last cycle's victim set
+  logic [SET_WIDTH-1:0] victim_set_q;
+
+  always_ff @(posedge clk) begin
+    victim_set_q <= victim_set;
+  end
+
+  a_victim_row_current :
+  assert property (@(posedge clk) disable iff (rst) started_q |->
+      victim_row_state == line_state[victim_set_q] && victim_row_lock == line_lock[victim_set_q])
+  else $error("L1 victim row differs from the line state of its set");
+
 endmodule
 
 bind flg_dcache_state flg_dcache_state_checker #(
@@ -76,5 +93,9 @@ bind flg_dcache_state flg_dcache_state_checker #(
     .update_way        (update_way),
     .update_write_state(update_write_state),
     .update_state      (update_state),
-    .line_state        (line_state)
+    .victim_set        (victim_set),
+    .victim_row_state  (victim_row_state),
+    .victim_row_lock   (victim_row_lock),
+    .line_state        (line_state),
+    .line_lock         (line_lock)
 );
