@@ -115,14 +115,15 @@ Timing paths known from reading
   without a register. A register there costs one request every two cycles,
   because the buffer counts a lane as written only in the cycle the L1 takes
   it.
-- The L1's store-write and merge gates still read line state through a wide
-  mux indexed by registers. A version that gated them on registered losses of
-  the last cycle was taken back, because ``dcache_write_owned`` fails with it.
 - A store address resolving now feeds the load pipe's WB outcome, its cancel
   output and the LQ update in the same cycle, and its page offset feeds the
   TLB stage's no-read signal. These paths have not been timed.
 - The line filters of the store buffer recompute their bucket maps from every
   entry each cycle.
+- ``evt_data_way_reads`` is counted from the L1's bank grants of the same
+  cycle, merge reads included, and leaves the block without a register, so
+  its path starts at the store buffer's request register and passes the port
+  mux, the write gate and the bank arbiter.
 
 Limits of the atomics and the load marks
 ----------------------------------------
@@ -193,6 +194,12 @@ Corner cases found by reading
   correct (``fault_flush_sv39``, ``fault_flush_sv48_min``).
 - The direct MSHR hand-over of a load whose alias flip is set is rare
   (``alias_handover_min``, ``alias_handover_default`` fail unless it happens).
+- The L1 lets a store write or merge read through only at a set and way that
+  the store port named in the cycle before, because it reads ownership from
+  places recorded a cycle ahead. The store buffer names its next drain pick,
+  and the atomics unit names its line while the buffer is empty, so in the
+  block a request waits a cycle only when its place was not named, as every
+  write of the L1 unit bench does.
 
 Verification gaps
 -----------------

@@ -736,7 +736,7 @@ entry, and leaves split loads out.
        enables are watched
      - Unbounded, k-induction at depth 2, smtbmc with bitwuzla
      - ``flg_dcache_checker`` (``a_macro_write_owned``,
-       ``a_store_write_owned``)
+       ``a_store_write_owned``, ``a_place_owned``)
    * - ``dcache_write_cover``
      - The same wrapper reaches a merge write and a whole-lane write of the
        tracked line.
@@ -937,8 +937,9 @@ time per step ran with abc pdr for 15 and 20 minutes without finishing (frames
 elaborate at 2 for the proofs.
 
 ``dcache_write_owned`` is unbounded. It needs the invariants that the L1's
-merge slot and probe registers match the wrapper's record of them and that the
-line of a merge in flight stays in E or M until its write, which the proof
+merge slot and probe registers match the wrapper's record of them, that the
+line of a merge in flight stays in E or M until its write, and that a store
+place the L1 recorded as owned holds its line in E or M, which the proof
 asserts and proves too.
 
 The ``sq_sb_*`` proofs are bounded, because the SQ with its store buffer and

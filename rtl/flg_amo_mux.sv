@@ -54,6 +54,11 @@ module flg_amo_mux
     dc.merge_bank          = active ? merge_bank : sb_dc.merge_bank;
     dc.merge_urgent        = active || sb_dc.merge_urgent;
 
+    // Name the atomic's line as the next place while the buffer is empty, so that an SC that
+    // writes at once inside a window finds its place recorded in the L1
+    dc.next_set            = active || sb_coh.sb_empty ? merge_set : sb_dc.next_set;
+    dc.next_way            = active || sb_coh.sb_empty ? merge_way : sb_dc.next_way;
+
     sb_dc.probe_ready      = !active && dc.probe_ready;
     sb_dc.probe_resp_valid = dc.probe_resp_valid;
     sb_dc.probe_resp_hit   = dc.probe_resp_hit;

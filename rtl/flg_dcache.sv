@@ -167,6 +167,7 @@ module flg_dcache
   logic                                                                   write_take;
   logic                                                                   read_take;
   logic                                                                   state_take;
+  logic                                                                   victim_take;
   logic                                                                   tag_write_grant;
   logic                                                                   read_urgent;
   logic [ReadWaitWidth-1:0]                                               read_wait_q;
@@ -248,17 +249,68 @@ module flg_dcache
     if (fill_probe_q) fill_probe_late_pair_q <= fill_probe_pair_q;
   end
 
-  always_comb begin
-    store_write_valid = store.write_valid;
-    if (!store_write_reserved && !line_owned(
-            state_at(line_state, store.write_set, store.write_way)
-        ))
-      store_write_valid = 1'b0;
+  // Record the places the store port can name next cycle, with their ownership
+  // A write or merge read goes ahead only at a place recorded a cycle earlier, whose ownership
+  // already includes that cycle's state write and victim take, so no request reads the line
+  // state through a set and way mux in its own cycle. A request elsewhere waits a cycle.
+  localparam int StorePlaces = 3;
 
-    store_merge_valid = store.merge_valid;
-    if (!line_owned(state_at(line_state, store.merge_set, store.merge_way))) begin
-      store_merge_valid = 1'b0;
+  logic [StorePlaces-1:0][SET_WIDTH-1:0] place_set;
+  logic [StorePlaces-1:0][WAY_WIDTH-1:0] place_way;
+  logic [StorePlaces-1:0]                place_owned;
+  logic [StorePlaces-1:0][SET_WIDTH-1:0] place_set_q;
+  logic [StorePlaces-1:0][WAY_WIDTH-1:0] place_way_q;
+  logic [StorePlaces-1:0]                place_owned_q;
+  logic [StorePlaces-1:0]                place_taken_q;
+  logic                                  write_owned;
+  logic                                  merge_owned;
+
+  assign place_set = {store.next_set, store.merge_set, store.write_set};
+  assign place_way = {store.next_way, store.merge_way, store.write_way};
+
+  always_comb begin
+    for (int place = 0; place < StorePlaces; place++) begin
+      place_owned[place] = line_owned(state_at(line_state, place_set[place], place_way[place]));
+      if (state_take && fill.state_write_state && fill.state_set == place_set[place] &&
+          fill.state_way == place_way[place] && int'(place_way[place]) < L1_WAYS)
+        place_owned[place] = line_owned(fill.state_value);
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      place_owned_q <= '0;
+      place_taken_q <= '0;
+    end else begin
+      place_owned_q <= place_owned;
+      for (int place = 0; place < StorePlaces; place++) begin
+        place_taken_q[place] <= victim_take && fill.victim_set == place_set[place] &&
+            choice_way == place_way[place];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    place_set_q <= place_set;
+    place_way_q <= place_way;
+  end
+
+  always_comb begin
+    write_owned = 1'b0;
+    merge_owned = 1'b0;
+    for (int place = 0; place < StorePlaces; place++) begin
+      if (place_owned_q[place] && !place_taken_q[place]) begin
+        if (place_set_q[place] == store.write_set && place_way_q[place] == store.write_way)
+          write_owned = 1'b1;
+        if (place_set_q[place] == store.merge_set && place_way_q[place] == store.merge_way)
+          merge_owned = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    store_write_valid = store.write_valid && (store_write_reserved || write_owned);
+    store_merge_valid = store.merge_valid && merge_owned;
     // Let a merge read of the line that an atomic holds go ahead, because every probe answer
     // for that line carries the lock, and a snoop that keeps probing it would stall the atomic
     if (!merge_locked && fill_probe_q && fill_probe_pair_q == store.merge_set[SET_WIDTH-2:0]) begin
@@ -374,6 +426,7 @@ module flg_dcache
   logic [          2:0][WAY_WIDTH-1:0] touch_way;
 
   assign state_take  = fill.state_valid && fill.state_ready;
+  assign victim_take = fill.victim_valid && fill.victim_ready && fill.victim_take;
   assign write_take  = store_write_valid && store.write_ready;
   assign merge_take  = store_merge_valid && store.merge_ready;
   assign read_take   = fill.read_valid && fill.read_ready;
@@ -390,7 +443,7 @@ module flg_dcache
       .dirty_valid       (write_take),
       .dirty_set         (store.write_set),
       .dirty_way         (store.write_way),
-      .take_valid        (fill.victim_valid && fill.victim_ready && fill.victim_take),
+      .take_valid        (victim_take),
       .take_set          (fill.victim_set),
       .take_way          (choice_way),
       .update_valid      (state_take),

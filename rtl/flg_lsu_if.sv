@@ -633,6 +633,10 @@ interface flg_dc_store_if;
   logic                      merge_resp_valid;
   logic [    WORD_WIDTH-1:0] merge_resp_data;
 
+  // Line the next write or merge read will name, if the current one is taken
+  logic [     SET_WIDTH-1:0] next_set;
+  logic [     WAY_WIDTH-1:0] next_way;
+
   modport store(
       output probe_valid,
       output probe_set,
@@ -659,7 +663,9 @@ interface flg_dc_store_if;
       output merge_urgent,
       input merge_ready,
       input merge_resp_valid,
-      input merge_resp_data
+      input merge_resp_data,
+      output next_set,
+      output next_way
   );
 
   modport dcache(
@@ -688,7 +694,9 @@ interface flg_dc_store_if;
       input merge_urgent,
       output merge_ready,
       output merge_resp_valid,
-      output merge_resp_data
+      output merge_resp_data,
+      input next_set,
+      input next_way
   );
 endinterface
 

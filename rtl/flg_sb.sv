@@ -383,6 +383,9 @@ module flg_sb
     merge_write_fire = merge_write_valid && dc.write_ready;
     write_fire = !merge_write_valid && dc.write_valid && dc.write_ready;
 
+    dc.next_set = entry_set[drain_index];
+    dc.next_way = entry_way[drain_index];
+
     request_fire = write_fire || merge_fire;
     request_drop = request_valid && !request_fire &&
         (lost_hit[request_index] || !owned[request_index]);

@@ -27,6 +27,8 @@ module flg_dcache_write_formal
     input logic [     WAY_WIDTH-1:0] merge_way,
     input logic [    BANK_WIDTH-1:0] merge_bank,
     input logic                      merge_urgent,
+    input logic [     SET_WIDTH-1:0] next_set,
+    input logic [     WAY_WIDTH-1:0] next_way,
 
     // Miss handling requests
     input logic                         fill_probe_valid,
@@ -106,6 +108,8 @@ module flg_dcache_write_formal
   assign store.merge_way        = merge_way;
   assign store.merge_bank       = merge_bank;
   assign store.merge_urgent     = merge_urgent;
+  assign store.next_set         = next_set;
+  assign store.next_way         = next_way;
 
   assign fill.probe_valid       = fill_probe_valid;
   assign fill.probe_snoop       = fill_probe_snoop;
@@ -274,8 +278,25 @@ module flg_dcache_write_formal
     end
   end
 
+  // Check the store places that the L1 recorded as owned, which must name a way that exists
+  logic places_owned;
+
+  always_comb begin
+    places_owned = 1'b1;
+    for (int place = 0; place < 3; place++) begin
+      if (u_dcache.place_owned_q[place] && !u_dcache.place_taken_q[place] &&
+          (int'(u_dcache.place_way_q[place]) >= L1_WAYS ||
+           (u_dcache.line_state[u_dcache.place_set_q[place]][u_dcache.place_way_q[place]] !=
+            LINE_EXCLUSIVE &&
+            u_dcache.line_state[u_dcache.place_set_q[place]][u_dcache.place_way_q[place]] !=
+            LINE_MODIFIED)))
+        places_owned = 1'b0;
+    end
+  end
+
   // State the invariants that k-induction needs: the L1's merge slot and probe registers match
-  // the wrapper's record, and the line of a merge in flight stays owned until its write
+  // the wrapper's record, the line of a merge in flight stays owned until its write, and every
+  // store place recorded as owned holds its line in E or M
   logic [2:0] merge_state_0;
   logic [2:0] merge_state_1;
 
@@ -302,6 +323,7 @@ module flg_dcache_write_formal
         a_merge_line_owned_next :
         assert (merge_state_0 == LINE_EXCLUSIVE || merge_state_0 == LINE_MODIFIED);
       end
+      a_place_owned : assert (places_owned);
       a_probe_early : assert (u_dcache.fill_probe_q == snoop_probe_taken[0]);
       a_probe_late : assert (u_dcache.fill_probe_late_q == snoop_probe_taken[1]);
       if (snoop_probe_taken[0])

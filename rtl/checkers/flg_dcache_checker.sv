@@ -46,23 +46,27 @@ module flg_dcache_checker
     input logic [BANK_WIDTH-1:0] reserve_now_bank_q,
 
     // Miss-handling side
-    input logic                  probe_valid,
-    input logic                  probe_ready,
-    input logic [ SET_WIDTH-1:0] probe_set,
-    input logic [ TAG_WIDTH-1:0] probe_ptag,
-    input logic                  probe_snoop,
-    input logic                  victim_ready,
-    input logic                  victim_take,
-    input logic [ SET_WIDTH-1:0] victim_set,
-    input logic [ WAY_WIDTH-1:0] victim_way,
-    input logic                  merge_take,
-    input logic [ SET_WIDTH-1:0] merge_set,
-    input logic [ WAY_WIDTH-1:0] merge_way,
-    input logic [   L1_WAYS-1:0] victim_exclude,
-    input logic                  fill_ready,
-    input logic                  read_ready,
-    input logic                  state_ready,
-    input logic [LOAD_PIPES-1:0] ag_grant
+    input logic                                 probe_valid,
+    input logic                                 probe_ready,
+    input logic [ SET_WIDTH-1:0]                probe_set,
+    input logic [ TAG_WIDTH-1:0]                probe_ptag,
+    input logic                                 probe_snoop,
+    input logic                                 victim_ready,
+    input logic                                 victim_take,
+    input logic [ SET_WIDTH-1:0]                victim_set,
+    input logic [ WAY_WIDTH-1:0]                victim_way,
+    input logic                                 merge_take,
+    input logic [ SET_WIDTH-1:0]                merge_set,
+    input logic [ WAY_WIDTH-1:0]                merge_way,
+    input logic [           2:0][SET_WIDTH-1:0] place_set_q,
+    input logic [           2:0][WAY_WIDTH-1:0] place_way_q,
+    input logic [           2:0]                place_owned_q,
+    input logic [           2:0]                place_taken_q,
+    input logic [   L1_WAYS-1:0]                victim_exclude,
+    input logic                                 fill_ready,
+    input logic                                 read_ready,
+    input logic                                 state_ready,
+    input logic [LOAD_PIPES-1:0]                ag_grant
 );
 
   function automatic logic [2:0] state_at(input logic [SET_WIDTH-1:0] set,
@@ -137,6 +141,15 @@ module flg_dcache_checker
   a_macro_write_owned :
   assert property (@(posedge clk) disable iff (rst) !macro_write_unowned)
   else $error("dcache: a data macro took a store write into a line not held in E or M");
+
+  // A store place recorded as owned holds its line in E or M
+  for (genvar place = 0; place < 3; place++) begin : g_place
+    a_place_owned :
+    assert property (@(posedge clk) disable iff (rst)
+        place_owned_q[place] && !place_taken_q[place] |-> state_at(
+        place_set_q[place], place_way_q[place]
+    ) inside {LINE_EXCLUSIVE, LINE_MODIFIED});
+  end
 
   // The reserved merge write always gets its bank
   a_merge_slot_granted :
@@ -258,12 +271,16 @@ bind flg_dcache flg_dcache_checker #(
     .probe_set          (fill.probe_set),
     .probe_ptag         (fill.probe_ptag),
     .victim_ready       (fill.victim_ready),
-    .victim_take        (fill.victim_valid && fill.victim_ready && fill.victim_take),
+    .victim_take        (victim_take),
     .victim_set         (fill.victim_set),
     .victim_way         (fill.victim_way),
     .merge_take         (merge_take),
     .merge_set          (store.merge_set),
     .merge_way          (store.merge_way),
+    .place_set_q        (place_set_q),
+    .place_way_q        (place_way_q),
+    .place_owned_q      (place_owned_q),
+    .place_taken_q      (place_taken_q),
     .victim_exclude     (victim_exclude),
     .probe_snoop        (fill.probe_snoop),
     .fill_ready         (fill.fill_ready),

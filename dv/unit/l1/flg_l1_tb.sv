@@ -637,6 +637,8 @@ module flg_l1_tb
     store.write_valid <= store_state == STORE_WRITE;
     store.write_set <= store_set;
     store.write_way <= store_way;
+    store.next_set <= store_set;
+    store.next_way <= store_way;
     store.write_bank <= store_addr[5:3];
     store.write_lane_mask <= 2'b11;
     store.write_data <= store_data;
