@@ -184,7 +184,7 @@ Measured weaknesses
 - The way predictor's update buffer drops updates when both pipes leave it few
   free cycles. Predictions stay correct, only their accuracy falls.
 - ``figure_way_reads`` rose from 1.083 to 1.098 reads per load with the in-pipe
-  replays (target at most 1.15).
+  replays, and gives 1.117 on the current design (target at most 1.15).
 
 Corner cases found by reading
 -----------------------------
@@ -198,8 +198,9 @@ Corner cases found by reading
   the store port named in the cycle before, because it reads ownership from
   places recorded a cycle ahead. The store buffer names its next drain pick,
   and the atomics unit names its line while the buffer is empty, so in the
-  block a request waits a cycle only when its place was not named, as every
-  write of the L1 unit bench does.
+  block a request waits a cycle only when its place was not named. The L1
+  unit bench names only its current place, so its writes wait a cycle after
+  each change of set or way.
 
 Verification gaps
 -----------------
