@@ -23,17 +23,24 @@ module flg_stlf_miter
     input logic                        flush_valid,
     input logic [      LqIndexWidth:0] flush_lq_tail,
 
-    input logic [      SqEntries-1:0]                        sq_valid,
-    input logic [      SqEntries-1:0]                        sq_wrap,
-    input logic [      SqEntries-1:0]                        sq_addr_valid,
-    input logic [      SqEntries-1:0]                        sq_data_ready,
-    input logic [      SqEntries-1:0][  WORD_ADDR_WIDTH-1:0] sq_word,
-    input logic [      SqEntries-1:0][   BYTES_PER_WORD-1:0] sq_byte_mask,
-    input logic [      SqEntries-1:0][       WORD_WIDTH-1:0] sq_data,
-    input logic [$clog2(SqEntries):0]                        sq_head,
-    input logic [      SqEntries-1:0]                        sq_split,
-    input logic [      SqEntries-1:0][PAGE_OFFSET_WIDTH-1:3] sq_page_word2,
-    input logic [      SqEntries-1:0][   BYTES_PER_WORD-1:0] sq_byte_mask2,
+    input logic [      SqEntries-1:0]                      sq_valid,
+    input logic [      SqEntries-1:0]                      sq_wrap,
+    input logic [      SqEntries-1:0]                      sq_addr_valid,
+    input logic [      SqEntries-1:0]                      sq_data_ready,
+    input logic [      SqEntries-1:0][WORD_ADDR_WIDTH-1:0] sq_word,
+    input logic [      SqEntries-1:0][ BYTES_PER_WORD-1:0] sq_byte_mask,
+    input logic [      SqEntries-1:0][     WORD_WIDTH-1:0] sq_data,
+    input logic [$clog2(SqEntries):0]                      sq_head,
+    input logic [      SqEntries-1:0]                      sq_addr2_valid,
+    input logic [      SqEntries-1:0][WORD_ADDR_WIDTH-1:0] sq_word2,
+    input logic [      SqEntries-1:0][ BYTES_PER_WORD-1:0] sq_byte_mask2,
+
+    input logic                       resolve_valid,
+    input logic                       resolve_forwards,
+    input logic                       resolve_second,
+    input logic [WORD_ADDR_WIDTH-1:0] resolve_word,
+    input logic [ BYTES_PER_WORD-1:0] resolve_byte_mask,
+    input logic [$clog2(SqEntries):0] resolve_pos,
 
     input logic [SbEntries-1:0]                      sb_valid,
     input logic [SbEntries-1:0][LINE_ADDR_WIDTH-1:0] sb_line,
@@ -99,6 +106,8 @@ module flg_stlf_miter
       lq.replay_split_clean,
       lq.replay_fault_second,
       lq.replay_split_slow,
+      lq.tlb_dependence,
+      lq.tlb_dependence_sq_pos,
       uncached.data_valid,
       uncached.data_lq_index,
       uncached.data_word
@@ -185,50 +194,62 @@ module flg_stlf_miter
       .SQ_ENTRIES(SqEntries),
       .SB_ENTRIES(SbEntries)
   ) gold (
-      .clk          (clk),
-      .rst          (rst),
-      .sq_valid     (sq_valid),
-      .sq_wrap      (sq_wrap),
-      .sq_addr_valid(sq_addr_valid),
-      .sq_data_ready(sq_data_ready),
-      .sq_word      (sq_word),
-      .sq_byte_mask (sq_byte_mask),
-      .sq_data      (sq_data),
-      .sq_head      (sq_head),
-      .sq_split     (sq_split),
-      .sq_page_word2(sq_page_word2),
-      .sq_byte_mask2(sq_byte_mask2),
-      .sb_valid     (sb_valid),
-      .sb_line      (sb_line),
-      .sb_byte_mask (sb_byte_mask),
-      .sb_data      (sb_data),
-      .sb_older     (sb_older),
-      .port         (stlf_gold)
+      .clk              (clk),
+      .rst              (rst),
+      .sq_valid         (sq_valid),
+      .sq_wrap          (sq_wrap),
+      .sq_addr_valid    (sq_addr_valid),
+      .sq_data_ready    (sq_data_ready),
+      .sq_word          (sq_word),
+      .sq_byte_mask     (sq_byte_mask),
+      .sq_data          (sq_data),
+      .sq_head          (sq_head),
+      .sq_addr2_valid   (sq_addr2_valid),
+      .sq_word2         (sq_word2),
+      .sq_byte_mask2    (sq_byte_mask2),
+      .resolve_valid    (resolve_valid),
+      .resolve_forwards (resolve_forwards),
+      .resolve_second   (resolve_second),
+      .resolve_word     (resolve_word),
+      .resolve_byte_mask(resolve_byte_mask),
+      .resolve_pos      (resolve_pos),
+      .sb_valid         (sb_valid),
+      .sb_line          (sb_line),
+      .sb_byte_mask     (sb_byte_mask),
+      .sb_data          (sb_data),
+      .sb_older         (sb_older),
+      .port             (stlf_gold)
   );
 
   flg_stlf_gate #(
       .SQ_ENTRIES(SqEntries),
       .SB_ENTRIES(SbEntries)
   ) gate (
-      .clk          (clk),
-      .rst          (rst),
-      .sq_valid     (sq_valid),
-      .sq_wrap      (sq_wrap),
-      .sq_addr_valid(sq_addr_valid),
-      .sq_data_ready(sq_data_ready),
-      .sq_word      (sq_word),
-      .sq_byte_mask (sq_byte_mask),
-      .sq_data      (sq_data),
-      .sq_head      (sq_head),
-      .sq_split     (sq_split),
-      .sq_page_word2(sq_page_word2),
-      .sq_byte_mask2(sq_byte_mask2),
-      .sb_valid     (sb_valid),
-      .sb_line      (sb_line),
-      .sb_byte_mask (sb_byte_mask),
-      .sb_data      (sb_data),
-      .sb_older     (sb_older),
-      .port         (stlf_gate)
+      .clk              (clk),
+      .rst              (rst),
+      .sq_valid         (sq_valid),
+      .sq_wrap          (sq_wrap),
+      .sq_addr_valid    (sq_addr_valid),
+      .sq_data_ready    (sq_data_ready),
+      .sq_word          (sq_word),
+      .sq_byte_mask     (sq_byte_mask),
+      .sq_data          (sq_data),
+      .sq_head          (sq_head),
+      .sq_addr2_valid   (sq_addr2_valid),
+      .sq_word2         (sq_word2),
+      .sq_byte_mask2    (sq_byte_mask2),
+      .resolve_valid    (resolve_valid),
+      .resolve_forwards (resolve_forwards),
+      .resolve_second   (resolve_second),
+      .resolve_word     (resolve_word),
+      .resolve_byte_mask(resolve_byte_mask),
+      .resolve_pos      (resolve_pos),
+      .sb_valid         (sb_valid),
+      .sb_line          (sb_line),
+      .sb_byte_mask     (sb_byte_mask),
+      .sb_data          (sb_data),
+      .sb_older         (sb_older),
+      .port             (stlf_gate)
   );
 
   // Start both copies from one power-up state
@@ -244,7 +265,7 @@ module flg_stlf_miter
       assume (gold.data_offset_bytes == gate.data_offset_bytes);
       assume (gold.data_no_read == gate.data_no_read);
       assume (gold.data_no_read_pos == gate.data_no_read_pos);
-      assume (gold.data_split_block == gate.data_split_block);
+      assume (gold.data_offset_bytes2 == gate.data_offset_bytes2);
       assume (stlf_gold.wb_fwd_mask == stlf_gate.wb_fwd_mask);
       assume (stlf_gold.wb_fwd_data == stlf_gate.wb_fwd_data);
       assume (stlf_gold.wb_fwd_any == stlf_gate.wb_fwd_any);
@@ -263,13 +284,18 @@ module flg_stlf_miter
     assert (gold.data_offset_bytes == gate.data_offset_bytes);
     assert (gold.data_no_read == gate.data_no_read);
     assert (gold.data_no_read_pos == gate.data_no_read_pos);
-    assert (gold.data_split_block == gate.data_split_block);
+    assert (gold.data_offset_bytes2 == gate.data_offset_bytes2);
     assert (stlf_gold.tlb_no_read == stlf_gate.tlb_no_read);
     assert (stlf_gold.wb_fwd_mask == stlf_gate.wb_fwd_mask);
     assert (stlf_gold.wb_fwd_data == stlf_gate.wb_fwd_data);
     assert (stlf_gold.wb_fwd_oldest == stlf_gate.wb_fwd_oldest);
     assert (stlf_gold.wb_wait == stlf_gate.wb_wait);
     assert (stlf_gold.wb_wait_sq_pos == stlf_gate.wb_wait_sq_pos);
+    assert (stlf_gold.resolve_valid == stlf_gate.resolve_valid);
+    assert (stlf_gold.resolve_forwards == stlf_gate.resolve_forwards);
+    assert (stlf_gold.resolve_word == stlf_gate.resolve_word);
+    assert (stlf_gold.resolve_byte_mask == stlf_gate.resolve_byte_mask);
+    assert (stlf_gold.resolve_sq_pos == stlf_gate.resolve_sq_pos);
     if (lq.wb_valid) assert (stlf_gold.wb_fwd_any == stlf_gate.wb_fwd_any);
     if (stlf_gold.wb_fwd_any != stlf_gate.wb_fwd_any) assert (!u_pipe.u_writeback.wb_stage_valid_q);
   end
