@@ -862,6 +862,15 @@ never skips a search that would find an entry. The LQ filter also screens the
 store-address ordering check against completed loads. A completed split load
 enters the LQ filter with both of its lines.
 
+The store buffer's filter keeps three maps of 64 buckets, registered each cycle
+from the lines of its valid entries, and the line of the entry allocated in the
+previous cycle. A snoop searches the store buffer when the bucket of its line is
+taken in all three maps, or when its line is that newly allocated one. Bit b of
+the bucket of a line in map m (m from 0 to 2) is the XOR of the line-address bits
+i (PA bit i+6) for which (i + m * floor(i / 6)) mod 6 equals b. A snoop to a line
+that no entry holds is therefore searched only when, in every map, the line of
+some entry falls in its bucket.
+
 The LQ filter counts the lines of its loads in buckets. A load's count is
 raised when it writes back and lowered when it commits, is flushed or leaves
 its completed state, at most four loads a cycle, so for some cycles after a

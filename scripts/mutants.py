@@ -116,7 +116,7 @@ UNIT_FILES = {
         "rtl/flg_mdp.sv": "mdp_clear",
     },
     "filters": {
-        "rtl/flg_line_filter.sv": "figure_snoop_filter",
+        "rtl/flg_line_filter.sv": "figure_sb_filter",
     },
     "top": {
         "rtl/flg_lsu.sv": "store_random",

@@ -26,6 +26,12 @@
   longint race_stores_at_write;
   longint race_stores_at_free;
   longint race_stores_to_loads;
+  longint sb_full_searches;
+  longint sb_snoops_held;
+  longint sb_snoops_other;
+  longint sb_snoops_covered;
+  bit sb_bucket_taken[3][64];
+  bit sb_buckets_ready;
 
   function automatic logic [PA_WIDTH-1:0] line_of(logic [PA_WIDTH-1:0] pa);
     return {pa[PA_WIDTH-1:LINE_OFFSET_WIDTH], {LINE_OFFSET_WIDTH{1'b0}}};
@@ -119,8 +125,40 @@
     return 1'b0;
   endfunction
 
+  // Bucket of a line in one of the three maps of the store buffer's filter
+  function automatic int sb_filter_bucket(logic [PA_WIDTH-1:0] pa, int map);
+    logic [PA_WIDTH-LINE_OFFSET_WIDTH-1:0] line;
+    logic [5:0] folded;
+    line   = pa[PA_WIDTH-1:LINE_OFFSET_WIDTH];
+    folded = '0;
+    for (int i = 0; i < PA_WIDTH - LINE_OFFSET_WIDTH; i++) folded[(i+map*(i/6))%6] ^= line[i];
+    return int'(folded);
+  endfunction
+
+  // Can the filter search for a line that no store writes: only when every map has a stored
+  // line in its bucket, because the store buffer holds no other line
+  function automatic bit sb_filter_covers(logic [PA_WIDTH-1:0] pa);
+    if (!sb_buckets_ready) begin
+      foreach (env.workload.held_lines[i])
+      for (int map = 0; map < 3; map++)
+      sb_bucket_taken[map][sb_filter_bucket(env.workload.held_lines[i], map)] = 1'b1;
+      sb_buckets_ready = 1'b1;
+    end
+    for (int map = 0; map < 3; map++) if (!sb_bucket_taken[map][sb_filter_bucket(pa, map)]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic bit held_line(logic [PA_WIDTH-1:0] pa);
+    foreach (env.workload.held_lines[i]) if (env.workload.held_lines[i] == line_of(pa)) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Pick a workload line for the agent, one that no load in the ROB reads if the knob asks for it
   function automatic bit pick_agent_line(output logic [PA_WIDTH-1:0] line);
+    if (env.workload.held_lines.size() > 0 && chance(env.workload.sb_held_pct)) begin
+      line = env.workload.held_lines[$urandom_range(env.workload.held_lines.size() - 1)];
+      return 1'b1;
+    end
     for (int attempt = 0; attempt < 8; attempt++) begin
       line = env.workload.filter_lines[$urandom_range(env.workload.filter_lines.size() - 1)];
       if (env.workload.snoop_idle_lines == 0 || !load_in_rob(line_of(line))) return 1'b1;
@@ -184,7 +222,13 @@
       if (snp_valid && snp_ready && env.workload.filter_agent != 0) begin
         snoops_seen++;
         snoops_to_loads += load_in_flight(line_of(snp_addr));
+        if (held_line(snp_addr)) sb_snoops_held++;
+        else begin
+          sb_snoops_other++;
+          sb_snoops_covered += sb_filter_covers(snp_addr);
+        end
       end
+      sb_full_searches += longint'(evt_sb_full_search);
 
       // Snoops and store addresses in the cycles that LQ entries are written and freed
       if (env.workload.filter_race != 0) begin
@@ -332,6 +376,25 @@
       if (env.workload.snoop_limit != 0 && full_searches * 4 > snoops)
         env.error($sformatf("%0d full LQ searches for %0d snoops, more than the 25%% target",
                             full_searches, snoops));
+    end
+
+    // The store buffer searches for a snoop to a line that no store writes only when the
+    // filter's buckets of that line are all taken by stored lines
+    if (env.workload.filter_agent != 0 && env.workload.held_lines.size() > 0) begin
+      $display(
+          "TARGET full SB searches per snoop, stores to %0d lines: %s, bound %s from the filter's buckets (no target)",
+          env.workload.held_lines.size(), per_load(sb_full_searches, snoops_seen),
+          per_load(sb_snoops_held + sb_snoops_covered, snoops_seen));
+      $display("sb filter: %0d full searches, %0d snoops to stored lines, %0d to other lines of which %0d fall in taken buckets of every map",
+               sb_full_searches, sb_snoops_held, sb_snoops_other, sb_snoops_covered);
+      if (sb_snoops_other < 100)
+        env.error("fewer than 100 snoops to lines that no store writes, so the scenario was not exercised");
+      if (sb_full_searches > sb_snoops_held + sb_snoops_covered)
+        env.error($sformatf("%0d full SB searches, more than the %0d snoops to stored lines and %0d to lines in taken buckets",
+                            sb_full_searches, sb_snoops_held, sb_snoops_covered));
+      if (env.workload.sb_held_pct > 0 && sb_full_searches == 0)
+        env.error($sformatf("%0d snoops to stored lines and no full SB search, so the scenario was not exercised",
+                            sb_snoops_held));
     end
     if (env.workload.filter_race != 0) begin
       $display(

@@ -35,6 +35,9 @@
   int filter_race;
   int snoop_limit;
   int snoop_idle_lines;
+  int sb_store_lines;
+  int sb_held_pct;
+  logic [PA_WIDTH-1:0] held_lines[$];
   logic [VA_WIDTH-1:0] probe_io_line;
 
     function void read_singlehart_knobs();
@@ -62,6 +65,8 @@
       void'($value$plusargs("filter_race=%d", filter_race));
       void'($value$plusargs("snoop_limit=%d", snoop_limit));
       void'($value$plusargs("snoop_idle_lines=%d", snoop_idle_lines));
+      void'($value$plusargs("sb_store_lines=%d", sb_store_lines));
+      void'($value$plusargs("sb_held_pct=%d", sb_held_pct));
       void'($value$plusargs("reset_first=%s", reset_first));
       ctx.mprv = mprv != 0;
       ctx.mpp  = PRIV_WIDTH'(mpp);
@@ -1112,18 +1117,56 @@
       return value;
     endfunction
 
+    function bit has_line(logic [VA_WIDTH-1:0] lines[$], logic [VA_WIDTH-1:0] line);
+      foreach (lines[i]) if (lines[i] == line) return 1'b1;
+      return 1'b0;
+    endfunction
+
     // Loads and stores over lines that crowd a few sets, with another agent taking lines
-    // that the hart holds and lines that it dropped
+    // that the hart holds and lines that it dropped. With sb_store_lines set, stores go to that
+    // many lines only, so the store buffer never holds any other line.
     function void build_filter_snoops();
       logic [VA_WIDTH-1:0] va;
+      logic [VA_WIDTH-1:0] store_va[$];
+      logic [VA_WIDTH-1:0] held_va[$];
+      logic [PA_WIDTH-1:0] pa;
+      prog_op_t op;
       if (!translating()) $fatal(1, "%s needs translation", knobs.test);
-      build_random(knobs.ops);
+      if (sb_store_lines == 0) build_random(knobs.ops);
+      else begin
+        // Take the first distinct data-page lines for the stores
+        foreach (good_lines[i]) begin
+          if (store_va.size() == sb_store_lines) break;
+          if (good_lines[i] < DATA_VA || good_lines[i] >= DATA_VA + VA_WIDTH'(DATA_PAGES * 4096))
+            continue;
+          if (!has_line(store_va, good_lines[i])) store_va.push_back(good_lines[i]);
+        end
+        if (store_va.size() < sb_store_lines) $fatal(1, "too few lines for %0d store lines", sb_store_lines);
+        for (int i = 0; i < knobs.ops; i++) begin
+          if (!chance(knobs.store_pct)) begin
+            ops.push_back(random_load());
+            continue;
+          end
+          op = blank_op(KIND_STORE);
+          op.size = mem_size_e'($urandom_range(3));
+          op.data = {$urandom, $urandom};
+          set_address(op, store_va[urange(0, store_va.size()-1)] + VA_WIDTH'(8 * urange(0, 7)) +
+                      VA_WIDTH'(urange(0, 8 / size_bytes(op.size) - 1) * size_bytes(op.size)));
+          stored_words.push_back({op.va[63:3], 3'd0});
+          ops.push_back(op);
+        end
+      end
       agent_base  = DATA_BASE;
       agent_lines = DATA_PAGES * 64;
       filter_agent = 1;
       foreach (good_lines[i]) begin
         va = good_lines[i];
         if (va < DATA_VA || va >= DATA_VA + VA_WIDTH'(DATA_PAGES * 4096)) continue;
-        filter_lines.push_back(data_page[int'((va-DATA_VA)>>12)] + PA_WIDTH'(va[11:6] * 64));
+        pa = data_page[int'((va-DATA_VA)>>12)] + PA_WIDTH'(va[11:6] * 64);
+        if (!has_line(store_va, va)) filter_lines.push_back(pa);
+        else if (!has_line(held_va, va)) begin
+          held_va.push_back(va);
+          held_lines.push_back(pa);
+        end
       end
     endfunction
