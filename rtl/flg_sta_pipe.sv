@@ -263,7 +263,9 @@ module flg_sta_pipe
     tlb_stage_valid_next = tlb_stage_valid;
     tlb_stage_missed_next = tlb_stage_missed;
     tlb_next_op = tlb_stage_op;
-    if (tlb_advance || !tlb_stage_valid) begin
+    // A stage whose store a flush discards takes the next store at once, so that a store
+    // issued in the flush cycle still completes in its fourth cycle
+    if (tlb_advance || !tlb_stage_valid || discarded(tlb_stage_op.pos)) begin
       tlb_stage_valid_next = skid_valid || arrive;
       tlb_stage_missed_next = 1'b0;
       tlb_next_op = skid_valid ? skid_op : arrive_op;
@@ -303,7 +305,7 @@ module flg_sta_pipe
   end
 
   always_ff @(posedge clk) begin
-    if (tlb_advance || !tlb_stage_valid) tlb_stage_op <= tlb_next_op;
+    if (tlb_advance || !tlb_stage_valid || discarded(tlb_stage_op.pos)) tlb_stage_op <= tlb_next_op;
     if (arrive) skid_op <= skid_next_op;
     if (issue_fire && ag_op.split) second_base_q <= ag_op;
   end
