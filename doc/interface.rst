@@ -1420,7 +1420,12 @@ finds no set.
 The SSIT and the LFST are cleared every ``lsuctrl.MDP_CLEAR`` times 1,024 cycles
 (0 never clears them), and in the cycle after any write to ``lsuctrl``, which
 also restarts the interval. A load or store dispatched in that cycle finds no
-set. With ``lsuctrl.MDP_EN`` clear no load is tied, and a load that was waiting
+set. A clear also drops the training writes still queued and restarts the set
+numbers, so the first new set after a clear, as after reset, is set 0. A load or
+store dispatched before a clear keeps the set it found, and a later violation
+trains with that set, so its number can then stand for two unrelated sets.
+
+With ``lsuctrl.MDP_EN`` clear no load is tied, and a load that was waiting
 for its store when the bit was cleared replays at once. The predictor changes
 only timing, never a loaded value.
 

@@ -9,6 +9,7 @@
     int set;
     bit fuzzy;
     bit near_training;
+    bit set_unknown;
     longint dispatch_cycle;
     int tied_store;
     bit tie_known;
@@ -32,6 +33,7 @@
   longint mdp_windows[$][2];
   longint mdp_next_clear;
   longint mdp_recent_trainings[$];
+  int mdp_recent_training_pcs[$];
   longint mdp_expected_waits[longint];
   bit mdp_fuzzy_cycle[longint];
   longint mdp_last_flush;
@@ -48,7 +50,9 @@
   int mdp_store_checks;
   int mdp_clear_serial;
   int mdp_known_untied;
-  int mdp_stale_checks;
+  int mdp_stale_ties;
+  bit mdp_numbers_unknown;
+  bit mdp_stale_pc[int];
 
   // SSIT index: the 11-bit fields of the PC above bit 0, folded with XOR
   function automatic int mdp_index(logic [XLEN-1:0] pc);
@@ -66,6 +70,9 @@
     mdp_ssit.delete();
     mdp_lfst.delete();
     mdp_fuzzy_pc.delete();
+    mdp_stale_pc.delete();
+    mdp_next_set = 0;
+    mdp_numbers_unknown = 1'b0;
     mdp_clears++;
     mdp_clear_serial = mdp_serial;
   endfunction
@@ -79,10 +86,15 @@
   endfunction
 
   // A dispatch in a cycle that writes the SSIT finds no set, which changes what a later
-  // training joins
-  function automatic bit mdp_near_training(longint at);
-    foreach (mdp_recent_trainings[i])
-    if (at >= mdp_recent_trainings[i] && at <= mdp_recent_trainings[i] + 6) return 1'b1;
+  // training joins. A PC that has no set and is not being trained finds none either way.
+  // Each training keeps the PCs of its load and store, or -1 for one the model could not name.
+  function automatic bit mdp_near_training(longint at, int pc_index);
+    foreach (mdp_recent_trainings[i]) begin
+      if (at < mdp_recent_trainings[i] || at > mdp_recent_trainings[i] + 6) continue;
+      if (mdp_ssit.exists(pc_index)) return 1'b1;
+      for (int k = 2 * i; k < 2 * i + 2; k++)
+      if (mdp_recent_training_pcs[k] inside {-1, pc_index}) return 1'b1;
+    end
     return 1'b0;
   endfunction
 
@@ -111,9 +123,10 @@
       record.is_store = core.rob[slot].op.kind == KIND_STORE;
       record.pc_index = mdp_index(core.rob[slot].op.pc);
       record.dispatch_cycle = now;
-      record.near_training = mdp_near_training(now);
+      record.near_training = mdp_near_training(now, record.pc_index);
       record.fuzzy = record.near_training || mdp_near_clear(now) ||
           mdp_fuzzy_pc.exists(record.pc_index);
+      record.set_unknown = record.fuzzy;
       record.set = mdp_ssit.exists(record.pc_index) ? mdp_ssit[record.pc_index] : -1;
       record.tied_store = -1;
       record.producer = -1;
@@ -184,34 +197,35 @@
     mdp_cycles_compared++;
     mdp_tied_loads += expected;
     mdp_count_cases(now);
-    if (int'(evt_mdp_wait) != expected)
+    if (int'(evt_mdp_wait) != expected) begin
       env.error($sformatf(
                 "evt_mdp_wait is %0d for the loads dispatched in cycle %0d, the predictor model ties %0d",
                 evt_mdp_wait,
                 now - 2,
                 expected
                 ));
-    else mdp_waits_matched += expected;
+      foreach (mdp_records[serial]) begin
+        if (mdp_records[serial].is_store || mdp_records[serial].dispatch_cycle != now - 2) continue;
+        $display("  load rob %0d pc index %0d set %0d tied to store %s", mdp_records[serial].rob_id,
+                 mdp_records[serial].pc_index, mdp_records[serial].set,
+                 mdp_records[serial].tied ? $sformatf("rob %0d dispatched in %0d",
+                 mdp_records[mdp_records[serial].tied_store].rob_id,
+                 mdp_records[mdp_records[serial].tied_store].dispatch_cycle) : "none");
+      end
+    end else mdp_waits_matched += expected;
   endfunction
 
   // Count the compared loads that the directed cases need: a load of a trained set left
-  // untied, and one of a set trained after a clear while a store that had a set before the
-  // clear still lacks its address or data
+  // untied, and a load tied through a set that it joined after a clear from a store
+  // dispatched before that clear
   function automatic void mdp_count_cases(longint now);
-    bit waiting_old;
-    waiting_old = 1'b0;
-    foreach (mdp_records[serial]) begin
-      if (!mdp_records[serial].is_store || mdp_records[serial].gone ||
-          serial >= mdp_clear_serial || mdp_records[serial].set < 0)
-        continue;
-      if (mdp_store_ready_cycle(serial) < 0) waiting_old = 1'b1;
-    end
     foreach (mdp_records[serial]) begin
       if (mdp_records[serial].is_store || mdp_records[serial].dispatch_cycle != now - 2 ||
           mdp_records[serial].gone || mdp_records[serial].set < 0)
         continue;
       if (!mdp_records[serial].tied) mdp_known_untied++;
-      if (waiting_old && serial >= mdp_clear_serial && mdp_clears > 1) mdp_stale_checks++;
+      if (mdp_records[serial].tied && mdp_stale_pc.exists(mdp_records[serial].pc_index))
+        mdp_stale_ties++;
     end
   endfunction
 
@@ -223,11 +237,21 @@
     int store_set;
     int load_set;
     int joined;
+    bit stale;
     load_slot = core.find_rob(flush_req_rob_id);
     load_serial = mdp_find(flush_req_rob_id);
     mdp_seen_flushes++;
-    mdp_recent_trainings.push_back(now);
     store_serial = -1;
+
+    // Prefer the store in its fourth cycle, else the youngest older one issued since
+    if (load_slot >= 0) begin
+      for (int older = load_slot - 1; older >= 0 && store_serial < 0; older--) begin
+        if (core.rob[older].op.kind == KIND_STORE && core.rob[older].issued &&
+            core.rob[older].issue_cycle == now - 3 &&
+            core.overlapping(core.rob[older].op, core.rob[load_slot].op))
+          store_serial = mdp_find(core.rob[older].rob_id);
+      end
+    end
     if (load_slot >= 0) begin
       for (int older = load_slot - 1; older >= 0 && store_serial < 0; older--) begin
         if (core.rob[older].op.kind == KIND_STORE && core.rob[older].issued &&
@@ -236,6 +260,11 @@
           store_serial = mdp_find(core.rob[older].rob_id);
       end
     end
+
+    // Note the PCs this training writes
+    mdp_recent_trainings.push_back(now);
+    mdp_recent_training_pcs.push_back(load_serial < 0 ? -1 : mdp_records[load_serial].pc_index);
+    mdp_recent_training_pcs.push_back(store_serial < 0 ? -1 : mdp_records[store_serial].pc_index);
     if (load_serial < 0) return;
     mdp_records[load_serial].named = 1'b1;
 
@@ -250,25 +279,45 @@
                 ));
     end
 
-    // Give both the smaller set, or a new one
-    if (store_serial < 0 || mdp_records[store_serial].near_training ||
-        mdp_records[load_serial].near_training || mdp_recent_trainings.size() > 2 ||
-        mdp_fuzzy_pc.exists(mdp_records[store_serial].pc_index) ||
-        mdp_fuzzy_pc.exists(mdp_records[load_serial].pc_index)) begin
+    // Give both the smaller set, or a new one. A training whose sets are not known, or one near a
+    // clear, may or may not take a new set number, so the numbers are unknown until the next clear.
+    // Unknown numbers leave undecided a choice between two sets, and a set from before the last
+    // clear, which a new number may match.
+    if (store_serial >= 0) begin
+      store_set = mdp_records[store_serial].set;
+      load_set  = mdp_records[load_serial].set;
+      stale = (store_set >= 0 && store_serial < mdp_clear_serial) ||
+          (load_set >= 0 && load_serial < mdp_clear_serial) || mdp_stale_pc.size() > 0;
+    end
+    if (store_serial < 0 || mdp_records[store_serial].set_unknown ||
+        mdp_records[load_serial].set_unknown || mdp_recent_trainings.size() > 2 ||
+        mdp_near_clear(now) || mdp_fuzzy_pc.exists(mdp_records[store_serial].pc_index) ||
+        mdp_fuzzy_pc.exists(mdp_records[load_serial].pc_index) ||
+        (mdp_numbers_unknown && (stale || (store_set >= 0 && load_set >= 0)))) begin
+      mdp_numbers_unknown = 1'b1;
       mdp_fuzzy_pc[mdp_records[load_serial].pc_index] = 1'b1;
       if (store_serial >= 0) mdp_fuzzy_pc[mdp_records[store_serial].pc_index] = 1'b1;
+      if (core.trace) $display("[%0d] mdp model: training undecided", now);
       return;
     end
-    store_set = mdp_records[store_serial].set;
-    load_set  = mdp_records[load_serial].set;
     if (store_set < 0 && load_set < 0) begin
       joined = mdp_next_set;
       mdp_next_set = (mdp_next_set + 1) % 64;
     end else if (store_set < 0) joined = load_set;
     else if (load_set < 0) joined = store_set;
     else joined = store_set < load_set ? store_set : load_set;
-    mdp_ssit[mdp_records[store_serial].pc_index] = joined;
-    mdp_ssit[mdp_records[load_serial].pc_index]  = joined;
+    // Only a PC whose set changes is written, so one that a clear emptied stays empty
+    if (store_set != joined) mdp_ssit[mdp_records[store_serial].pc_index] = joined;
+    if (load_set != joined) mdp_ssit[mdp_records[load_serial].pc_index] = joined;
+    if (core.trace)
+      $display("[%0d] mdp model: store rob %0d (set %0d) and load rob %0d (set %0d) train set %0d",
+               now, mdp_records[store_serial].rob_id, store_set, mdp_records[load_serial].rob_id,
+               load_set, joined);
+
+    // A load that joins the set of a store dispatched before the last clear takes a set
+    // number that a training after the clear may also have handed out
+    if (store_set >= 0 && store_serial < mdp_clear_serial && mdp_periodic_clears > 0)
+      mdp_stale_pc[mdp_records[load_serial].pc_index] = 1'b1;
   endfunction
 
   // Check a directed load leaving the window, committed or discarded by a flush
@@ -343,6 +392,7 @@
         mdp_window(now - 5, now + 5);
         mdp_next_clear = now + longint'(CTRL_MDP_CLEAR_RESET) * 1024;
         mdp_recent_trainings.delete();
+        mdp_recent_training_pcs.delete();
       end else begin
         mdp_in_reset = 1'b0;
 
@@ -359,8 +409,11 @@
           mdp_window(now - 5, now + 5);
           mdp_next_clear = interval == 0 ? 0 : now + longint'(interval) * 1024;
         end
-        while (mdp_recent_trainings.size() > 0 && mdp_recent_trainings[0] < now - 12)
+        while (mdp_recent_trainings.size() > 0 && mdp_recent_trainings[0] < now - 12) begin
           void'(mdp_recent_trainings.pop_front());
+          void'(mdp_recent_training_pcs.pop_front());
+          void'(mdp_recent_training_pcs.pop_front());
+        end
 
         mdp_dispatch(now);
         foreach (mdp_records[s])
@@ -410,8 +463,8 @@
     if (mdp_cycles_compared < 20)
       env.error("fewer than 20 dispatch cycles compared with the predictor model");
     if (env.knobs.test != "mdp_directed") return;
-    $display("mdp model: %0d compared loads of a trained set left untied, %0d of a set trained after a clear while an older store waited",
-             mdp_known_untied, mdp_stale_checks);
+    $display("mdp model: %0d compared loads of a trained set left untied, %0d tied through a set joined after a clear from a store dispatched before it",
+             mdp_known_untied, mdp_stale_ties);
 
     // The two-pair and clear cases have checks of their own
     if (env.workload.mdp_case == "pairs") begin
@@ -423,8 +476,8 @@
     end
     if (env.workload.mdp_case == "clear_wait") begin
       if (mdp_periodic_clears == 0) env.error("no periodic clear");
-      if (mdp_stale_checks == 0)
-        env.error("no load of a set trained after a clear was compared while a store from before the clear waited");
+      if (mdp_stale_ties == 0)
+        env.error("no load tied through a set joined after a clear from a store dispatched before it was compared");
       return;
     end
 

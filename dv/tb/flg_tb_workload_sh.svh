@@ -22,7 +22,9 @@
     int expect_covered_rounds;
   string mdp_case;
   localparam int MdpTrainRounds = 4;
-  localparam int MdpClearWaitDelay = 1600;
+  localparam int MdpClearWaitDelay = 1300;
+  localparam int MdpChainDelay = 70;
+  localparam int MdpClearWaitFill = 4;
   localparam logic [VA_WIDTH-1:0] MdpStoreA = CODE_BASE + 64'h300;
   localparam logic [VA_WIDTH-1:0] MdpStoreB = CODE_BASE + 64'h340;
   localparam logic [VA_WIDTH-1:0] MdpLoadA = CODE_BASE + 64'h380;
@@ -948,7 +950,7 @@
         return;
       end
       if (mdp_case == "clear_wait") begin
-        build_mdp_clear_wait(target, page + 64'h0E0, page + 64'h040);
+        build_mdp_clear_wait(target, page + 64'h0E0, page + 64'h080);
         return;
       end
 
@@ -1026,12 +1028,15 @@
     endfunction
 
     // Pair A is trained into the first set, then a store of it waits for its address across the
-    // next periodic clear. Behind it runs a chain of new pairs: each load runs ahead of its
-    // store and is flushed when the store's address arrives, which dispatches the younger rounds
-    // again, so trainings go on after the clear and the first of them takes the first set
-    // again. Each round also loads a word that no store writes with the load PC of the pair
-    // trained five rounds earlier, so that it looks up that pair's set while the old store of
-    // the same set number still waits.
+    // next periodic clear. Behind it runs a chain of rounds that keeps the block dispatching:
+    // every round has a store with one fixed PC and a load with a PC of its own, which runs ahead
+    // and is flushed when the store's address arrives, so the younger rounds dispatch again. The
+    // chain loads join the chain store's set, so the chain allocates one set per clear, and after
+    // the clear that is the first set again. Loads of a word that no store writes follow each
+    // chain load, so that with one dispatch a cycle the rest of the round dispatches after the
+    // training writes of a flush, and a load with pair A's PC ends the round. One of these,
+    // dispatched after the clear, runs ahead of the old store and joins that store's set from
+    // before the clear when it resolves, so later loads with pair A's PC wait for the chain store.
     function void build_mdp_clear_wait(logic [VA_WIDTH-1:0] target_a, logic [VA_WIDTH-1:0] target_b,
                                        logic [VA_WIDTH-1:0] quiet);
       logic [VA_WIDTH-1:0] pc;
@@ -1045,11 +1050,12 @@
       ops[ops.size()-1].barrier = 1'b1;
       for (int round = 0; round < knobs.rounds; round++) begin
         pc = CODE_BASE + 64'h1000 + VA_WIDTH'(16 * round);
-        ops.push_back(mdp_store(target_b, pc, 40, 0));
-        ops.push_back(mdp_load(target_b, pc + 64'h4, 1'b1));
-        if (round < 5) continue;
-        for (int i = 0; i < 2; i++)
-        ops.push_back(mdp_load(quiet + VA_WIDTH'(8 * i), pc - 64'h50 + 64'h4, 1'b0));
+        ops.push_back(mdp_store(target_b, MdpStoreB, MdpChainDelay, 0));
+        ops.push_back(mdp_load(target_b, pc, 1'b1));
+        for (int i = 0; i < MdpClearWaitFill; i++)
+        ops.push_back(mdp_load(quiet + VA_WIDTH'(8 * (i % 8)), CODE_BASE + 64'h2000 + VA_WIDTH'(4 * i),
+                               1'b0));
+        ops.push_back(mdp_load(target_a, MdpLoadA, 1'b1));
       end
       stored_words.push_back(target_a);
       stored_words.push_back(target_b);
