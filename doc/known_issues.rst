@@ -40,12 +40,9 @@ Failing tests
 
 These are listed in ``dv/tests/known_failures.txt`` and do not fail CI.
 
-- ``mdp_clear_wait`` fails on the design with 2 errors (seed 6061914). The
-  predictor model never compares a load of a set trained after the periodic
-  clear, because every pair of the chain is dispatched within six cycles of the
-  previous training, and one store completed a cycle later than the model
-  expects. Whether the model or the design is wrong has not been found. Mutant
-  row 47 stays a listed survivor until this test passes.
+- ``race_overtaken_upgrade`` fails its workload check with 1 error: the L2
+  model answered only 1 upgrade without data, fewer than the test needs to
+  count its upgrade knob as exercised. Every value and checker passed.
 
 Formal proofs
 -------------
@@ -88,8 +85,8 @@ Formal proofs
 Mutants
 -------
 
-- Rows 49 to 57 and 60 to 81 are left out of ``make mutants``. Rows 52 to 57
-  and 60 to 81 have not had a full run (``dv/mutants/pending_rows.txt``). ``make mutants-all``
+- Rows 52 to 57 and 60 to 81 are left out of ``make mutants``, because they
+  have not had a full run (``dv/mutants/pending_rows.txt``). ``make mutants-all``
   runs them. A partial run on the RTL before they landed killed rows 54, 56, 60
   and 68, and rows 52, 61, 64, 65, 66 and 70 survived with no listing, so the
   whole table has more than two survivors without a proof. Row 64 changes
@@ -98,15 +95,13 @@ Mutants
 - Rows 58 and 59 left the table before they ran, because the lines they named
   in ``flg_dcache_probe`` were rewritten. Rows 80 and 81 were drawn in their
   place. Row 46 left the table because its line went with the old SSIT.
-- Rows 49, 50 and 51 survived their test ``figure_snoop_filter`` on the
-  current design, because their file is now the store buffer's filter only and
-  the test measures the LQ's. They are left out of ``make mutants``
-  (``dv/mutants/pending_rows.txt``) until a test of the store buffer's
-  filter searches kills them, so the whole table holds more than two
-  survivors without a proof.
-- Row 28 is proved only up to the load queue and counts as a waiver, and row 47
-  survives (see ``mdp_clear_wait``). These are the two waivers of ``make
-  mutants``.
+- Row 28 is proved only up to the load queue, and the last step, from the
+  load queue's inputs to its use of the forwarding flag, was checked by reading
+  only. It is the one waiver of ``make mutants``.
+- Rows 50 and 51 are proved equivalent at the store buffer's filter sizes only,
+  because the store buffer is the filter's only user. Row 51's mutated file
+  does not elaborate in slang unless its index-oob check is turned off, as the
+  proof does.
 
 Timing paths known from reading
 -------------------------------

@@ -224,7 +224,11 @@ against the ROB and the committed stores.
        write and every ``MDP_CLEAR`` times 1,024 cycles. ``evt_mdp_wait`` must
        equal the model's ties in every cycle whose dispatches are not within a
        few cycles of a clear, a training or a flush (the specification does not
-       fix those cycles to the cycle). A tied load must never be flushed by its
+       fix those cycles to the cycle). Near a training only loads and stores
+       whose PC has a set or is being trained are left undecided, because any
+       other finds no set either way. A training whose store or load has an
+       undecided set, or one near a clear, leaves its PCs undecided and the set
+       numbers unknown until the next clear. A tied load must never be flushed by its
        own store, and one issued early must not write back before the fifth
        cycle after its store's third address cycle and data issue. An untied
        round load that wrote back before its store's address issued must get an
@@ -242,16 +246,18 @@ against the ROB and the committed stores.
        waits where the model counts one. At least half the rounds must compare
        an untied load of a trained set.
    * - ``mdp_clear_wait``
-     - Pair A is trained, then one of its stores waits 1,600 cycles for its
-       address with ``MDP_CLEAR`` at 1. Behind it a chain of new pairs runs,
-       each load flushed when its store's address arrives, so that trainings
-       continue after the periodic clear. Each round also loads a word that no
-       store writes with the load PC of the pair trained five rounds before.
-     - The checks of the ``mdp_*`` row above. After the clear the LFST holds
-       no store, so a load of a set trained after the clear is not tied to the
-       store of pair A that still waits, although the first set trained after
-       the clear has the same number as pair A's. Some such load must be
-       compared while that store waits.
+     - Pair A is trained into the first set, then one of its stores waits
+       1,300 cycles for its address with ``MDP_CLEAR`` at 1, one dispatch a
+       cycle. Behind it runs a chain of rounds, each with a store of one fixed
+       PC, a load of its own PC that runs ahead and is flushed when the store's
+       address arrives, four loads of a word no store writes, and a load with
+       pair A's load PC. The chain loads join the chain store's set, so the
+       chain takes one new set per clear, the first set after the clear.
+     - The checks of the ``mdp_*`` row above. A load with pair A's PC that
+       runs ahead of the old store after the clear joins that store's set from
+       before the clear, which has the number of the chain's new set, so later
+       loads with pair A's PC wait for the chain store. At least one such tie
+       must be compared.
    * - ``mdp_clear``
      - The same loop run one round at a time, trained, then cleared by an
        ``lsuctrl`` write, then cleared every 1,024 cycles.
@@ -276,6 +282,23 @@ against the ROB and the committed stores.
        snoop arrives.
      - Values match and full LQ searches stay at or under 25% of snoops, the
        target of the requirements.
+   * - ``figure_sb_filter``
+     - Random loads over 300 lines at 16 offsets of the data pages, and stores
+       (30% of operations) to 12 of these lines only, so the store buffer holds
+       no other line. The other agent reads or takes one of the other lines
+       about once every 7 cycles.
+     - Values match, at least 100 snoops go to lines that no store writes, and
+       the full store buffer searches (``evt_sb_full_search``) are no more than
+       the snoops to stored lines plus the snoops to lines whose bucket is taken
+       by a stored line in all three maps of the filter. The ratio of the two
+       to all snoops is printed as the figure and its bound.
+   * - ``sb_filter_held``
+     - As ``figure_sb_filter``, with 30% of the agent's requests to the stored
+       lines, so that snoops meet lines that store buffer entries hold.
+     - The checks of ``figure_sb_filter``, and at least one full search.
+       Values and the final memory match the model, and the bound checkers
+       assert that stores write only lines held in E or M, which a search
+       skipped for a line that an entry holds would break.
    * - ``filter_races*``
      - Loads, stores and split loads over 4 lines with flushes and full
        dispatch, while the other agent reads or takes these lines about once

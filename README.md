@@ -153,6 +153,8 @@ because Spike in this package traps on misaligned accesses.
 | Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.46 | `make test` (test `figure_store_streaming`) |
 | Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 24.8% | `make test` (test `figure_snoop_filter`) |
 | Full LQ searches per snoop, snoops to lines no load reads | at most 25% | 12.3% | `make test` (test `figure_snoop_filter_dropped`) |
+| Full store buffer searches per snoop, stores to 12 lines and snoops to other lines | none (the test's bound from the filter's buckets is 0.014) | 0.000 | `make test` (test `figure_sb_filter`) |
+| Full store buffer searches per snoop, 30% of snoops to the 12 stored lines | none (bound 0.280) | 0.041 | `make test` (test `sb_filter_held`) |
 | Ordering flushes per 1,000 loads behind a slow store producer, predictor on and off | none | 0 and 0 (175 and 1,375 before loads in the pipe replayed there) | `make test` (tests `figure_slow_producer`, `figure_slow_producer_mdp_off`) |
 | Replays per load behind a slow store producer, predictor on and off | none | 1.125 and 1.150 | `make test` (same tests) |
 | SSIT macro area, three 256x64 macros | none | 2,106.7 um2 (10,160.9 um2 for the earlier three 2048x39 macros), from the LEF sizes | `make synth` (macro list `syn/macros.txt`) |
@@ -161,7 +163,7 @@ because Spike in this package traps on misaligned accesses.
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
 | Line coverage of `rtl/`, default and minimum builds and the atomics unit bench | at least 90% | 98.7% on the design before this round's changes, not yet rerun on the current design or with the two-hart build | `make coverage` |
 | Branch coverage of `rtl/`, same run | at least 90% | 97.5%, same run | `make coverage` |
-| Mutants killed by their test | all but at most two waived | No full run on the current design. In a partial run, the first 27 rows run were killed or survived as listed survivors (9, 10, 15, 19 and 28), whose proofs had not finished. Rows 28 and 47 are the two waivers | `make mutants` |
+| Mutants killed by their test | all but at most two waived | No full run on the current design. In a partial run, the first 27 rows run were killed or survived as listed survivors (9, 10, 15, 19 and 28), whose proofs had not finished. Run one row at a time on the current design, row 47 is killed by `mdp_clear_wait` and row 49 by `figure_sb_filter`, rows 50 and 51 are proved equivalent, and row 28 is proved up to the load queue. Row 28 is the one waiver | `make mutants` (`python3 scripts/mutants.py run --ids N`) |
 | Formal proofs of the CI list | all pass | 15 of 15 passed, 11 min 44 s on 8 cores beside other CI targets | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | not measured: no full synthesis finished (see the known issues) | `make synth` |
 
@@ -188,8 +190,8 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 - Timing closure at 2.78 ns and the per-unit area table are not shown, because
   no full-block synthesis has finished on the current design.
 - No unit has been laid out.
-- `mdp_clear_wait` fails and is listed in `dv/tests/known_failures.txt`.
+- `race_overtaken_upgrade` fails its workload check and is listed in `dv/tests/known_failures.txt`.
 - The committed-store proofs over the SQ with its store buffer are bounded and
   undecided at their depth, and run outside CI (`make formal-long`). The MSHR
   bound is proved in two parts that do not join.
-- 31 mutant rows are left out of `make mutants`: 28 new rows without a full run, and rows 49 to 51, which their test no longer kills since the LQ's filter changed.
+- 28 new mutant rows are left out of `make mutants`, because they have not had a full run.
