@@ -862,6 +862,15 @@ never skips a search that would find an entry. The LQ filter also screens the
 store-address ordering check against completed loads. A completed split load
 enters the LQ filter with both of its lines.
 
+The store buffer's filter keeps three maps of 64 buckets, registered each cycle
+from the lines of its valid entries, and the line of the entry allocated in the
+previous cycle. A snoop searches the store buffer when the bucket of its line is
+taken in all three maps, or when its line is that newly allocated one. Bit b of
+the bucket of a line in map m (m from 0 to 2) is the XOR of the line-address bits
+i (PA bit i+6) for which (i + m * floor(i / 6)) mod 6 equals b. A snoop to a line
+that no entry holds is therefore searched only when, in every map, the line of
+some entry falls in its bucket.
+
 The LQ filter counts the lines of its loads in buckets. A load's count is
 raised when it writes back and lowered when it commits, is flushed or leaves
 its completed state, at most four loads a cycle, so for some cycles after a
@@ -1411,7 +1420,12 @@ finds no set.
 The SSIT and the LFST are cleared every ``lsuctrl.MDP_CLEAR`` times 1,024 cycles
 (0 never clears them), and in the cycle after any write to ``lsuctrl``, which
 also restarts the interval. A load or store dispatched in that cycle finds no
-set. With ``lsuctrl.MDP_EN`` clear no load is tied, and a load that was waiting
+set. A clear also drops the training writes still queued and restarts the set
+numbers, so the first new set after a clear, as after reset, is set 0. A load or
+store dispatched before a clear keeps the set it found, and a later violation
+trains with that set, so its number can then stand for two unrelated sets.
+
+With ``lsuctrl.MDP_EN`` clear no load is tied, and a load that was waiting
 for its store when the bit was cleared replays at once. The predictor changes
 only timing, never a loaded value.
 

@@ -22,7 +22,9 @@
     int expect_covered_rounds;
   string mdp_case;
   localparam int MdpTrainRounds = 4;
-  localparam int MdpClearWaitDelay = 1600;
+  localparam int MdpClearWaitDelay = 1300;
+  localparam int MdpChainDelay = 70;
+  localparam int MdpClearWaitFill = 4;
   localparam logic [VA_WIDTH-1:0] MdpStoreA = CODE_BASE + 64'h300;
   localparam logic [VA_WIDTH-1:0] MdpStoreB = CODE_BASE + 64'h340;
   localparam logic [VA_WIDTH-1:0] MdpLoadA = CODE_BASE + 64'h380;
@@ -35,6 +37,9 @@
   int filter_race;
   int snoop_limit;
   int snoop_idle_lines;
+  int sb_store_lines;
+  int sb_held_pct;
+  logic [PA_WIDTH-1:0] held_lines[$];
   logic [VA_WIDTH-1:0] probe_io_line;
 
     function void read_singlehart_knobs();
@@ -62,6 +67,8 @@
       void'($value$plusargs("filter_race=%d", filter_race));
       void'($value$plusargs("snoop_limit=%d", snoop_limit));
       void'($value$plusargs("snoop_idle_lines=%d", snoop_idle_lines));
+      void'($value$plusargs("sb_store_lines=%d", sb_store_lines));
+      void'($value$plusargs("sb_held_pct=%d", sb_held_pct));
       void'($value$plusargs("reset_first=%s", reset_first));
       ctx.mprv = mprv != 0;
       ctx.mpp  = PRIV_WIDTH'(mpp);
@@ -945,7 +952,7 @@
         return;
       end
       if (mdp_case == "clear_wait") begin
-        build_mdp_clear_wait(target, page + 64'h0E0, page + 64'h040);
+        build_mdp_clear_wait(target, page + 64'h0E0, page + 64'h080);
         return;
       end
 
@@ -1023,12 +1030,15 @@
     endfunction
 
     // Pair A is trained into the first set, then a store of it waits for its address across the
-    // next periodic clear. Behind it runs a chain of new pairs: each load runs ahead of its
-    // store and is flushed when the store's address arrives, which dispatches the younger rounds
-    // again, so trainings go on after the clear and the first of them takes the first set
-    // again. Each round also loads a word that no store writes with the load PC of the pair
-    // trained five rounds earlier, so that it looks up that pair's set while the old store of
-    // the same set number still waits.
+    // next periodic clear. Behind it runs a chain of rounds that keeps the block dispatching:
+    // every round has a store with one fixed PC and a load with a PC of its own, which runs ahead
+    // and is flushed when the store's address arrives, so the younger rounds dispatch again. The
+    // chain loads join the chain store's set, so the chain allocates one set per clear, and after
+    // the clear that is the first set again. Loads of a word that no store writes follow each
+    // chain load, so that with one dispatch a cycle the rest of the round dispatches after the
+    // training writes of a flush, and a load with pair A's PC ends the round. One of these,
+    // dispatched after the clear, runs ahead of the old store and joins that store's set from
+    // before the clear when it resolves, so later loads with pair A's PC wait for the chain store.
     function void build_mdp_clear_wait(logic [VA_WIDTH-1:0] target_a, logic [VA_WIDTH-1:0] target_b,
                                        logic [VA_WIDTH-1:0] quiet);
       logic [VA_WIDTH-1:0] pc;
@@ -1042,11 +1052,12 @@
       ops[ops.size()-1].barrier = 1'b1;
       for (int round = 0; round < knobs.rounds; round++) begin
         pc = CODE_BASE + 64'h1000 + VA_WIDTH'(16 * round);
-        ops.push_back(mdp_store(target_b, pc, 40, 0));
-        ops.push_back(mdp_load(target_b, pc + 64'h4, 1'b1));
-        if (round < 5) continue;
-        for (int i = 0; i < 2; i++)
-        ops.push_back(mdp_load(quiet + VA_WIDTH'(8 * i), pc - 64'h50 + 64'h4, 1'b0));
+        ops.push_back(mdp_store(target_b, MdpStoreB, MdpChainDelay, 0));
+        ops.push_back(mdp_load(target_b, pc, 1'b1));
+        for (int i = 0; i < MdpClearWaitFill; i++)
+        ops.push_back(mdp_load(quiet + VA_WIDTH'(8 * (i % 8)), CODE_BASE + 64'h2000 + VA_WIDTH'(4 * i),
+                               1'b0));
+        ops.push_back(mdp_load(target_a, MdpLoadA, 1'b1));
       end
       stored_words.push_back(target_a);
       stored_words.push_back(target_b);
@@ -1142,18 +1153,56 @@
       return value;
     endfunction
 
+    function bit has_line(logic [VA_WIDTH-1:0] lines[$], logic [VA_WIDTH-1:0] line);
+      foreach (lines[i]) if (lines[i] == line) return 1'b1;
+      return 1'b0;
+    endfunction
+
     // Loads and stores over lines that crowd a few sets, with another agent taking lines
-    // that the hart holds and lines that it dropped
+    // that the hart holds and lines that it dropped. With sb_store_lines set, stores go to that
+    // many lines only, so the store buffer never holds any other line.
     function void build_filter_snoops();
       logic [VA_WIDTH-1:0] va;
+      logic [VA_WIDTH-1:0] store_va[$];
+      logic [VA_WIDTH-1:0] held_va[$];
+      logic [PA_WIDTH-1:0] pa;
+      prog_op_t op;
       if (!translating()) $fatal(1, "%s needs translation", knobs.test);
-      build_random(knobs.ops);
+      if (sb_store_lines == 0) build_random(knobs.ops);
+      else begin
+        // Take the first distinct data-page lines for the stores
+        foreach (good_lines[i]) begin
+          if (store_va.size() == sb_store_lines) break;
+          if (good_lines[i] < DATA_VA || good_lines[i] >= DATA_VA + VA_WIDTH'(DATA_PAGES * 4096))
+            continue;
+          if (!has_line(store_va, good_lines[i])) store_va.push_back(good_lines[i]);
+        end
+        if (store_va.size() < sb_store_lines) $fatal(1, "too few lines for %0d store lines", sb_store_lines);
+        for (int i = 0; i < knobs.ops; i++) begin
+          if (!chance(knobs.store_pct)) begin
+            ops.push_back(random_load());
+            continue;
+          end
+          op = blank_op(KIND_STORE);
+          op.size = mem_size_e'($urandom_range(3));
+          op.data = {$urandom, $urandom};
+          set_address(op, store_va[urange(0, store_va.size()-1)] + VA_WIDTH'(8 * urange(0, 7)) +
+                      VA_WIDTH'(urange(0, 8 / size_bytes(op.size) - 1) * size_bytes(op.size)));
+          stored_words.push_back({op.va[63:3], 3'd0});
+          ops.push_back(op);
+        end
+      end
       agent_base  = DATA_BASE;
       agent_lines = DATA_PAGES * 64;
       filter_agent = 1;
       foreach (good_lines[i]) begin
         va = good_lines[i];
         if (va < DATA_VA || va >= DATA_VA + VA_WIDTH'(DATA_PAGES * 4096)) continue;
-        filter_lines.push_back(data_page[int'((va-DATA_VA)>>12)] + PA_WIDTH'(va[11:6] * 64));
+        pa = data_page[int'((va-DATA_VA)>>12)] + PA_WIDTH'(va[11:6] * 64);
+        if (!has_line(store_va, va)) filter_lines.push_back(pa);
+        else if (!has_line(held_va, va)) begin
+          held_va.push_back(va);
+          held_lines.push_back(pa);
+        end
       end
     endfunction
