@@ -5,9 +5,9 @@ export TMPDIR := /tmp
 
 .PHONY: all lint test elab ci builds model synth area pnr filter-area mutants mutants-all formal formal-long coverage clean
 
-# Targets of make ci and how many of them run at once
-CI_TARGETS := mutants test coverage formal lint elab
-CI_PARALLEL ?= 3
+# Targets of make ci, which start together and share the slots of one jobserver
+CI_TARGETS := test mutants coverage formal lint elab
+CI_JOBS ?= $(shell nproc)
 
 all: lint elab test
 
@@ -20,13 +20,13 @@ test:
 elab:
 	scripts/elab.sh
 
-# Build the top-level configurations once, then run the checks side by side. Each line of output
-# carries its target's name, every target runs even when another fails, and the run ends with the
-# test runner's closing count.
+# Run the checks side by side. Every build, test, mutant row and proof takes a slot of the jobserver
+# before it starts, so the cores are kept busy and never oversubscribed, and a build that two targets
+# need is made once. Each line of output carries its target's name, every target runs even when
+# another fails, and the run ends with the test runner's closing count.
 ci:
-	-set -o pipefail; $(MAKE) --no-print-directory builds 2>&1 | sed -u 's/^/[builds] /'
 	@mkdir -p build/ci; status=0; \
-	  $(MAKE) --no-print-directory -k -j$(CI_PARALLEL) $(addprefix ci-,$(CI_TARGETS)) || status=1; \
+	  $(MAKE) --no-print-directory -k -j$(CI_JOBS) $(addprefix ci-,$(CI_TARGETS)) || status=1; \
 	  for target in $(CI_TARGETS); do tail -n 1 build/ci/$$target.time 2>/dev/null || { echo "[$$target] no result"; status=1; }; done; \
 	  grep -E '^[0-9]+ passed, [0-9]+ failed$$' build/ci/test.log | tail -n 1 | grep . || { echo "0 passed, 1 failed"; status=1; }; \
 	  exit $$status

@@ -3,13 +3,16 @@
 
 import argparse
 import concurrent.futures
+import fcntl
 import hashlib
 import os
+import queue
 import re
 import shlex
 import shutil
 import subprocess
 import sys
+import threading
 import time
 from pathlib import Path
 
@@ -40,10 +43,13 @@ CONFIGS = {
 
 MULTI_HART_CONFIGS = {"harts2", "harts4"}
 
-# The four-hart top compiles its fast path with -O1, because its litmus loops run long enough
+# The multi-hart tops compile their fast path with -O1, because their litmus loops run long enough
 # that simulation speed (about nine times that of -O0) outweighs the longer compile
-OPTIMIZED_CONFIGS = {"harts4"}
+OPTIMIZED_CONFIGS = {"harts2", "harts4"}
 MULTI_HART_TOP = "flg_tb_mh_top"
+
+# Start the longest builds first: the multi-hart tops at -O1, then the largest single-hart top
+BUILD_ORDER = {"harts4": 3, "harts2": 2, "max": 1}
 MULTI_HART_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
 # Compile the model without optimization, because the C++ build takes far longer than the short tests
@@ -66,6 +72,59 @@ VERILATOR_FLAGS = [
     "--output-groups", "0",
 ]
 CCACHE_DIR = ROOT / "build" / "ccache"
+
+
+class JobSlots:
+    """Job slots shared with every other job of the make run that started this one.
+
+    Under a make jobserver (a fifo named in MAKEFLAGS) each job takes a token from the fifo and puts
+    it back when it ends, so the targets of make ci share the cores and never oversubscribe them.
+    Without one, a local limit of jobs applies."""
+
+    # Set to 0 in the environment of a child that the calling script has given no slot
+    CHILD_MARK = "FLG_JOB_SLOT"
+
+    def __init__(self, limit):
+        self.fifo = None
+        self.donated = False
+        self.local = threading.Semaphore(max(1, limit))
+        match = re.search(r"--jobserver-auth=fifo:(\S+)", os.environ.get("MAKEFLAGS", ""))
+        if match and os.path.exists(match.group(1)):
+            self.fifo = os.open(match.group(1), os.O_RDWR)
+            # Put the slot make gave this process into the pool, so its jobs draw like every other
+            if os.environ.get(self.CHILD_MARK) != "0":
+                os.write(self.fifo, b"+")
+                self.donated = True
+
+    @property
+    def shared(self):
+        return self.fifo is not None
+
+    def acquire(self):
+        if self.fifo is None:
+            self.local.acquire()
+            return None
+        return os.read(self.fifo, 1)
+
+    def release(self, token):
+        if self.fifo is None:
+            self.local.release()
+        else:
+            os.write(self.fifo, token)
+
+    def close(self):
+        """Take back the slot that was put into the pool, then let go of the fifo."""
+        if self.fifo is not None:
+            if self.donated:
+                os.read(self.fifo, 1)
+                self.donated = False
+            os.close(self.fifo)
+            self.fifo = None
+
+    def child_environment(self, env=None):
+        env = dict(os.environ if env is None else env)
+        env[self.CHILD_MARK] = "0"
+        return env
 
 
 def read_test_list(path):
@@ -156,13 +215,22 @@ def write_header_sums(directory, prefix, options):
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 
-def build(config, jobs, source_root, coverage=False):
-    """Build one configuration from the rtl/ under source_root and return (binary or None, message)."""
+def build(config, jobs, source_root, coverage, slots):
+    """Build one configuration from the rtl/ under source_root in a free slot and return (binary or None, message).
+
+    A lock on the build folder lets the targets of make ci ask for the same configuration at once,
+    and the second one waits without a slot and finds the build up to date."""
+    BUILD_ROOT.mkdir(parents=True, exist_ok=True)
+    with open(BUILD_ROOT / f".{config}.lock", "w") as lock:
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        return build_locked(config, jobs, source_root, coverage, slots)
+
+
+def build_locked(config, jobs, source_root, coverage, slots):
     directory = BUILD_ROOT / config
     multi_hart = config in MULTI_HART_CONFIGS
     top = MULTI_HART_TOP if multi_hart else SINGLE_HART_TOP
     binary = directory / f"V{top}"
-    log = directory / "build.log"
     design_list = source_root / "rtl" / "flg_lsu_sim.f"
     if not design_list.exists():
         return None, f"{design_list} is missing"
@@ -176,20 +244,42 @@ def build(config, jobs, source_root, coverage=False):
     signature = f"{source_root} {newest}" + (" coverage" if coverage else "")
     if binary.exists() and stamp.exists() and stamp.read_text() == signature:
         return binary, "up to date"
+    token = slots.acquire()
+    try:
+        return compile_config(config, jobs, source_root, coverage, slots, signature)
+    finally:
+        slots.release(token)
+
+
+def compile_config(config, jobs, source_root, coverage, slots, signature):
+    """Verilate and compile one configuration. Under a jobserver the C++ compile joins it."""
+    directory = BUILD_ROOT / config
+    multi_hart = config in MULTI_HART_CONFIGS
+    top = MULTI_HART_TOP if multi_hart else SINGLE_HART_TOP
+    binary = directory / f"V{top}"
+    log = directory / "build.log"
+    bench_list = MULTI_HART_BENCH_LIST if multi_hart else BENCH_LIST
+    stamp = directory / "sources.stamp"
     directory.mkdir(parents=True, exist_ok=True)
     stamp.unlink(missing_ok=True)
     binary.unlink(missing_ok=True)
 
     # Verilate from the source root with relative paths, so that every copy of the RTL gives
     # the same C++ text for the files its change does not reach
-    command = ["verilator", *VERILATOR_FLAGS, "--top-module", top, "-j", str(jobs), "-Mdir", str(directory)]
+    shared = slots.shared
+    command = ["verilator", *VERILATOR_FLAGS, "--top-module", top, "-j", "1" if shared else str(jobs),
+               "-Mdir", str(directory)]
     if coverage:
         command += COVERAGE_FLAGS
     command += [f"-G{name}={value}" for name, value in CONFIGS[config].items()]
     command += ["-f", "rtl/flg_lsu_sim.f", "-f", str(bench_list.relative_to(ROOT))]
     options = MULTI_HART_OPT if config in OPTIMIZED_CONFIGS else SINGLE_HART_OPT
     env, cache = compile_environment()
-    make = ["make", "-C", str(directory), "-f", f"V{top}.mk", "-j", str(jobs), *options, *cache]
+    cache_log = directory / "ccache.log"
+    cache_log.unlink(missing_ok=True)
+    if cache:
+        env["CCACHE_STATSLOG"] = str(cache_log)
+    make = ["make", "-C", str(directory), "-f", f"V{top}.mk", *([] if shared else ["-j", str(jobs)]), *options, *cache]
     start = time.time()
     with open(log, "w") as output:
         output.write(" ".join(shlex.quote(part) for part in command) + "\n")
@@ -205,7 +295,11 @@ def build(config, jobs, source_root, coverage=False):
         first = errors[0] if errors else f"the build exited with {result.returncode}"
         return None, f"build failed ({first}); see {log}"
     stamp.write_text(signature)
-    note = "" if cache else " without ccache, which is not installed"
+    note = " without ccache, which is not installed"
+    if cache:
+        compiles = re.split(r"^# ", cache_log.read_text(), flags=re.M)[1:] if cache_log.exists() else []
+        hits = sum(1 for entry in compiles if re.search(r"^(direct|preprocessed)_cache_hit$", entry, re.M))
+        note = f", {hits} of {len(compiles)} objects from ccache"
     return binary, f"built in {time.time() - start:.0f} s{note}"
 
 
@@ -292,64 +386,135 @@ def main():
             print(f"{test['name']:28} {test['config']:8} {test['scenario']:20} {knobs}")
         return 0
 
-    # Generate the traces that the program tests replay
-    if not args.build_only and any(test["scenario"] == "program" for test in tests):
-        command = [sys.executable, str(PROGRAM_TRACES), "--jobs", str(max(1, min(args.jobs, 4)))]
-        if subprocess.run(command, cwd=ROOT).returncode != 0:
-            print("program traces incomplete, so the program tests without one will fail", flush=True)
+    slots = JobSlots(args.jobs)
+    try:
+        return run_all(args, tests, known, slots)
+    finally:
+        slots.close()
 
-    # Build every configuration the tests need
-    configs = sorted({test["config"] for test in tests})
-    binaries = {}
+
+def in_slot(slots, token, function, *arguments):
+    """Run function in a slot that the caller has taken, and give the slot back when it ends."""
+    try:
+        return function(*arguments)
+    finally:
+        slots.release(token)
+
+
+def test_order(test):
+    """Start the multi-hart tests first, whose litmus loops run longest, then the rest in list order."""
+    return {"harts4": 0, "harts2": 1}.get(test["config"], 2)
+
+
+def run_all(args, tests, known, slots):
+    source_root = args.source_root.resolve()
+    configs = sorted({test["config"] for test in tests}, key=lambda config: (-BUILD_ORDER.get(config, 0), config))
     print(f"building {len(configs)} configuration(s): {', '.join(configs)}", flush=True)
-    # Each build has serial phases, so give every one a little more than its share of the jobs
+    # Each build has serial phases, so without a jobserver give every one a little more than its share of the jobs
     build_jobs = max(2, args.jobs // max(1, len(configs)) + 1)
-    with concurrent.futures.ThreadPoolExecutor(max_workers=len(configs) or 1) as pool:
-        futures = {pool.submit(build, config, build_jobs, args.source_root.resolve(), args.coverage): config for config in configs}
-        for future in concurrent.futures.as_completed(futures):
-            config = futures[future]
-            binaries[config], message = future.result()
-            print(f"  {config}: {message}", flush=True)
-    if args.mutant and any(binary is None for binary in binaries.values()):
-        return 3
-    if args.build_only:
-        return 0 if all(binary is not None for binary in binaries.values()) else 1
+    built = {config: concurrent.futures.Future() for config in configs}
+    traced = concurrent.futures.Future()
+    pool = concurrent.futures.ThreadPoolExecutor(max_workers=len(configs) + len(UNIT_SUITES) + max(1, args.jobs) + 2)
 
-    # Start the unit suites, which build their own benches, beside the top-level tests
+    # Start the slowest build first
+    def build_config(config):
+        binary = None
+        try:
+            binary, message = build(config, build_jobs, source_root, args.coverage, slots)
+        except Exception as error:
+            message = f"build failed ({error})"
+        print(f"  {config}: {message}", flush=True)
+        built[config].set_result(binary)
+
+    for config in configs:
+        pool.submit(build_config, config)
+
+    # Generate the traces that the program tests replay, beside the builds
+    def make_traces():
+        try:
+            jobs = 1 if slots.shared else max(1, min(args.jobs, 4))
+            if subprocess.run([sys.executable, str(PROGRAM_TRACES), "--jobs", str(jobs)], cwd=ROOT).returncode != 0:
+                print("program traces incomplete, so the program tests without one will fail", flush=True)
+        finally:
+            traced.set_result(True)
+
+    if not args.build_only and any(test["scenario"] == "program" for test in tests):
+        pool.submit(in_slot, slots, slots.acquire(), make_traces)
+    else:
+        traced.set_result(True)
+
+    if args.build_only or args.mutant:
+        binaries = {config: future.result() for config, future in built.items()}
+        if args.mutant and any(binary is None for binary in binaries.values()):
+            return 3
+        if args.build_only:
+            return 0 if all(binary is not None for binary in binaries.values()) else 1
+
     # The unit suites build their own benches without coverage, so a coverage run leaves them out
     run_units = not args.only and not args.no_units and not args.coverage
-    unit_pool = concurrent.futures.ThreadPoolExecutor(max_workers=len(UNIT_SUITES))
-    unit_futures = [(name, unit_pool.submit(run_suite, name, script)) for name, script in UNIT_SUITES] if run_units else []
+    unit_futures = [(name, concurrent.futures.Future()) for name, _ in UNIT_SUITES] if run_units else []
+    outcomes = queue.Queue()
 
-    # Run the tests
+    def ready(pending):
+        return [test for test in pending if built[test["config"]].done()
+                and (test["scenario"] != "program" or traced.done())]
+
+    def run_one(test, binary):
+        try:
+            outcomes.put((test, run_test(test, binary, args.timeout, args.coverage)))
+        except Exception as error:
+            outcomes.put((test, (False, 0.0, [f"runner error: {error}"], [], False)))
+
+    def run_unit(future, name, script):
+        try:
+            future.set_result(run_suite(name, script))
+        except Exception as error:
+            future.set_result((0, 1, [f"{name}: runner error: {error}"]))
+
+    # Start the unit suites first, then each test in a free slot once its build is done
+    def start_tests():
+        for (name, future), (_, script) in zip(unit_futures, UNIT_SUITES):
+            pool.submit(in_slot, slots, slots.acquire(), run_unit, future, name, script)
+        pending = sorted(tests, key=test_order)
+        while pending:
+            if not ready(pending):
+                waiting = {built[test["config"]] for test in pending} | {traced}
+                concurrent.futures.wait([future for future in waiting if not future.done()],
+                                        return_when=concurrent.futures.FIRST_COMPLETED)
+                continue
+            token = slots.acquire()
+            test = ready(pending)[0]
+            pending.remove(test)
+            binary = built[test["config"]].result()
+            if binary is None:
+                slots.release(token)
+                outcomes.put((test, None))
+            else:
+                pool.submit(in_slot, slots, token, run_one, test, binary)
+
+    threading.Thread(target=start_tests, daemon=True).start()
+
+    # Report each test as it ends
     results = {}
     targets = []
     wall_clock_limited = []
     width = len(str(len(tests)))
-    finished = 0
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for test in tests:
-            binary = binaries.get(test["config"])
-            if binary is None:
-                results[test["name"]] = False
-                finished += 1
-                print(f"[{finished:{width}}/{len(tests)}] FAIL  {test['name']} ({test['config']}): not built", flush=True)
-                continue
-            futures[pool.submit(run_test, test, binary, args.timeout, args.coverage)] = test
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            passed, seconds, details, test_targets, timed_out = future.result()
-            results[test["name"]] = passed
-            if timed_out:
-                wall_clock_limited.append(test["name"])
-            targets += [f"{test['name']}: {line}" for line in test_targets]
-            finished += 1
-            state = "PASS" if passed else ("KNOWN" if test["name"] in known else "FAIL")
-            print(f"[{finished:{width}}/{len(tests)}] {state:5} {test['name']} ({test['config']}, {seconds:.1f} s)", flush=True)
-            if not passed:
-                for line in details:
-                    print(f"        {line.strip()}", flush=True)
+    for finished in range(1, len(tests) + 1):
+        test, outcome = outcomes.get()
+        if outcome is None:
+            results[test["name"]] = False
+            print(f"[{finished:{width}}/{len(tests)}] FAIL  {test['name']} ({test['config']}): not built", flush=True)
+            continue
+        passed, seconds, details, test_targets, timed_out = outcome
+        results[test["name"]] = passed
+        if timed_out:
+            wall_clock_limited.append(test["name"])
+        targets += [f"{test['name']}: {line}" for line in test_targets]
+        state = "PASS" if passed else ("KNOWN" if test["name"] in known else "FAIL")
+        print(f"[{finished:{width}}/{len(tests)}] {state:5} {test['name']} ({test['config']}, {seconds:.1f} s)", flush=True)
+        if not passed:
+            for line in details:
+                print(f"        {line.strip()}", flush=True)
 
     if targets:
         print("measured targets:")
@@ -365,7 +530,7 @@ def main():
             print(f"  {line}", flush=True)
         unit_passed += suite_passed
         unit_failed += suite_failed
-    unit_pool.shutdown()
+    pool.shutdown()
 
     passed = [name for name, result in results.items() if result]
     known_failed = [name for name, result in results.items() if not result and name in known]

@@ -9,9 +9,13 @@ import shutil
 import subprocess
 import sys
 from collections import defaultdict
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+from run_tests import JobSlots  # noqa: E402
+
 BUILD = ROOT / "build" / "coverage"
 DATA = BUILD / "data"
 TEST_LIST = ROOT / "dv" / "coverage" / "tests.txt"
@@ -114,6 +118,16 @@ def run(command, env=None):
     return subprocess.run(command, cwd=ROOT, env=env).returncode
 
 
+def run_unit_bench(slots, env):
+    """Run the atomics unit bench in a free slot and return its exit status."""
+    print(f"coverage: running bash {UNIT_AMO.relative_to(ROOT)}", flush=True)
+    token = slots.acquire()
+    try:
+        return subprocess.run(["bash", str(UNIT_AMO)], cwd=ROOT, env=env).returncode
+    finally:
+        slots.release(token)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=4, help="tests run in parallel")
@@ -139,14 +153,18 @@ def main():
     if not args.report_only:
         shutil.rmtree(DATA, ignore_errors=True)
         DATA.mkdir(parents=True)
-        env = dict(os.environ, FLG_COVERAGE_DIR=str(DATA))
-        print(f"coverage: running bash {UNIT_AMO.relative_to(ROOT)}", flush=True)
-        unit = subprocess.Popen(["bash", str(UNIT_AMO)], cwd=ROOT, env=env)
-        if run([sys.executable, "dv/run_tests.py", "--coverage", "--jobs", str(max(1, args.jobs - 1)),
-                "--timeout", str(args.timeout)]) != 0:
-            failures.append("a coverage test failed")
-        if unit.wait() != 0:
-            failures.append("the atomics unit bench failed")
+        slots = JobSlots(1)
+        try:
+            env = slots.child_environment(dict(os.environ, FLG_COVERAGE_DIR=str(DATA)))
+            with ThreadPoolExecutor(max_workers=1) as pool:
+                unit = pool.submit(run_unit_bench, slots, env)
+                if run([sys.executable, "dv/run_tests.py", "--coverage", "--jobs", str(max(1, args.jobs - 1)),
+                        "--timeout", str(args.timeout)], env=slots.child_environment()) != 0:
+                    failures.append("a coverage test failed")
+                if unit.result() != 0:
+                    failures.append("the atomics unit bench failed")
+        finally:
+            slots.close()
 
     # Merge every file that the run must have written
     expected = [DATA / f"{name}.dat" for name in tests + UNIT_AMO_SEEDS]

@@ -63,17 +63,38 @@ run_proof() {
   echo "formal: $name $status ($((SECONDS - start)) s, ${cpu:-?} s CPU)" | tee "$out/$name.status"
 }
 
+# Share the slots of make's jobserver when there is one. This script puts its own slot into the pool
+# and takes one from it for every proof, so the proofs never oversubscribe the cores that make ci shares.
+fifo=$(sed -n 's/.*--jobserver-auth=fifo:\([^ ]*\).*/\1/p' <<<"${MAKEFLAGS:-}")
+if [ -n "$fifo" ] && [ -p "$fifo" ]; then
+  exec 3<>"$fifo"
+  printf + >&3
+else
+  fifo=
+fi
+
 # Start the proofs side by side, at most $jobs at a time
-echo "formal: ${#proofs[@]} proofs of the $set_name list, $jobs at a time, $limit s each"
+echo "formal: ${#proofs[@]} proofs of the $set_name list, $jobs at a time, $limit s each${fifo:+, each in a jobserver slot}"
 for name in "${proofs[@]}"; do
   rm -f "$out/$name.status"
   [ -f "dv/formal/$name.sby" ] || continue
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
-  run_proof "$name" &
+  if [ -n "$fifo" ]; then
+    IFS= read -r -N 1 -u 3 token
+    { run_proof "$name"; printf %s "$token" >&3; } &
+  else
+    run_proof "$name" &
+  fi
 done
 wait
+
+# Take back the slot put into the pool
+if [ -n "$fifo" ]; then
+  IFS= read -r -N 1 -u 3 _
+  exec 3>&-
+fi
 
 # Count the results in list order, and treat a proof with no status line as failed
 passed=0

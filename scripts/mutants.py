@@ -19,6 +19,9 @@ import time
 from concurrent.futures import ThreadPoolExecutor
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from run_tests import JobSlots  # noqa: E402
+
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 CI_UNITS = os.path.join(ROOT, "dv", "mutants", "ci_units.txt")
 PENDING = os.path.join(ROOT, "dv", "mutants", "pending_rows.txt")
@@ -277,14 +280,14 @@ def draw_files(args):
 
 def default_jobs():
     """One row per core, because a row's Verilator run is single-threaded and the C++ objects it
-    changes are few, and no more rows at once than 4 GB of memory each allows, which leaves room for
-    the other targets of make ci."""
+    changes are few, and no more rows at once than 3 GB of memory each allows. Under make ci the
+    rows also wait for free slots of its jobserver, which the other targets share."""
     memory_gb = 0
     with open("/proc/meminfo") as handle:
         for line in handle:
             if line.startswith("MemTotal:"):
                 memory_gb = int(line.split()[1]) // (1024 * 1024)
-    return max(1, min(os.cpu_count() or 2, memory_gb // 4))
+    return max(1, min(os.cpu_count() or 2, memory_gb // 3))
 
 
 def test_configs():
@@ -351,10 +354,14 @@ def run_row(row, only=None, jobs=2):
          "--only", only or ("^" + row["test"] + "$"), "--mutant", "--jobs", str(jobs)],
         capture_output=True,
         text=True,
+        env=dict(os.environ, **{JobSlots.CHILD_MARK: "0"}),
     )
     seconds = time.time() - start
     with open(os.path.join(work, "run.log"), "w") as handle:
         handle.write(proc.stdout + proc.stderr)
+    built = re.search(r"^  \w+: built in (\d+ s.*)$", proc.stdout, re.M)
+    if built:
+        row = dict(row, build=built.group(1))
     # Drop the mutant's build, which takes about 250 MB, and keep its test logs
     for config in glob.glob(os.path.join(work, "build", "*")):
         if os.path.basename(config) != "logs":
@@ -388,22 +395,34 @@ def warm_builds(selected, jobs):
     proc = subprocess.run(
         [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--build-only",
          "--only", "^(" + "|".join(re.escape(test) for test in tests) + ")$", "--jobs", str(jobs)],
-        capture_output=True, text=True)
+        capture_output=True, text=True, env=dict(os.environ, **{JobSlots.CHILD_MARK: "0"}))
     for line in (proc.stdout + proc.stderr).splitlines():
         if line.startswith("  "):
             print(f"mutants: {line.strip()}", flush=True)
     return proc.returncode == 0
 
 
-def run_proof(number, arguments):
-    """Rerun a listed survivor's equivalence proof; return its outcome line and whether it proved."""
+def run_proof(number, arguments, slots):
+    """Rerun a listed survivor's equivalence proof in a free slot; return its outcome line and whether it proved."""
     command = [sys.executable, os.path.abspath(__file__), *arguments.split()]
-    proc = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    token = slots.acquire()
+    try:
+        proc = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    finally:
+        slots.release(token)
     lines = [line for line in proc.stdout.splitlines() if line.strip()]
     return number, proc.returncode == 0, lines[-1] if lines else "no output"
 
 
 def run(args):
+    slots = JobSlots(2)
+    try:
+        return run_rows(args, slots)
+    finally:
+        slots.close()
+
+
+def run_rows(args, slots):
     started = time.time()
     rows = read_table()
     if not rows:
@@ -442,13 +461,15 @@ def run(args):
         print("mutants: an unmutated configuration does not build, so no row can run")
         return 1
 
-    # Start the rows of the four-hart top first, whose builds take longest, so that none is left at the end
-    selected.sort(key=lambda row: (configs.get(row["test"]) != "harts4", int(row["id"])))
+    # Start the rows of the multi-hart tops first, whose -O1 builds and litmus runs take longest, so that
+    # none is left at the end
+    order = {"harts4": 0, "harts2": 1}
+    selected.sort(key=lambda row: (order.get(configs.get(row["test"]), 2), int(row["id"])))
     # Rerun the equivalence proof of every listed survivor that has one, beside the rows
     chosen = [number for number in known if any(row["id"] == number for row in selected)]
     partial = {number for number, text in proofs.items() if text.startswith("partial ")}
     proof_pool = ThreadPoolExecutor(max_workers=2)
-    proof_runs = [proof_pool.submit(run_proof, number, proofs[number].removeprefix("partial "))
+    proof_runs = [proof_pool.submit(run_proof, number, proofs[number].removeprefix("partial "), slots)
                   for number in chosen if number in proofs]
 
     killed = survived = listed = 0
@@ -459,8 +480,9 @@ def run(args):
         for row, outcome, seconds in pool.map(run_row, selected):
             if outcome == "survived" and row["id"] in known:
                 outcome = "survived (known)"
+            build = f", built in {row['build']}" if "build" in row else ""
             print(f"mutant {row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} "
-                  f"{row['operator']:<16} {row['test']:<24} {outcome} ({seconds:.0f} s)", flush=True)
+                  f"{row['operator']:<16} {row['test']:<24} {outcome} ({seconds:.0f} s{build})", flush=True)
             if outcome == "killed":
                 killed += 1
             elif outcome == "survived":
