@@ -187,11 +187,13 @@ def compile_environment():
     if shutil.which("ccache") is None:
         return env, []
     # The precompiled header differs from build to build in its bytes, so ccache hashes a
-    # checksum file of the generated headers in its place (written by write_header_sums)
+    # checksum file of the generated headers in its place (written by write_header_sums). This
+    # matters where the fast and slow headers are compiled with the same options: they share one
+    # cache entry, and the restored header then differs from the one the first build compiled against.
     env.update({
         "CCACHE_DIR": str(CCACHE_DIR),
-        "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime,"
-                             "pch_external_checksum",
+        "CCACHE_PCH_EXTSUM": "1",
+        "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
         "CCACHE_NOHASHDIR": "1",
         # Rewrite absolute paths below the project as relative ones, so that a mutant's copy, built in
         # another folder, hashes like the unmutated build

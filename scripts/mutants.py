@@ -16,7 +16,7 @@ import shutil
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
@@ -336,7 +336,10 @@ def prepare_copy(work):
     os.symlink(os.path.join(ROOT, "dv"), os.path.join(work, "dv"))
 
 
-def run_row(row, only=None, jobs=2):
+def run_row(row, only=None, jobs=2, warm=None):
+    # Wait for the unmutated build whose objects this row reuses
+    if warm is not None and not warm.result():
+        return row, "no build (the unmutated configuration failed)", 0
     work = os.path.join(ROOT, "build", "mutants", row["id"])
     prepare_copy(work)
     target = os.path.join(work, row["file"])
@@ -388,18 +391,30 @@ def read_known(path):
     return known
 
 
-def warm_builds(selected, jobs):
-    """Build the unmutated configurations of the rows' tests, whose C++ objects the mutant builds reuse."""
-    tests = sorted({row["test"] for row in selected})
-    print(f"mutants: building the unmutated configurations of {len(tests)} tests", flush=True)
+def warm_build(config, tests, jobs):
+    """Build one unmutated configuration, whose C++ objects the mutant builds reuse."""
     proc = subprocess.run(
         [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--build-only",
-         "--only", "^(" + "|".join(re.escape(test) for test in tests) + ")$", "--jobs", str(jobs)],
+         "--only", "^(" + "|".join(re.escape(test) for test in sorted(tests)) + ")$", "--jobs", str(jobs)],
         capture_output=True, text=True, env=dict(os.environ, **{JobSlots.CHILD_MARK: "0"}))
     for line in (proc.stdout + proc.stderr).splitlines():
         if line.startswith("  "):
             print(f"mutants: {line.strip()}", flush=True)
+    if proc.returncode != 0:
+        print(f"mutants: the unmutated {config} configuration does not build, so its rows cannot run", flush=True)
     return proc.returncode == 0
+
+
+def warm_builds(selected, configs, jobs):
+    """Start the unmutated builds of the rows' tests, one per configuration, and return their futures."""
+    tests = {}
+    for row in selected:
+        tests.setdefault(configs[row["test"]], set()).add(row["test"])
+    print(f"mutants: building the unmutated configurations {', '.join(sorted(tests))}", flush=True)
+    pool = ThreadPoolExecutor(max_workers=len(tests))
+    futures = {config: pool.submit(warm_build, config, names, jobs) for config, names in tests.items()}
+    pool.shutdown(wait=False)
+    return futures
 
 
 def run_proof(number, arguments, slots):
@@ -457,9 +472,8 @@ def run_rows(args, slots):
         return 1
     known = read_known(KNOWN_SURVIVORS)
     proofs = read_known(PROOFS)
-    if not warm_builds(selected, args.jobs * 2):
-        print("mutants: an unmutated configuration does not build, so no row can run")
-        return 1
+    # Start each row as soon as the unmutated build of its configuration is done
+    warm = warm_builds(selected, configs, args.jobs)
 
     # Start the rows of the multi-hart tops first, whose -O1 builds and litmus runs take longest, so that
     # none is left at the end
@@ -477,7 +491,9 @@ def run_rows(args, slots):
     gone = []
     other = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, seconds in pool.map(run_row, selected):
+        rows = [pool.submit(run_row, row, warm=warm[configs[row["test"]]]) for row in selected]
+        for future in as_completed(rows):
+            row, outcome, seconds = future.result()
             if outcome == "survived" and row["id"] in known:
                 outcome = "survived (known)"
             build = f", built in {row['build']}" if "build" in row else ""
