@@ -44,13 +44,13 @@ CONFIGS = {
 MULTI_HART_CONFIGS = {"harts2", "harts4"}
 
 # The multi-hart tops compile their fast path with -O1, because their litmus loops run long enough
-# that simulation speed (about nine times that of -O0) outweighs the longer compile
+# that the faster simulation outweighs the longer compile
 OPTIMIZED_CONFIGS = {"harts2", "harts4"}
 MULTI_HART_TOP = "flg_tb_mh_top"
+MULTI_HART_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
 # Start the longest builds first: the multi-hart tops at -O1, then the largest single-hart top
 BUILD_ORDER = {"harts4": 3, "harts2": 2, "max": 1}
-MULTI_HART_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
 # Compile the model without optimization, because the C++ build takes far longer than the short tests
 SINGLE_HART_TOP = "flg_tb_top"
@@ -78,8 +78,8 @@ class JobSlots:
     """Job slots shared with every other job of the make run that started this one.
 
     Under a make jobserver (a fifo named in MAKEFLAGS) each job takes a token from the fifo and puts
-    it back when it ends, so the targets of make ci share the cores and never oversubscribe them.
-    Without one, a local limit of jobs applies."""
+    it back when it ends, so the targets of make ci share the cores. Without one, a local limit of
+    jobs applies."""
 
     # Set to 0 in the environment of a child that the calling script has given no slot
     CHILD_MARK = "FLG_JOB_SLOT"
@@ -187,9 +187,9 @@ def compile_environment():
     if shutil.which("ccache") is None:
         return env, []
     # The precompiled header differs from build to build in its bytes, so ccache hashes a
-    # checksum file of the generated headers in its place (written by write_header_sums). This
-    # matters where the fast and slow headers are compiled with the same options: they share one
-    # cache entry, and the restored header then differs from the one the first build compiled against.
+    # checksum file of the generated headers in its place (written by write_header_sums). Where the
+    # fast and slow headers have the same options they share one cache entry, and without the
+    # checksum every later build would miss on the objects compiled against the header it replaced.
     env.update({
         "CCACHE_DIR": str(CCACHE_DIR),
         "CCACHE_PCH_EXTSUM": "1",
