@@ -280,14 +280,15 @@ def draw_files(args):
 
 def default_jobs():
     """One row per core, because a row's Verilator run is single-threaded and the C++ objects it
-    changes are few, and no more rows at once than 3 GB of memory each allows. Under make ci the
-    rows also wait for free slots of its jobserver, which the other targets share."""
+    changes are few, and no more rows at once than 4 GB of memory each allows. Under a jobserver
+    (make ci) every build and test of a row also waits for a free slot, so 3 GB a row is enough."""
     memory_gb = 0
     with open("/proc/meminfo") as handle:
         for line in handle:
             if line.startswith("MemTotal:"):
                 memory_gb = int(line.split()[1]) // (1024 * 1024)
-    return max(1, min(os.cpu_count() or 2, memory_gb // 3))
+    per_row = 3 if "--jobserver-auth=fifo:" in os.environ.get("MAKEFLAGS", "") else 4
+    return max(1, min(os.cpu_count() or 2, memory_gb // per_row))
 
 
 def test_configs():
@@ -653,7 +654,7 @@ def main():
     draw_parser.add_argument("--per-file", type=int, default=2)
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=default_jobs(),
-                            help="rows built and run at once (default: one per core, at most one per 4 GB of memory)")
+                            help="rows built and run at once (default: one per core, at most one per 4 GB of memory, 3 GB under a jobserver)")
     run_parser.add_argument("--all", action="store_true", help="also run the rows of pending_rows.txt")
     run_parser.add_argument("--ids", help="comma-separated rows to run (default: every row in CI)")
     probe_parser = sub.add_parser("probe")

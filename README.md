@@ -121,7 +121,7 @@ is not given here.
 | `make lint` | Verilator `-Wall` and slang on the default build and at both ends of every parameter range, and the Verible format check. Every waiver is in `lint/verilator_waivers.vlt` with its reason |
 | `make elab` | Yosys reads the whole design with its hierarchy kept, as the synthesis flow does, and checks it for latches, combinational loops, undriven and multiply driven nets, then flattens it and checks again |
 | `make builds` | The default, minimum and maximum single-hart tops at `-O0` and the two- and four-hart tops at `-O1`, whose litmus loops run long, Verilated without grouping and compiled through ccache. Each build prints how many of its objects came from ccache |
-| `make mutants` | The one-line RTL mutants of `dv/mutants/table.tsv` for the units of `dv/mutants/ci_units.txt`, except the rows of `dv/mutants/pending_rows.txt`, each applied to a copy of `rtl/` and run against its test, up to one row per core and per 3 GB of memory at once, the multi-hart rows first, each row once the unmutated build of its configuration is done, with the equivalence proofs of `dv/mutants/proofs.txt` beside them. Each row's line gives its build time and how many objects ccache served from that unmutated build. It fails on a survivor that `dv/mutants/known_survivors.txt` does not list, on a row whose line is gone, on a build failure or wall-clock limit, on a proof that does not pass, and on more than two waived survivors |
+| `make mutants` | The one-line RTL mutants of `dv/mutants/table.tsv` for the units of `dv/mutants/ci_units.txt`, except the rows of `dv/mutants/pending_rows.txt`, each applied to a copy of `rtl/` and run against its test, up to one row per core and per 4 GB of memory at once (3 GB under `make ci`, where every build and test waits for a jobserver slot), the multi-hart rows first, each row once the unmutated build of its configuration is done, with the equivalence proofs of `dv/mutants/proofs.txt` beside them. Each row's line gives its build time and how many objects ccache served from that unmutated build. It fails on a survivor that `dv/mutants/known_survivors.txt` does not list, on a row whose line is gone, on a build failure or wall-clock limit, on a proof that does not pass, and on more than two waived survivors |
 | `make test` | The top-level testbench on the default, minimum and maximum builds, the compiled programs checked against Spike's commit log, the two-hart top with the one- and two-hart litmus, coherence and atomics tests, the four-hart top with the three- and four-hart tests, the unit testbenches of the L1 and miss handling, the atomics and the PMP, and the L2 model's self-test |
 | `make formal` | The SymbiYosys proofs of `dv/formal/proofs_ci.txt` at the formal size (4 LQ and 4 SQ entries, 4 store-buffer entries, 2 MSHRs, the L1 at 4 ways), at most four at a time. It prints one line per proof with its wall and CPU seconds and `N passed, N failed`, and fails on any proof that fails, errors, runs past 600 s or is undecided, on an unreached cover, and on a proof file that no list names |
 | `make coverage` | The default, minimum and two-hart builds with Verilator's line and user coverage run the tests of `dv/coverage/tests.txt`, and the atomics unit bench runs beside them. `scripts/coverage.py` merges the files, prints line and branch coverage for every file in `rtl/` (not the checkers or the macro models), removes the lines of `dv/coverage/exclusions.txt` with their reasons, and counts the cover points of `dv/coverage/cover_points.txt`. It fails under 90% of lines or branches, on a missed cover point that `dv/coverage/known_misses.txt` does not list, on an exclusion that matches nothing, or on a failed test |
