@@ -16,9 +16,12 @@ import shutil
 import subprocess
 import sys
 import time
-from concurrent.futures import ThreadPoolExecutor
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+from run_tests import JobSlots  # noqa: E402
+
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 CI_UNITS = os.path.join(ROOT, "dv", "mutants", "ci_units.txt")
 PENDING = os.path.join(ROOT, "dv", "mutants", "pending_rows.txt")
@@ -277,14 +280,15 @@ def draw_files(args):
 
 def default_jobs():
     """One row per core, because a row's Verilator run is single-threaded and the C++ objects it
-    changes are few, and no more rows at once than 4 GB of memory each allows, which leaves room for
-    the other targets of make ci."""
+    changes are few, and no more rows at once than 4 GB of memory each allows. Under a jobserver
+    (make ci) every build and test of a row also waits for a free slot, so 3 GB a row is enough."""
     memory_gb = 0
     with open("/proc/meminfo") as handle:
         for line in handle:
             if line.startswith("MemTotal:"):
                 memory_gb = int(line.split()[1]) // (1024 * 1024)
-    return max(1, min(os.cpu_count() or 2, memory_gb // 4))
+    per_row = 3 if "--jobserver-auth=fifo:" in os.environ.get("MAKEFLAGS", "") else 4
+    return max(1, min(os.cpu_count() or 2, memory_gb // per_row))
 
 
 def test_configs():
@@ -333,7 +337,10 @@ def prepare_copy(work):
     os.symlink(os.path.join(ROOT, "dv"), os.path.join(work, "dv"))
 
 
-def run_row(row, only=None, jobs=2):
+def run_row(row, only=None, jobs=2, warm=None):
+    # Wait for the unmutated build whose objects this row reuses
+    if warm is not None and not warm.result():
+        return row, "no build (the unmutated configuration failed)", 0
     work = os.path.join(ROOT, "build", "mutants", row["id"])
     prepare_copy(work)
     target = os.path.join(work, row["file"])
@@ -351,10 +358,14 @@ def run_row(row, only=None, jobs=2):
          "--only", only or ("^" + row["test"] + "$"), "--mutant", "--jobs", str(jobs)],
         capture_output=True,
         text=True,
+        env=dict(os.environ, **{JobSlots.CHILD_MARK: "0"}),
     )
     seconds = time.time() - start
     with open(os.path.join(work, "run.log"), "w") as handle:
         handle.write(proc.stdout + proc.stderr)
+    built = re.search(r"^  \w+: built in (\d+ s.*)$", proc.stdout, re.M)
+    if built:
+        row = dict(row, build=built.group(1))
     # Drop the mutant's build, which takes about 250 MB, and keep its test logs
     for config in glob.glob(os.path.join(work, "build", "*")):
         if os.path.basename(config) != "logs":
@@ -381,29 +392,53 @@ def read_known(path):
     return known
 
 
-def warm_builds(selected, jobs):
-    """Build the unmutated configurations of the rows' tests, whose C++ objects the mutant builds reuse."""
-    tests = sorted({row["test"] for row in selected})
-    print(f"mutants: building the unmutated configurations of {len(tests)} tests", flush=True)
+def warm_build(config, tests, jobs):
+    """Build one unmutated configuration, whose C++ objects the mutant builds reuse."""
     proc = subprocess.run(
         [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"), "--build-only",
-         "--only", "^(" + "|".join(re.escape(test) for test in tests) + ")$", "--jobs", str(jobs)],
-        capture_output=True, text=True)
+         "--only", "^(" + "|".join(re.escape(test) for test in sorted(tests)) + ")$", "--jobs", str(jobs)],
+        capture_output=True, text=True, env=dict(os.environ, **{JobSlots.CHILD_MARK: "0"}))
     for line in (proc.stdout + proc.stderr).splitlines():
         if line.startswith("  "):
             print(f"mutants: {line.strip()}", flush=True)
+    if proc.returncode != 0:
+        print(f"mutants: the unmutated {config} configuration does not build, so its rows cannot run", flush=True)
     return proc.returncode == 0
 
 
-def run_proof(number, arguments):
-    """Rerun a listed survivor's equivalence proof; return its outcome line and whether it proved."""
+def warm_builds(selected, configs, jobs):
+    """Start the unmutated builds of the rows' tests, one per configuration, and return their futures."""
+    tests = {}
+    for row in selected:
+        tests.setdefault(configs[row["test"]], set()).add(row["test"])
+    print(f"mutants: building the unmutated configurations {', '.join(sorted(tests))}", flush=True)
+    pool = ThreadPoolExecutor(max_workers=len(tests))
+    futures = {config: pool.submit(warm_build, config, names, jobs) for config, names in tests.items()}
+    pool.shutdown(wait=False)
+    return futures
+
+
+def run_proof(number, arguments, slots):
+    """Rerun a listed survivor's equivalence proof in a free slot; return its outcome line and whether it proved."""
     command = [sys.executable, os.path.abspath(__file__), *arguments.split()]
-    proc = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    token = slots.acquire()
+    try:
+        proc = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    finally:
+        slots.release(token)
     lines = [line for line in proc.stdout.splitlines() if line.strip()]
     return number, proc.returncode == 0, lines[-1] if lines else "no output"
 
 
 def run(args):
+    slots = JobSlots(2)
+    try:
+        return run_rows(args, slots)
+    finally:
+        slots.close()
+
+
+def run_rows(args, slots):
     started = time.time()
     rows = read_table()
     if not rows:
@@ -438,17 +473,18 @@ def run(args):
         return 1
     known = read_known(KNOWN_SURVIVORS)
     proofs = read_known(PROOFS)
-    if not warm_builds(selected, args.jobs * 2):
-        print("mutants: an unmutated configuration does not build, so no row can run")
-        return 1
+    # Start each row as soon as the unmutated build of its configuration is done
+    warm = warm_builds(selected, configs, args.jobs)
 
-    # Start the rows of the four-hart top first, whose builds take longest, so that none is left at the end
-    selected.sort(key=lambda row: (configs.get(row["test"]) != "harts4", int(row["id"])))
+    # Start the rows of the multi-hart tops first, whose -O1 builds and litmus runs take longest, so that
+    # none is left at the end
+    order = {"harts4": 0, "harts2": 1}
+    selected.sort(key=lambda row: (order.get(configs.get(row["test"]), 2), int(row["id"])))
     # Rerun the equivalence proof of every listed survivor that has one, beside the rows
     chosen = [number for number in known if any(row["id"] == number for row in selected)]
     partial = {number for number, text in proofs.items() if text.startswith("partial ")}
     proof_pool = ThreadPoolExecutor(max_workers=2)
-    proof_runs = [proof_pool.submit(run_proof, number, proofs[number].removeprefix("partial "))
+    proof_runs = [proof_pool.submit(run_proof, number, proofs[number].removeprefix("partial "), slots)
                   for number in chosen if number in proofs]
 
     killed = survived = listed = 0
@@ -456,11 +492,14 @@ def run(args):
     gone = []
     other = []
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, seconds in pool.map(run_row, selected):
+        rows = [pool.submit(run_row, row, warm=warm[configs[row["test"]]]) for row in selected]
+        for future in as_completed(rows):
+            row, outcome, seconds = future.result()
             if outcome == "survived" and row["id"] in known:
                 outcome = "survived (known)"
+            build = f", built in {row['build']}" if "build" in row else ""
             print(f"mutant {row['id']:>3} {row['unit']:<10} {row['file']}:{row['line']} "
-                  f"{row['operator']:<16} {row['test']:<24} {outcome} ({seconds:.0f} s)", flush=True)
+                  f"{row['operator']:<16} {row['test']:<24} {outcome} ({seconds:.0f} s{build})", flush=True)
             if outcome == "killed":
                 killed += 1
             elif outcome == "survived":
@@ -615,7 +654,7 @@ def main():
     draw_parser.add_argument("--per-file", type=int, default=2)
     run_parser = sub.add_parser("run")
     run_parser.add_argument("--jobs", type=int, default=default_jobs(),
-                            help="rows built and run at once (default: one per core, at most one per 4 GB of memory)")
+                            help="rows built and run at once (default: one per core, at most one per 4 GB of memory, 3 GB under a jobserver)")
     run_parser.add_argument("--all", action="store_true", help="also run the rows of pending_rows.txt")
     run_parser.add_argument("--ids", help="comma-separated rows to run (default: every row in CI)")
     probe_parser = sub.add_parser("probe")
