@@ -97,7 +97,10 @@ Mutants
   one full search per accepted snoop would likely kill it.
 - Rows 58 and 59 left the table before they ran, because the lines they named
   in ``flg_dcache_probe`` were rewritten. Rows 80 and 81 were drawn in their
-  place. Row 46 left the table because its line went with the old SSIT.
+  place. Row 80 left the table before it ran, because its line in
+  ``flg_dcache_probe`` went when the registered victim choice was taken back,
+  and row 82 was drawn in its place. Row 46 left the table because its line
+  went with the old SSIT.
 - Rows 49, 50 and 51 survived their test ``figure_snoop_filter`` on the
   current design, because their file is now the store buffer's filter only and
   the test measures the LQ's. They are left out of ``make mutants``
