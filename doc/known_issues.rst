@@ -98,7 +98,7 @@ Mutants
 - Rows 58 and 59 left the table before they ran, because the lines they named
   in ``flg_dcache_probe`` were rewritten. Rows 80 and 81 were drawn in their
   place. Row 80 left the table before it ran, because its line in
-  ``flg_dcache_probe`` went when the registered victim choice was taken back,
+  ``flg_dcache_probe`` went when the read of the victim's registered row was taken back,
   and row 82 was drawn in its place. Row 46 left the table because its line
   went with the old SSIT.
 - Rows 49, 50 and 51 survived their test ``figure_snoop_filter`` on the
