@@ -131,13 +131,13 @@ def compile_environment():
     # checksum file of the generated headers in its place (written by write_header_sums)
     env.update({
         "CCACHE_DIR": str(CCACHE_DIR),
-        "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime,"
-                             "pch_external_checksum",
+        "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime",
         "CCACHE_NOHASHDIR": "1",
         # Rewrite absolute paths below the project as relative ones, so that a mutant's copy, built in
         # another folder, hashes like the unmutated build
         "CCACHE_BASEDIR": str(ROOT),
         "CCACHE_MAXSIZE": "20G",
+        "CCACHE_PCH_EXTSUM": "1",
     })
     return env, ["OBJCACHE=ccache"]
 
