@@ -989,6 +989,10 @@ module flg_tb_top
                 l2.getm_errors_sent,
                 l2.uncached_write_errors_sent
                 ));
+    // Allow at most one full LQ search per accepted snoop
+    if (full_searches > snoops)
+      env.error($sformatf(
+                "%0d full LQ searches counted for %0d accepted snoops", full_searches, snoops));
     if (env.workload.expect_miss_across && l2tlb.answers_across_fence == 0) begin
       env.error(
           "no L2 TLB answer was outstanding across a fence, so the scenario was not exercised");

@@ -321,8 +321,6 @@
           per_load(full_searches, snoops));
       $display("snoops: %0d accepted, %0d (%s) to a line that an issued load in flight reads",
                snoops_seen, snoops_to_loads, per_load(snoops_to_loads, snoops_seen));
-      if (full_searches > snoops)
-        $display("snoops: %0d full LQ searches counted for %0d snoops", full_searches, snoops);
       if (snoops_seen < 100) env.error("fewer than 100 snoops, so the scenario was not exercised");
 
       // A snoop to a line that a load in flight reads cannot skip the search
