@@ -37,7 +37,11 @@ module flg_mshr_checker
     input logic [MSHR_COUNT-1:0]                      entry_busy,
     input logic [MSHR_COUNT-1:0][LINE_ADDR_WIDTH-1:0] entry_line,
     input logic [MSHR_COUNT-1:0]                      ack_pending,
-    input logic [MSHR_COUNT-1:0]                      ack_request
+    input logic [MSHR_COUNT-1:0]                      ack_request,
+
+    input logic                       alloc_valid,
+    input logic [  MSHR_ID_WIDTH-1:0] alloc_mshr_id,
+    input logic [LINE_ADDR_WIDTH-1:0] alloc_line
 );
 
   localparam int Ids = 32;
@@ -166,6 +170,17 @@ module flg_mshr_checker
       (entry_line[creq_id[EntryIdWidth-1:0]] == creq_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH]))
   else $error("flg_mshr: Get for a line that its MSHR does not hold");
 
+  // Check allocation announcements
+  a_announce_busy_mshr :
+  assert property (@(posedge clk) disable iff (rst)
+      alloc_valid |-> (int'(alloc_mshr_id) < MSHR_COUNT) &&
+      entry_busy[alloc_mshr_id[EntryIdWidth-1:0]] &&
+      (entry_line[alloc_mshr_id[EntryIdWidth-1:0]] == alloc_line))
+  else
+    $error(
+        "flg_mshr: allocation announced for MSHR %0d, which does not hold the line", alloc_mshr_id
+    );
+
   // Check responses
   a_response_matches :
   assert property (@(posedge clk) disable iff (rst)
@@ -256,34 +271,37 @@ endmodule
 bind flg_mshr flg_mshr_checker #(
     .MSHR_COUNT(MSHR_COUNT)
 ) u_flg_mshr_checker (
-    .clk         (clk),
-    .rst         (rst),
-    .creq_valid  (creq_valid),
-    .creq_ready  (creq_ready),
-    .creq_opcode (creq_opcode),
-    .creq_id     (creq_id),
-    .creq_addr   (creq_addr),
-    .creq_beat   (creq_beat),
-    .creq_data   (creq_data),
-    .cresp_valid (cresp_valid),
-    .cresp_ready (cresp_ready),
-    .cresp_opcode(cresp_opcode),
-    .cresp_id    (cresp_id),
-    .cresp_beat  (cresp_beat),
-    .snp_valid   (snp_valid),
-    .snp_ready   (snp_ready),
-    .snp_line    (snp_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH]),
-    .srsp_valid  (srsp_valid),
-    .srsp_ready  (srsp_ready),
-    .srsp_opcode (srsp_opcode),
-    .srsp_id     (srsp_id),
-    .srsp_addr   (srsp_addr),
-    .srsp_beat   (srsp_beat),
-    .srsp_data   (srsp_data),
-    .entry_busy  (entry_busy),
-    .entry_line  (entry_line),
-    .ack_pending (ack_pending),
-    .ack_request (ack_request)
+    .clk          (clk),
+    .rst          (rst),
+    .creq_valid   (creq_valid),
+    .creq_ready   (creq_ready),
+    .creq_opcode  (creq_opcode),
+    .creq_id      (creq_id),
+    .creq_addr    (creq_addr),
+    .creq_beat    (creq_beat),
+    .creq_data    (creq_data),
+    .cresp_valid  (cresp_valid),
+    .cresp_ready  (cresp_ready),
+    .cresp_opcode (cresp_opcode),
+    .cresp_id     (cresp_id),
+    .cresp_beat   (cresp_beat),
+    .snp_valid    (snp_valid),
+    .snp_ready    (snp_ready),
+    .snp_line     (snp_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH]),
+    .srsp_valid   (srsp_valid),
+    .srsp_ready   (srsp_ready),
+    .srsp_opcode  (srsp_opcode),
+    .srsp_id      (srsp_id),
+    .srsp_addr    (srsp_addr),
+    .srsp_beat    (srsp_beat),
+    .srsp_data    (srsp_data),
+    .entry_busy   (entry_busy),
+    .entry_line   (entry_line),
+    .ack_pending  (ack_pending),
+    .ack_request  (ack_request),
+    .alloc_valid  (wake.alloc_valid),
+    .alloc_mshr_id(wake.alloc_mshr_id),
+    .alloc_line   (wake.alloc_line)
 );
 
 bind flg_mshr_entry flg_hold_checker #(
