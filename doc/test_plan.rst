@@ -13,8 +13,11 @@ with its reason in ``dv/tests/known_failures.txt`` and in the known issues (``do
 The bound checkers in ``rtl/checkers/`` run in every test. Among their
 assertions, a line filter of the load queue or the store buffer must never skip
 a search that the full compare would match, and a queue entry's payload must
-hold in every cycle after one without its write enable. At the end of a run
-each line filter prints its lookups, full searches and true matches.
+hold in every cycle after one without its write enable, and an MSHR allocation
+announced to the load queue must name a busy MSHR that holds the announced line.
+At the end of a run each line filter prints its lookups, full searches and true
+matches, and a single-hart test fails if it counted more full LQ searches
+(``evt_lq_full_search``) than accepted snoops (``evt_snoop``).
 
 Top-level tests
 ---------------
@@ -362,7 +365,10 @@ tests of three or four harts on the four-hart build. The list is
 every test also fails on a protocol error flagged by the L2 model, an L2 TLB
 port error, or a core check (a writeback or completion that does not match an
 operation in flight, a wrong tail, an atomic's result on load pipe 1 or before
-the atomic is the oldest operation).
+the atomic is the oldest operation). A request to re-execute a load must name a
+load that has written back. In a hart that has issued no store address, where
+no ordering violation can occur, ``evt_lq_mark`` must have pulsed since the
+named load was issued.
 
 A litmus test is a case file in ``dv/tests/cases/litmus/``. The file names its
 harts and locations, gives each hart a short program, and lists the allowed

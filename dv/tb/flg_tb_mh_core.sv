@@ -78,6 +78,7 @@ module flg_tb_mh_core
     input  logic [ROB_ID_WIDTH-1:0] flush_req_rob_id,
     input  logic                    flush_req_younger_only,
     input  logic                    nonspec_busy,
+    input  logic                    evt_lq_mark,
 
     output logic [     PRIV_WIDTH-1:0] priv,
     output logic [SATP_MODE_WIDTH-1:0] satp_mode,
@@ -106,6 +107,7 @@ module flg_tb_mh_core
     longint address_cycle;
     longint data_cycle;
     bit issued;
+    longint issue_cycle;
     bit data_issued;
     logic [XLEN-1:0] store_value;
     bit done;
@@ -144,6 +146,8 @@ module flg_tb_mh_core
   longint cycle;
   longint start_cycle;
   int generation;
+  bit store_address_issued;
+  longint last_mark_cycle = -1;
 
   // Position arithmetic
   function automatic int advance(int position, int entries, int index_width);
@@ -341,6 +345,7 @@ module flg_tb_mh_core
     end
 
     // Flush requests
+    if (evt_lq_mark) last_mark_cycle = cycle;
     if (flush_req_valid) begin
       slot = find_rob(flush_req_rob_id);
       if (slot < 0)
@@ -350,6 +355,17 @@ module flg_tb_mh_core
         if (flush_req_younger_only || rob[slot].op.kind != KIND_LOAD)
           error($sformatf(
                 "flush request for %s, younger only %0d", describe(slot), flush_req_younger_only));
+
+        // Only a load that has written back can be named to re-execute
+        if (!flush_req_younger_only && !rob[slot].done)
+          error($sformatf("re-execute request for %s before its writeback", describe(slot)));
+
+        // Without a store address there is no ordering violation, so a load re-executes
+        // only after a mark, which evt_lq_mark reports
+        if (!flush_req_younger_only && !store_address_issued &&
+            last_mark_cycle < rob[slot].issue_cycle)
+          error($sformatf(
+                "re-execute request for %s with no evt_lq_mark since its issue", describe(slot)));
         flush_requests.push_back('{rob_id: flush_req_rob_id,
                                  answer_cycle: cycle + longint'(urange(1, 4))});
         ctl.flush_requests++;
@@ -592,6 +608,7 @@ module flg_tb_mh_core
       if (candidates.size() == 0 || !chance(85)) continue;
       slot = candidates[urange(0, candidates.size()-1)];
       rob[slot].issued = 1'b1;
+      rob[slot].issue_cycle = cycle;
       ld_issue_valid[p] = 1'b1;
       ld_issue_lq_index[p] = LqIndexWidth'(rob[slot].lq_pos % (1 << LqIndexWidth));
       ld_issue_base[p] = base_of(slot, offset);
@@ -611,6 +628,7 @@ module flg_tb_mh_core
       if (candidates.size() > 0 && chance(85)) begin
         slot = candidates[urange(0, candidates.size()-1)];
         rob[slot].issued = 1'b1;
+        store_address_issued = 1'b1;
         sta_issue_valid = 1'b1;
         sta_issue_sq_index = SqIndexWidth'(rob[slot].sq_pos % (1 << SqIndexWidth));
         sta_issue_base = base_of(slot, offset);
