@@ -538,9 +538,12 @@ def equiv(args):
     package = os.path.join(ROOT, "rtl", "flg_pkg.sv")
     original = os.path.join(ROOT, row["file"])
     config = os.path.join(work, "proof.eqy")
+    # An out-of-range read is X in the language and free in the solver, so --undef-zero gives it
+    # the value that the language's X has in a condition: false
+    prep = f"prep -top {args.top}\n" + ("setundef -zero\n" if args.undef_zero else "")
     with open(config, "w") as handle:
-        handle.write(f"[gold]\nread_slang --top {args.top} {package} {extra} {original}\nprep -top {args.top}\n\n"
-                     f"[gate]\nread_slang --top {args.top} {package} {extra} {mutated}\nprep -top {args.top}\n\n"
+        handle.write(f"[gold]\nread_slang --top {args.top} {package} {extra} {original}\n{prep}\n"
+                     f"[gate]\nread_slang --top {args.top} {package} {extra} {mutated}\n{prep}\n"
                      "[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
     print(f"equiv: row {row['id']} ({row['file']}:{row['line']}) against {args.top}", flush=True)
     proc = subprocess.run(["eqy", "-j", str(args.jobs), "-d", os.path.join(work, "run"), config],
@@ -627,6 +630,8 @@ def main():
     equiv_parser.add_argument("--top", required=True)
     equiv_parser.add_argument("--extra", nargs="*", default=[])
     equiv_parser.add_argument("--jobs", type=int, default=2)
+    equiv_parser.add_argument("--undef-zero", action="store_true",
+                              help="set undefined bits to zero in both designs after prep")
     prove_parser = sub.add_parser("prove")
     prove_parser.add_argument("--id", required=True)
     prove_parser.add_argument("--proof", required=True, help="the row's .sby under dv/mutants/proofs/")
