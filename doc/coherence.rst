@@ -20,7 +20,8 @@ Every channel is a valid/ready channel. A transfer happens in a cycle in which
 valid and ready are both high, and the sender keeps the payload stable while
 valid is high and ready is low. A message of two beats is sent as two
 transfers, beat 0 first, and no other message is sent on that channel between
-them. Idle cycles between the two beats are allowed.
+them. Idle cycles between the two beats are allowed. A message of one beat is
+sent as beat 0.
 
 .. list-table::
    :header-rows: 1
@@ -701,8 +702,9 @@ The checker reports each forbidden message with ``$error`` and counts it in
        that meet a writeback), or snoop data from an L1 that was not the owner
        and has no writeback permission
    * - Beats
-     - A PutM or snoop response that starts with beat 1, misses beat 1 or
-       carries another message between its beats
+     - A PutM, snoop response or grant acknowledgement that starts with beat 1,
+       or a PutM or snoop response that misses beat 1 or carries another message
+       between its beats
    * - Snoop responses
      - A response with no snoop outstanding, or for a line other than the
        oldest open snoop

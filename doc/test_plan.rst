@@ -14,7 +14,9 @@ The bound checkers in ``rtl/checkers/`` run in every test. Among their
 assertions, a line filter of the load queue or the store buffer must never skip
 a search that the full compare would match, and a queue entry's payload must
 hold in every cycle after one without its write enable, and an MSHR allocation
-announced to the load queue must name a busy MSHR that holds the announced line.
+announced to the load queue must name a busy MSHR that holds the announced line,
+and the L1 reserves a bank for a merge write only two cycles after taking its
+merge read.
 At the end of a run each line filter prints its lookups, full searches and true
 matches, and a single-hart test fails if it counted more full LQ searches
 (``evt_lq_full_search``) than accepted snoops (``evt_snoop``).

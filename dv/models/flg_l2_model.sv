@@ -682,6 +682,7 @@ module flg_l2_model
     case (srsp_opcode[hart])
       SRESP_GRANT_ACK: begin
         id = int'(srsp_id[hart]);
+        if (srsp_beat[hart]) violation(hart, "grant acknowledgement sent as beat 1");
         if (id >= GetIds || !ack_pending[hart][id]) begin
           violation(hart, $sformatf("grant acknowledgement for id %0d with no grant", id));
           return;

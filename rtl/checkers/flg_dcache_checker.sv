@@ -212,6 +212,10 @@ module flg_dcache_checker
   assert property (@(posedge clk) disable iff (rst)
       victim_take && merge_take |-> !(merge_set == victim_set && merge_way == victim_way));
 
+  // Reserve a merge write slot only two cycles after its merge read
+  a_reserve_after_merge :
+  assert property (@(posedge clk) disable iff (rst) reserve_now_valid_q |-> $past(merge_take, 2));
+
   // Nothing is ready in reset
   a_quiet_in_reset :
   assert property (@(posedge clk)
