@@ -88,13 +88,17 @@ Formal proofs
 Mutants
 -------
 
-- Rows 49 to 57 and 60 to 81 are left out of ``make mutants``. Rows 52 to 57
-  and 60 to 81 have not had a full run (``dv/mutants/pending_rows.txt``). ``make mutants-all``
-  runs them. A partial run on the RTL before they landed killed rows 54, 56, 60
-  and 68, and rows 52, 61, 64, 65, 66 and 70 survived with no listing, so the
-  whole table has more than two survivors without a proof. Row 64 changes
-  only ``evt_lq_full_search`` in the cycle after reset, and a check of at most
-  one full search per accepted snoop would likely kill it.
+- Rows 71 and 77 survive their tests on the current design and are left out
+  of ``make mutants`` (``dv/mutants/pending_rows.txt``), so the whole table
+  holds more than two survivors without a proof. Row 71 changes only the
+  offset bits of ``srsp_addr`` on a grant acknowledgement, where the field
+  has no meaning, and row 77 changes a register only in the first cycle after
+  reset, when nothing reads it. Both look equivalent, and a miter for each is
+  owed.
+- Row 63 is proved equivalent only with the out-of-range reads of its extra
+  loop pass taken as zero (``--undef-zero``), which is how the language's X
+  acts in that condition. It has not been run against its test
+  ``litmus_corr`` on the current design, so it stays out of ``make mutants``.
 - Rows 58 and 59 left the table before they ran, because the lines they named
   in ``flg_dcache_probe`` were rewritten. Rows 80 and 81 were drawn in their
   place. Row 80 left the table before it ran, because its line in
