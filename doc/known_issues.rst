@@ -95,10 +95,10 @@ Mutants
   has no meaning, and row 77 changes a register only in the first cycle after
   reset, when nothing reads it. Both look equivalent, and a miter for each is
   owed.
-- Row 63 is proved equivalent only with the out-of-range reads of its extra
-  loop pass taken as zero (``--undef-zero``), which is how the language's X
-  acts in that condition. It has not been run against its test
-  ``litmus_corr`` on the current design, so it stays out of ``make mutants``.
+- Row 63 survives ``litmus_corr`` and is proved equivalent only with the
+  out-of-range reads of its extra loop pass taken as zero (``--undef-zero``),
+  which is how the language's X acts in that condition. Its eqy proof took 15
+  minutes with two jobs on a loaded machine, and ``make mutants`` reruns it.
 - Rows 58 and 59 left the table before they ran, because the lines they named
   in ``flg_dcache_probe`` were rewritten. Rows 80 and 81 were drawn in their
   place. Row 80 left the table before it ran, because its line in
