@@ -89,16 +89,19 @@ Formal proofs
 Mutants
 -------
 
-- Rows 52 to 57 and 60 to 81 are left out of ``make mutants``, because they
-  have not had a full run (``dv/mutants/pending_rows.txt``). ``make mutants-all``
-  runs them. A partial run on the RTL before they landed killed rows 54, 56, 60
-  and 68, and rows 52, 61, 64, 65, 66 and 70 survived with no listing, so the
-  whole table has more than two survivors without a proof. Row 64 changes
-  only ``evt_lq_full_search`` in the cycle after reset, and a check of at most
-  one full search per accepted snoop would likely kill it.
+- Rows 71 and 77 survive their tests on the current design and are left out
+  of ``make mutants`` (``dv/mutants/pending_rows.txt``). Row 71 changes only
+  the offset bits of ``srsp_addr`` on a grant acknowledgement, where the field
+  has no meaning, and row 77 changes a register only in the first cycle after
+  reset, when nothing reads it. Both look equivalent, and neither is proved.
+- Row 63 survives ``litmus_corr`` and is proved equivalent only with the
+  out-of-range reads of its extra loop pass taken as zero (``--undef-zero``),
+  which is how the language's X acts in that condition. Its eqy proof took 15
+  minutes with two jobs on a loaded machine, and ``make mutants`` reruns it.
 - Rows 58 and 59 left the table before they ran, because the lines they named
   in ``flg_dcache_probe`` were rewritten. Rows 80 and 81 were drawn in their
-  place. Row 46 left the table because its line went with the old SSIT.
+  place, and row 82 was drawn from the same file while the line of row 80 was
+  briefly gone. Row 46 left the table because its line went with the old SSIT.
 - Row 28 is proved only up to the load queue, and the last step, from the
   load queue's inputs to its use of the forwarding flag, was checked by reading
   only. It is the one waiver of ``make mutants``.
