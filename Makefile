@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab ci builds model synth area pnr filter-area mutants mutants-all formal formal-long coverage clean
+.PHONY: all lint test elab ci builds model synth area pnr unit-synth filter-area mutants mutants-all formal formal-long coverage clean
 
 # Targets of make ci, which start together and share the slots of one jobserver
 CI_TARGETS := test mutants coverage formal lint elab
@@ -50,6 +50,9 @@ area:
 
 pnr:
 	syn/run_pnr.sh
+
+unit-synth:
+	syn/run_pnr.sh --synth-only
 
 filter-area:
 	syn/filter_area.sh

@@ -4,6 +4,7 @@
 #   syn/run_pnr.sh                 run the flow through detailed route, then report
 #   syn/run_pnr.sh --report-only   report a finished run
 #   syn/run_pnr.sh --budget        write the unit's SDC from the block netlist of make synth
+#   syn/run_pnr.sh --synth-only    synthesize the unit alone and time it at the slow corner
 #
 # UNIT picks the config syn/$UNIT.mk (default amo, because the L1 does not fit the memory of these machines).
 set -euo pipefail
@@ -20,7 +21,10 @@ module=$(setting DESIGN_NAME)
 instance=$(setting UNIT_INSTANCE)
 
 work=$PWD/build/pnr/$unit
-variant=${FLOW_VARIANT:-base}
+# Keep a unit synthesis apart from the layout of the same unit
+default_variant=base
+[ "${1:-}" = "--synth-only" ] && default_variant=synth
+variant=${FLOW_VARIANT:-$default_variant}
 mkdir -p "$work"
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work"
       FLOW_VARIANT="$variant" NUM_CORES="${NUM_CORES:-6}")
@@ -47,6 +51,37 @@ if [ "${1:-}" = "--budget" ]; then
   python3 scripts/unit_sdc.py "$work/pin_times.txt" --design "$module" --instance "$instance" \
     --title "$(sed -n '1s/^# *//;1s/ layout on ASAP7//p' "$config") constraints" \
     --source "make synth" --output "syn/$unit.sdc"
+  exit 0
+fi
+
+# Synthesize the unit alone and time its netlist at the slow corner, without placement
+if [ "${1:-}" = "--synth-only" ]; then
+  echo "pnr: synthesizing $unit alone (log in build/pnr/$unit/synth.log)"
+  /usr/bin/time -v -o "$work/synth_time.txt" "${flow[@]}" synth >"$work/synth.log" 2>&1 || {
+    tail -20 "$work/synth.log"
+    echo "pnr: FAILED, the synthesis stopped (see build/pnr/$unit/synth.log)"
+    exit 1
+  }
+  grep -E "Elapsed|Maximum resident" "$work/synth_time.txt"
+  netlist=$work/results/asap7/$design/$variant/1_2_yosys.v
+  [ -f "$netlist" ] || { echo "pnr: no netlist at $netlist"; exit 1; }
+  platform=$FLOW_HOME/platforms/asap7/lib/NLDM
+  libs="$(ls "$platform"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib.gz)"
+  libs="$libs $(ls "$platform"/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib | head -1)"
+  for macro in $(cat syn/macros.txt); do
+    libs="$libs $platform/$macro.lib"
+  done
+  cat >"$work/synth_sta.tcl" <<TCL
+foreach lib {$libs} { read_liberty \$lib }
+read_verilog $netlist
+link_design $module
+read_sdc $PWD/syn/$unit.sdc
+report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -format end -digits 1
+report_worst_slack -max -digits 1
+report_tns -digits 1
+TCL
+  sta -no_splash -exit "$work/synth_sta.tcl" | tee "$work/synth_sta.txt"
+  grep -q "worst slack" "$work/synth_sta.txt" || { echo "pnr: no slack in the report"; exit 1; }
   exit 0
 fi
 
