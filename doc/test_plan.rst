@@ -25,7 +25,7 @@ Top-level tests
 
    * - Tests
      - What they show
-   * - ``load_*``
+   * - ``load_*``, ``split_alias``, ``inval_done_loads``
      - Loads of every size and alignment over Sv39, Sv48 and bare mappings,
        three-wide dispatch, out-of-order issue, random flushes, faults with their
        cause and tval, aliases (VA bit 12), resets in mid-traffic, and
@@ -35,6 +35,9 @@ Top-level tests
        because the core model writes the PMP before it dispatches, and in the
        bare M-mode reset tests an operation may be dispatched in that cycle but
        nothing checks that it is. The ``reset_first_*`` tests below check it.
+       ``split_alias`` makes 40% of the alias workload misaligned, and
+       ``inval_done_loads`` puts full dispatch on 6 lines that another agent
+       often takes.
    * - ``reset_first_*``
      - Four resets in mid-traffic in bare M mode. After each, the core model
        puts a load, a doubleword store, an LR or AMO (alternating), or an I/O
@@ -69,8 +72,10 @@ Top-level tests
        quarter of the rounds.
    * - ``sfence_*``
      - A page remapped through its PTE, then SFENCE.VMA, with a younger load
-       issued before the fence, with a DTLB miss outstanding across it, and with
-       the L2 TLB answering from a stale entry before it acknowledges the fence.
+       issued before the fence, with a DTLB miss outstanding across it, with
+       the L2 TLB answering from a stale entry before it acknowledges the
+       fence, and with the fence and walk ports of the L2 TLB model often not
+       ready (``sfence_backpressure``).
    * - ``store_*``
      - Stores of every size and alignment mixed with loads, partial overlaps,
        forwarding with missing data, fences, flushes, faults, resets, snoops and
@@ -79,11 +84,32 @@ Top-level tests
      - A store address and a younger load to the same bytes issued from -2 to +4
        cycles apart on both pipes, with and without the store data. From -1 on
        the load is still in its pipe when the store address resolves, and no
-       ordering flush may name it.
+       ordering flush may name it. The ``stl_flush_*`` tests also flush the
+       younger loads in the cycle that the store address completes, and at
+       least 20 overlapping loads must be discarded that way.
    * - ``mshr_handover_*``, ``miss_flush_*``
      - Many loads to few lines with stores between, and loads flushed right
        after their miss leaves the block, at 4 and 16 MSHRs. Every grant must be
-       acknowledged and every MSHR free at the end.
+       acknowledged and every MSHR free at the end. ``alias_handover_*`` maps
+       pages under two names that differ in VA bit 12 and loads more lines
+       than there are MSHRs in bursts through both names, and at least one
+       hand-over must take a load whose alias flip is set.
+   * - ``fault_flush_*``
+     - A slow load holds the LQ head while a younger load walks to a page
+       whose walk faults. The core flushes the younger load when the walk
+       answers or, chosen half the time, once the load has claimed its fault
+       (Sv39, and Sv48 on the minimum build). At least one flushed load must
+       have claimed its fault, some page must be walked again after a flush,
+       and every re-fetched load must trap.
+   * - ``evict_mix_min``
+     - Eight lines swept through each of two sets with stores to two of them.
+       At least 20 clean evictions and 5 PutMs must occur.
+   * - ``fence_drain_*``
+     - Rounds of stores to a few lines and a fence, over eight groups of four
+       lines, each round after the ROB is empty. When the fence completes,
+       another agent reads every line stored before it, and each line in the
+       L2 must match the reference model. At least 10 fences must meet a
+       store that is still draining.
    * - ``sb_snoop_*``, ``store_probe_loss*``
      - Invalidations and conflicting fills aimed at lines that the store buffer
        holds, with byte and halfword stores. The final L2 memory is compared with
@@ -529,6 +555,12 @@ anything for 2,000 cycles.
        over 41 start delays
      - The split load never keeps the old bytes of y after the older load has
        read the new ones
+   * - ``litmus_corr_split_inval``
+     - A split load across x and y (``ld r1 x+60``) reads while an older load
+       of y is held back, and the other hart's store to y is swept over 41
+       start delays, so its invalidation of y falls before, between and after
+       the two loads. Only y is stored to
+     - As above
    * - ``litmus_corr_two_stores``, ``litmus_corr_own_line``
      - The CoRR shapes of the memory ordering model: two stores to x against
        two loads of x, and the same where the reader stores to x first and may
@@ -571,7 +603,7 @@ anything for 2,000 cycles.
      - Four harts increment one counter with LR/SC retry loops, and with
        doubleword and word AMOs
      - The final count is exact
-   * - ``coherence_2h``, ``coherence_4h``, ``coherence_4h_amo``, ``coherence_2h_one_line``
+   * - ``coherence_2h``, ``coherence_4h``, ``coherence_4h_amo``, ``coherence_2h_amo``, ``coherence_2h_one_line``
      - Random loads, stores, fences (and AMO swaps) of doublewords on a few
        shared lines from two and four harts, every store with a value unique to
        its location. ``coherence_2h_one_line`` puts all traffic of two harts on
@@ -707,13 +739,24 @@ Unit suites
    * - ``l2_model``
      - The L2 model with two behavioral L1s, including uncached accesses
        checked against the device log and each forbidden message.
+   * - ``unit_pmp``
+     - The CSR unit and the PMP check against a model of the privileged
+       specification's rules: the reset table, then 400 random tables written
+       one register at a time through the CSR port with a reset every 40,
+       each probed with random accesses near its ranges at a random privilege
+       and MPRV setting, and read back every 20 tables. Every CSR answer and
+       every allowed or denied access must match, and at least one partial
+       match, one write to a locked entry and one R=0 W=1 write must be
+       probed.
    * - ``unit_amo``
      - The whole block at the minimum sizes with the L2 model and a directed
        core that runs one operation at a time: every AMO operation on words and
        doublewords against a reference, LR and SC pairs and SCs without a
-       reservation, a younger load of an AMO's address, every fault of the
-       atomics table, a snoop held by the lock-out window and the same snoop
-       with no window, LR spinning against the other agent's store, read-read
+       reservation, a younger load of the doubleword of an AMO or a failing
+       SC, the faults of the atomics table that bare M mode can reach
+       (misaligned, outside cacheable memory, and an error response), a snoop
+       held by the lock-out window and the same snoop with no window, LR
+       spinning against the other agent's store, read-read
        order exposed by an older load, a fence and an acquire AMO, the
        eviction of a reserved line, and a reset with a reservation, an open
        window and an AMO in flight.
@@ -729,11 +772,11 @@ wall-clock and CPU seconds, and a closing count, and runs four proofs at a time
 time limit (600 s of wall clock, ``FORMAL_TIMEOUT``) counts as failed, and so
 does a ``.sby`` file in ``dv/formal/`` that neither list names. A proof whose
 name ends in ``_cover`` runs in cover mode and fails unless every cover
-statement is reached within its depth. Each proof takes one unit, the SQ with
-its store buffer left open, or the SQ with the store buffer inside it, places
-it in a small wrapper that constrains
-its environment with the rules of the interface specification, and tracks one
-freely chosen entry, byte or line place, so that the proof covers every choice
+statement is reached within its depth. Each proof takes one unit (or the load
+pipe with its forwarding unit, the SQ with its store buffer left open, or the
+SQ with the store buffer inside it), places it in a small wrapper that
+constrains its environment with the rules of the interface specification, and
+tracks one freely chosen entry, byte or line place, so that the proof covers every choice
 (the store-buffer proofs fix the byte's place within its word).
 The full block does not fit a solver, so the properties are proved on the units
 that own them, at the formal size of 4 SQ entries, 4 LQ positions, 4
@@ -753,8 +796,9 @@ forwarded or read from the L1, and leaves the choice of store to
 cycles, not counting cycles in which the L2 owes it an answer, the coherence
 channels or the L1 fill port hold a request back, or a snoop is in progress,
 because the full-size L2 model answers in 40 cycles and 16 MSHRs share the
-ports. ``flg_lq_wake_checker`` states the rules of ``lq_replay`` for every
-entry, and leaves split loads out.
+ports. No checker states the per-port waits of ``mshr_surround``, which checks
+both of its MSHRs rather than a tracked one. ``flg_lq_wake_checker`` states the
+rules of ``lq_replay`` for every entry, and leaves split loads out.
 
 .. list-table::
    :header-rows: 1
@@ -773,6 +817,30 @@ entry, and leaves split loads out.
      - ``flg_stlf``, 4 SQ entries, 16 store-buffer entries
      - Unbounded, k-induction at depth 4, smtbmc with bitwuzla
      - ``flg_stlf_checker``
+   * - ``load_value``
+     - For the tracked byte of a load that writes back without a fault, the
+       register holds the byte of the youngest older store to it that had
+       resolved by the load's TLB stage, taken from the SQ, else from the
+       store buffer, and with no such store the byte's memory value when the
+       L1 read it, with the sign or zero extension above it. No load writes
+       back while that store's data is missing. A load whose older store to
+       its bytes resolves between its TLB and DATA stages is in the DATA stage
+       register that the ordering search reads, and no pipe stage holds a
+       split part.
+     - ``flg_load_pipe`` with ``flg_stlf``, 4 LQ positions, 4 SQ entries, 16
+       store-buffer entries of which 4 are driven
+     - Unbounded, k-induction at depth 6, smtbmc with yices
+     - ``flg_load_value_checker``, with the choice of store left to
+       ``flg_stlf_checker``
+   * - ``load_value_cover``
+     - The same wrapper reaches the top byte of a multi-byte load forwarded
+       from the SQ, a byte forwarded from the store buffer, an L1 byte merged
+       with forwarded bytes, the same after a way-mispredict re-read, a
+       partial overlap that replays, and an older store that resolves between
+       the load's TLB and DATA stages.
+     - As above
+     - Cover, depth 10, smtbmc with yices
+     - ``flg_load_value_checker``
    * - ``sq_push_once``
      - Every push of the tracked byte into the store buffer carries the oldest
        committed store to that byte not yet pushed, so each committed store is
@@ -870,12 +938,59 @@ entry, and leaves split loads out.
      - ``flg_mshr_entry`` (one entry of any MSHR count)
      - Unbounded, abc pdr
      - ``flg_mshr_progress_checker``
+   * - ``mshr_surround``
+     - Each MSHR is allocated only when idle and is granted a shared port
+       (tag probe, victim, line state, fill, Get, wake, announce, done and
+       acknowledgement) only when it asks, within 15 cycles. A granted tag
+       probe is answered and a granted acknowledgement is sent within 15
+       cycles, the L2 answers a Get within 23 cycles of its grant, and the
+       block takes every L2 response when it comes.
+     - ``flg_mshr`` with its children, 2 MSHRs, 4 LQ positions
+     - Bounded, depth 24, smtbmc with yices
+     - ``flg_mshr_bound_checker``, which bounds the busy time of each MSHR
+       (1,024 cycles) rather than each wait, and the acknowledgement hold
+       bound of ``flg_mshr_checker``
+   * - ``mshr_bound_cover``
+     - The same wrapper reaches both MSHRs busy, a secondary merge, a
+       hand-over answer, an allocation for a store GetM, and MSHR 0 freed
+       after more than 20 busy cycles.
+     - As above
+     - Cover, depth 26, smtbmc with yices
+     - ``flg_mshr_bound_checker``
    * - ``replay_bound``
      - The oldest ready load in the LQ is picked for a load pipe within three
        cycles.
      - ``flg_replay``, 4 LQ entries
      - Unbounded, abc pdr
      - ``flg_replay_checker``
+   * - ``lq_replay``
+     - A load of the tracked LQ entry that replays after a DTLB miss, an L1
+       miss, a forwarding wait or a dependence wait keeps that wait in its
+       entry and is ready again in the cycle after its wake (the refill of its
+       DTLB miss, the fill of its MSHR, the data or address of its store, or
+       the store leaving the SQ), also when the wake came in the pass's own
+       cycle or its DATA stage. After a bank conflict, a split or a cancel the
+       load is ready in the cycle after the pass. A load replayed more than 8
+       times (``REPLAY_STARVE_LIMIT``) is starved, and a starved load that is the oldest ready one goes
+       to pipe 0 unless pipe 0 is held for a split load.
+     - ``flg_lq``, 4 entries, 4 SQ positions
+     - Unbounded, k-induction at depth 4, smtbmc with yices
+     - ``flg_lq_wake_checker``
+   * - ``lq_replay_cover``
+     - The same wrapper reaches a load made ready by a fill, a DTLB refill and
+       a store, a fill wake caught in the DATA stage window, and a load
+       replayed twice.
+     - As above
+     - Cover, depth 16, smtbmc with yices
+     - ``flg_lq_wake_checker``
+   * - ``line_count_filter_search``
+     - A lookup of a line that a valid entry holds always gets the full
+       search, and the filter asks for a search only on a lookup.
+     - ``flg_line_count_filter``, 4 entries, 2 takes a cycle, 2 hashed maps
+       of 4 buckets, 3-bit lines
+     - Unbounded, abc pdr
+     - ``flg_line_filter_checker`` (``a_never_skips_match``,
+       ``a_search_only_on_query``)
 
 The wrappers assume these rules of the environment:
 
@@ -936,10 +1051,10 @@ The wrappers assume these rules of the environment:
   four cycles, a taken acknowledgement is sent within two cycles, a writeback
   entry holds the entry's line or its victim read for at most four cycles, and
   the line changes under the entry at most once an allocation.
-- ``load_value``: the SQ and store-buffer views are those of ``stlf_select``,
-  except that an older store may resolve between the load's TLB and DATA stages
-  (a resolved store keeps its address). Only the first 4 store-buffer entries
-  are driven. The L1 is a model of the data cache's load port with its timing:
+- ``load_value`` and ``load_value_cover``: the SQ and store-buffer views are
+  those of ``stlf_select``, except that an older store may resolve between the
+  load's TLB and DATA stages (a resolved store keeps its address). Only the
+  first 4 store-buffer entries are driven. The L1 is a model of the data cache's load port with its timing:
   the read launches in the TLB stage, the tags compare in DATA, the word
   returns in WB, and a way mispredict re-reads one cycle after DATA. Tag hits,
   way predictions, bank conflicts, DTLB answers, MSHR answers and LQ fields
@@ -951,24 +1066,26 @@ The wrappers assume these rules of the environment:
   store buffer in the cycle after its L1 write, which closes the window between
   the read in the TLB stage and the match in DATA, follows from the buffer
   retiring an entry a cycle after its last write and is not proved here.
-- ``lq_replay``: dispatch fits the free entries and never meets a flush, only a
-  completed head load commits, one at a time and never beside a flush, and a
-  flush keeps the loads older than its tail. A pipe reports at most one outcome
-  for a load it carries (an issued or replayed entry), with an outcome code up
+- ``lq_replay`` and ``lq_replay_cover``: dispatch fits the free entries and
+  never meets a flush, only a completed head load commits, one at a time and
+  never beside a flush, and a flush keeps the loads older than its tail. A pipe
+  reports at most one outcome for a load it carries (an issued or replayed entry), with an outcome code up
   to the uncached one, and the two pipes report different loads. Split loads
   and atomics are not driven. The wake events, hand-over answers, store
   events, predictor and uncached answers are free.
-- ``mshr_surround``: the L1 takes each request of the fill port (tag probe,
-  victim, line state, fill beat, line read) within two cycles and answers a tag
-  probe and a line read in the cycle after it takes them. Victim ways, victim
-  states, probe results and read data are free. The L2 holds one request at a
-  time and takes a request within two cycles when it holds none. It answers a
-  GetS with two beats of DataS or DataE, a GetM with two beats of DataM or with
-  one upgrade grant, and the second beat of a PutM with its acknowledgement,
-  each within four cycles, and the second beat carries no error. The snoop
-  response channel takes a message within two cycles. Load lookups, hand-over
-  requests, store-buffer GetMs and store-buffer uses are free. Snoops and
-  uncached accesses are not driven.
+- ``mshr_surround`` and ``mshr_bound_cover``: the L1 takes each request of the
+  fill port (tag probe, victim, line state, fill beat, line read) within two
+  cycles and answers a tag probe and a line read in the cycle after it takes
+  them. Victim ways, victim states, probe results and read data are free. The
+  L2 holds one request at a time and takes a request within two cycles when it
+  holds none. It answers a GetS with two beats of DataS or DataE, a GetM with
+  two beats of DataM or with one upgrade grant, and the second beat of a PutM
+  with its acknowledgement, each within four cycles. Neither a second beat nor
+  a PutM acknowledgement carries an error. The L2 sends a response only in a
+  cycle in which the block takes it, and the proof checks that the block always
+  can. The snoop response channel takes a message within two cycles. Load
+  lookups, hand-over requests, store-buffer GetMs and store-buffer uses are
+  free. Snoops and uncached accesses are not driven.
 - ``replay_bound``: the LQ head moves forward by at most three entries a cycle
   and never past a ready load, a picked load is not ready for the next four
   cycles (its pass through the pipe), a starved load stays starved while it is
