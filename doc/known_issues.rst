@@ -8,19 +8,23 @@ shows it. The README gives the figures that meet their targets.
 Targets that are missed or not measured
 ---------------------------------------
 
-- Timing at 2.78 ns is not shown. No full-block synthesis has finished on the
-  current design. ``make synth`` was started twice on the design with the load
-  queue's children on plain ports (the run that showed the modport fault took
-  58 minutes and 13 GB and stopped at its final ``check -assert`` with 1,352
-  nets of two drivers, which ``make elab`` now catches). The first run was
-  stopped by the out-of-memory killer at 10.7 GB after 29 minutes, while
-  simulations and proofs held the rest of the machine's 24 GB. The second ran
-  for two hours, was still mapping its ninth kept module (``flg_dtlb``) with
-  ABC, and was stopped so that the CI run could have the machine. Both ran on
-  the design before the counting line filter of the LQ, whose bucket-map
-  predecessor alone did not finish a Yosys synthesis in 10 minutes. The last
-  run that finished, on a much older design, gave a worst setup slack of
-  -0.39 ns (``make synth``).
+- Timing at 2.78 ns is not shown, because no full-block synthesis has
+  finished on the current design. ``make synth`` was started three times on
+  designs with the load queue's children on plain ports. The first was stopped
+  by the out-of-memory killer at 10.7 GB after 29 minutes, while simulations
+  and proofs held the rest of the machine's 24 GB. The second ran for two
+  hours and was stopped while ABC mapped its ninth kept module
+  (``flg_dtlb``). The third ran for 2 hours 22 minutes beside simulations and
+  proofs on the other cores. ABC mapped the first eleven kept modules in about
+  50 minutes, then spent 86 minutes (77 minutes of CPU) on the LQ's counting
+  line filter (``flg_line_count_filter`` at 144 entries with four maps of 256
+  counters) without finishing, and the run was stopped at 4 GB so that a unit
+  layout could have the machine. Most of the kept modules, among them the LQ,
+  the SQ and the store buffer, were still to be mapped. The store buffer (``flg_sb``) alone also spent more than 50 minutes
+  in ABC in a unit synthesis on the loaded machine and was stopped. The
+  counting filter and the store buffer are the first modules to restructure
+  for synthesis time. The last run that finished, on a much older design, gave
+  a worst setup slack of -0.39 ns (``make synth``).
 - The per-unit area table of ``make synth`` (``scripts/area_report.py``, also
   run by ``make area``) has no figures, because no full synthesis finished.
   The units that the flow synthesized alone are in the README.
