@@ -89,11 +89,18 @@ Formal proofs
 Mutants
 -------
 
-- Rows 71 and 77 survive their tests on the current design and are left out
-  of ``make mutants`` (``dv/mutants/pending_rows.txt``). Row 71 changes only
-  the offset bits of ``srsp_addr`` on a grant acknowledgement, where the field
-  has no meaning, and row 77 changes a register only in the first cycle after
-  reset, when nothing reads it. Both look equivalent, and neither is proved.
+- Row 71 survives ``store_backpressure`` and is left out of ``make mutants``
+  (``dv/mutants/pending_rows.txt``). It changes only the offset bits of
+  ``srsp_addr`` on a grant acknowledgement, where the specification gives the
+  field no meaning, so no check of the ports may reject it. It is not proved
+  equivalent.
+- Row 77 survives ``store_faults`` and is proved equivalent by a SymbiYosys
+  miter of the store-address pipe at the default store queue size only. The
+  miter assumes both copies power up in the same state, with reset in the
+  first cycle.
+- Row 80 is killed by ``store_evict_min`` on the current design, through the
+  data cache checker's victim assertion (``python3 scripts/mutants.py run
+  --ids 80``).
 - Row 63 survives ``litmus_corr`` and is proved equivalent only with the
   out-of-range reads of its extra loop pass taken as zero (``--undef-zero``),
   which is how the language's X acts in that condition. Its eqy proof took 15
