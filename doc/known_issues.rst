@@ -89,11 +89,14 @@ Formal proofs
 Mutants
 -------
 
-- Row 71 survives ``store_backpressure`` and is left out of ``make mutants``
-  (``dv/mutants/pending_rows.txt``). It changes only the offset bits of
-  ``srsp_addr`` on a grant acknowledgement, where the specification gives the
-  field no meaning, so no check of the ports may reject it. It is not proved
-  equivalent.
+- Row 71 survives ``store_backpressure`` and is the second waiver of
+  ``make mutants``, which reaches the limit of two. It changes only the offset
+  bits of ``srsp_addr`` on a grant acknowledgement, where the specification
+  gives the field no meaning, so no check of the ports may reject it. Its
+  miter proves the coherence arbiter equal on every other bit, and the step
+  from the arbiter to the ports of the miss handling unit was checked by
+  reading only. An eqy proof of the whole unit was stopped, because it splits
+  the unit into about 26,000 partitions.
 - Row 77 survives ``store_faults`` and is proved equivalent by a SymbiYosys
   miter of the store-address pipe at the default store queue size only. The
   miter assumes both copies power up in the same state, with reset in the
@@ -111,7 +114,7 @@ Mutants
   briefly gone. Row 46 left the table because its line went with the old SSIT.
 - Row 28 is proved only up to the load queue, and the last step, from the
   load queue's inputs to its use of the forwarding flag, was checked by reading
-  only. It is the one waiver of ``make mutants``.
+  only. It is the first waiver of ``make mutants``.
 - Rows 50 and 51 are proved equivalent at the store buffer's filter sizes only,
   because the store buffer is the filter's only user. Row 51's mutated file
   does not elaborate in slang unless its index-oob check is turned off, as the

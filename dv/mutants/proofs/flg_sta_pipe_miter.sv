@@ -91,20 +91,20 @@ module flg_sta_pipe_miter
   assign tlb_gate.access_fault  = tlb_access_fault;
   assign tlb_gate.ppn           = tlb_ppn;
 
-  assign pmp.machine_mode = pmp_machine_mode;
-  assign pmp.rule_on      = pmp_rule_on;
-  assign pmp.rule_low     = pmp_rule_low;
-  assign pmp.rule_high    = pmp_rule_high;
-  assign pmp.rule_read    = pmp_rule_read;
-  assign pmp.rule_write   = pmp_rule_write;
-  assign pmp.rule_locked  = pmp_rule_locked;
+  assign pmp.machine_mode       = pmp_machine_mode;
+  assign pmp.rule_on            = pmp_rule_on;
+  assign pmp.rule_low           = pmp_rule_low;
+  assign pmp.rule_high          = pmp_rule_high;
+  assign pmp.rule_read          = pmp_rule_read;
+  assign pmp.rule_write         = pmp_rule_write;
+  assign pmp.rule_locked        = pmp_rule_locked;
 
-  assign gold_out.tlb_valid    = tlb_gold.valid;
-  assign gold_out.tlb_va       = tlb_gold.va;
-  assign gold_out.tlb_is_store = tlb_gold.is_store;
-  assign gate_out.tlb_valid    = tlb_gate.valid;
-  assign gate_out.tlb_va       = tlb_gate.va;
-  assign gate_out.tlb_is_store = tlb_gate.is_store;
+  assign gold_out.tlb_valid     = tlb_gold.valid;
+  assign gold_out.tlb_va        = tlb_gold.va;
+  assign gold_out.tlb_is_store  = tlb_gold.is_store;
+  assign gate_out.tlb_valid     = tlb_gate.valid;
+  assign gate_out.tlb_va        = tlb_gate.va;
+  assign gate_out.tlb_is_store  = tlb_gate.is_store;
 
   flg_sta_pipe #(
       .SQ_ENTRIES(SqEntries)

@@ -174,7 +174,7 @@ because Spike in this package traps on misaligned accesses.
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
 | Line coverage of `rtl/`, default and minimum builds and the atomics unit bench | at least 90% | 98.7% on the design before this round's changes, not yet rerun on the current design or with the two-hart build | `make coverage` |
 | Branch coverage of `rtl/`, same run | at least 90% | 97.5%, same run | `make coverage` |
-| Mutants killed by their test | all but at most two waived | No full run on the current design. In a partial run, the first 27 rows run were killed or survived as listed survivors (9, 10, 15, 19 and 28), whose proofs had not finished. Run one row at a time on the current design, row 47 is killed by `mdp_clear_wait` and row 49 by `figure_sb_filter`, rows 50 and 51 are proved equivalent, and row 28 is proved up to the load queue. Row 28 is the one waiver | `make mutants` (`python3 scripts/mutants.py run --ids N`) |
+| Mutants killed by their test | all but at most two waived | No full run on the current design. In a partial run, the first 27 rows run were killed or survived as listed survivors (9, 10, 15, 19 and 28), whose proofs had not finished. Run one row at a time on the current design, row 47 is killed by `mdp_clear_wait` and row 49 by `figure_sb_filter`, rows 50 and 51 are proved equivalent, and row 28 is proved up to the load queue. Row 77 is proved equivalent, row 71 is proved up to the coherence arbiter, and row 80 is killed by `store_evict_min`. Rows 28 and 71 are the two waivers | `make mutants` (`python3 scripts/mutants.py run --ids N`) |
 | Formal proofs of the CI list | all pass | 21 of 21 passed, 14 min 17 s with two proofs at a time on a loaded machine | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | not measured: no full synthesis finished (see the known issues) | `make synth` |
 
@@ -241,4 +241,3 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   store buffer's push port, and the end-to-end proofs over both units are
   undecided at their depth and run outside CI (`make formal-long`). The MSHR
   bound is proved in two parts that do not join.
-- 28 new mutant rows are left out of `make mutants`, because they have not had a full run.
