@@ -93,11 +93,21 @@ Formal proofs
 Mutants
 -------
 
-- Rows 71 and 77 survive their tests on the current design and are left out
-  of ``make mutants`` (``dv/mutants/pending_rows.txt``). Row 71 changes only
-  the offset bits of ``srsp_addr`` on a grant acknowledgement, where the field
-  has no meaning, and row 77 changes a register only in the first cycle after
-  reset, when nothing reads it. Both look equivalent, and neither is proved.
+- Row 71 survives ``store_backpressure`` and is the second waiver of
+  ``make mutants``, which reaches the limit of two. It changes only the offset
+  bits of ``srsp_addr`` on a grant acknowledgement, where the specification
+  gives the field no meaning, so no check of the ports may reject it. Its
+  miter proves the coherence arbiter equal on every other bit, and the step
+  from the arbiter to the ports of the miss handling unit was checked by
+  reading only. An eqy proof of the whole unit was stopped, because it splits
+  the unit into about 26,000 partitions.
+- Row 77 survives ``store_faults`` and is proved equivalent by a SymbiYosys
+  miter of the store-address pipe at the default store queue size only. The
+  miter assumes both copies power up in the same state, with reset in the
+  first cycle.
+- Row 80 is killed by ``store_evict_min`` on the current design, through the
+  data cache checker's victim assertion (``python3 scripts/mutants.py run
+  --ids 80``).
 - Row 63 survives ``litmus_corr`` and is proved equivalent only with the
   out-of-range reads of its extra loop pass taken as zero (``--undef-zero``),
   which is how the language's X acts in that condition. Its eqy proof took 15
@@ -108,7 +118,7 @@ Mutants
   briefly gone. Row 46 left the table because its line went with the old SSIT.
 - Row 28 is proved only up to the load queue, and the last step, from the
   load queue's inputs to its use of the forwarding flag, was checked by reading
-  only. It is the one waiver of ``make mutants``.
+  only. It is the first waiver of ``make mutants``.
 - Rows 50 and 51 are proved equivalent at the store buffer's filter sizes only,
   because the store buffer is the filter's only user. Row 51's mutated file
   does not elaborate in slang unless its index-oob check is turned off, as the
