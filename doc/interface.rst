@@ -782,8 +782,15 @@ Beat 0 carries bytes 0 to 31 of the line and beat 1 bytes 32 to 63.
 Events
 ~~~~~~
 
-Every event output is a count for the current cycle. The testbench or the
-core's performance counters add them up.
+Every event output is a count for one cycle, and the core's performance
+counters add them up. The load pipe events, ``evt_data_way_reads``,
+``evt_snoop`` and ``evt_split`` are registered, so each one is seen in the
+cycle after its cause (the pipe stage, array read or handshake that it
+counts). For example, a load that enters pipe 0 in cycle t is counted on
+``evt_load_issue[0]`` in cycle t+1, and a snoop accepted in cycle t on
+``evt_snoop`` in cycle t+1. An event of the last cycle before a reset is
+therefore seen in the first cycle of the reset, and these outputs are zero
+from the second reset cycle on.
 
 .. list-table::
    :header-rows: 1
@@ -847,7 +854,7 @@ core's performance counters add them up.
      - An uncached read or write was sent
    * - ``evt_split``
      - 2
-     - Accesses split into two parts this cycle (load pipes and store-address pipe)
+     - Accesses split into two parts (load pipes and store-address pipe)
    * - ``evt_mdp_wait``
      - 2
      - Loads dispatched two cycles earlier that the dependence predictor ties to an older store

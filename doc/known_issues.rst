@@ -120,9 +120,13 @@ Timing paths known from reading
 - The line filters of the store buffer recompute their bucket maps from every
   entry each cycle.
 - ``evt_data_way_reads`` is counted from the L1's bank grants of the same
-  cycle, merge reads included, and leaves the block without a register, so
-  its path starts at the store buffer's request register and passes the port
-  mux, the write gate and the bank arbiter.
+  cycle, merge reads included. The count is registered, but its path still
+  starts at the store buffer's request register and passes the port mux, the
+  write gate and the bank arbiter before it reaches that register. It has not
+  been timed since the register was added.
+- ``evt_store_error`` leaves the block through an OR of two registers, and
+  ``evt_uncached`` through a register gated by the reset. They are the only
+  event outputs that are not driven straight from a flop.
 
 Limits of the atomics and the load marks
 ----------------------------------------

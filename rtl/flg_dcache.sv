@@ -778,6 +778,8 @@ module flg_dcache
   );
 
   // Count data-way reads
+  logic [2:0] way_reads;
+
   always_comb begin
     int count;
     count = int'(merge_take);
@@ -792,7 +794,13 @@ module flg_dcache
         reread_way_q[0] == reread_way_q[1]) begin
       count -= 1;
     end
-    evt_data_way_reads = 3'(count);
+    way_reads = 3'(count);
+  end
+
+  // Register the count to keep the bank arbiter off the output port
+  always_ff @(posedge clk) begin
+    if (rst) evt_data_way_reads <= '0;
+    else evt_data_way_reads <= way_reads;
   end
 
   logic unused_inputs;

@@ -770,18 +770,32 @@ module flg_load_pipe
   assign lq.stage_byte_mask[StageHeld] = split_first_byte_mask;
 
   // Events
-
-  assign evt_issue = ag_take;
+  // Register every event so that none leaves the block from logic. The split start is
+  // summed over the pipes and registered at the top.
   assign evt_split = ag_pair;
-  assign evt_complete = wb_valid && !wb_exception && !out_atomic_q;
-  // Count a retried pass in the WB slot it left empty
-  assign evt_replay = (lq.wb_valid && report_outcome != OUTCOME_DONE &&
-      report_outcome != OUTCOME_ATOMIC && !wb_fault) || retry_wb_q;
-  assign evt_bank_conflict = (lq.wb_valid && report_outcome == OUTCOME_BANK_CONFLICT) || retry_wb_q;
-  assign evt_way_mispredict = data_mispredict;
-  assign evt_dtlb_miss = tlb.valid && tlb.miss;
-  assign evt_l1_miss = lq.wb_valid &&
-      (report_outcome == OUTCOME_L1_MISS || report_outcome == OUTCOME_NO_MSHR);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      evt_issue          <= 1'b0;
+      evt_complete       <= 1'b0;
+      evt_replay         <= 1'b0;
+      evt_bank_conflict  <= 1'b0;
+      evt_way_mispredict <= 1'b0;
+      evt_dtlb_miss      <= 1'b0;
+      evt_l1_miss        <= 1'b0;
+    end else begin
+      evt_issue <= ag_take;
+      evt_complete <= wb_valid && !wb_exception && !out_atomic_q;
+      // Count a retried pass in the WB slot it left empty
+      evt_replay <= (lq.wb_valid && report_outcome != OUTCOME_DONE &&
+          report_outcome != OUTCOME_ATOMIC && !wb_fault) || retry_wb_q;
+      evt_bank_conflict <= (lq.wb_valid && report_outcome == OUTCOME_BANK_CONFLICT) || retry_wb_q;
+      evt_way_mispredict <= data_mispredict;
+      evt_dtlb_miss <= tlb.valid && tlb.miss;
+      evt_l1_miss <= lq.wb_valid &&
+          (report_outcome == OUTCOME_L1_MISS || report_outcome == OUTCOME_NO_MSHR);
+    end
+  end
 
   // The way and state of a hit are for the cache's own use, and both pipes
   // share this module, so they and the pipe number are not read here.

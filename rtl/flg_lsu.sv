@@ -262,10 +262,13 @@ module flg_lsu
   assign evt_store_error = sb_store_error | uncached_store_error;
   assign ld_issue_ready = pipe_issue_ready;
 
-  // Count the accesses split this cycle
+  // Count the accesses split in each cycle
   logic [LOAD_PIPES:0] split_started;
 
-  assign evt_split = 2'(split_started[0]) + 2'(split_started[1]) + 2'(split_started[2]);
+  always_ff @(posedge clk) begin
+    if (rst) evt_split <= '0;
+    else evt_split <= 2'(split_started[0]) + 2'(split_started[1]) + 2'(split_started[2]);
+  end
 
   // Load pipes
   flg_load_pipe #(

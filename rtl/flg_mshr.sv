@@ -155,6 +155,7 @@ module flg_mshr
 
   // Snoop unit
   logic                                                 snoop_probe_request;
+  logic                                                 snoop_accepted;
   logic [         SET_WIDTH-1:0]                        snoop_probe_set;
   logic [         TAG_WIDTH-1:0]                        snoop_probe_ptag;
   logic                                                 snoop_probe_grant;
@@ -458,7 +459,7 @@ module flg_mshr
       .snp_ready          (snp_ready),
       .snp_opcode         (snp_opcode),
       .snp_line           (snp_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH]),
-      .accepted           (evt_snoop),
+      .accepted           (snoop_accepted),
       .probe_request      (snoop_probe_request),
       .probe_set          (snoop_probe_set),
       .probe_ptag         (snoop_probe_ptag),
@@ -638,12 +639,14 @@ module flg_mshr
       .srsp_data     (srsp_data)
   );
 
-  // Count busy entries
+  // Count busy entries and accepted snoops
   always_ff @(posedge clk) begin
     if (rst) begin
       evt_mshr_busy <= '0;
+      evt_snoop     <= 1'b0;
     end else begin
       evt_mshr_busy <= MshrCountWidth'($countones(entry_busy));
+      evt_snoop     <= snoop_accepted;
     end
   end
 

@@ -280,6 +280,9 @@ module flg_tb_top
   longint window_replays;
   longint window_mispredicts;
   int peak_mshr_busy;
+  bit reset_before = 1'b1;
+  bit window_was_open;
+  logic [MshrCountWidth-1:0] busy_before;
   longint gets_sent;
   longint conflict_gets;
   longint buffered_invalidations;
@@ -293,6 +296,22 @@ module flg_tb_top
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (!rst) begin
+      full_searches <= full_searches + longint'(evt_lq_full_search);
+      store_errors <= store_errors + longint'(evt_store_error);
+      busy_mshr_cycles <= busy_mshr_cycles + longint'(evt_mshr_busy);
+      if (int'(evt_mshr_busy) >= MSHR_COUNT - 1) full_mshr_cycles <= full_mshr_cycles + 1;
+      if (core.window_open) begin
+        window_cycles <= window_cycles + 1;
+        window_busy   <= window_busy + longint'(evt_mshr_busy);
+        if (int'(evt_mshr_busy) > peak_mshr_busy) peak_mshr_busy <= int'(evt_mshr_busy);
+      end
+    end
+
+    // Count the registered events against the reset, window and MSHR count of the cycle before
+    reset_before <= rst;
+    window_was_open <= core.window_open;
+    busy_before <= evt_mshr_busy;
+    if (!reset_before) begin
       loads_issued <= loads_issued + $countones(evt_load_issue);
       loads_completed <= loads_completed + $countones(evt_load_complete);
       replays <= replays + $countones(evt_load_replay);
@@ -304,21 +323,13 @@ module flg_tb_top
       l1_misses <= l1_misses + $countones(evt_l1_miss);
       way_reads <= way_reads + longint'(evt_data_way_reads);
       snoops <= snoops + longint'(evt_snoop);
-      full_searches <= full_searches + longint'(evt_lq_full_search);
-      store_errors <= store_errors + longint'(evt_store_error);
-      busy_mshr_cycles <= busy_mshr_cycles + longint'(evt_mshr_busy);
-      if (int'(evt_mshr_busy) >= MSHR_COUNT - 1) begin
-        full_mshr_cycles  <= full_mshr_cycles + 1;
+      if (int'(busy_before) >= MSHR_COUNT - 1)
         misses_while_full <= misses_while_full + $countones(evt_l1_miss);
-      end
-      if (core.window_open) begin
-        window_cycles <= window_cycles + 1;
+      if (window_was_open) begin
         window_loads <= window_loads + $countones(evt_load_complete);
-        window_busy <= window_busy + longint'(evt_mshr_busy);
         window_reads <= window_reads + longint'(evt_data_way_reads);
         window_replays <= window_replays + $countones(evt_load_replay);
         window_mispredicts <= window_mispredicts + $countones(evt_way_mispredict);
-        if (int'(evt_mshr_busy) > peak_mshr_busy) peak_mshr_busy <= int'(evt_mshr_busy);
       end
     end
   end

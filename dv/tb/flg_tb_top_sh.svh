@@ -321,7 +321,6 @@
       end
       if (core.window_open) window_mdp_waits += longint'(evt_mdp_wait);
       if (env.knobs.test == "inval_window") follow_inval_window();
-      split_events += longint'(evt_split);
       uncached_events += longint'(evt_uncached);
 
       // Device accesses and lines that must see no request
@@ -383,6 +382,9 @@
         end
       end
     end
+
+    // Count the registered split event against the reset of the cycle before
+    if (!reset_before) split_events += longint'(evt_split);
   end
 
   function automatic string per_thousand(longint count, longint loads);
