@@ -114,8 +114,10 @@ Mutants
   minutes with two jobs on a loaded machine, and ``make mutants`` reruns it.
 - Rows 58 and 59 left the table before they ran, because the lines they named
   in ``flg_dcache_probe`` were rewritten. Rows 80 and 81 were drawn in their
-  place, and row 82 was drawn from the same file while the line of row 80 was
-  briefly gone. Row 46 left the table because its line went with the old SSIT.
+  place. Row 82 was drawn from the same file while the line of row 80 was
+  gone, and it left the table when the registered victim row came back and
+  removed its own line before it ran on that design. Row 46 left the table
+  because its line went with the old SSIT.
 - Row 28 is proved only up to the load queue, and the last step, from the
   load queue's inputs to its use of the forwarding flag, was checked by reading
   only. It is the first waiver of ``make mutants``.
