@@ -71,7 +71,9 @@ needs has not been written yet. The status column gives the reason.
        allocation, merges and the hand-over, for 24 cycles
      - Not done: ``mshr_surround`` is bounded at 24 cycles and its waits are
        longer than those ``mshr_entry_bound`` assumes, so the two parts do
-       not join into one bound
+       not join into one bound. ``mshr_busy_bound``, which states the whole
+       busy time at 2 MSHRs (at most 255 cycles) with abc pdr, was undecided
+       after 25 minutes and runs only in ``make formal-long``
    * - 4
      - Hart 0 runs sd A; fence w,w; sd B and hart 1 runs sd B; fence w,w; sd A.
        Each hart holds back the acknowledgement of a younger-epoch grant behind
@@ -99,8 +101,12 @@ needs has not been written yet. The status column gives the reason.
        buffer has written the youngest store of every byte, with losses
        between writes (``sb_cover`` reaches a write after one), and
        ``sq_push_reaches`` that the SQ pushes every committed store
-     - Not done: no proof shows that the buffer drains after a loss, because
-       both proofs are safety properties
+     - Not done: no proof shows that the buffer drains after a loss.
+       ``sb_drain_bound`` states it as a bound of 127 cycles on every
+       entry's stay, given GetMs granted within 7 cycles and at most one loss
+       of a buffered line during an entry's stay, and abc pdr left it
+       undecided after 9 minutes (``make formal-long``). ``sb_drain_cover``
+       reaches a drained buffer after a loss in that environment
    * - 6
      - A byte store reads its lane, loses the bank for the write, and a snoop
        invalidates the line in the gap. The write lands in an invalid line and

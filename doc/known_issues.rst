@@ -69,8 +69,17 @@ Formal proofs
   2 MSHRs is bounded at 24 cycles, and its waits (grants within 15 cycles, the
   L2 answer within 23) are longer than those that ``mshr_entry_bound`` assumes
   of one entry. A writeback entry can hold an MSHR's line for more than 15
-  cycles at 2 MSHRs. A proof of the whole busy time did not finish with abc pdr
-  in 20 minutes.
+  cycles at 2 MSHRs. ``mshr_busy_bound`` states the whole busy time (at most
+  255 cycles at 2 MSHRs) as one property on a model cut to 491 latches by
+  4-bit lines and zero-started registers, and abc pdr left it undecided after
+  25 minutes, so it runs only in ``make formal-long``.
+- No proof shows that the store buffer drains after a loss. ``sb_drain_bound``
+  states it as a bound of 127 cycles on every entry's stay, with GetMs granted
+  within 7 cycles and at most one loss of a buffered line during an entry's
+  stay, and abc pdr left it undecided after 9 minutes. It runs only in ``make
+  formal-long``, and no bound checker states the drain bound in simulation
+  yet. ``sb_drain_cover`` shows that its environment reaches a drain after a
+  loss.
 - ``load_value`` covers no split loads or stores, atomics, uncached data or
   PMP rules, ties the forwarding unit's split-part and resolving-store inputs
   to zero, and uses 4 of the 16 store-buffer entries. ``stlf_select`` ties the

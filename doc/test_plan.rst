@@ -847,6 +847,24 @@ entry, and leaves split loads out.
      - ``flg_mshr_entry`` (one entry of any MSHR count)
      - Unbounded, abc pdr
      - ``flg_mshr_progress_checker``
+   * - ``mshr_busy_bound``
+     - At 2 MSHRs every MSHR frees within 255 cycles of its allocation, with
+       the waits of ``mshr_surround`` asserted beside it.
+     - ``flg_mshr`` with all its children, 2 MSHRs
+     - Unbounded, abc pdr (``make formal-long``), undecided
+     - ``flg_mshr_bound_checker``
+   * - ``sb_drain_bound``
+     - Every store-buffer entry leaves the buffer within 127 cycles of its
+       allocation.
+     - ``flg_sb``, 4 entries
+     - Unbounded, abc pdr (``make formal-long``), undecided
+     - ``flg_sb_checker`` (its GetM bound)
+   * - ``sb_drain_cover``
+     - The drain wrapper reaches an empty buffer after a loss of a buffered
+       line that followed a grant, and an entry that stays more than 12 cycles.
+     - As above
+     - Cover, depth 20, smtbmc with bitwuzla
+     - none
    * - ``replay_bound``
      - The oldest ready load in the LQ is picked for a load pipe within three
        cycles.
@@ -944,8 +962,32 @@ The wrappers assume these rules of the environment:
   one upgrade grant, and the second beat of a PutM with its acknowledgement,
   each within four cycles, and the second beat carries no error. The snoop
   response channel takes a message within two cycles. Load lookups, hand-over
-  requests, store-buffer GetMs and store-buffer uses are free. Snoops and
-  uncached accesses are not driven.
+  requests, store-buffer GetMs and store-buffer uses are free, and every set
+  they name takes its six low bits from its line, as the L1 index does. The L1
+  names a busy MSHR's line as a victim at most once in an allocation, because a
+  victimized line stays out of the L1 until that MSHR installs it. Snoops and
+  uncached accesses are not driven. ``mshr_bound_cover`` runs in the same
+  wrapper.
+- ``mshr_busy_bound``: the rules of ``mshr_surround``, with every line the
+  environment names narrowed to two set bits and two tag bits
+  (``LINE_MASK``), and every register without a reset starting at zero
+  (``setundef -init -zero`` in its script). Both keep the proof's state small.
+  The second is safe here because every such register is written before a
+  valid bit or a step lets it be read.
+- ``sb_drain_bound`` and ``sb_drain_cover`` share a wrapper of their own. The
+  L1 takes each tag probe, lane write and merge read, and the miss handling
+  each GetM, within two cycles. Probes and merge reads are answered in the
+  next cycle, a probe from its own set or the alias set with a free result.
+  The miss handling grants each GetM within seven cycles and grants only a
+  line with a GetM out. Losses are free in time and line, with one rule of
+  fairness: a loss of a line that the buffer holds comes only while every
+  entry in the buffer has seen no such loss yet, so each entry sees at most
+  one loss of a buffered line during its stay. Pushes name 8 lines (three
+  line bits), and registers without a reset start at zero, as in
+  ``mshr_busy_bound``. Uncached stores and grant errors are not driven, and
+  the fence epoch and SQ-drained inputs are free. The wrapper also asserts
+  that a GetM always finds a free slot in its record of GetMs out, so the
+  record never drops a request.
 - ``replay_bound``: the LQ head moves forward by at most three entries a cycle
   and never past a ready load, a picked load is not ready for the next four
   cycles (its pass through the pipe), a starved load stays starved while it is
@@ -969,7 +1011,15 @@ entry is ready, the LQ's own replay count covers the replays seen, and exactly
 the entries from head to tail are in use with the wrap bits of their
 positions.
 
-The MSHR bound is proved in two parts that do not yet meet.
+The MSHR bound is proved in two parts that do not yet meet, and the proof
+that would replace them, ``mshr_busy_bound``, is undecided. It states the
+whole busy time of both MSHRs at 2 MSHRs as one property (at most 255 cycles
+from allocation to free) beside the waits of ``mshr_surround``, under the
+surround's environment with lines narrowed to 4 bits and registers without a
+reset starting at zero. With these the model has 491 latches, against 1,334
+without them. abc pdr ran it for 25 minutes without a result and without a
+counterexample, and abc pdr on the waits of ``mshr_surround`` alone, on the
+same model, had no result after 3 minutes. It runs in ``make formal-long``.
 ``mshr_entry_bound`` bounds the cycles an entry spends of its own in each step
 and its number of steps, with every wait of the entry at most 1 to 3 cycles. A
 run of it with every wait allowed up to 14 cycles (``-G GRANT_WAIT=15 -G

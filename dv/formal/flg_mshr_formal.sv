@@ -3,17 +3,19 @@
 module flg_mshr_formal
   import flg_pkg::*;
 #(
-    parameter  int MSHR_COUNT    = 2,
-    parameter  int LQ_ENTRIES    = 4,
-    parameter  int PORT_WAIT     = 2,
-    parameter  int L2_WAIT       = 4,
-    parameter  int ACK_WAIT      = 2,
-    parameter  int GRANT_BOUND   = 16,
-    parameter  int ANSWER_BOUND  = 24,
-    localparam int LqIndexWidth  = $clog2(LQ_ENTRIES),
-    localparam int WbIdWidth     = $clog2(WRITEBACK_ENTRIES),
-    localparam int EntryIdWidth  = $clog2(MSHR_COUNT),
-    localparam int MshrCountBits = $clog2(MAX_MSHRS + 1)
+    parameter  int                         MSHR_COUNT    = 2,
+    parameter  int                         LQ_ENTRIES    = 4,
+    parameter  int                         PORT_WAIT     = 2,
+    parameter  int                         L2_WAIT       = 4,
+    parameter  int                         ACK_WAIT      = 2,
+    parameter  int                         GRANT_BOUND   = 16,
+    parameter  int                         ANSWER_BOUND  = 24,
+    parameter  logic [LINE_ADDR_WIDTH-1:0] LINE_MASK     = '1,
+    parameter  int                         BUSY_BOUND    = 256,
+    localparam int                         LqIndexWidth  = $clog2(LQ_ENTRIES),
+    localparam int                         WbIdWidth     = $clog2(WRITEBACK_ENTRIES),
+    localparam int                         EntryIdWidth  = $clog2(MSHR_COUNT),
+    localparam int                         MshrCountBits = $clog2(MAX_MSHRS + 1)
 ) (
     input logic clk,
     input logic rst,
@@ -96,22 +98,35 @@ module flg_mshr_formal
   logic [     MshrCountBits-1:0] evt_mshr_busy;
   logic                          evt_snoop;
 
+  // Clear the bits outside LINE_MASK in every line the environment names
+  function automatic logic [LINE_ADDR_WIDTH-1:0] narrow(input logic [LINE_ADDR_WIDTH-1:0] value);
+    return value & LINE_MASK;
+  endfunction
+
+  // Take the set's low bits from the line, as the L1 index does
+  localparam int SetLowWidth = SET_WIDTH - 1;
+
+  function automatic logic [SET_WIDTH-1:0] line_set(input logic [LINE_ADDR_WIDTH-1:0] value,
+                                                    input logic [SET_WIDTH-1:0] set);
+    return {set[SET_WIDTH-1], value[SetLowWidth-1:0]};
+  endfunction
+
   // Drive the environment side of each interface
   assign miss0.lookup_valid      = lookup_valid[0];
   assign miss0.lookup_miss       = lookup_miss[0];
-  assign miss0.lookup_line       = lookup_line[0];
-  assign miss0.lookup_set        = lookup_set[0];
+  assign miss0.lookup_line       = narrow(lookup_line[0]);
+  assign miss0.lookup_set        = line_set(miss0.lookup_line, lookup_set[0]);
   assign miss0.lookup_va_hash    = lookup_va_hash[0];
   assign miss1.lookup_valid      = lookup_valid[1];
   assign miss1.lookup_miss       = lookup_miss[1];
-  assign miss1.lookup_line       = lookup_line[1];
-  assign miss1.lookup_set        = lookup_set[1];
+  assign miss1.lookup_line       = narrow(lookup_line[1]);
+  assign miss1.lookup_set        = line_set(miss1.lookup_line, lookup_set[1]);
   assign miss1.lookup_va_hash    = lookup_va_hash[1];
 
   assign handover.valid          = handover_valid;
   assign handover.lq_index       = handover_lq_index;
-  assign handover.line           = handover_line;
-  assign handover.set            = handover_set;
+  assign handover.line           = narrow(handover_line);
+  assign handover.set            = line_set(handover.line, handover_set);
   assign handover.va_hash        = handover_va_hash;
   assign handover.oldest_valid   = oldest_valid;
   assign handover.oldest_mshr_id = oldest_mshr_id;
@@ -125,18 +140,18 @@ module flg_mshr_formal
   assign dc.victim_ready         = victim_ready;
   assign dc.victim_way           = victim_way;
   assign dc.victim_state         = victim_state;
-  assign dc.victim_ptag          = victim_ptag;
+  assign dc.victim_ptag          = narrow({victim_ptag, SetLowWidth'(0)}) >> SetLowWidth;
   assign dc.state_ready          = state_ready;
   assign dc.fill_ready           = fill_ready;
   assign dc.read_ready           = read_ready;
   assign dc.read_resp_data       = read_resp_data;
 
   assign sb.getm_valid           = getm_valid;
-  assign sb.getm_line            = getm_line;
-  assign sb.getm_set             = getm_set;
+  assign sb.getm_line            = narrow(getm_line);
+  assign sb.getm_set             = line_set(sb.getm_line, getm_set);
   assign sb.getm_oldest          = getm_oldest;
   assign sb.used_valid           = used_valid;
-  assign sb.used_line            = used_line;
+  assign sb.used_line            = narrow(used_line);
   assign sb.sb_empty             = sb_empty;
 
   // Uncached accesses and snoops are left to simulation
@@ -333,7 +348,7 @@ module flg_mshr_formal
   logic [MSHR_COUNT-1:0]      alloc_store;
   logic                       merge_answer;
   logic                       handover_answer;
-  logic [MSHR_COUNT-1:0][7:0] busy_cycles;
+  logic [MSHR_COUNT-1:0][8:0] busy_cycles;
 
   assign entry_busy = u_mshr.entry_busy;
   assign alloc_store = u_mshr.alloc_store;
@@ -343,7 +358,7 @@ module flg_mshr_formal
   always_ff @(posedge clk) begin
     for (int m = 0; m < MSHR_COUNT; m++) begin
       if (rst || !entry_busy[m]) busy_cycles[m] <= '0;
-      else if (busy_cycles[m] != 8'hff) busy_cycles[m] <= busy_cycles[m] + 1'b1;
+      else if (busy_cycles[m] != '1) busy_cycles[m] <= busy_cycles[m] + 1'b1;
     end
   end
 
@@ -371,7 +386,40 @@ module flg_mshr_formal
   assign entry_get_grant    = u_mshr.get_grant;
   assign entry_answer       = u_mshr.resp_mine;
 
+  // Let the L1 name a busy entry's line as a victim at most once an allocation. A victimized
+  // line stays out of the L1 until that entry installs it, and an installed line is locked
+  // until the entry frees.
+  logic [LINE_ADDR_WIDTH-1:0] victim_line;
+  logic                       victim_drop;
 
+  assign victim_line = {dc.victim_ptag, dc.victim_set[SET_WIDTH-2:0]};
+  assign victim_drop = dc.victim_take && (victim_state == LINE_SHARED ||
+      victim_state == LINE_EXCLUSIVE || victim_state == LINE_MODIFIED);
+
+  for (genvar m = 0; m < MSHR_COUNT; m++) begin : g_victim
+    logic named_now;
+    logic named;
+
+    assign named_now = victim_drop && (entry_busy[m] ? victim_line == u_mshr.entry_line[m] :
+        entry_alloc[m] && victim_line == u_mshr.alloc_line[m]);
+
+    always_ff @(posedge clk) begin
+      if (rst) named <= 1'b0;
+      else if (entry_alloc[m] && !entry_busy[m]) named <= named_now;
+      else if (named_now) named <= 1'b1;
+    end
+
+    always_comb begin
+      if (!rst) assume (!(named_now && named));
+    end
+  end
+
+  // Bound every entry's whole busy time
+  for (genvar m = 0; m < MSHR_COUNT; m++) begin : g_busy
+    always_comb begin
+      if (!rst && BUSY_BOUND > 0) a_busy_bound : assert (busy_cycles[m] < 9'(BUSY_BOUND));
+    end
+  end
 
   for (genvar m = 0; m < MSHR_COUNT; m++) begin : g_surround
     logic [EntryPorts-1:0][4:0] grant_wait;
@@ -464,7 +512,7 @@ module flg_mshr_formal
       c_merge : cover (merge_answer);
       c_handover : cover (handover_answer);
       c_store : cover (|alloc_store);
-      c_free_after_fill : cover (busy_cycles[0] > 8'd20 && !entry_busy[0]);
+      c_free_after_fill : cover (busy_cycles[0] > 9'd20 && !entry_busy[0]);
     end
   end
 

@@ -27,8 +27,8 @@ module flg_mshr_bound_checker
 
   // Cycles an MSHR may stay busy, apart from cycles in which the L2 owes it an answer, the
   // coherence channels or the L1 ports hold a request back, or a snoop is in progress. The
-  // two-MSHR proof bounds the same time at 160 cycles with every answer at most four cycles
-  // late, and a block with more MSHRs waits longer for the shared ports.
+  // limit is loose because with 16 MSHRs an entry also waits behind the others for the shared
+  // ports.
   localparam int BusyBound = 1024;
 
   logic                  outside_wait;

@@ -1,0 +1,285 @@
+// Store buffer drain bound proof
+
+module flg_sb_drain_formal
+  import flg_pkg::*;
+#(
+    parameter  int SB_ENTRIES   = 4,
+    parameter  int LINE_BITS    = 3,
+    parameter  int PORT_WAIT    = 2,
+    parameter  int GRANT_WAIT   = 8,
+    parameter  int LOSS_MAX     = 1,
+    parameter  int DRAIN_BOUND  = 128,
+    parameter  int COVER        = 0,
+    localparam int LineBits     = LINE_BYTES * 8,
+    localparam int SbIndexWidth = $clog2(SB_ENTRIES),
+    localparam int TagShift     = PAGE_OFFSET_WIDTH - LINE_OFFSET_WIDTH,
+    localparam int SetLowWidth  = SET_WIDTH - 1
+) (
+    input logic clk,
+    input logic rst,
+
+    input logic                      push_valid,
+    input logic [     LINE_BITS-1:0] push_line,
+    input logic [    BANK_WIDTH-1:0] push_bank,
+    input logic [BYTES_PER_WORD-1:0] push_byte_mask,
+    input logic [    WORD_WIDTH-1:0] push_data,
+    input logic                      push_va_bit,
+    input logic                      epoch_start,
+    input logic                      sq_drained,
+
+    input logic                  probe_ready,
+    input logic                  probe_resp_hit,
+    input logic [ SET_WIDTH-1:0] probe_resp_set,
+    input logic [ WAY_WIDTH-1:0] probe_resp_way,
+    input logic [           2:0] probe_resp_state,
+    input logic                  write_ready,
+    input logic                  merge_ready,
+    input logic [WORD_WIDTH-1:0] merge_resp_data,
+
+    input logic                 getm_ready,
+    input logic                 grant_valid,
+    input logic [LINE_BITS-1:0] grant_line,
+    input logic [SET_WIDTH-1:0] grant_set,
+    input logic [WAY_WIDTH-1:0] grant_way,
+    input logic                 lost_valid,
+    input logic                 lost_snoop,
+    input logic [LINE_BITS-1:0] lost_line
+);
+
+  flg_dc_store_if dc ();
+  flg_sb_coh_if coh ();
+  flg_uncached_store_if #(.SB_ENTRIES(SB_ENTRIES)) uncached ();
+
+  logic                                            push_ready;
+  logic                                            empty;
+  logic [     SB_ENTRIES-1:0]                      fwd_valid;
+  logic [     SB_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] fwd_line;
+  logic [     SB_ENTRIES-1:0][     LINE_BYTES-1:0] fwd_byte_mask;
+  logic [     SB_ENTRIES-1:0][       LineBits-1:0] fwd_data;
+  logic [     SB_ENTRIES-1:0][     SB_ENTRIES-1:0] fwd_older;
+  logic                                            evt_store_error;
+  logic                                            evt_full_search;
+
+  logic                                            probe_resp_valid_q;
+  logic                                            merge_resp_valid_q;
+  logic [LINE_ADDR_WIDTH-1:0]                      grant_line_full;
+  logic [LINE_ADDR_WIDTH-1:0]                      lost_line_full;
+
+  // Name lines from a small space, upper bits zero
+  assign grant_line_full = LINE_ADDR_WIDTH'(grant_line);
+  assign lost_line_full = LINE_ADDR_WIDTH'(lost_line);
+
+  assign dc.probe_ready = probe_ready;
+  assign dc.probe_resp_valid = probe_resp_valid_q;
+  assign dc.probe_resp_hit = probe_resp_hit;
+  assign dc.probe_resp_set = probe_resp_set;
+  assign dc.probe_resp_way = probe_resp_way;
+  assign dc.probe_resp_state = probe_resp_state;
+  assign dc.write_ready = write_ready;
+  assign dc.merge_ready = merge_ready;
+  assign dc.merge_resp_valid = merge_resp_valid_q;
+  assign dc.merge_resp_data = merge_resp_data;
+  assign coh.getm_ready = getm_ready;
+  assign coh.grant_valid = grant_valid;
+  assign coh.grant_line = grant_line_full;
+  assign coh.grant_set = grant_set;
+  assign coh.grant_way = grant_way;
+  assign coh.grant_error = 1'b0;
+  assign coh.lost_valid = lost_valid;
+  assign coh.lost_snoop = lost_snoop;
+  assign coh.lost_line = lost_line_full;
+  assign coh.put_error = 1'b0;
+  assign coh.snoop_waiting = 1'b0;
+  assign coh.snoop_line = '0;
+  assign uncached.accept = 1'b0;
+  assign uncached.done_valid = 1'b0;
+  assign uncached.done_index = '0;
+
+  // Uncached stores and grant errors are left to simulation
+  flg_sb #(
+      .SB_ENTRIES(SB_ENTRIES)
+  ) u_sb (
+      .clk            (clk),
+      .rst            (rst),
+      .push_valid     (push_valid),
+      .push_ready     (push_ready),
+      .push_word      ({LINE_ADDR_WIDTH'(push_line), push_bank}),
+      .push_byte_mask (push_byte_mask),
+      .push_data      (push_data),
+      .push_va_bit    (push_va_bit),
+      .push_uncached  (1'b0),
+      .epoch_start    (epoch_start),
+      .empty          (empty),
+      .fwd_valid      (fwd_valid),
+      .fwd_line       (fwd_line),
+      .fwd_byte_mask  (fwd_byte_mask),
+      .fwd_data       (fwd_data),
+      .fwd_older      (fwd_older),
+      .dc             (dc),
+      .coh            (coh),
+      .uncached       (uncached),
+      .sq_drained     (sq_drained),
+      .evt_store_error(evt_store_error),
+      .evt_full_search(evt_full_search)
+  );
+
+  // Start in reset
+  logic started;
+
+  initial started = 1'b0;
+  always_ff @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    if (!started) assume (rst);
+  end
+
+  // Take each L1 port request and each GetM within PORT_WAIT cycles
+  localparam int Ports = 4;
+  logic [Ports-1:0] port_valid;
+  logic [Ports-1:0] port_ready;
+  logic [Ports-1:0][3:0] port_wait;
+
+  assign port_valid = {dc.probe_valid, dc.write_valid, dc.merge_valid, coh.getm_valid};
+  assign port_ready = {probe_ready, write_ready, merge_ready, getm_ready};
+
+  always_ff @(posedge clk) begin
+    for (int port = 0; port < Ports; port++) begin
+      if (rst || !port_valid[port] || port_ready[port]) port_wait[port] <= '0;
+      else if (port_wait[port] != 4'hf) port_wait[port] <= port_wait[port] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (!rst) begin
+      for (int port = 0; port < Ports; port++) assume (port_wait[port] < 4'(PORT_WAIT));
+    end
+  end
+
+  // Answer probes and merge reads a cycle after they are taken, from the probed set
+  logic [SET_WIDTH-1:0] probe_set_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      probe_resp_valid_q <= 1'b0;
+      merge_resp_valid_q <= 1'b0;
+    end else begin
+      probe_resp_valid_q <= dc.probe_valid && dc.probe_ready;
+      merge_resp_valid_q <= dc.merge_valid && dc.merge_ready;
+    end
+    probe_set_q <= dc.probe_set;
+  end
+
+  always_comb begin
+    if (!rst && probe_resp_valid_q)
+      assume (probe_resp_set[SetLowWidth-1:0] == probe_set_q[SetLowWidth-1:0]);
+  end
+
+  // Grant each GetM within GRANT_WAIT cycles, and grant only lines with a GetM out
+  logic                                 getm_fire;
+  logic [SB_ENTRIES-1:0]                slot_valid;
+  logic [SB_ENTRIES-1:0][LINE_BITS-1:0] slot_line;
+  logic [SB_ENTRIES-1:0][          4:0] slot_age;
+  logic [SB_ENTRIES-1:0]                slot_free;
+  logic [SB_ENTRIES-1:0]                slot_grant;
+  logic [SB_ENTRIES-1:0]                slot_take;
+
+  assign getm_fire = coh.getm_valid && coh.getm_ready;
+
+  always_comb begin
+    for (int slot = 0; slot < SB_ENTRIES; slot++) begin
+      slot_grant[slot] = grant_valid && slot_valid[slot] && slot_line[slot] == grant_line;
+      slot_free[slot]  = !slot_valid[slot];
+    end
+    slot_take = slot_free & ~(slot_free - 1'b1);
+  end
+
+  always_ff @(posedge clk) begin
+    for (int slot = 0; slot < SB_ENTRIES; slot++) begin
+      if (rst || slot_grant[slot]) begin
+        slot_valid[slot] <= 1'b0;
+      end else if (getm_fire && slot_take[slot]) begin
+        slot_valid[slot] <= 1'b1;
+        slot_line[slot]  <= LINE_BITS'(coh.getm_line);
+        slot_age[slot]   <= '0;
+      end else if (slot_valid[slot] && slot_age[slot] != 5'h1f) begin
+        slot_age[slot] <= slot_age[slot] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (!rst) begin
+      assume (!grant_valid || |slot_grant);
+      assume (grant_set[SetLowWidth-1:0] == grant_line_full[SetLowWidth-1:0]);
+      assume (!(grant_valid && lost_valid && grant_line == lost_line));
+      for (int slot = 0; slot < SB_ENTRIES; slot++)
+      assume (!slot_valid[slot] || slot_age[slot] < 5'(GRANT_WAIT));
+    end
+  end
+
+  // Take a line in the buffer away at most LOSS_MAX times while any one entry stays
+  logic [SB_ENTRIES-1:0]      lost_buffered_line;
+  logic [SB_ENTRIES-1:0][3:0] loss_count;
+  logic                       lost_buffered;
+
+  always_comb begin
+    for (int entry = 0; entry < SB_ENTRIES; entry++)
+    lost_buffered_line[entry] = u_sb.entry_valid[entry] && u_sb.entry_line[entry] == lost_line_full;
+    lost_buffered = lost_valid && |lost_buffered_line;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+      if (rst || !u_sb.entry_valid[entry]) loss_count[entry] <= '0;
+      else if (lost_buffered && loss_count[entry] != 4'hf)
+        loss_count[entry] <= loss_count[entry] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (!rst && lost_buffered) begin
+      for (int entry = 0; entry < SB_ENTRIES; entry++)
+      assume (!u_sb.entry_valid[entry] || loss_count[entry] < 4'(LOSS_MAX));
+    end
+  end
+
+  // Count each entry's cycles in the buffer
+  logic [SB_ENTRIES-1:0][7:0] entry_age;
+
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+      if (rst || !u_sb.entry_valid[entry]) entry_age[entry] <= '0;
+      else if (entry_age[entry] != 8'hff) entry_age[entry] <= entry_age[entry] + 1'b1;
+    end
+  end
+
+  // Every entry drains within DRAIN_BOUND cycles, and a GetM always finds a free slot above
+  always_comb begin
+    if (COVER == 0 && !rst) begin
+      a_getm_slot : assert (!coh.getm_valid || |slot_free);
+      for (int entry = 0; entry < SB_ENTRIES; entry++) assert (entry_age[entry] < 8'(DRAIN_BOUND));
+    end
+  end
+
+  // Reach a drain after a loss and a grant
+  logic lost_seen;
+  logic granted_seen;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      lost_seen    <= 1'b0;
+      granted_seen <= 1'b0;
+    end else begin
+      if (lost_buffered && granted_seen) lost_seen <= 1'b1;
+      if (grant_valid) granted_seen <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (COVER == 1 && !rst) begin
+      c_lost_then_empty : cover (lost_seen && empty);
+      c_long_stay : cover (entry_age[0] > 8'd12);
+    end
+  end
+
+endmodule

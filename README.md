@@ -119,7 +119,7 @@ Targets outside CI:
 
 | Target | What it runs |
 |---|---|
-| `make formal-long` | The proofs of `dv/formal/proofs_long.txt`, which run past CI's time limit: committed stores over the SQ with its store buffer from the commit port to the L1 write port (3,600 s each) |
+| `make formal-long` | The proofs of `dv/formal/proofs_long.txt`, which run past CI's time limit: committed stores over the SQ with its store buffer from the commit port to the L1 write port, the whole busy time of an MSHR at 2 MSHRs, and the store buffer's drain bound (3,600 s each) |
 | `make mutants-all` | Every row of the mutant table, the pending rows included |
 | `make model` | The Murphi models of the coherence messages, of the L1 pipeline and of two-hart memory ordering with rumur (Debian package `rumur`) |
 | `make synth` | The OpenROAD flow's synthesis of the full block on ASAP7 with its hierarchy kept, a setup-timing report at the slow corner, and the per-unit area table |
@@ -209,12 +209,15 @@ run for this table.
 | `mshr_entry_bound` | An MSHR entry spends at most 63 cycles of its own in a step and takes at most 12 steps | abc pdr | unbounded | 155 s |
 | `mshr_surround` | At 2 MSHRs every shared port grants an entry within 15 cycles and the L2 answers its Get within 23 | smtbmc yices | 24 | 69 s |
 | `mshr_bound_cover` | Reaches both MSHRs busy, a secondary merge, the hand-over, a store GetM and an MSHR freed after 20 busy cycles | smtbmc yices, cover | 26 | 25 s |
+| `sb_drain_cover` | Reaches an empty store buffer after a loss of a buffered line, and an entry that stays more than 12 cycles | smtbmc bitwuzla, cover | 20 | 47 s, run alone |
 | `replay_bound` | The oldest ready load is picked within three cycles | abc pdr | unbounded | 2 s |
 | `lq_replay` | A replayed load is ready within a bound of its wake, and one replayed past the starvation limit is starved and picked first | smtbmc yices, k-induction | unbounded (k = 4) | 63 s |
 | `lq_replay_cover` | Reaches a fill, a DTLB and a store wake, a wake caught by the window, and a load replayed twice | smtbmc yices, cover | 16 | 99 s |
 | `line_count_filter_search` | The LQ's line filter searches for every line an entry holds | abc pdr | unbounded | 21 s |
 | `sq_sb_store_once` | The L1 receives each committed store once and in order, from the commit port (`make formal-long`) | smtbmc yices | 13 | not run |
 | `sq_sb_store_reaches` | An empty SQ and store buffer have written the youngest committed store (`make formal-long`) | smtbmc yices | 13 | not run |
+| `mshr_busy_bound` | At 2 MSHRs every MSHR frees within 255 cycles of its allocation (`make formal-long`) | abc pdr | unbounded | undecided after 1,500 s, run alone |
+| `sb_drain_bound` | Every store-buffer entry drains within 127 cycles, with GetMs granted within 7 cycles and one loss of a buffered line per entry (`make formal-long`) | abc pdr | unbounded | stopped undecided after 540 s, run alone |
 
 ## Known issues
 
@@ -228,5 +231,7 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 - Committed-store delivery is proved in two unbounded parts joined at the
   store buffer's push port, and the end-to-end proofs over both units are
   undecided at their depth and run outside CI (`make formal-long`). The MSHR
-  bound is proved in two parts that do not join.
+  bound is proved in two parts that do not join, and the single proof of it
+  (`mshr_busy_bound`) is undecided. No proof shows that the store buffer
+  drains after a loss, because `sb_drain_bound` is undecided too.
 - 31 mutant rows are left out of `make mutants`: 28 new rows without a full run, and rows 49 to 51, which their test no longer kills since the LQ's filter changed.
