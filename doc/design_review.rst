@@ -73,7 +73,7 @@ needs has not been written yet. The status column gives the reason.
        longer than those ``mshr_entry_bound`` assumes, so the two parts do
        not join into one bound. ``mshr_busy_bound``, which states the whole
        busy time at 2 MSHRs (at most 255 cycles) with abc pdr, was undecided
-       after 25 minutes and runs only in ``make formal-long``
+       after 12 minutes and runs only in ``make formal-long``
    * - 4
      - Hart 0 runs sd A; fence w,w; sd B and hart 1 runs sd B; fence w,w; sd A.
        Each hart holds back the acknowledgement of a younger-epoch grant behind

@@ -72,11 +72,12 @@ Formal proofs
   cycles at 2 MSHRs. ``mshr_busy_bound`` states the whole busy time (at most
   255 cycles at 2 MSHRs) as one property on a model cut to 491 latches by
   4-bit lines and zero-started registers, and abc pdr left it undecided after
-  25 minutes, so it runs only in ``make formal-long``.
+  12 minutes, so it runs only in ``make formal-long``.
 - No proof shows that the store buffer drains after a loss. ``sb_drain_bound``
   states it as a bound of 127 cycles on every entry's stay, with GetMs granted
   within 7 cycles and at most one loss of a buffered line during an entry's
-  stay, and abc pdr left it undecided after 9 minutes. It runs only in ``make
+  stay, and abc pdr left it undecided after 9 minutes. Neither bound was
+  derived from a worst case, so either may also be too low. It runs only in ``make
   formal-long``, and no bound checker states the drain bound in simulation
   yet. ``sb_drain_cover`` shows that its environment reaches a drain after a
   loss.

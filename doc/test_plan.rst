@@ -858,7 +858,7 @@ entry, and leaves split loads out.
        allocation.
      - ``flg_sb``, 4 entries
      - Unbounded, abc pdr (``make formal-long``), undecided
-     - ``flg_sb_checker`` (its GetM bound)
+     - none yet (``flg_sb_checker`` bounds only the GetM wait)
    * - ``sb_drain_cover``
      - The drain wrapper reaches an empty buffer after a loss of a buffered
        line that followed a grant, and an entry that stays more than 12 cycles.
@@ -1017,9 +1017,13 @@ whole busy time of both MSHRs at 2 MSHRs as one property (at most 255 cycles
 from allocation to free) beside the waits of ``mshr_surround``, under the
 surround's environment with lines narrowed to 4 bits and registers without a
 reset starting at zero. With these the model has 491 latches, against 1,334
-without them. abc pdr ran it for 25 minutes without a result and without a
-counterexample, and abc pdr on the waits of ``mshr_surround`` alone, on the
-same model, had no result after 3 minutes. It runs in ``make formal-long``.
+without them. abc pdr ran it alone for 12 minutes, to frame 34, without a
+result and without a counterexample, and for 15 minutes on the model without
+these reductions. An earlier run of abc pdr on the waits of ``mshr_surround``
+alone, with lines narrowed to their four low bits, had no result after 3
+minutes. The bound of 255 cycles was chosen above the ack hold limit of 63
+cycles and was not derived from a worst case, so a counterexample longer than
+the frames reached is not ruled out. It runs in ``make formal-long``.
 ``mshr_entry_bound`` bounds the cycles an entry spends of its own in each step
 and its number of steps, with every wait of the entry at most 1 to 3 cycles. A
 run of it with every wait allowed up to 14 cycles (``-G GRANT_WAIT=15 -G
@@ -1074,6 +1078,16 @@ the byte in the L1 is the last written value or another agent's. ``sb_cover``
 reaches a write after two stores coalesced and a write after a GetM grant at
 step 8, an empty buffer after two written stores at step 13, and a write after
 a loss of the line that followed an earlier write at step 15.
+
+The store-buffer proofs above are safety properties, so none of them shows
+that the buffer drains after a loss. ``sb_drain_bound`` states that as a bound
+on every entry's stay (at most 127 cycles), in its own wrapper, on a model of
+524 latches. abc pdr ran it alone for 9 minutes without a result and without
+a counterexample, and for 8 minutes on the model before its lines were
+narrowed and its registers zero-started. The bound was not derived from a
+worst case. ``sb_drain_cover`` reaches an empty buffer after a loss of a
+buffered line that followed a grant at step 10, and an entry in its 13th
+cycle at step 15, so the drain wrapper's environment is not empty.
 
 The SQ's part is unbounded too. Its induction closes at depth 3 with facts of
 the SQ and its store-address pipe stated beside the properties and proved with

@@ -216,7 +216,7 @@ run for this table.
 | `line_count_filter_search` | The LQ's line filter searches for every line an entry holds | abc pdr | unbounded | 21 s |
 | `sq_sb_store_once` | The L1 receives each committed store once and in order, from the commit port (`make formal-long`) | smtbmc yices | 13 | not run |
 | `sq_sb_store_reaches` | An empty SQ and store buffer have written the youngest committed store (`make formal-long`) | smtbmc yices | 13 | not run |
-| `mshr_busy_bound` | At 2 MSHRs every MSHR frees within 255 cycles of its allocation (`make formal-long`) | abc pdr | unbounded | undecided after 1,500 s, run alone |
+| `mshr_busy_bound` | At 2 MSHRs every MSHR frees within 255 cycles of its allocation (`make formal-long`) | abc pdr | unbounded | stopped undecided after 720 s, run alone |
 | `sb_drain_bound` | Every store-buffer entry drains within 127 cycles, with GetMs granted within 7 cycles and one loss of a buffered line per entry (`make formal-long`) | abc pdr | unbounded | stopped undecided after 540 s, run alone |
 
 ## Known issues
