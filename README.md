@@ -162,7 +162,7 @@ because Spike in this package traps on misaligned accesses.
 | Line coverage of `rtl/`, default and minimum builds and the atomics unit bench | at least 90% | 98.7% on the design before this round's changes, not yet rerun on the current design or with the two-hart build | `make coverage` |
 | Branch coverage of `rtl/`, same run | at least 90% | 97.5%, same run | `make coverage` |
 | Mutants killed by their test | all but at most two waived | No full run on the current design. In a partial run, the first 27 rows run were killed or survived as listed survivors (9, 10, 15, 19 and 28), whose proofs had not finished. Rows 28 and 47 are the two waivers | `make mutants` |
-| Formal proofs of the CI list | all pass | 21 of 21 passed, 14 min 17 s with two proofs at a time on a loaded machine | `make formal` |
+| Formal proofs of the CI list | all pass | 22 of 22 passed, 7 min 51 s with two proofs at a time on a loaded machine | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | not measured: no full synthesis finished (see the known issues) | `make synth` |
 
 Units synthesized alone by the flow with `SYNTH_HIERARCHICAL = 1` (the synthesis
@@ -192,28 +192,28 @@ run for this table.
 
 | Proof | Property | Engine | Depth | Time |
 |---|---|---|---|---|
-| `stlf_select` | Each byte of a load comes from the youngest older store to it in the SQ, else in the store buffer, else from the L1 | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 99 s |
-| `load_value` | A load returns the youngest older overlapping store or the coherent value | smtbmc yices, k-induction | unbounded (k = 6) | 84 s |
-| `load_value_cover` | Reaches values forwarded from the SQ and the store buffer, read from the L1, merged, and re-read after a way mispredict, and a partial-forward replay | smtbmc yices, cover | 10 | 26 s |
-| `sq_push_once` | The SQ pushes each committed store to a byte once, oldest first, into the store buffer | smtbmc bitwuzla, k-induction | unbounded (k = 3) | 66 s |
-| `sq_push_reaches` | An SQ without committed stores has pushed every committed store | smtbmc bitwuzla, k-induction | unbounded (k = 3) | 67 s |
-| `sq_push_cover` | Reaches two pushes to the tracked byte and a split store's second part | smtbmc bitwuzla, cover | 11 | 17 s |
-| `sb_store_once` | The store buffer writes each store to the L1 at most once and after every older store to its byte | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 118 s |
-| `sb_store_reaches` | An empty store buffer has written the youngest store to every byte | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 123 s |
-| `sb_cover` | Reaches coalescing, a GetM grant before a write, a loss of the line between two writes, and a drained buffer | smtbmc bitwuzla, cover | 16 | 185 s |
-| `sb_write_owned` | The store buffer writes and merges only into lines held in E or M | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 108 s |
-| `sq_sb_cover` | Reaches an L1 write of a committed store, alone and coalesced, over the SQ with its store buffer | smtbmc bitwuzla, cover | 13 | 173 s |
-| `dcache_write_owned` | The L1 writes a line's data, other than a fill, only while the line is in E or M | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 69 s |
-| `dcache_write_cover` | Reaches a merge write and a whole-lane write | smtbmc bitwuzla, cover | 8 | 54 s |
-| `dcache_state_m` | A line becomes M only by a store write in E or a state write after a grant | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 22 s |
-| `mshr_entry_bound` | An MSHR entry spends at most 63 cycles of its own in a step and takes at most 12 steps | abc pdr | unbounded | 155 s |
-| `mshr_surround` | At 2 MSHRs every shared port grants an entry within 15 cycles and the L2 answers its Get within 23 | smtbmc yices | 24 | 69 s |
-| `mshr_bound_cover` | Reaches both MSHRs busy, a secondary merge, the hand-over, a store GetM and an MSHR freed after 20 busy cycles | smtbmc yices, cover | 26 | 25 s |
-| `sb_drain_cover` | Reaches an empty store buffer after a loss of a buffered line, and an entry that stays more than 12 cycles | smtbmc bitwuzla, cover | 20 | 47 s, run alone |
-| `replay_bound` | The oldest ready load is picked within three cycles | abc pdr | unbounded | 2 s |
-| `lq_replay` | A replayed load is ready within a bound of its wake, and one replayed past the starvation limit is starved and picked first | smtbmc yices, k-induction | unbounded (k = 4) | 63 s |
-| `lq_replay_cover` | Reaches a fill, a DTLB and a store wake, a wake caught by the window, and a load replayed twice | smtbmc yices, cover | 16 | 99 s |
-| `line_count_filter_search` | The LQ's line filter searches for every line an entry holds | abc pdr | unbounded | 21 s |
+| `stlf_select` | Each byte of a load comes from the youngest older store to it in the SQ, else in the store buffer, else from the L1 | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 49 s |
+| `load_value` | A load returns the youngest older overlapping store or the coherent value | smtbmc yices, k-induction | unbounded (k = 6) | 39 s |
+| `load_value_cover` | Reaches values forwarded from the SQ and the store buffer, read from the L1, merged, and re-read after a way mispredict, and a partial-forward replay | smtbmc yices, cover | 10 | 19 s |
+| `sq_push_once` | The SQ pushes each committed store to a byte once, oldest first, into the store buffer | smtbmc bitwuzla, k-induction | unbounded (k = 3) | 41 s |
+| `sq_push_reaches` | An SQ without committed stores has pushed every committed store | smtbmc bitwuzla, k-induction | unbounded (k = 3) | 43 s |
+| `sq_push_cover` | Reaches two pushes to the tracked byte and a split store's second part | smtbmc bitwuzla, cover | 11 | 12 s |
+| `sb_store_once` | The store buffer writes each store to the L1 at most once and after every older store to its byte | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 60 s |
+| `sb_store_reaches` | An empty store buffer has written the youngest store to every byte | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 63 s |
+| `sb_cover` | Reaches coalescing, a GetM grant before a write, a loss of the line between two writes, and a drained buffer | smtbmc bitwuzla, cover | 16 | 100 s |
+| `sb_write_owned` | The store buffer writes and merges only into lines held in E or M | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 57 s |
+| `sq_sb_cover` | Reaches an L1 write of a committed store, alone and coalesced, over the SQ with its store buffer | smtbmc bitwuzla, cover | 13 | 98 s |
+| `dcache_write_owned` | The L1 writes a line's data, other than a fill, only while the line is in E or M | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 39 s |
+| `dcache_write_cover` | Reaches a merge write and a whole-lane write | smtbmc bitwuzla, cover | 8 | 31 s |
+| `dcache_state_m` | A line becomes M only by a store write in E or a state write after a grant | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 10 s |
+| `mshr_entry_bound` | An MSHR entry spends at most 63 cycles of its own in a step and takes at most 12 steps | abc pdr | unbounded | 58 s |
+| `mshr_surround` | At 2 MSHRs every shared port grants an entry within 15 cycles and the L2 answers its Get within 23 | smtbmc yices | 24 | 42 s |
+| `mshr_bound_cover` | Reaches both MSHRs busy, a secondary merge, the hand-over, a store GetM and an MSHR freed after 20 busy cycles | smtbmc yices, cover | 26 | 16 s |
+| `sb_drain_cover` | Reaches an empty store buffer after a loss of a buffered line, and an entry that stays more than 12 cycles | smtbmc bitwuzla, cover | 20 | 36 s |
+| `replay_bound` | The oldest ready load is picked within three cycles | abc pdr | unbounded | 1 s |
+| `lq_replay` | A replayed load is ready within a bound of its wake, and one replayed past the starvation limit is starved and picked first | smtbmc yices, k-induction | unbounded (k = 4) | 30 s |
+| `lq_replay_cover` | Reaches a fill, a DTLB and a store wake, a wake caught by the window, and a load replayed twice | smtbmc yices, cover | 16 | 62 s |
+| `line_count_filter_search` | The LQ's line filter searches for every line an entry holds | abc pdr | unbounded | 11 s |
 | `sq_sb_store_once` | The L1 receives each committed store once and in order, from the commit port (`make formal-long`) | smtbmc yices | 13 | not run |
 | `sq_sb_store_reaches` | An empty SQ and store buffer have written the youngest committed store (`make formal-long`) | smtbmc yices | 13 | not run |
 | `mshr_busy_bound` | At 2 MSHRs every MSHR frees within 255 cycles of its allocation (`make formal-long`) | abc pdr | unbounded | stopped undecided after 720 s, run alone |
