@@ -76,11 +76,12 @@ Formal proofs
 - No proof shows that the store buffer drains after a loss. ``sb_drain_bound``
   states it as a bound of 127 cycles on every entry's stay, with GetMs granted
   within 7 cycles and at most one loss of a buffered line during an entry's
-  stay, and abc pdr left it undecided after 9 minutes. Neither bound was
-  derived from a worst case, so either may also be too low. It runs only in ``make
-  formal-long``, and no bound checker states the drain bound in simulation
-  yet. ``sb_drain_cover`` shows that its environment reaches a drain after a
-  loss.
+  stay, and abc pdr left it undecided after 9 minutes. It runs only in
+  ``make formal-long``, and no bound checker states the drain bound in
+  simulation yet. ``sb_drain_cover`` shows that its environment reaches a
+  drain after a loss.
+- The bounds of ``mshr_busy_bound`` and ``sb_drain_bound`` were not derived
+  from a worst case, so either may also be too low.
 - ``load_value`` covers no split loads or stores, atomics, uncached data or
   PMP rules, ties the forwarding unit's split-part and resolving-store inputs
   to zero, and uses 4 of the 16 store-buffer entries. ``stlf_select`` ties the

@@ -972,8 +972,8 @@ The wrappers assume these rules of the environment:
   environment names narrowed to two set bits and two tag bits
   (``LINE_MASK``), and every register without a reset starting at zero
   (``setundef -init -zero`` in its script). Both keep the proof's state small.
-  The second is safe here because every such register is written before a
-  valid bit or a step lets it be read.
+  The second assumes that no such register is read before it is first
+  written, which has not been checked register by register.
 - ``sb_drain_bound`` and ``sb_drain_cover`` share a wrapper of their own. The
   L1 takes each tag probe, lane write and merge read, and the miss handling
   each GetM, within two cycles. Probes and merge reads are answered in the
@@ -1018,8 +1018,8 @@ from allocation to free) beside the waits of ``mshr_surround``, under the
 surround's environment with lines narrowed to 4 bits and registers without a
 reset starting at zero. With these the model has 491 latches, against 1,334
 without them. abc pdr ran it alone for 12 minutes, to frame 34, without a
-result and without a counterexample, and for 15 minutes on the model without
-these reductions. An earlier run of abc pdr on the waits of ``mshr_surround``
+result and without a counterexample, and for 15 minutes on an earlier form of
+the model with 1,334 latches. An earlier run of abc pdr on the waits of ``mshr_surround``
 alone, with lines narrowed to their four low bits, had no result after 3
 minutes. The bound of 255 cycles was chosen above the ack hold limit of 63
 cycles and was not derived from a worst case, so a counterexample longer than
@@ -1083,8 +1083,8 @@ The store-buffer proofs above are safety properties, so none of them shows
 that the buffer drains after a loss. ``sb_drain_bound`` states that as a bound
 on every entry's stay (at most 127 cycles), in its own wrapper, on a model of
 524 latches. abc pdr ran it alone for 9 minutes without a result and without
-a counterexample, and for 8 minutes on the model before its lines were
-narrowed and its registers zero-started. The bound was not derived from a
+a counterexample, and for 8 minutes on the model of 789 latches that it has
+without zero-started registers. The bound was not derived from a
 worst case. ``sb_drain_cover`` reaches an empty buffer after a loss of a
 buffered line that followed a grant at step 10, and an entry in its 13th
 cycle at step 15, so the drain wrapper's environment is not empty.
