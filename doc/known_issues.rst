@@ -28,14 +28,18 @@ Targets that are missed or not measured
 - The per-unit area table of ``make synth`` (``scripts/area_report.py``, also
   run by ``make area``) has no figures, because no full synthesis finished.
   The units that the flow synthesized alone are in the README.
-- No unit has been laid out. ``make pnr`` runs the stock flow on one unit
-  (``UNIT=amo``, ``dtlb`` or ``dcache``) and was not run through detailed
-  route. The L1 data cache has 153,738 cells and 130 macros after synthesis at
-  8 ways (80,780 cells at 4 ways), which is about 46 GB of routing memory by the
-  figure of 18 GB for 60,000 cells, so it cannot be laid out on these machines.
-  The unit SDCs in ``syn/`` still use the block's own port budget (30% of the
-  period as the maximum delay, 0 as the minimum) until ``syn/run_pnr.sh
-  --budget`` can take the delays from a block netlist.
+- Only the atomics unit has been laid out (``make pnr UNIT=amo``, timing and
+  DRC met, figures in the README). The L1 data cache has 153,738 cells and 130
+  macros after synthesis at 8 ways (80,780 cells at 4 ways), which is about
+  46 GB of routing memory by the figure of 18 GB for 60,000 cells, so it
+  cannot be laid out on these machines. The DTLB (47,371 cells) fits but was
+  not run, because the full-block synthesis had the machine first. The other
+  units have no layout config. The unit SDCs in ``syn/`` use an interim port
+  budget (30% of the period as the maximum delay, 100 ps as the minimum input
+  delay, 0 as the minimum output delay) until ``syn/run_pnr.sh --budget`` can
+  take the delays from a block netlist.
+- No synthesized netlist has been run through a top-level test, or started
+  from X in Icarus to show that every control output is known after reset.
 - ``figure_snoop_filter`` gives 24.8% full LQ searches per snoop against the
   target of at most 25%, so the margin is small.
 

@@ -179,20 +179,48 @@ because Spike in this package traps on misaligned accesses.
 | Formal proofs of the CI list | all pass | 22 of 22 passed, 7 min 51 s with two proofs at a time on a loaded machine | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | not measured: no full synthesis finished (see the known issues) | `make synth` |
 
-Units synthesized alone by the flow with `SYNTH_HIERARCHICAL = 1` (the synthesis
-step of `make pnr`):
+## Layout
 
-| Unit | Standard cells | Flops | Standard-cell area | Macros |
-|---|---|---|---|---|
-| `flg_dtlb` (`UNIT=dtlb`) | 47,371 | 5,619 | 6,834 um2 | none |
-| `flg_amo` (`UNIT=amo`) | 5,872 | 606 | 738 um2 | none |
+The full block cannot be laid out on these machines. Routing about 60,000
+cells on ASAP7 takes about 18 GB, the machines have 24 GB, and the last
+full-block synthesis that finished had about 680,000 cells. The L1 data cache
+alone has 153,738 cells and 130 macros at 8 ways (80,780 cells at 4 ways), so
+it does not fit either. `make pnr` therefore lays out one unit at a time from
+its config and SDC in `syn/`, with the platform settings of the block
+(`CORNERS = WC BC`, `MACRO_PLACE_HALO = 2 2`, `SYNTH_HDL_FRONTEND = slang`,
+`SYNTH_ARGS = -noabc`). The unit SDCs still use an interim port budget of 30%
+of the period as the maximum delay, 100 ps as the minimum input delay and 0 as
+the minimum output delay, because no block netlist exists to derive them from
+(`syn/run_pnr.sh --budget`).
 
-The L1 data cache synthesized alone through an earlier flat-port wrapper has
-153,738 standard cells, 7,633 flops, 16,535 um2 of standard cells and 130
-macros of 28,723 um2 at 8 ways, and 80,780 cells at 4 ways. It cannot be laid
-out on these machines, and neither can the full block (about 680,000 cells at
-the last synthesis that finished), because routing 60,000 cells on ASAP7 takes
-about 18 GB and the machines have 24 GB. No unit has been laid out yet.
+The atomics unit is laid out at 2.78 ns through detailed route and the final
+reports (`make pnr UNIT=amo`):
+
+| Figure | Value |
+|---|---|
+| Setup WNS and TNS, slow corner (WC) | +793.7 ps, 0 ps |
+| Setup WNS and TNS, fast corner (BC) | +963.5 ps, 0 ps |
+| Hold WNS, fast and slow corner | +47.5 ps, +7.6 ps |
+| Core area and utilization | 1,458 um2, 56.4% |
+| Standard-cell area | 822 um2 (6,858 cells after layout, 5,841 after synthesis) |
+| Macro area | none |
+| DRC violations after routing | 0 |
+| Total power at the slow corner | 0.72 mW |
+| Run time and peak memory | 42 min 42 s, 3.9 GB (beside a CI run on the same machine) |
+
+The first run of this layout stopped in clock tree synthesis, because a
+minimum input delay of 0 made 552 input-to-flop paths hold violations once the
+unit's own clock tree was built, and hold repair reached the flow's buffer
+limit. The SDC now gives the minimum input delay of a flop launched on the
+block's clock tree (see the comment in `syn/amo.sdc`).
+
+Units not laid out:
+
+| Unit | Reason |
+|---|---|
+| L1 data cache (`flg_dcache`, `UNIT=dcache`) | 153,738 cells and 130 macros at 8 ways, about 46 GB of routing memory |
+| DTLB (`flg_dtlb`, `UNIT=dtlb`) | 47,371 cells at its last synthesis. It fits the memory, but was not run, because one layout or synthesis runs at a time and the full-block synthesis had the machine first |
+| Load queue, store queue and store buffer, forwarding, load pipes, miss handling, predictor and the rest | No config yet. Their cell counts are not known, because no full-block synthesis finished (see the known issues) |
 
 ## Formal proofs
 
