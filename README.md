@@ -266,12 +266,21 @@ run for this table.
 Every missed target, failing test, unproved property and measured weakness is
 listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 
-- Timing closure at 2.78 ns and the per-unit area table are not shown, because
-  no full-block synthesis has finished on the current design.
-- No unit has been laid out.
+- Timing closure at 2.78 ns and the per-unit area table are not shown,
+  because no full-block synthesis has finished on the current design. The
+  third run was stopped after 2 hours 22 minutes, while ABC had spent 86
+  minutes on the LQ's counting line filter without finishing. The last run
+  that finished, on a much older design, gave a worst setup slack of -0.39 ns
+  (`make synth`).
+- Only the atomics unit has been laid out. The L1 data cache does not fit the
+  machines' memory, and the DTLB was not run.
+- The store buffer's requests still pass the atomics unit's port mux to the L1
+  without a register.
 - Committed-store delivery is proved in two unbounded parts joined at the
   store buffer's push port, and the end-to-end proofs over both units are
   undecided at their depth and run outside CI (`make formal-long`). The MSHR
   bound is proved in two parts that do not join, and the single proof of it
   (`mshr_busy_bound`) is undecided. No proof shows that the store buffer
   drains after a loss, because `sb_drain_bound` is undecided too.
+- Mutant rows 28 and 71 are proved only in part and are the two waivers that
+  the table allows.
