@@ -25,6 +25,12 @@ Targets that are missed or not measured
   counting filter and the store buffer are the first modules to restructure
   for synthesis time. The last run that finished, on a much older design, gave
   a worst setup slack of -0.39 ns (``make synth``).
+- The L1 data cache synthesized alone misses 2.78 ns by 64.9 ps (TNS
+  -101.2 ps, ``make unit-synth UNIT=dcache``). Every failing path runs from
+  an input of the store port through the unit to an output
+  (``store.write_ready``, ``load1.ag_grant``, ``store.merge_ready``,
+  ``fill.read_ready``), under the interim budget that gives 30% of the period
+  to each port, so how much of it remains in the block is not known.
 - The per-unit area table of ``make synth`` (``scripts/area_report.py``, also
   run by ``make area``) has no figures, because no full synthesis finished.
   The units that the flow synthesized alone are in the README.

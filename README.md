@@ -178,6 +178,7 @@ because Spike in this package traps on misaligned accesses.
 | Mutants killed by their test | all but at most two waived | No full run on the current design. In a partial run, the first 27 rows run were killed or survived as listed survivors (9, 10, 15, 19 and 28), whose proofs had not finished. Run one row at a time on the current design, row 47 is killed by `mdp_clear_wait` and row 49 by `figure_sb_filter`, rows 50 and 51 are proved equivalent, and row 28 is proved up to the load queue. Row 77 is proved equivalent, row 71 is proved up to the coherence arbiter, and row 80 is killed by `store_evict_min`. Rows 28 and 71 are the two waivers | `make mutants` (`python3 scripts/mutants.py run --ids N`) |
 | Formal proofs of the CI list | all pass | 22 of 22 passed, 7 min 51 s with two proofs at a time on a loaded machine | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | not measured: no full synthesis finished (see the known issues) | `make synth` |
+| Worst setup slack of the L1 data cache synthesized alone (153,774 cells with 130 macros, 45,214 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | -64.9 ps, TNS -101.2 ps. The four failing endpoints are outputs reached from the store port: `store.write_ready` (-64.9 ps), `load1.ag_grant` (-19.7 ps), `store.merge_ready` (-10.3 ps) and `fill.read_ready` (-6.2 ps). 15 min, 0.7 GB | `make unit-synth UNIT=dcache` |
 
 ## Layout
 
