@@ -35,7 +35,7 @@ Targets that are missed or not measured
   run by ``make area``) has no figures, because no full synthesis finished.
   The units that the flow synthesized alone are in the README.
 - Only the atomics unit has been laid out (``make pnr UNIT=amo``, timing and
-  DRC met, figures in the README). The L1 data cache has 153,738 cells and 130
+  DRC met, figures in the README). The L1 data cache has 153,774 cells and 130
   macros after synthesis at 8 ways (80,780 cells at 4 ways), which is about
   46 GB of routing memory by the figure of 18 GB for 60,000 cells, so it
   cannot be laid out on these machines. The DTLB (47,371 cells) fits but was

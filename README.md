@@ -185,7 +185,7 @@ because Spike in this package traps on misaligned accesses.
 The full block cannot be laid out on these machines. Routing about 60,000
 cells on ASAP7 takes about 18 GB, the machines have 24 GB, and the last
 full-block synthesis that finished had about 680,000 cells. The L1 data cache
-alone has 153,738 cells and 130 macros at 8 ways (80,780 cells at 4 ways), so
+alone has 153,774 cells and 130 macros at 8 ways (`make unit-synth UNIT=dcache`), so
 it does not fit either. `make pnr` therefore lays out one unit at a time from
 its config and SDC in `syn/`, with the platform settings of the block
 (`CORNERS = WC BC`, `MACRO_PLACE_HALO = 2 2`, `SYNTH_HDL_FRONTEND = slang`,
@@ -219,7 +219,7 @@ Units not laid out:
 
 | Unit | Reason |
 |---|---|
-| L1 data cache (`flg_dcache`, `UNIT=dcache`) | 153,738 cells and 130 macros at 8 ways, about 46 GB of routing memory |
+| L1 data cache (`flg_dcache`, `UNIT=dcache`) | 153,774 cells and 130 macros at 8 ways, about 46 GB of routing memory |
 | DTLB (`flg_dtlb`, `UNIT=dtlb`) | 47,371 cells at its last synthesis. It fits the memory, but was not run, because one layout or synthesis runs at a time and the full-block synthesis had the machine first |
 | Load queue, store queue and store buffer, forwarding, load pipes, miss handling, predictor and the rest | No config yet. Their cell counts are not known, because no full-block synthesis finished (see the known issues) |
 
