@@ -31,6 +31,10 @@ Targets that are missed or not measured
   (``store.write_ready``, ``load1.ag_grant``, ``store.merge_ready``,
   ``fill.read_ready``), under the interim budget that gives 30% of the period
   to each port, so how much of it remains in the block is not known.
+- The DTLB synthesized alone misses 2.78 ns by 100.7 ps (TNS -464.9 ps,
+  ``make unit-synth UNIT=dtlb``), at the miss ids that a lookup returns
+  (``lookup1.miss_id``, ``lookup2.miss_id``), under the same interim port
+  budget.
 - The per-unit area table of ``make synth`` (``scripts/area_report.py``, also
   run by ``make area``) has no figures, because no full synthesis finished.
   The units that the flow synthesized alone are in the README.

@@ -179,6 +179,7 @@ because Spike in this package traps on misaligned accesses.
 | Formal proofs of the CI list | all pass | 22 of 22 passed, 7 min 51 s with two proofs at a time on a loaded machine | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | not measured: no full synthesis finished (see the known issues) | `make synth` |
 | Worst setup slack of the L1 data cache synthesized alone (153,774 cells with 130 macros, 45,214 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | -64.9 ps, TNS -101.2 ps. The four failing endpoints are outputs reached from the store port: `store.write_ready` (-64.9 ps), `load1.ag_grant` (-19.7 ps), `store.merge_ready` (-10.3 ps) and `fill.read_ready` (-6.2 ps). 15 min, 0.7 GB | `make unit-synth UNIT=dcache` |
+| Worst setup slack of the DTLB synthesized alone (47,371 cells, 6,834 um2), same conditions | 0 or more | -100.7 ps, TNS -464.9 ps. The worst endpoints are the miss ids that a lookup returns to the load pipes (`lookup2.miss_id`, `lookup1.miss_id`, -72.2 to -100.7 ps). 14 min | `make unit-synth UNIT=dtlb` |
 
 ## Layout
 
