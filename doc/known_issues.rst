@@ -50,6 +50,11 @@ Targets that are missed or not measured
   take the delays from a block netlist.
 - No synthesized netlist has been run through a top-level test, or started
   from X in Icarus to show that every control output is known after reset.
+- ``.ci/run`` took 4,322 s (72 minutes) on a fresh clone on 8 cores, against
+  the team's aim of 45 minutes, with a unit layout and two unit synthesis runs
+  beside it for about its first hour. The mutants (66 minutes for 75 rows) and
+  the tests (72 minutes, the four-hart build alone 1,704 s) set the time. The
+  limit of 120 minutes is met.
 - ``figure_snoop_filter`` gives 24.8% full LQ searches per snoop against the
   target of at most 25%, so the margin is small.
 

@@ -110,11 +110,14 @@ then finds the build up to date. Each output line carries its target's name,
 each target prints its own time, and the run ends with the test runner's line
 `N passed, N failed`. No check is left out of `make ci` to save time.
 
-On a fresh clone on 8 cores, the earlier schedule (the five builds first, then
-three targets at a time with their own job counts) took 4,450 s for `.ci/run`
-(`make ci`).
-The jobserver schedule has not yet been timed on a fresh clone, so its time
-is not given here.
+On a fresh clone on 8 cores with an empty HOME, `.ci/run` passed in 4,322 s
+(72 minutes), with the atomics unit's layout and two unit synthesis runs of
+`make unit-synth` on the same machine for about its first hour. The targets
+took: mutants 66 min 39 s (75 rows), test 71 min 49 s, coverage 41 min 13 s,
+formal 36 min 31 s, elab 5 min 9 s and lint 3 min 45 s, side by side. The
+four-hart top alone took 1,704 s to build. This misses the team's aim of 45
+minutes on 8 cores. The earlier schedule, with the five builds first and three
+targets at a time, took 4,450 s on a quiet machine.
 
 | Target | What it runs |
 |---|---|
@@ -173,9 +176,9 @@ because Spike in this package traps on misaligned accesses.
 | Store buffer line filter, bucket map against a counting design | none | 820.8 um2 against 1,201.3 um2 | `make filter-area` |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
-| Line coverage of `rtl/`, default and minimum builds and the atomics unit bench | at least 90% | 98.7% on the design before this round's changes, not yet rerun on the current design or with the two-hart build | `make coverage` |
-| Branch coverage of `rtl/`, same run | at least 90% | 97.5%, same run | `make coverage` |
-| Mutants killed by their test | all but at most two waived | No full run on the current design. In a partial run, the first 27 rows run were killed or survived as listed survivors (9, 10, 15, 19 and 28), whose proofs had not finished. Run one row at a time on the current design, row 47 is killed by `mdp_clear_wait` and row 49 by `figure_sb_filter`, rows 50 and 51 are proved equivalent, and row 28 is proved up to the load queue. Row 77 is proved equivalent, row 71 is proved up to the coherence arbiter, and row 80 is killed by `store_evict_min`. Rows 28 and 71 are the two waivers | `make mutants` (`python3 scripts/mutants.py run --ids N`) |
+| Line coverage of `rtl/`, default, minimum and two-hart builds and the atomics unit bench | at least 90% | 99.0% (4,336 of 4,378), 21 of 21 cover points | `make coverage` |
+| Branch coverage of `rtl/`, same run | at least 90% | 97.8% (1,772 of 1,812) | `make coverage` |
+| Mutants killed by their test | all but at most two waived | 64 of 75 rows killed, 9 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 66.5 minutes of a `.ci/run` | `make mutants` |
 | Formal proofs of the CI list | all pass | 22 of 22 passed, 7 min 51 s with two proofs at a time on a loaded machine | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | not measured: no full synthesis finished (see the known issues) | `make synth` |
 | Worst setup slack of the L1 data cache synthesized alone (153,774 cells with 130 macros, 45,214 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | -64.9 ps, TNS -101.2 ps. The four failing endpoints are outputs reached from the store port: `store.write_ready` (-64.9 ps), `load1.ag_grant` (-19.7 ps), `store.merge_ready` (-10.3 ps) and `fill.read_ready` (-6.2 ps). 15 min, 0.7 GB | `make unit-synth UNIT=dcache` |
