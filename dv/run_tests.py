@@ -228,21 +228,25 @@ def build(config, jobs, source_root, coverage, slots):
         return build_locked(config, jobs, source_root, coverage, slots)
 
 
-def build_locked(config, jobs, source_root, coverage, slots):
+def config_paths(config):
+    """Build folder, top module, binary, testbench file list and stamp of one configuration."""
     directory = BUILD_ROOT / config
     multi_hart = config in MULTI_HART_CONFIGS
     top = MULTI_HART_TOP if multi_hart else SINGLE_HART_TOP
-    binary = directory / f"V{top}"
+    bench_list = MULTI_HART_BENCH_LIST if multi_hart else BENCH_LIST
+    return directory, top, directory / f"V{top}", bench_list, directory / "sources.stamp"
+
+
+def build_locked(config, jobs, source_root, coverage, slots):
+    directory, top, binary, bench_list, stamp = config_paths(config)
     design_list = source_root / "rtl" / "flg_lsu_sim.f"
     if not design_list.exists():
         return None, f"{design_list} is missing"
-    bench_list = MULTI_HART_BENCH_LIST if multi_hart else BENCH_LIST
     sources = [design_list] + list_sources(design_list, source_root) + list_sources(bench_list) + [Path(__file__)]
     # The stamp names the source tree and the newest source seen when the build started
     newest = max((source.stat().st_mtime for source in sources if source.exists()), default=0)
     # Count the testbench's include files too, which no file list names
     newest = max([newest] + [header.stat().st_mtime for header in BENCH_LIST.parent.glob("*.svh")])
-    stamp = directory / "sources.stamp"
     signature = f"{source_root} {newest}" + (" coverage" if coverage else "")
     if binary.exists() and stamp.exists() and stamp.read_text() == signature:
         return binary, "up to date"
@@ -255,13 +259,8 @@ def build_locked(config, jobs, source_root, coverage, slots):
 
 def compile_config(config, jobs, source_root, coverage, slots, signature):
     """Verilate and compile one configuration. Under a jobserver the C++ compile joins it."""
-    directory = BUILD_ROOT / config
-    multi_hart = config in MULTI_HART_CONFIGS
-    top = MULTI_HART_TOP if multi_hart else SINGLE_HART_TOP
-    binary = directory / f"V{top}"
+    directory, top, binary, bench_list, stamp = config_paths(config)
     log = directory / "build.log"
-    bench_list = MULTI_HART_BENCH_LIST if multi_hart else BENCH_LIST
-    stamp = directory / "sources.stamp"
     directory.mkdir(parents=True, exist_ok=True)
     stamp.unlink(missing_ok=True)
     binary.unlink(missing_ok=True)
