@@ -726,8 +726,9 @@ module flg_tb_mh_core
 
     // Report an idle core once its code has committed
     if (ctl.run && cycle >= start_cycle && fetch_pc >= ctl.code.size() && rob.size() == 0) begin
-      ctl.run  = 1'b0;
+      ctl.run = 1'b0;
       ctl.busy = 1'b0;
+      ctl.finish_cycle = cycle;
     end
   endfunction
 
@@ -752,6 +753,7 @@ module flg_tb_mh_core
       if (ctl.generation != generation) begin
         generation = ctl.generation;
         start_cycle = cycle + longint'(ctl.start_delay);
+        ctl.start_cycle = start_cycle;
         fetch_pc = 0;
       end
       drive();

@@ -102,6 +102,8 @@ package flg_tb_mh_pkg;
     mh_commit_t trap_log[$];
     longint atomic_writebacks[$];
     longint store_commits[$];
+    longint start_cycle;
+    longint finish_cycle;
 
     function new(int hart_in);
       hart = hart_in;

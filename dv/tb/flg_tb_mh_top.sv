@@ -21,6 +21,14 @@ module flg_tb_mh_top
   localparam int SbEntries = 16;
   localparam int ProgressLimit = 2000;
 
+  // Figures of the contention bound: grant beats, the grant window, the extra snoop wait on the line
+  // of an atomic beyond the lock-out window, and a slack for the final fence and the start
+  localparam int GrantBeats = 2;
+  localparam int GrantWindow = 64;
+  localparam int AtomicSnoopExtra = 24;
+  localparam int ContentionSlack = 256;
+  localparam int AtomicWord = 1;
+
   // Set by a litmus test that checks the snoop wait of atomics
   bit check_snoop_bound;
 
@@ -51,6 +59,10 @@ module flg_tb_mh_top
     int fence_pct;
     int atomic_pct;
     int max_cycles;
+    string contention;
+    int atomic_ops;
+    int min_handovers;
+    int grant_self_test;
   } mh_knobs_t;
 
   mh_knobs_t                                         knobs;
@@ -102,6 +114,18 @@ module flg_tb_mh_top
   // Grants in E or M and snoops of hart 0 by line, each in cycle order
   longint owned_grants[logic [PA_WIDTH-1:0]][$];
   longint snoops_of_hart0[logic [PA_WIDTH-1:0]][$];
+
+  // Grants of the contended line to every hart and the line each hart gave up, in cycle order
+  typedef struct {
+    longint cycle;
+    logic [2*BEAT_WIDTH-1:0] data;
+  } line_take_t;
+  bit contended_watch;
+  logic [PA_WIDTH-1:0] contended_line;
+  longint contended_grants[NUM_HARTS][$];
+  int contended_ack_delays[NUM_HARTS][$];
+  line_take_t contended_takes[NUM_HARTS][$];
+  int contended_place[MAX_HARTS][logic [XLEN-1:0]];
 
   for (genvar h = 0; h < NUM_HARTS; h++) begin : hart
     logic                                                dispatch_ready;
@@ -356,6 +380,47 @@ module flg_tb_mh_top
       end
     end
 
+    // Record grants of the contended line, their acknowledgements and the data given up
+    logic [PA_WIDTH-1:0] contended_request[int];
+    longint contended_grant_end[int];
+    logic [BEAT_WIDTH-1:0] contended_low_beat;
+    logic [BEAT_WIDTH-1:0] contended_put_beat;
+    always @(posedge clk) begin
+      if (!rst && contended_watch) begin
+        if (creq_valid && creq_ready && (creq_opcode == REQ_GET_M || creq_opcode == REQ_GET_S))
+          contended_request[int'(creq_id)] = line_of(creq_addr);
+        if (cresp_valid && cresp_ready && !cresp_error && contended_request.exists(
+                int'(cresp_id)
+            ) && contended_request[int'(cresp_id)] == contended_line &&
+                ((cresp_opcode == RESP_DATA_E || cresp_opcode == RESP_DATA_M) && cresp_beat ||
+                 cresp_opcode == RESP_UPGRADE)) begin
+          contended_grants[h].push_back(cycle);
+          contended_grant_end[int'(cresp_id)] = cycle;
+        end
+        if (srsp_valid && srsp_ready && srsp_opcode == SRESP_GRANT_ACK &&
+            contended_grant_end.exists(
+                int'(srsp_id)
+            )) begin
+          contended_ack_delays[h].push_back(int'(cycle - contended_grant_end[int'(srsp_id)]));
+          contended_grant_end.delete(int'(srsp_id));
+        end
+        if (srsp_valid && srsp_ready && srsp_opcode == SRESP_ACK_DATA && line_of(
+                srsp_addr
+            ) == contended_line) begin
+          if (!srsp_beat) contended_low_beat = srsp_data;
+          else
+            contended_takes[h].push_back('{cycle: cycle, data: {srsp_data, contended_low_beat}});
+        end
+        if (creq_valid && creq_ready && creq_opcode == REQ_PUT_M && line_of(
+                creq_addr
+            ) == contended_line) begin
+          if (!creq_beat) contended_put_beat = creq_data;
+          else
+            contended_takes[h].push_back('{cycle: cycle, data: {creq_data, contended_put_beat}});
+        end
+      end
+    end
+
     // Record GetM traffic of hart 0
     if (h == 0) begin : watch
       logic [PA_WIDTH-1:0] get_line[int];
@@ -433,7 +498,7 @@ module flg_tb_mh_top
 
   function automatic mh_knobs_t read_knobs();
     mh_knobs_t values;
-    values = '{test: "litmus", case_file: "", default: 0};
+    values = '{test: "litmus", case_file: "", contention: "same", default: 0};
     values.seed = 1;
     values.harts = NUM_HARTS;
     values.iterations = -1;
@@ -451,6 +516,7 @@ module flg_tb_mh_top
     values.store_pct = 40;
     values.fence_pct = 5;
     values.max_cycles = 400000;
+    values.atomic_ops = 16;
     void'($value$plusargs("test=%s", values.test));
     void'($value$plusargs("case=%s", values.case_file));
     void'($value$plusargs("seed=%d", values.seed));
@@ -471,6 +537,10 @@ module flg_tb_mh_top
     void'($value$plusargs("fence_pct=%d", values.fence_pct));
     void'($value$plusargs("atomic_pct=%d", values.atomic_pct));
     void'($value$plusargs("max_cycles=%d", values.max_cycles));
+    void'($value$plusargs("contention=%s", values.contention));
+    void'($value$plusargs("atomic_ops=%d", values.atomic_ops));
+    void'($value$plusargs("min_handovers=%d", values.min_handovers));
+    void'($value$plusargs("grant_self_test=%d", values.grant_self_test));
     if (values.harts < 1 || values.harts > NUM_HARTS)
       $fatal(1, "+harts=%0d outside 1 to %0d", values.harts, NUM_HARTS);
     return values;
@@ -1228,6 +1298,328 @@ module flg_tb_mh_top
                ));
   endtask
 
+  // Cycle bound of one hart's program on a line that the other hart keeps taking away
+  //
+  // Each operation needs the line at most once, and when it asks the other hart can be ahead with
+  // at most one transaction of its own, because an L1 has one Get per line open. The wait is at
+  // most the sum of these figures:
+  //   - the GetM after commit, for which the specification gives no figure, budgeted at the L2
+  //     model's stall limit (256)
+  //   - the L2 answer, l2_latency_max
+  //   - the other hart's transaction: a snoop of this hart, two grant beats and the other hart's
+  //     acknowledgement
+  //   - this hart's transaction: a snoop of the other hart, two grant beats and the write, which
+  //     comes before this hart's acknowledgement
+  // The specification bounds a snoop answer without a figure, so each snoop is budgeted at the
+  // stall limit. The acknowledgement comes at the latest 64 cycles after the fill is written,
+  // which the L2 model checks as its grant acknowledgement limit (128) from the last beat. A
+  // snoop to the line of an atomic waits up to LOCKOUT + 24 cycles longer. An LR/SC increment is
+  // allowed one failed attempt. Issue takes issue_delay + 2 cycles per instruction on the one
+  // store-address pipe, and the final fence and its commit take part of a fixed slack.
+  function automatic int contention_bound(int operations, int instructions, int attempts,
+                                          bit atomic_line);
+    int per_operation;
+    per_operation = l2.stall_limit + knobs.l2_latency_max +
+        2 * (l2.stall_limit + GrantBeats + l2.grant_ack_limit);
+    if (atomic_line) per_operation += int'(CTRL_LOCKOUT_RESET) + AtomicSnoopExtra;
+    return operations * attempts * per_operation + instructions * (knobs.issue_delay + 2) +
+        ContentionSlack;
+  endfunction
+
+  // Latest own store (its place plus one) or atomic result that a line given up by a hart shows
+  function automatic logic [XLEN-1:0] written_mark(int hart, logic [2*BEAT_WIDTH-1:0] data);
+    logic [XLEN-1:0] mark;
+    mark = '0;
+    if (knobs.contention == "amo" && hart == 0) return data[64*AtomicWord+:64];
+    for (int word = 0; word < 8; word++) begin
+      logic [XLEN-1:0] value;
+      value = data[64*word+:64];
+      if (contended_place[hart].exists(value) && XLEN'(contended_place[hart][value] + 1) > mark)
+        mark = XLEN'(contended_place[hart][value] + 1);
+    end
+    return mark;
+  endfunction
+
+  // Two harts on one line, stores against stores or against AMOs or LR/SC
+  task automatic run_sb_contention();
+    bit atomic;
+    int total_handovers;
+    if (knobs.harts != 2) $fatal(1, "the contention test runs on two harts");
+    if (!(knobs.contention inside {"same", "words", "amo", "lrsc"}))
+      $fatal(1, "+contention=%s is not same, words, amo or lrsc", knobs.contention);
+    if (knobs.rounds > 8) $fatal(1, "the contention test has pages for 8 rounds");
+    atomic = knobs.contention inside {"amo", "lrsc"};
+    if (knobs.contention == "amo") mh.reference = new(env.tables, env.workload.ctx);
+    total_handovers = 0;
+
+    for (int round = 0; round < knobs.rounds; round++) begin
+      logic [VA_WIDTH-1:0] line_va;
+      logic [VA_WIDTH-1:0] vas[$];
+      logic [PA_WIDTH-1:0] word_pa[8];
+      logic [XLEN-1:0] initial_value[8];
+      logic [XLEN-1:0] last_value[MAX_HARTS][8];
+      bit stored[MAX_HARTS][8];
+      int bound[MAX_HARTS];
+      int log_start;
+      memory_write_t log[$];
+      longint reclaim_cycle;
+      int unused;
+      bit expired;
+
+      // Fresh line with a known value in every doubleword
+      line_va = SHARED_VA + VA_WIDTH'(4096 * (20 + round) + 64 * (5 + 3 * round));
+      contended_line = physical(line_va);
+      mh.coherence = new();
+      reclaim_line(contended_line);
+      for (int word = 0; word < 8; word++) begin
+        vas.push_back(line_va + VA_WIDTH'(8 * word));
+        word_pa[word] = physical(vas[word]);
+        initial_value[word] = {8'hE0, 8'(round), 16'h0, 32'(word)};
+        l2.backdoor_write_word(word_pa[word], initial_value[word], '1);
+        if (mh.reference != null)
+          mh.reference.write_sized(word_pa[word], SIZE_DOUBLE, initial_value[word]);
+        if (!(atomic && word == AtomicWord))
+          mh.coherence.add_location(word_pa[word], initial_value[word]);
+      end
+      for (int h = 0; h < 2; h++) begin
+        contended_grants[h].delete();
+        contended_ack_delays[h].delete();
+        contended_takes[h].delete();
+        contended_place[h].delete();
+        for (int word = 0; word < 8; word++) stored[h][word] = 1'b0;
+      end
+      log_start = l2.owner_log.size();
+      contended_watch = 1'b1;
+      shake_l2();
+
+      // Build a tight loop for each hart, stores unrolled with a value unique to each
+      for (int h = 0; h < 2; h++) begin
+        mh_op_t code[$];
+        if (atomic && h == 0) begin
+          for (int i = 0; i < knobs.atomic_ops; i++) begin
+            if (knobs.contention == "amo") begin
+              code.push_back(
+                  atomic_op(
+                  KIND_AMO, SIZE_DOUBLE, AtomicWord, 0, i % 4, XLEN'(urange(1, 9)), AMO_ADD));
+            end else begin
+              mh_op_t op;
+              int retry;
+              retry = code.size();
+              code.push_back(make_op(KIND_LR, SIZE_DOUBLE, AtomicWord, 0, 2, '0));
+              op = make_op(KIND_SC, SIZE_DOUBLE, AtomicWord, 0, 3, 1);
+              op.source = 2;
+              code.push_back(op);
+              op = load_op(-1, NO_REGISTER);
+              op.is_branch = 1'b1;
+              op.source = 3;
+              op.predict_taken = 1'b0;
+              op.target = retry;
+              code.push_back(op);
+            end
+          end
+        end else begin
+          for (int i = 0; i < knobs.ops; i++) begin
+            int word;
+            logic [XLEN-1:0] value;
+            word = knobs.contention == "words" ? h + 2 * (i % 4) : 0;
+            value = {8'(h + 1), 8'(round), 8'(word), 8'hA5, 32'(i)};
+            contended_place[h][value] = i;
+            last_value[h][word] = value;
+            stored[h][word] = 1'b1;
+            code.push_back(make_op(KIND_STORE, SIZE_DOUBLE, word, 0, NO_REGISTER, value));
+          end
+        end
+        code.push_back(fence_op(4'b0011, 4'b0011));
+        if (atomic && h == 0)
+          bound[h] = contention_bound(
+              knobs.atomic_ops, code.size(), knobs.contention == "lrsc" ? 2 : 1, 1'b1
+          );
+        else bound[h] = contention_bound(knobs.ops, code.size(), 1, atomic);
+        mh.harts[h].launch(code, vas, urange(0, 20));
+      end
+      $display(
+          "contention round %0d: %s on line %h, bounds of %0d cycles for hart 0 and %0d for hart 1",
+          round, knobs.contention, contended_line, bound[0], bound[1]);
+
+      // A bound past the run's cycle limit could never be reached, so the run must allow it
+      if (cycle + longint'(knobs.rounds - round) * longint'(bound[0] > bound[1] ? bound[0] : bound[1]) >
+          longint'(knobs.max_cycles))
+        $fatal(
+            1,
+            "+max_cycles=%0d is below the contention bounds of the remaining rounds",
+            knobs.max_cycles
+        );
+
+      // Run both harts under the cycle watchdog, then check each hart against its own bound
+      wait_idle(2, bound[0] > bound[1] ? bound[0] : bound[1], $sformatf(
+                "contention round %0d", round), expired);
+      if (expired) break;
+      for (int h = 0; h < 2; h++) begin
+        longint elapsed;
+        elapsed = mh.harts[h].finish_cycle - mh.harts[h].start_cycle;
+        $display("contention round %0d: hart %0d finished in %0d cycles, bound %0d", round, h,
+                 elapsed, bound[h]);
+        if (elapsed > longint'(bound[h]))
+          mh.error($sformatf(
+                   "round %0d: hart %0d took %0d cycles, over its bound of %0d",
+                   round,
+                   h,
+                   elapsed,
+                   bound[h]
+                   ));
+      end
+
+      // Take the line back, which leaves the final values in the L2
+      reclaim_cycle = cycle;
+      reclaim_line(contended_line);
+      contended_watch = 1'b0;
+
+      // Every store reached the L2, each hart's in program order
+      for (int i = log_start; i < l2.owner_log.size(); i++) begin
+        memory_write_t entry;
+        entry.cycle = longint'(l2.owner_log[i].cycle);
+        entry.hart  = int'(l2.owner_log[i].hart);
+        entry.line  = l2.owner_log[i].line;
+        entry.data  = l2.owner_log[i].data;
+        log.push_back(entry);
+      end
+      mh.coherence.check(log);
+      if (mh.coherence.errors > 0)
+        mh.error($sformatf("round %0d: %0d coherence errors", round, mh.coherence.errors));
+
+      // Final memory: the last store of a hart that alone wrote a doubleword, one of the two last
+      // stores where both did, the atomic result, or the initial value
+      for (int word = 0; word < 8; word++) begin
+        logic [XLEN-1:0] final_value;
+        logic [XLEN-1:0] expected;
+        final_value = l2.backdoor_read_word(word_pa[word]);
+        if (atomic && word == AtomicWord) begin
+          expected = knobs.contention == "amo" ? mh.reference.read_sized(
+              word_pa[word], SIZE_DOUBLE) : initial_value[word] + XLEN'(knobs.atomic_ops);
+          if (final_value != expected)
+            mh.error($sformatf(
+                     "round %0d: atomic doubleword %h is %h, expected %h",
+                     round,
+                     word_pa[word],
+                     final_value,
+                     expected
+                     ));
+        end else if (stored[0][word] && stored[1][word]) begin
+          if (final_value != last_value[0][word] && final_value != last_value[1][word])
+            mh.error($sformatf(
+                     "round %0d: doubleword %h is %h, neither last store (%h, %h)",
+                     round,
+                     word_pa[word],
+                     final_value,
+                     last_value[0][word],
+                     last_value[1][word]
+                     ));
+        end else begin
+          expected = stored[0][word] ? last_value[0][word] :
+              (stored[1][word] ? last_value[1][word] : initial_value[word]);
+          if (final_value != expected)
+            mh.error($sformatf(
+                     "round %0d: doubleword %h is %h, expected %h",
+                     round,
+                     word_pa[word],
+                     final_value,
+                     expected
+                     ));
+        end
+      end
+
+      // Every grant to a storing hart, or to the AMO hart, is used before the line is given up.
+      // The self-test replaces what hart 1 gave up after its second grant with what it gave up
+      // before, and the check must find exactly that grant.
+      unused = 0;
+      for (int h = 0; h < 2; h++) begin
+        logic [XLEN-1:0] previous;
+        int taken;
+        int window_limited;
+        int take;
+        previous = knobs.contention == "amo" && h == 0 ? initial_value[AtomicWord] : '0;
+        taken = 0;
+        window_limited = 0;
+        take = 0;
+        foreach (contended_takes[h][t]) if (contended_takes[h][t].cycle < reclaim_cycle) taken++;
+        foreach (contended_grants[h][g]) begin
+          int delay;
+          string problem;
+          logic [2*BEAT_WIDTH-1:0] shown;
+          delay = g < contended_ack_delays[h].size() ? contended_ack_delays[h][g] : -1;
+          if (delay >= GrantWindow) window_limited++;
+          while (take < contended_takes[h].size() && contended_takes[h][take].cycle <= contended_grants[h][g])
+          begin
+            previous = written_mark(h, contended_takes[h][take].data);
+            take++;
+          end
+          if (knobs.contention == "lrsc" && h == 0) continue;
+          problem = "";
+          if (take >= contended_takes[h].size()) begin
+            problem = $sformatf(
+                "round %0d: hart %0d never gave up the line granted in cycle %0d",
+                round,
+                h,
+                contended_grants[h][g]
+            );
+          end else if (g + 1 < contended_grants[h].size() &&
+                       contended_takes[h][take].cycle > contended_grants[h][g+1]) begin
+            problem = $sformatf(
+                "round %0d: hart %0d gave up the line granted in cycle %0d (acknowledged after %0d cycles) without data before its next grant in cycle %0d",
+                round,
+                h,
+                contended_grants[h][g],
+                delay,
+                contended_grants[h][g+1]
+            );
+          end else begin
+            shown = contended_takes[h][take].data;
+            if (knobs.grant_self_test && h == 1 && g == 1 && take > 0)
+              shown = contended_takes[h][take-1].data;
+            if (written_mark(h, shown) <= previous)
+              problem = $sformatf(
+                  "round %0d: hart %0d gave up the line granted in cycle %0d (acknowledged after %0d cycles) in cycle %0d with nothing new written",
+                  round,
+                  h,
+                  contended_grants[h][g],
+                  delay,
+                  contended_takes[h][take].cycle
+              );
+          end
+          if (problem != "") begin
+            unused++;
+            if (knobs.grant_self_test) $display("grant check self-test: %s", problem);
+            else mh.error(problem);
+          end
+        end
+        $display(
+            "contention round %0d: hart %0d had %0d grants, %0d acknowledged %0d or more cycles after the grant, and gave up the line %0d times during the run",
+            round, h, contended_grants[h].size(), window_limited, GrantWindow, taken);
+        if (taken < knobs.min_handovers)
+          mh.error($sformatf(
+                   "round %0d: hart %0d gave up the line %0d times, fewer than %0d",
+                   round,
+                   h,
+                   taken,
+                   knobs.min_handovers
+                   ));
+        total_handovers += taken;
+      end
+      if (knobs.grant_self_test && unused != 1)
+        mh.error(
+            $sformatf(
+            "round %0d: the grant check found %0d unused grants, not the one planted", round, unused
+            ));
+    end
+    $display("contention: %0d rounds, %0d handovers of the line", knobs.rounds, total_handovers);
+    if (knobs.contention == "amo" && mh.atomics_checked != knobs.rounds * knobs.atomic_ops)
+      mh.error($sformatf(
+               "%0d AMOs checked against the reference model, expected %0d",
+               mh.atomics_checked,
+               knobs.rounds * knobs.atomic_ops
+               ));
+  endtask
+
   function automatic void summarize();
     for (int h = 0; h < knobs.harts; h++) begin
       $display(
@@ -1316,6 +1708,7 @@ module flg_tb_mh_top
       "atomic_faults": run_atomic_faults();
       "sc_evict": run_sc_evict();
       "amo_full_sb": run_amo_full_sb();
+      "sb_contention": run_sb_contention();
       default: $fatal(1, "unknown test %s", knobs.test);
     endcase
     finish_run();
