@@ -284,3 +284,19 @@ Verification gaps
 - A file with a Verible syntax error passes the format check of ``make
   lint``, because Verible echoes such a file unchanged.
 - Every lint waiver is in ``lint/verilator_waivers.vlt`` with its reason.
+- The specification bounds a snoop answer and the store buffer's GetM after
+  commit without giving a figure, so the contention bounds of
+  ``sb_contention_*`` and ``litmus_*_contended`` budget each at the L2 model's
+  stall limit of 256 cycles. Their issue allowance of ``issue_delay`` + 2
+  cycles for each instruction is the core model's typical rate, not a bound,
+  because the core model issues at random. The bounds are far above the run
+  times (a few hundred cycles for 300 stores), so only a livelock reaches them.
+- The specification lets a grant acknowledgement that a store-buffer entry
+  holds go at its 64-cycle limit without the entry's write, and does not say
+  that the write comes within the window. ``sb_contention_*`` fail on any grant
+  to a storing or AMO hart that is given up with nothing new written, which is
+  stricter than the specification. They print how many acknowledgements came
+  64 or more cycles after the grant (none on the current design).
+- The contention tests run with the L2 model's gaps and stalls off, so that
+  their bounds hold. The ``litmus_*_contended`` tests do not check how often
+  the fence or AMO met a store buffer whose line was away.

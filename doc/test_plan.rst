@@ -652,6 +652,84 @@ anything for 2,000 cycles.
        round's stores must still lack their line in E or M. Each has a line of
        its own and cannot drain, so the AMO is then the oldest operation
        behind a full store buffer
+   * - ``sb_contention_same``, ``sb_contention_words``
+     - Both harts store in a tight loop to one line, 300 doubleword stores each
+       in each of 2 rounds, either to one doubleword (``same``) or each hart to
+       its own four doublewords of the line (``words``), so that each store
+       buffer loses its line to the other hart again and again
+     - Every store reaches the L2 in each hart's program order, as the
+       coherence checker above rebuilds it: each hart's last store to each
+       doubleword is seen in the L2, and no value that the L2 takes from a hart
+       is older than one it took before. A doubleword that one hart wrote ends
+       with that hart's last store, and one that both wrote ends with one of
+       the two last stores. Every grant of the line to a hart is used: when the
+       hart next gives the line up, it holds a store that it had not given up
+       before. Each hart finishes within its contention bound (below) and gives
+       up the line at least 3 times in each round
+   * - ``sb_contention_amo``, ``sb_contention_lrsc``
+     - Hart 1 stores in a tight loop to doubleword 0 of a line (300 stores)
+       while hart 0 runs 30 AMO adds with random aq and rl, or 24 LR/SC
+       increments in retry loops, on doubleword 1 of the same line
+     - As above for the stores. The AMO results and the final sum match the
+       reference model, and the LR/SC count is exact. Every grant to hart 0 in
+       the AMO case is used by an AMO before the line is given up
+   * - ``sb_contention_grant_check``
+     - One round of ``sb_contention_same`` in which the line that hart 1 gives
+       up after its second grant is replaced by what it gave up before
+     - The grant check finds exactly that one unused grant, which shows that
+       the check can fail
+   * - ``litmus_sb_fence_contended``, ``litmus_sb_amo_contended``, ``litmus_mp_rel_contended``
+     - Store buffering with FENCE RW,RW, store buffering with ``amoswap.d.aq``
+       and ``amoswap.d.aqrl``, and message passing with ``amoswap.d.rl``, each
+       behind 16 stores to a line that the other hart also stores to, so that
+       the fence or AMO waits for a store buffer under contention
+     - Both loads reading 0 (in message passing, the flag seen but the data
+       missed) never occurs, the contended line ends with one hart's value, and
+       every iteration finishes within the file's watchdog, which is the
+       contention bound of its operations (19,332 to 19,480 cycles)
+
+The contention tests run with the L2 model's gaps and stalls off, and each
+bound is the sum of a worst case for every operation that needs a line. When an
+operation asks for the line, the other hart can be ahead of it with at most one
+transaction, because an L1 keeps one Get per line open. Each operation is
+therefore allowed these cycles:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 14 36
+
+   * - Step
+     - Cycles
+     - Source
+   * - The GetM after commit
+     - 256
+     - No figure in the specification, so the L2 model's stall limit is used
+   * - The L2 answer
+     - 24
+     - ``l2_latency_max``
+   * - A snoop of this hart, two grant beats and the other hart's acknowledgement
+     - 256 + 2 + 128
+     - The specification bounds a snoop answer without a figure, so the stall
+       limit is used. The acknowledgement comes at the latest 64 cycles after the
+       fill is written, which the L2 model checks as 128 cycles from the last beat
+   * - A snoop of the other hart, two grant beats and this hart's write, which
+       comes before its acknowledgement
+     - 256 + 2 + 128
+     - As above
+   * - A snoop to the line of an atomic
+     - ``LOCKOUT`` + 24 more
+     - Interface specification, Atomics
+
+That gives 1,052 cycles for each operation, or 1,140 on the line of an atomic.
+An LR/SC increment is allowed two attempts. The bound adds ``issue_delay`` + 2
+cycles for each instruction, the rate of the core model's single store-address
+pipe, and 256 cycles for the final fence and the start. A hart whose store
+buffer never wrote its line within its grant window would be taken away from
+it again and again, which the grant check catches at once and the bound
+catches as a time-out. The check that every grant is used is stricter than the
+specification's words, which let the acknowledgement go at its 64-cycle limit
+without the write. The tests count the grants acknowledged that late and print
+them.
 
 Coverage
 --------
