@@ -290,7 +290,8 @@ Verification gaps
   stall limit of 256 cycles. Their issue allowance of ``issue_delay`` + 2
   cycles for each instruction is the core model's typical rate, not a bound,
   because the core model issues at random. The bounds are far above the run
-  times (a few hundred cycles for 300 stores), so only a livelock reaches them.
+  times (each hart of ``sb_contention_same`` finishes 300 stores in 420 to 470
+  cycles against a bound of 316,759), so only a livelock reaches them.
 - The specification lets a grant acknowledgement that a store-buffer entry
   holds go at its 64-cycle limit without the entry's write, and does not say
   that the write comes within the window. ``sb_contention_*`` fail on any grant
