@@ -206,12 +206,11 @@ module flg_sq_push_formal
   // Start in reset
   logic started;
 
-  initial started = 1'b0;
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (rst);
-  end
+  flg_formal_start u_start (
+      .clk    (clk),
+      .rst    (rst),
+      .started(started)
+  );
 
   // Track one byte, chosen freely by the solver
   logic [WORD_ADDR_WIDTH-1:0] tracked_word;
@@ -669,19 +668,69 @@ module flg_sq_push_formal
     end
   end
 
-  // Give the store buffer only cached stores with at least one byte, as its proofs assume
-  always_comb begin
-    if (CHECK <= 1 && !rst && push_valid) begin
-      a_push_well_formed :
-      assert (u_sq.push_byte_mask != '0 && !u_sq.entry_uncached[u_sq.head_index]);
-    end
-  end
-
   // Check that the SQ and this wrapper see the same push_ready, because an undriven signal can
   // reach its readers as separate free values
   always_comb begin
     if (CHECK <= 1 && !rst && u_sq.head_store && (!u_sq.head_split || u_sq.head_second_q))
       a_push_seen : assert (u_sq.depart == push_fire);
+  end
+
+  // Check the push rules that the store buffer's own proofs assume, in the push order proof
+  logic       rules_tracked;
+  logic [7:0] rules_last;
+
+  if (CHECK == 0) begin : g_push_rules
+    flg_sb_push_rules #(
+        .ASSUME(1'b0)
+    ) u_push_rules (
+        .clk           (clk),
+        .rst           (rst),
+        .push_valid    (u_sq.u_sb.push_valid),
+        .push_ready    (u_sq.u_sb.push_ready),
+        .push_word     (u_sq.u_sb.push_word),
+        .push_byte_mask(u_sq.u_sb.push_byte_mask),
+        .push_data     (u_sq.u_sb.push_data),
+        .push_uncached (u_sq.u_sb.push_uncached),
+        .tracked_word  (tracked_word),
+        .tracked_byte  (tracked_byte),
+        .push_tracked  (rules_tracked),
+        .last_value    (rules_last)
+    );
+  end else begin : g_no_push_rules
+    assign rules_tracked = 1'b0;
+    assign rules_last    = '0;
+  end
+
+  // Rank each pushed store among the committed stores to the tracked byte. With values renamed
+  // by rank, the pushes carry 1, 2, 3 and so on, which is the numbering the store buffer's
+  // proofs assume.
+  logic [7:0] pushed_count;
+  logic [7:0] push_rank;
+  logic [7:0] highest_pushed;
+
+  always_comb begin
+    pushed_count   = '0;
+    push_rank      = 8'd1;
+    highest_pushed = '0;
+    for (int id = 0; id < IdCount; id++) begin
+      if (pushed_ids[id]) begin
+        pushed_count   = pushed_count + 1'b1;
+        highest_pushed = 8'(id);
+      end
+      if (committed_ids[id] && 8'(id) < push_byte) push_rank = push_rank + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (CHECK == 0 && !rst) begin
+      a_rules_seen : assert (rules_tracked == push_tracked && rules_last == highest_pushed);
+      if (unpushed_ids != '0)
+        a_pushed_below : assert ((pushed_ids & ~(oldest_unpushed - 1'b1)) == '0);
+      if (push_tracked) a_push_numbered : assert (push_rank == pushed_count + 1'b1);
+      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+        if (in_queue[entry]) assert ((pushed_ids >> (entry_id[entry] + 1'b1)) == '0);
+      end
+    end
   end
 
   // Push each committed store to the tracked byte once, oldest first
