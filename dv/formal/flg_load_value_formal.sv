@@ -70,20 +70,29 @@ module flg_load_value_formal
     input logic [7:0] memory_value,
 
     // Store queue and store buffer views
-    input logic [SQ_ENTRIES-1:0]                      sq_valid,
-    input logic [SQ_ENTRIES-1:0]                      sq_wrap,
-    input logic [SQ_ENTRIES-1:0]                      sq_addr_valid,
-    input logic [SQ_ENTRIES-1:0]                      sq_data_ready,
-    input logic [SQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] sq_word,
-    input logic [SQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] sq_byte_mask,
-    input logic [SQ_ENTRIES-1:0][     WORD_WIDTH-1:0] sq_data,
-    input logic [SqPosWidth-1:0]                      sq_head,
-    input logic [SqPosWidth-1:0]                      sq_tail,
-    input logic [SB_ENTRIES-1:0]                      sb_offer,
-    input logic [SB_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] sb_line,
-    input logic [SB_ENTRIES-1:0][     LINE_BYTES-1:0] sb_byte_mask,
-    input logic [SB_ENTRIES-1:0][       LineBits-1:0] sb_data,
-    input logic [SB_ENTRIES-1:0][    SbRankWidth-1:0] sb_rank
+    input logic [     SQ_ENTRIES-1:0]                      sq_valid,
+    input logic [     SQ_ENTRIES-1:0]                      sq_wrap,
+    input logic [     SQ_ENTRIES-1:0]                      sq_addr_valid,
+    input logic [     SQ_ENTRIES-1:0]                      sq_data_ready,
+    input logic [     SQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] sq_word,
+    input logic [     SQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] sq_byte_mask,
+    input logic [     SQ_ENTRIES-1:0][     WORD_WIDTH-1:0] sq_data,
+    input logic [     SqPosWidth-1:0]                      sq_head,
+    input logic [     SqPosWidth-1:0]                      sq_tail,
+    input logic [     SQ_ENTRIES-1:0]                      sq_addr2_valid,
+    input logic [     SQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] sq_word2,
+    input logic [     SQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] sq_byte_mask2,
+    input logic                                            resolve_valid,
+    input logic                                            resolve_forwards,
+    input logic                                            resolve_second,
+    input logic [WORD_ADDR_WIDTH-1:0]                      resolve_word,
+    input logic [ BYTES_PER_WORD-1:0]                      resolve_byte_mask,
+    input logic [     SqPosWidth-1:0]                      resolve_pos,
+    input logic [     SB_ENTRIES-1:0]                      sb_offer,
+    input logic [     SB_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] sb_line,
+    input logic [     SB_ENTRIES-1:0][     LINE_BYTES-1:0] sb_byte_mask,
+    input logic [     SB_ENTRIES-1:0][       LineBits-1:0] sb_data,
+    input logic [     SB_ENTRIES-1:0][    SbRankWidth-1:0] sb_rank
 );
 
   localparam int StageData = 1;
@@ -223,7 +232,6 @@ module flg_load_value_formal
 
   assign sb_valid = {{(SB_ENTRIES - SB_USED) {1'b0}}, sb_offer[SB_USED-1:0]};
 
-  // Split stores are left to simulation
   flg_stlf #(
       .SQ_ENTRIES(SQ_ENTRIES),
       .SB_ENTRIES(SB_ENTRIES)
@@ -238,15 +246,15 @@ module flg_load_value_formal
       .sq_byte_mask     (sq_byte_mask),
       .sq_data          (sq_data),
       .sq_head          (sq_head),
-      .sq_addr2_valid   ('0),
-      .sq_word2         ('0),
-      .sq_byte_mask2    ('0),
-      .resolve_valid    (1'b0),
-      .resolve_forwards (1'b0),
-      .resolve_second   (1'b0),
-      .resolve_word     ('0),
-      .resolve_byte_mask('0),
-      .resolve_pos      ('0),
+      .sq_addr2_valid   (sq_addr2_valid),
+      .sq_word2         (sq_word2),
+      .sq_byte_mask2    (sq_byte_mask2),
+      .resolve_valid    (resolve_valid),
+      .resolve_forwards (resolve_forwards),
+      .resolve_second   (resolve_second),
+      .resolve_word     (resolve_word),
+      .resolve_byte_mask(resolve_byte_mask),
+      .resolve_pos      (resolve_pos),
       .sb_valid         (sb_valid),
       .sb_line          (sb_line),
       .sb_byte_mask     (sb_byte_mask),
@@ -328,12 +336,11 @@ module flg_load_value_formal
   // Start in reset
   logic started;
 
-  initial started = 1'b0;
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (rst);
-  end
+  flg_formal_start u_start (
+      .clk    (clk),
+      .rst    (rst),
+      .started(started)
+  );
 
   // Keep every pass inside one word
   always_comb begin
@@ -435,143 +442,74 @@ module flg_load_value_formal
 
   assign dc.wb_data = l1_word;
 
-  // Order the store buffer entries by a distinct rank, lower is older
-  always_comb begin
-    for (int a = 0; a < SB_ENTRIES; a++) begin
-      for (int b = 0; b < SB_ENTRIES; b++) begin
-        sb_older[a][b] = sb_rank[a] < sb_rank[b];
-        if (a != b && sb_valid[a] && sb_valid[b]) assume (sb_rank[a] != sb_rank[b]);
-      end
-    end
-  end
+  // Constrain the SQ and store buffer views and find the youngest older store to the tracked
+  // byte, in the SQ by either part of a store, else in the store buffer
+  logic                         tlb_valid_q;
+  logic [PAGE_OFFSET_WIDTH-1:0] load_offset_q;
+  logic [   BYTES_PER_WORD-1:0] load_mask_q;
+  logic [       SqPosWidth-1:0] load_tail_q;
+  logic [       SQ_ENTRIES-1:0] late_resolve;
+  logic                         ref_sq_hit;
+  logic                         ref_sq_ready;
+  logic                         ref_sq_second;
+  logic                         ref_sq_announced;
+  logic [                  7:0] ref_sq_byte;
+  logic                         ref_sb_hit;
+  logic [                  7:0] ref_sb_byte;
+  logic                         load_tracked;
 
-  // Hold the SQ as a ring from head to tail, with the load's recorded tail between them
-  logic [SqPosWidth-1:0] occupancy;
-  logic [SqPosWidth-1:0] load_distance;
+  flg_sq_view_env #(
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .SB_ENTRIES(SB_ENTRIES)
+  ) u_env (
+      .clk              (clk),
+      .rst              (rst),
+      .sq_valid         (sq_valid),
+      .sq_wrap          (sq_wrap),
+      .sq_addr_valid    (sq_addr_valid),
+      .sq_data_ready    (sq_data_ready),
+      .sq_word          (sq_word),
+      .sq_byte_mask     (sq_byte_mask),
+      .sq_data          (sq_data),
+      .sq_head          (sq_head),
+      .sq_tail          (sq_tail),
+      .sq_addr2_valid   (sq_addr2_valid),
+      .sq_word2         (sq_word2),
+      .sq_byte_mask2    (sq_byte_mask2),
+      .resolve_valid    (resolve_valid),
+      .resolve_forwards (resolve_forwards),
+      .resolve_second   (resolve_second),
+      .resolve_word     (resolve_word),
+      .resolve_byte_mask(resolve_byte_mask),
+      .resolve_pos      (resolve_pos),
+      .sb_valid         (sb_valid),
+      .sb_line          (sb_line),
+      .sb_byte_mask     (sb_byte_mask),
+      .sb_data          (sb_data),
+      .sb_rank          (sb_rank),
+      .sb_older         (sb_older),
+      .tlb_valid        (stlf_tlb_valid),
+      .tlb_page_offset  (stlf_tlb_page_offset),
+      .tlb_byte_mask    (stlf_tlb_byte_mask),
+      .tlb_sq_tail      (stlf_tlb_sq_tail),
+      .tracked_word     (tracked_pa[PA_WIDTH-1:3]),
+      .tracked_lane     (tracked_pa[2:0]),
+      .tlb_valid_q      (tlb_valid_q),
+      .load_offset_q    (load_offset_q),
+      .load_mask_q      (load_mask_q),
+      .load_tail_q      (load_tail_q),
+      .late_resolve     (late_resolve),
+      .ref_sq_hit       (ref_sq_hit),
+      .ref_sq_ready     (ref_sq_ready),
+      .ref_sq_second    (ref_sq_second),
+      .ref_sq_announced (ref_sq_announced),
+      .ref_sq_byte      (ref_sq_byte),
+      .ref_sb_hit       (ref_sb_hit),
+      .ref_sb_byte      (ref_sb_byte)
+  );
 
-  assign occupancy = sq_tail - sq_head;
-  assign load_distance = stlf_tlb_sq_tail - sq_head;
-
-  always_comb begin
-    if (!rst) begin
-      assume (occupancy <= SqPosWidth'(SQ_ENTRIES));
-      if (stlf_tlb_valid) assume (load_distance <= occupancy);
-      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
-        logic [SqPosWidth-1:0] position;
-        position = {sq_wrap[entry], SqIndexWidth'(entry)};
-        assume (sq_valid[entry] == (SqPosWidth'(position - sq_head) < occupancy));
-        assume (!sq_addr_valid[entry] || sq_valid[entry]);
-      end
-    end
-  end
-
-  // No store older than the load leaves the SQ between its TLB and DATA stages, and a resolved
-  // one keeps its address. An older store may resolve then, and the ordering check owns it.
-  logic [       SQ_ENTRIES-1:0]                      sq_valid_q;
-  logic [       SQ_ENTRIES-1:0]                      sq_wrap_q;
-  logic [       SQ_ENTRIES-1:0]                      sq_addr_valid_q;
-  logic [       SQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] sq_word_q;
-  logic [       SQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] sq_byte_mask_q;
-  logic [       SqPosWidth-1:0]                      sq_head_q;
-  logic                                              tlb_valid_q;
-  logic [PAGE_OFFSET_WIDTH-1:0]                      load_offset_q;
-  logic [   BYTES_PER_WORD-1:0]                      load_mask_q;
-  logic [       SqPosWidth-1:0]                      load_tail_q;
-
-  always_ff @(posedge clk) begin
-    sq_valid_q      <= sq_valid;
-    sq_wrap_q       <= sq_wrap;
-    sq_addr_valid_q <= sq_addr_valid;
-    sq_word_q       <= sq_word;
-    sq_byte_mask_q  <= sq_byte_mask;
-    sq_head_q       <= sq_head;
-    load_offset_q   <= stlf_tlb_page_offset;
-    load_mask_q     <= stlf_tlb_byte_mask;
-    load_tail_q     <= stlf_tlb_sq_tail;
-    if (rst) tlb_valid_q <= 1'b0;
-    else tlb_valid_q <= stlf_tlb_valid;
-  end
-
-  function automatic logic older_than_load(input int entry, input logic [SqPosWidth-1:0] wrap_bit,
-                                           input logic [SqPosWidth-1:0] head,
-                                           input logic [SqPosWidth-1:0] tail);
-    logic [SqPosWidth-1:0] position;
-    position = {wrap_bit[0], SqIndexWidth'(entry)};
-    return SqPosWidth'(position - head) < SqPosWidth'(tail - head);
-  endfunction
-
-  logic [SQ_ENTRIES-1:0] late_resolve;
-
-  always_comb begin
-    late_resolve = '0;
-    if (!rst && tlb_valid_q) begin
-      assume (sq_head == sq_head_q);
-      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
-        if (sq_valid_q[entry] || (sq_valid[entry] && older_than_load(
-                entry, SqPosWidth'(sq_wrap[entry]), sq_head, load_tail_q
-            ))) begin
-          assume (sq_valid[entry] == sq_valid_q[entry]);
-          assume (sq_wrap[entry] == sq_wrap_q[entry]);
-          if (sq_addr_valid_q[entry]) begin
-            assume (sq_addr_valid[entry]);
-            assume (sq_word[entry] == sq_word_q[entry]);
-            assume (sq_byte_mask[entry] == sq_byte_mask_q[entry]);
-          end
-          late_resolve[entry] = sq_addr_valid[entry] && !sq_addr_valid_q[entry] &&
-              older_than_load(entry, SqPosWidth'(sq_wrap[entry]), sq_head, load_tail_q);
-        end
-      end
-    end
-  end
-
-  // Find the youngest older store to the tracked byte among those resolved by the TLB stage,
-  // first in the SQ, then in the store buffer
-  logic                   load_tracked;
-  logic                   ref_sq_hit;
-  logic                   ref_sq_ready;
-  logic [            7:0] ref_sq_byte;
-  logic [ SqPosWidth-1:0] ref_sq_distance;
-  logic                   ref_sb_hit;
-  logic [            7:0] ref_sb_byte;
-  logic [SbRankWidth-1:0] ref_sb_rank;
-  logic [            5:0] tracked_line_byte;
-
-  assign tracked_line_byte = tracked_pa[LINE_OFFSET_WIDTH-1:0];
   assign load_tracked = stlf_data_pa[PA_WIDTH-1:3] == tracked_pa[PA_WIDTH-1:3] &&
       load_mask_q[tracked_pa[2:0]];
-
-  always_comb begin
-    ref_sq_hit = 1'b0;
-    ref_sq_ready = 1'b0;
-    ref_sq_byte = '0;
-    ref_sq_distance = '0;
-    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
-      logic [SqPosWidth-1:0] distance;
-      distance = load_tail_q - {sq_wrap[entry], SqIndexWidth'(entry)};
-      if (sq_valid[entry] && sq_addr_valid_q[entry] && older_than_load(
-              entry, SqPosWidth'(sq_wrap[entry]), sq_head, load_tail_q
-          ) && sq_word[entry] == tracked_pa[PA_WIDTH-1:3] && sq_byte_mask[entry][tracked_pa[2:0]] &&
-              (!ref_sq_hit || distance < ref_sq_distance)) begin
-        ref_sq_hit = 1'b1;
-        ref_sq_distance = distance;
-        ref_sq_ready = sq_data_ready[entry];
-        ref_sq_byte = sq_data[entry][8*tracked_pa[2:0]+:8];
-      end
-    end
-
-    ref_sb_hit  = 1'b0;
-    ref_sb_byte = '0;
-    ref_sb_rank = '0;
-    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
-      if (sb_valid[entry] && sb_line[entry] == tracked_pa[PA_WIDTH-1:LINE_OFFSET_WIDTH] &&
-          sb_byte_mask[entry][tracked_line_byte] &&
-          (!ref_sb_hit || sb_rank[entry] > ref_sb_rank)) begin
-        ref_sb_hit  = 1'b1;
-        ref_sb_rank = sb_rank[entry];
-        ref_sb_byte = sb_data[entry][8*tracked_line_byte+:8];
-      end
-    end
-  end
 
   // Carry each DATA-stage pass's expectation to WB, and a cycle further for a re-read
   typedef struct packed {
@@ -579,6 +517,8 @@ module flg_load_value_formal
     logic                    tracked;
     logic                    from_sq;
     logic                    from_sb;
+    logic                    from_second;
+    logic                    from_resolving;
     logic                    wait_data;
     logic [7:0]              store_byte;
     logic [LqIndexWidth-1:0] lq_index;
@@ -597,6 +537,8 @@ module flg_load_value_formal
     expect_data.tracked = load_tracked;
     expect_data.from_sq = ref_sq_hit;
     expect_data.from_sb = !ref_sq_hit && ref_sb_hit;
+    expect_data.from_second = ref_sq_hit && ref_sq_second;
+    expect_data.from_resolving = ref_sq_hit && ref_sq_announced;
     expect_data.wait_data = ref_sq_hit && !ref_sq_ready;
     expect_data.store_byte = ref_sq_hit ? ref_sq_byte : ref_sb_byte;
     expect_data.lq_index = pipe_data_index;
@@ -680,8 +622,9 @@ module flg_load_value_formal
     end
   end
 
-  // Reach forwarding from either queue, a merge with the L1, a partial overlap that waits, and
-  // an older store that resolves between the TLB and DATA stages
+  // Reach forwarding from either queue, from a split store's second part and from a store
+  // resolving beside the TLB stage, a merge with the L1, a partial overlap that waits, and an
+  // older store that resolves between the TLB and DATA stages
   logic wb_tracked;
   logic merged_forward_q;
   logic reread_out_q;
@@ -697,6 +640,8 @@ module flg_load_value_formal
     c_forward_sq :
     cover (wb_tracked && expect_out_q.from_sq && result_top && expect_out_q.size != '0);
     c_forward_sb : cover (wb_tracked && expect_out_q.from_sb);
+    c_forward_second : cover (wb_tracked && expect_out_q.from_second);
+    c_forward_resolving : cover (wb_tracked && expect_out_q.from_resolving);
     c_value_l1 :
     cover (wb_tracked && !expect_out_q.from_sq && !expect_out_q.from_sb && merged_forward_q);
     c_value_reread : cover (wb_tracked && reread_out_q && merged_forward_q);

@@ -3,6 +3,7 @@
 module flg_stlf_formal
   import flg_pkg::*;
 #(
+    parameter  bit COVER        = 1'b0,
     parameter  int SQ_ENTRIES   = 4,
     parameter  int SB_ENTRIES   = 16,
     localparam int SqIndexWidth = $clog2(SQ_ENTRIES),
@@ -22,6 +23,16 @@ module flg_stlf_formal
     input logic [SQ_ENTRIES-1:0][     WORD_WIDTH-1:0] sq_data,
     input logic [SqPosWidth-1:0]                      sq_head,
     input logic [SqPosWidth-1:0]                      sq_tail,
+    input logic [SQ_ENTRIES-1:0]                      sq_addr2_valid,
+    input logic [SQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] sq_word2,
+    input logic [SQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] sq_byte_mask2,
+
+    input logic                       resolve_valid,
+    input logic                       resolve_forwards,
+    input logic                       resolve_second,
+    input logic [WORD_ADDR_WIDTH-1:0] resolve_word,
+    input logic [ BYTES_PER_WORD-1:0] resolve_byte_mask,
+    input logic [     SqPosWidth-1:0] resolve_pos,
 
     input logic [SB_ENTRIES-1:0]                      sb_valid,
     input logic [SB_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] sb_line,
@@ -48,7 +59,6 @@ module flg_stlf_formal
   assign port.data_valid      = data_valid;
   assign port.data_pa         = data_pa;
 
-  // Split stores and a store resolving beside the TLB stage are left to simulation
   flg_stlf #(
       .SQ_ENTRIES(SQ_ENTRIES),
       .SB_ENTRIES(SB_ENTRIES)
@@ -63,15 +73,15 @@ module flg_stlf_formal
       .sq_byte_mask     (sq_byte_mask),
       .sq_data          (sq_data),
       .sq_head          (sq_head),
-      .sq_addr2_valid   ('0),
-      .sq_word2         ('0),
-      .sq_byte_mask2    ('0),
-      .resolve_valid    (1'b0),
-      .resolve_forwards (1'b0),
-      .resolve_second   (1'b0),
-      .resolve_word     ('0),
-      .resolve_byte_mask('0),
-      .resolve_pos      ('0),
+      .sq_addr2_valid   (sq_addr2_valid),
+      .sq_word2         (sq_word2),
+      .sq_byte_mask2    (sq_byte_mask2),
+      .resolve_valid    (resolve_valid),
+      .resolve_forwards (resolve_forwards),
+      .resolve_second   (resolve_second),
+      .resolve_word     (resolve_word),
+      .resolve_byte_mask(resolve_byte_mask),
+      .resolve_pos      (resolve_pos),
       .sb_valid         (sb_valid),
       .sb_line          (sb_line),
       .sb_byte_mask     (sb_byte_mask),
@@ -83,140 +93,84 @@ module flg_stlf_formal
   // Start in reset
   logic started;
 
-  initial started = 1'b0;
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (rst);
-  end
-
-  // Order the store buffer entries by a distinct rank, lower is older
-  always_comb begin
-    for (int a = 0; a < SB_ENTRIES; a++) begin
-      for (int b = 0; b < SB_ENTRIES; b++) begin
-        sb_older[a][b] = sb_rank[a] < sb_rank[b];
-        if (a != b && sb_valid[a] && sb_valid[b]) assume (sb_rank[a] != sb_rank[b]);
-      end
-    end
-  end
-
-  // Hold the SQ as a ring from head to tail, with every entry's wrap bit its position's, and
-  // the load's recorded tail between them. No store older than the load resolves or leaves
-  // between its TLB and DATA stages, because the ordering check owns a store that resolves
-  // then.
-  logic [SqPosWidth-1:0] occupancy;
-  logic [SqPosWidth-1:0] load_distance;
-
-  assign occupancy = sq_tail - sq_head;
-  assign load_distance = tlb_sq_tail - sq_head;
-
-  always_comb begin
-    if (!rst) begin
-      assume (occupancy <= SqPosWidth'(SQ_ENTRIES));
-      if (tlb_valid) assume (load_distance <= occupancy);
-      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
-        logic [SqPosWidth-1:0] position;
-        position = {sq_wrap[entry], SqIndexWidth'(entry)};
-        assume (sq_valid[entry] == (SqPosWidth'(position - sq_head) < occupancy));
-        assume (!sq_addr_valid[entry] || sq_valid[entry]);
-      end
-    end
-  end
-
-  logic [       SQ_ENTRIES-1:0]                      sq_valid_q;
-  logic [       SQ_ENTRIES-1:0]                      sq_wrap_q;
-  logic [       SQ_ENTRIES-1:0]                      sq_addr_valid_q;
-  logic [       SQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] sq_word_q;
-  logic [       SQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] sq_byte_mask_q;
-  logic [       SqPosWidth-1:0]                      sq_head_q;
-  logic                                              tlb_valid_q;
-  logic [PAGE_OFFSET_WIDTH-1:0]                      load_offset_q;
-  logic [   BYTES_PER_WORD-1:0]                      load_mask_q;
-  logic [       SqPosWidth-1:0]                      load_tail_q;
-
-  always_ff @(posedge clk) begin
-    sq_valid_q      <= sq_valid;
-    sq_wrap_q       <= sq_wrap;
-    sq_addr_valid_q <= sq_addr_valid;
-    sq_word_q       <= sq_word;
-    sq_byte_mask_q  <= sq_byte_mask;
-    sq_head_q       <= sq_head;
-    load_offset_q   <= tlb_page_offset;
-    load_mask_q     <= tlb_byte_mask;
-    load_tail_q     <= tlb_sq_tail;
-    if (rst) tlb_valid_q <= 1'b0;
-    else tlb_valid_q <= tlb_valid;
-  end
-
-  always_comb begin
-    if (!rst && tlb_valid_q) begin
-      assume (sq_head == sq_head_q);
-      assume (data_pa[PAGE_OFFSET_WIDTH-1:0] == load_offset_q);
-      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
-        logic [SqPosWidth-1:0] position;
-        position = {sq_wrap[entry], SqIndexWidth'(entry)};
-        if (sq_valid_q[entry] || (sq_valid[entry] &&
-                                  SqPosWidth'(position - sq_head) < SqPosWidth'(load_tail_q - sq_head))) begin
-          assume (sq_valid[entry] == sq_valid_q[entry]);
-          assume (sq_wrap[entry] == sq_wrap_q[entry]);
-          assume (sq_addr_valid[entry] == sq_addr_valid_q[entry]);
-          assume (sq_word[entry] == sq_word_q[entry]);
-          assume (sq_byte_mask[entry] == sq_byte_mask_q[entry]);
-        end
-      end
-    end
-  end
+  flg_formal_start u_start (
+      .clk    (clk),
+      .rst    (rst),
+      .started(started)
+  );
 
   // Pick one byte of the load to check
   logic [2:0] tracked;
 
   always_ff @(posedge clk) tracked <= tracked;
 
-  // Find the youngest older store that writes the byte, first in the SQ, then in the SB
-  logic                   ref_sq_hit;
-  logic                   ref_sq_ready;
-  logic [            7:0] ref_sq_byte;
-  logic [ SqPosWidth-1:0] ref_sq_distance;
-  logic                   ref_sb_hit;
-  logic [            7:0] ref_sb_byte;
-  logic [SbRankWidth-1:0] ref_sb_rank;
-  logic [ BANK_WIDTH-1:0] load_bank;
+  // Constrain the SQ and store buffer views and find the youngest older store to the byte
+  logic                         tlb_valid_q;
+  logic [PAGE_OFFSET_WIDTH-1:0] load_offset_q;
+  logic [   BYTES_PER_WORD-1:0] load_mask_q;
+  logic [       SqPosWidth-1:0] load_tail_q;
+  logic [       SQ_ENTRIES-1:0] late_resolve;
+  logic                         ref_sq_hit;
+  logic                         ref_sq_ready;
+  logic                         ref_sq_second;
+  logic                         ref_sq_announced;
+  logic [                  7:0] ref_sq_byte;
+  logic                         ref_sb_hit;
+  logic [                  7:0] ref_sb_byte;
 
-  assign load_bank = data_pa[LINE_OFFSET_WIDTH-1:3];
+  flg_sq_view_env #(
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .SB_ENTRIES(SB_ENTRIES)
+  ) u_env (
+      .clk              (clk),
+      .rst              (rst),
+      .sq_valid         (sq_valid),
+      .sq_wrap          (sq_wrap),
+      .sq_addr_valid    (sq_addr_valid),
+      .sq_data_ready    (sq_data_ready),
+      .sq_word          (sq_word),
+      .sq_byte_mask     (sq_byte_mask),
+      .sq_data          (sq_data),
+      .sq_head          (sq_head),
+      .sq_tail          (sq_tail),
+      .sq_addr2_valid   (sq_addr2_valid),
+      .sq_word2         (sq_word2),
+      .sq_byte_mask2    (sq_byte_mask2),
+      .resolve_valid    (resolve_valid),
+      .resolve_forwards (resolve_forwards),
+      .resolve_second   (resolve_second),
+      .resolve_word     (resolve_word),
+      .resolve_byte_mask(resolve_byte_mask),
+      .resolve_pos      (resolve_pos),
+      .sb_valid         (sb_valid),
+      .sb_line          (sb_line),
+      .sb_byte_mask     (sb_byte_mask),
+      .sb_data          (sb_data),
+      .sb_rank          (sb_rank),
+      .sb_older         (sb_older),
+      .tlb_valid        (tlb_valid),
+      .tlb_page_offset  (tlb_page_offset),
+      .tlb_byte_mask    (tlb_byte_mask),
+      .tlb_sq_tail      (tlb_sq_tail),
+      .tracked_word     (data_pa[PA_WIDTH-1:3]),
+      .tracked_lane     (tracked),
+      .tlb_valid_q      (tlb_valid_q),
+      .load_offset_q    (load_offset_q),
+      .load_mask_q      (load_mask_q),
+      .load_tail_q      (load_tail_q),
+      .late_resolve     (late_resolve),
+      .ref_sq_hit       (ref_sq_hit),
+      .ref_sq_ready     (ref_sq_ready),
+      .ref_sq_second    (ref_sq_second),
+      .ref_sq_announced (ref_sq_announced),
+      .ref_sq_byte      (ref_sq_byte),
+      .ref_sb_hit       (ref_sb_hit),
+      .ref_sb_byte      (ref_sb_byte)
+  );
 
+  // Keep the page offset from TLB to DATA
   always_comb begin
-    ref_sq_hit = 1'b0;
-    ref_sq_ready = 1'b0;
-    ref_sq_byte = '0;
-    ref_sq_distance = '0;
-    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
-      logic [SqPosWidth-1:0] position;
-      logic [SqPosWidth-1:0] distance;
-      position = {sq_wrap[entry], SqIndexWidth'(entry)};
-      distance = load_tail_q - position;
-      if (sq_valid[entry] && sq_addr_valid[entry] &&
-          SqPosWidth'(position - sq_head) < SqPosWidth'(load_tail_q - sq_head) &&
-          sq_word[entry] == data_pa[PA_WIDTH-1:3] && sq_byte_mask[entry][tracked] &&
-          load_mask_q[tracked] && (!ref_sq_hit || distance < ref_sq_distance)) begin
-        ref_sq_hit = 1'b1;
-        ref_sq_distance = distance;
-        ref_sq_ready = sq_data_ready[entry];
-        ref_sq_byte = sq_data[entry][8*tracked+:8];
-      end
-    end
-
-    ref_sb_hit  = 1'b0;
-    ref_sb_byte = '0;
-    ref_sb_rank = '0;
-    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
-      if (sb_valid[entry] && sb_line[entry] == data_pa[PA_WIDTH-1:LINE_OFFSET_WIDTH] &&
-          sb_byte_mask[entry][{load_bank, tracked}] && load_mask_q[tracked] &&
-          (!ref_sb_hit || sb_rank[entry] > ref_sb_rank)) begin
-        ref_sb_hit  = 1'b1;
-        ref_sb_rank = sb_rank[entry];
-        ref_sb_byte = sb_data[entry][8*{load_bank, tracked}+:8];
-      end
-    end
+    if (!rst && tlb_valid_q) assume (data_pa[PAGE_OFFSET_WIDTH-1:0] == load_offset_q);
   end
 
   // Register the expected result with the WB stage
@@ -228,8 +182,8 @@ module flg_stlf_formal
   always_ff @(posedge clk) begin
     if (rst) expect_valid <= 1'b0;
     else expect_valid <= data_valid && tlb_valid_q;
-    expect_store <= ref_sq_hit || ref_sb_hit;
-    expect_wait  <= ref_sq_hit && !ref_sq_ready;
+    expect_store <= load_mask_q[tracked] && (ref_sq_hit || ref_sb_hit);
+    expect_wait  <= load_mask_q[tracked] && ref_sq_hit && !ref_sq_ready;
     expect_byte  <= ref_sq_hit ? ref_sq_byte : ref_sb_byte;
   end
 
@@ -242,6 +196,23 @@ module flg_stlf_formal
               (port.wb_fwd_mask[tracked] && port.wb_fwd_data[8*tracked+:8] == expect_byte));
       a_coherent_value : assert (port.wb_wait || expect_store || !port.wb_fwd_mask[tracked]);
       a_wait_for_data : assert (!expect_wait || port.wb_wait);
+    end
+  end
+
+  // Reach forwards from a split store's second part and from a store that resolved in the
+  // load's TLB stage
+  logic expect_second;
+  logic expect_announced;
+
+  always_ff @(posedge clk) begin
+    expect_second    <= load_mask_q[tracked] && ref_sq_hit && ref_sq_second;
+    expect_announced <= load_mask_q[tracked] && ref_sq_hit && ref_sq_announced;
+  end
+
+  always_comb begin
+    if (COVER && !rst && expect_valid && !port.wb_wait) begin
+      c_second_part : cover (expect_second && port.wb_fwd_mask[tracked]);
+      c_resolved_beside : cover (expect_announced && port.wb_fwd_mask[tracked]);
     end
   end
 
