@@ -256,12 +256,11 @@ module flg_lq_replay_formal
   // Start in reset
   logic started;
 
-  initial started = 1'b0;
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (rst);
-  end
+  flg_formal_start u_start (
+      .clk    (clk),
+      .rst    (rst),
+      .started(started)
+  );
 
   // Gather the pipe passes
   logic [LOAD_PIPES-1:0]                         pass_valid;

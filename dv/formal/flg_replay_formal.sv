@@ -54,12 +54,11 @@ module flg_replay_formal
   // Start in reset
   logic started;
 
-  initial started = 1'b0;
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (rst);
-  end
+  flg_formal_start u_start (
+      .clk    (clk),
+      .rst    (rst),
+      .started(started)
+  );
 
   // Move the head forward only, by at most three commits, and never past a ready load
   logic [LqIndexWidth-1:0] head_q;

@@ -72,8 +72,6 @@ module flg_sq_push_formal
   logic [7:0] next_id;
   logic [DISPATCH_WIDTH-1:0][KIND_WIDTH-1:0] dispatch_kind;
   logic [DISPATCH_WIDTH-1:0][ROB_ID_WIDTH-1:0] dispatch_rob_id;
-  logic [DISPATCH_WIDTH-1:0][SqPosWidth-1:0] dispatch_pos;
-  logic [1:0] dispatch_count;
   logic [7:0] oldest_rob_id;
 
   logic dispatch_ready;
@@ -85,60 +83,6 @@ module flg_sq_push_formal
   logic st_done_valid;
   logic [SqIndexWidth-1:0] st_done_sq_index;
   logic st_done_exception;
-
-  always_comb begin
-    logic [1:0] earlier;
-    earlier = '0;
-    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
-      dispatch_kind[slot] = dispatch_fence[slot] ? KIND_FENCE : KIND_STORE;
-      dispatch_rob_id[slot] = next_id + 8'(earlier);
-      dispatch_pos[slot] = sq_tail + SqPosWidth'(earlier);
-      if (dispatch_valid[slot]) earlier = earlier + 1'b1;
-    end
-    dispatch_count = earlier;
-  end
-
-  // Leave loads, atomics, SFENCE.VMA, uncached stores and the load pipes to their own proofs
-  assign tlb.hit = !tlb_page_fault && !tlb_access_fault;
-  assign tlb.miss = 1'b0;
-  assign tlb.miss_id_valid = 1'b0;
-  assign tlb.miss_id = '0;
-  assign tlb.page_fault = tlb_page_fault;
-  assign tlb.access_fault = tlb_access_fault;
-  assign tlb.ppn = tlb_ppn;
-  assign pmp.machine_mode = 1'b1;
-  assign pmp.rule_on = '0;
-  assign pmp.rule_low = '0;
-  assign pmp.rule_high = '0;
-  assign pmp.rule_read = '0;
-  assign pmp.rule_write = '0;
-  assign pmp.rule_locked = '0;
-  assign order.violation_valid = 1'b0;
-  assign order.violation_lq_index = '0;
-  assign order.violation_rob_id = '0;
-  assign order.expose_valid = 1'b0;
-  assign order.expose_rob_id = '0;
-  assign order.marked_valid = 1'b0;
-  assign order.marked_rob_id = '0;
-  assign stlf0.tlb_valid = 1'b0;
-  assign stlf0.tlb_page_offset = '0;
-  assign stlf0.tlb_byte_mask = '0;
-  assign stlf0.tlb_sq_tail = '0;
-  assign stlf0.data_valid = 1'b0;
-  assign stlf0.data_pa = '0;
-  assign stlf1.tlb_valid = 1'b0;
-  assign stlf1.tlb_page_offset = '0;
-  assign stlf1.tlb_byte_mask = '0;
-  assign stlf1.tlb_sq_tail = '0;
-  assign stlf1.data_valid = 1'b0;
-  assign stlf1.data_pa = '0;
-  assign sfence.req_ready = 1'b0;
-  assign sfence.done = 1'b0;
-  assign atomic.head_sq_index = '0;
-  assign atomic.exposer_done = 1'b0;
-  assign uncached.accept = 1'b0;
-  assign uncached.done_valid = 1'b0;
-  assign uncached.done_index = '0;
 
   /* verilator lint_off PINCONNECTEMPTY */
   flg_sq #(
@@ -221,7 +165,7 @@ module flg_sq_push_formal
     tracked_byte <= tracked_byte;
   end
 
-  // Keep a shadow of every SQ entry as the core sees it
+  // Play the core and keep a shadow of every SQ entry as the core sees it
   logic [SQ_ENTRIES-1:0]      live;
   logic [SQ_ENTRIES-1:0]      wrap;
   logic [SQ_ENTRIES-1:0]      fence;
@@ -232,13 +176,64 @@ module flg_sq_push_formal
   logic [SQ_ENTRIES-1:0]      faulted;
   logic [SQ_ENTRIES-1:0]      covers;
   logic [SqPosWidth-1:0]      commit_pos;
+  logic [   IdCount-1:0]      committed_ids;
+  logic [           7:0]      youngest_committed;
 
-  logic                       sta_fire;
-  logic                       std_fire;
-
-  assign sta_fire = sta_issue_valid && sta_issue_ready;
-  assign std_fire = std_issue_valid && std_issue_ready;
-  assign std_issue_data = {BYTES_PER_WORD{entry_id[std_issue_sq_index]}};
+  flg_sq_core_env #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .IdWidth   (IdWidth)
+  ) u_core (
+      .clk               (clk),
+      .rst               (rst),
+      .dispatch_valid    (dispatch_valid),
+      .dispatch_fence    (dispatch_fence),
+      .dispatch_kind     (dispatch_kind),
+      .dispatch_rob_id   (dispatch_rob_id),
+      .dispatch_ready    (dispatch_ready),
+      .sq_tail           (sq_tail),
+      .sq_free_count     (sq_free_count),
+      .sta_issue_valid   (sta_issue_valid),
+      .sta_issue_ready   (sta_issue_ready),
+      .sta_issue_sq_index(sta_issue_sq_index),
+      .std_issue_valid   (std_issue_valid),
+      .std_issue_ready   (std_issue_ready),
+      .std_issue_sq_index(std_issue_sq_index),
+      .std_issue_data    (std_issue_data),
+      .st_done_valid     (st_done_valid),
+      .st_done_sq_index  (st_done_sq_index),
+      .st_done_exception (st_done_exception),
+      .commit_sq_count   (commit_sq_count),
+      .flush_valid       (flush_valid),
+      .flush_sq_tail     (flush_sq_tail),
+      .oldest_rob_id     (oldest_rob_id),
+      .tlb_page_fault    (tlb_page_fault),
+      .tlb_access_fault  (tlb_access_fault),
+      .tlb_ppn           (tlb_ppn),
+      .tracked_word      (tracked_word),
+      .tracked_byte      (tracked_byte),
+      .next_id           (next_id),
+      .live              (live),
+      .wrap              (wrap),
+      .fence             (fence),
+      .entry_id          (entry_id),
+      .addr_issued       (addr_issued),
+      .data_issued       (data_issued),
+      .done              (done),
+      .faulted           (faulted),
+      .covers            (covers),
+      .commit_pos        (commit_pos),
+      .committed_ids     (committed_ids),
+      .youngest_committed(youngest_committed),
+      .tlb               (tlb),
+      .pmp               (pmp),
+      .order             (order),
+      .stlf0             (stlf0),
+      .stlf1             (stlf1),
+      .sfence            (sfence),
+      .atomic            (atomic),
+      .uncached          (uncached)
+  );
 
   function automatic logic [SqPosWidth-1:0] distance(input logic [SqPosWidth-1:0] from,
                                                      input logic [SqPosWidth-1:0] to);
@@ -248,109 +243,6 @@ module flg_sq_push_formal
   function automatic logic [SqPosWidth-1:0] position(input int entry, input logic entry_wrap);
     return {entry_wrap, SqIndexWidth'(entry)};
   endfunction
-
-  // Commit each operation at the commit point once it has completed
-  logic [SqPosWidth-1:0] commit_next;
-  logic [SQ_ENTRIES-1:0] commit_now;
-
-  assign commit_next = commit_pos + SqPosWidth'(commit_sq_count);
-
-  always_comb begin
-    for (int entry = 0; entry < SQ_ENTRIES; entry++)
-    commit_now[entry] = live[entry] &&
-        distance(commit_pos, position(entry, wrap[entry])) < SqPosWidth'(commit_sq_count);
-  end
-
-  always_comb begin
-    if (!rst) begin
-      assume (SqPosWidth'(commit_sq_count) <= distance(commit_pos, sq_tail));
-      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
-        if (commit_now[entry]) begin
-          assume (done[entry] && !faulted[entry] && (fence[entry] || data_issued[entry]));
-        end
-      end
-      if (commit_sq_count != '0) assume (!flush_valid);
-      if (flush_valid) begin
-        assume (dispatch_valid == '0);
-        assume (distance(commit_pos, flush_sq_tail) <= distance(commit_pos, sq_tail));
-      end
-      if (dispatch_valid != '0) assume (SqCountWidth'(dispatch_count) <= sq_free_count);
-      for (int slot = 1; slot < DISPATCH_WIDTH; slot++)
-      if (dispatch_valid[slot]) assume (dispatch_valid[slot-1]);
-      if (sta_issue_valid) begin
-        assume (live[sta_issue_sq_index] && !fence[sta_issue_sq_index] &&
-                !addr_issued[sta_issue_sq_index]);
-      end
-      if (std_issue_valid) begin
-        assume (live[std_issue_sq_index] && !fence[std_issue_sq_index] &&
-                !data_issued[std_issue_sq_index]);
-      end
-      assume (next_id < 8'(IdCount - DISPATCH_WIDTH));
-    end
-  end
-
-  // The oldest uncommitted operation is the one at the commit point
-  always_comb begin
-    oldest_rob_id = next_id;
-    for (int entry = 0; entry < SQ_ENTRIES; entry++)
-    if (live[entry] && position(entry, wrap[entry]) == commit_pos) oldest_rob_id = entry_id[entry];
-  end
-
-  // Record each committed store that writes the tracked byte
-  logic [IdCount-1:0] committed_ids;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      next_id       <= 8'd1;
-      commit_pos    <= '0;
-      live          <= '0;
-      committed_ids <= '0;
-    end else begin
-      next_id    <= next_id + 8'(dispatch_count);
-      commit_pos <= commit_next;
-      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
-        if (commit_now[entry]) begin
-          live[entry] <= 1'b0;
-          if (!fence[entry] && covers[entry]) begin
-            committed_ids[entry_id[entry][IdWidth-1:0]] <= 1'b1;
-          end
-        end
-        if (flush_valid && live[entry] && distance(
-                commit_pos, position(entry, wrap[entry])
-            ) >= distance(
-                commit_pos, flush_sq_tail
-            ))
-          live[entry] <= 1'b0;
-      end
-      for (int slot = 0; slot < DISPATCH_WIDTH; slot++)
-      if (dispatch_valid[slot] && dispatch_ready)
-        live[dispatch_pos[slot][SqIndexWidth-1:0]] <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int slot = 0; slot < DISPATCH_WIDTH; slot++) begin
-      if (dispatch_valid[slot] && dispatch_ready) begin
-        wrap[dispatch_pos[slot][SqIndexWidth-1:0]]        <= dispatch_pos[slot][SqIndexWidth];
-        fence[dispatch_pos[slot][SqIndexWidth-1:0]]       <= dispatch_fence[slot];
-        entry_id[dispatch_pos[slot][SqIndexWidth-1:0]]    <= dispatch_rob_id[slot];
-        addr_issued[dispatch_pos[slot][SqIndexWidth-1:0]] <= 1'b0;
-        data_issued[dispatch_pos[slot][SqIndexWidth-1:0]] <= 1'b0;
-        done[dispatch_pos[slot][SqIndexWidth-1:0]]        <= 1'b0;
-        faulted[dispatch_pos[slot][SqIndexWidth-1:0]]     <= 1'b0;
-        covers[dispatch_pos[slot][SqIndexWidth-1:0]]      <= 1'b0;
-      end
-    end
-    if (sta_fire) addr_issued[sta_issue_sq_index] <= 1'b1;
-    if (std_fire) data_issued[std_issue_sq_index] <= 1'b1;
-    if (st_done_valid) begin
-      done[st_done_sq_index]    <= 1'b1;
-      faulted[st_done_sq_index] <= st_done_exception;
-    end
-    if (order.search_valid && order.search_word == tracked_word &&
-        order.search_byte_mask[tracked_byte])
-      covers[order.search_sq_pos[SqIndexWidth-1:0]] <= 1'b1;
-  end
 
   // Watch the push port of the store buffer
   logic               push_valid;
