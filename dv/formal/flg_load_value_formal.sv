@@ -7,6 +7,7 @@ module flg_load_value_formal
     parameter  int SQ_ENTRIES   = 4,
     parameter  int SB_ENTRIES   = 16,
     parameter  int SB_USED      = 4,
+    parameter  bit SPLIT        = 1'b0,
     localparam int LqIndexWidth = $clog2(LQ_ENTRIES),
     localparam int SqIndexWidth = $clog2(SQ_ENTRIES),
     localparam int SqPosWidth   = SqIndexWidth + 1,
@@ -38,6 +39,10 @@ module flg_load_value_formal
     input logic [    VA_WIDTH-1:0] replay_va,
     input logic                    replay_alias_flip,
     input logic                    replay_fault,
+    input logic                    replay_alias_flip2,
+    input logic                    replay_split_clean,
+    input logic                    replay_fault_second,
+    input logic                    replay_split_slow,
     input logic                    tlb_dependence,
     input logic [  SqPosWidth-1:0] tlb_dependence_sq_pos,
 
@@ -155,12 +160,13 @@ module flg_load_value_formal
   assign lq.tlb_dependence        = tlb_dependence;
   assign lq.tlb_dependence_sq_pos = tlb_dependence_sq_pos;
 
-  // Leave atomics, split loads, uncached data and PMP rules to their own tests
+  // Leave atomics, uncached data and PMP rules to their own tests, and split loads to the split
+  // proof
   assign lq.ag_atomic             = 1'b0;
-  assign lq.replay_alias_flip2    = 1'b0;
-  assign lq.replay_split_clean    = 1'b0;
-  assign lq.replay_fault_second   = 1'b0;
-  assign lq.replay_split_slow     = 1'b0;
+  assign lq.replay_alias_flip2    = SPLIT && replay_alias_flip2;
+  assign lq.replay_split_clean    = SPLIT && replay_split_clean;
+  assign lq.replay_fault_second   = SPLIT && replay_fault_second;
+  assign lq.replay_split_slow     = SPLIT && replay_split_slow;
 
   assign pmp.machine_mode         = 1'b1;
   assign pmp.rule_on              = '0;
@@ -330,7 +336,7 @@ module flg_load_value_formal
         (u_pipe.u_writeback.reread_first_q || u_pipe.u_writeback.reread_second_q));
 
   always_comb begin
-    if (!rst) a_split_free : assert (split_free);
+    if (!SPLIT && !rst) a_split_free : assert (split_free);
   end
 
   // Start in reset
@@ -342,9 +348,9 @@ module flg_load_value_formal
       .started(started)
   );
 
-  // Keep every pass inside one word
+  // Keep every pass inside one word, apart from the split proof
   always_comb begin
-    if (!rst && pipe_ag_take) assume (!pipe_ag_crosses);
+    if (!SPLIT && !rst && pipe_ag_take) assume (!pipe_ag_crosses);
   end
 
   // Pick the tracked byte and hold its memory value
@@ -519,6 +525,8 @@ module flg_load_value_formal
     logic                    from_sb;
     logic                    from_second;
     logic                    from_resolving;
+    logic                    second;
+    logic [2:0]              offset;
     logic                    wait_data;
     logic [7:0]              store_byte;
     logic [LqIndexWidth-1:0] lq_index;
@@ -539,6 +547,8 @@ module flg_load_value_formal
     expect_data.from_sb = !ref_sq_hit && ref_sb_hit;
     expect_data.from_second = ref_sq_hit && ref_sq_second;
     expect_data.from_resolving = ref_sq_hit && ref_sq_announced;
+    expect_data.second = u_pipe.data_info_q.second;
+    expect_data.offset = u_pipe.data_info_q.va[2:0];
     expect_data.wait_data = ref_sq_hit && !ref_sq_ready;
     expect_data.store_byte = ref_sq_hit ? ref_sq_byte : ref_sb_byte;
     expect_data.lq_index = pipe_data_index;
@@ -571,6 +581,88 @@ module flg_load_value_formal
     l1_value_out_q   <= l1_tracked_value;
   end
 
+  // Hold the first part of a split load from its WB stage, and its word again from its re-read.
+  // A re-read of another load can return in the cycle of a first part's WB stage, so each
+  // capture takes its own stage's expectation and L1 answer.
+  expect_t       first_q;
+  logic          first_returns_q;
+  logic    [7:0] first_value_q;
+  logic          first_from_wb;
+  logic          first_from_reread;
+
+  assign first_from_wb = u_pipe.u_writeback.wb_report && u_pipe.u_writeback.wb_first;
+  assign first_from_reread = u_pipe.u_writeback.reread_live && u_pipe.u_writeback.reread_first_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) first_q.valid <= 1'b0;
+    else if (first_from_reread) first_q <= expect_reread_q;
+    else if (first_from_wb) first_q <= expect_wb_q;
+    if (first_from_reread) begin
+      first_returns_q <= l1_reread_out_match_q;
+      first_value_q   <= l1_reread_memory_q;
+    end else if (first_from_wb) begin
+      first_returns_q <= l1_wb_q && l1_wb_match_q;
+      first_value_q   <= l1_wb_memory_q;
+    end
+  end
+
+  // Tie the held first part to the design's, so that the induction closes: the same load and
+  // offset, and once its word is final and the part done, the tracked byte's expected value
+  logic held_valid;
+  logic held_word_final;
+  logic [7:0] held_byte;
+  logic [7:0] first_expect_byte;
+
+  assign held_valid = u_pipe.u_writeback.u_split_load.held_valid_q;
+  assign held_word_final = u_pipe.u_writeback.u_split_load.held_done &&
+      !(u_pipe.u_writeback.reread_valid_q && u_pipe.u_writeback.reread_first_q);
+  assign held_byte = u_pipe.u_writeback.u_split_load.held_word_q[8*tracked_pa[2:0]+:8];
+  assign first_expect_byte = (first_q.from_sq || first_q.from_sb) ? first_q.store_byte :
+      first_value_q;
+
+  always_comb begin
+    if (SPLIT && !rst && held_valid) begin
+      a_held_first :
+      assert (!first_q.second && first_q.lq_index == u_pipe.u_writeback.held_pos_q[LqIndexWidth-1:0] &&
+              first_q.offset == u_pipe.u_writeback.u_split_load.held_va_q[2:0]);
+      if (held_word_final && first_q.valid && first_q.tracked)
+        a_held_value :
+        assert (!first_q.wait_data && (first_q.from_sq || first_q.from_sb || first_returns_q) &&
+                held_byte == first_expect_byte);
+    end
+  end
+
+  // Follow the held first part into the writeback register, because the part that writes back
+  // reads the held one in its own cycle, in which a new first part may take its place
+  expect_t       first_out_q;
+  logic          first_returns_out_q;
+  logic    [7:0] first_value_out_q;
+
+  always_ff @(posedge clk) begin
+    first_out_q         <= first_q;
+    first_returns_out_q <= first_returns_q;
+    first_value_out_q   <= first_value_q;
+  end
+
+  // Take the tracked byte of a split load from the part that holds it, placed above the first
+  // part's bytes when the second part holds it
+  expect_t       expect_final;
+  logic          final_returns;
+  logic    [7:0] final_value;
+
+  always_comb begin
+    expect_final  = expect_out_q;
+    final_returns = l1_returns_out_q;
+    final_value   = l1_value_out_q;
+    if (expect_out_q.second && first_out_q.tracked) begin
+      expect_final  = first_out_q;
+      final_returns = first_returns_out_q;
+      final_value   = first_value_out_q;
+    end else if (expect_out_q.second) begin
+      expect_final.position = tracked_pa[2:0] - first_out_q.offset;
+    end
+  end
+
   // Compare the written-back register with the youngest older store's byte, or with the
   // memory value that the L1 read, including the sign or zero extension above it
   logic [7:0] result_byte;
@@ -578,16 +670,16 @@ module flg_load_value_formal
   logic       result_top;
   logic       fill_ok;
 
-  assign result_byte = wb_data[8*expect_out_q.position+:8];
-  assign expect_byte = (expect_out_q.from_sq || expect_out_q.from_sb) ?
-      expect_out_q.store_byte : l1_value_out_q;
-  assign result_top = expect_out_q.position == 3'((1 << expect_out_q.size) - 1);
+  assign result_byte = wb_data[8*expect_final.position+:8];
+  assign expect_byte = (expect_final.from_sq || expect_final.from_sb) ?
+      expect_final.store_byte : final_value;
+  assign result_top = expect_final.position == 3'((1 << expect_final.size) - 1);
 
   always_comb begin
     fill_ok = 1'b1;
     for (int bit_index = 8; bit_index < XLEN; bit_index++) begin
-      if (bit_index >= 8 * (int'(expect_out_q.position) + 1) &&
-          wb_data[bit_index] != (!expect_out_q.is_unsigned && expect_byte[7]))
+      if (bit_index >= 8 * (int'(expect_final.position) + 1) &&
+          wb_data[bit_index] != (!expect_final.is_unsigned && expect_byte[7]))
         fill_ok = 1'b0;
     end
   end
@@ -595,9 +687,13 @@ module flg_load_value_formal
   always_comb begin
     if (!rst && wb_valid && !wb_exception) begin
       a_value_pass : assert (expect_out_q.valid && wb_lq_index == expect_out_q.lq_index);
-      if (expect_out_q.valid && expect_out_q.tracked) begin
-        a_no_stale_store : assert (!expect_out_q.wait_data);
-        a_value_source : assert (expect_out_q.from_sq || expect_out_q.from_sb || l1_returns_out_q);
+      if (expect_out_q.second)
+        a_split_pair :
+        assert (first_out_q.valid && !first_out_q.second &&
+                first_out_q.lq_index == expect_out_q.lq_index);
+      if (expect_final.valid && expect_final.tracked) begin
+        a_no_stale_store : assert (!expect_final.wait_data);
+        a_value_source : assert (expect_final.from_sq || expect_final.from_sb || final_returns);
         a_load_value : assert (result_byte == expect_byte);
         a_load_extend : assert (!result_top || fill_ok);
       end
@@ -634,21 +730,30 @@ module flg_load_value_formal
     reread_out_q <= l1_reread_out_q;
   end
 
-  assign wb_tracked = !rst && wb_valid && !wb_exception && expect_out_q.valid && expect_out_q.tracked;
+  assign wb_tracked = !rst && wb_valid && !wb_exception && expect_final.valid &&
+      expect_final.tracked;
 
   always_comb begin
     c_forward_sq :
-    cover (wb_tracked && expect_out_q.from_sq && result_top && expect_out_q.size != '0);
-    c_forward_sb : cover (wb_tracked && expect_out_q.from_sb);
-    c_forward_second : cover (wb_tracked && expect_out_q.from_second);
-    c_forward_resolving : cover (wb_tracked && expect_out_q.from_resolving);
+    cover (wb_tracked && expect_final.from_sq && result_top && expect_final.size != '0);
+    c_forward_sb : cover (wb_tracked && expect_final.from_sb);
+    c_forward_second : cover (wb_tracked && expect_final.from_second);
+    c_forward_resolving : cover (wb_tracked && expect_final.from_resolving);
     c_value_l1 :
-    cover (wb_tracked && !expect_out_q.from_sq && !expect_out_q.from_sb && merged_forward_q);
+    cover (wb_tracked && !expect_final.from_sq && !expect_final.from_sb && merged_forward_q);
     c_value_reread : cover (wb_tracked && reread_out_q && merged_forward_q);
     c_partial_replay :
     cover (!rst && stlf_wb_wait && stlf_wb_fwd_mask != '0 && lq_wb_valid && !wb_valid);
     c_late_store :
     cover (!rst && stlf_data_valid && tlb_valid_q && late_match && lq_stage_valid[StageData]);
+  end
+
+  // Reach split loads with the tracked byte in either part
+  always_comb begin
+    if (SPLIT) begin
+      c_split_first : cover (wb_tracked && expect_out_q.second && first_out_q.tracked);
+      c_split_second : cover (wb_tracked && expect_out_q.second && !first_out_q.tracked);
+    end
   end
 
 endmodule
