@@ -68,16 +68,24 @@ Formal proofs
 -------------
 
 - Committed-store delivery is proved without a bound in two parts that meet
-  at the store buffer's push port (``sq_push_*`` and ``sb_store_*``). Their
-  join is argued, not run: the store-buffer wrapper numbers the stores to the
-  tracked byte itself, which stands for the SQ's ids only because the buffer
-  moves data without looking at it. The SQ's part dispatches no loads,
-  atomics, SFENCE.VMA or FENCE.I and maps all memory cacheable, and the store
-  buffer's part drives no uncached stores or grant errors. The end-to-end
-  proofs
-  ``sq_sb_store_once`` and ``sq_sb_store_reaches`` are bounded at 13 cycles,
-  which holds one write of the tracked byte, and were undecided after 60
-  minutes, so they run only in ``make formal-long``, which has not finished.
+  at the store buffer's push port (``sq_push_*`` and ``sb_store_*``).
+  ``sq_push_once`` asserts on the SQ's push port every rule that the
+  store-buffer wrapper assumes there (``flg_sb_push_rules``, table in the test
+  plan), so the join is checked, with two steps still read from the RTL. The
+  store-buffer wrapper assumes a nonzero mask and a cached store in every
+  cycle, where the SQ's part proves them only while ``push_valid`` is high,
+  and it numbers the stores to the tracked byte 1, 2, 3, which the SQ's ids
+  match only after renaming each by its rank. Both steps go away when
+  ``flg_sb_formal`` takes ``flg_sb_push_rules`` as assumptions, and a copy
+  changed in that way passes ``sb_store_once``, ``sb_store_reaches`` and
+  ``sb_write_owned``, but the copy is not in the project. The SQ's part
+  dispatches no loads, atomics, SFENCE.VMA or FENCE.I and maps all memory
+  cacheable, and the store buffer's part drives no uncached stores or grant
+  errors. The end-to-end proofs ``sq_sb_store_once`` and
+  ``sq_sb_store_reaches`` are bounded at 13 cycles, which holds one write of
+  the tracked byte, and were undecided after 60 minutes, so they run only in
+  ``make formal-long``, which has not finished. They were not run again after
+  their wrapper took the shared core environment (``flg_sq_core_env``).
 - The store-buffer proofs track byte 5 of a word. The other byte places rest
   on the buffer handling every byte place alike, which is read from the RTL
   and not proved. ``sb_cover`` reaches its covers only with the narrowed
@@ -99,12 +107,19 @@ Formal proofs
   drain after a loss.
 - The bounds of ``mshr_busy_bound`` and ``sb_drain_bound`` were not derived
   from a worst case, so either may also be too low.
-- ``load_value`` covers no split loads or stores, atomics, uncached data or
-  PMP rules, ties the forwarding unit's split-part and resolving-store inputs
-  to zero, and uses 4 of the 16 store-buffer entries. ``stlf_select`` ties the
-  same inputs to zero, so split-store forwarding and a store resolving in a
-  load's TLB stage are covered only by simulation (``split_forward*``,
-  ``stl_distance_*``).
+- ``load_value`` and ``stlf_select`` drive split stores and a store
+  resolving in the load's TLB stage, but ``load_value`` covers no split loads,
+  atomics, uncached data or PMP rules and uses 4 of the 16 store-buffer
+  entries. Split loads are in ``load_value_split``, which is bounded at 9
+  cycles (``make formal``). Its k-induction at depth 6 failed in the induction
+  step in both runs, the second with facts tying the held first part to the
+  pipe's, so the unbounded proof over split loads is undecided.
+- The forwarding environment (``flg_sq_view_env``) lets a resolved part of a
+  store disappear from the view in any cycle, which is wider than the SQ,
+  where a part disappears only when its store leaves or its second part
+  faults. A store that resolves while the load is in DATA or later is left to
+  the load pipe's replay, which ``load_value`` checks but ``stlf_select``
+  does not.
 - ``dcache_write_owned`` assumes that a state write taking E or M away comes
   two cycles after a tag probe of its set pair, and never on a line the
   atomics hold locked. This has not been checked against the snoop and

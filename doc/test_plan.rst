@@ -821,15 +821,24 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
      - For each byte of a load that does not wait, the youngest older store to
        that byte in the SQ, else in the store buffer, supplies it, and with no
        such store the byte comes from the L1. A load whose youngest older store
-       has no data waits.
+       has no data waits. Each part of a split store is a store to its own
+       word, and a store whose address resolves in the load's TLB stage counts
+       as resolved.
      - ``flg_stlf``, 4 SQ entries, 16 store-buffer entries
-     - Unbounded, k-induction at depth 4, smtbmc with bitwuzla
+     - Unbounded, k-induction at depth 2, smtbmc with bitwuzla
+     - ``flg_stlf_checker``
+   * - ``stlf_select_cover``
+     - The same wrapper reaches a load that takes the tracked byte from a
+       split store's second part, and one that takes it from a store whose
+       address resolved in the load's TLB stage.
+     - As above
+     - Cover, depth 6, smtbmc with bitwuzla
      - ``flg_stlf_checker``
    * - ``load_value``
      - For the tracked byte of a load that writes back without a fault, the
        register holds the byte of the youngest older store to it that had
-       resolved by the load's TLB stage, taken from the SQ, else from the
-       store buffer, and with no such store the byte's memory value when the
+       resolved by the load's TLB stage, by either part of a split store or in
+       that stage, taken from the SQ, else from the store buffer, and with no such store the byte's memory value when the
        L1 read it, with the sign or zero extension above it. No load writes
        back while that store's data is missing. A load whose older store to
        its bytes resolves between its TLB and DATA stages is in the DATA stage
@@ -837,23 +846,41 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
        split part.
      - ``flg_load_pipe`` with ``flg_stlf``, 4 LQ positions, 4 SQ entries, 16
        store-buffer entries of which 4 are driven
-     - Unbounded, k-induction at depth 6, smtbmc with yices
+     - Unbounded, k-induction at depth 6, smtbmc with bitwuzla
      - ``flg_load_value_checker``, with the choice of store left to
        ``flg_stlf_checker``
    * - ``load_value_cover``
      - The same wrapper reaches the top byte of a multi-byte load forwarded
-       from the SQ, a byte forwarded from the store buffer, an L1 byte merged
-       with forwarded bytes, the same after a way-mispredict re-read, a
-       partial overlap that replays, and an older store that resolves between
-       the load's TLB and DATA stages.
+       from the SQ, a byte forwarded from the store buffer, from a split
+       store's second part and from a store resolving in the load's TLB stage,
+       an L1 byte merged with forwarded bytes, the same after a way-mispredict
+       re-read, a partial overlap that replays, and an older store that
+       resolves between the load's TLB and DATA stages.
      - As above
      - Cover, depth 10, smtbmc with yices
+     - ``flg_load_value_checker``
+   * - ``load_value_split``
+     - The property of ``load_value`` with split loads driven as well (the
+       wrapper's ``SPLIT`` parameter). The tracked byte of a split load comes
+       from the part whose word holds it and is placed above the first part's
+       bytes when the second part holds it. The held first part belongs to the
+       load whose second part writes back.
+     - As ``load_value``
+     - Bounded, depth 9, smtbmc with bitwuzla
+     - ``flg_load_value_checker``
+   * - ``load_value_split_cover``
+     - The split wrapper reaches every cover of ``load_value_cover`` and a
+       split load written back with the tracked byte in its first part and in
+       its second part.
+     - As above
+     - Cover, depth 12, smtbmc with yices
      - ``flg_load_value_checker``
    * - ``sq_push_once``
      - Every push of the tracked byte into the store buffer carries the oldest
        committed store to that byte not yet pushed, so each committed store is
-       pushed once and in program order. Every push names a cached store with
-       at least one byte.
+       pushed once and in program order. The push port also keeps every push
+       rule that the store-buffer proofs assume (see the table of the join
+       below).
      - ``flg_sq`` with ``flg_sta_pipe`` and ``flg_stlf``, from the commit port
        to the push port, 4 SQ entries, the store buffer left open
      - Unbounded, k-induction at depth 3, smtbmc with bitwuzla
@@ -1018,15 +1045,28 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
      - ``flg_line_filter_checker`` (``a_never_skips_match``,
        ``a_search_only_on_query``)
 
-The wrappers assume these rules of the environment:
+The wrappers assume these rules of the environment. A rule that several
+wrappers share is written once, in an environment module of ``dv/formal/``
+that each of them instantiates: ``flg_formal_start`` (reset in the first
+cycle) for every wrapper of the SQ, forwarding, load value and replay proofs,
+``flg_sq_view_env`` for the SQ and store-buffer views of ``stlf_select`` and
+``load_value``, ``flg_sq_core_env`` for the core that the ``sq_push_*`` and
+``sq_sb_*`` wrappers play, and ``flg_sb_push_rules`` for the store buffer's
+push port.
 
-- ``stlf_select``: the SQ holds its valid entries from head to tail with each
-  entry's wrap bit that of its position, and a load's recorded SQ tail lies
-  between head and tail. No store older than the load resolves or leaves the SQ
-  between the load's TLB and DATA stages, because the ordering check owns a
-  store that resolves then. Store-buffer entries are totally ordered. Split
-  stores are not driven, because they never forward and are covered by the
-  split tests.
+- ``stlf_select`` and ``stlf_select_cover`` (``flg_sq_view_env``): the SQ
+  holds its valid entries from head to tail with each entry's wrap bit that of
+  its position, and a load's recorded SQ tail lies between head and tail. A
+  store address resolves only for a store in the queue, and each part only
+  once. A part of a store becomes visible to forwarding only in the cycle
+  after its address resolved without a fault or an uncached class, with the
+  resolved word and bytes, and keeps them while its entry holds the same
+  store. A second part is visible only beside its first. A part may disappear
+  at any time, as both parts do when a second part faults. No store older than
+  the load leaves the SQ between the load's TLB and DATA stages.
+  Store-buffer entries are totally ordered, and the load's page offset is the
+  same in both stages. A store that resolves while the load is in DATA or
+  later is left to the load pipe, which replays the load.
 - ``sq_push_once``, ``sq_push_reaches`` and ``sq_push_cover`` share one
   wrapper that plays the core, and ``sq_sb_store_once``, ``sq_sb_store_reaches``
   and ``sq_sb_cover`` one that plays the core and the L1. Both dispatch up to three stores or
@@ -1077,17 +1117,20 @@ The wrappers assume these rules of the environment:
   four cycles, a taken acknowledgement is sent within two cycles, a writeback
   entry holds the entry's line or its victim read for at most four cycles, and
   the line changes under the entry at most once an allocation.
-- ``load_value`` and ``load_value_cover``: the SQ and store-buffer views are
-  those of ``stlf_select``, except that an older store may resolve between the
-  load's TLB and DATA stages (a resolved store keeps its address). Only the
-  first 4 store-buffer entries are driven. The L1 is a model of the data cache's load port with its timing:
+- ``load_value`` and ``load_value_cover``: the SQ and store-buffer views and
+  the resolving store are those of ``stlf_select``, from the same module, and
+  only the first 4 store-buffer entries are driven. The L1 is a model of the data cache's load port with its timing:
   the read launches in the TLB stage, the tags compare in DATA, the word
   returns in WB, and a way mispredict re-reads one cycle after DATA. Tag hits,
   way predictions, bank conflicts, DTLB answers, MSHR answers and LQ fields
   are free. A read returns, for the tracked byte, the byte's memory value in the
   read cycle, and the memory value may change in any cycle. Split loads, LR,
   atomics, uncached data and PMP rules are not driven (PMP checks pass in M
-  mode), and no pass crosses a word. The coherent value is thus the byte's value
+  mode), and no pass crosses a word, so split stores are driven but split
+  loads are not. ``load_value_split`` and ``load_value_split_cover`` use the
+  same wrapper with passes that cross a word, and with the LQ's fields for a
+  split load's replay (clean, slow, second-part fault and alias) free. The
+  coherent value is thus the byte's value
   when the L1 read it. That a store's byte stays visible to forwarding in the
   store buffer in the cycle after its L1 write, which closes the window between
   the read in the TLB stage and the match in DATA, follows from the buffer
@@ -1159,6 +1202,18 @@ entry is ready, the LQ's own replay count covers the replays seen, and exactly
 the entries from head to tail are in use with the wrap bits of their
 positions.
 
+With split stores and the resolving store driven, ``load_value`` stopped
+undecided after 445 s with smtbmc and yices, still in its base case at step
+6, and closes at k = 6 with bitwuzla. ``load_value_split`` is bounded. Its
+k-induction at depth 6 was run twice, first alone and then with facts that tie
+the wrapper's record of a held first part to the pipe's (same load, same
+offset, and the expected byte once the part is done). Both times the base case
+passed and the induction step failed, on a state in which the second part that
+writes back belongs to another load than the held first part. Ruling that out
+needs such a fact for every pipe stage that can hold a second part, which has
+not been written. The bound of 9 cycles holds the writeback of a split load,
+which the cover run reaches at step 6 with the tracked byte in either part. The same check at depth 10 also passed, in 292 s.
+
 The MSHR bound is proved in two parts that do not yet meet, and the proof
 that would replace them, ``mshr_busy_bound``, is undecided. It states the
 whole busy time of both MSHRs at 2 MSHRs as one property (at most 255 cycles
@@ -1205,12 +1260,62 @@ asserts and proves too.
 Committed-store delivery is proved in two parts that meet at the store
 buffer's push port. The SQ's part (``sq_push_once``, ``sq_push_reaches``)
 shows that the push port carries exactly the committed stores to the tracked
-byte, each once and oldest first, and that every push names a cached store with
-at least one byte. The store buffer's part (``sb_store_once``,
-``sb_store_reaches``) takes any sequence of such pushes to the L1, each store at
-most once and in order, with the youngest in the L1 once the buffer is empty.
-The store-buffer wrapper assumes of its pushes only what the SQ's part proves,
-so the two parts join into the property from the commit port to the L1.
+byte, each once and oldest first. The store buffer's part (``sb_store_once``,
+``sb_store_reaches``) takes any sequence of pushes that keeps its push rules to
+the L1, each store at most once and in order, with the youngest in the L1 once
+the buffer is empty. The push rules are written once, in
+``flg_sb_push_rules``. ``sq_push_once`` instantiates that module on the SQ's
+own push port with its rules as assertions, so every rule is proved of the SQ.
+The table lists each rule that the store-buffer wrapper places on its push
+port and the assertion of ``sq_push_once`` that discharges it.
+
+.. list-table:: Rules of the store-buffer wrapper on its push port
+   :header-rows: 1
+   :widths: 30 36 34
+
+   * - Rule in ``flg_sb_formal``
+     - Discharged in ``sq_push_once`` by
+     - Match
+   * - ``push_uncached`` is low
+     - ``r_push_formed``: a push that is offered is cached
+     - Exact while ``push_valid`` is high. The wrapper ties the input low in
+       every cycle. With ``push_valid`` low the buffer reads it only for
+       ``push_ready``, which the SQ's part takes as a free input
+   * - ``push_byte_mask`` is not zero
+     - ``r_push_formed``: a push that is offered has a byte
+     - Exact while ``push_valid`` is high. The wrapper assumes it in every
+       cycle out of reset, and the buffer reads the mask only in a push
+   * - At most 200 stores go to the tracked byte
+     - ``r_push_numbered``: no pushed value of the tracked byte exceeds 200.
+       The SQ's part dispatches at most 30 operations
+     - Exact
+   * - The tracked byte of the n-th store to it carries n
+     - ``a_push_numbered``: the n-th push to the tracked byte carries the n-th
+       committed store to it. ``r_push_numbered``: the pushed values rise
+       strictly, from 1 up
+     - Exact once each value is renamed by its rank among the committed
+       stores. The SQ carries ROB ids, not ranks
+   * - Reset in the first cycle
+     - ``flg_formal_start`` in both wrappers
+     - Exact
+   * - ``push_valid``, ``push_word``, ``push_va_bit``, ``epoch_start`` and
+       ``sq_drained`` are free, and a push may be withdrawn before it is taken
+     - No assertion needed
+     - Exact
+
+Two steps of the join are still read from the RTL rather than checked. The
+first two rows hold in every cycle only if the buffer ignores the mask and the
+uncached flag outside a push. The fourth row holds only up to the renaming,
+which is sound because the buffer moves a store's bytes without looking at
+them. Both go away when the store-buffer wrapper takes its rules from
+``flg_sb_push_rules`` in assumption mode (``ASSUME = 1``), whose numbering
+rule is that the pushed values rise, with the last pushed value in place of
+its store count. A copy of ``flg_sb_formal`` changed in that way passes
+``sb_store_once``, ``sb_store_reaches`` and ``sb_write_owned`` at depth 4 with
+smtbmc and bitwuzla, run from a scratch folder. The byte place is not a port
+rule. The SQ's part tracks any byte place, and the buffer's part byte 5 of a
+word (``TRACKED_BYTE``), so the join at the other places rests on the buffer
+handling every byte place alike.
 
 The store buffer's part is unbounded, and so is ``sb_write_owned``. Their
 induction closes at depth 4 with these facts of the buffer stated beside the

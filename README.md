@@ -282,8 +282,11 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 - The store buffer's requests still pass the atomics unit's port mux to the L1
   without a register.
 - Committed-store delivery is proved in two unbounded parts joined at the
-  store buffer's push port, and the end-to-end proofs over both units are
-  undecided at their depth and run outside CI (`make formal-long`). The MSHR
+  store buffer's push port. `sq_push_once` asserts every push rule that the
+  store-buffer proofs assume, but two of those rules match only while a push
+  is offered or after renaming each store by its rank, until the store-buffer
+  wrapper takes the shared rules module. The end-to-end proofs over both units
+  are undecided at their depth and run outside CI (`make formal-long`). The MSHR
   bound is proved in two parts that do not join, and the single proof of it
   (`mshr_busy_bound`) is undecided. No proof shows that the store buffer
   drains after a loss, because `sb_drain_bound` is undecided too.
