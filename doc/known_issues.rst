@@ -110,7 +110,7 @@ Formal proofs
 - ``load_value`` and ``stlf_select`` drive split stores and a store
   resolving in the load's TLB stage, but ``load_value`` covers no split loads,
   atomics, uncached data or PMP rules and uses 4 of the 16 store-buffer
-  entries. Split loads are in ``load_value_split``, which is bounded at 9
+  entries. Split loads are in ``load_value_split``, which is bounded at 8
   cycles (``make formal``). Its k-induction at depth 6 failed in the induction
   step in both runs, the second with facts tying the held first part to the
   pipe's, so the unbounded proof over split loads is undecided.

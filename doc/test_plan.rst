@@ -866,7 +866,7 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
        bytes when the second part holds it. The held first part belongs to the
        load whose second part writes back.
      - As ``load_value``
-     - Bounded, depth 9, smtbmc with bitwuzla
+     - Bounded, depth 8, smtbmc with bitwuzla
      - ``flg_load_value_checker``
    * - ``load_value_split_cover``
      - The split wrapper reaches every cover of ``load_value_cover`` and a
@@ -1068,7 +1068,7 @@ push port.
   same in both stages. A store that resolves while the load is in DATA or
   later is left to the load pipe, which replays the load.
 - ``sq_push_once``, ``sq_push_reaches`` and ``sq_push_cover`` share one
-  wrapper that plays the core, and ``sq_sb_store_once``, ``sq_sb_store_reaches``
+  wrapper that plays the core (``flg_sq_core_env``), and ``sq_sb_store_once``, ``sq_sb_store_reaches``
   and ``sq_sb_cover`` one that plays the core and the L1. Both dispatch up to three stores or
   fences a cycle into free SQ entries, numbers every SQ operation in program
   order from 1 and uses the number as its ROB id and as every byte of a
@@ -1211,8 +1211,11 @@ offset, and the expected byte once the part is done). Both times the base case
 passed and the induction step failed, on a state in which the second part that
 writes back belongs to another load than the held first part. Ruling that out
 needs such a fact for every pipe stage that can hold a second part, which has
-not been written. The bound of 9 cycles holds the writeback of a split load,
-which the cover run reaches at step 6 with the tracked byte in either part. The same check at depth 10 also passed, in 292 s.
+not been written. The bound of 8 cycles holds the writeback of a split load,
+which the cover run reaches at step 6 with the tracked byte in either part.
+The same check also passed at depth 9, in 323 s of ``make formal`` with two
+proofs at a time, which is past the 5 minutes a proof of that list may take,
+and at depth 10 in 292 s, run alone.
 
 The MSHR bound is proved in two parts that do not yet meet, and the proof
 that would replace them, ``mshr_busy_bound``, is undecided. It states the
@@ -1355,7 +1358,11 @@ covers the tracked byte exactly when a resolved part without a fault names it,
 and every operation in the address pipe belongs to a live store that has not
 completed. In the pipe, a split store's second part follows its first with
 nothing between them, a part that has not resolved has not written its entry,
-and the first part's recorded fault matches its entry. ``sq_push_cover``
+and the first part's recorded fault matches its entry. For the push rules,
+``sq_push_once`` also states that every pushed id is below the id of every
+store still in the queue and below the oldest committed store not yet pushed,
+and that the rules' last pushed value is the highest pushed id.
+``sq_push_cover``
 reaches two pushes of the tracked byte at step 9 and the push of a split
 store's second part at step 10.
 
