@@ -22,7 +22,7 @@ module flg_sb_push_rules
     output logic [7:0] last_value
 );
 
-  // Values above the limit are left free for other agents' writes
+  // Leave values above the limit free for other agents' writes
   localparam logic [7:0] ValueLimit = 8'd200;
 
   logic [7:0] push_value;

@@ -234,22 +234,27 @@ wrapper whose environment rules are given in the test plan's formal section.
 The depth of an unbounded proof is its induction depth k, and that of a
 bounded proof or a cover run is its number of cycles from reset. The times are
 wall-clock seconds of one `make formal` run with two proofs at a time on a
-loaded machine (`FORMAL_JOBS=2`). The proofs of `make formal-long` were not
-run for this table.
+loaded machine (`FORMAL_JOBS=2`). The rows of the forwarding, load value, SQ
+push, SQ with store buffer and replay proofs come from a later run of the same
+kind, after their wrappers took the shared environment modules. The proofs of
+`make formal-long` were not run for this table.
 
 | Proof | Property | Engine | Depth | Time |
 |---|---|---|---|---|
-| `stlf_select` | Each byte of a load comes from the youngest older store to it in the SQ, else in the store buffer, else from the L1 | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 49 s |
-| `load_value` | A load returns the youngest older overlapping store or the coherent value | smtbmc yices, k-induction | unbounded (k = 6) | 39 s |
-| `load_value_cover` | Reaches values forwarded from the SQ and the store buffer, read from the L1, merged, and re-read after a way mispredict, and a partial-forward replay | smtbmc yices, cover | 10 | 19 s |
-| `sq_push_once` | The SQ pushes each committed store to a byte once, oldest first, into the store buffer | smtbmc bitwuzla, k-induction | unbounded (k = 3) | 41 s |
-| `sq_push_reaches` | An SQ without committed stores has pushed every committed store | smtbmc bitwuzla, k-induction | unbounded (k = 3) | 43 s |
-| `sq_push_cover` | Reaches two pushes to the tracked byte and a split store's second part | smtbmc bitwuzla, cover | 11 | 12 s |
+| `stlf_select` | Each byte of a load comes from the youngest older store to it in the SQ, else in the store buffer, else from the L1, with split stores and a store resolving in the load's TLB stage | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 81 s |
+| `stlf_select_cover` | Reaches a byte forwarded from a split store's second part and one from a store resolving in the load's TLB stage | smtbmc bitwuzla, cover | 6 | 18 s |
+| `load_value` | A load returns the youngest older overlapping store or the coherent value, with split stores and a store resolving in its TLB stage | smtbmc bitwuzla, k-induction | unbounded (k = 6) | 89 s |
+| `load_value_cover` | Reaches values forwarded from the SQ, the store buffer, a split store's second part and a store resolving in the TLB stage, read from the L1, merged, and re-read after a way mispredict, and a partial-forward replay | smtbmc yices, cover | 10 | 31 s |
+| `load_value_split` | A load returns the youngest older overlapping store or the coherent value, split loads included | smtbmc bitwuzla, bounded | 8 | 158 s |
+| `load_value_split_cover` | Reaches split loads written back with the tracked byte in either part | smtbmc yices, cover | 12 | 31 s |
+| `sq_push_once` | The SQ pushes each committed store to a byte once, oldest first, into the store buffer, and keeps every push rule that the store-buffer proofs assume | smtbmc bitwuzla, k-induction | unbounded (k = 3) | 126 s |
+| `sq_push_reaches` | An SQ without committed stores has pushed every committed store | smtbmc bitwuzla, k-induction | unbounded (k = 3) | 60 s |
+| `sq_push_cover` | Reaches two pushes to the tracked byte and a split store's second part | smtbmc bitwuzla, cover | 11 | 20 s |
 | `sb_store_once` | The store buffer writes each store to the L1 at most once and after every older store to its byte | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 60 s |
 | `sb_store_reaches` | An empty store buffer has written the youngest store to every byte | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 63 s |
 | `sb_cover` | Reaches coalescing, a GetM grant before a write, a loss of the line between two writes, and a drained buffer | smtbmc bitwuzla, cover | 16 | 100 s |
 | `sb_write_owned` | The store buffer writes and merges only into lines held in E or M | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 57 s |
-| `sq_sb_cover` | Reaches an L1 write of a committed store, alone and coalesced, over the SQ with its store buffer | smtbmc bitwuzla, cover | 13 | 98 s |
+| `sq_sb_cover` | Reaches an L1 write of a committed store, alone and coalesced, over the SQ with its store buffer | smtbmc bitwuzla, cover | 13 | 160 s |
 | `dcache_write_owned` | The L1 writes a line's data, other than a fill, only while the line is in E or M | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 39 s |
 | `dcache_write_cover` | Reaches a merge write and a whole-lane write | smtbmc bitwuzla, cover | 8 | 31 s |
 | `dcache_state_m` | A line becomes M only by a store write in E or a state write after a grant | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 10 s |
@@ -257,9 +262,9 @@ run for this table.
 | `mshr_surround` | At 2 MSHRs every shared port grants an entry within 15 cycles and the L2 answers its Get within 23 | smtbmc yices | 24 | 42 s |
 | `mshr_bound_cover` | Reaches both MSHRs busy, a secondary merge, the hand-over, a store GetM and an MSHR freed after 20 busy cycles | smtbmc yices, cover | 26 | 16 s |
 | `sb_drain_cover` | Reaches an empty store buffer after a loss of a buffered line, and an entry that stays more than 12 cycles | smtbmc bitwuzla, cover | 20 | 36 s |
-| `replay_bound` | The oldest ready load is picked within three cycles | abc pdr | unbounded | 1 s |
-| `lq_replay` | A replayed load is ready within a bound of its wake, and one replayed past the starvation limit is starved and picked first | smtbmc yices, k-induction | unbounded (k = 4) | 30 s |
-| `lq_replay_cover` | Reaches a fill, a DTLB and a store wake, a wake caught by the window, and a load replayed twice | smtbmc yices, cover | 16 | 62 s |
+| `replay_bound` | The oldest ready load is picked within three cycles | abc pdr | unbounded | 2 s |
+| `lq_replay` | A replayed load is ready within a bound of its wake, and one replayed past the starvation limit is starved and picked first | smtbmc yices, k-induction | unbounded (k = 4) | 64 s |
+| `lq_replay_cover` | Reaches a fill, a DTLB and a store wake, a wake caught by the window, and a load replayed twice | smtbmc yices, cover | 16 | 93 s |
 | `line_count_filter_search` | The LQ's line filter searches for every line an entry holds | abc pdr | unbounded | 11 s |
 | `sq_sb_store_once` | The L1 receives each committed store once and in order, from the commit port (`make formal-long`) | smtbmc yices | 13 | not run |
 | `sq_sb_store_reaches` | An empty SQ and store buffer have written the youngest committed store (`make formal-long`) | smtbmc yices | 13 | not run |
