@@ -77,20 +77,35 @@ module flg_dcache_probe
     return state;
   endfunction
 
+  // Find a line locked in its row or held by a merge slot
+  function automatic logic row_locked(input logic [L1_WAYS-1:0] row_lock,
+                                      input logic [WAY_WIDTH-1:0] way);
+    logic locked;
+    locked = 1'b0;
+    for (int index = 0; index < L1_WAYS; index++) begin
+      if (way == WAY_WIDTH'(index)) locked = row_lock[index];
+    end
+    return locked;
+  endfunction
+
+  function automatic logic slot_match(
+      input logic [MergeSlots-1:0] slot_valid, input logic [MergeSlots-1:0][SET_WIDTH-1:0] slot_set,
+      input logic [MergeSlots-1:0][WAY_WIDTH-1:0] slot_way, input logic [SET_WIDTH-1:0] set,
+      input logic [WAY_WIDTH-1:0] way);
+    logic match;
+    match = 1'b0;
+    for (int slot = 0; slot < MergeSlots; slot++) begin
+      if (slot_valid[slot] && slot_set[slot] == set && slot_way[slot] == way) match = 1'b1;
+    end
+    return match;
+  endfunction
+
   function automatic logic locked_at(
       input logic [L1_SETS-1:0][L1_WAYS-1:0] locks, input logic [MergeSlots-1:0] slot_valid,
       input logic [MergeSlots-1:0][SET_WIDTH-1:0] slot_set,
       input logic [MergeSlots-1:0][WAY_WIDTH-1:0] slot_way, input logic [SET_WIDTH-1:0] set,
       input logic [WAY_WIDTH-1:0] way);
-    logic locked;
-    locked = 1'b0;
-    for (int index = 0; index < L1_WAYS; index++) begin
-      if (way == WAY_WIDTH'(index)) locked = locks[set][index];
-    end
-    for (int slot = 0; slot < MergeSlots; slot++) begin
-      if (slot_valid[slot] && slot_set[slot] == set && slot_way[slot] == way) locked = 1'b1;
-    end
-    return locked;
+    return row_locked(locks[set], way) || slot_match(slot_valid, slot_set, slot_way, set, way);
   endfunction
 
   logic [1:0]                probe_q;
@@ -219,18 +234,14 @@ module flg_dcache_probe
   logic       choice_locked;
 
   always_comb begin
-    choice_state  = LINE_INVALID;
-    choice_locked = 1'b0;
+    choice_state = LINE_INVALID;
     for (int way = 0; way < L1_WAYS; way++) begin
       if (choice_way_q == WAY_WIDTH'(way)) begin
-        choice_state  = victim_row_state[way];
-        choice_locked = victim_row_lock[way];
+        choice_state = victim_row_state[way];
       end
     end
-    for (int slot = 0; slot < MergeSlots; slot++) begin
-      if (merge_valid[slot] && merge_set[slot] == choice_set_q && merge_way[slot] == choice_way_q)
-        choice_locked = 1'b1;
-    end
+    choice_locked = row_locked(victim_row_lock, choice_way_q) ||
+        slot_match(merge_valid, merge_set, merge_way, choice_set_q, choice_way_q);
   end
 
   assign choice_excluded = choice_state == LINE_FILLING || choice_locked || choice_guard;

@@ -46,6 +46,22 @@ module flg_dcache_state
     output logic [L1_SETS-1:0][L1_WAYS-1:0]      line_lock
 );
 
+  // Give a line's state and lock after this cycle's writes
+  // The state write wins over a victim take, and a take over a store's E to M.
+  function automatic logic [2:0] next_state(input logic [2:0] state, input logic update,
+                                            input logic take, input logic dirty);
+    if (update && update_write_state) return update_state;
+    if (take) return LINE_FILLING;
+    if (dirty && state == LINE_EXCLUSIVE) return LINE_MODIFIED;
+    return state;
+  endfunction
+
+  function automatic logic next_lock(input logic lock, input logic update);
+    if (update && update_lock_set) return 1'b1;
+    if (update && update_lock_clear) return 1'b0;
+    return lock;
+  endfunction
+
   logic [  L1_WAYS-1:0] invalid_ways;
   logic                 invalid_found;
   logic [WAY_WIDTH-1:0] invalid_way;
@@ -66,21 +82,14 @@ module flg_dcache_state
           update_way == WAY_WIDTH'(way);
 
       always_ff @(posedge clk) begin
-        if (rst) begin
-          line_state[set][way] <= LINE_INVALID;
-        end else if (hit_update && update_write_state) begin
-          line_state[set][way] <= update_state;
-        end else if (hit_take) begin
-          line_state[set][way] <= LINE_FILLING;
-        end else if (hit_dirty && line_state[set][way] == LINE_EXCLUSIVE) begin
-          line_state[set][way] <= LINE_MODIFIED;
-        end
+        if (rst) line_state[set][way] <= LINE_INVALID;
+        else
+          line_state[set][way] <= next_state(line_state[set][way], hit_update, hit_take, hit_dirty);
       end
 
       always_ff @(posedge clk) begin
         if (rst) line_lock[set][way] <= 1'b0;
-        else if (hit_update && update_lock_set) line_lock[set][way] <= 1'b1;
-        else if (hit_update && update_lock_clear) line_lock[set][way] <= 1'b0;
+        else line_lock[set][way] <= next_lock(line_lock[set][way], hit_update);
       end
     end
   end
@@ -91,20 +100,15 @@ module flg_dcache_state
   always_ff @(posedge clk) begin
     for (int way = 0; way < L1_WAYS; way++) begin
       logic row_update;
+      logic row_take;
+      logic row_dirty;
       row_update = update_valid && update_set == victim_set && update_way == WAY_WIDTH'(way);
-      if (row_update && update_write_state) begin
-        victim_row_state[way] <= update_state;
-      end else if (take_valid && take_set == victim_set && take_way == WAY_WIDTH'(way)) begin
-        victim_row_state[way] <= LINE_FILLING;
-      end else if (dirty_valid && dirty_set == victim_set && dirty_way == WAY_WIDTH'(way) &&
-                   line_state[victim_set][way] == LINE_EXCLUSIVE) begin
-        victim_row_state[way] <= LINE_MODIFIED;
-      end else begin
-        victim_row_state[way] <= line_state[victim_set][way];
-      end
-      if (row_update && update_lock_set) victim_row_lock[way] <= 1'b1;
-      else if (row_update && update_lock_clear) victim_row_lock[way] <= 1'b0;
-      else victim_row_lock[way] <= line_lock[victim_set][way];
+      row_take   = take_valid && take_set == victim_set && take_way == WAY_WIDTH'(way);
+      row_dirty  = dirty_valid && dirty_set == victim_set && dirty_way == WAY_WIDTH'(way);
+      victim_row_state[way] <= next_state(
+          line_state[victim_set][way], row_update, row_take, row_dirty
+      );
+      victim_row_lock[way] <= next_lock(line_lock[victim_set][way], row_update);
     end
   end
 
