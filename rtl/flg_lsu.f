@@ -8,9 +8,12 @@ rtl/flg_bank_arb.sv
 rtl/flg_coh_arb.sv
 rtl/flg_dcache.sv
 rtl/flg_dcache_data.sv
+rtl/flg_dcache_lookup.sv
 rtl/flg_dcache_probe.sv
+rtl/flg_dcache_return.sv
 rtl/flg_dcache_state.sv
 rtl/flg_dcache_tags.sv
+rtl/flg_dcache_write_gate.sv
 rtl/flg_dtlb.sv
 rtl/flg_dtlb_miss.sv
 rtl/flg_fill_buffer.sv

@@ -81,7 +81,10 @@ UNIT_FILES = {
     "dcache": {
         "rtl/flg_dcache.sv": "store_random",
         "rtl/flg_dcache_data.sv": "store_random",
+        "rtl/flg_dcache_lookup.sv": "load_sv39",
+        "rtl/flg_dcache_return.sv": "store_random",
         "rtl/flg_dcache_tags.sv": "store_random",
+        "rtl/flg_dcache_write_gate.sv": "store_random",
         "rtl/flg_dcache_state.sv": "store_evict_min",
         "rtl/flg_dcache_probe.sv": "store_evict_min",
         "rtl/flg_way_pred.sv": "load_sv39",

@@ -324,14 +324,14 @@ module flg_dcache_write_formal
         assert (merge_state_0 == LINE_EXCLUSIVE || merge_state_0 == LINE_MODIFIED);
       end
       a_place_owned : assert (places_owned);
-      a_probe_early : assert (u_dcache.fill_probe_q == snoop_probe_taken[0]);
-      a_probe_late : assert (u_dcache.fill_probe_late_q == snoop_probe_taken[1]);
+      a_probe_early : assert (u_dcache.u_write_gate.fill_probe_q == snoop_probe_taken[0]);
+      a_probe_late : assert (u_dcache.u_write_gate.fill_probe_late_q == snoop_probe_taken[1]);
       if (snoop_probe_taken[0])
         a_probe_early_pair :
-        assert (u_dcache.fill_probe_pair_q == snoop_probe_set_q[0][SET_WIDTH-2:0]);
+        assert (u_dcache.u_write_gate.fill_probe_pair_q == snoop_probe_set_q[0][SET_WIDTH-2:0]);
       if (snoop_probe_taken[1])
         a_probe_late_pair :
-        assert (u_dcache.fill_probe_late_pair_q == snoop_probe_set_q[1][SET_WIDTH-2:0]);
+        assert (u_dcache.u_write_gate.fill_probe_late_pair_q == snoop_probe_set_q[1][SET_WIDTH-2:0]);
     end
   end
 
