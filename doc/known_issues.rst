@@ -25,12 +25,12 @@ Targets that are missed or not measured
   counting filter and the store buffer are the first modules to restructure
   for synthesis time. The last run that finished, on a much older design, gave
   a worst setup slack of -0.39 ns (``make synth``).
-- The L1 data cache synthesized alone misses 2.78 ns by 64.9 ps (TNS
-  -101.2 ps, ``make unit-synth UNIT=dcache``). Every failing path runs from
-  an input of the store port through the unit to an output
-  (``store.write_ready``, ``load1.ag_grant``, ``store.merge_ready``,
-  ``fill.read_ready``), under the interim budget that gives 30% of the period
-  to each port, so how much of it remains in the block is not known.
+- The L1 data cache synthesized alone meets 2.78 ns with 169.6 ps to spare
+  (``make unit-synth UNIT=dcache``), but only under the interim budget that
+  gives 30% of the period to each port. Its closest endpoints are outputs
+  reached from inputs of other units (``fill.read_ready``,
+  ``load1.tlb_cancel``, ``load1.ag_grant``), so its margin in the block is
+  not known.
 - The DTLB synthesized alone misses 2.78 ns by 100.7 ps (TNS -464.9 ps,
   ``make unit-synth UNIT=dtlb``), at the miss ids that a lookup returns
   (``lookup1.miss_id``, ``lookup2.miss_id``), under the same interim port
@@ -39,10 +39,12 @@ Targets that are missed or not measured
   run by ``make area``) has no figures, because no full synthesis finished.
   The units that the flow synthesized alone are in the README.
 - Only the atomics unit has been laid out (``make pnr UNIT=amo``, timing and
-  DRC met, figures in the README). The L1 data cache has 153,774 cells and 130
-  macros after synthesis at 8 ways (80,780 cells at 4 ways), which is about
-  46 GB of routing memory by the figure of 18 GB for 60,000 cells, so it
-  cannot be laid out on these machines. The DTLB (47,371 cells) fits but was
+  DRC met, figures in the README). The L1 data cache has 154,990 cells and 130
+  macros after synthesis at 8 ways, which is about 46 GB of routing memory by
+  the figure of 18 GB for 60,000 cells, so it cannot be laid out whole on
+  these machines. Its largest child is ``flg_dcache_state`` with 42,397 cells
+  including ``flg_plru`` (the README lists them all), and no child has a
+  layout config yet. The DTLB (47,371 cells) fits but was
   not run, because the full-block synthesis had the machine first. The other
   units have no layout config. The unit SDCs in ``syn/`` use an interim port
   budget (30% of the period as the maximum delay, 100 ps as the minimum input
@@ -253,6 +255,11 @@ Corner cases found by reading
   block a request waits a cycle only when its place was not named. The L1
   unit bench names only its current place, so its writes wait a cycle after
   each change of set or way.
+- A store write or merge read that the L1 holds off for its place still wins
+  its data bank in that cycle's arbitration, because ownership is applied only
+  to the store readies to keep its compare off the grant paths. A fill beat or
+  line read of lower priority on that bank loses the cycle, and an urgent
+  request held off this way also cancels a TLB-stage load of that bank.
 
 Verification gaps
 -----------------

@@ -59,8 +59,9 @@ module flg_bank_arb
     input  logic                 read_beat,
     output logic                 read_ready,
 
-    // Store lane write
+    // Store lane write, let through at an owned place
     input  logic                      write_valid,
+    input  logic                      write_owned,
     input  logic [     SET_WIDTH-1:0] write_set,
     input  logic [     WAY_WIDTH-1:0] write_way,
     input  logic [    BANK_WIDTH-1:0] write_bank,
@@ -69,8 +70,9 @@ module flg_bank_arb
     input  logic                      write_urgent,
     output logic                      write_ready,
 
-    // Merge read
+    // Merge read, let through at an owned place away from a snoop
     input  logic                  merge_valid,
+    input  logic                  merge_allowed,
     input  logic [ SET_WIDTH-1:0] merge_set,
     input  logic [ WAY_WIDTH-1:0] merge_way,
     input  logic [BANK_WIDTH-1:0] merge_bank,
@@ -172,38 +174,36 @@ module flg_bank_arb
   end
 
   // Cancel TLB-stage loads that lost their bank
+  // The predicted way and its valid come late from the way predictor's partial-tag compare, so
+  // the cancel is built as an OR of terms in which only the last gates see them.
   always_comb begin
-    tlb_cancel = '0;
-    load_held  = '0;
+    logic [LOAD_PIPES-1:0] bank_lost;
+    logic [LOAD_PIPES-1:0] read_lost;
+    logic                  same_bank;
+    logic                  macro_clash;
+    load_held = '0;
     for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
-      if (tlb_live[pipe]) begin
-        if (urgent_taken[tlb_bank[pipe]]) tlb_cancel[pipe] = 1'b1;
-        if (reserve_mask[tlb_bank[pipe]] && tlb_wants_read[pipe]) tlb_cancel[pipe] = 1'b1;
-        for (int other = 0; other < LOAD_PIPES; other++) begin
-          if (reread_valid[other] && reread_bank[other] == tlb_bank[pipe] && tlb_wants_read[pipe] &&
-              !(reread_set[other] == tlb_set[pipe] && reread_way[other] == tlb_way[pipe])) begin
-            tlb_cancel[pipe] = 1'b1;
-          end
-        end
-        load_held |= bank_bit(tlb_bank[pipe]);
+      bank_lost[pipe] = urgent_taken[tlb_bank[pipe]];
+      read_lost[pipe] = reserve_mask[tlb_bank[pipe]];
+      for (int other = 0; other < LOAD_PIPES; other++) begin
+        read_lost[pipe] |= reread_valid[other] && reread_bank[other] == tlb_bank[pipe] &&
+            !(reread_set[other] == tlb_set[pipe] && reread_way[other] == tlb_way[pipe]);
       end
+      if (tlb_live[pipe]) load_held |= bank_bit(tlb_bank[pipe]);
     end
 
     // Let pipe 1 share pipe 0's bank only for the same line. Two lines of one set could
     // both mispredict into the two rows of one macro, and the re-reads cannot wait.
-    if (tlb_live[0] && tlb_live[1] && tlb_bank[0] == tlb_bank[1]) begin
-      if (!tlb_same_line) tlb_cancel[1] = 1'b1;
-      if (tlb_wants_read[0] && tlb_wants_read[1] && macro_of(
-              tlb_way[0]
-          ) == macro_of(
-              tlb_way[1]
-          ) && tlb_way[0] != tlb_way[1]) begin
-        tlb_cancel[1] = 1'b1;
-      end
-    end
+    same_bank = tlb_live[0] && tlb_live[1] && tlb_bank[0] == tlb_bank[1];
+    macro_clash = same_bank && tlb_wants_read[0] && macro_of(tlb_way[0]) == macro_of(tlb_way[1]) &&
+        tlb_way[0] != tlb_way[1];
+    if (same_bank && !tlb_same_line) bank_lost[1] = 1'b1;
+    if (macro_clash) read_lost[1] = 1'b1;
 
     for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
-      tlb_read[pipe] = tlb_live[pipe] && tlb_wants_read[pipe] && !tlb_cancel[pipe];
+      tlb_cancel[pipe] = tlb_live[pipe] &&
+          (bank_lost[pipe] || tlb_wants_read[pipe] && read_lost[pipe]);
+      tlb_read[pipe] = tlb_live[pipe] && tlb_wants_read[pipe] && !bank_lost[pipe] && !read_lost[pipe];
     end
   end
 
@@ -233,9 +233,13 @@ module flg_bank_arb
     end
   end
 
+  // Gate the store readies by ownership
+  // Ownership compares a request with the recorded store places, so it is applied to the
+  // readies beside the arbitration instead of ahead of it, to keep that compare off the paths
+  // from the store port to the other grants. A request held off keeps its bank for the cycle.
   assign fill_ready  = !rst && (urgent_fill_go || fill_go);
-  assign write_ready = !rst && (write_reserved || urgent_write_go || write_go);
-  assign merge_ready = !rst && (urgent_merge_go || merge_go);
+  assign write_ready = !rst && (write_reserved || write_owned && (urgent_write_go || write_go));
+  assign merge_ready = !rst && merge_allowed && (urgent_merge_go || merge_go);
   assign read_ready  = !rst && (snoop_go || urgent_read_go || read_go);
 
   // Keep loads off banks that a waiting urgent request or next cycle's merge write needs
@@ -245,8 +249,8 @@ module flg_bank_arb
     if (reserve_next_valid) blocked |= bank_bit(reserve_next_bank);
     if (read_valid && (read_snoop || read_urgent) && !read_ready) blocked |= read_banks;
     if (fill_valid && fill_urgent && !fill_ready) blocked |= fill_banks;
-    if (write_valid && write_urgent && !write_ready) blocked |= write_mask;
-    if (merge_valid && merge_urgent && !merge_ready) blocked |= merge_mask;
+    if (write_valid && write_urgent && !write_reserved && !urgent_write_go) blocked |= write_mask;
+    if (merge_valid && merge_urgent && !urgent_merge_go) blocked |= merge_mask;
 
     for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
       ag_grant[pipe] = !rst && ag_valid[pipe] && ag_tag_grant[pipe] && !blocked[ag_bank[pipe]];
@@ -288,9 +292,7 @@ module flg_bank_arb
           data_ce[bank][1][macro] = 1'b1;
           data_addr[bank][macro]  = {read_set, read_way[0]};
         end
-        if ((urgent_merge_go || merge_go) && merge_mask[bank] && macro_of(
-                merge_way
-            ) == MacroSelWidth'(macro)) begin
+        if (merge_ready && merge_mask[bank] && macro_of(merge_way) == MacroSelWidth'(macro)) begin
           data_ce[bank][0][macro] = 1'b1;
           data_ce[bank][1][macro] = 1'b1;
           data_addr[bank][macro]  = {merge_set, merge_way[0]};
@@ -329,7 +331,7 @@ module flg_bank_arb
       end
       bank_user[bank][1] = write_ready && write_mask[bank];
       bank_user[bank][2] = (urgent_fill_go || fill_go) && fill_banks[bank];
-      bank_user[bank][3] = (urgent_merge_go || merge_go) && merge_mask[bank];
+      bank_user[bank][3] = merge_ready && merge_mask[bank];
       bank_user[bank][4] = (snoop_go || urgent_read_go || read_go) && read_banks[bank];
     end
   end

@@ -105,8 +105,8 @@ module flg_dcache
   logic [ LOAD_PIPES-1:0][       WORD_WIDTH-1:0]                        wb_data;
 
   // Store write gate and merge write reservations
-  logic                                                                 store_write_valid;
-  logic                                                                 store_merge_valid;
+  logic                                                                 write_owned;
+  logic                                                                 merge_allowed;
   logic [StorePlaces-1:0][        SET_WIDTH-1:0]                        place_set_q;
   logic [StorePlaces-1:0][        WAY_WIDTH-1:0]                        place_way_q;
   logic [StorePlaces-1:0]                                               place_owned_q;
@@ -144,8 +144,8 @@ module flg_dcache
 
   assign state_take  = fill.state_valid && fill.state_ready;
   assign victim_take = fill.victim_valid && fill.victim_ready && fill.victim_take;
-  assign write_take  = store_write_valid && store.write_ready;
-  assign merge_take  = store_merge_valid && store.merge_ready;
+  assign write_take  = store.write_valid && store.write_ready;
+  assign merge_take  = store.merge_valid && store.merge_ready;
 
   // Tag arrays
   flg_dcache_tags #(
@@ -185,7 +185,6 @@ module flg_dcache
       .write_valid         (store.write_valid),
       .write_set           (store.write_set),
       .write_way           (store.write_way),
-      .write_bank          (store.write_bank),
       .merge_valid         (store.merge_valid),
       .merge_set           (store.merge_set),
       .merge_way           (store.merge_way),
@@ -208,8 +207,8 @@ module flg_dcache
       .lock_valid          (amo_lock.valid),
       .lock_set            (amo_lock.set),
       .lock_way            (amo_lock.way),
-      .store_write_valid   (store_write_valid),
-      .store_merge_valid   (store_merge_valid),
+      .write_owned         (write_owned),
+      .merge_allowed       (merge_allowed),
       .victim_guard        (victim_guard),
       .choice_guard        (choice_guard),
       .place_set_q         (place_set_q),
@@ -268,7 +267,8 @@ module flg_dcache
       .read_way          (fill.read_way),
       .read_beat         (fill.read_beat),
       .read_ready        (fill.read_ready),
-      .write_valid       (store_write_valid),
+      .write_valid       (store.write_valid),
+      .write_owned       (write_owned),
       .write_set         (store.write_set),
       .write_way         (store.write_way),
       .write_bank        (store.write_bank),
@@ -276,7 +276,8 @@ module flg_dcache
       .write_data        (store.write_data),
       .write_urgent      (store.write_urgent),
       .write_ready       (store.write_ready),
-      .merge_valid       (store_merge_valid),
+      .merge_valid       (store.merge_valid),
+      .merge_allowed     (merge_allowed),
       .merge_set         (store.merge_set),
       .merge_way         (store.merge_way),
       .merge_bank        (store.merge_bank),

@@ -15,7 +15,6 @@ module flg_dcache_write_gate
     input logic                  write_valid,
     input logic [ SET_WIDTH-1:0] write_set,
     input logic [ WAY_WIDTH-1:0] write_way,
-    input logic [BANK_WIDTH-1:0] write_bank,
     input logic                  merge_valid,
     input logic [ SET_WIDTH-1:0] merge_set,
     input logic [ WAY_WIDTH-1:0] merge_way,
@@ -43,9 +42,9 @@ module flg_dcache_write_gate
     input logic [SET_WIDTH-1:0] lock_set,
     input logic [WAY_WIDTH-1:0] lock_way,
 
-    // Requests let through to the bank arbiter
-    output logic store_write_valid,
-    output logic store_merge_valid,
+    // Requests let through at the bank arbiter
+    output logic write_owned,
+    output logic merge_allowed,
 
     // Ways the victim choice keeps off
     output logic [L1_WAYS-1:0] victim_guard,
@@ -89,7 +88,6 @@ module flg_dcache_write_gate
   // merge read also waits while a probe answer for its set pair is out, because a snoop acts
   // on that answer's lock flag, and in the cycle after, in which the snoop writes the line
   // state, because the merge write two cycles later would land in a line already taken away.
-  logic                 store_write_reserved;
   logic                 fill_probe_q;
   logic [SET_WIDTH-2:0] fill_probe_pair_q;
   logic                 fill_probe_late_q;
@@ -97,7 +95,6 @@ module flg_dcache_write_gate
   logic                 merge_locked;
 
   assign merge_locked = lock_valid && lock_set == merge_set && lock_way == merge_way;
-  assign store_write_reserved = reserve_now_valid_q && write_bank == reserve_now_bank_q;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -121,7 +118,6 @@ module flg_dcache_write_gate
   logic [StorePlaces-1:0][SET_WIDTH-1:0] place_set;
   logic [StorePlaces-1:0][WAY_WIDTH-1:0] place_way;
   logic [StorePlaces-1:0]                place_owned;
-  logic                                  write_owned;
   logic                                  merge_owned;
 
   assign place_set = {next_set, merge_set, write_set};
@@ -166,16 +162,15 @@ module flg_dcache_write_gate
   end
 
   always_comb begin
-    store_write_valid = write_valid && (store_write_reserved || write_owned);
-    store_merge_valid = merge_valid && merge_owned;
+    merge_allowed = merge_owned;
     // Let a merge read of the line that an atomic holds go ahead, because every probe answer
     // for that line carries the lock, and a snoop that keeps probing it would stall the atomic
     if (!merge_locked && fill_probe_q && fill_probe_pair_q == merge_set[SET_WIDTH-2:0]) begin
-      store_merge_valid = 1'b0;
+      merge_allowed = 1'b0;
     end
     if (!merge_locked && fill_probe_late_q &&
         fill_probe_late_pair_q == merge_set[SET_WIDTH-2:0]) begin
-      store_merge_valid = 1'b0;
+      merge_allowed = 1'b0;
     end
   end
 

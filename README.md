@@ -181,7 +181,7 @@ because Spike in this package traps on misaligned accesses.
 | Mutants killed by their test | all but at most two waived | 64 of 75 rows killed, 9 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 66.5 minutes of a `.ci/run` | `make mutants` |
 | Formal proofs of the CI list | all pass | 22 of 22 passed, 7 min 51 s with two proofs at a time on a loaded machine | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | not measured: no full synthesis finished (see the known issues) | `make synth` |
-| Worst setup slack of the L1 data cache synthesized alone (153,774 cells with 130 macros, 45,214 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | -64.9 ps, TNS -101.2 ps. The four failing endpoints are outputs reached from the store port: `store.write_ready` (-64.9 ps), `load1.ag_grant` (-19.7 ps), `store.merge_ready` (-10.3 ps) and `fill.read_ready` (-6.2 ps). 15 min, 0.7 GB | `make unit-synth UNIT=dcache` |
+| Worst setup slack of the L1 data cache synthesized alone (154,990 cells with 130 macros, 45,288 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | +169.6 ps, TNS 0. The closest endpoints are the outputs `fill.read_ready` (+169.6 ps), `load1.tlb_cancel` (+222.5 ps) and `load1.ag_grant` (+254.7 ps). 12 min, 0.7 GB | `make unit-synth UNIT=dcache` |
 | Worst setup slack of the DTLB synthesized alone (47,371 cells, 6,834 um2), same conditions | 0 or more | -100.7 ps, TNS -464.9 ps. The worst endpoints are the miss ids that a lookup returns to the load pipes (`lookup2.miss_id`, `lookup1.miss_id`, -72.2 to -100.7 ps). 14 min | `make unit-synth UNIT=dtlb` |
 
 ## Layout
@@ -189,8 +189,9 @@ because Spike in this package traps on misaligned accesses.
 The full block cannot be laid out on these machines. Routing about 60,000
 cells on ASAP7 takes about 18 GB, the machines have 24 GB, and the last
 full-block synthesis that finished had about 680,000 cells. The L1 data cache
-alone has 153,774 cells and 130 macros at 8 ways (`make unit-synth UNIT=dcache`), so
-it does not fit either. `make pnr` therefore lays out one unit at a time from
+alone has 154,990 cells and 130 macros at 8 ways (`make unit-synth UNIT=dcache`), so
+it does not fit either and is laid out as its child modules, each alone (see
+below). `make pnr` therefore lays out one unit at a time from
 its config and SDC in `syn/`, with the platform settings of the block
 (`CORNERS = WC BC`, `MACRO_PLACE_HALO = 2 2`, `SYNTH_HDL_FRONTEND = slang`,
 `SYNTH_ARGS = -noabc`). The unit SDCs still use an interim port budget of 30%
@@ -223,9 +224,31 @@ Units not laid out:
 
 | Unit | Reason |
 |---|---|
-| L1 data cache (`flg_dcache`, `UNIT=dcache`) | 153,774 cells and 130 macros at 8 ways, about 46 GB of routing memory |
+| L1 data cache (`flg_dcache`, `UNIT=dcache`) | 154,990 cells and 130 macros at 8 ways, about 46 GB of routing memory as one unit. It is to be laid out as its children, which have no layout config yet |
 | DTLB (`flg_dtlb`, `UNIT=dtlb`) | 47,371 cells at its last synthesis. It fits the memory, but was not run, because one layout or synthesis runs at a time and the full-block synthesis had the machine first |
 | Load queue, store queue and store buffer, forwarding, load pipes, miss handling, predictor and the rest | No config yet. Their cell counts are not known, because no full-block synthesis finished (see the known issues) |
+
+### L1 data cache children
+
+Every child of `flg_dcache` is small enough to be laid out alone, and
+`flg_dcache` itself holds only the wiring between them. The flow's synthesis
+keeps each child as its own module, and the table gives its cell count at 8
+ways from `make unit-synth UNIT=dcache`. The flow merges `flg_dcache_data`,
+which only wires the data macros, into `flg_dcache`.
+
+| Module | Instance | Cells | Macros | Contents |
+|---|---|---|---|---|
+| `flg_dcache_probe` | `u_probe` | 33,000 | none | Probe answers and the victim choice |
+| `flg_dcache_state` | `u_state` | 28,616, or 42,397 with its `flg_plru` | none | Line state and lock flops, the victim set's registered row |
+| `flg_plru` | `u_state.u_plru` | 13,781 | none | Pseudo-LRU trees |
+| `flg_dcache_lookup` | `u_lookup` | 25,375 | none | TLB and DATA stages of both load pipes, tag compare |
+| `flg_dcache_return` | `u_return` | 23,252 | none | Re-read and WB stages, merge and line read answers, way-read count |
+| `flg_dcache_write_gate` | `u_write_gate` | 9,118 | none | Store write gate, merge write reservations, victim guards |
+| `flg_way_pred` | `g_pipe[0].u_way_pred`, `g_pipe[1].u_way_pred` | 7,971 and 7,618 | 1 each | Way predictors |
+| `flg_bank_arb` | `u_bank_arb` | 5,533 | none | Data bank arbitration |
+| `flg_dcache_tags` | `u_tags` | 582 | 64 | Dual-read tag arrays |
+| `flg_dcache_data` | `u_data` | none | 64 | Data arrays |
+| `flg_dcache` | | 14 | none | Wiring |
 
 ## Formal proofs
 
@@ -278,7 +301,8 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   that finished, on a much older design, gave a worst setup slack of -0.39 ns
   (`make synth`).
 - Only the atomics unit has been laid out. The L1 data cache does not fit the
-  machines' memory, and the DTLB was not run.
+  machines' memory as one unit, its children have no layout config yet, and
+  the DTLB was not run.
 - The store buffer's requests still pass the atomics unit's port mux to the L1
   without a register.
 - Committed-store delivery is proved in two unbounded parts joined at the
