@@ -190,8 +190,8 @@ The full block cannot be laid out on these machines. Routing about 60,000
 cells on ASAP7 takes about 18 GB, the machines have 24 GB, and the last
 full-block synthesis that finished had about 680,000 cells. The L1 data cache
 alone has 154,990 cells and 130 macros at 8 ways (`make unit-synth UNIT=dcache`), so
-it does not fit either and is laid out as its child modules, each alone (see
-below). `make pnr` therefore lays out one unit at a time from
+it does not fit either and is to be laid out as its child modules, each alone
+(see below). `make pnr` therefore lays out one unit at a time from
 its config and SDC in `syn/`, with the platform settings of the block
 (`CORNERS = WC BC`, `MACRO_PLACE_HALO = 2 2`, `SYNTH_HDL_FRONTEND = slang`,
 `SYNTH_ARGS = -noabc`). The unit SDCs still use an interim port budget of 30%
@@ -230,7 +230,7 @@ Units not laid out:
 
 ### L1 data cache children
 
-Every child of `flg_dcache` is small enough to be laid out alone, and
+Every child of `flg_dcache` is small enough by that figure to be laid out alone, and
 `flg_dcache` itself holds only the wiring between them. The flow's synthesis
 keeps each child as its own module, and the table gives its cell count at 8
 ways from `make unit-synth UNIT=dcache`. The flow merges `flg_dcache_data`,
