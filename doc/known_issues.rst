@@ -173,8 +173,9 @@ Timing paths known from reading
 - ``evt_data_way_reads`` is counted from the L1's bank grants of the same
   cycle, merge reads included. The count is registered, but its path still
   starts at the store buffer's request register and passes the port mux, the
-  write gate and the bank arbiter before it reaches that register. It has not
-  been timed since the register was added.
+  write gate and the bank arbiter before it reaches that register. Inside the
+  L1 synthesized alone it meets 2.78 ns under the interim port budget
+  (``make unit-synth UNIT=dcache``), and the whole path has not been timed.
 - ``evt_store_error`` leaves the block through an OR of two registers, and
   ``evt_uncached`` through a register gated by the reset. They are the only
   event outputs that are not driven straight from a flop.
