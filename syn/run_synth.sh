@@ -1,56 +1,196 @@
 #!/usr/bin/env bash
-# Synthesize the full block with the OpenROAD flow and report the worst setup path at the slow corner
+# Block synthesis by units
+#
+#   syn/run_synth.sh               synthesize every unit and the top, join them and time the block
+#   syn/run_synth.sh --join-only   join and time the netlists of the last run
+#   syn/run_synth.sh --area-only   print the area table of the joined netlist
+#
+# SYNTH_UNITS (configs, with top for the top run) limits the flow runs to those
+# named and joins them with the netlists of the last run of the others.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 : "${FLOW_HOME:?FLOW_HOME is not set}"
 
 work=$PWD/build/synth
-mkdir -p "$work"
-flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk"
-      WORK_HOME="$work" FLOW_VARIANT=full NUM_CORES="$(nproc)")
+mode=${1:-}
+limit=${SYNTH_UNIT_LIMIT:-7000}
+abc_limit=1200
+joined=$work/flg_lsu.v
+mkdir -p "$work/units" "$work/top"
 
-stat=$work/reports/asap7/flg_lsu/full/synth_stat.txt
-
-# Print the area by unit alone when asked
-if [ "${1:-}" = "--area-only" ]; then
-  exec python3 scripts/area_report.py "$stat"
+# Print the area table alone when asked
+if [ "$mode" = "--area-only" ]; then
+  exec python3 scripts/area_report.py "$joined"
 fi
 
-# Synthesize unless only the timing report is asked for
-if [ "${1:-}" != "--sta-only" ]; then
-  echo "synth: running yosys through the flow"
-  "${flow[@]}" synth
+# List the units as instance, config, module and nickname
+mapfile -t units < <(python3 syn/unit_netlist.py list)
+[ "${#units[@]}" -gt 0 ] || { echo "synth: FAILED, no unit list"; exit 1; }
+netlist_of() { echo "$work/units/$2/results/asap7/$4/synth/1_2_yosys.v"; }
+top_netlist=$work/top/results/asap7/flg_lsu/top/1_2_yosys.v
+
+# Run as many flows at once as the cores and the memory hold, at 1.5 GB a run
+if [ -z "${SYNTH_JOBS:-}" ]; then
+  memory_gb=$(awk '/MemAvailable/ {print int($2 / 1048576)}' /proc/meminfo)
+  SYNTH_JOBS=$(nproc)
+  [ $((memory_gb * 2 / 3)) -lt "$SYNTH_JOBS" ] && SYNTH_JOBS=$((memory_gb * 2 / 3))
+  [ "$SYNTH_JOBS" -ge 1 ] || SYNTH_JOBS=1
 fi
 
-netlist=$work/results/asap7/flg_lsu/full/1_2_yosys.v
-[ -f "$netlist" ] || { echo "synth: no netlist at $netlist"; exit 1; }
+# Report one finished flow run: time, peak memory and ABC time
+report_run() {
+  local name=$1 dir=$2 status=$3 elapsed peak
+  elapsed=$(sed -n 's/.*Elapsed (wall clock) time (h:mm:ss or m:ss): //p' "$dir/time.txt" 2>/dev/null)
+  peak=$(awk '/Maximum resident set size/ {printf "%.2f GB", $NF / 1048576}' "$dir/time.txt" 2>/dev/null)
+  if [ "$status" -ne 0 ]; then
+    echo "synth: $name FAILED with exit $status after ${elapsed:-unknown time} (see ${dir#$PWD/}/synth.log)"
+  else
+    echo "synth: $name finished in $elapsed, peak ${peak:-unknown}, $(python3 syn/unit_netlist.py abc "$name" "$dir/synth.log" 2>&1 | sed "s/^$name //")"
+  fi
+}
+
+# Synthesize one flow run in its own folder under the time limit
+run_flow() {
+  local name=$1 dir=$2
+  shift 2
+  rm -rf "$dir/results" "$dir/logs" "$dir/reports" "$dir/objects" "$dir/status"
+  mkdir -p "$dir"
+
+  # Stamp every line with the time, so that the ABC time of each module can be read from the log
+  {
+    status=0
+    /usr/bin/time -v -o "$dir/time.txt" timeout "$limit" make -f "$FLOW_HOME/Makefile" WORK_HOME="$dir" \
+      FLOW_VARIANT=synth NUM_CORES=1 "$@" synth || status=$?
+    echo "$status" >"$dir/status"
+  } 2>&1 | python3 syn/unit_netlist.py stamp >"$dir/synth.log"
+  report_run "$name" "$dir" "$(cat "$dir/status")"
+}
+
+if [ "$mode" != "--join-only" ]; then
+  # Write the stubs and the file list of the top run
+  files=$(python3 syn/unit_netlist.py stubs --output "$work/top/flg_unit_stubs.sv")
+
+  # Start the slowest units of the last run first
+  order=()
+  for unit in "${units[@]}"; do
+    read -r instance config _ _ <<<"$unit"
+    seconds=$(awk '/Elapsed \(wall clock\)/ {n = split($NF, t, ":"); s = 0; for (i = 1; i <= n; i++) s = s * 60 + t[i]; print int(s)}' \
+      "$work/units/$config/time.txt" 2>/dev/null || true)
+    order+=("${seconds:-0} $unit")
+  done
+  mapfile -t units < <(printf '%s\n' "${order[@]}" | sort -rn -s -k1,1 | cut -d' ' -f2-)
+
+  echo "synth: ${SYNTH_UNITS:-${#units[@]} units and the top}, $SYNTH_JOBS flow runs at once, limit ${limit}s a run"
+  start=$SECONDS
+  for unit in "${units[@]}"; do
+    read -r instance config module nickname <<<"$unit"
+    [ -z "${SYNTH_UNITS:-}" ] || [[ " $SYNTH_UNITS " == *" $config "* ]] || continue
+    while [ "$(jobs -rp | wc -l)" -ge "$SYNTH_JOBS" ]; do wait -n || true; done
+    echo "synth: starting $instance ($module)"
+    run_flow "$instance" "$work/units/$config" DESIGN_CONFIG="$PWD/syn/$config.mk" &
+  done
+
+  # Synthesize the top's own logic with the units as stubs, keeping every stub as a module
+  if [ -z "${SYNTH_UNITS:-}" ] || [[ " $SYNTH_UNITS " == *" top "* ]]; then
+    while [ "$(jobs -rp | wc -l)" -ge "$SYNTH_JOBS" ]; do wait -n || true; done
+    echo "synth: starting the top with unit stubs"
+    run_flow top "$work/top" DESIGN_CONFIG="$PWD/syn/config.mk" FLOW_VARIANT=top \
+      VERILOG_FILES="$files" SYNTH_MINIMUM_KEEP_SIZE= &
+  fi
+  wait
+  echo "synth: every flow run ended after $(((SECONDS - start) / 60)) min $(((SECONDS - start) % 60)) s"
+fi
+
+# Check that every run finished with a netlist
+status=0
+netlists=()
+for unit in "${units[@]}"; do
+  read -r instance config module nickname <<<"$unit"
+  dir=$work/units/$config
+  if [ "$(cat "$dir/status" 2>/dev/null)" != 0 ]; then
+    echo "synth: FAILED, $instance did not finish (status $(cat "$dir/status" 2>/dev/null || echo missing))"
+    status=1
+  fi
+  netlist=$(netlist_of $unit)
+  [ -f "$netlist" ] || { echo "synth: FAILED, no netlist for $instance at $netlist"; status=1; }
+  netlists+=("$netlist")
+done
+[ "$(cat "$work/top/status" 2>/dev/null)" = 0 ] || { echo "synth: FAILED, the top run did not finish"; status=1; }
+[ -f "$top_netlist" ] || { echo "synth: FAILED, no top netlist at $top_netlist"; status=1; }
+[ "$status" = 0 ] || exit 1
+
+# List the units whose ABC mapping took longer than the limit
+echo "synth: ABC mapping time of every run"
+slow=0
+for unit in "${units[@]}"; do
+  read -r instance config _ _ <<<"$unit"
+  line=$(python3 syn/unit_netlist.py abc "$instance" "$work/units/$config/logs/asap7/"*/synth/1_2_yosys.log) || {
+    echo "synth: FAILED, no ABC time for $instance"
+    exit 1
+  }
+  echo "  $line"
+  seconds=$(echo "$line" | awk '{print $3}')
+  if [ "$seconds" -gt "$abc_limit" ]; then
+    echo "synth: $instance took over $((abc_limit / 60)) min in ABC and must be restructured"
+    slow=$((slow + 1))
+  fi
+done
+echo "synth: $slow units over $((abc_limit / 60)) min in ABC"
+
+# Join the top and the unit netlists
+echo "synth: joining the netlists"
+mapfile -t units < <(python3 syn/unit_netlist.py list)
+netlists=()
+for unit in "${units[@]}"; do netlists+=("$(netlist_of $unit)"); done
+python3 syn/unit_netlist.py join --top-netlist "$top_netlist" --output "$joined" "${netlists[@]}"
 
 # Collect the slow-corner Liberty files of the RVT cells and the macros
-platform=$FLOW_HOME/platforms/asap7
+platform=$FLOW_HOME/platforms/asap7/lib/NLDM
 libs=""
-for group in AO INVBUF OA SIMPLE; do
-  libs="$libs $(ls "$platform"/lib/NLDM/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib* | head -1)"
+for group in AO INVBUF OA SIMPLE SEQ; do
+  lib=$(ls "$platform"/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib* 2>/dev/null | head -1)
+  [ -n "$lib" ] || { echo "synth: FAILED, no $group Liberty file in $platform"; exit 1; }
+  libs="$libs $lib"
 done
-libs="$libs $(ls "$platform"/lib/NLDM/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib | head -1)"
 for macro in $(cat syn/macros.txt); do
-  libs="$libs $platform/lib/NLDM/$macro.lib"
+  [ -f "$platform/$macro.lib" ] || { echo "synth: FAILED, no Liberty file for $macro"; exit 1; }
+  libs="$libs $platform/$macro.lib"
 done
-echo "synth: timing $netlist at the WC corner"
 
+# Time the joined block at the slow corner
+echo "synth: timing $joined at the WC corner"
 cat >"$work/sta.tcl" <<TCL
 foreach lib {$libs} { read_liberty \$lib }
-read_verilog $netlist
+read_verilog $joined
 link_design flg_lsu
 read_sdc $PWD/syn/constraint.sdc
-report_checks -path_delay max -group_path_count 5 -format full_clock_expanded -digits 1
-report_checks -path_delay max -group_path_count 20 -format end -digits 1
+check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -loops
+report_checks -path_delay max -group_path_count 5 -format full_clock_expanded -fields {fanout} -digits 1
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format end -digits 1
+report_checks -path_delay min -group_path_count 5 -endpoint_path_count 1 -format end -digits 1
 report_worst_slack -max -digits 1
+report_worst_slack -min -digits 1
 report_tns -digits 1
 TCL
-sta -no_splash -exit "$work/sta.tcl" | tee "$work/sta_wc.txt"
-grep -q "worst slack" "$work/sta_wc.txt" || { echo "synth: no slack in the report"; exit 1; }
+sta -no_splash -exit "$work/sta.tcl" >"$work/sta_wc.txt" 2>&1 || {
+  tail -20 "$work/sta_wc.txt"
+  echo "synth: FAILED, the timing run stopped"
+  exit 1
+}
+if grep -E "^(Warning|Error).*(not found|unknown|undefined|no liberty|port .* not)" "$work/sta_wc.txt" | head -5 | grep .; then
+  echo "synth: FAILED, the joined netlist does not link cleanly"
+  exit 1
+fi
+for key in "worst slack max" "worst slack min" "tns max"; do
+  grep -q "^$key" "$work/sta_wc.txt" || { echo "synth: FAILED, no '$key' line in build/synth/sta_wc.txt"; exit 1; }
+done
+
+# Print the worst paths and the slack
+echo "synth: worst setup paths (endpoint, required, arrival, slack)"
+awk '/^Endpoint/ {n++} n == 1 && /^[^ -]/ && !/^Endpoint/ && NF >= 4 {print "  " $0; if (++shown == 5) exit}' "$work/sta_wc.txt"
+grep -E "^(worst slack|tns)" "$work/sta_wc.txt" | sed 's/^/synth: /'
 echo "synth: report in build/synth/sta_wc.txt"
 
 # Sum the area of each unit
-python3 scripts/area_report.py "$stat" | tee "$work/area.txt"
+python3 scripts/area_report.py "$joined" | tee "$work/area.txt"

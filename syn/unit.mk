@@ -1,13 +1,22 @@
 # OpenROAD flow configuration shared by the unit layouts on ASAP7
 #
-# A unit config sets DESIGN_NAME (the unit module), DESIGN_NICKNAME, the SDC
-# and the floorplan, then includes this file. The unit is synthesized from the
-# block's file list with its interface ports kept as flat ports, named as the
-# pins of the unit instance in the block netlist.
+# A unit config sets DESIGN_NAME (the unit module), DESIGN_NICKNAME and
+# UNIT_INSTANCE, and for a layout its SDC and floorplan, then includes this
+# file. The unit is synthesized from the block's file list with its interface
+# ports kept as flat ports, named as the pins of the unit instance in the block
+# netlist. Its other parameters keep their defaults, which are the values that
+# the default build of flg_lsu passes.
 
 export PLATFORM        = asap7
-
 export SYN_ROOT       := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+# Synthesis reads the clock alone, because the flow gives ABC no delay target
+export SDC_FILE          ?= $(SYN_ROOT)unit_clock.sdc
+export CORE_UTILIZATION  ?= 50
+export CORE_ASPECT_RATIO ?= 1
+export CORE_MARGIN       ?= 2
+export PLACE_DENSITY     ?= 0.60
+
 export PROJECT_ROOT   := $(abspath $(SYN_ROOT)/..)
 export VERILOG_FILES   = $(addprefix $(PROJECT_ROOT)/,$(shell grep -v '^\s*\#' $(PROJECT_ROOT)/rtl/flg_lsu.f | grep -v '^\s*$$'))
 
