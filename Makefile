@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab ci builds model synth area pnr unit-synth filter-area mutants mutants-all formal formal-long coverage clean
+.PHONY: all lint test elab ci builds model synth area netlist-sim pnr unit-synth filter-area mutants mutants-all formal formal-long coverage clean
 
 # Targets of make ci, which start together and share the slots of one jobserver
 CI_TARGETS := test mutants coverage formal lint elab
@@ -42,11 +42,16 @@ builds:
 model:
 	models/run_models.sh
 
+# Synthesize every unit and the top in flow runs of their own, join the netlists and time the block
 synth:
 	syn/run_synth.sh
 
 area:
 	syn/run_synth.sh --area-only
+
+# Simulate the joined netlist of make synth, outside CI
+netlist-sim:
+	python3 syn/netlist_sim.py
 
 pnr:
 	syn/run_pnr.sh

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Area by unit instance from the Yosys statistics of a synthesis with its hierarchy kept."""
+"""Area by unit instance from the joined netlist of the block."""
 
 import argparse
 import gzip
@@ -8,23 +8,23 @@ import re
 import sys
 from pathlib import Path
 
-METRICS = {
-    "wires",
-    "wire bits",
-    "public wires",
-    "public wire bits",
-    "ports",
-    "port bits",
-    "memories",
-    "memory bits",
-    "processes",
-    "cells",
-    "submodules",
-}
+CELL_LINE = re.compile(r"^  (\\\S+|[A-Za-z_][\w$]*) +(\\\S+|[A-Za-z_][\w$]*) +\($")
+MODULE_LINE = re.compile(r"^module (\\\S+ |[A-Za-z_][\w$]*)\s*\(")
+
+# Netlist lines that hold no cell
+SKIPPED = re.compile(r"^(\s*$|//|\s*\(\*.*\*\)$|  (input|output|inout|wire|reg|assign) |\s+[.,;)]|\s*endmodule)")
+
+FILTERS = ("flg_line_count_filter", "flg_line_filter")
+COMPARATORS = ("flg_lq_search", "flg_lq_mark")
 
 
 class ReportError(Exception):
     pass
+
+
+def plain(name):
+    name = name.strip()
+    return name[1:] if name.startswith("\\") else name
 
 
 def read_liberty(paths):
@@ -48,61 +48,57 @@ def read_liberty(paths):
     return areas, sequential
 
 
-def parse_stat(text):
-    """Return the cell types of each module section and the totals of the top."""
+def read_netlist(path):
+    """Return the cells of every module as name -> list of (type, instance)."""
     modules = {}
     current = None
-    top_area = None
-    for number, line in enumerate(text.splitlines(), 1):
-        stripped = line.strip()
-        section = re.match(r"^=== (.+) ===$", stripped)
-        if section:
-            current = None if section.group(1) == "design hierarchy" else section.group(1)
-            if current is not None:
-                modules[current] = {}
+    header = False
+    for number, line in enumerate(Path(path).read_text().splitlines(), 1):
+        match = MODULE_LINE.match(line)
+        if match:
+            current = plain(match.group(1))
+            modules[current] = []
+            header = not line.rstrip().endswith(");")
             continue
-        if not stripped or stripped.startswith("|") or stripped.startswith("+-"):
+        if header:
+            header = not line.rstrip().endswith(");")
             continue
         if current is None:
-            # Only the top total is read from the hierarchy section
-            chip = re.match(r"^Chip area for top module '\\?(.+)': ([0-9.eE+-]+)$", stripped)
-            if chip:
-                top_area = (chip.group(1), float(chip.group(2)))
+            if line.strip() and not line.startswith("//"):
+                raise ReportError(f"line {number}: unparsed outside a module: {line[:80]}")
             continue
-        if re.match(r"^Chip area for module '\\?(.+)': [0-9.eE+-]+$", stripped):
+        if line.startswith("endmodule"):
+            current = None
             continue
-        if re.match(r"^of which used for sequential elements: ", stripped):
-            continue
-        if stripped.startswith("Area for cell type"):
-            raise ReportError(f"line {number}: {stripped}")
-
-        # Rows: count, area or '-', then a metric after one space or a cell type after three
-        row = re.match(r"^\s*(\d+)\s+(-|[0-9.eE+-]+)( +)(\S.*)$", line)
-        if row is None:
-            raise ReportError(f"line {number}: unparsed: {line}")
-        count, name = int(row.group(1)), row.group(4).strip()
-        if len(row.group(3)) == 1 and name in METRICS:
-            continue
-        if len(row.group(3)) == 3 and " " not in name:
-            modules[current][name] = modules[current].get(name, 0) + count
-            continue
-        raise ReportError(f"line {number}: unparsed: {line}")
-    if top_area is None:
-        raise ReportError("no chip area for the top module")
-    return modules, top_area
+        cell = CELL_LINE.match(line)
+        if cell:
+            modules[current].append((plain(cell.group(1)), plain(cell.group(2))))
+        elif not SKIPPED.match(line):
+            raise ReportError(f"line {number}: unparsed: {line[:80]}")
+    if not modules:
+        raise ReportError(f"no modules in {path}")
+    return modules
 
 
-def instances_of(rtl_top):
-    """Return the unit instance names of the top module in RTL order."""
-    text = Path(rtl_top).read_text()
-    return re.findall(r"^\s*(?:\)|flg_\w+)\s+(u_\w+)\s*\(", text, re.M)
+def base_name(module):
+    """Return the RTL module name of a netlist module."""
+    return module.split("$", 1)[0]
+
+
+def rtl_instances(path):
+    """Return the unit instance names of an RTL module in order."""
+    return re.findall(r"^\s*(?:\)|flg_\w+)\s+(u_\w+)\s*\(", Path(path).read_text(), re.M)
 
 
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("stat", type=Path, help="synth_stat.txt of the flow")
+    parser.add_argument("netlist", type=Path, help="joined netlist of make synth")
     parser.add_argument("--rtl-top", default="rtl/flg_lsu.sv", help="RTL of the top, for its unit instances")
     parser.add_argument("--top", default="flg_lsu")
+    parser.add_argument("--filters", default=",".join(FILTERS), help="module names of the LQ line filter")
+    parser.add_argument(
+        "--comparators", default=",".join(COMPARATORS), help="module names that hold the LQ line comparators"
+    )
     parser.add_argument("--liberty", type=Path, nargs="+", help="Liberty files (default: the flow's slow corner)")
     parser.add_argument("--macros", type=Path, default=Path("syn/macros.txt"), help="list of macro cells")
     args = parser.parse_args()
@@ -122,96 +118,133 @@ def main():
     try:
         print(f"area: reading {len(args.liberty)} Liberty files")
         areas, sequential = read_liberty(args.liberty)
-        print(f"area: reading {args.stat}")
-        modules, (top_name, top_area) = parse_stat(args.stat.read_text())
+        print(f"area: reading {args.netlist}")
+        modules = read_netlist(args.netlist)
         if args.top not in modules:
-            raise ReportError(f"module {args.top} not in the report")
-
-        def is_macro(cell):
-            return cell in macros
+            raise ReportError(f"module {args.top} not in {args.netlist}")
 
         # Sum a module and everything below it
         totals = {}
 
-        def total(module):
-            if module in totals:
+        def total(module, local_only=False):
+            if module in totals and not local_only:
                 return totals[module]
             sums = {"cells": 0, "flops": 0, "std_area": 0.0, "macros": 0, "macro_area": 0.0}
-            for cell, count in modules[module].items():
+            for cell, _ in modules[module]:
                 if cell in modules:
+                    if local_only:
+                        continue
                     below = total(cell)
                     for key in sums:
-                        sums[key] += count * below[key]
+                        sums[key] += below[key]
                 elif cell in areas:
-                    if is_macro(cell):
-                        sums["macros"] += count
-                        sums["macro_area"] += count * areas[cell]
+                    if cell in macros:
+                        sums["macros"] += 1
+                        sums["macro_area"] += areas[cell]
                     else:
-                        sums["cells"] += count
-                        sums["std_area"] += count * areas[cell]
+                        sums["cells"] += 1
+                        sums["std_area"] += areas[cell]
                         if cell in sequential:
-                            sums["flops"] += count
+                            sums["flops"] += 1
                 else:
                     raise ReportError(f"cell type {cell} of {module} is neither a module nor a Liberty cell")
-            totals[module] = sums
+            if not local_only:
+                totals[module] = sums
             return sums
 
-        # Match each unit instance of the RTL to its kept module
-        units = instances_of(args.rtl_top)
+        # Find every instance below one, with its path
+        def below(module, path):
+            for cell, instance in modules[module]:
+                if cell in modules:
+                    yield f"{path}/{instance}", cell
+                    yield from below(cell, f"{path}/{instance}")
+
+        # Rows of the unit instances, in RTL order
+        placed = {instance: cell for cell, instance in modules[args.top] if cell in modules}
+        units = rtl_instances(args.rtl_top)
         if not units:
             raise ReportError(f"no unit instances found in {args.rtl_top}")
-        children = {cell: count for cell, count in modules[args.top].items() if cell in modules}
-        rows = []
-        prefix = (args.top.split("$", 1)[1] if "$" in args.top else args.top) + "."
-        for unit in units:
-            # An instance in a generate loop has one module per copy
-            matches = [m for m in children if "$" in m and m.split("$", 1)[1].startswith(prefix) and m.endswith("." + unit)]
-            if not matches or any(children[m] != 1 for m in matches):
-                raise ReportError(f"unit {unit} has no module of its own in the report")
-            for module in sorted(matches, key=lambda m: [int(n) if n.isdigit() else n for n in re.split(r"(\d+)", m)]):
-                rows.append((module.split("$", 1)[1][len(prefix) :], module.split("$")[0], total(module)))
-                del children[module]
-        if children:
-            raise ReportError(f"modules under {args.top} that are not unit instances: {sorted(children)}")
-        local = {cell: count for cell, count in modules[args.top].items() if cell not in modules}
-        modules["(top-level logic)"] = local
-        rows.append(("(top level)", args.top, total("(top-level logic)")))
+        missing = [unit for unit in units if unit not in placed]
+        if missing:
+            raise ReportError(f"units missing from the netlist: {', '.join(missing)}")
+        extra = sorted(set(placed) - set(units))
+        if extra:
+            raise ReportError(f"instances of {args.top} that are not units: {', '.join(extra)}")
+        rows = [(unit, base_name(placed[unit]), total(placed[unit])) for unit in units]
+        rows.append(("(top level)", args.top, total(args.top, local_only=True)))
         block = total(args.top)
+
+        # Rows of the children of the L1 data cache
+        dcache = placed.get("u_dcache")
+        child_rows = []
+        if dcache is None:
+            raise ReportError("no u_dcache instance")
+        for cell, instance in modules[dcache]:
+            if cell in modules:
+                child_rows.append((f"u_dcache/{instance}", base_name(cell), total(cell)))
+        child_rows.sort(key=lambda row: row[0])
+        child_rows.append(("u_dcache (own logic)", base_name(dcache), total(dcache, local_only=True)))
+        if not any(row[0] != "u_dcache (own logic)" for row in child_rows):
+            raise ReportError("the L1 data cache has no kept children")
+
+        # The LQ line filter and the comparators whose search it gates, outermost matches only
+        lq = placed.get("u_lq")
+        if lq is None:
+            raise ReportError("no u_lq instance")
+        filter_names = set(args.filters.split(","))
+        comparator_names = set(args.comparators.split(","))
+        filters, comparators = [], []
+        for path, cell in below(lq, "u_lq"):
+            if base_name(cell) in filter_names and not any(path.startswith(f + "/") for f, _ in filters):
+                filters.append((path, cell))
+            if base_name(cell) in comparator_names and not any(path.startswith(c + "/") for c, _ in comparators):
+                comparators.append((path, cell))
+        if not filters:
+            raise ReportError(f"no LQ line filter ({args.filters}) below u_lq")
+        if not comparators:
+            raise ReportError(f"no LQ line comparators ({args.comparators}) below u_lq")
+        filter_rows = [(path, base_name(cell), total(cell)) for path, cell in filters + comparators]
     except (ReportError, OSError, RecursionError) as error:
         print(f"area: FAILED, {error}")
         return 1
 
-    # Check the sum against the report's own total
-    summed = block["std_area"] + block["macro_area"]
-    if top_name == args.top and abs(summed - top_area) > 1e-4 * max(top_area, 1.0):
-        print(f"area: FAILED, summed area {summed:.3f} differs from the report's {top_area:.3f}")
-        return 1
-
-    header = ("Unit instance", "Module", "Std cells", "Flops", "Std-cell area um2", "Macros", "Macro area um2")
-    lines = [header]
-    for unit, module, sums in rows + [("Total", args.top, block)]:
-        lines.append(
-            (
-                unit,
-                module,
-                f"{sums['cells']:,}",
-                f"{sums['flops']:,}",
-                f"{sums['std_area']:,.1f}",
-                f"{sums['macros']:,}",
-                f"{sums['macro_area']:,.1f}",
+    def table(rows):
+        header = ("Instance", "Module", "Std cells", "Flops", "Std-cell area um2", "Macros", "Macro area um2")
+        lines = [header]
+        for unit, module, sums in rows:
+            lines.append(
+                (
+                    unit,
+                    module,
+                    f"{sums['cells']:,}",
+                    f"{sums['flops']:,}",
+                    f"{sums['std_area']:,.1f}",
+                    f"{sums['macros']:,}",
+                    f"{sums['macro_area']:,.1f}",
+                )
             )
-        )
-    widths = [max(len(line[column]) for line in lines) for column in range(len(header))]
-    print("| " + " | ".join(h.ljust(w) for h, w in zip(header, widths)) + " |")
-    print("|" + "|".join("-" * (w + 2) for w in widths) + "|")
-    for line in lines[1:]:
-        cells = [line[0].ljust(widths[0]), line[1].ljust(widths[1])]
-        cells += [value.rjust(width) for value, width in zip(line[2:], widths[2:])]
-        print("| " + " | ".join(cells) + " |")
-    if top_name == args.top:
-        print(f"area: {len(rows) - 1} units, totals match the report's chip area of {top_area:,.1f} um2")
-    else:
-        print(f"area: {len(rows) - 1} units of {args.top}, which is not the report's top")
+        widths = [max(len(line[column]) for line in lines) for column in range(len(header))]
+        print("| " + " | ".join(h.ljust(w) for h, w in zip(header, widths)) + " |")
+        print("|" + "|".join("-" * (w + 2) for w in widths) + "|")
+        for line in lines[1:]:
+            cells = [line[0].ljust(widths[0]), line[1].ljust(widths[1])]
+            cells += [value.rjust(width) for value, width in zip(line[2:], widths[2:])]
+            print("| " + " | ".join(cells) + " |")
+
+    print("area: units of the block")
+    table(rows + [("Total", args.top, block)])
+    print("area: children of the L1 data cache")
+    table(child_rows)
+    print(f"area: LQ line filter ({args.filters}) and LQ line comparators ({args.comparators})")
+    table(filter_rows)
+
+    # Compare the filter with the comparators it gates
+    cost = {key: sum(total(cell)[key] for _, cell in filters) for key in ("flops", "cells")}
+    gated = {key: sum(total(cell)[key] for _, cell in comparators) for key in ("flops", "cells")}
+    for key in ("flops", "cells"):
+        verdict = "below" if cost[key] < gated[key] else "MISS, not below"
+        print(f"area: LQ filter {key} {cost[key]:,}, {verdict} the comparators' {gated[key]:,}")
+    print(f"area: {len(units)} units, block total {block['std_area'] + block['macro_area']:,.1f} um2")
     return 0
 
 

@@ -19,8 +19,8 @@ HEADER = """\
 #   input min delay  = earliest arrival at the pin
 #   output max delay = clock period - earliest setup required time at the block-side loads
 #   output min delay = - latest hold required time at the block-side loads
-# The reset is timed like a data input with the block's port budget ({fraction:.0%} of the
-# period, 0 ps minimum), because the layout buffers it.
+# The reset is timed like a data input with the reset budget of the block's
+# constraints ({reset_fraction:.0%} of the period, {input_min:.0f} ps minimum), because the layout buffers it.
 """
 
 
@@ -32,7 +32,9 @@ def main():
     parser.add_argument("--title", required=True)
     parser.add_argument("--source", required=True, help="netlist the times come from, for the header")
     parser.add_argument("--period", type=float, default=2780.0)
-    parser.add_argument("--fraction", type=float, default=0.3, help="block port budget")
+    parser.add_argument("--fraction", type=float, default=0.3, help="port budget of a pin that no timed path reaches")
+    parser.add_argument("--reset-fraction", type=float, default=0.2, help="maximum delay of rst, as in the block SDC")
+    parser.add_argument("--input-min", type=float, default=100.0, help="minimum input delay of rst and untimed inputs")
     parser.add_argument("--output", type=Path, required=True)
     args = parser.parse_args()
 
@@ -66,12 +68,19 @@ def main():
         print("unit sdc: FAILED, no clk or rst pin in the times")
         return 1
     budget = args.period * args.fraction
-    lines = [HEADER.format(title=args.title, instance=args.instance, source=args.source, fraction=args.fraction)]
+    header = HEADER.format(
+        title=args.title,
+        instance=args.instance,
+        source=args.source,
+        reset_fraction=args.reset_fraction,
+        input_min=args.input_min,
+    )
+    lines = [header]
     lines.append(f"current_design {args.design}\n")
     lines.append(f"set clock_period {args.period:.0f}")
     lines.append("create_clock -name core_clock -period $clock_period [get_ports clk]\n")
-    lines.append(f"set_input_delay -max {budget:.0f} -clock core_clock [get_ports rst]")
-    lines.append("set_input_delay -min 0 -clock core_clock [get_ports rst]\n")
+    lines.append(f"set_input_delay -max {args.period * args.reset_fraction:.0f} -clock core_clock [get_ports rst]")
+    lines.append(f"set_input_delay -min {args.input_min:.0f} -clock core_clock [get_ports rst]\n")
 
     untimed = []
     body = {"input": [], "output": []}
@@ -82,7 +91,7 @@ def main():
         if not entry["max"] or not entry["min"]:
             # No timed path reaches these pins in the block
             untimed.append(bus)
-            delays = (budget, 0.0)
+            delays = (budget, args.input_min if entry["dir"] == "input" else 0.0)
         elif entry["dir"] == "input":
             delays = (max(entry["max"]), min(entry["min"]))
         else:

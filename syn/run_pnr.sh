@@ -7,6 +7,7 @@
 #   syn/run_pnr.sh --synth-only    synthesize the unit alone and time it at the slow corner
 #
 # UNIT picks the config syn/$UNIT.mk (default amo, because the L1 does not fit the memory of these machines).
+# A layout or --synth-only also needs the unit's SDC syn/$UNIT.sdc.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
@@ -33,7 +34,7 @@ logs=$work/logs/asap7/$design/$variant
 
 # Write the SDC from the times at the unit's pins in the block netlist
 if [ "${1:-}" = "--budget" ]; then
-  netlist=${BLOCK_NETLIST:-$PWD/build/synth/results/asap7/flg_lsu/full/1_2_yosys.v}
+  netlist=${BLOCK_NETLIST:-$PWD/build/synth/flg_lsu.v}
   [ -f "$netlist" ] || { echo "pnr: no block netlist at $netlist, run make synth first"; exit 1; }
   platform=$FLOW_HOME/platforms/asap7/lib/NLDM
   libs="$(ls "$platform"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib.gz)"
@@ -56,6 +57,7 @@ fi
 
 # Synthesize the unit alone and time its netlist at the slow corner, without placement
 if [ "${1:-}" = "--synth-only" ]; then
+  [ -f "syn/$unit.sdc" ] || { echo "pnr: no syn/$unit.sdc, write it with --budget after make synth"; exit 1; }
   echo "pnr: synthesizing $unit alone (log in build/pnr/$unit/synth.log)"
   /usr/bin/time -v -o "$work/synth_time.txt" "${flow[@]}" synth >"$work/synth.log" 2>&1 || {
     tail -20 "$work/synth.log"
