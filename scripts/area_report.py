@@ -90,11 +90,26 @@ def rtl_instances(path):
     return re.findall(r"^\s*(?:\)|flg_\w+)\s+(u_\w+)\s*\(", Path(path).read_text(), re.M)
 
 
+def rtl_children(path):
+    """Return instance -> module of the child instances of an RTL module."""
+    children = {}
+    module = None
+    for line in Path(path).read_text().splitlines():
+        start = re.match(r"^\s*(flg_\w+)\s*(#|\w)", line)
+        if start:
+            module = start.group(1)
+        instance = re.match(r"^\s*(?:\)|flg_\w+)\s+(u_\w+)\s*\(", line)
+        if instance and module:
+            children[instance.group(1)] = module
+    return children
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("netlist", type=Path, help="joined netlist of make synth")
     parser.add_argument("--rtl-top", default="rtl/flg_lsu.sv", help="RTL of the top, for its unit instances")
     parser.add_argument("--top", default="flg_lsu")
+    parser.add_argument("--dcache-rtl", default="rtl/flg_dcache.sv", help="RTL of the L1 data cache, for its children")
     parser.add_argument("--filters", default=",".join(FILTERS), help="module names of the LQ line filter")
     parser.add_argument(
         "--comparators", default=",".join(COMPARATORS), help="module names that hold the LQ line comparators"
@@ -122,6 +137,8 @@ def main():
         modules = read_netlist(args.netlist)
         if args.top not in modules:
             raise ReportError(f"module {args.top} not in {args.netlist}")
+        kept = re.search(r"^// Stubs kept for: (.+)$", args.netlist.read_text()[:4096], re.M)
+        stubs = set(kept.group(1).split()) if kept else set()
 
         # Sum a module and everything below it
         totals = {}
@@ -170,18 +187,40 @@ def main():
         extra = sorted(set(placed) - set(units))
         if extra:
             raise ReportError(f"instances of {args.top} that are not units: {', '.join(extra)}")
-        rows = [(unit, base_name(placed[unit]), total(placed[unit])) for unit in units]
+        empty = {"cells": 0, "flops": 0, "std_area": 0.0, "macros": 0, "macro_area": 0.0}
+        rows = [(unit, base_name(placed[unit]), total(placed[unit])) for unit in units if unit not in stubs]
         rows.append(("(top level)", args.top, total(args.top, local_only=True)))
-        block = total(args.top)
+        block = dict(empty)
+        for _, _, sums in rows:
+            for key in block:
+                block[key] += sums[key]
+        rows += [(unit, f"{base_name(placed[unit])} (stub, no netlist)", empty) for unit in units if unit in stubs]
 
         # Rows of the children of the L1 data cache
         dcache = placed.get("u_dcache")
         child_rows = []
-        if dcache is None:
-            raise ReportError("no u_dcache instance")
+        if dcache is None or "u_dcache" in stubs:
+            raise ReportError("no netlist of u_dcache")
+        # Group kept modules by the RTL child they sit in, which may itself be flattened
+        children = rtl_children(args.dcache_rtl)
+        groups = {}
         for cell, instance in modules[dcache]:
             if cell in modules:
-                child_rows.append((f"u_dcache/{instance}", base_name(cell), total(cell)))
+                child = re.match(r"^((?:\w+\[\d+\]\.)*u_\w+)", instance)
+                key = child.group(1) if child else instance
+                groups.setdefault(key, []).append((cell, instance))
+        for key, cells in groups.items():
+            sums = dict(empty)
+            for cell, _ in cells:
+                for name in sums:
+                    sums[name] += total(cell)[name]
+            module = children.get(re.sub(r"^(\w+\[\d+\]\.)*", "", key), "?")
+            if len(cells) > 1 or cells[0][1] != key:
+                module += " (flattened, kept children only)"
+            child_rows.append((f"u_dcache/{key}", module, sums))
+        for instance, module in children.items():
+            if not any(re.sub(r"^(\w+\[\d+\]\.)*", "", key) == instance for key in groups):
+                child_rows.append((f"u_dcache/{instance}", f"{module} (flattened)", empty))
         child_rows.sort(key=lambda row: row[0])
         child_rows.append(("u_dcache (own logic)", base_name(dcache), total(dcache, local_only=True)))
         if not any(row[0] != "u_dcache (own logic)" for row in child_rows):
@@ -189,20 +228,22 @@ def main():
 
         # The LQ line filter and the comparators whose search it gates, outermost matches only
         lq = placed.get("u_lq")
+        filter_rows = []
         if lq is None:
             raise ReportError("no u_lq instance")
         filter_names = set(args.filters.split(","))
         comparator_names = set(args.comparators.split(","))
         filters, comparators = [], []
-        for path, cell in below(lq, "u_lq"):
+        for path, cell in [] if "u_lq" in stubs else below(lq, "u_lq"):
             if base_name(cell) in filter_names and not any(path.startswith(f + "/") for f, _ in filters):
                 filters.append((path, cell))
             if base_name(cell) in comparator_names and not any(path.startswith(c + "/") for c, _ in comparators):
                 comparators.append((path, cell))
-        if not filters:
-            raise ReportError(f"no LQ line filter ({args.filters}) below u_lq")
-        if not comparators:
-            raise ReportError(f"no LQ line comparators ({args.comparators}) below u_lq")
+        if "u_lq" not in stubs:
+            if not filters:
+                raise ReportError(f"no LQ line filter ({args.filters}) below u_lq")
+            if not comparators:
+                raise ReportError(f"no LQ line comparators ({args.comparators}) below u_lq")
         filter_rows = [(path, base_name(cell), total(cell)) for path, cell in filters + comparators]
     except (ReportError, OSError, RecursionError) as error:
         print(f"area: FAILED, {error}")
@@ -232,18 +273,24 @@ def main():
             print("| " + " | ".join(cells) + " |")
 
     print("area: units of the block")
-    table(rows + [("Total", args.top, block)])
+    table(rows + [("Total" + (f" without {', '.join(sorted(stubs))}" if stubs else ""), args.top, block)])
     print("area: children of the L1 data cache")
     table(child_rows)
-    print(f"area: LQ line filter ({args.filters}) and LQ line comparators ({args.comparators})")
-    table(filter_rows)
+    if "u_lq" in stubs:
+        print("area: FAILED, u_lq has no netlist, so its line filter and comparators are not shown")
+        return 1
 
     # Compare the filter with the comparators it gates
+    print(f"area: LQ line filter ({args.filters}) and LQ line comparators ({args.comparators})")
+    table(filter_rows)
     cost = {key: sum(total(cell)[key] for _, cell in filters) for key in ("flops", "cells")}
     gated = {key: sum(total(cell)[key] for _, cell in comparators) for key in ("flops", "cells")}
     for key in ("flops", "cells"):
         verdict = "below" if cost[key] < gated[key] else "MISS, not below"
         print(f"area: LQ filter {key} {cost[key]:,}, {verdict} the comparators' {gated[key]:,}")
+    if stubs:
+        print(f"area: FAILED, {', '.join(sorted(stubs))} left as stubs in a partial join")
+        return 1
     print(f"area: {len(units)} units, block total {block['std_area'] + block['macro_area']:,.1f} um2")
     return 0
 

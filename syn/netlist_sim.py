@@ -19,7 +19,7 @@ import unit_netlist  # noqa: E402
 NETLIST_TOP = "flg_lsu_netlist"
 CELL_MODELS = ("asap7sc7p5t_AO_RVT", "asap7sc7p5t_INVBUF_RVT", "asap7sc7p5t_OA_RVT", "asap7sc7p5t_SIMPLE_RVT",
                "asap7sc7p5t_SEQ_RVT")
-CONTROL = re.compile(r"(_valid|_ready|_busy)$|^evt_|^(lq|sq)_(tail|free_count)$")
+CONTROL = re.compile(r"(_valid|_ready|_grant|_busy)$|^evt_|^(lq|sq)_(tail|free_count)$")
 RESET_CYCLES = 16
 CHECK_CYCLES = 8
 
@@ -93,14 +93,12 @@ def netlist_ports(lines):
 
 
 def write_netlist(joined, work):
-    """Copy the joined netlist with its top renamed, and return the ports of the top."""
+    """Copy the joined netlist with its top renamed."""
     text = Path(joined).read_text()
     text, count = re.subn(r"^module flg_lsu\(", f"module {NETLIST_TOP}(", text, flags=re.M)
     if count != 1:
         raise unit_netlist.JoinError(f"no single module flg_lsu in {joined}")
     (work / f"{NETLIST_TOP}.v").write_text(text)
-    top = unit_netlist.read_netlist(work / f"{NETLIST_TOP}.v")[NETLIST_TOP]
-    return netlist_ports(top)
 
 
 def write_wrapper(work):
@@ -118,16 +116,18 @@ def write_wrapper(work):
     return path
 
 
-def write_x_bench(work, ports):
-    """Write the Icarus testbench that resets the netlist from X and checks the control outputs."""
-    controls = [name for name, direction, _ in ports if direction == "output" and CONTROL.search(name)]
+def write_x_bench(work, top, ports):
+    """Write the Icarus testbench that resets a netlist from X and checks its control outputs."""
+    controls = [name for name, direction, _ in ports if direction == "output" and CONTROL.search(name.split(".")[-1])]
     if not controls:
-        raise unit_netlist.JoinError("no control outputs found on the netlist top")
+        raise unit_netlist.JoinError(f"no control outputs found on {top}")
+    if not {"clk", "rst"} <= {name for name, _, _ in ports}:
+        raise unit_netlist.JoinError(f"{top} has no clk or rst port")
     lines = ["// Reset from X of the netlist, written by syn/netlist_sim.py", "`timescale 1ns / 10ps", "module flg_netlist_x_tb;"]
     for name, direction, width in ports:
         kind = "reg" if direction == "input" else "wire"
         lines.append(f"  {kind} [{width - 1}:0] {unit_netlist.escaped(name)};")
-    lines.append(f"  {NETLIST_TOP} dut (")
+    lines.append(f"  {unit_netlist.escaped(top)} dut (")
     lines.append(",\n".join(f"    .{unit_netlist.escaped(name)}({unit_netlist.escaped(name)})" for name, _, _ in ports))
     lines.append("  );")
     lines += [
@@ -143,7 +143,7 @@ def write_x_bench(work, ports):
     ]
     for name in controls:
         lines.append(f"      if (^{unit_netlist.escaped(name)} === 1'bx) begin")
-        lines.append(f'        $display("X  cycle %0d: {name} = %b", cycle, {unit_netlist.escaped(name)});')
+        lines.append(f'        $display("X  cycle %0d: {name.replace(chr(92), "")} = %b", cycle, {unit_netlist.escaped(name)});')
         lines.append("        unknown = unknown + 1;")
         lines.append("      end")
     lines += [
@@ -161,6 +161,11 @@ def write_x_bench(work, ports):
             lines.append(f"    {unit_netlist.escaped(name)} = 0;")
     lines += [
         f'    $display("xcheck: {len(controls)} control outputs, {RESET_CYCLES} reset cycles");',
+        "    // Check that the netlist starts from X, or the check below could not fail",
+        "    cycle = -1;",
+        "    #0.5 check(0);",
+        '    $display("xcheck: before the first clock edge, %0d control outputs unknown", unknown);',
+        "    if (!unknown) failures = failures + 1;",
         f"    for (cycle = 0; cycle < {RESET_CYCLES}; cycle = cycle + 1) begin",
         "      @(posedge clk);",
         "      #0.5 check(0);",
@@ -172,7 +177,7 @@ def write_x_bench(work, ports):
         "      #0.5 check(1);",
         '      $display("xcheck: cycle %0d after reset, %0d control outputs unknown", cycle, unknown);',
         "    end",
-        '    if (failures) $display("RESULT FAIL: control outputs unknown after reset");',
+        '    if (failures) $display("RESULT FAIL: control outputs unknown after reset, or none unknown at the start");',
         '    else $display("RESULT PASS: every control output known after reset");',
         "    $finish;",
         "  end",
@@ -237,14 +242,16 @@ def verilator_test(args, work, models, wrapper):
     return passed
 
 
-def icarus_x_check(args, work, models, ports):
-    """Reset the netlist from X in Icarus and check the control outputs."""
-    bench, controls = write_x_bench(work, ports)
+def icarus_x_check(args, work, models, netlist, top):
+    """Reset a netlist from X in Icarus and check its control outputs."""
+    work.mkdir(parents=True, exist_ok=True)
+    ports = netlist_ports(unit_netlist.read_netlist(netlist)[top])
+    bench, controls = write_x_bench(work, top, ports)
     macros = sorted((ROOT / "rtl" / "macros").glob("*.sv"))
     image = work / "x_check.vvp"
     command = ["iverilog", "-g2012", "-o", str(image), "-s", "flg_netlist_x_tb", str(bench),
-               *[str(model) for model in models], *[str(macro) for macro in macros], str(work / f"{NETLIST_TOP}.v")]
-    print(f"netlist-sim: compiling the reset check in Icarus ({len(controls)} control outputs)", flush=True)
+               *[str(model) for model in models], *[str(macro) for macro in macros], str(netlist)]
+    print(f"netlist-sim: compiling the reset check of {top} in Icarus ({len(controls)} control outputs)", flush=True)
     start = time.time()
     if run(command, work / "x_compile.log", timeout=args.timeout) != 0:
         raise unit_netlist.JoinError(f"iverilog stopped, see {work}/x_compile.log")
@@ -253,14 +260,29 @@ def icarus_x_check(args, work, models, ports):
     code = run(["vvp", "-n", str(image)], log, timeout=args.timeout)
     text = log.read_text()
     for line in text.splitlines():
-        if line.startswith(("xcheck:", "RESULT")):
+        if line.startswith(("xcheck: before", "xcheck: cycle", "RESULT")) and (args.verbose or not line.startswith("xcheck: cycle")):
             print(f"netlist-sim: {line}")
     unknown = sorted({name for cycle, name in re.findall(r"^X  cycle (\d+): (\S+) =", text, re.M) if int(cycle) >= RESET_CYCLES})
     if unknown:
         print(f"netlist-sim: unknown after reset: {', '.join(unknown)}")
     passed = code == 0 and re.search(r"^RESULT PASS", text, re.M) is not None
-    print(f"netlist-sim: reset from X {'passed' if passed else 'FAILED'} in {time.time() - start:.0f} s (log in {log})")
+    print(f"netlist-sim: reset of {top} from X {'passed' if passed else 'FAILED'} in {time.time() - start:.0f} s (log in {log})")
     return passed
+
+
+def unit_x_checks(args, work, models):
+    """Reset every unit netlist of the last make synth from X."""
+    results = {}
+    for instance, config, module, nickname, _ in unit_netlist.read_units(ROOT / "syn", ROOT / "rtl" / "flg_lsu.sv"):
+        netlist = ROOT / "build" / "synth" / "units" / config / "results" / "asap7" / nickname / "synth" / "1_2_yosys.v"
+        try:
+            if not netlist.exists():
+                raise unit_netlist.JoinError(f"no netlist at {netlist}")
+            results[instance] = icarus_x_check(args, work / config, models, netlist, module)
+        except (unit_netlist.JoinError, OSError) as error:
+            print(f"netlist-sim: {instance} FAILED, {error}")
+            results[instance] = False
+    return results
 
 
 def main():
@@ -270,6 +292,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=3600, help="limit in seconds of each build and run")
     parser.add_argument("--only", choices=("verilator", "icarus"), help="run one of the two simulations")
+    parser.add_argument("--units", action="store_true", help="reset every unit netlist from X, one at a time")
+    parser.add_argument("--verbose", action="store_true", help="print the count of unknown outputs of every cycle")
     args = parser.parse_args()
     flow_home = os.environ.get("FLOW_HOME")
     work = ROOT / "build" / "netlist_sim"
@@ -277,21 +301,24 @@ def main():
     try:
         if not flow_home:
             raise unit_netlist.JoinError("FLOW_HOME is not set")
-        if not Path(args.netlist).exists():
-            raise unit_netlist.JoinError(f"no netlist at {args.netlist}, run make synth first")
-        print(f"netlist-sim: reading {args.netlist}", flush=True)
-        ports = write_netlist(args.netlist, work)
         models = cell_models(flow_home)
-        results = {}
-        if args.only in (None, "verilator"):
-            results["verilator"] = verilator_test(args, work, models, write_wrapper(work))
-        if args.only in (None, "icarus"):
-            results["icarus"] = icarus_x_check(args, work, models, ports)
+        if args.units:
+            results = unit_x_checks(args, work / "units", models)
+        else:
+            if not Path(args.netlist).exists():
+                raise unit_netlist.JoinError(f"no netlist at {args.netlist}, run make synth first")
+            print(f"netlist-sim: reading {args.netlist}", flush=True)
+            write_netlist(args.netlist, work)
+            results = {}
+            if args.only in (None, "verilator"):
+                results["verilator"] = verilator_test(args, work, models, write_wrapper(work))
+            if args.only in (None, "icarus"):
+                results["icarus"] = icarus_x_check(args, work / "block", models, work / f"{NETLIST_TOP}.v", NETLIST_TOP)
     except (unit_netlist.JoinError, OSError) as error:
         print(f"netlist-sim: FAILED, {error}")
         return 1
     failed = [name for name, passed in results.items() if not passed]
-    print(f"netlist-sim: {len(results) - len(failed)} of {len(results)} simulations passed")
+    print(f"netlist-sim: {len(results) - len(failed)} of {len(results)} simulations passed" + (f", failed: {', '.join(failed)}" if failed else ""))
     return 1 if failed else 0
 
 

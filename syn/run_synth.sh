@@ -7,6 +7,8 @@
 #
 # SYNTH_UNITS (configs, with top for the top run) limits the flow runs to those
 # named and joins them with the netlists of the last run of the others.
+# SYNTH_PARTIAL=1 joins and times the block even when units have no netlist,
+# with their stubs left in place, and still fails at the end.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
@@ -102,32 +104,16 @@ if [ "$mode" != "--join-only" ]; then
   echo "synth: every flow run ended after $(((SECONDS - start) / 60)) min $(((SECONDS - start) % 60)) s"
 fi
 
-# Check that every run finished with a netlist
-status=0
-netlists=()
-for unit in "${units[@]}"; do
-  read -r instance config module nickname <<<"$unit"
-  dir=$work/units/$config
-  if [ "$(cat "$dir/status" 2>/dev/null)" != 0 ]; then
-    echo "synth: FAILED, $instance did not finish (status $(cat "$dir/status" 2>/dev/null || echo missing))"
-    status=1
-  fi
-  netlist=$(netlist_of $unit)
-  [ -f "$netlist" ] || { echo "synth: FAILED, no netlist for $instance at $netlist"; status=1; }
-  netlists+=("$netlist")
-done
-[ "$(cat "$work/top/status" 2>/dev/null)" = 0 ] || { echo "synth: FAILED, the top run did not finish"; status=1; }
-[ -f "$top_netlist" ] || { echo "synth: FAILED, no top netlist at $top_netlist"; status=1; }
-[ "$status" = 0 ] || exit 1
-
-# List the units whose ABC mapping took longer than the limit
+# List the ABC time of every run and the units over the limit
 echo "synth: ABC mapping time of every run"
 slow=0
-for unit in "${units[@]}"; do
+for unit in "${units[@]}" "top top flg_lsu flg_lsu"; do
   read -r instance config _ _ <<<"$unit"
-  line=$(python3 syn/unit_netlist.py abc "$instance" "$work/units/$config/logs/asap7/"*/synth/1_2_yosys.log) || {
-    echo "synth: FAILED, no ABC time for $instance"
-    exit 1
+  dir=$work/units/$config
+  [ "$config" = top ] && dir=$work/top
+  line=$(python3 syn/unit_netlist.py abc "$instance" "$dir/synth.log" 2>&1) || {
+    echo "  $instance: no ABC time in its log"
+    continue
   }
   echo "  $line"
   seconds=$(echo "$line" | awk '{print $3}')
@@ -138,12 +124,33 @@ for unit in "${units[@]}"; do
 done
 echo "synth: $slow units over $((abc_limit / 60)) min in ABC"
 
-# Join the top and the unit netlists
+# Check that every run finished with a netlist
+status=0
+stubs=()
+netlists=()
+for unit in "${units[@]}"; do
+  read -r instance config module nickname <<<"$unit"
+  dir=$work/units/$config
+  netlist=$(netlist_of $unit)
+  if [ "$(cat "$dir/status" 2>/dev/null)" != 0 ] || [ ! -f "$netlist" ]; then
+    echo "synth: FAILED, $instance did not finish with a netlist (status $(cat "$dir/status" 2>/dev/null || echo missing), netlist ${netlist#$PWD/})"
+    status=1
+    stubs+=(--keep-stub "$instance")
+  fi
+  netlists+=("$netlist")
+done
+[ "$(cat "$work/top/status" 2>/dev/null)" = 0 ] || { echo "synth: FAILED, the top run did not finish"; exit 1; }
+[ -f "$top_netlist" ] || { echo "synth: FAILED, no top netlist at $top_netlist"; exit 1; }
+if [ "$status" != 0 ] && [ "${SYNTH_PARTIAL:-0}" != 1 ]; then
+  exit 1
+fi
+
+# Join the top and the unit netlists, in the order of the unit list
 echo "synth: joining the netlists"
 mapfile -t units < <(python3 syn/unit_netlist.py list)
 netlists=()
 for unit in "${units[@]}"; do netlists+=("$(netlist_of $unit)"); done
-python3 syn/unit_netlist.py join --top-netlist "$top_netlist" --output "$joined" "${netlists[@]}"
+python3 syn/unit_netlist.py join --top-netlist "$top_netlist" --output "$joined" "${stubs[@]}" "${netlists[@]}"
 
 # Collect the slow-corner Liberty files of the RVT cells and the macros
 platform=$FLOW_HOME/platforms/asap7/lib/NLDM
@@ -167,8 +174,8 @@ link_design flg_lsu
 read_sdc $PWD/syn/constraint.sdc
 check_setup -verbose -unconstrained_endpoints -multiple_clock -no_clock -loops
 report_checks -path_delay max -group_path_count 5 -format full_clock_expanded -fields {fanout} -digits 1
-report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format end -digits 1
-report_checks -path_delay min -group_path_count 5 -endpoint_path_count 1 -format end -digits 1
+report_checks -path_delay max -group_path_count 20 -endpoint_path_count 1 -format summary -digits 1
+report_checks -path_delay min -group_path_count 5 -endpoint_path_count 1 -format summary -digits 1
 report_worst_slack -max -digits 1
 report_worst_slack -min -digits 1
 report_tns -digits 1
@@ -187,10 +194,14 @@ for key in "worst slack max" "worst slack min" "tns max"; do
 done
 
 # Print the worst paths and the slack
-echo "synth: worst setup paths (endpoint, required, arrival, slack)"
-awk '/^Endpoint/ {n++} n == 1 && /^[^ -]/ && !/^Endpoint/ && NF >= 4 {print "  " $0; if (++shown == 5) exit}' "$work/sta_wc.txt"
+echo "synth: worst setup paths (start point, end point, slack in ps)"
+awk '/^Startpoint +Endpoint +Slack/ {n++; next} n == 1 && /^-/ {next} n == 1 && NF == 0 {exit} n == 1 {print "  " $0; if (++shown == 5) exit}' "$work/sta_wc.txt"
 grep -E "^(worst slack|tns)" "$work/sta_wc.txt" | sed 's/^/synth: /'
 echo "synth: report in build/synth/sta_wc.txt"
 
 # Sum the area of each unit
+if [ "$status" != 0 ]; then
+  echo "synth: FAILED, a partial join: ${stubs[*]}"
+  exit 1
+fi
 python3 scripts/area_report.py "$joined" | tee "$work/area.txt"

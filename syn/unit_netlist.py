@@ -192,10 +192,14 @@ def join(args):
     used = set(top)
     output = []
     problems = []
+    stubbed = set(args.keep_stub or [])
     for instance, _, module, _, _ in units:
         if instance not in placed:
             raise JoinError(f"unit instance {instance} not found in {TOP} of {args.top_netlist}")
         stub = placed[instance]
+        if instance in stubbed:
+            print(f"join: {instance} keeps its stub, so the paths through it are not timed")
+            continue
         unit = read_netlist(netlists[instance])
         if module not in unit:
             raise JoinError(f"unit module {module} not in {netlists[instance]}")
@@ -240,10 +244,13 @@ def join(args):
 
     # Keep the top and any module that is not a stub
     for name, lines in top.items():
-        if name == TOP or name not in placed.values():
+        if name == TOP or name not in placed.values() or name in {placed[i] for i in stubbed}:
             output.extend(lines)
             output.append("")
-    Path(args.output).write_text(f"// Netlist of {TOP} joined from its unit netlists by syn/unit_netlist.py\n\n" + "\n".join(output))
+    header = f"// Netlist of {TOP} joined from its unit netlists by syn/unit_netlist.py\n"
+    if stubbed:
+        header += f"// Stubs kept for: {' '.join(sorted(stubbed))}\n"
+    Path(args.output).write_text(header + "\n" + "\n".join(output))
     print(f"join: wrote {args.output}")
     return 0
 
@@ -262,22 +269,32 @@ def stamp(args):
 def abc_times(args):
     """Print the ABC time of a unit log and its slowest modules."""
     text = Path(args.log).read_text(errors="replace")
-    took = re.findall(r"^(?:\[[\d.]+\] )?Took (\d+) seconds: abc ", text, re.M)
-    start = re.search(r"^\[([\d.]+)\] \d+\. Executing ABC pass", text, re.M)
+    stamp = r"(?:\[([\d.]+)\] )?"
+    start = re.search(rf"^{stamp}(\d+)\. Executing ABC pass", text, re.M)
+    if start is None:
+        raise JoinError(f"no ABC pass in {args.log}")
+    after = re.search(rf"^{stamp}{int(start.group(2)) + 1}\. Executing ", text[start.end() :], re.M)
+    took = re.findall(rf"^{stamp}Took (\d+) seconds: abc ", text, re.M)
     stamps = re.findall(r"^\[([\d.]+)\] \d+\.\d+\. Extracting gate netlist of module `\\?([^']+)'", text, re.M)
-    end = re.search(r"^\[([\d.]+)\] Took \d+ seconds: abc ", text, re.M)
     last = re.findall(r"^\[([\d.]+)\] ", text, re.M)
-    if took:
-        total = f"{sum(int(t) for t in took)} s"
-    elif start and last:
+    end = None
+    if after and after.group(1) and start.group(1):
+        end = float(after.group(1))
+        total = f"{end - float(start.group(1)):.0f} s"
+    elif took:
+        total = f"{took[-1][1]} s"
+    elif after:
+        # The flow reports the time of a command from 5 s on
+        total = "4 s at most"
+    elif start.group(1) and last:
         # Time an ABC run that the limit or a failure stopped up to the last line
-        total = f"{float(last[-1]) - float(start.group(1)):.0f} s, unfinished"
-        end = None
+        end = float(last[-1])
+        total = f"{end - float(start.group(1)):.0f} s, unfinished"
     else:
-        raise JoinError(f"no ABC time in {args.log}")
+        raise JoinError(f"ABC did not finish in {args.log}")
     modules = []
-    if stamps:
-        times = [float(stamp[0]) for stamp in stamps] + [float(end.group(1) if end else last[-1])]
+    if stamps and end:
+        times = [float(time_stamp) for time_stamp, _ in stamps] + [end]
         modules = sorted(((times[i + 1] - times[i], stamps[i][1]) for i in range(len(stamps))), reverse=True)
     slowest = ", ".join(f"{name} {seconds:.0f} s" for seconds, name in modules[:3]) or "not stamped"
     print(f"{args.name} abc {total}, slowest modules: {slowest}")
@@ -294,6 +311,7 @@ def main():
     joined = commands.add_parser("join", help="join the top netlist and the unit netlists")
     joined.add_argument("--top-netlist", required=True)
     joined.add_argument("--output", required=True)
+    joined.add_argument("--keep-stub", action="append", help="unit instance that keeps its stub, for a partial join")
     joined.add_argument("unit_netlists", nargs="+", help="one netlist per unit, in the order of the unit list")
     commands.add_parser("stamp", help="put the time before every line of standard input")
     abc = commands.add_parser("abc", help="print the ABC time of a unit synthesis log")

@@ -136,10 +136,11 @@ Targets outside CI:
 | `make formal-long` | The proofs of `dv/formal/proofs_long.txt`, which run past CI's time limit: committed stores over the SQ with its store buffer from the commit port to the L1 write port, the whole busy time of an MSHR at 2 MSHRs, and the store buffer's drain bound (3,600 s each) |
 | `make mutants-all` | Every row of the mutant table, the rows of `dv/mutants/pending_rows.txt` included (the list is empty at present) |
 | `make model` | The Murphi models of the coherence messages, of the L1 pipeline and of two-hart memory ordering with rumur (Debian package `rumur`) |
-| `make synth` | The OpenROAD flow's synthesis of the full block on ASAP7 with its hierarchy kept, a setup-timing report at the slow corner, and the per-unit area table |
-| `make area` | The per-unit area table (`scripts/area_report.py`) from the report of the last `make synth` |
+| `make synth` | The OpenROAD flow's synthesis of the block on ASAP7 by units (see Synthesis below): one flow run per unit instance and one for the top's own logic, several at once, the netlists joined, the whole block timed in OpenSTA at the slow corner, and the area table |
+| `make area` | The area table (`scripts/area_report.py`) of the joined netlist of the last `make synth` |
+| `make netlist-sim` | The joined netlist of `make synth` with the ASAP7 cell models and the macro models: the test `latency` of the default build in Verilator, and a reset from X in Icarus that checks every control output of `flg_lsu` |
 | `make pnr` | The stock flow through detailed route on one unit (`UNIT=amo` by default, `dtlb` or `dcache`), from `syn/<unit>.mk` and `syn/<unit>.sdc`, with a report of slack at both corners, area, DRC count and power |
-| `make unit-synth` | The flow's synthesis of one unit alone (`UNIT=amo` by default, `dtlb` or `dcache`) with its SDC, and a setup-timing report of its netlist at the slow corner without placement |
+| `make unit-synth` | The flow's synthesis of one unit alone (`UNIT=amo` by default, or any config of `syn/` that has its SDC) and a setup-timing report of its netlist at the slow corner without placement |
 | `make filter-area` | Synthesis of the line filters alone at their store-buffer and LQ sizes |
 
 The tools are those of the machine image: Verilator 5.052, slang, Yosys with
