@@ -51,7 +51,7 @@ area:
 
 # Simulate the joined netlist of make synth, outside CI
 netlist-sim:
-	python3 syn/netlist_sim.py
+	python3 syn/netlist_sim.py $(NETLIST_SIM_ARGS)
 
 pnr:
 	syn/run_pnr.sh

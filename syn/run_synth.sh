@@ -1,14 +1,5 @@
 #!/usr/bin/env bash
 # Block synthesis by units
-#
-#   syn/run_synth.sh               synthesize every unit and the top, join them and time the block
-#   syn/run_synth.sh --join-only   join and time the netlists of the last run
-#   syn/run_synth.sh --area-only   print the area table of the joined netlist
-#
-# SYNTH_UNITS (configs, with top for the top run) limits the flow runs to those
-# named and joins them with the netlists of the last run of the others.
-# SYNTH_PARTIAL=1 joins and times the block even when units have no netlist,
-# with their stubs left in place, and still fails at the end.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
@@ -16,6 +7,7 @@ export TMPDIR=/tmp
 
 work=$PWD/build/synth
 mode=${1:-}
+[ -z "$mode" ] && [ "${SYNTH_JOIN_ONLY:-0}" = 1 ] && mode=--join-only
 limit=${SYNTH_UNIT_LIMIT:-7000}
 abc_limit=1200
 joined=$work/flg_lsu.v

@@ -185,6 +185,89 @@ because Spike in this package traps on misaligned accesses.
 | Worst setup slack of the L1 data cache synthesized alone (153,774 cells with 130 macros, 45,214 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | -64.9 ps, TNS -101.2 ps. The four failing endpoints are outputs reached from the store port: `store.write_ready` (-64.9 ps), `load1.ag_grant` (-19.7 ps), `store.merge_ready` (-10.3 ps) and `fill.read_ready` (-6.2 ps). 15 min, 0.7 GB | `make unit-synth UNIT=dcache` |
 | Worst setup slack of the DTLB synthesized alone (47,371 cells, 6,834 um2), same conditions | 0 or more | -100.7 ps, TNS -464.9 ps. The worst endpoints are the miss ids that a lookup returns to the load pipes (`lookup2.miss_id`, `lookup1.miss_id`, -72.2 to -100.7 ps). 14 min | `make unit-synth UNIT=dtlb` |
 
+## Synthesis
+
+`make synth` synthesizes the block by units, because ABC maps the kept modules
+of one flow run one after another, and a run of the whole block with its
+hierarchy kept did not finish in 2 hours 22 minutes. Each unit instance of
+`flg_lsu` is synthesized in a flow run of its own from its config in `syn/`
+(every config includes `syn/unit.mk`), with its interface ports kept as flat
+ports named as the pins of the instance (for example `load1.ag_grant`). A unit
+keeps its default parameters, which are the values that the default build
+passes, except `PIPE_INDEX` of the two load pipes. The top's own logic is one
+more run, in which every unit module is replaced by a stub with the same
+parameters and ports and an empty body, written into `build/synth/top` by
+`syn/unit_netlist.py`. The runs start together, one per core and per 1.5 GB of
+available memory (`SYNTH_JOBS` sets the number), the slowest units of the last
+run first, and each run has a limit of 7,000 s (`SYNTH_UNIT_LIMIT`).
+
+The join replaces every stub of the top netlist by its unit netlist and renames
+the children of each unit after the instance path (for example
+`flg_pma$flg_lsu.u_load_pipe0.u_pma`), so that the two load pipes and the units
+that share child modules do not clash. Every pin of every unit instance must
+link to a port of the unit netlist with the same direction and width. OpenSTA
+then times the joined netlist (`build/synth/flg_lsu.v`) at the slow corner with
+the platform's RVT NLDM Liberty files and the macro Liberty files of
+`syn/macros.txt`, against `syn/constraint.sdc`, with an ideal clock and without
+placement. The reset is a false path before placement, because it is not
+buffered yet.
+
+As each run finishes, the script prints its time, peak memory and ABC time. It
+then lists the units whose ABC mapping took more than 20 minutes, with the
+slowest modules, from the time-stamped flow log of each run
+(`build/synth/units/<config>/synth.log`). Such a unit must be restructured in
+the RTL. The script fails on a unit without a netlist, a run that did not
+finish, an unlinked pin, a missing slack line in the timing report or a missing
+unit in the area table. You can rerun some of the configs with `SYNTH_UNITS`
+(for example `SYNTH_UNITS="lq top"`), and the join takes the other netlists
+from the last run. With `SYNTH_PARTIAL=1` the block is joined and timed even
+when units have no netlist, with their stubs left in place, so the paths
+through them are not timed. That run still fails.
+
+Every port of `flg_lsu` has its own minimum and maximum delay in
+`syn/constraint.sdc`, by group, and the SDC stops on a port that has no group:
+
+| Group | Ports | Maximum delay | Minimum delay | Reason |
+|---|---|---|---|---|
+| Issue, in | `ld_issue_*`, `sta_issue_*`, `std_issue_*` except the readies | 40% | 100 ps | The issue queues drive valid and operands after their select logic |
+| Dispatch, in | `dispatch_*` except `dispatch_ready` | 30% | 100 ps | Rename drives dispatch from its flops across the core |
+| Commit and flush, in | `commit_*`, `oldest_rob_id`, `flush_*` except the flush request | 30% | 100 ps | The ROB drives them from its flops |
+| CSR state and access, in | `priv`, `satp_*`, `status_*`, `csr_*` except the response | 20% | 100 ps | The CSR file near the block drives them from flops |
+| L2 TLB, in | `ptw_req_ready`, `ptw_resp_*`, `sfence_req_ready`, `sfence_done` | 25% | 100 ps | The L2 TLB answers from its output flops |
+| Coherence, in | `creq_ready`, `cresp_*` except `cresp_ready`, `snp_*` except `snp_ready`, `srsp_ready` | 30% | 100 ps | The cluster interface drives its channels from flops at the core's edge |
+| Reset | `rst` | 20% | 100 ps | The reset synchronizer of the core drives it |
+| Wakeup and issue ready, out | `wakeup_*`, `cancel_*`, `ld_issue_ready`, `sta_issue_ready`, `std_issue_ready` | 40% | 0 | The issue queues compare wakeup tags and select in the same cycle |
+| Writeback, out | `wb_*`, `st_done_*`, `flush_req_*`, `nonspec_busy` | 30% | 0 | The ROB and the register file write port capture them |
+| Dispatch, out | `dispatch_ready`, `lq_tail`, `lq_free_count`, `sq_tail`, `sq_free_count` | 30% | 0 | Rename reads them before it allocates |
+| CSR response, out | `csr_resp_*` | 20% | 0 | The CSR file captures the response |
+| L2 TLB, out | `ptw_req_*` except the ready, `sfence_req_*` except the ready | 25% | 0 | The L2 TLB captures its requests in input flops |
+| Coherence, out | `creq_*` except the ready, `cresp_ready`, `snp_ready`, `srsp_*` except the ready | 30% | 0 | The cluster interface captures its channels at the core's edge |
+| Events, out | `evt_*` | 20% | 0 | The performance counters register every event before they count it |
+
+A maximum input delay is the share of the 2.78 ns period spent outside the
+block before the port, and a maximum output delay the share left to the logic
+after it. The minimum input delay of 100 ps is the clock-to-output time of a
+launching flop (DFFHQNx1, 33.8 ps) after three clock buffers (BUFx16f, about
+22 ps each) at the fast corner. A minimum output delay of 0 means that the
+capturing flop's hold time is covered by its own clock insertion.
+
+@@RESULTS@@
+
+`make netlist-sim` (`syn/netlist_sim.py`) simulates the joined netlist with the
+platform's RVT cell models and `empty.v` and the project's macro models. In
+Verilator it builds the default testbench around the netlist and runs the test
+`latency`. The testbench reads a few signals inside the RTL hierarchy (MSHR
+entries, the store buffer's write and the LQ's hand-over), and a wrapper holds
+these at 0 in the netlist build, so only tests that do not depend on them are
+valid there (`latency` does not). In Icarus it starts the netlist from X, every
+flop and macro output unknown, holds `rst` for 16 cycles with every input at 0,
+and fails if any control output of `flg_lsu` (the valids, readies, busy flags,
+queue tails and free counts, and events) is unknown in the 8 cycles after the
+reset falls. The check also fails when nothing is unknown before the first
+clock edge, because then it could not have found an X. With `--units` the same
+check runs on every unit netlist of `build/synth/units` alone, where the grants
+count as control outputs too.
+
 ## Layout
 
 The full block cannot be laid out on these machines. Routing about 60,000
