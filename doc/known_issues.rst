@@ -8,23 +8,39 @@ shows it. The README gives the figures that meet their targets.
 Targets that are missed or not measured
 ---------------------------------------
 
-- Timing at 2.78 ns is not shown, because no full-block synthesis has
-  finished on the current design. ``make synth`` was started three times on
-  designs with the load queue's children on plain ports. The first was stopped
-  by the out-of-memory killer at 10.7 GB after 29 minutes, while simulations
-  and proofs held the rest of the machine's 24 GB. The second ran for two
-  hours and was stopped while ABC mapped its ninth kept module
-  (``flg_dtlb``). The third ran for 2 hours 22 minutes beside simulations and
-  proofs on the other cores. ABC mapped the first eleven kept modules in about
-  50 minutes, then spent 86 minutes (77 minutes of CPU) on the LQ's counting
-  line filter (``flg_line_count_filter`` at 144 entries with four maps of 256
-  counters) without finishing, and the run was stopped at 4 GB so that a unit
-  layout could have the machine. Most of the kept modules, among them the LQ,
-  the SQ and the store buffer, were still to be mapped. The store buffer (``flg_sb``) alone also spent more than 50 minutes
-  in ABC in a unit synthesis on the loaded machine and was stopped. The
-  counting filter and the store buffer are the first modules to restructure
-  for synthesis time. The last run that finished, on a much older design, gave
-  a worst setup slack of -0.39 ns (``make synth``).
+- ``make synth`` has not finished on the current design, because the LQ's
+  flow run does not finish. It now synthesizes every unit in a flow run of its
+  own, and the LQ's run was stopped after 47 minutes, when ABC had spent
+  1,716 s on the counting line filter (``flg_line_count_filter`` at 144
+  entries with four maps of 256 counters) alone, on a machine with a load
+  average near 30. The 2-hour limit of a whole ``make synth`` is therefore
+  missed, and no elapsed time of a whole run was measured.
+- Four units took more than 20 minutes in ABC in ``make synth`` and must be
+  restructured: the LQ (the counting filter, unfinished), the SQ (3,010 s, of
+  which the store buffer ``flg_sb`` took more than 1,051 s), the DTLB
+  (1,913 s, nearly all in ``flg_dtlb`` itself) and the L1 data cache (1,577 s,
+  led by ``flg_dcache`` 411 s, ``flg_dcache_state`` 330 s and ``flg_plru``
+  314 s). The DTLB and the L1 took 276 s and 293 s of ABC in earlier runs on a
+  less loaded machine, so the limit is crossed there by machine load.
+- Timing at 2.78 ns is shown without the LQ only
+  (``make synth SYNTH_PARTIAL=1 SYNTH_JOIN_ONLY=1``), with the LQ's stub in
+  place, so no path into, out of or through the LQ is timed. That join misses
+  2.78 ns by 511.3 ps at the slow corner (TNS -1,043.9 ps, three failing
+  endpoints). The worst path runs combinationally from the ``flush_sq_tail``
+  input through the flush compare of the store-address pipe, the SQ's
+  forwarding port and the writeback and split-load logic of load pipe 0 to
+  the ``cancel_valid`` outputs, with 1,345 ps of logic between a 30% input
+  budget and a 40% output budget. It must be cut by a register in the RTL.
+  The third failing endpoint is the L1's ``evt_data_way_reads[2]`` flop
+  (-21.4 ps), from the same input.
+- The port budgets of ``syn/constraint.sdc`` (20% to 40% of the period by
+  port group) are the block's assumptions about the core, the L2 TLB and the
+  cluster interface, not figures taken from them.
+- The unit runs of ``make synth`` keep each unit's default parameters, which
+  equal the values of the default build, and pass only ``PIPE_INDEX`` to the
+  load pipes. The join checks the direction and width of every pin, so a
+  parameter that changes no port width (for example a PMA region) could differ
+  between the top and a unit without a failure.
 - The L1 data cache synthesized alone misses 2.78 ns by 64.9 ps (TNS
   -101.2 ps, ``make unit-synth UNIT=dcache``). Every failing path runs from
   an input of the store port through the unit to an output
@@ -35,21 +51,36 @@ Targets that are missed or not measured
   ``make unit-synth UNIT=dtlb``), at the miss ids that a lookup returns
   (``lookup1.miss_id``, ``lookup2.miss_id``), under the same interim port
   budget.
-- The per-unit area table of ``make synth`` (``scripts/area_report.py``, also
-  run by ``make area``) has no figures, because no full synthesis finished.
-  The units that the flow synthesized alone are in the README.
+- The area table of ``make area`` has no LQ row, because the LQ has no
+  netlist, so it cannot show whether the LQ's line filter costs fewer flops
+  and cells than the LQ line comparators whose search it gates
+  (``flg_lq_search`` and ``flg_lq_mark``). The other units and the children
+  of the L1 are in the README.
 - Only the atomics unit has been laid out (``make pnr UNIT=amo``, timing and
   DRC met, figures in the README). The L1 data cache has 153,774 cells and 130
   macros after synthesis at 8 ways (80,780 cells at 4 ways), which is about
   46 GB of routing memory by the figure of 18 GB for 60,000 cells, so it
   cannot be laid out on these machines. The DTLB (47,371 cells) fits but was
   not run, because the full-block synthesis had the machine first. The other
-  units have no layout config. The unit SDCs in ``syn/`` use an interim port
-  budget (30% of the period as the maximum delay, 100 ps as the minimum input
-  delay, 0 as the minimum output delay) until ``syn/run_pnr.sh --budget`` can
-  take the delays from a block netlist.
-- No synthesized netlist has been run through a top-level test, or started
-  from X in Icarus to show that every control output is known after reset.
+  units have a config for ``make synth`` but no SDC of their own. The unit
+  SDCs in ``syn/`` use an interim port budget (30% of the period as the
+  maximum delay, 100 ps as the minimum input delay, 0 as the minimum output
+  delay). ``syn/run_pnr.sh --budget`` takes the delays from the joined netlist
+  of ``make synth`` and was not run, because the join lacks the LQ.
+- The test ``latency`` has not run on the synthesized netlist
+  (``make netlist-sim``), because the joined netlist lacks the LQ. A
+  Verilator lint of the testbench around a 420,000-cell netlist (the block
+  without the LQ and the SQ) did not finish in 20 minutes, so the whole block
+  (over 728,000 cells without the LQ) may not build in Verilator on these
+  machines.
+- The reset from X of the SQ's netlist alone fails
+  (``make netlist-sim NETLIST_SIM_ARGS=--units``): ``atomic.sq_data_valid``,
+  which the SQ sends to the atomics unit, stays unknown after reset. It
+  selects the data-valid flag of the atomic head's entry, and the per-entry
+  flags of ``flg_sq`` (``entry_data_valid`` among them) have no reset and are
+  cleared only when the entry is allocated. The X does not reach an output of
+  the block in the reset check of the block without the LQ, which passes. The
+  LQ's netlist has not been checked, because it has none.
 - ``.ci/run`` took 4,322 s (72 minutes) on a fresh clone on 8 cores, against
   the team's aim of 45 minutes, with a unit layout and two unit synthesis runs
   beside it for about its first hour. The mutants (66 minutes for 75 rows) and

@@ -134,6 +134,7 @@ def write_x_bench(work, top, ports):
         "  integer cycle;",
         "  integer unknown;",
         "  integer failures;",
+        "  integer unknown_outputs;",
         "  always #1.39 clk = ~clk;",
         "",
         "  // Report every control output that is not known",
@@ -164,8 +165,14 @@ def write_x_bench(work, top, ports):
         "    // Check that the netlist starts from X, or the check below could not fail",
         "    cycle = -1;",
         "    #0.5 check(0);",
-        '    $display("xcheck: before the first clock edge, %0d control outputs unknown", unknown);',
-        "    if (!unknown) failures = failures + 1;",
+        "    unknown_outputs = 0;",
+    ]
+    for name, direction, _ in ports:
+        if direction == "output":
+            lines.append(f"    if (^{unit_netlist.escaped(name)} === 1'bx) unknown_outputs = unknown_outputs + 1;")
+    lines += [
+        '    $display("xcheck: before the first clock edge, %0d control outputs and %0d outputs unknown", unknown, unknown_outputs);',
+        "    if (!unknown_outputs) failures = failures + 1;",
         f"    for (cycle = 0; cycle < {RESET_CYCLES}; cycle = cycle + 1) begin",
         "      @(posedge clk);",
         "      #0.5 check(0);",
@@ -177,7 +184,7 @@ def write_x_bench(work, top, ports):
         "      #0.5 check(1);",
         '      $display("xcheck: cycle %0d after reset, %0d control outputs unknown", cycle, unknown);',
         "    end",
-        '    if (failures) $display("RESULT FAIL: control outputs unknown after reset, or none unknown at the start");',
+        '    if (failures) $display("RESULT FAIL: control outputs unknown after reset, or no output unknown at the start");',
         '    else $display("RESULT PASS: every control output known after reset");',
         "    $finish;",
         "  end",
@@ -266,7 +273,7 @@ def icarus_x_check(args, work, models, netlist, top):
     if unknown:
         print(f"netlist-sim: unknown after reset: {', '.join(unknown)}")
     passed = code == 0 and re.search(r"^RESULT PASS", text, re.M) is not None
-    print(f"netlist-sim: reset of {top} from X {'passed' if passed else 'FAILED'} in {time.time() - start:.0f} s (log in {log})")
+    print(f"netlist-sim: reset of {work.name} ({top}) from X {'passed' if passed else 'FAILED'} in {time.time() - start:.0f} s (log in {log})")
     return passed
 
 

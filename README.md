@@ -181,7 +181,7 @@ because Spike in this package traps on misaligned accesses.
 | Branch coverage of `rtl/`, same run | at least 90% | 97.8% (1,772 of 1,812) | `make coverage` |
 | Mutants killed by their test | all but at most two waived | 64 of 75 rows killed, 9 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 66.5 minutes of a `.ci/run` | `make mutants` |
 | Formal proofs of the CI list | all pass | 22 of 22 passed, 7 min 51 s with two proofs at a time on a loaded machine | `make formal` |
-| Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | not measured: no full synthesis finished (see the known issues) | `make synth` |
+| Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | not measured for the whole block, because the LQ did not finish. Without the LQ: -511.3 ps, TNS -1,043.9 ps (see Synthesis) | `make synth` (with `SYNTH_PARTIAL=1`) |
 | Worst setup slack of the L1 data cache synthesized alone (153,774 cells with 130 macros, 45,214 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | -64.9 ps, TNS -101.2 ps. The four failing endpoints are outputs reached from the store port: `store.write_ready` (-64.9 ps), `load1.ag_grant` (-19.7 ps), `store.merge_ready` (-10.3 ps) and `fill.read_ready` (-6.2 ps). 15 min, 0.7 GB | `make unit-synth UNIT=dcache` |
 | Worst setup slack of the DTLB synthesized alone (47,371 cells, 6,834 um2), same conditions | 0 or more | -100.7 ps, TNS -464.9 ps. The worst endpoints are the miss ids that a lookup returns to the load pipes (`lookup2.miss_id`, `lookup1.miss_id`, -72.2 to -100.7 ps). 14 min | `make unit-synth UNIT=dtlb` |
 
@@ -251,7 +251,104 @@ launching flop (DFFHQNx1, 33.8 ps) after three clock buffers (BUFx16f, about
 22 ps each) at the fast corner. A minimum output delay of 0 means that the
 capturing flop's hold time is covered by its own clock insertion.
 
-@@RESULTS@@
+### Results
+
+The figures below come from `make synth` runs of every unit on the shared
+8-core machine, whose load average stood between 29 and 35 at the time, so
+every run took several times longer than on a quiet machine (the DTLB's ABC
+mapping took 276 s in an earlier run of the same config and 1,913 s here). The
+units ran in batches of two to five runs rather than all at once, so no elapsed
+time of a whole `make synth` was measured. The LQ did not finish: its run was
+stopped after 47 min 44 s, when ABC had spent 1,716 s on the counting line
+filter alone. The SQ run was stopped after 47 min 44 s as well, with 1,051 s
+spent on the store buffer, and the SQ netlist of the join comes from an earlier
+run of the same flow and config on the same RTL, whose log has no time stamps.
+
+| Instance | Run time | Peak memory | ABC time | Slowest modules in ABC |
+|---|---|---|---|---|
+| `u_load_pipe0` | 8 min 29 s | 0.32 GB | 138 s | `flg_pmp` 72 s, `flg_load_pipe` 44 s |
+| `u_load_pipe1` | 8 min 21 s | 0.32 GB | 136 s | `flg_pmp` 69 s, `flg_load_pipe` 42 s |
+| `u_lq` | stopped at 47 min 44 s | not measured | over 1,718 s, unfinished | `flg_line_count_filter` over 1,716 s |
+| `u_sq` | 56 min 51 s (earlier run) | 1.51 GB | 3,010 s | `flg_sb` over 1,051 s (stopped run), `flg_line_filter` 120 s, `flg_pmp` 89 s |
+| `u_amo` | 4 min 56 s | 0.29 GB | 36 s | `flg_amo` 20 s, `flg_amo_alu` 16 s |
+| `u_dtlb` | 37 min 54 s | 0.39 GB | 1,913 s | `flg_dtlb` 1,895 s |
+| `u_mdp` | 14 min 54 s | 0.39 GB | 492 s | `flg_mdp` 491 s |
+| `u_csr` | 9 min 44 s | 0.33 GB | 197 s | `flg_lsu_csr` 196 s |
+| `u_dcache` | 42 min 22 s | 0.65 GB | 1,577 s | `flg_dcache` 411 s, `flg_dcache_state` 330 s, `flg_plru` 314 s |
+| `u_mshr` | 21 min 40 s | 0.53 GB | 836 s | `flg_mshr_alloc` 370 s, `flg_writeback` 138 s |
+| `u_uncached` | 4 min 22 s | 0.28 GB | 6 s | `flg_uncached` 6 s |
+| top with stubs | 0 min 43 s | 0.31 GB | under 1 s | |
+
+Four units took more than 20 minutes in ABC and are listed by `make synth` for
+restructuring: the LQ, the SQ, the DTLB and the L1 data cache. The DTLB and the
+L1 took 276 s and 293 s of ABC in earlier runs of the same configs on a less
+loaded machine, while the LQ's counting filter and the store buffer exceed the
+limit in every run so far.
+
+The block was joined and timed without the LQ, whose stub stays in place
+(`make synth SYNTH_PARTIAL=1 SYNTH_JOIN_ONLY=1`), so no path into, out of or
+through the LQ is timed. Every pin of the other ten units linked. At the slow
+corner against `syn/constraint.sdc` the setup WNS is -511.3 ps and the TNS
+-1,043.9 ps, with three failing endpoints. The worst hold slack at the slow
+corner with ideal clocks is +63.5 ps. The worst setup paths, one per endpoint:
+
+| Start point | End point | Slack |
+|---|---|---|
+| `flush_sq_tail[0]` (input) | `cancel_valid[0]` (output) | -511.3 ps |
+| `flush_sq_tail[0]` (input) | `cancel_valid[1]` (output) | -511.3 ps |
+| `flush_sq_tail[0]` (input) | `u_dcache/evt_data_way_reads[2]` flop | -21.4 ps |
+| `flush_sq_tail[0]` (input) | `u_dcache/u_data.g_bank[1].g_lane[0].g_macro[0].u_ram` macro `addr_in[5]` | +11.4 ps |
+| `flush_sq_tail[0]` (input) | `u_dcache/u_data.g_bank[1].g_lane[1].g_macro[0].u_ram` macro `addr_in[5]` | +11.4 ps |
+
+The worst path is combinational from the flush input to the cancel outputs.
+It compares `flush_sq_tail` in the store-address pipe (`u_sq/u_sta_pipe`),
+passes the forwarding port of the SQ (`u_sq/u_stlf0`) and ends in the
+writeback stage of load pipe 0 and its split-load logic, with 1,345 ps of
+logic between the 30% input budget and the 40% output budget.
+
+The area table of the same join (`make area`), in the slow-corner Liberty
+areas:
+
+| Instance | Module | Std cells | Flops | Std-cell area | Macros | Macro area |
+|---|---|---|---|---|---|---|
+| `u_load_pipe0` | `flg_load_pipe` | 16,966 | 1,209 | 2,053.6 um2 | 0 | 0 |
+| `u_load_pipe1` | `flg_load_pipe` | 16,966 | 1,209 | 2,053.6 um2 | 0 | 0 |
+| `u_lq` | `flg_lq` | no netlist | | | | |
+| `u_sq` | `flg_sq` | 310,656 | 24,964 | 37,233.2 um2 | 0 | 0 |
+| `u_amo` | `flg_amo` | 5,841 | 606 | 737.1 um2 | 0 | 0 |
+| `u_dtlb` | `flg_dtlb` | 47,371 | 5,619 | 6,833.8 um2 | 0 | 0 |
+| `u_mdp` | `flg_mdp` | 50,027 | 4,989 | 6,159.5 um2 | 3 | 2,063.9 um2 |
+| `u_csr` | `flg_lsu_csr` | 25,411 | 2,851 | 3,189.5 um2 | 0 | 0 |
+| `u_dcache` | `flg_dcache` | 153,644 | 7,704 | 16,491.7 um2 | 130 | 28,722.8 um2 |
+| `u_mshr` | `flg_mshr` | 99,254 | 10,598 | 12,841.9 um2 | 0 | 0 |
+| `u_uncached` | `flg_uncached` | 2,037 | 434 | 305.1 um2 | 0 | 0 |
+| top level | `flg_lsu` | 12 | 2 | 1.8 um2 | 0 | 0 |
+| Total without the LQ | | 728,185 | 60,185 | 87,900.8 um2 | 133 | 30,786.7 um2 |
+
+The children of the L1 data cache (`flg_dcache`) in the same table. The flow
+flattened `flg_dcache_data` below its size limit, so its row holds only its
+RAM macros and its logic counts as the cache's own:
+
+| Instance | Module | Std cells | Flops | Std-cell area | Macros | Macro area |
+|---|---|---|---|---|---|---|
+| `g_pipe[0].u_way_pred` | `flg_way_pred` | 7,993 | 584 | 973.0 um2 | 1 | 1,375.9 um2 |
+| `g_pipe[1].u_way_pred` | `flg_way_pred` | 8,135 | 584 | 977.5 um2 | 1 | 1,375.9 um2 |
+| `u_bank_arb` | `flg_bank_arb` | 4,993 | 0 | 509.8 um2 | 0 | 0 |
+| `u_data` | `flg_dcache_data` | flattened | | | 64 | 22,015.0 um2 |
+| `u_probe` | `flg_dcache_probe` | 34,162 | 167 | 3,222.8 um2 | 0 | 0 |
+| `u_state` | `flg_dcache_state` | 41,699 | 5,024 | 5,235.4 um2 | 0 | 0 |
+| `u_tags` | `flg_dcache_tags` | 599 | 12 | 63.7 um2 | 64 | 3,955.8 um2 |
+| own logic | `flg_dcache` | 56,063 | 1,333 | 5,509.4 um2 | 0 | 0 |
+
+The table also gives the LQ's line filter and the LQ line comparators whose
+search it gates, found below `u_lq` by module name: the filter is
+`flg_line_count_filter` (or `flg_line_filter`), and the comparators are in
+`flg_lq_search` (the store-address search) and `flg_lq_mark` (the snoop and
+eviction search). You can name other modules with `--filters` and
+`--comparators` of `scripts/area_report.py`. Because those rows are whole
+modules, the comparator row also holds their pick and age logic. The rows are
+not shown here, because the LQ has no netlist.
+
 
 `make netlist-sim` (`syn/netlist_sim.py`) simulates the joined netlist with the
 platform's RVT cell models and `empty.v` and the project's macro models. In
@@ -268,6 +365,12 @@ clock edge, because then it could not have found an X. With `--units` the same
 check runs on every unit netlist of `build/synth/units` alone, where the grants
 count as control outputs too.
 
+| Simulation | Result | Make target |
+|---|---|---|
+| Test `latency` in Verilator on the joined netlist | not run, because the join lacks the LQ. A Verilator lint of the testbench around 420,000 cells did not finish in 20 minutes | `make netlist-sim` |
+| Reset from X in Icarus, block without the LQ (its stub in place) | passed: 21 of 41 control outputs unknown before the first clock edge, all known from the first reset cycle on and in the 8 cycles after reset, 398 s | `make netlist-sim NETLIST_SIM_ARGS="--only icarus"` |
+| Reset from X in Icarus, each unit netlist alone | 9 of 11 passed. The SQ fails, because `atomic.sq_data_valid` stays unknown after reset (see the known issues), and the LQ has no netlist | `make netlist-sim NETLIST_SIM_ARGS=--units` |
+
 ## Layout
 
 The full block cannot be laid out on these machines. Routing about 60,000
@@ -279,8 +382,9 @@ its config and SDC in `syn/`, with the platform settings of the block
 (`CORNERS = WC BC`, `MACRO_PLACE_HALO = 2 2`, `SYNTH_HDL_FRONTEND = slang`,
 `SYNTH_ARGS = -noabc`). The unit SDCs still use an interim port budget of 30%
 of the period as the maximum delay, 100 ps as the minimum input delay and 0 as
-the minimum output delay, because no block netlist exists to derive them from
-(`syn/run_pnr.sh --budget`).
+the minimum output delay. `syn/run_pnr.sh --budget` can now derive them from
+the joined netlist of `make synth` (`build/synth/flg_lsu.v`), but was not run,
+because the join still lacks the LQ.
 
 The atomics unit is laid out at 2.78 ns through detailed route and the final
 reports (`make pnr UNIT=amo`):
@@ -309,7 +413,7 @@ Units not laid out:
 |---|---|
 | L1 data cache (`flg_dcache`, `UNIT=dcache`) | 153,774 cells and 130 macros at 8 ways, about 46 GB of routing memory |
 | DTLB (`flg_dtlb`, `UNIT=dtlb`) | 47,371 cells at its last synthesis. It fits the memory, but was not run, because one layout or synthesis runs at a time and the full-block synthesis had the machine first |
-| Load queue, store queue and store buffer, forwarding, load pipes, miss handling, predictor and the rest | No config yet. Their cell counts are not known, because no full-block synthesis finished (see the known issues) |
+| Load queue, store queue and store buffer, forwarding, load pipes, miss handling, predictor and the rest | Their configs in `syn/` serve `make synth` and have no SDC of their own yet. The SQ alone has 310,656 cells (`make area`), far beyond the routing memory |
 
 ## Formal proofs
 
@@ -355,12 +459,13 @@ run for this table.
 Every missed target, failing test, unproved property and measured weakness is
 listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 
-- Timing closure at 2.78 ns and the per-unit area table are not shown,
-  because no full-block synthesis has finished on the current design. The
-  third run was stopped after 2 hours 22 minutes, while ABC had spent 86
-  minutes on the LQ's counting line filter without finishing. The last run
-  that finished, on a much older design, gave a worst setup slack of -0.39 ns
-  (`make synth`).
+- `make synth` does not finish, because ABC does not finish the LQ's
+  counting line filter. Timed without the LQ, the block misses 2.78 ns by
+  511.3 ps (TNS -1,043.9 ps) on a combinational path from `flush_sq_tail` to
+  `cancel_valid`. The LQ, the SQ, the DTLB and the L1 took more than 20
+  minutes in ABC on the loaded machine.
+- The synthesized netlist has not run a top-level test, and the SQ's netlist
+  leaves reset with `atomic.sq_data_valid` unknown.
 - Only the atomics unit has been laid out. The L1 data cache does not fit the
   machines' memory, and the DTLB was not run.
 - The store buffer's requests still pass the atomics unit's port mux to the L1
