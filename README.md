@@ -220,7 +220,8 @@ the RTL. The script fails on a unit without a netlist, a run that did not
 finish, an unlinked pin, a missing slack line in the timing report or a missing
 unit in the area table. You can rerun some of the configs with `SYNTH_UNITS`
 (for example `SYNTH_UNITS="lq top"`), and the join takes the other netlists
-from the last run. With `SYNTH_PARTIAL=1` the block is joined and timed even
+from the last run. `SYNTH_JOIN_ONLY=1` joins and times the netlists of the
+last run without a flow run. With `SYNTH_PARTIAL=1` the block is joined and timed even
 when units have no netlist, with their stubs left in place, so the paths
 through them are not timed. That run still fails.
 
