@@ -15,9 +15,10 @@ Targets that are missed or not measured
   entries with four maps of 256 counters) alone, on a machine with a load
   average near 30. The 2-hour limit of a whole ``make synth`` is therefore
   missed, and no elapsed time of a whole run was measured.
-- Four units took more than 20 minutes in ABC in ``make synth`` and must be
-  restructured: the LQ (the counting filter, unfinished), the SQ (3,010 s, of
-  which the store buffer ``flg_sb`` took more than 1,051 s), the DTLB
+- Four units took more than 20 minutes in ABC and must be restructured: the
+  LQ (the counting filter, unfinished), the SQ (3,010 s in the earlier flow
+  run whose netlist the join uses, and in the stopped ``make synth`` run the
+  store buffer ``flg_sb`` alone had taken 1,051 s), the DTLB
   (1,913 s, nearly all in ``flg_dtlb`` itself) and the L1 data cache (1,577 s,
   led by ``flg_dcache`` 411 s, ``flg_dcache_state`` 330 s and ``flg_plru``
   314 s). The DTLB and the L1 took 276 s and 293 s of ABC in earlier runs on a
