@@ -401,6 +401,27 @@ module flg_mshr_dc_arb_formal
     end
   end
 
+  // Grant a writeback read within PORT_WAIT cycles and route its answer to the reader
+  logic [          3:0] read_wait;
+  logic                 read_granted_q;
+  logic [WbIdWidth-1:0] read_id_q;
+
+  always_ff @(posedge clk) begin
+    if (rst || !writeback_read_request || writeback_read_grant) read_wait <= '0;
+    else if (read_wait != 4'hf) read_wait <= read_wait + 1'b1;
+    if (rst) read_granted_q <= 1'b0;
+    else read_granted_q <= writeback_read_grant;
+    read_id_q <= writeback_read_id;
+  end
+
+  always_comb begin
+    if (!rst) begin
+      a_read_wait : assert (read_wait < 4'(PORT_WAIT));
+      a_read_answer : assert (writeback_resp_valid == read_granted_q);
+      if (writeback_resp_valid) a_read_answer_id : assert (writeback_resp_id == read_id_q);
+    end
+  end
+
   // Grant every request within its bound, answer every probe to its own entry in the next
   // cycle, and grant only requests
   for (genvar m = 0; m < MSHR_COUNT; m++) begin : g_entry

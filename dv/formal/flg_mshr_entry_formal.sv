@@ -9,6 +9,7 @@ module flg_mshr_entry_formal
     parameter int TOUCH_MAX = 1,
     parameter int STEP_CHANGES = 13,
     parameter int STEP_BOUND = 64,
+    parameter int OWN_BOUND = 64,
     localparam int WritebackIdWidth = $clog2(WRITEBACK_ENTRIES),
     localparam int WaitWidth = $clog2(L2_WAIT > GRANT_WAIT ? L2_WAIT + 1 : GRANT_WAIT + 1) + 1
 ) (
@@ -308,12 +309,12 @@ module flg_mshr_entry_formal
   end
 
   // Let a writeback entry hold the line, or its victim read, for at most WRITEBACK_WAIT cycles
-  // an allocation
+  // of an allocation
   logic                        put_pending;
   logic                        victim_wait;
   logic [WritebackIdWidth-1:0] victim_id;
-  logic [                 4:0] put_wait;
-  logic [                 4:0] read_wait;
+  logic [                 7:0] put_wait;
+  logic [                 7:0] read_wait;
 
   always_comb begin
     put_pending = 1'b0;
@@ -343,8 +344,8 @@ module flg_mshr_entry_formal
 
   always_comb begin
     if (!rst) begin
-      if (busy && put_pending) assume (put_wait < WaitWidth'(WRITEBACK_WAIT));
-      assume (read_wait < WaitWidth'(WRITEBACK_WAIT));
+      if (busy && put_pending) assume (put_wait < 8'(WRITEBACK_WAIT));
+      assume (read_wait < 8'(WRITEBACK_WAIT));
     end
   end
 
@@ -363,6 +364,10 @@ module flg_mshr_entry_formal
 
   // Count the cycles the entry has spent in its current step, apart from cycles in which it
   // waits for a grant, a tag probe answer, the L2, its acknowledgement or a writeback entry
+  // Take the encoding of STEP_COMPLETE from the entry's step list, because a hierarchical enum
+  // member does not elaborate here. Only this step holds the grant acknowledgement back.
+  localparam logic [3:0] StepComplete = 4'd9;
+
   logic [3:0] step_now;
   logic [3:0] step_q;
   logic [7:0] step_count;
@@ -380,6 +385,15 @@ module flg_mshr_entry_formal
 
   always_comb begin
     if (!rst) a_step_leaves : assert (step_count < 8'(STEP_BOUND));
+    if (!rst && step_q != StepComplete) a_step_own : assert (step_count < 8'(OWN_BOUND));
+  end
+
+  // Hold the acknowledgement of a store grant for an entry that may drain until the store
+  // buffer has used the line, or 63 cycles after the install
+  always_comb begin
+    if (!rst && step_now == StepComplete && store && u_entry.oldest && !u_entry.used_seen &&
+        !u_entry.error && u_entry.hold_count < 7'd63)
+      a_store_ack_held : assert (!ack_request);
   end
 
   // Count the steps taken since the allocation

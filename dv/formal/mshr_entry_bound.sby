@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top flg_mshr_entry_formal flg_pkg.sv flg_mshr_entry.sv flg_mshr_entry_formal.sv
+read_slang -G OWN_BOUND=4 --top flg_mshr_entry_formal flg_pkg.sv flg_mshr_entry.sv flg_mshr_entry_formal.sv
 prep -top flg_mshr_entry_formal
 
 [files]
