@@ -23,6 +23,7 @@ rtl/checkers/flg_pmp_checker.sv
 rtl/checkers/flg_replay_checker.sv
 rtl/checkers/flg_sb_checker.sv
 rtl/checkers/flg_sb_delivery_checker.sv
+rtl/checkers/flg_sb_drain_checker.sv
 rtl/checkers/flg_sq_push_checker.sv
 rtl/checkers/flg_split_load_checker.sv
 rtl/checkers/flg_split_store_checker.sv
