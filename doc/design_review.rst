@@ -67,14 +67,19 @@ The status column gives the reason.
      - Passes: loads flushed with misses in flight at 4 and 16 MSHRs, the
        smallest and largest builds (``miss_flush_min``, ``miss_flush_default``),
        and the Murphi message model with a flushed requester (``make model``).
-       The proof ``mshr_entry_bound`` bounds one MSHR entry, and
-       ``mshr_surround`` bounds the waits of ``flg_mshr`` at 2 MSHRs with
-       allocation, merges and the hand-over, for 24 cycles
-     - Not done: ``mshr_surround`` is bounded at 24 cycles and its waits are
-       longer than those ``mshr_entry_bound`` assumes, so the two parts do
-       not join into one bound. ``mshr_busy_bound``, which states the whole
-       busy time at 2 MSHRs (at most 255 cycles) with abc pdr, was undecided
-       after 12 minutes and runs only in ``make formal-long``
+       The MSHR bound of 649 cycles at 2 MSHRs is split into parts, each a
+       proof of its own unit (``make formal``): ``mshr_entry_join`` bounds an
+       entry's own
+       cycles per step and its steps under the waits that
+       ``mshr_dc_arb_bound``, ``coh_arb_bound`` and ``mshr_arb_fair_2``
+       prove, and ``flg_mshr_entry_checker`` checks the same per-step
+       bounds in every test
+     - Not done: the writeback entry's stay (``writeback_bound``, abc pdr)
+       was undecided after 10 minutes and runs in ``make formal-long``, and
+       the L1 arrays' answer times, a free writeback entry, the hand-over
+       grant and one change of the line per allocation are assumed, not
+       proved (test plan, Assumptions at unit ports). ``mshr_busy_bound``,
+       one property over the whole unit, stays undecided after 12 minutes
    * - 4
      - Hart 0 runs sd A; fence w,w; sd B and hart 1 runs sd B; fence w,w; sd A.
        Each hart holds back the acknowledgement of a younger-epoch grant behind
@@ -94,20 +99,26 @@ The status column gives the reason.
      - High
      - An entry that lost ownership probes again and resends GetM once it may
        drain. The store buffer and atomics take the next free MSHR ahead of
-       loads.
+       loads. The grant of a GetM for an entry that may drain is acknowledged
+       only after the entry has written its line, or 64 cycles after the
+       fill, so the line cannot be taken back before a write.
      - invalidations and conflicting fills aimed at lines held by the
        store buffer (``sb_snoop_min``, ``sb_snoop_default``,
-       ``store_probe_loss``, ``store_probe_loss_min``). The proof
-       ``sb_store_reaches`` shows without a bound that an empty store
-       buffer has written the youngest store of every byte, with losses
-       between writes (``sb_cover`` reaches a write after one), and
-       ``sq_push_reaches`` that the SQ pushes every committed store
-     - Not done: no proof shows that the buffer drains after a loss.
-       ``sb_drain_bound`` states it as a bound of 127 cycles on every
-       entry's stay, given GetMs granted within 7 cycles and at most one loss
-       of a buffered line during an entry's stay, and abc pdr left it
-       undecided after 9 minutes (``make formal-long``). ``sb_drain_cover``
-       reaches a drained buffer after a loss in that environment
+       ``store_probe_loss``, ``store_probe_loss_min``), with
+       ``flg_sb_drain_checker`` bounding the oldest entry's losses and its
+       cycles without progress in every test. The held grant
+       acknowledgement of an entry that may drain keeps its line until the
+       entry has written it or 64 cycles after the fill, which
+       ``mshr_entry_join`` asserts (``a_store_ack_held``). ``sb_drain_step``
+       and ``sb_drain_losses`` state the oldest entry's progress and losses
+       with any number of losses outside that window
+     - Not done: the design does hold the line for the oldest entry
+       (interface specification, Miss and drain bounds), but
+       ``sb_drain_losses`` was undecided after 15 minutes and the two
+       properties together after 10 (abc pdr, ``make formal-long``). A load
+       of the same hart that fills the line in E between a loss and the
+       buffer's tag probe can take the line from the hold, which no proof
+       covers
    * - 6
      - A byte store reads its lane, loses the bank for the write, and a snoop
        invalidates the line in the gap. The write lands in an invalid line and

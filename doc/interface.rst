@@ -980,6 +980,87 @@ younger one, the block raises ``flush_req_valid`` for the oldest such load in
 the same cycle as the store's completion or earlier. The check covers completed
 loads and loads still in a load pipe.
 
+Miss and drain bounds
+---------------------
+
+Every MSHR frees within a bound, and the store buffer drains within a bound,
+once the L2 and the L1 arrays answer in bounded time. The figures below are
+for 2 MSHRs and 4 L1 ways, and they hold when:
+
+- the L2 takes a request within 2 cycles of ``creq_valid`` and a snoop
+  response within 2 cycles of ``srsp_valid``,
+- the L2 sends each beat of a Get's answer within 6 cycles of taking the Get,
+  and a Put acknowledgement within 8 cycles of the PutM's second beat,
+- the L1 arrays take a tag probe, victim choice, state write, fill beat, line
+  read, lane write or merge read within 2 cycles and answer a probe, a read
+  and a merge read in the next cycle, and
+- no snoop and no uncached access arrives.
+
+An MSHR's busy time is the sum of the waits in the table, taken along its
+longest path: two tag probes and two victim choices (the line can change under
+it once), a writeback entry holding its line, its own victim read, the Get,
+both fill beats, the install, the completion and the unlock.
+
+.. list-table:: Waits of one MSHR at 2 MSHRs
+   :header-rows: 1
+
+   * - Wait
+     - Cycles
+   * - Tag probe grant, each
+     - 4
+   * - Tag probe answer, each
+     - 1
+   * - Victim choice, each
+     - 6
+   * - Free writeback entry, each victim choice
+     - 142
+   * - Writeback entry holding the line (PutM pending)
+     - 142
+   * - Victim read into its writeback entry
+     - 38
+   * - Get grant
+     - 15
+   * - Get answer, each beat, from the grant
+     - 8
+   * - Fill beat write, each
+     - 5
+   * - Install and unlock state writes, each
+     - 4
+   * - Announcement and wake, each
+     - 1
+   * - Grant acknowledgement grant
+     - 15
+   * - Grant acknowledgement transfer
+     - 1
+   * - Own cycles, each step other than the completion (at most 11)
+     - 3
+   * - Own cycles of the completion, which include the acknowledgement hold
+     - 63
+
+The sum is 649 cycles, so every MSHR frees within 649 cycles of its
+allocation. A writeback entry stays at most 142 cycles: 38 for its victim read,
+96 for its PutM behind the other 7 entries, and 8 for the acknowledgement. At
+other MSHR counts the arbitration waits grow with the count and no figure is
+given, but the own cycles of each step are the same.
+
+The store buffer drains because a GetM sent for an entry that may drain now is
+acknowledged only after that entry has written its line, or 64 cycles after
+the fill (see the Flagler-LSU coherence protocol, The grant acknowledgement),
+and the L2 sends no snoop for the line in between. Lane writes made before a
+loss stay made, and an entry asks for the line again once it may drain. The
+oldest entry, which no fence or older store holds back, therefore loses its
+line once after a GetM sent while it could not drain yet, once for each data
+bank that it has still to write, and once after each tag probe that found the
+line in E or M. Such a probe needs a fill of the line between the loss and the
+probe, and the store buffer asks for none, so without loads of the same hart to
+the line the oldest entry loses its line at most 10 times. Two harts that
+store to one line in a tight loop both drain: each grant of the line to a hart
+lets that hart's oldest entry for the line write at least one bank, and its
+whole line when its lane writes finish inside the window. The oldest entry
+leaves after at most one more round than it has losses, each round a tag probe,
+a GetM with its grant (within the MSHR bound) and its bank writes, and every
+other entry leaves within that time for each entry ahead of it.
+
 Contract with the core
 ----------------------
 

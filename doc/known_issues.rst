@@ -82,23 +82,42 @@ Formal proofs
   on the buffer handling every byte place alike, which is read from the RTL
   and not proved. ``sb_cover`` reaches its covers only with the narrowed
   environment of its cover run.
-- The MSHR bound is proved in two parts that do not join. ``mshr_surround`` at
-  2 MSHRs is bounded at 24 cycles, and its waits (grants within 15 cycles, the
-  L2 answer within 23) are longer than those that ``mshr_entry_bound`` assumes
-  of one entry. A writeback entry can hold an MSHR's line for more than 15
-  cycles at 2 MSHRs. ``mshr_busy_bound`` states the whole busy time (at most
-  255 cycles at 2 MSHRs) as one property on a model cut to 491 latches by
-  4-bit lines and zero-started registers, and abc pdr left it undecided after
-  12 minutes, so it runs only in ``make formal-long``.
-- No proof shows that the store buffer drains after a loss. ``sb_drain_bound``
-  states it as a bound of 127 cycles on every entry's stay, with GetMs granted
-  within 7 cycles and at most one loss of a buffered line during an entry's
-  stay, and abc pdr left it undecided after 9 minutes. It runs only in
-  ``make formal-long``, and no bound checker states the drain bound in
-  simulation yet. ``sb_drain_cover`` shows that its environment reaches a
-  drain after a loss.
-- The bounds of ``mshr_busy_bound`` and ``sb_drain_bound`` were not derived
-  from a worst case, so either may also be too low.
+- The MSHR bound (649 cycles at 2 MSHRs) is proved in parts that join,
+  except that the writeback entry's stay is undecided (``writeback_bound``,
+  abc pdr, stopped after 7 and 10 minutes, ``make formal-long``), and these
+  waits are assumed without a proof: the L1 arrays take a request within 2
+  cycles and answer in the next, a writeback entry is free within 142 cycles,
+  the hand-over answer is granted within 15 cycles, the line changes under an
+  MSHR at most once in an allocation, and at most one uncached access or snoop
+  response goes ahead of a waiting request in the coherence arbiter. The bound
+  is for 2 MSHRs without snoops or uncached accesses. At other sizes only the
+  per-step parts are checked, by ``flg_mshr_entry_checker`` in simulation.
+- A grant acknowledgement waits behind every snoop response, so its wait, and
+  with it the MSHR bound, is bounded only while the L2's snoops to the block
+  are.
+- ``mshr_busy_bound`` states the whole busy time (at most 255 cycles at 2
+  MSHRs) as one property on a model cut to 491 latches, and abc pdr left it
+  undecided after 12 minutes. Its bound was not derived from a worst case and
+  is below the 649 cycles of the parts, so it may be false. It runs only in
+  ``make formal-long``.
+- The store buffer drains under contention because of the held grant
+  acknowledgement, and ``sb_drain_step`` and ``sb_drain_losses`` state the
+  oldest entry's progress and losses with any number of losses of its line
+  outside the hold.
+  Both are undecided: abc pdr ran the two together for 10 minutes and
+  ``sb_drain_losses`` alone for 15 minutes without a result, so they run only
+  in ``make formal-long``. The drain bound therefore rests on the design rule
+  and on ``flg_sb_drain_checker`` in simulation.
+- A load of the same hart that fills the store buffer's line in E between a
+  loss and the buffer's tag probe lets the probe take the line without a held
+  acknowledgement, so the line can be lost again before a write. The design
+  does not bound how often this repeats, only the timing of that hart's loads
+  does. The drain proofs do not drive load fills, and ``flg_sb_drain_checker``
+  allows the oldest entry 10 losses.
+- ``sb_drain_bound`` states a bound of 127 cycles on every entry's stay, with
+  the same environment as ``sb_drain_step``. It was undecided after 9 minutes
+  in its earlier environment of one loss per entry and was not run in this
+  one. It runs only in ``make formal-long``.
 - ``load_value`` covers no split loads or stores, atomics, uncached data or
   PMP rules, ties the forwarding unit's split-part and resolving-store inputs
   to zero, and uses 4 of the 16 store-buffer entries. ``stlf_select`` ties the

@@ -805,7 +805,13 @@ cycles, not counting cycles in which the L2 owes it an answer, the coherence
 channels or the L1 fill port hold a request back, or a snoop is in progress,
 because the full-size L2 model answers in 40 cycles and 16 MSHRs share the
 ports. No checker states the per-port waits of ``mshr_surround``, which checks
-both of its MSHRs rather than a tracked one. ``flg_lq_wake_checker`` states the
+both of its MSHRs rather than a tracked one. ``flg_mshr_entry_checker`` states
+the parts of the MSHR bound that do not depend on the MSHR count: at most 3
+cycles of an entry's own in each step, 63 in the completion, and 12 steps
+between restarts at the tag probe. ``flg_sb_drain_checker`` follows the oldest
+store-buffer entry and allows it 10 losses of its line and 31 cycles of its own
+without a change of state or a bank write, not counting cycles in which an L1
+port or the miss handling holds it back. ``flg_lq_wake_checker`` states the
 rules of ``lq_replay`` for every entry, and leaves split loads out.
 
 .. list-table::
@@ -939,13 +945,52 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
      - ``flg_dcache_state_checker``, and ``a_store_write_owned`` of
        ``flg_dcache_checker`` for the L1's write gate
    * - ``mshr_entry_bound``
-     - An MSHR entry spends at most 63 cycles of its own in one step, not
-       counting cycles in which it waits for a grant, a tag probe answer, the
-       L2, its grant acknowledgement or a writeback entry, and takes at most 12
-       steps in an allocation in which its line changes under it at most once.
+     - An MSHR entry spends at most 3 cycles of its own in a step other than
+       the completion and at most 63 in the completion, not counting cycles in
+       which it waits for a grant, a tag probe answer, the L2, its grant
+       acknowledgement or a writeback entry, and takes at most 12 steps in an
+       allocation in which its line changes under it at most once.
      - ``flg_mshr_entry`` (one entry of any MSHR count)
      - Unbounded, abc pdr
-     - ``flg_mshr_progress_checker``
+     - ``flg_mshr_entry_checker`` (``a_step_own``, ``a_complete_own``,
+       ``a_steps_bounded``), ``flg_mshr_progress_checker``
+   * - ``mshr_entry_join``
+     - The same, with every wait as long as the other parts of the MSHR bound
+       prove it, and the acknowledgement of a store grant for an entry that may
+       drain held until the store buffer reports the line used or 63 cycles
+       after the install.
+     - As above
+     - Unbounded, abc pdr
+     - ``flg_mshr_entry_checker``, and the hold bound of ``flg_mshr_checker``
+   * - ``mshr_arb_fair_2``, ``mshr_arb_fair_8``
+     - The round-robin arbiter grants only a request and passes a requester
+       that keeps asking over at most once for each other requester.
+     - ``flg_mshr_arb`` at 2 and 8 requesters
+     - Unbounded, abc pdr, tight
+     - none
+   * - ``coh_arb_bound``
+     - A Get waits at most 7 cycles for the request channel, a PutM beat at
+       most 5 and a grant acknowledgement at most 7 for the snoop response
+       channel.
+     - ``flg_coh_arb``
+     - Unbounded, abc pdr, tight
+     - none
+   * - ``mshr_dc_arb_bound``
+     - At 2 MSHRs an entry's tag probe is granted within 4 cycles, its victim
+       choice within 6, its state write within 4 and its fill beat within 5,
+       only when it asks. A probe answer goes to the entry that sent the probe,
+       and a writeback read is granted within 1 cycle and answered to its
+       writeback entry.
+     - ``flg_mshr_dc_arb`` with two ``flg_mshr_entry``
+     - Unbounded, abc pdr, tight
+     - ``flg_mshr_entry_checker`` (the waits are outside its own cycles)
+   * - ``writeback_bound``
+     - A line read offer lasts at most 4 cycles and a PutM at most 12, at most
+       7 other entries' reads or PutMs go ahead of the tracked entry's, and a
+       PutM's second beat follows its first directly.
+     - ``flg_writeback``, 8 entries, one tracked
+     - Unbounded, abc pdr (``make formal-long``), undecided
+     - none
    * - ``mshr_surround``
      - Each MSHR is allocated only when idle and is granted a shared port
        (tag probe, victim, line state, fill, Get, wake, announce, done and
@@ -976,7 +1021,19 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
        allocation.
      - ``flg_sb``, 4 entries
      - Unbounded, abc pdr (``make formal-long``), undecided
-     - none yet (``flg_sb_checker`` bounds only the GetM wait)
+     - ``flg_sb_drain_checker``, which bounds the oldest entry's progress
+       instead
+   * - ``sb_drain_step``
+     - The oldest entry changes its state or writes a bank at least every 16
+       cycles.
+     - As above
+     - Unbounded, abc pdr (``make formal-long``), undecided
+     - ``flg_sb_drain_checker`` (``a_oldest_progress``, 32 cycles of its own)
+   * - ``sb_drain_losses``
+     - The oldest entry loses its line at most 3 times while it is the oldest.
+     - As above
+     - Unbounded, abc pdr (``make formal-long``), undecided
+     - ``flg_sb_drain_checker`` (``a_oldest_losses``, at most 10 losses)
    * - ``sb_drain_cover``
      - The drain wrapper reaches an empty buffer after a loss of a buffered
        line that followed a grant, and an entry that stays more than 12 cycles.
@@ -1116,22 +1173,48 @@ The wrappers assume these rules of the environment:
   victimized line stays out of the L1 until that MSHR installs it. Snoops and
   uncached accesses are not driven. ``mshr_bound_cover`` runs in the same
   wrapper.
+- ``mshr_entry_join``: the rules of ``mshr_entry_bound`` with every shared
+  port granting within 15 cycles, a tag probe answered and an acknowledgement
+  sent within 15 cycles, each L2 beat within 8 cycles of the grant, and a
+  writeback entry holding the line or the victim read for at most 154 cycles.
+- ``mshr_arb_fair_2`` and ``mshr_arb_fair_8``: requests and advances are free.
+- ``coh_arb_bound``: the L2 takes a request and a snoop response within 2
+  cycles. A PutM comes as two beats, the second offered from the cycle after
+  the first is taken until it is taken, and a data snoop response the same way.
+  At most one uncached access goes ahead of a waiting Get or PutM beat, and at
+  most one snoop response message ahead of a waiting acknowledgement. Gets,
+  PutMs and acknowledgements are otherwise free and may be withdrawn.
+- ``mshr_dc_arb_bound``: the two entries are the RTL's, allocated only when
+  idle, on lines of 4 bits whose set is their low bits. The Get, wake,
+  announce and acknowledgement ports grant only requests, at any time, and the
+  L2 answers a granted Get with two data beats or one upgrade grant, one entry
+  a cycle. The L1 takes each request within 2 cycles, answers a probe and a line
+  read in the next cycle, and names victims in the victim set. Snoops are not
+  driven and a writeback entry is always free, because the wait for one is its
+  own term of the bound.
+- ``writeback_bound``: allocation only when an entry is free, a line read
+  granted within 2 cycles and answered in the next, a PutM beat taken within 5
+  cycles, and a PutM acknowledged once, the tracked entry's within 8 cycles of
+  its second beat. Other entries' acknowledgements may wait for ever, because an
+  entry that waits for one asks for no port.
 - ``mshr_busy_bound``: the rules of ``mshr_surround``, with every line the
   environment names narrowed to two set bits and two tag bits
   (``LINE_MASK``), and every register without a reset starting at zero
   (``setundef -init -zero`` in its script). Both keep the proof's state small.
   The second assumes that no such register is read before it is first
   written, which has not been checked register by register.
-- ``sb_drain_bound`` and ``sb_drain_cover`` share a wrapper of their own. The
-  L1 takes each tag probe, lane write and merge read, and the miss handling
-  each GetM, within two cycles. Probes and merge reads are answered in the
-  next cycle, a probe from its own set or the alias set with a free result.
-  The miss handling grants each GetM within seven cycles and grants only a
-  line with a GetM out. Losses are free in time and line, with one rule of
-  fairness: a loss of a line that the buffer holds comes only while every
-  entry in the buffer has seen no such loss yet, so each entry sees at most
-  one loss of a buffered line during its stay. Pushes name 8 lines (three
-  line bits), and registers without a reset start at zero, as in
+- ``sb_drain_bound``, ``sb_drain_step``, ``sb_drain_losses`` and
+  ``sb_drain_cover`` share a wrapper of their own. The L1 takes each tag probe,
+  lane write and merge read, and the miss handling each GetM, within two
+  cycles. Probes and merge reads are answered in the next cycle, a probe from
+  its own set or the alias set with a free result, except that a line lost
+  since its last grant is not found in E or M. The miss handling grants each
+  GetM within seven cycles and grants only a line with a GetM out. A line is
+  lost only while it is held, at any time, except from a grant that answers a
+  GetM sent for an entry that may drain until the buffer reports that entry
+  used, or 48 cycles (the MSHR's hold of 63 cycles less its wake), so the
+  number of losses is not limited by the environment. Pushes name 8 lines
+  (three line bits), and registers without a reset start at zero, as in
   ``mshr_busy_bound``. Uncached stores and grant errors are not driven, and
   the fence epoch and SQ-drained inputs are free. The wrapper also asserts
   that a GetM always finds a free slot in its record of GetMs out, so the
@@ -1159,42 +1242,139 @@ entry is ready, the LQ's own replay count covers the replays seen, and exactly
 the entries from head to tail are in use with the wrap bits of their
 positions.
 
-The MSHR bound is proved in two parts that do not yet meet, and the proof
-that would replace them, ``mshr_busy_bound``, is undecided. It states the
-whole busy time of both MSHRs at 2 MSHRs as one property (at most 255 cycles
-from allocation to free) beside the waits of ``mshr_surround``, under the
-surround's environment with lines narrowed to 4 bits and registers without a
-reset starting at zero. With these the model has 491 latches, against 1,334
-without them. abc pdr ran it alone for 12 minutes, to frame 34, without a
-result and without a counterexample, and for 15 minutes on an earlier form of
-the model with 1,334 latches. An earlier run of abc pdr on the waits of ``mshr_surround``
-alone, with lines narrowed to their four low bits, had no result after 3
-minutes. The bound of 255 cycles was chosen above the ack hold limit of 63
-cycles and was not derived from a worst case, so a counterexample longer than
-the frames reached is not ruled out. It runs in ``make formal-long``.
-``mshr_entry_bound`` bounds the cycles an entry spends of its own in each step
-and its number of steps, with every wait of the entry at most 1 to 3 cycles. A
-run of it with every wait allowed up to 14 cycles (``-G GRANT_WAIT=15 -G
-L2_WAIT=15 -G WRITEBACK_WAIT=15``) also passed, in 12 minutes on a loaded
-machine, and is not in the list. ``mshr_surround`` bounds the waits at 2 MSHRs,
-with allocation, secondary merges, the direct hand-over, victim reads and
+The MSHR bound of the interface specification (Miss and drain bounds) is
+proved in parts, one for each unit that an MSHR waits on, at 2 MSHRs. The
+table below names, for each assumption that a part makes at a port between
+units, the proof that asserts it, or why none does. ``mshr_entry_join`` runs the
+one-entry proof with every port wait allowed up to 15 cycles, each L2 beat up
+to 8 cycles after the grant and the writeback waits up to 154 cycles, which
+covers every wait that the other parts prove. Under these it shows that an
+entry spends at most 3 cycles of its own in a step other than the completion,
+at most 63 in the completion, and takes at most 12 steps, and it asserts that
+the acknowledgement of a store grant for an entry that may drain is held until
+the store buffer reports the line used or the hold ends. ``mshr_dc_arb_bound``
+runs the two real entries on the L1 port arbiter, so their requests behave as
+the entries make them, with the lines narrowed to 4 bits. The sum of the
+waits along the longest path is 649 cycles, as the specification gives.
+
+.. list-table:: Assumptions at unit ports and the proofs that assert them
+   :header-rows: 1
+   :widths: 34 22 30 14
+
+   * - Assumption
+     - Made by
+     - Asserted by
+     - Status
+   * - A port grants an entry only what it asks for
+     - ``mshr_entry_join``
+     - ``mshr_arb_fair_2`` (``a_grant_request``) for the Get, wake,
+       announce and acknowledgement arbiters, ``mshr_dc_arb_bound``
+       (``a_*_grant_request``) for the L1 ports
+     - Proved
+   * - A tag probe is granted within 4 cycles and answered in the next cycle
+     - ``mshr_entry_join`` (15 and 1)
+     - ``mshr_dc_arb_bound`` (``a_probe_wait``, ``a_probe_answer``)
+     - Proved
+   * - A victim choice is taken within 6 cycles once a writeback entry is free
+     - ``mshr_entry_join`` (15)
+     - ``mshr_dc_arb_bound`` (``a_victim_wait``)
+     - Proved
+   * - A free writeback entry is found within 142 cycles
+     - ``mshr_dc_arb_bound`` (free entry tied high)
+     - Argued from the writeback stay: at 2 MSHRs a freed entry goes to one of
+       the two victim choices
+     - Not proved
+   * - A state write is granted within 4 cycles, a fill beat within 5
+     - ``mshr_entry_join`` (15)
+     - ``mshr_dc_arb_bound`` (``a_state_wait``, ``a_fill_wait``)
+     - Proved
+   * - A Get and an acknowledgement are granted within 15 cycles
+     - ``mshr_entry_join``
+     - ``mshr_arb_fair_2`` (``a_passed_over``: passed over at most once) with
+       ``coh_arb_bound`` (``a_get_wait``, ``a_ack_wait``: at most 7 cycles a
+       grant)
+     - Proved
+   * - A wake and an announcement are granted within 1 cycle
+     - ``mshr_entry_join`` (15)
+     - ``mshr_arb_fair_2``, because both arbiters advance in every cycle in
+       which they grant
+     - Proved
+   * - A hand-over answer is granted within 15 cycles
+     - ``mshr_entry_join``
+     - ``flg_mshr_alloc`` has no proof of its own
+     - Not proved
+   * - A granted acknowledgement is transferred within 1 cycle
+     - ``mshr_entry_join``
+     - ``coh_arb_bound`` (register stage) with the L2's snoop response bound
+     - Specification of the L2
+   * - The L2 answers each beat of a Get within 8 cycles of the grant
+     - ``mshr_entry_join``
+     - The L2's bounds in the specification, with the arbiter's register
+     - Specification of the L2
+   * - A writeback entry holds the line, or the victim read, at most 142 and
+       38 cycles
+     - ``mshr_entry_join`` (154)
+     - ``writeback_bound`` (``a_offer_cycles``, ``a_put_cycles``,
+       ``a_reads_ahead``, ``a_puts_ahead``)
+     - Undecided
+   * - The line changes under the entry at most once an allocation
+     - ``mshr_entry_join``
+     - Argued: without snoops only a victim take of the line touches it, and
+       the line stays out of the L1 until the entry installs it
+     - Not proved
+   * - The L1 arrays take a request within 2 cycles and answer in the next
+       cycle
+     - ``mshr_dc_arb_bound``, ``writeback_bound``, ``sb_drain_*``
+     - The bank arbiter and tag-port claim of the L1 have no proof of these
+     - Not proved
+   * - A writeback read is granted within 2 cycles and answered to its
+       reader in the next cycle
+     - ``writeback_bound``
+     - ``mshr_dc_arb_bound`` (``a_read_wait``, ``a_read_answer``,
+       ``a_read_answer_id``)
+     - Proved
+   * - A PutM beat is taken within 5 cycles
+     - ``writeback_bound``
+     - ``coh_arb_bound`` (``a_put_wait``)
+     - Proved
+   * - A PutM's second beat follows its first directly
+     - ``coh_arb_bound``
+     - ``writeback_bound`` (``a_put_second``, ``a_put_first``)
+     - Undecided
+   * - At most one uncached access and one snoop response message go ahead of
+       a waiting Get, PutM beat or acknowledgement
+     - ``coh_arb_bound``
+     - ``flg_uncached`` and ``flg_snoop`` have no proof of this. At 2 MSHRs
+       neither is driven
+     - Not proved
+   * - No buffered line is lost between a grant for an entry that may drain
+       and its use, for 48 cycles
+     - ``sb_drain_step``, ``sb_drain_losses``, ``sb_drain_bound``
+     - ``mshr_entry_join`` (``a_store_ack_held``) for the MSHR's hold, with
+       the L2's rule of no snoop before the acknowledgement and the L1's lock
+       of an installed line until the unlock
+     - The hold is proved, the rest is specification
+   * - A line is lost only while the L1 holds it
+     - ``sb_drain_*``
+     - The L1 sends a loss only on a snoop or victim take of a valid line
+     - Not proved
+
+Two earlier attempts at one property over the whole unit stay undecided:
+``mshr_busy_bound`` states the whole busy time of both MSHRs (at most 255
+cycles) beside the waits of ``mshr_surround``, with lines narrowed to 4 bits
+and registers without a reset starting at zero, and abc pdr ran it alone for
+12 minutes (frame 34) without a result. Its bound was not derived from a worst
+case and is below the 649 cycles derived above, so it may also be false. A
+single property of a writeback entry's whole stay (at most 127 cycles) ran with
+abc pdr for 10 and 15 minutes, with and without a tracked entry, without a
+result, and ``writeback_bound``, which states the stay in parts, ran for 7 and
+10 minutes without one. ``mshr_surround`` bounds the waits at 2 MSHRs with
+allocation, secondary merges, the direct hand-over, victim reads and
 writebacks between the two entries, and is bounded at 24 cycles. At that depth
 the cover run reaches a store GetM (step 1), both MSHRs busy (step 2), a
 secondary merge (step 3), a hand-over answer (step 7) and an MSHR freed after
-more than 20 busy cycles (step 23), so the depth covers one complete
-allocation and the start of others. Three rules of the one-entry proof are not
-shown at 2 MSHRs. The grant bound of 15 cycles and the L2 answer bound of 23
-are longer than the 14 of the wide run, because the L2 model takes one request
-at a time and a Get can wait behind the other MSHR's whole transaction. A
-writeback entry can hold an entry's line for more than 15 cycles, because its
-PutM waits behind the other MSHR's transaction in the same way, as a bounded
-run found when a dirty victim named the entry's own line. The line can change
-under an entry twice in an allocation when the L1 names the other MSHR's line
-as a victim, which the wrapper's free victim answers allow. A single proof of
-the whole busy time at 2 MSHRs (at most 160 cycles) and one of the absolute
-time per step ran with abc pdr for 15 and 20 minutes without finishing (frames
-26 and 31) and are not in the list. The MSHR count's simulated range stays 4 to 16. ``flg_mshr`` and its children
-elaborate at 2 for the proofs.
+more than 20 busy cycles (step 23). The MSHR count's simulated range stays 4
+to 16. ``flg_mshr`` and its children elaborate at 2 for the proofs.
 
 ``dcache_write_owned`` is unbounded. It needs the invariants that the L1's
 merge slot and probe registers match the wrapper's record of them, that the
@@ -1229,14 +1409,26 @@ step 8, an empty buffer after two written stores at step 13, and a write after
 a loss of the line that followed an earlier write at step 15.
 
 The store-buffer proofs above are safety properties, so none of them shows
-that the buffer drains after a loss. ``sb_drain_bound`` states that as a bound
-on every entry's stay (at most 127 cycles), in its own wrapper, on a model of
-524 latches. abc pdr ran it alone for 9 minutes without a result and without
-a counterexample, and for 8 minutes on the model of 789 latches that it has
-without zero-started registers. The bound was not derived from a
-worst case. ``sb_drain_cover`` reaches an empty buffer after a loss of a
-buffered line that followed a grant at step 10, and an entry in its 13th
-cycle at step 15, so the drain wrapper's environment is not empty.
+that the buffer drains after a loss. The drain is split in the same way as the
+MSHR bound. The oldest entry is never held back by a fence or an older store,
+so the buffer drains when the oldest entry leaves within a bound, and each
+entry then leaves within that bound times the number of entries ahead of it.
+``sb_drain_step`` states that the oldest entry changes its state or writes a
+bank at least every 16 cycles, and ``sb_drain_losses`` that it loses its line
+at most 3 times while it is the oldest, with the losses free outside the held
+acknowledgement of a grant for an entry that may drain. The hold is the MSHR's
+(``a_store_ack_held`` of ``mshr_entry_join``), and the wrapper assumes it for
+48 cycles after the grant. With these, the oldest entry would leave within
+4 rounds of a tag probe, a GetM and its bank writes. abc pdr ran the two
+properties together for 10 minutes (frame 17) and ``sb_drain_losses`` alone
+for 15 minutes (frame 11) without a result and without a counterexample, so
+both are undecided and run in ``make formal-long``. ``sb_drain_bound`` states
+the whole stay of every entry (at most 127 cycles) in the same wrapper. It was
+undecided after 9 minutes in its earlier environment, which allowed one loss
+per entry, and was not run in the present one. ``sb_drain_cover`` reaches an
+empty buffer after a loss of a buffered line that followed a grant at step 10,
+and an entry in its 13th cycle at step 15, so the drain wrapper's environment
+is not empty.
 
 The SQ's part is unbounded too. Its induction closes at depth 3 with facts of
 the SQ and its store-address pipe stated beside the properties and proved with

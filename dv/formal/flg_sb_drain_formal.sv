@@ -7,8 +7,11 @@ module flg_sb_drain_formal
     parameter  int LINE_BITS    = 3,
     parameter  int PORT_WAIT    = 2,
     parameter  int GRANT_WAIT   = 8,
-    parameter  int LOSS_MAX     = 1,
+    parameter  int HOLD_WINDOW  = 48,
     parameter  int DRAIN_BOUND  = 128,
+    parameter  int STEP_BOUND   = 16,
+    parameter  int LOSS_BOUND   = 4,
+    parameter  int CHECK        = 0,
     parameter  int COVER        = 0,
     localparam int LineBits     = LINE_BYTES * 8,
     localparam int SbIndexWidth = $clog2(SB_ENTRIES),
@@ -169,9 +172,27 @@ module flg_sb_drain_formal
     probe_set_q <= dc.probe_set;
   end
 
+  // Find a line in E or M only until it is lost, and again once it is granted, so a probe
+  // after a loss asks for the line again as the L1 would. A line is lost only while held.
+  logic [(1 << LINE_BITS)-1:0] line_held;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      line_held <= '1;
+    end else begin
+      if (lost_valid) line_held[lost_line] <= 1'b0;
+      if (grant_valid) line_held[grant_line] <= 1'b1;
+    end
+  end
+
   always_comb begin
-    if (!rst && probe_resp_valid_q)
+    if (!rst && lost_valid) assume (line_held[lost_line]);
+    if (!rst && probe_resp_valid_q) begin
       assume (probe_resp_set[SetLowWidth-1:0] == probe_set_q[SetLowWidth-1:0]);
+      if (!line_held[LINE_BITS'(probe_set_q)])
+        assume (!probe_resp_hit ||
+                (probe_resp_state != LINE_MODIFIED && probe_resp_state != LINE_EXCLUSIVE));
+    end
   end
 
   // Grant each GetM within GRANT_WAIT cycles, and grant only lines with a GetM out
@@ -217,30 +238,91 @@ module flg_sb_drain_formal
     end
   end
 
-  // Take a line in the buffer away at most LOSS_MAX times while any one entry stays
-  logic [SB_ENTRIES-1:0]      lost_buffered_line;
-  logic [SB_ENTRIES-1:0][3:0] loss_count;
-  logic                       lost_buffered;
-
-  always_comb begin
-    for (int entry = 0; entry < SB_ENTRIES; entry++)
-    lost_buffered_line[entry] = u_sb.entry_valid[entry] && u_sb.entry_line[entry] == lost_line_full;
-    lost_buffered = lost_valid && |lost_buffered_line;
-  end
+  // Take a buffered line away at any time, except from a grant that answers a GetM sent for an
+  // entry that may drain until the buffer reports that entry used, or HOLD_WINDOW cycles. The
+  // MSHR holds the grant acknowledgement back over that time, and the L2 sends no snoop for
+  // the line and the L1 victimizes no locked line before the acknowledgement.
+  logic [SB_ENTRIES-1:0]                slot_held;
+  logic [SB_ENTRIES-1:0]                window_open;
+  logic [SB_ENTRIES-1:0][LINE_BITS-1:0] window_line;
+  logic [SB_ENTRIES-1:0][          5:0] window_age;
+  logic [SB_ENTRIES-1:0]                window_hit;
 
   always_ff @(posedge clk) begin
-    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
-      if (rst || !u_sb.entry_valid[entry]) loss_count[entry] <= '0;
-      else if (lost_buffered && loss_count[entry] != 4'hf)
-        loss_count[entry] <= loss_count[entry] + 1'b1;
+    for (int slot = 0; slot < SB_ENTRIES; slot++) begin
+      if (getm_fire && slot_take[slot]) slot_held[slot] <= coh.getm_oldest;
+      if (rst) begin
+        window_open[slot] <= 1'b0;
+      end else if (slot_grant[slot] && slot_held[slot]) begin
+        window_open[slot] <= 1'b1;
+        window_line[slot] <= slot_line[slot];
+        window_age[slot]  <= '0;
+      end else if (window_open[slot]) begin
+        if ((coh.used_valid && LINE_BITS'(coh.used_line) == window_line[slot]) ||
+            window_age[slot] == 6'(HOLD_WINDOW - 1))
+          window_open[slot] <= 1'b0;
+        window_age[slot] <= window_age[slot] + 1'b1;
+      end
     end
   end
 
   always_comb begin
-    if (!rst && lost_buffered) begin
-      for (int entry = 0; entry < SB_ENTRIES; entry++)
-      assume (!u_sb.entry_valid[entry] || loss_count[entry] < 4'(LOSS_MAX));
+    for (int slot = 0; slot < SB_ENTRIES; slot++)
+    window_hit[slot] = window_open[slot] && window_line[slot] == lost_line;
+    if (!rst && lost_valid) assume (window_hit == '0);
+  end
+
+  // Note a loss of any buffered line for the cover
+  logic lost_buffered;
+
+  always_comb begin
+    lost_buffered = 1'b0;
+    for (int entry = 0; entry < SB_ENTRIES; entry++)
+    if (u_sb.entry_valid[entry] && u_sb.entry_line[entry] == lost_line_full)
+      lost_buffered = lost_valid;
+  end
+
+  // Follow the oldest entry, which no fence or older store holds back
+  logic [  SB_ENTRIES-1:0] oldest;
+  logic [  SB_ENTRIES-1:0] oldest_q;
+  logic [SbIndexWidth-1:0] oldest_index;
+  logic [             2:0] oldest_state_q;
+  logic [  DATA_BANKS-1:0] oldest_banks_q;
+  logic [  DATA_BANKS-1:0] oldest_banks;
+  logic                    oldest_lost;
+  logic [             4:0] step_cycles;
+  logic [             3:0] oldest_losses;
+
+  always_comb begin
+    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+      oldest[entry] = u_sb.entry_valid[entry];
+      for (int other = 0; other < SB_ENTRIES; other++)
+      if (u_sb.entry_valid[other] && u_sb.older[other][entry]) oldest[entry] = 1'b0;
     end
+    oldest_index = '0;
+    for (int entry = 0; entry < SB_ENTRIES; entry++)
+    if (oldest[entry]) oldest_index = oldest_index | SbIndexWidth'(entry);
+    oldest_banks = u_sb.pending_banks[oldest_index];
+    oldest_lost  = lost_valid && u_sb.entry_line[oldest_index] == lost_line_full;
+  end
+
+  // Count the oldest entry's cycles without a change of state or of its unwritten banks, and
+  // the losses of its line
+  always_ff @(posedge clk) begin
+    oldest_q       <= oldest;
+    oldest_state_q <= u_sb.entry_state[oldest_index];
+    oldest_banks_q <= oldest_banks;
+    if (rst || oldest == '0 || oldest != oldest_q ||
+        u_sb.entry_state[oldest_index] != oldest_state_q || oldest_banks != oldest_banks_q)
+      step_cycles <= '0;
+    else if (step_cycles != 5'h1f) step_cycles <= step_cycles + 1'b1;
+    if (rst || oldest == '0 || oldest != oldest_q) oldest_losses <= '0;
+    else if (oldest_lost && oldest_losses != 4'hf) oldest_losses <= oldest_losses + 1'b1;
+  end
+
+  always_comb begin
+    if (CHECK == 1 && COVER == 0 && !rst) a_oldest_step : assert (step_cycles < 5'(STEP_BOUND));
+    if (CHECK == 2 && COVER == 0 && !rst) a_oldest_losses : assert (oldest_losses < 4'(LOSS_BOUND));
   end
 
   // Count each entry's cycles in the buffer
@@ -255,8 +337,8 @@ module flg_sb_drain_formal
 
   // Every entry drains within DRAIN_BOUND cycles, and a GetM always finds a free slot above
   always_comb begin
-    if (COVER == 0 && !rst) begin
-      a_getm_slot : assert (!coh.getm_valid || |slot_free);
+    if (COVER == 0 && !rst) a_getm_slot : assert (!coh.getm_valid || |slot_free);
+    if (CHECK == 0 && COVER == 0 && !rst) begin
       for (int entry = 0; entry < SB_ENTRIES; entry++) assert (entry_age[entry] < 8'(DRAIN_BOUND));
     end
   end

@@ -1,0 +1,22 @@
+[options]
+vcd off
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -G CHECK=2 --top flg_sb_drain_formal flg_pkg.sv flg_lsu_if.sv flg_line_filter.sv flg_sb.sv flg_sb_drain_formal.sv
+prep -top flg_sb_drain_formal
+setundef -init -zero
+flatten
+opt -full
+opt_dff -sat
+opt_clean
+
+[files]
+../../rtl/flg_pkg.sv
+../../rtl/flg_lsu_if.sv
+../../rtl/flg_line_filter.sv
+../../rtl/flg_sb.sv
+flg_sb_drain_formal.sv
