@@ -807,7 +807,7 @@ because the full-size L2 model answers in 40 cycles and 16 MSHRs share the
 ports. No checker states the per-port waits of ``mshr_surround``, which checks
 both of its MSHRs rather than a tracked one. ``flg_mshr_entry_checker`` states
 the parts of the MSHR bound that do not depend on the MSHR count: at most 3
-cycles of an entry's own in each step, 63 in the completion, and 12 steps
+cycles of an entry's own in each step, 63 in the completion, and 11 steps
 between restarts at the tag probe. ``flg_sb_drain_checker`` follows the oldest
 store-buffer entry and allows it 10 losses of its line and 31 cycles of its own
 without a change of state or a bank write, not counting cycles in which an L1

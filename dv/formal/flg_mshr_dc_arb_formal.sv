@@ -365,7 +365,6 @@ module flg_mshr_dc_arb_formal
   always_comb begin
     if (!rst) begin
       assume ($countones(resp_valid) <= 1);
-      assume (used_valid == 1'b0 || used_line != '0);
       assume ((SET_WIDTH - 1)'(victim_line) == dc.victim_set[SET_WIDTH-2:0]);
       for (int m = 0; m < MSHR_COUNT; m++) begin
         assume (!alloc_valid[m] || !entry_busy[m]);
