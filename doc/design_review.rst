@@ -114,8 +114,9 @@ The status column gives the reason.
        with any number of losses outside that window
      - Not done: the design does hold the line for the oldest entry
        (interface specification, Miss and drain bounds), but
-       ``sb_drain_losses`` was undecided after 15 minutes and the two
-       properties together after 10 (abc pdr, ``make formal-long``). A load
+       ``sb_drain_losses`` and ``sb_drain_step`` were undecided after 15 and
+       10 minutes, and the two together after 10 (abc pdr,
+       ``make formal-long``). A load
        of the same hart that fills the line in E between a loss and the
        buffer's tag probe can take the line from the hold, which no proof
        covers

@@ -104,8 +104,8 @@ Formal proofs
   acknowledgement, and ``sb_drain_step`` and ``sb_drain_losses`` state the
   oldest entry's progress and losses with any number of losses of its line
   outside the hold.
-  Both are undecided: abc pdr ran the two together for 10 minutes and
-  ``sb_drain_losses`` alone for 15 minutes without a result, so they run only
+  Both are undecided: abc pdr ran the two together for 10 minutes, and each
+  alone for 15 and 10 minutes, without a result, so they run only
   in ``make formal-long``. The drain bound therefore rests on the design rule
   and on ``flg_sb_drain_checker`` in simulation.
 - A load of the same hart that fills the store buffer's line in E between a

@@ -1420,9 +1420,9 @@ acknowledgement of a grant for an entry that may drain. The hold is the MSHR's
 (``a_store_ack_held`` of ``mshr_entry_join``), and the wrapper assumes it for
 48 cycles after the grant. With these, the oldest entry would leave within
 4 rounds of a tag probe, a GetM and its bank writes. abc pdr ran the two
-properties together for 10 minutes (frame 17) and ``sb_drain_losses`` alone
-for 15 minutes (frame 11) without a result and without a counterexample, so
-both are undecided and run in ``make formal-long``. ``sb_drain_bound`` states
+properties together for 10 minutes (frame 17), ``sb_drain_losses`` alone for
+15 minutes (frame 11) and ``sb_drain_step`` alone for 10 minutes (frame 10)
+without a result and without a counterexample, so both are undecided and run in ``make formal-long``. ``sb_drain_bound`` states
 the whole stay of every entry (at most 127 cycles) in the same wrapper. It was
 undecided after 9 minutes in its earlier environment, which allowed one loss
 per entry, and was not run in the present one. ``sb_drain_cover`` reaches an

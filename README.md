@@ -253,7 +253,11 @@ run for this table.
 | `dcache_write_owned` | The L1 writes a line's data, other than a fill, only while the line is in E or M | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 39 s |
 | `dcache_write_cover` | Reaches a merge write and a whole-lane write | smtbmc bitwuzla, cover | 8 | 31 s |
 | `dcache_state_m` | A line becomes M only by a store write in E or a state write after a grant | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 10 s |
-| `mshr_entry_bound` | An MSHR entry spends at most 63 cycles of its own in a step and takes at most 12 steps | abc pdr | unbounded | 58 s |
+| `mshr_entry_bound` | An MSHR entry spends at most 3 cycles of its own in a step, 63 in its completion, and takes at most 12 steps | abc pdr | unbounded | 41 s CPU, run alone |
+| `mshr_entry_join` | The same under the waits that the other parts of the MSHR bound prove, with a store grant's acknowledgement held for an entry that may drain | abc pdr | unbounded | 34 s CPU, run alone |
+| `mshr_arb_fair_2`, `mshr_arb_fair_8` | The round-robin arbiter passes a waiting requester over at most once for each other requester | abc pdr | unbounded | 1 s each, run alone |
+| `coh_arb_bound` | A Get waits at most 7 cycles, a PutM beat 5 and a grant acknowledgement 7 in the coherence arbiter | abc pdr | unbounded | 2 s, run alone |
+| `mshr_dc_arb_bound` | At 2 MSHRs the L1 ports grant an entry's probe, victim, state write and fill beat within 4, 6, 4 and 5 cycles | abc pdr | unbounded | 27 s CPU, 54 s wall beside one other proof |
 | `mshr_surround` | At 2 MSHRs every shared port grants an entry within 15 cycles and the L2 answers its Get within 23 | smtbmc yices | 24 | 42 s |
 | `mshr_bound_cover` | Reaches both MSHRs busy, a secondary merge, the hand-over, a store GetM and an MSHR freed after 20 busy cycles | smtbmc yices, cover | 26 | 16 s |
 | `sb_drain_cover` | Reaches an empty store buffer after a loss of a buffered line, and an entry that stays more than 12 cycles | smtbmc bitwuzla, cover | 20 | 36 s |
@@ -263,8 +267,11 @@ run for this table.
 | `line_count_filter_search` | The LQ's line filter searches for every line an entry holds | abc pdr | unbounded | 11 s |
 | `sq_sb_store_once` | The L1 receives each committed store once and in order, from the commit port (`make formal-long`) | smtbmc yices | 13 | not run |
 | `sq_sb_store_reaches` | An empty SQ and store buffer have written the youngest committed store (`make formal-long`) | smtbmc yices | 13 | not run |
-| `mshr_busy_bound` | At 2 MSHRs every MSHR frees within 255 cycles of its allocation (`make formal-long`) | abc pdr | unbounded | stopped undecided after 720 s, run alone |
-| `sb_drain_bound` | Every store-buffer entry drains within 127 cycles, with GetMs granted within 7 cycles and one loss of a buffered line per entry (`make formal-long`) | abc pdr | unbounded | stopped undecided after 540 s, run alone |
+| `mshr_busy_bound` | At 2 MSHRs every MSHR frees within 255 cycles of its allocation, one property over the whole unit (`make formal-long`) | abc pdr | unbounded | stopped undecided after 720 s, run alone |
+| `sb_drain_bound` | Every store-buffer entry drains within 127 cycles, with losses outside the held acknowledgement free (`make formal-long`) | abc pdr | unbounded | not run in this environment, undecided after 540 s in the earlier one |
+| `writeback_bound` | A writeback entry's read offer and PutM are bounded and at most 7 others go ahead of it (`make formal-long`) | abc pdr | unbounded | stopped undecided after 600 s, run alone |
+| `sb_drain_step` | The oldest store-buffer entry changes state or writes a bank at least every 16 cycles, with any number of losses outside the held acknowledgement (`make formal-long`) | abc pdr | unbounded | stopped undecided after 600 s, run beside one other job |
+| `sb_drain_losses` | The oldest store-buffer entry loses its line at most 3 times (`make formal-long`) | abc pdr | unbounded | stopped undecided after 900 s, run beside one other job |
 
 ## Known issues
 
@@ -284,8 +291,12 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 - Committed-store delivery is proved in two unbounded parts joined at the
   store buffer's push port, and the end-to-end proofs over both units are
   undecided at their depth and run outside CI (`make formal-long`). The MSHR
-  bound is proved in two parts that do not join, and the single proof of it
-  (`mshr_busy_bound`) is undecided. No proof shows that the store buffer
-  drains after a loss, because `sb_drain_bound` is undecided too.
+  bound of 649 cycles at 2 MSHRs is proved in parts, but the writeback
+  entry's part (`writeback_bound`) is undecided and the L1 arrays' answer
+  times are assumed.The store buffer drains under contention because the grant
+  acknowledgement is held for the entry that may drain, but the proofs of the
+  oldest entry's progress and losses (`sb_drain_step`, `sb_drain_losses`) are
+  undecided, and a load of the same hart that refills the line in E can take
+  it from the hold.
 - Mutant rows 28 and 71 are proved only in part and are the two waivers that
   the table allows.
