@@ -215,7 +215,7 @@ module flg_mshr_dc_arb_formal
   end
 
   // Snoops are left out, as at the formal size of the MSHR proofs, and a free writeback entry
-  // is always found, because its wait is bounded by the writeback proof
+  // is always found, because the wait for one is a term of the MSHR bound of its own
   flg_mshr_dc_arb #(
       .MSHR_COUNT(MSHR_COUNT)
   ) u_dc_arb (
