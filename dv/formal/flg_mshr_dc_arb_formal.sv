@@ -6,10 +6,11 @@ module flg_mshr_dc_arb_formal
     parameter  int MSHR_COUNT   = 2,
     parameter  int LINE_BITS    = 4,
     parameter  int PORT_WAIT    = 2,
+    parameter  int FILL_WAIT    = 21,
     parameter  int PROBE_BOUND  = 5,
     parameter  int VICTIM_BOUND = 7,
     parameter  int STATE_BOUND  = 5,
-    parameter  int FILL_BOUND   = 6,
+    parameter  int FILL_BOUND   = 63,
     localparam int EntryIdWidth = $clog2(MSHR_COUNT),
     localparam int WbIdWidth    = $clog2(WRITEBACK_ENTRIES)
 ) (
@@ -298,12 +299,12 @@ module flg_mshr_dc_arb_formal
     if (!started) assume (rst);
   end
 
-  // Take each L1 port request within PORT_WAIT cycles, and answer a tag probe and a line read
-  // in the cycle after the L1 takes it
+  // Take each L1 port request within PORT_WAIT cycles, a fill beat within FILL_WAIT, and answer
+  // a tag probe and a line read in the cycle after the L1 takes it
   localparam int Ports = 5;
   logic [Ports-1:0]      port_valid;
   logic [Ports-1:0]      port_ready;
-  logic [Ports-1:0][3:0] port_wait;
+  logic [Ports-1:0][4:0] port_wait;
 
   assign port_valid = {
     dc.probe_valid, dc.victim_valid, dc.state_valid, dc.fill_valid, dc.read_valid
@@ -313,7 +314,7 @@ module flg_mshr_dc_arb_formal
   always_ff @(posedge clk) begin
     for (int port = 0; port < Ports; port++) begin
       if (rst || !port_valid[port] || port_ready[port]) port_wait[port] <= '0;
-      else if (port_wait[port] != 4'hf) port_wait[port] <= port_wait[port] + 1'b1;
+      else if (port_wait[port] != 5'h1f) port_wait[port] <= port_wait[port] + 1'b1;
     end
     if (rst) begin
       probe_taken_q <= 1'b0;
@@ -328,7 +329,8 @@ module flg_mshr_dc_arb_formal
 
   always_comb begin
     if (!rst) begin
-      for (int port = 0; port < Ports; port++) assume (port_wait[port] < 4'(PORT_WAIT));
+      for (int port = 0; port < Ports; port++)
+      assume (port_wait[port] < 5'(port == 1 ? FILL_WAIT : PORT_WAIT));
     end
   end
 
@@ -382,21 +384,21 @@ module flg_mshr_dc_arb_formal
   end
 
   // Count each entry's waits for a grant
-  logic [MSHR_COUNT-1:0][4:0] probe_wait;
-  logic [MSHR_COUNT-1:0][4:0] victim_wait;
-  logic [MSHR_COUNT-1:0][4:0] state_wait;
-  logic [MSHR_COUNT-1:0][4:0] fill_wait;
+  logic [MSHR_COUNT-1:0][5:0] probe_wait;
+  logic [MSHR_COUNT-1:0][5:0] victim_wait;
+  logic [MSHR_COUNT-1:0][5:0] state_wait;
+  logic [MSHR_COUNT-1:0][5:0] fill_wait;
 
   always_ff @(posedge clk) begin
     for (int m = 0; m < MSHR_COUNT; m++) begin
       if (rst || !probe_request[m] || probe_grant[m]) probe_wait[m] <= '0;
-      else if (probe_wait[m] != 5'h1f) probe_wait[m] <= probe_wait[m] + 1'b1;
+      else if (probe_wait[m] != 6'h3f) probe_wait[m] <= probe_wait[m] + 1'b1;
       if (rst || !victim_choose[m] || victim_taken[m]) victim_wait[m] <= '0;
-      else if (victim_wait[m] != 5'h1f) victim_wait[m] <= victim_wait[m] + 1'b1;
+      else if (victim_wait[m] != 6'h3f) victim_wait[m] <= victim_wait[m] + 1'b1;
       if (rst || !state_request[m] || state_grant[m]) state_wait[m] <= '0;
-      else if (state_wait[m] != 5'h1f) state_wait[m] <= state_wait[m] + 1'b1;
+      else if (state_wait[m] != 6'h3f) state_wait[m] <= state_wait[m] + 1'b1;
       if (rst || !fill_request[m] || fill_grant[m]) fill_wait[m] <= '0;
-      else if (fill_wait[m] != 5'h1f) fill_wait[m] <= fill_wait[m] + 1'b1;
+      else if (fill_wait[m] != 6'h3f) fill_wait[m] <= fill_wait[m] + 1'b1;
     end
   end
 
@@ -426,10 +428,10 @@ module flg_mshr_dc_arb_formal
   for (genvar m = 0; m < MSHR_COUNT; m++) begin : g_entry
     always_comb begin
       if (!rst) begin
-        a_probe_wait : assert (probe_wait[m] < 5'(PROBE_BOUND));
-        a_victim_wait : assert (victim_wait[m] < 5'(VICTIM_BOUND));
-        a_state_wait : assert (state_wait[m] < 5'(STATE_BOUND));
-        a_fill_wait : assert (fill_wait[m] < 5'(FILL_BOUND));
+        a_probe_wait : assert (probe_wait[m] < 6'(PROBE_BOUND));
+        a_victim_wait : assert (victim_wait[m] < 6'(VICTIM_BOUND));
+        a_state_wait : assert (state_wait[m] < 6'(STATE_BOUND));
+        a_fill_wait : assert (fill_wait[m] < 6'(FILL_BOUND));
         a_probe_answer : assert (probe_resp_mine[m] == (probe_open[m] && probe_taken_q));
         a_probe_grant_request : assert (!probe_grant[m] || probe_request[m]);
         a_victim_take_request : assert (!victim_taken[m] || victim_choose[m]);

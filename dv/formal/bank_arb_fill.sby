@@ -1,0 +1,14 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top flg_bank_arb_formal flg_pkg.sv flg_bank_arb.sv flg_bank_arb_formal.sv
+prep -top flg_bank_arb_formal
+
+[files]
+../../rtl/flg_pkg.sv
+../../rtl/flg_bank_arb.sv
+flg_bank_arb_formal.sv
