@@ -67,7 +67,7 @@ The status column gives the reason.
      - Passes: loads flushed with misses in flight at 4 and 16 MSHRs, the
        smallest and largest builds (``miss_flush_min``, ``miss_flush_default``),
        and the Murphi message model with a flushed requester (``make model``).
-       The MSHR bound of 649 cycles at 2 MSHRs is split into parts, each a
+       The MSHR bound of 763 cycles at 2 MSHRs is split into parts, each a
        proof of its own unit (``make formal``): ``mshr_entry_join`` bounds an
        entry's own
        cycles per step and its steps under the waits that

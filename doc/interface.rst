@@ -991,10 +991,14 @@ for 2 MSHRs and 4 L1 ways, and they hold when:
   response within 2 cycles of ``srsp_valid``,
 - the L2 sends each beat of a Get's answer within 6 cycles of taking the Get,
   and a Put acknowledgement within 8 cycles of the PutM's second beat,
-- the L1 arrays take a tag probe, victim choice, state write, fill beat, line
-  read, lane write or merge read within 2 cycles and answer a probe, a read
-  and a merge read in the next cycle, and
+- the L1 arrays take a tag probe, victim choice, state write, line read, lane
+  write or merge read within 2 cycles and answer a probe, a read and a merge
+  read in the next cycle, and
 - no snoop and no uncached access arrives.
+
+A fill beat is not in that list, because the bank arbiter itself bounds it: a
+fill beat that has waited 16 cycles turns urgent and goes ahead of the load
+pipes, and is taken at most 20 cycles after it is offered.
 
 An MSHR's busy time is the sum of the waits in the table, taken along its
 longest path: two tag probes and two victim choices (the line can change under
@@ -1023,7 +1027,7 @@ both fill beats, the install, the completion and the unlock.
    * - Get answer, each beat, from the grant
      - 8
    * - Fill beat write, each
-     - 5
+     - 62
    * - Install and unlock state writes, each
      - 4
    * - Announcement and wake, each
@@ -1037,7 +1041,7 @@ both fill beats, the install, the completion and the unlock.
    * - Own cycles of the completion, which include the acknowledgement hold
      - 63
 
-The sum is 649 cycles, so every MSHR frees within 649 cycles of its
+The sum is 763 cycles, so every MSHR frees within 763 cycles of its
 allocation. A writeback entry stays at most 142 cycles: 38 for its victim read,
 96 for its PutM behind the other 7 entries, and 8 for the acknowledgement. At
 other MSHR counts the arbitration waits grow with the count and no figure is

@@ -82,11 +82,11 @@ Formal proofs
   on the buffer handling every byte place alike, which is read from the RTL
   and not proved. ``sb_cover`` reaches its covers only with the narrowed
   environment of its cover run.
-- The MSHR bound (649 cycles at 2 MSHRs) is proved in parts that join,
+- The MSHR bound (763 cycles at 2 MSHRs) is proved in parts that join,
   except that the writeback entry's stay is undecided (``writeback_bound``,
   abc pdr, stopped after 7 and 10 minutes, ``make formal-long``), and these
-  waits are assumed without a proof: the L1 arrays take a request within 2
-  cycles and answer in the next, a writeback entry is free within 142 cycles,
+  waits are assumed without a proof: the L1 arrays take a request other than a
+  fill beat within 2 cycles and answer in the next, a writeback entry is free within 142 cycles,
   the hand-over answer is granted within 15 cycles, the line changes under an
   MSHR at most once in an allocation, and at most one uncached access or snoop
   response goes ahead of a waiting request in the coherence arbiter. The bound
@@ -98,7 +98,7 @@ Formal proofs
 - ``mshr_busy_bound`` states the whole busy time (at most 255 cycles at 2
   MSHRs) as one property on a model cut to 491 latches, and abc pdr left it
   undecided after 12 minutes. Its bound was not derived from a worst case and
-  is below the 649 cycles of the parts, so it may be false. It runs only in
+  is below the 763 cycles of the parts, so it may be false. It runs only in
   ``make formal-long``.
 - The store buffer drains under contention because of the held grant
   acknowledgement, and ``sb_drain_step`` and ``sb_drain_losses`` state the

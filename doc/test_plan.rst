@@ -977,13 +977,20 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
      - none
    * - ``mshr_dc_arb_bound``
      - At 2 MSHRs an entry's tag probe is granted within 4 cycles, its victim
-       choice within 6, its state write within 4 and its fill beat within 5,
+       choice within 6, its state write within 4 and its fill beat within 62,
        only when it asks. A probe answer goes to the entry that sent the probe,
        and a writeback read is granted within 1 cycle and answered to its
        writeback entry.
      - ``flg_mshr_dc_arb`` with two ``flg_mshr_entry``
-     - Unbounded, abc pdr, tight
+     - Unbounded, abc pdr, tight except the fill bound
      - ``flg_mshr_entry_checker`` (the waits are outside its own cycles)
+   * - ``bank_arb_fill``
+     - A fill beat is taken at most 20 cycles after it is offered, 16 of them
+       before it turns urgent.
+     - ``flg_bank_arb``, 4 ways, with the load pipe stages and merge
+       reservations registered as in ``flg_dcache``
+     - Unbounded, abc pdr, tight
+     - none
    * - ``writeback_bound``
      - A line read offer lasts at most 4 cycles and a PutM at most 12, at most
        7 other entries' reads or PutMs go ahead of the tracked entry's, and a
@@ -1174,8 +1181,8 @@ The wrappers assume these rules of the environment:
   uncached accesses are not driven. ``mshr_bound_cover`` runs in the same
   wrapper.
 - ``mshr_entry_join``: the rules of ``mshr_entry_bound`` with every shared
-  port granting within 15 cycles, a tag probe answered and an acknowledgement
-  sent within 15 cycles, each L2 beat within 8 cycles of the grant, and a
+  port granting within 62 cycles, a tag probe answered and an acknowledgement
+  sent within 62 cycles, each L2 beat within 8 cycles of the grant, and a
   writeback entry holding the line or the victim read for at most 154 cycles.
 - ``mshr_arb_fair_2`` and ``mshr_arb_fair_8``: requests and advances are free.
 - ``coh_arb_bound``: the L2 takes a request and a snoop response within 2
@@ -1188,10 +1195,18 @@ The wrappers assume these rules of the environment:
   idle, on lines of 4 bits whose set is their low bits. The Get, wake,
   announce and acknowledgement ports grant only requests, at any time, and the
   L2 answers a granted Get with two data beats or one upgrade grant, one entry
-  a cycle. The L1 takes each request within 2 cycles, answers a probe and a line
-  read in the next cycle, and names victims in the victim set. Snoops are not
+  a cycle. The L1 takes a fill beat within 21 cycles, the bound of
+  ``bank_arb_fill``, and each other request within 2 cycles, answers a probe
+  and a line read in the next cycle, and names victims in the victim set. Snoops are not
   driven and a writeback entry is always free, because the wait for one is its
   own term of the bound.
+- ``bank_arb_fill``: a fill beat is held until taken and turns urgent after
+  16 cycles of waiting, as the MSHR port arbiter makes it. A load in the TLB
+  stage follows a grant of its pipe in the cycle before, and a re-read follows
+  a load in the DATA stage of the cycle before, on the same bank. A merge
+  reservation follows a merge read taken one and two cycles before, and the
+  store buffer offers no merge read in the two cycles after one is taken.
+  Snoop reads are not driven. Every other request, urgent or not, is free.
 - ``writeback_bound``: allocation only when an entry is free, a line read
   granted within 2 cycles and answered in the next, a PutM beat taken within 5
   cycles, and a PutM acknowledged once, the tracked entry's within 8 cycles of
@@ -1246,7 +1261,7 @@ The MSHR bound of the interface specification (Miss and drain bounds) is
 proved in parts, one for each unit that an MSHR waits on, at 2 MSHRs. The
 table below names, for each assumption that a part makes at a port between
 units, the proof that asserts it, or why none does. ``mshr_entry_join`` runs the
-one-entry proof with every port wait allowed up to 15 cycles, each L2 beat up
+one-entry proof with every port wait allowed up to 62 cycles, each L2 beat up
 to 8 cycles after the grant and the writeback waits up to 154 cycles, which
 covers every wait that the other parts prove. Under these it shows that an
 entry spends at most 3 cycles of its own in a step other than the completion,
@@ -1255,7 +1270,7 @@ the acknowledgement of a store grant for an entry that may drain is held until
 the store buffer reports the line used or the hold ends. ``mshr_dc_arb_bound``
 runs the two real entries on the L1 port arbiter, so their requests behave as
 the entries make them, with the lines narrowed to 4 bits. The sum of the
-waits along the longest path is 649 cycles, as the specification gives.
+waits along the longest path is 763 cycles, as the specification gives.
 
 .. list-table:: Assumptions at unit ports and the proofs that assert them
    :header-rows: 1
@@ -1276,7 +1291,7 @@ waits along the longest path is 649 cycles, as the specification gives.
      - ``mshr_dc_arb_bound`` (``a_probe_wait``, ``a_probe_answer``)
      - Proved
    * - A victim choice is taken within 6 cycles once a writeback entry is free
-     - ``mshr_entry_join`` (15)
+     - ``mshr_entry_join`` (62)
      - ``mshr_dc_arb_bound`` (``a_victim_wait``)
      - Proved
    * - A free writeback entry is found within 142 cycles
@@ -1284,22 +1299,22 @@ waits along the longest path is 649 cycles, as the specification gives.
      - Argued from the writeback stay: at 2 MSHRs a freed entry goes to one of
        the two victim choices
      - Not proved
-   * - A state write is granted within 4 cycles, a fill beat within 5
-     - ``mshr_entry_join`` (15)
+   * - A state write is granted within 4 cycles, a fill beat within 62
+     - ``mshr_entry_join`` (62)
      - ``mshr_dc_arb_bound`` (``a_state_wait``, ``a_fill_wait``)
      - Proved
    * - A Get and an acknowledgement are granted within 15 cycles
-     - ``mshr_entry_join``
+     - ``mshr_entry_join`` (62)
      - ``mshr_arb_fair_2`` (``a_passed_over``: passed over at most once) with
        ``coh_arb_bound`` (``a_get_wait``, ``a_ack_wait``: at most 7 cycles a
        grant)
      - Proved
    * - A wake and an announcement are granted within 1 cycle
-     - ``mshr_entry_join`` (15)
+     - ``mshr_entry_join`` (62)
      - ``mshr_arb_fair_2``, because both arbiters advance in every cycle in
        which they grant
      - Proved
-   * - A hand-over answer is granted within 15 cycles
+   * - A hand-over answer is granted within 62 cycles
      - ``mshr_entry_join``
      - ``flg_mshr_alloc`` has no proof of its own
      - Not proved
@@ -1322,10 +1337,16 @@ waits along the longest path is 649 cycles, as the specification gives.
      - Argued: without snoops only a victim take of the line touches it, and
        the line stays out of the L1 until the entry installs it
      - Not proved
-   * - The L1 arrays take a request within 2 cycles and answer in the next
-       cycle
+   * - The L1 takes a fill beat within 20 cycles
+     - ``mshr_dc_arb_bound`` (21)
+     - ``bank_arb_fill`` (``a_fill_wait``), without snoops, with the load pipe
+       stages and merge reservations as the L1 registers them
+     - Proved
+   * - The L1 arrays take any other request within 2 cycles and answer in the
+       next cycle
      - ``mshr_dc_arb_bound``, ``writeback_bound``, ``sb_drain_*``
-     - The bank arbiter and tag-port claim of the L1 have no proof of these
+     - The bank arbiter's other ports and the tag-port claim of the L1 have no
+       proof of these
      - Not proved
    * - A writeback read is granted within 2 cycles and answered to its
        reader in the next cycle
@@ -1364,7 +1385,7 @@ Two earlier attempts at one property over the whole unit stay undecided:
 cycles) beside the waits of ``mshr_surround``, with lines narrowed to 4 bits
 and registers without a reset starting at zero, and abc pdr ran it alone for
 12 minutes (frame 34) without a result. Its bound was not derived from a worst
-case and is below the 649 cycles derived above, so it may also be false. A
+case and is below the 763 cycles derived above, so it may also be false. A
 single property of a writeback entry's whole stay (at most 127 cycles) ran with
 abc pdr for 10 and 15 minutes, with and without a tracked entry, without a
 result, and ``writeback_bound``, which states the stay in parts, ran for 7 and

@@ -254,10 +254,11 @@ run for this table.
 | `dcache_write_cover` | Reaches a merge write and a whole-lane write | smtbmc bitwuzla, cover | 8 | 31 s |
 | `dcache_state_m` | A line becomes M only by a store write in E or a state write after a grant | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 10 s |
 | `mshr_entry_bound` | An MSHR entry spends at most 3 cycles of its own in a step, 63 in its completion, and takes at most 12 steps | abc pdr | unbounded | 41 s CPU, run alone |
-| `mshr_entry_join` | The same under the waits that the other parts of the MSHR bound prove, with a store grant's acknowledgement held for an entry that may drain | abc pdr | unbounded | 34 s CPU, run alone |
+| `mshr_entry_join` | The same with every wait up to 62 cycles, which covers the waits that the other parts of the MSHR bound prove, with a store grant's acknowledgement held for an entry that may drain | abc pdr | unbounded | 32 s CPU, run alone |
 | `mshr_arb_fair_2`, `mshr_arb_fair_8` | The round-robin arbiter passes a waiting requester over at most once for each other requester | abc pdr | unbounded | 1 s each, run alone |
 | `coh_arb_bound` | A Get waits at most 7 cycles, a PutM beat 5 and a grant acknowledgement 7 in the coherence arbiter | abc pdr | unbounded | 2 s, run alone |
-| `mshr_dc_arb_bound` | At 2 MSHRs the L1 ports grant an entry's probe, victim, state write and fill beat within 4, 6, 4 and 5 cycles | abc pdr | unbounded | 27 s CPU, 54 s wall beside one other proof |
+| `mshr_dc_arb_bound` | At 2 MSHRs the L1 ports grant an entry's probe, victim, state write and fill beat within 4, 6, 4 and 62 cycles | abc pdr | unbounded | 89 s CPU, run alone |
+| `bank_arb_fill` | The bank arbiter takes a fill beat within 20 cycles of its offer, without snoops | abc pdr | unbounded | 1 s, run alone |
 | `mshr_surround` | At 2 MSHRs every shared port grants an entry within 15 cycles and the L2 answers its Get within 23 | smtbmc yices | 24 | 42 s |
 | `mshr_bound_cover` | Reaches both MSHRs busy, a secondary merge, the hand-over, a store GetM and an MSHR freed after 20 busy cycles | smtbmc yices, cover | 26 | 16 s |
 | `sb_drain_cover` | Reaches an empty store buffer after a loss of a buffered line, and an entry that stays more than 12 cycles | smtbmc bitwuzla, cover | 20 | 36 s |
@@ -291,7 +292,7 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 - Committed-store delivery is proved in two unbounded parts joined at the
   store buffer's push port, and the end-to-end proofs over both units are
   undecided at their depth and run outside CI (`make formal-long`). The MSHR
-  bound of 649 cycles at 2 MSHRs is proved in parts, but the writeback
+  bound of 763 cycles at 2 MSHRs is proved in parts, but the writeback
   entry's part (`writeback_bound`) is undecided and the L1 arrays' answer
   times are assumed.The store buffer drains under contention because the grant
   acknowledgement is held for the entry that may drain, but the proofs of the
