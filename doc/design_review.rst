@@ -71,8 +71,8 @@ The status column gives the reason.
        proof of its own unit (``make formal``): ``mshr_entry_join`` bounds an
        entry's own
        cycles per step and its steps under the waits that
-       ``mshr_dc_arb_bound``, ``coh_arb_bound`` and ``mshr_arb_fair_2``
-       prove, and ``flg_mshr_entry_checker`` checks the same per-step
+       ``mshr_dc_arb_bound``, ``bank_arb_fill``, ``coh_arb_bound`` and
+       ``mshr_arb_fair_2`` prove, and ``flg_mshr_entry_checker`` checks the same per-step
        bounds in every test
      - Not done: the writeback entry's stay (``writeback_bound``, abc pdr)
        was undecided after 10 minutes and runs in ``make formal-long``, and
