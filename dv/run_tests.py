@@ -347,6 +347,50 @@ def run_suite(name, script):
     return passed, failed, lines
 
 
+# Full LQ searches per snoop, summed over every single-hart test that saw snoops
+SNOOP_SEARCH_TARGET = 0.25
+SNOOP_EVENTS = re.compile(r"^events: \d+ DTLB misses, \d+ L1 misses, (\d+) snoops, (\d+) full LQ searches,", re.M)
+
+
+def report_snoop_searches(tests):
+    """Print each test's full LQ searches per snoop and the sum over all of them.
+
+    Returns False when a log cannot be read or the summed figure is over the target. The
+    multi-hart tops do not count the LQ's searches, so only single-hart tests are summed."""
+    total_snoops = total_searches = 0
+    lines = []
+    readable = True
+    for test in tests:
+        if test["config"] in MULTI_HART_CONFIGS:
+            continue
+        log = BUILD_ROOT / "logs" / f"{test['name']}.log"
+        match = SNOOP_EVENTS.search(log.read_text(errors="replace")) if log.exists() else None
+        if match is None:
+            lines.append(f"  {test['name']}: no snoop and search counts in {log}")
+            readable = False
+            continue
+        snoops, searches = int(match.group(1)), int(match.group(2))
+        if snoops == 0:
+            continue
+        total_snoops += snoops
+        total_searches += searches
+        lines.append(f"  {test['name']}: {searches} full LQ searches for {snoops} snoops ({searches / snoops:.3f})")
+    if not lines:
+        return True
+    print("full LQ searches per snoop:")
+    for line in lines:
+        print(line)
+    if total_snoops == 0:
+        print("  no test saw a snoop")
+        return readable
+    ratio = total_searches / total_snoops
+    met = readable and ratio <= SNOOP_SEARCH_TARGET
+    print(f"TARGET full LQ searches per snoop, summed over {len(lines)} tests: {total_searches} for "
+          f"{total_snoops} snoops, {ratio:.3f} (target at most {SNOOP_SEARCH_TARGET}){'' if met else ', FAILED'}",
+          flush=True)
+    return met
+
+
 def main():
     global BUILD_ROOT
     parser = argparse.ArgumentParser(description=__doc__)
@@ -521,6 +565,15 @@ def run_all(args, tests, known, slots):
         print("measured targets:")
         for line in targets:
             print(f"  {line}")
+
+    # Fail the summed snoop figure as a test of its own, on a run of the whole list only
+    ran = [test for test in tests if test["name"] in results]
+    if any(test["config"] not in MULTI_HART_CONFIGS for test in ran) and not args.coverage:
+        met = report_snoop_searches(ran)
+        if args.only:
+            print("  the summed figure of a run with --only is printed, not held to the target")
+        else:
+            results["figure_snoop_sum"] = met
 
     # Collect the unit suites, each with its own closing count
     unit_passed = unit_failed = 0

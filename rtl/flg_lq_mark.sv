@@ -21,6 +21,8 @@ module flg_lq_mark
     output logic                       loss_snoop,
     output logic [LINE_ADDR_WIDTH-1:0] loss_line,
     input  logic                       loss_search,
+    input  logic [     LQ_ENTRIES-1:0] entry_line_match,
+    input  logic [     LQ_ENTRIES-1:0] entry_line_match2,
 
     // Completed loads and their marks
     input logic [  LQ_ENTRIES-1:0]                      completed,
@@ -110,12 +112,11 @@ module flg_lq_mark
   end
 
   // Mark a split load when either of its lines is lost
+  // The entries' lines are compared with the loss outside (flg_lq_line_match).
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      logic line_match;
-      line_match = entry_word[i][WORD_ADDR_WIDTH-1:LineShift] == loss_line_q ||
-          (entry_split[i] && entry_word2[i][WORD_ADDR_WIDTH-1:LineShift] == loss_line_q);
-      mark_set[i] = loss_q && loss_search && completed[i] && !marked[i] && line_match;
+      mark_set[i] = loss_q && loss_search && completed[i] && !marked[i] &&
+          (entry_line_match[i] || (entry_split[i] && entry_line_match2[i]));
     end
     for (int p = 0; p < LOAD_PIPES; p++) begin
       logic line_match;

@@ -24,14 +24,11 @@ module flg_lq_ordering
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [LQ_ENTRIES-1:0] kill,
     input logic [LQ_ENTRIES-1:0] commit_hit,
-    input logic [LQ_ENTRIES-1:0] result_enable,
     input logic flush_valid,
     input logic [LqIndexWidth:0] flush_lq_tail,
 
     // Pipe passes and search stages
     input logic [LOAD_PIPES-1:0] wb_valid,
-    input logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] wb_lq_index,
-    input logic [LOAD_PIPES-1:0][PA_WIDTH-1:0] wb_pa,
     input entry_result_t [LOAD_PIPES-1:0] pass_result,
     // Only the WB and held stages are read here, for the marks
     /* verilator lint_off UNUSEDSIGNAL */
@@ -78,23 +75,29 @@ module flg_lq_ordering
   logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] entry_fwd_mask2;
   logic [LQ_ENTRIES-1:0][ROB_ID_WIDTH-1:0] entry_rob_id;
 
+  // Split the word address of each part at the line for the comparators
+  localparam int SearchOffsetWidth = WORD_ADDR_WIDTH - LINE_ADDR_WIDTH;
+
+  logic [LQ_ENTRIES-1:0][SearchOffsetWidth-1:0] entry_offset;
+  logic [LQ_ENTRIES-1:0][SearchOffsetWidth-1:0] entry_offset2;
+  logic [LQ_ENTRIES-1:0] store_line_match;
+  logic [LQ_ENTRIES-1:0] store_line_match2;
+  logic [LQ_ENTRIES-1:0] loss_line_match;
+  logic [LQ_ENTRIES-1:0] loss_line_match2;
+
   // Filter the searches by the lines of completed loads
-  // A split load can hold a second line, so each entry brings two filter slots side by
-  // side, the second one valid only for a split load. A load waiting for a hand-over is
-  // counted as well, because it can complete without another pass.
+  // A split load brings its second line as a second slot, valid only for a split load. A load
+  // waiting for a hand-over is a slot as well, because it can complete without another pass.
   localparam int FilterLoss = 0;
   localparam int FilterStore = 1;
-  localparam int FilterIndexWidth = LqIndexWidth + 1;
+  localparam int FilterQueries = 2;
 
-  logic [LQ_ENTRIES-1:0][1:0] filter_entry;
-  logic [LQ_ENTRIES-1:0][1:0][LINE_ADDR_WIDTH-1:0] filter_entry_line;
-  logic [LQ_ENTRIES-1:0][1:0] filter_entry_write;
-  logic [LOAD_PIPES-1:0][1:0] filter_take;
-  logic [LOAD_PIPES-1:0][1:0][FilterIndexWidth-1:0] filter_take_index;
-  logic [LOAD_PIPES-1:0][1:0][LINE_ADDR_WIDTH-1:0] filter_take_line;
-  logic [1:0] filter_query;
-  logic [1:0][LINE_ADDR_WIDTH-1:0] filter_query_line;
-  logic [1:0] filter_search;
+  logic [LQ_ENTRIES-1:0] filter_entry;
+  logic [LQ_ENTRIES-1:0] filter_split;
+  logic [1:0][LQ_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] filter_slot_line;
+  logic [FilterQueries-1:0] filter_query;
+  logic [FilterQueries-1:0][LINE_ADDR_WIDTH-1:0] filter_query_line;
+  logic [FilterQueries-1:0] filter_search;
   logic loss_valid;
   logic loss_snoop;
   logic [LINE_ADDR_WIDTH-1:0] loss_line;
@@ -104,22 +107,11 @@ module flg_lq_ordering
       logic handover;
       handover = control_q[i].state == ENTRY_WAIT &&
           control_q[i].wait_for.cause inside {WAIT_MSHR, WAIT_HANDOVER};
-      filter_entry[i][0] = mem_kind_e'(static_q[i].kind) == KIND_LOAD &&
+      filter_entry[i] = mem_kind_e'(static_q[i].kind) == KIND_LOAD &&
           (control_q[i].state == ENTRY_DONE || handover);
-      filter_entry[i][1] = filter_entry[i][0] && result_q[i].split;
-      filter_entry_line[i][0] = result_q[i].word[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
-      filter_entry_line[i][1] =
-          result_q[i].word2[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
-      filter_entry_write[i] = {2{result_enable[i]}};
-    end
-    for (int p = 0; p < LOAD_PIPES; p++) begin
-      filter_take[p][0] = wb_valid[p];
-      filter_take[p][1] = wb_valid[p] && pass_result[p].split;
-      filter_take_index[p][0] = {wb_lq_index[p], 1'b0};
-      filter_take_index[p][1] = {wb_lq_index[p], 1'b1};
-      filter_take_line[p][0] = wb_pa[p][PA_WIDTH-1:LINE_OFFSET_WIDTH];
-      filter_take_line[p][1] =
-          pass_result[p].word2[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
+      filter_split[i] = filter_entry[i] && result_q[i].split;
+      filter_slot_line[0][i] = result_q[i].word[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
+      filter_slot_line[1][i] = result_q[i].word2[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
     end
     filter_query[FilterLoss] = loss_valid;
     filter_query_line[FilterLoss] = loss_line;
@@ -127,25 +119,29 @@ module flg_lq_ordering
     filter_query_line[FilterStore] = order_search_word[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
   end
 
-  flg_line_count_filter #(
+  flg_line_tag_filter #(
       .ENTRIES(2 * LQ_ENTRIES),
-      .TAKES  (2 * LOAD_PIPES),
-      .DRAINS (4),
-      .QUERIES(2),
-      .HASHES (4),
-      .BUCKETS(256)
+      .QUERIES(FilterQueries),
+      .LINE_TAG_WIDTH(12),
+      .HASH_BITS(24)
   ) u_filter (
-      .clk         (clk),
-      .rst         (rst),
-      .entry_valid (filter_entry),
-      .entry_line  (filter_entry_line),
-      .entry_write (filter_entry_write),
-      .take_valid  (filter_take),
-      .take_index  (filter_take_index),
-      .take_line   (filter_take_line),
+      .entry_valid (({filter_split, filter_entry})),
+      .entry_line  (filter_slot_line),
       .query_valid (filter_query),
       .query_line  (filter_query_line),
       .query_search(filter_search)
+  );
+
+  // Compare the lines of both parts of every entry with each lookup
+  logic [FilterQueries-1:0][1:0][LQ_ENTRIES-1:0] line_match;
+
+  flg_lq_line_match #(
+      .SLOTS  (2 * LQ_ENTRIES),
+      .QUERIES(FilterQueries)
+  ) u_line_match (
+      .slot_line (filter_slot_line),
+      .query_line(filter_query_line),
+      .match     (line_match)
   );
 
   // Count the full searches made for snoops
@@ -161,9 +157,15 @@ module flg_lq_ordering
       plain_load = mem_kind_e'(static_q[i].kind) == KIND_LOAD;
       search_completed[i] = plain_load && control_q[i].state == ENTRY_DONE && control_q[i].checked;
       entry_word[i] = result_q[i].word;
+      entry_offset[i] = result_q[i].word[SearchOffsetWidth-1:0];
       entry_byte_mask[i] = result_q[i].byte_mask;
       entry_split2[i] = result_q[i].split;
       entry_word2[i] = result_q[i].word2;
+      entry_offset2[i] = result_q[i].word2[SearchOffsetWidth-1:0];
+      store_line_match[i] = line_match[FilterStore][0][i];
+      store_line_match2[i] = line_match[FilterStore][1][i];
+      loss_line_match[i] = line_match[FilterLoss][0][i];
+      loss_line_match2[i] = line_match[FilterLoss][1][i];
       entry_byte_mask2[i] = result_q[i].byte_mask2;
       entry_sq_tail[i] = static_q[i].sq_tail;
       entry_fwd_any[i] = result_q[i].fwd_any;
@@ -181,14 +183,16 @@ module flg_lq_ordering
       .clk               (clk),
       .rst               (rst),
       .search_valid      (order_search_valid),
-      .search_word       (order_search_word),
+      .search_offset     (order_search_word[SearchOffsetWidth-1:0]),
       .search_byte_mask  (order_search_byte_mask),
       .search_sq_pos     (order_search_sq_pos),
       .completed         (search_completed & {LQ_ENTRIES{filter_search[FilterStore]}}),
-      .entry_word        (entry_word),
+      .entry_line_match  (store_line_match),
+      .entry_offset      (entry_offset),
       .entry_byte_mask   (entry_byte_mask),
       .entry_split       (entry_split2),
-      .entry_word2       (entry_word2),
+      .entry_line_match2 (store_line_match2),
+      .entry_offset2     (entry_offset2),
       .entry_byte_mask2  (entry_byte_mask2),
       .entry_sq_tail     (entry_sq_tail),
       .entry_fwd_any     (entry_fwd_any),
@@ -240,48 +244,50 @@ module flg_lq_ordering
   flg_lq_mark #(
       .LQ_ENTRIES(LQ_ENTRIES)
   ) u_mark (
-      .clk            (clk),
-      .rst            (rst),
-      .flush_valid    (flush_valid),
-      .flush_lq_tail  (flush_lq_tail),
-      .lost_valid     (wake_lost_valid),
-      .lost_snoop     (wake_lost_snoop),
-      .lost_line      (wake_lost_line),
-      .loss_valid     (loss_valid),
-      .loss_snoop     (loss_snoop),
-      .loss_line      (loss_line),
-      .loss_search    (filter_search[FilterLoss]),
-      .completed      (mark_completed),
-      .marked         (mark_current),
-      .wrap           (entry_wrap),
-      .entry_word     (entry_word),
-      .entry_byte_mask(entry_byte_mask),
-      .entry_rob_id   (entry_rob_id),
-      .entry_split    (entry_split2),
-      .entry_word2    (entry_word2),
-      .entry_mask2    (entry_byte_mask2),
-      .kill           (kill),
-      .retire         (commit_hit),
-      .head           (head_q[LqIndexWidth-1:0]),
-      .wb_valid       (mark_wb_valid),
-      .wb_lq_index    (mark_wb_index),
-      .wb_wrap        (mark_wb_wrap),
-      .wb_word        (mark_wb_word),
-      .wb_byte_mask   (mark_wb_byte_mask),
-      .wb_split       ({pass_result[1].split, pass_result[0].split}),
-      .wb_word2       ({pass_result[1].word2, pass_result[0].word2}),
-      .wb_byte_mask2  ({pass_result[1].byte_mask2, pass_result[0].byte_mask2}),
-      .first_valid    (mark_first_valid),
-      .first_word     ({stage_word[1][MarkStage], stage_word[0][MarkStage]}),
-      .held_valid     (mark_held_valid),
-      .held_word      ({stage_word[1][MarkStage+1], stage_word[0][MarkStage+1]}),
-      .mark_set       (mark_set),
-      .wb_mark        (wb_mark),
-      .expose_valid   (order_expose_valid),
-      .expose_rob_id  (order_expose_rob_id),
-      .oldest_valid   (order_marked_valid),
-      .oldest_rob_id  (order_marked_rob_id),
-      .evt_mark       (evt_lq_mark)
+      .clk              (clk),
+      .rst              (rst),
+      .flush_valid      (flush_valid),
+      .flush_lq_tail    (flush_lq_tail),
+      .lost_valid       (wake_lost_valid),
+      .lost_snoop       (wake_lost_snoop),
+      .lost_line        (wake_lost_line),
+      .loss_valid       (loss_valid),
+      .loss_snoop       (loss_snoop),
+      .loss_line        (loss_line),
+      .loss_search      (filter_search[FilterLoss]),
+      .entry_line_match (loss_line_match),
+      .entry_line_match2(loss_line_match2),
+      .completed        (mark_completed),
+      .marked           (mark_current),
+      .wrap             (entry_wrap),
+      .entry_word       (entry_word),
+      .entry_byte_mask  (entry_byte_mask),
+      .entry_rob_id     (entry_rob_id),
+      .entry_split      (entry_split2),
+      .entry_word2      (entry_word2),
+      .entry_mask2      (entry_byte_mask2),
+      .kill             (kill),
+      .retire           (commit_hit),
+      .head             (head_q[LqIndexWidth-1:0]),
+      .wb_valid         (mark_wb_valid),
+      .wb_lq_index      (mark_wb_index),
+      .wb_wrap          (mark_wb_wrap),
+      .wb_word          (mark_wb_word),
+      .wb_byte_mask     (mark_wb_byte_mask),
+      .wb_split         ({pass_result[1].split, pass_result[0].split}),
+      .wb_word2         ({pass_result[1].word2, pass_result[0].word2}),
+      .wb_byte_mask2    ({pass_result[1].byte_mask2, pass_result[0].byte_mask2}),
+      .first_valid      (mark_first_valid),
+      .first_word       ({stage_word[1][MarkStage], stage_word[0][MarkStage]}),
+      .held_valid       (mark_held_valid),
+      .held_word        ({stage_word[1][MarkStage+1], stage_word[0][MarkStage+1]}),
+      .mark_set         (mark_set),
+      .wb_mark          (wb_mark),
+      .expose_valid     (order_expose_valid),
+      .expose_rob_id    (order_expose_rob_id),
+      .oldest_valid     (order_marked_valid),
+      .oldest_rob_id    (order_marked_rob_id),
+      .evt_mark         (evt_lq_mark)
   );
 
 endmodule

@@ -6,28 +6,31 @@ module flg_lq_search
     parameter  int LQ_ENTRIES   = 72,
     parameter  int SQ_ENTRIES   = 48,
     localparam int LqIndexWidth = $clog2(LQ_ENTRIES),
-    localparam int SqPosWidth   = $clog2(SQ_ENTRIES) + 1
+    localparam int SqPosWidth   = $clog2(SQ_ENTRIES) + 1,
+    localparam int OffsetWidth  = WORD_ADDR_WIDTH - LINE_ADDR_WIDTH
 ) (
     input logic clk,
     input logic rst,
 
-    input logic                       search_valid,
-    input logic [WORD_ADDR_WIDTH-1:0] search_word,
-    input logic [ BYTES_PER_WORD-1:0] search_byte_mask,
-    input logic [     SqPosWidth-1:0] search_sq_pos,
+    input logic                      search_valid,
+    input logic [   OffsetWidth-1:0] search_offset,
+    input logic [BYTES_PER_WORD-1:0] search_byte_mask,
+    input logic [    SqPosWidth-1:0] search_sq_pos,
 
-    input logic [LQ_ENTRIES-1:0]                      completed,
-    input logic [LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word,
-    input logic [LQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_byte_mask,
-    input logic [LQ_ENTRIES-1:0]                      entry_split,
-    input logic [LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word2,
-    input logic [LQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_byte_mask2,
-    input logic [LQ_ENTRIES-1:0][     SqPosWidth-1:0] entry_sq_tail,
-    input logic [LQ_ENTRIES-1:0]                      entry_fwd_any,
-    input logic [LQ_ENTRIES-1:0][     SqPosWidth-1:0] entry_fwd_oldest,
-    input logic [LQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_fwd_mask,
-    input logic [LQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_fwd_mask2,
-    input logic [LQ_ENTRIES-1:0][   ROB_ID_WIDTH-1:0] entry_rob_id,
+    input logic [LQ_ENTRIES-1:0]                     completed,
+    input logic [LQ_ENTRIES-1:0]                     entry_line_match,
+    input logic [LQ_ENTRIES-1:0][   OffsetWidth-1:0] entry_offset,
+    input logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] entry_byte_mask,
+    input logic [LQ_ENTRIES-1:0]                     entry_split,
+    input logic [LQ_ENTRIES-1:0]                     entry_line_match2,
+    input logic [LQ_ENTRIES-1:0][   OffsetWidth-1:0] entry_offset2,
+    input logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] entry_byte_mask2,
+    input logic [LQ_ENTRIES-1:0][    SqPosWidth-1:0] entry_sq_tail,
+    input logic [LQ_ENTRIES-1:0]                     entry_fwd_any,
+    input logic [LQ_ENTRIES-1:0][    SqPosWidth-1:0] entry_fwd_oldest,
+    input logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] entry_fwd_mask,
+    input logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] entry_fwd_mask2,
+    input logic [LQ_ENTRIES-1:0][  ROB_ID_WIDTH-1:0] entry_rob_id,
 
     input logic [  LQ_ENTRIES-1:0] kill,
     input logic [LqIndexWidth-1:0] head,
@@ -45,8 +48,10 @@ module flg_lq_search
   logic [LQ_ENTRIES-1:0] oldest_onehot;
 
   // Compare completed loads, each word of a split load on its own
-  // A load whose overlapping bytes all came from this store or younger ones read the right data
-  // and is left alone. Loads still in a pipe replay there instead (see the load pipe).
+  // The lines are compared outside (flg_lq_line_match), so only the word within the line is
+  // compared here. A load whose overlapping bytes all came from this store or younger ones read
+  // the right data and is left alone. Loads still in a pipe replay there instead (see the load
+  // pipe).
   always_comb begin
     for (int e = 0; e < LQ_ENTRIES; e++) begin
       logic [BYTES_PER_WORD-1:0] overlap;
@@ -61,10 +66,11 @@ module flg_lq_search
       );
       younger[e] = position_older(QUEUE_POS_MAX_WIDTH'(search_sq_pos),
                                   QUEUE_POS_MAX_WIDTH'(entry_sq_tail[e]), SqPosWidth - 1);
-      completed_match[e] = completed[e] && (entry_word[e] == search_word) && (|overlap) &&
+      completed_match[e] = completed[e] && entry_line_match[e] &&
+          (entry_offset[e] == search_offset) && (|overlap) &&
           !(after_store && (overlap & ~entry_fwd_mask[e]) == '0);
       completed_match[e] = completed_match[e] || (completed[e] && entry_split[e] &&
-          (entry_word2[e] == search_word) && (|overlap2) &&
+          entry_line_match2[e] && (entry_offset2[e] == search_offset) && (|overlap2) &&
           !(after_store && (overlap2 & ~entry_fwd_mask2[e]) == '0));
     end
   end

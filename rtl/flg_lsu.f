@@ -19,13 +19,14 @@ rtl/flg_load_pipe_writeback.sv
 rtl/flg_load_pipe_align.sv
 rtl/flg_mdp.sv
 rtl/flg_line_filter.sv
-rtl/flg_line_count_filter.sv
+rtl/flg_line_tag_filter.sv
 rtl/flg_lq.sv
 rtl/flg_lq_update.sv
 rtl/flg_lq_dependence.sv
 rtl/flg_lq_ordering.sv
 rtl/flg_lq_head.sv
 rtl/flg_lq_handover.sv
+rtl/flg_lq_line_match.sv
 rtl/flg_lq_mark.sv
 rtl/flg_lq_outcome.sv
 rtl/flg_lq_pick.sv

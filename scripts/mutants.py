@@ -70,6 +70,7 @@ UNIT_FILES = {
         "rtl/flg_lq_outcome.sv": "load_flush",
         "rtl/flg_lq_pick.sv": "load_flush",
         "rtl/flg_lq_search.sv": "store_random",
+        "rtl/flg_lq_line_match.sv": "store_random",
         "rtl/flg_lq_handover.sv": "load_misses_min",
         "rtl/flg_replay.sv": "load_flush",
     },
@@ -120,6 +121,7 @@ UNIT_FILES = {
     },
     "filters": {
         "rtl/flg_line_filter.sv": "figure_sb_filter",
+        "rtl/flg_line_tag_filter.sv": "figure_snoop_filter",
     },
     "top": {
         "rtl/flg_lsu.sv": "store_random",

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Synthesize the line filter alone at its load queue and store buffer sizes
+# Synthesize the line filters and the LQ line comparators alone
 set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
@@ -29,20 +29,41 @@ for group in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_2111
   libs="$libs -liberty $dst"
 done
 
-# Name each build with its module and parameters: the bucket-map filter and the
-# counting filter, each at the load queue's and the store buffer's size, and both
-# with a quarter of the load queue's slots, because the full bucket-map build
-# does not finish within the limits
+# Read the LQ sizes from the package and the default build
+pkg_value() {
+  sed -n "s/^ *localparam int $1 = \([0-9]*\);.*/\1/p" rtl/flg_pkg.sv
+}
+pa_width=$(pkg_value PA_WIDTH)
+line_offset_width=$(pkg_value LINE_OFFSET_WIDTH)
+lq_entries=$(sed -n 's/^ *parameter int LQ_ENTRIES = \([0-9]*\),.*/\1/p' rtl/flg_lq_ordering.sv)
+if [ -z "$pa_width" ] || [ -z "$line_offset_width" ] || [ -z "$lq_entries" ]; then
+  echo "filter_area: FAILED, cannot read PA_WIDTH, LINE_OFFSET_WIDTH or LQ_ENTRIES"
+  exit 1
+fi
+
+# Take the LQ filter's parameters from its instance in the LQ
+lq_filter_params=""
+for name in LINE_TAG_WIDTH HASH_BITS; do
+  value=$(sed -n "/u_filter/q; s/^ *\.$name *(\([0-9]*\)),*$/\1/p" rtl/flg_lq_ordering.sv)
+  if [ -z "$value" ]; then
+    echo "filter_area: FAILED, cannot read $name of the LQ filter instance"
+    exit 1
+  fi
+  lq_filter_params="$lq_filter_params -G $name=$value"
+done
+
+# Name each build with its module and parameters: the LQ filter as the LQ instantiates it,
+# the LQ line comparators whose search it gates, both over the two line slots of every
+# entry, and the store buffer's bucket-map filter against a tag filter of its size
 builds=(
-  "lq36_map flg_line_filter -G ENTRIES=36 -G FILLS=4 -G QUERIES=2 -G HASHES=4 -G BUCKETS=256"
-  "lq36_count flg_line_count_filter -G ENTRIES=36 -G TAKES=4 -G DRAINS=4 -G QUERIES=2 -G HASHES=4 -G BUCKETS=256"
-  "lq_map flg_line_filter -G ENTRIES=144 -G FILLS=4 -G QUERIES=2 -G HASHES=4 -G BUCKETS=256"
-  "lq_count flg_line_count_filter -G ENTRIES=144 -G TAKES=4 -G DRAINS=4 -G QUERIES=2 -G HASHES=4 -G BUCKETS=256"
+  "lq_filter flg_line_tag_filter -G ENTRIES=$lq_slots -G QUERIES=2$lq_filter_params"
+  "lq_line_match flg_lq_line_match -G SLOTS=$lq_slots -G QUERIES=2"
   "sb_map flg_line_filter -G ENTRIES=16 -G FILLS=1 -G QUERIES=1 -G HASHES=3 -G BUCKETS=64"
-  "sb_count flg_line_count_filter -G ENTRIES=16 -G TAKES=1 -G DRAINS=1 -G QUERIES=1 -G HASHES=3 -G BUCKETS=64"
+  "sb_tag flg_line_tag_filter -G ENTRIES=16 -G QUERIES=1$lq_filter_params"
 )
 only=${FILTER_AREA_ONLY:-.}
 
+declare -A flops_of cells_of area_of
 status=0
 for build in "${builds[@]}"; do
   read -r name module params <<<"$build"
@@ -72,12 +93,40 @@ YS
   fi
   area=$(grep -E "Chip area for (top )?module" "$out/$name.stat" 2>/dev/null | tail -1 | awk '{print $NF}')
   cells=$(grep -E "^ +[0-9]+ +[0-9.E+-]+ +cells$" "$out/$name.stat" 2>/dev/null | tail -1 | awk '{print $1}')
-  if [ $rc -ne 0 ] || [ -z "$area" ]; then
+  if [ $rc -ne 0 ] || [ -z "$area" ] || [ -z "$cells" ]; then
     echo "filter_area: $name FAILED (exit $rc after ${elapsed}s, see $log; a memory stop shows as an allocation error there)"
     status=1
     continue
   fi
   flops=$(grep -E "DFF" "$out/$name.stat" | awk '{s += $1} END {print s + 0}')
-  echo "filter_area: $name cells $cells, flops $flops, area $area um2, ${elapsed}s"
+  flops_of[$name]=$flops
+  cells_of[$name]=$cells
+  area_of[$name]=$area
+  cpu=$(sed -n 's/^End of script.*, user: \([0-9.]*\)s.*/\1/p' "$log" | tail -1)
+  echo "filter_area: $name cells $cells, flops $flops, area $area um2, ${elapsed}s wall, ${cpu:-?}s CPU"
 done
+
+# Hold the LQ filter below the comparators whose search it gates
+# The comparators hold no flops of their own, so the filter's flops are held below the line
+# address bits that the comparators read from the LQ entries.
+if [[ lq_filter =~ $only ]] || [[ lq_line_match =~ $only ]]; then
+  if [ -z "${cells_of[lq_filter]:-}" ] || [ -z "${cells_of[lq_line_match]:-}" ]; then
+    echo "filter_area: FAILED, the LQ filter and its comparators were not both synthesized"
+    exit 1
+  fi
+  line_bits=$((lq_slots * line_width))
+  echo "filter_area: LQ filter against its comparators: flops ${flops_of[lq_filter]} against" \
+    "${flops_of[lq_line_match]} (and $line_bits line-address bits read from $lq_slots slots)," \
+    "cells ${cells_of[lq_filter]} against ${cells_of[lq_line_match]}," \
+    "area ${area_of[lq_filter]} against ${area_of[lq_line_match]} um2"
+  below=$(awk -v fa="${area_of[lq_filter]}" -v ma="${area_of[lq_line_match]}" \
+    'BEGIN {print (fa < ma) ? 1 : 0}')
+  if [ "${flops_of[lq_filter]}" -ge "$line_bits" ] ||
+    [ "${cells_of[lq_filter]}" -ge "${cells_of[lq_line_match]}" ] || [ "$below" -ne 1 ]; then
+    echo "filter_area: FAILED, the LQ filter is not below the comparators that it gates"
+    status=1
+  else
+    echo "filter_area: the LQ filter is below its comparators in flops, cells and area"
+  fi
+fi
 exit $status

@@ -83,15 +83,15 @@ bind flg_line_filter flg_line_filter_checker #(
     .query_search(query_search)
 );
 
-bind flg_line_count_filter flg_line_filter_checker #(
-    .ENTRIES(ENTRIES),
-    .QUERIES(QUERIES)
+bind flg_lq_ordering flg_line_filter_checker #(
+    .ENTRIES(2 * LQ_ENTRIES),
+    .QUERIES(FilterQueries)
 ) u_flg_line_filter_checker (
     .clk         (clk),
     .rst         (rst),
-    .entry_valid (entry_valid),
-    .entry_line  (entry_line),
-    .query_valid (query_valid),
-    .query_line  (query_line),
-    .query_search(query_search)
+    .entry_valid ({filter_split, filter_entry}),
+    .entry_line  (filter_slot_line),
+    .query_valid (filter_query),
+    .query_line  (filter_query_line),
+    .query_search(filter_search)
 );

@@ -1,0 +1,46 @@
+// Line filter search proof
+
+module flg_line_tag_filter_formal #(
+    parameter int ENTRIES    = 144,
+    parameter int LINE_TAG_WIDTH  = 12,
+    parameter int HASH_BITS  = 24,
+    parameter int LINE_WIDTH = 50
+) (
+    input logic [ENTRIES-1:0] entry_valid,
+    input logic [ENTRIES-1:0][LINE_WIDTH-1:0] entry_line,
+    input logic query_valid,
+    input logic [LINE_WIDTH-1:0] query_line
+);
+
+  logic query_search;
+
+  flg_line_tag_filter #(
+      .ENTRIES   (ENTRIES),
+      .QUERIES   (1),
+      .LINE_TAG_WIDTH (LINE_TAG_WIDTH),
+      .HASH_BITS (HASH_BITS),
+      .LINE_WIDTH(LINE_WIDTH)
+  ) u_filter (
+      .entry_valid (entry_valid),
+      .entry_line  (entry_line),
+      .query_valid (query_valid),
+      .query_line  (query_line),
+      .query_search(query_search)
+  );
+
+  // Find whether an entry holds the line looked up
+  logic held;
+
+  always_comb begin
+    held = 1'b0;
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (entry_valid[e] && entry_line[e] == query_line) held = 1'b1;
+    end
+  end
+
+  always_comb begin
+    a_never_skips_held : assert (!(query_valid && held) || query_search);
+    a_search_only_on_query : assert (!query_search || query_valid);
+  end
+
+endmodule
