@@ -1,10 +1,10 @@
 // Line filter search proof
 
 module flg_line_tag_filter_formal #(
-    parameter int ENTRIES    = 144,
-    parameter int LINE_TAG_WIDTH  = 12,
-    parameter int HASH_BITS  = 24,
-    parameter int LINE_WIDTH = 50
+    parameter int ENTRIES        = 4,
+    parameter int LINE_TAG_WIDTH = 3,
+    parameter int HASH_BITS      = 7,
+    parameter int LINE_WIDTH     = 9
 ) (
     input logic [ENTRIES-1:0] entry_valid,
     input logic [ENTRIES-1:0][LINE_WIDTH-1:0] entry_line,

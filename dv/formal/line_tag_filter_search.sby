@@ -1,9 +1,8 @@
 [options]
 mode prove
-depth 1
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang --top flg_line_tag_filter_formal flg_pkg.sv flg_line_tag_filter.sv flg_line_tag_filter_formal.sv
