@@ -86,8 +86,9 @@ module flg_lq_ordering
   logic [LQ_ENTRIES-1:0] loss_line_match2;
 
   // Filter the searches by the lines of completed loads
-  // A split load brings its second line as a second slot, valid only for a split load. A load
-  // waiting for a hand-over is a slot as well, because it can complete without another pass.
+  // Each entry has a slot for its line and one for its second part's line, valid only for a
+  // split load. A load waiting for a hand-over holds its slots as well, because it can complete
+  // without another pass.
   localparam int FilterLoss = 0;
   localparam int FilterStore = 1;
   localparam int FilterQueries = 2;
@@ -125,7 +126,7 @@ module flg_lq_ordering
       .LINE_TAG_WIDTH(12),
       .HASH_BITS(24)
   ) u_filter (
-      .entry_valid (({filter_split, filter_entry})),
+      .entry_valid ({filter_split, filter_entry}),
       .entry_line  (filter_slot_line),
       .query_valid (filter_query),
       .query_line  (filter_query_line),
