@@ -878,12 +878,16 @@ i (PA bit i+6) for which (i + m * floor(i / 6)) mod 6 equals b. A snoop to a lin
 that no entry holds is therefore searched only when, in every map, the line of
 some entry falls in its bucket.
 
-The LQ filter counts the lines of its loads in buckets. A load's count is
-raised when it writes back and lowered when it commits, is flushed or leaves
-its completed state, at most four loads a cycle, so for some cycles after a
-flush the LQ searches for lines that no load holds any longer. A load that
-waits for a miss to be handed over to it keeps its line counted, because it can
-complete without another pass.
+The LQ filter keeps no state of its own. Each entry has two line slots, the
+line of its load and, for a split load only, the line of its second part. A
+slot is valid while its load is completed or waits for a miss to be handed
+over to it, because such a load can complete without another pass. A lookup
+searches when a valid slot has the same 12-bit tag as the lookup's line. Bit b
+of the tag of a line is the XOR of the line-address bits i (PA bit i+6), i from
+0 to 23, for which i mod 12 equals b. Lines that differ only in line-address
+bits 0 to 11 (one aligned 256 KiB block) never share a tag, and line-address bits 24 and
+up are not read. A load enters and leaves the filter in the cycle its entry
+enters and leaves those states, so no search follows a load that has gone.
 
 Load timing
 -----------

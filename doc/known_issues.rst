@@ -22,8 +22,10 @@ Targets that are missed or not measured
   layout could have the machine. Most of the kept modules, among them the LQ,
   the SQ and the store buffer, were still to be mapped. The store buffer (``flg_sb``) alone also spent more than 50 minutes
   in ABC in a unit synthesis on the loaded machine and was stopped. The
-  counting filter and the store buffer are the first modules to restructure
-  for synthesis time. The last run that finished, on a much older design, gave
+  counting filter has since been replaced by a partial line tag filter
+  (``flg_line_tag_filter``), which Yosys and ABC map alone in seconds
+  (``make filter-area``), and ``make synth`` has not been run since. The store
+  buffer is still the first module to restructure for synthesis time. The last run that finished, on a much older design, gave
   a worst setup slack of -0.39 ns (``make synth``).
 - The L1 data cache synthesized alone misses 2.78 ns by 64.9 ps (TNS
   -101.2 ps, ``make unit-synth UNIT=dcache``). Every failing path runs from
@@ -55,14 +57,29 @@ Targets that are missed or not measured
   beside it for about its first hour. The mutants (66 minutes for 75 rows) and
   the tests (72 minutes, the four-hart build alone 1,704 s) set the time. The
   limit of 120 minutes is met.
-- ``figure_snoop_filter`` gives 24.8% full LQ searches per snoop against the
-  target of at most 25%, so the margin is small.
+- ``figure_snoop_filter`` gives 23.9% full LQ searches per snoop against the
+  target of at most 25%, so the margin is small. The filter is not what sets
+  it: of the 92 searches for lost lines in that run, 91 found a load holding
+  the line. The share of snoops that meet a line a load holds sets the figure.
+- Full LQ searches per snoop summed over the single-hart tests with snoops
+  (check ``figure_snoop_sum`` of ``make test``) are 1,479 for 3,167 snoops
+  (0.467) over the 20 such tests that were run, against at most 0.25. Only 2
+  of the 2,772 searches for lost lines in those tests, and 10 of the 2,696
+  store-address searches, found no load holding the line, so the filter is not
+  what misses the target. Tests such as ``filter_races`` and the ``sb_snoop``
+  tests aim most snoops at lines that loads hold, and every such snoop must
+  search. The program tests, whose read-back of the data region also sends
+  snoops, and the other single-hart tests without another agent were not run
+  for this figure, so the sum over the whole of ``make test`` is not known.
+  The multi-hart tops do not count the LQ's searches, so their snoops are not
+  in the sum.
 
 Failing tests
 -------------
 
-No test of ``make test`` is listed in ``dv/tests/known_failures.txt`` at
-this time.
+- ``figure_snoop_sum``, the check that the test runner adds after a run of
+  the whole list, is listed in ``dv/tests/known_failures.txt``, because the
+  summed full LQ searches per snoop miss the target (see above).
 
 Formal proofs
 -------------
@@ -111,8 +128,13 @@ Formal proofs
   miss-handling units.
 - ``lq_replay`` does not cover MSHR-full, hand-over and uncached waits or split
   loads, and no cover reaches a starved pick.
-- ``line_count_filter_search`` proves the counting filter of the LQ only. The
-  store buffer's bucket-map filter is proved only at 4 entries, as an
+- ``line_tag_filter_search`` proves the LQ's tag filter at 4 slots with 9-bit
+  lines and 3-bit tags only. At the LQ's size (144 slots, 50-bit lines) it did
+  not finish in 10 minutes with smtbmc and yices, or in 3 minutes with abc
+  pdr. The end-to-end rule at the LQ's size, that the filter never skips a
+  search for a line that a valid slot holds, is asserted by
+  ``flg_line_filter_checker`` in every simulation. The store buffer's
+  bucket-map filter is proved only at 4 entries, as an
   invariant of the store-buffer proofs that it searches for every line the
   buffer holds, and only for losses.
 - A signal marked ``anyseq``, or an undriven interface signal, that a wrapper
@@ -228,11 +250,21 @@ Measured weaknesses
   cycle. A load or store dispatched in a write cycle finds no set unless its
   entry has a queued write, and so does slot 2's when all three slots dispatch
   loads or stores in a read cycle.
-- The counting filter of the LQ loses a count-down when two of its entries in
-  one drain bank are rewritten in the same cycle, or when an entry is rewritten
-  while it still holds its line. Those counts stay high, which is safe, until
-  no entry is counted. After a flush the LQ searches for lines that are gone
-  until the counts drain, at four entries a cycle.
+- The LQ's tag filter searches for every line whose 12-bit tag a held line
+  shares. Lines in one aligned 256 KiB block never share a tag, but lines
+  further apart can (line addresses that differ in bits 0 and 12 only, or only
+  in bits 24 and up, always do), so a working set spread over many such blocks
+  passes more false searches than the workloads of the test list show.
+- The LQ filter gates the outcome of a search, not the comparators' inputs.
+  ``flg_lq_line_match`` still sees the line of every lookup, so its gates
+  toggle whether or not the filter asks for the search, and the filter (35%
+  of the comparators' cells in ``make filter-area``) adds its own toggling.
+  Saving the comparators' power needs their lookup line held when the filter
+  says no, which puts the filter ahead of the comparators in the same cycle.
+  This has not been done or timed.
+- ``make filter-area`` compares flops against the 7,200 line-address bits
+  that the comparators read from the LQ entries, because neither the filter
+  nor the comparators hold a flop of their own.
 - The way predictor's update buffer drops updates when both pipes leave it few
   free cycles. Predictions stay correct, only their accuracy falls.
 - ``figure_way_reads`` rose from 1.083 to 1.098 reads per load with the in-pipe

@@ -19,7 +19,13 @@ and the L1 reserves a bank for a merge write only two cycles after taking its
 merge read.
 At the end of a run each line filter prints its lookups, full searches and true
 matches, and a single-hart test fails if it counted more full LQ searches
-(``evt_lq_full_search``) than accepted snoops (``evt_snoop``).
+(``evt_lq_full_search``) than accepted snoops (``evt_snoop``). After a run of
+the whole list, the test runner adds the full LQ searches and the snoops of
+every single-hart test that saw a snoop, prints each test's share and the sum,
+and fails the check ``figure_snoop_sum`` when the sum is over 25% of the
+snoops or a test's counts cannot be read. A run of part of the list prints
+the sum without the check. The multi-hart tops do not count the LQ's searches
+and are left out.
 
 Top-level tests
 ---------------
@@ -1009,11 +1015,11 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
      - As above
      - Cover, depth 16, smtbmc with yices
      - ``flg_lq_wake_checker``
-   * - ``line_count_filter_search``
-     - A lookup of a line that a valid entry holds always gets the full
+   * - ``line_tag_filter_search``
+     - A lookup of a line that a valid slot holds always gets the full
        search, and the filter asks for a search only on a lookup.
-     - ``flg_line_count_filter``, 4 entries, 2 takes a cycle, 2 hashed maps
-       of 4 buckets, 3-bit lines
+     - ``flg_line_tag_filter``, 4 slots, 9-bit lines of which 7 bits fold
+       into 3-bit tags
      - Unbounded, abc pdr
      - ``flg_line_filter_checker`` (``a_never_skips_match``,
        ``a_search_only_on_query``)
@@ -1140,15 +1146,11 @@ The wrappers assume these rules of the environment:
   and never past a ready load, a picked load is not ready for the next four
   cycles (its pass through the pipe), a starved load stays starved while it is
   ready, and the head stays ROB-oldest until it moves.
-- ``line_count_filter_search``: an entry's line register changes only when
-  the entry takes a line or is written otherwise, and the entry holds its line
-  only from the cycle after a take until it drops the line or is written again.
-  Two takes never name one entry in a cycle, and no take arrives in reset. The
-  writes, takes and drops are otherwise free, so a take may land on an entry
-  whose drop has not been counted down yet.
+- ``line_tag_filter_search``: none. The slots, their lines and the lookup are
+  free in every cycle, because the filter has no state.
 
 ``stlf_select``, ``dcache_state_m``, ``mshr_entry_bound``, ``replay_bound``,
-``load_value``, ``lq_replay``, ``line_count_filter_search``, ``sq_push_once``,
+``load_value``, ``lq_replay``, ``line_tag_filter_search``, ``sq_push_once``,
 ``sq_push_reaches``, ``sb_store_once``, ``sb_store_reaches`` and
 ``sb_write_owned`` are unbounded. The bounds of the first four are
 tight: the proof fails with the bound one lower. The induction of
@@ -1263,12 +1265,13 @@ bounded at 13 cycles and were undecided after 60 minutes, so they run only in
 and for a store that coalesced with an older one, so that depth checks the
 first write of the tracked byte only.
 
-``line_count_filter_search`` passed in 20 to 80 s on a loaded machine. A copy
-of the filter that counts down an entry still holding its line fails it at
-step 3, and at 4 buckets per map with 4-bit lines the proof did not finish
-within a few minutes. It covers the counting filter of the LQ. The store
-buffer's filter, which rebuilds its bucket maps from the entries every cycle, is
-proved at 4 entries only as an invariant of the store-buffer proofs.
+``line_tag_filter_search`` passed in 1 s. A copy of the filter that searches
+on an unequal tag fails it. At the LQ's size (144 slots, 50-bit lines, 12-bit
+tags over 24 bits) it did not finish in 10 minutes with smtbmc and yices, so
+it runs at the small size, where the fold still has a partial top chunk and
+unread line bits. The store buffer's filter, which rebuilds its bucket maps
+from the entries every cycle, is proved at 4 entries only as an invariant of
+the store-buffer proofs.
 
 Planned tests for parts not built
 ---------------------------------

@@ -80,8 +80,10 @@ in the C header [sw/flg_lsu_regs.h](sw/flg_lsu_regs.h).
   ordering violation until its store's address and data have arrived, with the
   periodic and write-triggered clears and the enable of `lsuctrl`.
 - Line-address filters that let the load queue skip its search for snoops and
-  for store-address checks (a counting filter), and the store buffer its search
-  for snoops (a bucket-map filter), when no entry can hold the line. Queue
+  for store-address checks (a 12-bit partial line tag per load and split part),
+  and the store buffer its search for snoops (a bucket-map filter), when no
+  entry can hold the line. The LQ's line comparators are a module of their own
+  (`flg_lq_line_match`), beside the filter (`flg_line_tag_filter`). Queue
   entries load their payload registers only under a named write enable, and
   bound checkers assert that a payload holds without it.
 - The CSRs pmpcfg0, pmpcfg2, pmpaddr0 to 15 and the block's control register,
@@ -140,7 +142,7 @@ Targets outside CI:
 | `make area` | The per-unit area table (`scripts/area_report.py`) from the report of the last `make synth` |
 | `make pnr` | The stock flow through detailed route on one unit (`UNIT=amo` by default, `dtlb` or `dcache`), from `syn/<unit>.mk` and `syn/<unit>.sdc`, with a report of slack at both corners, area, DRC count and power |
 | `make unit-synth` | The flow's synthesis of one unit alone (`UNIT=amo` by default, `dtlb` or `dcache`) with its SDC, and a setup-timing report of its netlist at the slow corner without placement |
-| `make filter-area` | Synthesis of the line filters alone at their store-buffer and LQ sizes |
+| `make filter-area` | Yosys and ABC on the ASAP7 slow-corner libraries synthesize the LQ's line filter and the LQ line comparators that it gates, each alone at the LQ's size, and the store buffer's bucket-map filter beside a tag filter of its size. It prints the flops, cells and area of each and fails unless the LQ filter is below the comparators |
 
 The tools are those of the machine image: Verilator 5.052, slang, Yosys with
 `read_slang`, SymbiYosys, and the OpenROAD flow scripts in `$FLOW_HOME`.
@@ -166,8 +168,10 @@ because Spike in this package traps on misaligned accesses.
 | Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.83 | `make test` (test `figure_streaming`) |
 | Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 15.86 | `make test` (unit suite `unit_l1`) |
 | Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.46 | `make test` (test `figure_store_streaming`) |
-| Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 24.8% | `make test` (test `figure_snoop_filter`) |
-| Full LQ searches per snoop, snoops to lines no load reads | at most 25% | 12.3% | `make test` (test `figure_snoop_filter_dropped`) |
+| Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 23.9% (79 of 330 snoops) | `make test` (test `figure_snoop_filter`) |
+| Full LQ searches per snoop, snoops to lines no load reads | at most 25% | 0.7% (2 of 284 snoops) | `make test` (test `figure_snoop_filter_dropped`) |
+| Full LQ searches per snoop, summed over every single-hart test with snoops | at most 25% | 46.7% (1,479 of 3,167 snoops) over the 20 such tests that were run, without the program tests. A known failure, set by tests that aim snoops at lines that loads hold (see the known issues) | `make test` (check `figure_snoop_sum`), printed here by `dv/run_tests.py --only` over those tests |
+| LQ line filter against the LQ line comparators that it gates, 144 line slots and 2 lookups | filter below the comparators | 0 flops, 7,053 cells, 982.3 um2 against 0 flops, 20,191 cells, 2,752.3 um2 (the comparators read 7,200 line-address bits held in the LQ entries). The filter took 12 s and the comparators 79 s on a loaded machine | `make filter-area` |
 | Full store buffer searches per snoop, stores to 12 lines and snoops to other lines | none (the test's bound from the filter's buckets is 0.014) | 0.000 | `make test` (test `figure_sb_filter`) |
 | Full store buffer searches per snoop, 30% of snoops to the 12 stored lines | none (bound 0.280) | 0.041 | `make test` (test `sb_filter_held`) |
 | Ordering flushes per 1,000 loads behind a slow store producer, predictor on and off | none | 0 and 0 (175 and 1,375 before loads in the pipe replayed there) | `make test` (tests `figure_slow_producer`, `figure_slow_producer_mdp_off`) |
@@ -260,7 +264,7 @@ run for this table.
 | `replay_bound` | The oldest ready load is picked within three cycles | abc pdr | unbounded | 1 s |
 | `lq_replay` | A replayed load is ready within a bound of its wake, and one replayed past the starvation limit is starved and picked first | smtbmc yices, k-induction | unbounded (k = 4) | 30 s |
 | `lq_replay_cover` | Reaches a fill, a DTLB and a store wake, a wake caught by the window, and a load replayed twice | smtbmc yices, cover | 16 | 62 s |
-| `line_count_filter_search` | The LQ's line filter searches for every line an entry holds | abc pdr | unbounded | 11 s |
+| `line_tag_filter_search` | The LQ's line filter searches for every line a valid slot holds, at 4 slots with 9-bit lines folded into 3-bit tags | abc pdr | unbounded | 1 s, run alone |
 | `sq_sb_store_once` | The L1 receives each committed store once and in order, from the commit port (`make formal-long`) | smtbmc yices | 13 | not run |
 | `sq_sb_store_reaches` | An empty SQ and store buffer have written the youngest committed store (`make formal-long`) | smtbmc yices | 13 | not run |
 | `mshr_busy_bound` | At 2 MSHRs every MSHR frees within 255 cycles of its allocation (`make formal-long`) | abc pdr | unbounded | stopped undecided after 720 s, run alone |
@@ -274,7 +278,9 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 - Timing closure at 2.78 ns and the per-unit area table are not shown,
   because no full-block synthesis has finished on the current design. The
   third run was stopped after 2 hours 22 minutes, while ABC had spent 86
-  minutes on the LQ's counting line filter without finishing. The last run
+  minutes on the LQ's counting line filter without finishing. That filter has
+  since been replaced by a tag filter that synthesizes alone in seconds
+  (`make filter-area`), and the full synthesis has not been run again. The last run
   that finished, on a much older design, gave a worst setup slack of -0.39 ns
   (`make synth`).
 - Only the atomics unit has been laid out. The L1 data cache does not fit the
