@@ -177,6 +177,9 @@ Mutants
   because the store buffer is the filter's only user. Row 51's mutated file
   does not elaborate in slang unless its index-oob check is turned off, as the
   proof does.
+- Row 83 is proved equivalent only with undefined bits set to zero, which is
+  how the language and Verilator treat its out-of-range read. Rows 82 to 85
+  have been run alone, not yet in a full ``make mutants``.
 
 Timing paths known from reading
 -------------------------------
@@ -262,6 +265,10 @@ Measured weaknesses
   Saving the comparators' power needs their lookup line held when the filter
   says no, which puts the filter ahead of the comparators in the same cycle.
   This has not been done or timed.
+- The store buffer keeps its bucket-map filter, which ``make filter-area``
+  gives as 820.8 um2 (5,811 cells, 243 flops), against 71.1 um2 (500 cells)
+  for the LQ's tag filter at the store buffer's 16 entries. The store buffer
+  has not been moved to the tag filter.
 - ``make filter-area`` compares flops against the 7,200 line-address bits
   that the comparators read from the LQ entries, because neither the filter
   nor the comparators hold a flop of their own.

@@ -40,6 +40,8 @@ if [ -z "$pa_width" ] || [ -z "$line_offset_width" ] || [ -z "$lq_entries" ]; th
   echo "filter_area: FAILED, cannot read PA_WIDTH, LINE_OFFSET_WIDTH or LQ_ENTRIES"
   exit 1
 fi
+line_width=$((pa_width - line_offset_width))
+lq_slots=$((2 * lq_entries))
 
 # Take the LQ filter's parameters from its instance in the LQ
 lq_filter_params=""
@@ -102,8 +104,7 @@ YS
   flops_of[$name]=$flops
   cells_of[$name]=$cells
   area_of[$name]=$area
-  cpu=$(sed -n 's/^End of script.*, user: \([0-9.]*\)s.*/\1/p' "$log" | tail -1)
-  echo "filter_area: $name cells $cells, flops $flops, area $area um2, ${elapsed}s wall, ${cpu:-?}s CPU"
+  echo "filter_area: $name cells $cells, flops $flops, area $area um2, ${elapsed}s"
 done
 
 # Hold the LQ filter below the comparators whose search it gates
