@@ -23,9 +23,10 @@ Targets that are missed or not measured
   the SQ and the store buffer, were still to be mapped. The store buffer (``flg_sb``) alone also spent more than 50 minutes
   in ABC in a unit synthesis on the loaded machine and was stopped. The
   counting filter has since been replaced by a partial line tag filter
-  (``flg_line_tag_filter``), which Yosys and ABC map alone in seconds
+  (``flg_line_tag_filter``), which Yosys and ABC map alone in under a minute
   (``make filter-area``), and ``make synth`` has not been run since. The store
-  buffer is still the first module to restructure for synthesis time. The last run that finished, on a much older design, gave
+  buffer is still the first module to restructure for synthesis time. The
+  last run that finished, on a much older design, gave
   a worst setup slack of -0.39 ns (``make synth``).
 - The L1 data cache synthesized alone misses 2.78 ns by 64.9 ps (TNS
   -101.2 ps, ``make unit-synth UNIT=dcache``). Every failing path runs from
@@ -193,6 +194,9 @@ Timing paths known from reading
   TLB stage's no-read signal. These paths have not been timed.
 - The line filters of the store buffer recompute their bucket maps from every
   entry each cycle.
+- The LQ filter's decision (a fold of 24 line bits into 12, 144 tag compares
+  and their OR) feeds the mark and ordering-violation registers in the
+  lookup's cycle, beside the full line compare. It has not been timed.
 - ``evt_data_way_reads`` is counted from the L1's bank grants of the same
   cycle, merge reads included. The count is registered, but its path still
   starts at the store buffer's request register and passes the port mux, the

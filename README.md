@@ -279,10 +279,16 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   because no full-block synthesis has finished on the current design. The
   third run was stopped after 2 hours 22 minutes, while ABC had spent 86
   minutes on the LQ's counting line filter without finishing. That filter has
-  since been replaced by a tag filter that synthesizes alone in seconds
-  (`make filter-area`), and the full synthesis has not been run again. The last run
+  since been replaced by a tag filter that synthesizes alone in under a
+  minute (`make filter-area`), and the full synthesis has not been run again.
+  The last run
   that finished, on a much older design, gave a worst setup slack of -0.39 ns
   (`make synth`).
+- Full LQ searches per snoop summed over the single-hart tests with snoops
+  are 46.7% over the 20 such tests that were run, against at most 25%
+  (check `figure_snoop_sum` of `make test`, a known failure). Nearly every one
+  of those searches finds a load holding the line, because several tests aim
+  their snoops at such lines.
 - Only the atomics unit has been laid out. The L1 data cache does not fit the
   machines' memory, and the DTLB was not run.
 - The store buffer's requests still pass the atomics unit's port mux to the L1
