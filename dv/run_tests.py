@@ -357,7 +357,7 @@ def report_snoop_searches(tests):
 
     Returns False when a log cannot be read or the summed figure is over the target. The
     multi-hart tops do not count the LQ's searches, so only single-hart tests are summed."""
-    total_snoops = total_searches = 0
+    total_snoops = total_searches = summed = 0
     lines = []
     readable = True
     for test in tests:
@@ -374,6 +374,7 @@ def report_snoop_searches(tests):
             continue
         total_snoops += snoops
         total_searches += searches
+        summed += 1
         lines.append(f"  {test['name']}: {searches} full LQ searches for {snoops} snoops ({searches / snoops:.3f})")
     if not lines:
         return True
@@ -385,7 +386,7 @@ def report_snoop_searches(tests):
         return readable
     ratio = total_searches / total_snoops
     met = readable and ratio <= SNOOP_SEARCH_TARGET
-    print(f"TARGET full LQ searches per snoop, summed over {len(lines)} tests: {total_searches} for "
+    print(f"TARGET full LQ searches per snoop, summed over {summed} tests: {total_searches} for "
           f"{total_snoops} snoops, {ratio:.3f} (target at most {SNOOP_SEARCH_TARGET}){'' if met else ', FAILED'}",
           flush=True)
     return met
