@@ -80,8 +80,10 @@ in the C header [sw/flg_lsu_regs.h](sw/flg_lsu_regs.h).
   ordering violation until its store's address and data have arrived, with the
   periodic and write-triggered clears and the enable of `lsuctrl`.
 - Line-address filters that let the load queue skip its search for snoops and
-  for store-address checks (a counting filter), and the store buffer its search
-  for snoops (a bucket-map filter), when no entry can hold the line. Queue
+  for store-address checks (a 12-bit partial line tag per load and split part),
+  and the store buffer its search for snoops (a bucket-map filter), when no
+  entry can hold the line. The LQ's line comparators are a module of their own
+  (`flg_lq_line_match`), beside the filter (`flg_line_tag_filter`). Queue
   entries load their payload registers only under a named write enable, and
   bound checkers assert that a payload holds without it.
 - The CSRs pmpcfg0, pmpcfg2, pmpaddr0 to 15 and the block's control register,
@@ -141,7 +143,7 @@ Targets outside CI:
 | `make netlist-sim` | The joined netlist of `make synth` with the ASAP7 cell models and the macro models: the test `latency` of the default build in Verilator, and a reset from X in Icarus that checks every control output of `flg_lsu` |
 | `make pnr` | The stock flow through detailed route on one unit (`UNIT=amo` by default, `dtlb` or `dcache`), from `syn/<unit>.mk` and `syn/<unit>.sdc`, with a report of slack at both corners, area, DRC count and power |
 | `make unit-synth` | The flow's synthesis of one unit alone (`UNIT=amo` by default, or any config of `syn/` that has its SDC) and a setup-timing report of its netlist at the slow corner without placement |
-| `make filter-area` | Synthesis of the line filters alone at their store-buffer and LQ sizes |
+| `make filter-area` | Yosys and ABC on the ASAP7 slow-corner libraries synthesize the LQ's line filter and the LQ line comparators that it gates, each alone at the LQ's size, and the store buffer's bucket-map filter beside a tag filter of its size. It prints the flops, cells and area of each and fails unless the LQ filter is below the comparators |
 
 The tools are those of the machine image: Verilator 5.052, slang, Yosys with
 `read_slang`, SymbiYosys, and the OpenROAD flow scripts in `$FLOW_HOME`.
@@ -167,19 +169,21 @@ because Spike in this package traps on misaligned accesses.
 | Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.83 | `make test` (test `figure_streaming`) |
 | Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 15.86 | `make test` (unit suite `unit_l1`) |
 | Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.46 | `make test` (test `figure_store_streaming`) |
-| Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 24.8% | `make test` (test `figure_snoop_filter`) |
-| Full LQ searches per snoop, snoops to lines no load reads | at most 25% | 12.3% | `make test` (test `figure_snoop_filter_dropped`) |
+| Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 23.9% (79 of 330 snoops) | `make test` (test `figure_snoop_filter`) |
+| Full LQ searches per snoop, snoops to lines no load reads | at most 25% | 0.7% (2 of 284 snoops) | `make test` (test `figure_snoop_filter_dropped`) |
+| Full LQ searches per snoop, summed over every single-hart test with snoops | at most 25% | 46.7% (1,479 of 3,167 snoops) over the 20 such tests that were run, without the program tests. A known failure, set by tests that aim snoops at lines that loads hold (see the known issues) | `make test` (check `figure_snoop_sum`), printed here by `dv/run_tests.py --only` over those tests |
+| LQ line filter against the LQ line comparators that it gates, 144 line slots and 2 lookups | filter below the comparators | 0 flops, 7,053 cells, 982.3 um2 against 0 flops, 20,191 cells, 2,752.3 um2 (the comparators read 7,200 line-address bits held in the LQ entries). Yosys and ABC took 29 s on the filter and 53 s on the comparators, on a loaded machine | `make filter-area` |
 | Full store buffer searches per snoop, stores to 12 lines and snoops to other lines | none (the test's bound from the filter's buckets is 0.014) | 0.000 | `make test` (test `figure_sb_filter`) |
 | Full store buffer searches per snoop, 30% of snoops to the 12 stored lines | none (bound 0.280) | 0.041 | `make test` (test `sb_filter_held`) |
 | Ordering flushes per 1,000 loads behind a slow store producer, predictor on and off | none | 0 and 0 (175 and 1,375 before loads in the pipe replayed there) | `make test` (tests `figure_slow_producer`, `figure_slow_producer_mdp_off`) |
 | Replays per load behind a slow store producer, predictor on and off | none | 1.125 and 1.150 | `make test` (same tests) |
 | SSIT macro area, three 256x64 macros | none | 2,106.7 um2 (10,160.9 um2 for the earlier three 2048x39 macros), from the LEF sizes | `make synth` (macro list `syn/macros.txt`) |
-| Store buffer line filter, bucket map against a counting design | none | 820.8 um2 against 1,201.3 um2 | `make filter-area` |
+| Store buffer line filter, bucket map against a tag filter of its size | none | 820.8 um2 (5,811 cells, 243 flops) against 71.1 um2 (500 cells, no flops) | `make filter-area` |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
 | Line coverage of `rtl/`, default, minimum and two-hart builds and the atomics unit bench | at least 90% | 99.0% (4,336 of 4,378), 21 of 21 cover points | `make coverage` |
 | Branch coverage of `rtl/`, same run | at least 90% | 97.8% (1,772 of 1,812) | `make coverage` |
-| Mutants killed by their test | all but at most two waived | 64 of 75 rows killed, 9 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 66.5 minutes of a `.ci/run` | `make mutants` |
+| Mutants killed by their test | all but at most two waived | 64 of 75 rows killed, 9 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 66.5 minutes of a `.ci/run`. Row 7 has since left the table, because its line moved into `flg_lq_line_match`, and of the rows drawn since on the LQ filter, search and comparators, 82, 84 and 85 were killed and 83 proved equivalent, run alone (`python3 scripts/mutants.py run --ids 82,83,84,85`, 3.7 minutes) | `make mutants` |
 | Formal proofs of the CI list | all pass | 22 of 22 passed, 7 min 51 s with two proofs at a time on a loaded machine | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | not measured for the whole block, because the LQ did not finish. Without the LQ: -511.3 ps, TNS -1,043.9 ps (see Synthesis) | `make synth` (with `SYNTH_PARTIAL=1`) |
 | Worst setup slack of the L1 data cache synthesized alone (154,990 cells with 130 macros, 45,288 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | +169.6 ps, TNS 0. The closest endpoints are the outputs `fill.read_ready` (+169.6 ps), `load1.tlb_cancel` (+222.5 ps) and `load1.ag_grant` (+254.7 ps). 12 min, 0.7 GB | `make unit-synth UNIT=dcache` |
@@ -482,7 +486,7 @@ kind, after their wrappers took the shared environment modules. The proofs of
 | `replay_bound` | The oldest ready load is picked within three cycles | abc pdr | unbounded | 2 s |
 | `lq_replay` | A replayed load is ready within a bound of its wake, and one replayed past the starvation limit is starved and picked first | smtbmc yices, k-induction | unbounded (k = 4) | 64 s |
 | `lq_replay_cover` | Reaches a fill, a DTLB and a store wake, a wake caught by the window, and a load replayed twice | smtbmc yices, cover | 16 | 93 s |
-| `line_count_filter_search` | The LQ's line filter searches for every line an entry holds | abc pdr | unbounded | 11 s |
+| `line_tag_filter_search` | The LQ's line filter searches for every line a valid slot holds, at 4 slots with 9-bit lines folded into 3-bit tags | abc pdr | unbounded | 1 s, run alone |
 | `sq_sb_store_once` | The L1 receives each committed store once and in order, from the commit port (`make formal-long`) | smtbmc yices | 13 | not run |
 | `sq_sb_store_reaches` | An empty SQ and store buffer have written the youngest committed store (`make formal-long`) | smtbmc yices | 13 | not run |
 | `mshr_busy_bound` | At 2 MSHRs every MSHR frees within 255 cycles of its allocation, one property over the whole unit (`make formal-long`) | abc pdr | unbounded | stopped undecided after 720 s, run alone |
@@ -503,6 +507,11 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   minutes in ABC on the loaded machine.
 - The synthesized netlist has not run a top-level test, and the SQ's netlist
   leaves reset with `atomic.sq_data_valid` unknown.
+- Full LQ searches per snoop summed over the single-hart tests with snoops
+  are 46.7% over the 20 such tests that were run, against at most 25%
+  (check `figure_snoop_sum` of `make test`, a known failure). Nearly every one
+  of those searches finds a load holding the line, because several tests aim
+  their snoops at such lines.
 - Only the atomics unit has been laid out. The L1 data cache does not fit the
   machines' memory as one unit, its children have no layout config yet, and
   the DTLB was not run.
