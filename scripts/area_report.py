@@ -14,8 +14,8 @@ MODULE_LINE = re.compile(r"^module (\\\S+ |[A-Za-z_][\w$]*)\s*\(")
 # Netlist lines that hold no cell
 SKIPPED = re.compile(r"^(\s*$|//|\s*\(\*.*\*\)$|  (input|output|inout|wire|reg|assign) |\s+[.,;)]|\s*endmodule)")
 
-FILTERS = ("flg_line_count_filter", "flg_line_filter")
-COMPARATORS = ("flg_lq_search", "flg_lq_mark")
+FILTERS = ("flg_line_tag_filter",)
+COMPARATORS = ("flg_lq_line_match",)
 
 
 class ReportError(Exception):

@@ -266,28 +266,26 @@ module flg_sb_formal
     if (!rst && (merge_open || (merge_fire && merge_line))) assume (!lost_tracked);
   end
 
-  // Number the stores to the tracked byte in program order, from 1
-  logic       push_fire;
+  // Take the push rules that the SQ proofs assert
   logic       push_tracked;
   logic [7:0] push_count;
 
-  assign push_fire = push_valid && push_ready;
-  assign push_tracked = push_fire && push_word == tracked_word && push_byte_mask[tracked_byte];
-
-  always_ff @(posedge clk) begin
-    if (rst) push_count <= '0;
-    else if (push_tracked) push_count <= push_count + 1'b1;
-  end
-
-  always_comb begin
-    if (!rst) begin
-      assume (push_byte_mask != '0);
-      if (push_tracked) begin
-        assume (push_count < 8'd200);
-        assume (push_data[8*tracked_byte+:8] == push_count + 1'b1);
-      end
-    end
-  end
+  flg_sb_push_rules #(
+      .ASSUME(1'b1)
+  ) u_push_rules (
+      .clk           (clk),
+      .rst           (rst),
+      .push_valid    (push_valid),
+      .push_ready    (push_ready),
+      .push_word     (push_word),
+      .push_byte_mask(push_byte_mask),
+      .push_data     (push_data),
+      .push_uncached (1'b0),
+      .tracked_word  (tracked_word),
+      .tracked_byte  (tracked_byte),
+      .push_tracked  (push_tracked),
+      .last_value    (push_count)
+  );
 
   // Watch L1 writes of the tracked byte
   logic       write_fire;

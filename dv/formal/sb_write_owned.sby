@@ -7,7 +7,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang --top flg_sb_formal -G CHECK=2 flg_pkg.sv flg_lsu_if.sv flg_line_filter.sv flg_sb.sv flg_sb_formal.sv
+read_slang --top flg_sb_formal -G CHECK=2 flg_pkg.sv flg_lsu_if.sv flg_line_filter.sv flg_sb.sv flg_sb_push_rules.sv flg_sb_formal.sv
 prep -top flg_sb_formal
 
 [files]
@@ -15,4 +15,5 @@ prep -top flg_sb_formal
 ../../rtl/flg_lsu_if.sv
 ../../rtl/flg_line_filter.sv
 ../../rtl/flg_sb.sv
+flg_sb_push_rules.sv
 flg_sb_formal.sv
