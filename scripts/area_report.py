@@ -286,7 +286,10 @@ def main():
     cost = {key: sum(total(cell)[key] for _, cell in filters) for key in ("flops", "cells")}
     gated = {key: sum(total(cell)[key] for _, cell in comparators) for key in ("flops", "cells")}
     for key in ("flops", "cells"):
-        verdict = "below" if cost[key] < gated[key] else "MISS, not below"
+        if cost[key] == 0 and gated[key] == 0:
+            verdict = "none, as in"
+        else:
+            verdict = "below" if cost[key] < gated[key] else "MISS, not below"
         print(f"area: LQ filter {key} {cost[key]:,}, {verdict} the comparators' {gated[key]:,}")
     if stubs:
         print(f"area: FAILED, {', '.join(sorted(stubs))} left as stubs in a partial join")
