@@ -23,9 +23,10 @@ KNOWN_FAILURES = ROOT / "dv" / "tests" / "known_failures.txt"
 MULTI_HART_BENCH_LIST = ROOT / "dv" / "tb" / "flg_tb_mh.f"
 MULTI_HART_TEST_LIST = ROOT / "dv" / "tests" / "cases" / "mh_tests.txt"
 BUILD_ROOT = ROOT / "build" / "vtop"
-COVERAGE_BUILD_ROOT = ROOT / "build" / "coverage"
+COVERAGE_DATA = ROOT / "build" / "coverage" / "data"
 COVERAGE_TEST_LIST = ROOT / "dv" / "coverage" / "tests.txt"
 PROGRAM_TRACES = ROOT / "scripts" / "program_traces.py"
+# The atomics bench is built with coverage and writes its coverage files beside the tests'
 UNIT_SUITES = [
     ("unit_l1", ROOT / "dv" / "unit" / "l1" / "run.sh"),
     ("unit_amo", ROOT / "dv" / "unit" / "amo" / "run.sh"),
@@ -43,11 +44,17 @@ CONFIGS = {
 
 MULTI_HART_CONFIGS = {"harts2", "harts4"}
 
-# The multi-hart tops compile their fast path with -O1, because their litmus loops run long enough
-# that the faster simulation outweighs the longer compile
+# make test and make coverage share these builds, so every test on them writes a coverage file and
+# make ci runs each test once
+COVERAGE_CONFIGS = {"default", "min", "harts2"}
+COVERAGE_SUITES = {"unit_amo"}
+
+# The multi-hart tops compile their model without optimization like the single-hart tops, because at
+# -O1 their compile took more CPU time than every litmus run it sped up. Only the Verilator runtime
+# is optimized.
 OPTIMIZED_CONFIGS = {"harts2", "harts4"}
 MULTI_HART_TOP = "flg_tb_mh_top"
-MULTI_HART_OPT = ["OPT_FAST=-O1", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
+MULTI_HART_OPT = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]
 
 # Start the longest builds first: the multi-hart tops at -O1, then the largest single-hart top
 BUILD_ORDER = {"harts4": 3, "harts2": 2, "max": 1}
@@ -125,6 +132,54 @@ class JobSlots:
         env = dict(os.environ if env is None else env)
         env[self.CHILD_MARK] = "0"
         return env
+
+
+# CPU accounting
+#
+# Under make ci every build, test, suite, row and proof adds one line to the file named by
+# FLG_CPU_LEDGER, so that the run can print where its CPU time went. A child whose caller accounts for
+# it as a whole is started without the variable.
+CPU_LEDGER = "FLG_CPU_LEDGER"
+CPU_TARGET = "FLG_CPU_TARGET"
+
+
+def run_measured(command, output, timeout=None, **options):
+    """Run command with its output into the open file output and return (exit code, CPU seconds, timed out).
+
+    The CPU seconds are the user and system time of the command and of every child it waited for."""
+    process = subprocess.Popen(command, stdout=output, stderr=subprocess.STDOUT, **options)
+    expired = threading.Event()
+    timer = None
+    if timeout:
+        def stop():
+            expired.set()
+            process.kill()
+        timer = threading.Timer(timeout, stop)
+        timer.start()
+    try:
+        _, status, usage = os.wait4(process.pid, 0)
+    finally:
+        if timer is not None:
+            timer.cancel()
+    process.returncode = os.waitstatus_to_exitcode(status)
+    return process.returncode, usage.ru_utime + usage.ru_stime, expired.is_set()
+
+
+def record_job(kind, group, name, cpu, wall):
+    """Add one job to the ledger of make ci, when there is one."""
+    path = os.environ.get(CPU_LEDGER)
+    if not path:
+        return
+    target = os.environ.get(CPU_TARGET, "-")
+    with open(path, "a") as ledger:
+        ledger.write(f"{target}\t{kind}\t{group}\t{name}\t{cpu:.1f}\t{wall:.1f}\n")
+
+
+def unaccounted_environment(env=None):
+    """Environment of a child that its caller records as one job."""
+    env = dict(os.environ if env is None else env)
+    env.pop(CPU_LEDGER, None)
+    return env
 
 
 def read_test_list(path):
@@ -217,7 +272,7 @@ def write_header_sums(directory, prefix, options):
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 
-def build(config, jobs, source_root, coverage, slots):
+def build(config, jobs, source_root, slots):
     """Build one configuration from the rtl/ under source_root in a free slot and return (binary or None, message).
 
     A lock on the build folder lets the targets of make ci ask for the same configuration at once,
@@ -225,7 +280,7 @@ def build(config, jobs, source_root, coverage, slots):
     BUILD_ROOT.mkdir(parents=True, exist_ok=True)
     with open(BUILD_ROOT / f".{config}.lock", "w") as lock:
         fcntl.flock(lock, fcntl.LOCK_EX)
-        return build_locked(config, jobs, source_root, coverage, slots)
+        return build_locked(config, jobs, source_root, slots)
 
 
 def config_paths(config):
@@ -237,8 +292,9 @@ def config_paths(config):
     return directory, top, directory / f"V{top}", bench_list, directory / "sources.stamp"
 
 
-def build_locked(config, jobs, source_root, coverage, slots):
+def build_locked(config, jobs, source_root, slots):
     directory, top, binary, bench_list, stamp = config_paths(config)
+    coverage = config in COVERAGE_CONFIGS
     design_list = source_root / "rtl" / "flg_lsu_sim.f"
     if not design_list.exists():
         return None, f"{design_list} is missing"
@@ -285,15 +341,17 @@ def compile_config(config, jobs, source_root, coverage, slots, signature):
     with open(log, "w") as output:
         output.write(" ".join(shlex.quote(part) for part in command) + "\n")
         output.flush()
-        result = subprocess.run(command, cwd=source_root, stdout=output, stderr=subprocess.STDOUT)
-        if result.returncode == 0:
+        code, cpu, _ = run_measured(command, output, cwd=source_root)
+        if code == 0:
             write_header_sums(directory, f"V{top}", options + (COVERAGE_FLAGS if coverage else []))
             output.write(" ".join(shlex.quote(part) for part in make) + "\n")
             output.flush()
-            result = subprocess.run(make, cwd=source_root, stdout=output, stderr=subprocess.STDOUT, env=env)
-    if result.returncode != 0 or not binary.exists():
+            code, compile_cpu, _ = run_measured(make, output, cwd=source_root, env=env)
+            cpu += compile_cpu
+    record_job("build", config, "coverage" if coverage else "plain", cpu, time.time() - start)
+    if code != 0 or not binary.exists():
         errors = [line for line in log.read_text().splitlines() if line.startswith("%Error") or " error: " in line]
-        first = errors[0] if errors else f"the build exited with {result.returncode}"
+        first = errors[0] if errors else f"the build exited with {code}"
         return None, f"build failed ({first}); see {log}"
     stamp.write_text(signature)
     note = " without ccache, which is not installed"
@@ -301,30 +359,37 @@ def compile_config(config, jobs, source_root, coverage, slots, signature):
         compiles = re.split(r"^# ", cache_log.read_text(), flags=re.M)[1:] if cache_log.exists() else []
         hits = sum(1 for entry in compiles if re.search(r"^(direct|preprocessed)_cache_hit$", entry, re.M))
         note = f", {hits} of {len(compiles)} objects from ccache"
-    return binary, f"built in {time.time() - start:.0f} s{note}"
+    return binary, f"built in {time.time() - start:.0f} s ({cpu:.0f} s CPU){note}"
 
 
-def run_test(test, binary, timeout, coverage=False):
+def coverage_data():
+    """Folder of the coverage files: the one make coverage merges, or one inside a mutant's build folder."""
+    return COVERAGE_DATA if BUILD_ROOT == ROOT / "build" / "vtop" else BUILD_ROOT / "coverage_data"
+
+
+def run_test(test, binary, timeout):
     log = BUILD_ROOT / "logs" / f"{test['name']}.log"
     log.parent.mkdir(parents=True, exist_ok=True)
     knobs = dict(test["knobs"])
     command = [str(binary), "+verilator+rand+reset+2", f"+verilator+seed+{knobs['seed']}", f"+test={test['scenario']}"]
-    if coverage:
-        database = BUILD_ROOT / "data" / f"{test['name']}.dat"
+    # Name the coverage file of a coverage build, which would otherwise write logs/coverage.dat
+    if test["config"] in COVERAGE_CONFIGS:
+        database = coverage_data() / f"{test['name']}.dat"
         database.parent.mkdir(parents=True, exist_ok=True)
         database.unlink(missing_ok=True)
         command.append(f"+verilator+coverage+file+{database}")
     command += [f"+{name}={value}" for name, value in knobs.items()]
     start = time.time()
-    try:
-        result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True, timeout=timeout)
-        text = result.stdout + result.stderr
-        code = result.returncode
-    except subprocess.TimeoutExpired as expired:
-        text = (expired.stdout or b"").decode(errors="replace") if isinstance(expired.stdout, bytes) else (expired.stdout or "")
-        text += f"\nwall-clock limit of {timeout} s reached\n"
-        code = -1
-    log.write_text(" ".join(shlex.quote(part) for part in command) + "\n" + text)
+    with open(log, "w+", errors="replace") as output:
+        output.write(" ".join(shlex.quote(part) for part in command) + "\n")
+        output.flush()
+        code, cpu, timed_out = run_measured(command, output, timeout=timeout, cwd=ROOT)
+        if timed_out:
+            output.write(f"\nwall-clock limit of {timeout} s reached\n")
+            code = -1
+        output.seek(0)
+        text = output.read().split("\n", 1)[-1]
+    record_job("test", test["config"], test["name"], cpu, time.time() - start)
     passed = code == 0 and re.search(r"^RESULT PASS", text, re.M) is not None
     details = [line for line in text.splitlines() if "ERROR" in line or "%Error" in line or "RESULT FAIL" in line]
     if not passed and not details:
@@ -334,9 +399,20 @@ def run_test(test, binary, timeout, coverage=False):
 
 
 def run_suite(name, script):
-    """Run a unit suite script and return (passed, failed, output lines)."""
-    result = subprocess.run(["bash", str(script)], cwd=ROOT, capture_output=True, text=True)
-    lines = (result.stdout + result.stderr).strip().splitlines()
+    """Run a unit suite script and return (passed, failed, output lines).
+
+    Under a jobserver the suite's own compiles take their slots from it, beside the slot the suite runs in."""
+    env = dict(os.environ)
+    if name in COVERAGE_SUITES and BUILD_ROOT == ROOT / "build" / "vtop":
+        env["FLG_COVERAGE_DIR"] = str(COVERAGE_DATA)
+        COVERAGE_DATA.mkdir(parents=True, exist_ok=True)
+    start = time.time()
+    with open(BUILD_ROOT / "logs" / f"{name}.log", "w+", errors="replace") as output:
+        code, cpu, _ = run_measured(["bash", str(script)], output, cwd=ROOT, env=env)
+        output.seek(0)
+        lines = output.read().strip().splitlines()
+    record_job("suite", "unit", name, cpu, time.time() - start)
+    result = subprocess.CompletedProcess(script, code)
     counts = [re.match(r"^(\d+) passed, (\d+) failed$", line) for line in lines]
     counts = [match for match in counts if match]
     if not counts:
@@ -364,12 +440,9 @@ def main():
     parser.add_argument("--mutant", action="store_true",
                         help="exit with 3 when a build fails, for the mutant runner")
     parser.add_argument("--coverage", action="store_true",
-                        help="build with coverage into build/coverage, run the tests of dv/coverage/tests.txt "
-                             "(or of --only) and write one coverage file per test")
+                        help="run the tests of dv/coverage/tests.txt (or of --only) without the unit suites")
     args = parser.parse_args()
     BUILD_ROOT = args.build_root.resolve()
-    if args.coverage and args.build_root == parser.get_default("build_root"):
-        BUILD_ROOT = COVERAGE_BUILD_ROOT
 
     tests = read_test_list(TEST_LIST) + read_test_list(MULTI_HART_TEST_LIST)
     if args.coverage and not args.only:
@@ -386,6 +459,14 @@ def main():
             knobs = " ".join(f"{name}={value}" for name, value in test["knobs"].items())
             print(f"{test['name']:28} {test['config']:8} {test['scenario']:20} {knobs}")
         return 0
+    if not tests:
+        print(f"no test matches --only {args.only!r}" if args.only else "the test list is empty")
+        print("0 passed, 1 failed")
+        return 1
+    # Drop the coverage files of earlier runs when every test runs, so that make coverage reads only this run's
+    if not args.only and not args.coverage and BUILD_ROOT == ROOT / "build" / "vtop":
+        shutil.rmtree(COVERAGE_DATA, ignore_errors=True)
+    (BUILD_ROOT / "logs").mkdir(parents=True, exist_ok=True)
 
     slots = JobSlots(args.jobs)
     try:
@@ -421,7 +502,7 @@ def run_all(args, tests, known, slots):
     def build_config(config):
         binary = None
         try:
-            binary, message = build(config, build_jobs, source_root, args.coverage, slots)
+            binary, message = build(config, build_jobs, source_root, slots)
         except Exception as error:
             message = f"build failed ({error})"
         print(f"  {config}: {message}", flush=True)
@@ -451,7 +532,7 @@ def run_all(args, tests, known, slots):
         if args.build_only:
             return 0 if all(binary is not None for binary in binaries.values()) else 1
 
-    # The unit suites build their own benches without coverage, so a coverage run leaves them out
+    # A coverage run leaves out the unit suites, and make coverage runs the atomics bench itself
     run_units = not args.only and not args.no_units and not args.coverage
     unit_futures = [(name, concurrent.futures.Future()) for name, _ in UNIT_SUITES] if run_units else []
     outcomes = queue.Queue()
@@ -462,7 +543,7 @@ def run_all(args, tests, known, slots):
 
     def run_one(test, binary):
         try:
-            outcomes.put((test, run_test(test, binary, args.timeout, args.coverage)))
+            outcomes.put((test, run_test(test, binary, args.timeout)))
         except Exception as error:
             outcomes.put((test, (False, 0.0, [f"runner error: {error}"], [], False)))
 

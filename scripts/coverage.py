@@ -14,10 +14,10 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
-from run_tests import JobSlots  # noqa: E402
+from run_tests import COVERAGE_DATA, JobSlots  # noqa: E402
 
 BUILD = ROOT / "build" / "coverage"
-DATA = BUILD / "data"
+DATA = COVERAGE_DATA
 TEST_LIST = ROOT / "dv" / "coverage" / "tests.txt"
 EXCLUSIONS = ROOT / "dv" / "coverage" / "exclusions.txt"
 COVER_POINTS = ROOT / "dv" / "coverage" / "cover_points.txt"
@@ -128,12 +128,30 @@ def run_unit_bench(slots, env):
         slots.release(token)
 
 
+def check_test_log(path, tests):
+    """Return the failures of a make test log for the coverage tests and the atomics unit bench."""
+    if not path.exists():
+        return [f"{path} is missing"]
+    text = path.read_text(errors="replace")
+    failures = []
+    for name in tests:
+        if not re.search(rf"^(\[\S+\] )?\[\s*\d+/\d+\] PASS\s+{re.escape(name)} \(", text, re.M):
+            failures.append(f"{name} did not pass in {path.name}")
+    suite = re.search(r"^(?:\[\S+\] )?unit suite unit_amo:\n((?:(?:\[\S+\] )?  .*\n)*)", text, re.M)
+    if not suite or not re.search(rf"^(?:\[\S+\] )?  {len(UNIT_AMO_SEEDS)} passed, 0 failed$", suite.group(1), re.M):
+        failures.append(f"the atomics unit bench did not pass in {path.name}")
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--jobs", type=int, default=4, help="tests run in parallel")
     parser.add_argument("--timeout", type=int, default=1800, help="wall-clock limit per test in seconds")
     parser.add_argument("--report-only", action="store_true",
                         help="merge and check the coverage files of the last run without running tests")
+    parser.add_argument("--test-log", type=Path,
+                        help="take the coverage files that the make test run of this log wrote, after checking "
+                             "that the log shows every coverage test and the atomics unit bench passing")
     args = parser.parse_args()
 
     for tool in ("verilator", "verilator_coverage"):
@@ -149,8 +167,13 @@ def main():
     rules = read_exclusions(EXCLUSIONS)
     failures = []
 
+    # Take the coverage files of a make test run, which ran every coverage test on the same builds
+    if args.test_log:
+        print(f"coverage: reading the tests' results from {args.test_log}", flush=True)
+        failures += check_test_log(args.test_log, tests)
+
     # Run the atomics unit bench beside the tests, both with coverage
-    if not args.report_only:
+    if not args.report_only and not args.test_log:
         shutil.rmtree(DATA, ignore_errors=True)
         DATA.mkdir(parents=True)
         slots = JobSlots(1)

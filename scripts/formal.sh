@@ -61,6 +61,9 @@ run_proof() {
     status=ERROR
   fi
   echo "formal: $name $status ($((SECONDS - start)) s, ${cpu:-?} s CPU)" | tee "$out/$name.status"
+  if [ -n "${FLG_CPU_LEDGER:-}" ]; then
+    printf '%s\tproof\tformal\t%s\t%s\t%s\n' "${FLG_CPU_TARGET:--}" "$name" "${cpu:-0}" "$((SECONDS - start))" >>"$FLG_CPU_LEDGER"
+  fi
 }
 
 # Share the slots of make's jobserver when there is one. This script puts its own slot into the pool

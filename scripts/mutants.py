@@ -20,7 +20,7 @@ from concurrent.futures import ThreadPoolExecutor, as_completed
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 sys.path.insert(0, os.path.join(ROOT, "dv"))
-from run_tests import JobSlots  # noqa: E402
+from run_tests import JobSlots, record_job, run_measured, unaccounted_environment  # noqa: E402
 
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 CI_UNITS = os.path.join(ROOT, "dv", "mutants", "ci_units.txt")
@@ -352,31 +352,33 @@ def run_row(row, only=None, jobs=2, warm=None):
     with open(target, "w") as handle:
         handle.writelines(lines)
     start = time.time()
-    proc = subprocess.run(
-        [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"),
-         "--source-root", work, "--build-root", os.path.join(work, "build"),
-         "--only", only or ("^" + row["test"] + "$"), "--mutant", "--jobs", str(jobs)],
-        capture_output=True,
-        text=True,
-        env=dict(os.environ, **{JobSlots.CHILD_MARK: "0"}),
-    )
+    command = [sys.executable, os.path.join(ROOT, "dv", "run_tests.py"),
+               "--source-root", work, "--build-root", os.path.join(work, "build"),
+               "--only", only or ("^" + row["test"] + "$"), "--mutant", "--jobs", str(jobs)]
+    # Record the row's build and test as one job
+    with open(os.path.join(work, "run.log"), "w+") as handle:
+        code, cpu, _ = run_measured(command, handle, env=unaccounted_environment({**os.environ, JobSlots.CHILD_MARK: "0"}))
+        handle.seek(0)
+        output = handle.read()
     seconds = time.time() - start
-    with open(os.path.join(work, "run.log"), "w") as handle:
-        handle.write(proc.stdout + proc.stderr)
-    built = re.search(r"^  \w+: built in (\d+ s.*)$", proc.stdout, re.M)
+    record_job("row", test_configs().get(row["test"], "-"), row["id"], cpu, seconds)
+    built = re.search(r"^  \w+: built in (\d+ s.*)$", output, re.M)
     if built:
         row = dict(row, build=built.group(1))
     # Drop the mutant's build, which takes about 250 MB, and keep its test logs
     for config in glob.glob(os.path.join(work, "build", "*")):
         if os.path.basename(config) != "logs":
             shutil.rmtree(config, ignore_errors=True)
-    if proc.returncode == 3:
+    if code == 3:
         return row, "no build", seconds
-    if proc.returncode == 4:
+    if code == 4:
         return row, "wall-clock limit", seconds
-    if proc.returncode == 0:
+    if code == 0:
         return row, "survived", seconds
-    return row, "killed", seconds
+    # A kill is a failed test, never a runner that stopped for another reason
+    if code == 1 and re.search(r"^\[\s*\d+/\d+\] (FAIL|KNOWN)\s", output, re.M):
+        return row, "killed", seconds
+    return row, f"runner error (exit {code}, see {os.path.relpath(os.path.join(work, 'run.log'), ROOT)})", seconds
 
 
 def read_known(path):
@@ -421,13 +423,23 @@ def warm_builds(selected, configs, jobs):
 def run_proof(number, arguments, slots):
     """Rerun a listed survivor's equivalence proof in a free slot; return its outcome line and whether it proved."""
     command = [sys.executable, os.path.abspath(__file__), *arguments.split()]
+    # Keep an eqy proof to the one slot it holds
+    if command[2] == "equiv":
+        command += ["--jobs", "1"]
+    log = os.path.join(ROOT, "build", "mutants", f"proof_{number}.log")
+    os.makedirs(os.path.dirname(log), exist_ok=True)
     token = slots.acquire()
+    start = time.time()
     try:
-        proc = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+        with open(log, "w+") as handle:
+            code, cpu, _ = run_measured(command, handle, cwd=ROOT)
+            handle.seek(0)
+            output = handle.read()
     finally:
         slots.release(token)
-    lines = [line for line in proc.stdout.splitlines() if line.strip()]
-    return number, proc.returncode == 0, lines[-1] if lines else "no output"
+    record_job("proof", "mutant proof", f"row {number}", cpu, time.time() - start)
+    lines = [line for line in output.splitlines() if line.strip()]
+    return number, code == 0, lines[-1] if lines else "no output"
 
 
 def run(args):
@@ -580,9 +592,12 @@ def equiv(args):
     # An out-of-range read is X in the language and free in the solver, so --undef-zero gives it
     # the value that the language's X has in a condition: false
     prep = f"prep -top {args.top}\n" + ("setundef -zero\n" if args.undef_zero else "")
+    # Try Yosys's SAT induction on each partition first, which decides the small partitions in
+    # seconds, and hand a partition that it leaves open to SymbiYosys
     with open(config, "w") as handle:
         handle.write(f"[gold]\nread_slang --top {args.top} {package} {extra} {original}\n{prep}\n"
                      f"[gate]\nread_slang --top {args.top} {package} {extra} {mutated}\n{prep}\n"
+                     "[strategy sat]\nuse sat\ndepth 2\n\n"
                      "[strategy sby]\nuse sby\ndepth 2\nengine smtbmc bitwuzla\n")
     print(f"equiv: row {row['id']} ({row['file']}:{row['line']}) against {args.top}", flush=True)
     proc = subprocess.run(["eqy", "-j", str(args.jobs), "-d", os.path.join(work, "run"), config],

@@ -8,10 +8,19 @@ mkdir -p "${build}"
 passed=0
 failed=0
 
+# Compile in slots of the calling make's jobserver, or on every core without one
+verilate_jobs=1
+make_jobs=()
+if [[ "${MAKEFLAGS:-}" != *--jobserver-auth=* ]]; then
+  verilate_jobs=$(nproc)
+  make_jobs=(-j "${verilate_jobs}")
+fi
+
 echo "l2 model: building"
-if ! verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style rtl/flg_pkg.sv \
+if ! verilator --cc --exe --main --timing -Wno-fatal -Wno-lint -Wno-style rtl/flg_pkg.sv \
     dv/models/flg_l2_model.sv dv/models/flg_l2_model_tb.sv \
-    --top-module flg_l2_model_tb -Mdir "${build}" -o l2_model_tb -j 8 >"${build}/build.log" 2>&1; then
+    --top-module flg_l2_model_tb -Mdir "${build}" -o l2_model_tb -j "${verilate_jobs}" >"${build}/build.log" 2>&1 ||
+    ! make -C "${build}" -f Vflg_l2_model_tb.mk "${make_jobs[@]}" >>"${build}/build.log" 2>&1; then
   echo "l2 model: build FAILED, see ${build}/build.log"
   echo "0 passed, 1 failed"
   exit 1

@@ -9,6 +9,14 @@ seeds=(1 2)
 passed=0
 failed=0
 
+# Compile in slots of the calling make's jobserver, or on every core without one
+verilate_jobs=1
+make_jobs=()
+if [[ "${MAKEFLAGS:-}" != *--jobserver-auth=* ]]; then
+  verilate_jobs=$(nproc)
+  make_jobs=(-j "${verilate_jobs}")
+fi
+
 # Build with coverage into its own folder when the coverage run asks for it
 coverage_flags=()
 if [[ -n "${FLG_COVERAGE_DIR:-}" ]]; then
@@ -19,12 +27,13 @@ mkdir -p "${build}"
 
 # Build with assertions on, from random initial state
 echo "unit amo: building"
-if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+if ! verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-initial unique --x-assign unique "${coverage_flags[@]}" -f rtl/flg_lsu_sim.f +incdir+dv/tb \
     dv/tb/flg_tb_mem_pkg.sv dv/tb/flg_tb_pkg.sv \
     dv/models/flg_l2_model.sv dv/models/flg_l2tlb_model.sv dv/unit/amo/flg_amo_tb.sv \
-    --top-module flg_amo_tb -Mdir "${build}" -o flg_amo_tb -j 4 \
-    -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" >"${build}/build.log" 2>&1; then
+    --top-module flg_amo_tb -Mdir "${build}" -o flg_amo_tb -j "${verilate_jobs}" >"${build}/build.log" 2>&1 ||
+    ! make -C "${build}" -f Vflg_amo_tb.mk "${make_jobs[@]}" OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 \
+      >>"${build}/build.log" 2>&1; then
   echo "unit amo: build FAILED, see ${build}/build.log"
   echo "0 passed, ${#seeds[@]} failed"
   exit 1

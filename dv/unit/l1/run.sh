@@ -12,6 +12,14 @@ seeds=(1 2 3)
 passed=0
 failed=0
 
+# Compile in slots of the calling make's jobserver, or on every core without one
+verilate_jobs=1
+make_jobs=()
+if [[ "${MAKEFLAGS:-}" != *--jobserver-auth=* ]]; then
+  verilate_jobs=$(nproc)
+  make_jobs=(-j "${verilate_jobs}")
+fi
+
 for entry in "${configs[@]}"; do
   name=${entry%%:*}
   params=()
@@ -21,11 +29,12 @@ for entry in "${configs[@]}"; do
 
   # Build with assertions on, from random initial state
   echo "unit l1: building ${name}"
-  if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+  if ! verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
       --x-initial unique --x-assign unique "${params[@]}" -y rtl -y rtl/macros \
       rtl/flg_pkg.sv rtl/flg_lsu_if.sv dv/models/flg_l2_model.sv dv/unit/l1/flg_l1_tb.sv \
       rtl/checkers/flg_dcache_checker.sv rtl/checkers/flg_mshr_checker.sv rtl/checkers/flg_hold_checker.sv \
-      --top-module flg_l1_tb -Mdir "${build}" -o flg_l1_tb -j 8 >"${build}/build.log" 2>&1; then
+      --top-module flg_l1_tb -Mdir "${build}" -o flg_l1_tb -j "${verilate_jobs}" >"${build}/build.log" 2>&1 ||
+      ! make -C "${build}" -f Vflg_l1_tb.mk "${make_jobs[@]}" >>"${build}/build.log" 2>&1; then
     echo "unit l1: ${name} build FAILED, see ${build}/build.log"
     failed=$((failed + ${#seeds[@]}))
     continue

@@ -10,13 +10,22 @@ failed=0
 build="build/unit_pmp"
 mkdir -p "${build}"
 
+# Compile in slots of the calling make's jobserver, or on every core without one
+verilate_jobs=1
+make_jobs=()
+if [[ "${MAKEFLAGS:-}" != *--jobserver-auth=* ]]; then
+  verilate_jobs=$(nproc)
+  make_jobs=(-j "${verilate_jobs}")
+fi
+
 # Build with assertions on, from random initial state
 echo "unit pmp: building"
-if ! verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style \
+if ! verilator --cc --exe --main --timing --assert -Wno-fatal -Wno-lint -Wno-style \
     --x-initial unique --x-assign unique \
     rtl/flg_pkg.sv rtl/flg_lsu_if.sv rtl/flg_lsu_csr.sv rtl/flg_pmp.sv \
     rtl/checkers/flg_lsu_csr_checker.sv dv/unit/pmp/flg_pmp_tb.sv \
-    --top-module flg_pmp_tb -Mdir "${build}" -o flg_pmp_tb -j 4 >"${build}/build.log" 2>&1; then
+    --top-module flg_pmp_tb -Mdir "${build}" -o flg_pmp_tb -j "${verilate_jobs}" >"${build}/build.log" 2>&1 ||
+    ! make -C "${build}" -f Vflg_pmp_tb.mk "${make_jobs[@]}" >>"${build}/build.log" 2>&1; then
   echo "unit pmp: build FAILED, see ${build}/build.log"
   echo "0 passed, ${#seeds[@]} failed"
   exit 1
