@@ -5,8 +5,8 @@ export TMPDIR := /tmp
 
 .PHONY: all lint test elab ci builds model synth area pnr unit-synth filter-area mutants mutants-all formal formal-long coverage coverage-from-test clean
 
-# Targets of make ci, which start together and share the slots of one jobserver
-CI_TARGETS := test mutants coverage formal lint elab
+# Targets of make ci, which share the slots of one jobserver
+CI_TARGETS := builds test mutants coverage formal lint elab
 CI_JOBS ?= $(shell nproc)
 
 all: lint elab test
@@ -36,6 +36,10 @@ ci:
 	  python3 scripts/ci_times.py build/ci $(CI_TARGETS) || status=1; \
 	  grep -E '^[0-9]+ passed, [0-9]+ failed$$' build/ci/test.log | tail -n 1 | grep . || { echo "0 passed, 1 failed"; status=1; }; \
 	  exit $$status
+
+# Make the five builds first, beside lint and elab, so that the multi-hart compiles get every free
+# slot instead of one each among the tests, rows and proofs
+ci-test ci-mutants ci-formal: | ci-builds
 
 # Coverage in make ci merges the files of the test run, which ran every coverage test on the same builds
 ci-coverage: | ci-test

@@ -8,6 +8,7 @@ row's test against it; the row is killed when that test fails.
 """
 
 import argparse
+import concurrent.futures
 import csv
 import glob
 import os
@@ -420,8 +421,11 @@ def warm_builds(selected, configs, jobs):
     return futures
 
 
-def run_proof(number, arguments, slots):
-    """Rerun a listed survivor's equivalence proof in a free slot; return its outcome line and whether it proved."""
+def run_proof(number, arguments, slots, warm):
+    """Rerun a listed survivor's equivalence proof in a free slot; return its outcome line and whether it proved.
+
+    The proof waits for the unmutated builds, so that those long builds get the first slots."""
+    concurrent.futures.wait(list(warm.values()))
     command = [sys.executable, os.path.abspath(__file__), *arguments.split()]
     # Keep an eqy proof to the one slot it holds
     if command[2] == "equiv":
@@ -496,7 +500,7 @@ def run_rows(args, slots):
     chosen = [number for number in known if any(row["id"] == number for row in selected)]
     partial = {number for number, text in proofs.items() if text.startswith("partial ")}
     proof_pool = ThreadPoolExecutor(max_workers=2)
-    proof_runs = [proof_pool.submit(run_proof, number, proofs[number].removeprefix("partial "), slots)
+    proof_runs = [proof_pool.submit(run_proof, number, proofs[number].removeprefix("partial "), slots, warm)
                   for number in chosen if number in proofs]
 
     killed = survived = listed = 0
