@@ -272,15 +272,26 @@ def write_header_sums(directory, prefix, options):
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 
 
-def build(config, jobs, source_root, slots):
+def build(config, jobs, source_root, slots, turn=(None, None)):
     """Build one configuration from the rtl/ under source_root in a free slot and return (binary or None, message).
 
     A lock on the build folder lets the targets of make ci ask for the same configuration at once,
-    and the second one waits without a slot and finds the build up to date."""
+    and the second one waits without a slot and finds the build up to date. turn holds the event of
+    the build before this one, which is set once that build has its slot, and this build's own event."""
     BUILD_ROOT.mkdir(parents=True, exist_ok=True)
-    with open(BUILD_ROOT / f".{config}.lock", "w") as lock:
-        fcntl.flock(lock, fcntl.LOCK_EX)
-        return build_locked(config, jobs, source_root, slots)
+    try:
+        with open(BUILD_ROOT / f".{config}.lock", "w") as lock:
+            # Let the next build go ahead while another process builds this configuration
+            try:
+                fcntl.flock(lock, fcntl.LOCK_EX | fcntl.LOCK_NB)
+            except BlockingIOError:
+                if turn[1] is not None:
+                    turn[1].set()
+                fcntl.flock(lock, fcntl.LOCK_EX)
+            return build_locked(config, jobs, source_root, slots, turn)
+    finally:
+        if turn[1] is not None:
+            turn[1].set()
 
 
 def config_paths(config):
@@ -292,7 +303,7 @@ def config_paths(config):
     return directory, top, directory / f"V{top}", bench_list, directory / "sources.stamp"
 
 
-def build_locked(config, jobs, source_root, slots):
+def build_locked(config, jobs, source_root, slots, turn):
     directory, top, binary, bench_list, stamp = config_paths(config)
     coverage = config in COVERAGE_CONFIGS
     design_list = source_root / "rtl" / "flg_lsu_sim.f"
@@ -306,7 +317,13 @@ def build_locked(config, jobs, source_root, slots):
     signature = f"{source_root} {newest}" + (" coverage" if coverage else "")
     if binary.exists() and stamp.exists() and stamp.read_text() == signature:
         return binary, "up to date"
+    # Take the slot after the longer builds have theirs, because a build's compile joins the jobserver
+    # and would otherwise hold every free slot that an earlier start wins
+    if turn[0] is not None:
+        turn[0].wait()
     token = slots.acquire()
+    if turn[1] is not None:
+        turn[1].set()
     try:
         return compile_config(config, jobs, source_root, coverage, slots, signature)
     finally:
@@ -499,10 +516,13 @@ def run_all(args, tests, known, slots):
     pool = concurrent.futures.ThreadPoolExecutor(max_workers=len(configs) + len(UNIT_SUITES) + max(1, args.jobs) + 2)
 
     # Start the slowest build first
+    turns = [threading.Event() for _ in configs]
+
     def build_config(config):
         binary = None
+        index = configs.index(config)
         try:
-            binary, message = build(config, build_jobs, source_root, slots)
+            binary, message = build(config, build_jobs, source_root, slots, (turns[index - 1] if index else None, turns[index]))
         except Exception as error:
             message = f"build failed ({error})"
         print(f"  {config}: {message}", flush=True)
