@@ -20,7 +20,7 @@ test:
 elab:
 	scripts/elab.sh
 
-# Run the checks side by side. Every build, test, mutant row and proof takes a slot of the jobserver
+# Run the checks under one jobserver. Every build, test, mutant row and proof takes a slot of it
 # before it starts, so the cores are kept busy and never oversubscribed, and a build that two targets
 # need is made once. Each line of output carries its target's name, every target runs even when
 # another fails, and the run ends with its wall and CPU time and the test runner's closing count.
