@@ -50,11 +50,37 @@ Targets that are missed or not measured
   take the delays from a block netlist.
 - No synthesized netlist has been run through a top-level test, or started
   from X in Icarus to show that every control output is known after reset.
-- ``.ci/run`` took 4,322 s (72 minutes) on a fresh clone on 8 cores, against
-  the team's aim of 45 minutes, with a unit layout and two unit synthesis runs
-  beside it for about its first hour. The mutants (66 minutes for 75 rows) and
-  the tests (72 minutes, the four-hart build alone 1,704 s) set the time. The
-  limit of 120 minutes is met.
+- The CI aim of 30 minutes on a quiet 8-core machine and at most 200 CPU
+  minutes (so that ``.ci/run`` ends within 120 minutes on 2 cores) is not
+  shown to be met. The last full ``.ci/run`` on a quiet 8-core machine took
+  45 min 46 s with 349 CPU minutes (322 user, 27 system), before the coverage
+  builds were shared with ``make test``, the multi-hart tops were compiled at
+  ``-O0`` and the survivors' eqy proofs used SAT induction. No full run has
+  been made since. A ``make ci`` with ``CI_JOBS=4`` in a fresh clone on a
+  machine at a load of about 30 finished its five builds in 37.5 CPU minutes
+  and was stopped after 75 minutes, before its tests, most mutant rows and
+  most proofs had run (the README gives its table). The best figure is
+  therefore still the 349 CPU minutes of that earlier run.
+- At the rate of row 26, the mutant rows are the largest share of the CPU
+  time. Each row Verilates
+  the whole top again (53 s of CPU for the default build, 89 s for the
+  two-hart build) and runs its test at ``-O0``, and a row whose mutant stops
+  the commits runs to the testbench's watchdog of 10,000 idle cycles (row 26
+  took 97 s of CPU on a build without coverage, 46 s of it in
+  ``store_random`` up to the watchdog, and 131 s on the shared coverage build
+  on a more heavily loaded machine, ``scripts/mutants.py run --ids 26``). The
+  coverage instrumentation may make each row dearer, which a quiet run has to
+  weigh against the builds and tests that sharing saves. No row has been moved
+  to the minimum build: its Verilator run took 47 to 50 s of CPU against 53 to
+  55 s for the default build, and each move needs a run that shows the row
+  still killed there and its test passing unmutated there.
+- The single-hart simulations run at about 200 cycles a second at ``-O0``
+  (``store_random``, 1,720 cycles in 8.3 s). A profile of that test shows the
+  time spread over the model's evaluation functions and Verilator's small
+  helper functions, which are not inlined at ``-O0``. A build at ``-O1`` would
+  run faster, but every mutant row recompiles the large model files that its
+  change reaches, so the mutants would cost more. The balance has not been
+  measured.
 - ``figure_snoop_filter`` gives 24.8% full LQ searches per snoop against the
   target of at most 25%, so the margin is small.
 

@@ -656,15 +656,19 @@ anything for 2,000 cycles.
 Coverage
 --------
 
-``make coverage`` builds the default and minimum builds and the two-hart build
-of the multi-hart top with Verilator's
-``--coverage-line`` and ``--coverage-user`` into ``build/coverage``, runs the
-tests named in ``dv/coverage/tests.txt`` and the atomics unit bench with one
-coverage file per run, and merges the files with ``verilator_coverage`` (the
-lcov file is ``build/coverage/merged.info``). The list is short so that the run
-fits in about 15 minutes. It was chosen from a coverage run of 80 single-hart
-tests of every scenario on both builds, greedily by what each test added per
-second, until it reached every line, arm and cover point that the long run
+The default and minimum builds and the two-hart build of the multi-hart top
+are always built with Verilator's ``--coverage-line`` and ``--coverage-user``,
+and ``make test`` shares them, so every test on them and the atomics unit
+bench write one coverage file per run into ``build/coverage/data``.
+``make coverage`` runs the tests named in ``dv/coverage/tests.txt`` and the
+atomics unit bench on those builds and merges their files with
+``verilator_coverage`` (the lcov file is ``build/coverage/merged.info``).
+Under ``make ci`` it runs no test of its own. It waits for ``make test``,
+checks in that run's log that every listed test and the atomics bench passed,
+and merges the files that run wrote (``make coverage-from-test``), so the
+figures come from the same tests and seeds. The list was chosen from a
+coverage run of 80 single-hart tests of every scenario on both builds, greedily
+by what each test added per second, until it reached every line, arm and cover point that the long run
 reached, and it adds the tests aimed at the cover points. Four tests of the
 two-hart build (``coherence_2h_amo``, ``litmus_sc_snoop_sweep``,
 ``litmus_corr_split_inval`` and ``coherence_2h_one_line``) cover the atomics,

@@ -50,8 +50,7 @@ COVERAGE_CONFIGS = {"default", "min", "harts2"}
 COVERAGE_SUITES = {"unit_amo"}
 
 # The multi-hart tops compile their model without optimization like the single-hart tops, because at
-# -O1 their compile took more CPU time than every litmus run it sped up. Only the Verilator runtime
-# is optimized.
+# -O1 the four-hart compile was the longest job of make ci. Only the Verilator runtime is optimized.
 OPTIMIZED_CONFIGS = {"harts2", "harts4"}
 MULTI_HART_TOP = "flg_tb_mh_top"
 MULTI_HART_OPT = ["OPT_FAST=-O0", "OPT_SLOW=-O0", "OPT_GLOBAL=-O1"]

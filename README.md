@@ -97,37 +97,82 @@ in the C header [sw/flg_lsu_regs.h](sw/flg_lsu_regs.h).
 
 ## Build and test
 
-The test command is `make ci`. It starts test, mutants, coverage, formal, lint
-and elab together under one make jobserver with a slot per core (`CI_JOBS`,
-the output of `nproc` unless you set it). Every Verilator build and C++
-compile, test, mutant row and proof waits for a free slot, so the cores are
-kept busy, on 8 cores as on 2. Only the unit benches' own compiles and the
-equivalence proofs of the mutant survivors run more than one job in their
-slot. The multi-hart builds
-and tests start first, because they take longest. A configuration that two
-targets need is built once: the second waits on the build folder's lock and
-then finds the build up to date. Each output line carries its target's name,
-each target prints its own time, and the run ends with the test runner's line
-`N passed, N failed`. No check is left out of `make ci` to save time.
+The test command is `make ci`. It runs `make builds` first, beside lint and
+elab, then test, mutants, formal and coverage, all under one make jobserver
+with a slot per core (`CI_JOBS`, the output of `nproc` unless you set it).
+Every Verilator build and C++ compile, unit bench compile, test, mutant row
+and proof waits for a free slot, so the cores are kept busy and never
+oversubscribed, on 8 cores as on 2. The five builds take their slots longest
+first, the four-hart top before the others, and each build's C++ compile
+spreads over the slots that are free. The multi-hart tests start first among
+the tests, because they take longest. A
+configuration that two targets need is built once: the second waits on the
+build folder's lock and then finds the build up to date. The default, minimum
+and two-hart builds carry coverage, so `make test` runs every test once and
+the coverage target of `make ci` only merges the files of that run. Each
+output line carries its target's name, and each target prints its own time.
+No check is left out of `make ci` to save time.
 
-On a fresh clone on 8 cores with an empty HOME, `.ci/run` passed in 4,322 s
-(72 minutes), with the atomics unit's layout and two unit synthesis runs of
-`make unit-synth` on the same machine for about its first hour. The targets
-took: mutants 66 min 39 s (75 rows), test 71 min 49 s, coverage 41 min 13 s,
-formal 36 min 31 s, elab 5 min 9 s and lint 3 min 45 s, side by side. The
-four-hart top alone took 1,704 s to build. This misses the team's aim of 45
-minutes on 8 cores. The earlier schedule, with the five builds first and three
-targets at a time, took 4,450 s on a quiet machine.
+The aim for `.ci/run` on a fresh clone is 30 minutes on a quiet 8-core
+machine and at most 200 CPU minutes summed over its jobs, so that it ends
+within the limit of 120 minutes on 2 cores. Every build, test, unit suite,
+mutant row and proof adds its user and system time to `build/ci/jobs.tsv`, and
+at the end `scripts/ci_times.py` prints the CPU time by job, largest first, the
+time of each target, the run's wall time from the start of `.ci/run` and its
+summed CPU time. The test runner's line `N passed, N failed` stays the last
+line.
+
+The last full `.ci/run` before the present schedule took 45 min 46 s on a
+quiet 8-core machine with 349 CPU minutes (322 user, 27 system), which would be
+about three hours on 2 cores. Since then the coverage builds are shared with
+`make test`, the multi-hart tops are compiled at `-O0` instead of `-O1`, the
+builds come first, and the eqy proofs of the mutant survivors try SAT
+induction first. No full run has been made on the present schedule, so the
+aims are not shown to be met (see the known issues).
+
+The table gives the CPU time of the jobs that one `make ci` with `CI_JOBS=4`
+finished in a fresh clone, started with `nice` on a machine that other builds,
+proofs and synthesis runs held at a load of about 30 on 8 cores. It was stopped
+after 75 minutes, in its test and mutant phase, so the tests, most mutant rows
+and most proofs are missing, and every figure is larger than on a quiet
+machine. Three rows come from single runs on the same machine, as named.
+
+| Job | CPU minutes | Measured by |
+|---|---|---|
+| Four-hart build, `-O0` | 13.1 | `make ci` (`[builds]`) |
+| Two-hart build with coverage, `-O0` | 9.3 | `make ci` (`[builds]`) |
+| Default build with coverage | 5.8 | `make ci` (`[builds]`) |
+| Minimum build with coverage | 4.9 | `make ci` (`[builds]`) |
+| Maximum build | 4.4 | `make ci` (`[builds]`) |
+| L1 unit suite (two builds at `-Os`, six seeds) | 2.9 | `make ci` (`[test]`) |
+| Elaboration | 2.1 | `make ci` (`[elab]`) |
+| Lint | 1.6 | `make ci` (`[lint]`) |
+| Mutant row 26 on the default build (59 s of it in the build, 175 of 178 objects from ccache) | 2.2 | `python3 scripts/mutants.py run --ids 26` |
+| eqy proof of mutant row 63, SAT induction first | 1.7 | `python3 scripts/mutants.py equiv --id 63 --top flg_lq_mark --extra rtl/flg_lq_pick.sv --undef-zero` |
+| Mutant survivors' proofs, rows 9, 10, 15 and 28 | 0.8, 0.8, 0.9 and 1.1 | `make ci` (`[mutants]`) |
+| `litmus_mp_plain` on the two-hart build | 1.1 | `python3 dv/run_tests.py --only litmus_mp_plain` |
+| Formal proofs `stlf_select`, `sq_push_once`, `sq_push_reaches`, `load_value`, `load_value_cover` | 0.6, 0.5, 0.5, 0.4 and 0.1 | `make ci` (`[formal]`) |
+
+The five builds took 37.5 CPU minutes together. The four-hart build at `-O0`
+took 785 s of CPU, where the earlier `-O1` build took 1,704 s of wall time
+with its compile spread over free slots. An `-O1` build of the two-hart top
+compiled 15 of its 260 objects in 9 minutes with three jobs and was stopped.
+The eqy proof of row 63 took 15 minutes with two jobs before SAT induction was
+tried first. Swapping the SMT solver of the two largest cover proofs gained
+nothing: `sb_cover` took 79.5 s of CPU with bitwuzla, 71.4 s with yices and
+158.6 s with boolector, and `sq_sb_cover` 76.7 s with bitwuzla and 80.8 s with
+yices, so the proofs keep their engines. At the rate of row 26, the 75 mutant
+rows are the largest share of the run.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default build and at both ends of every parameter range, slang on the testbenches around those builds, on the two- and four-hart tops and on the unit benches, and the Verible format check. Every waiver is in `lint/verilator_waivers.vlt` with its reason |
 | `make elab` | Yosys reads the whole design with its hierarchy kept, as the synthesis flow does, and checks it for latches, combinational loops, undriven and multiply driven nets, then flattens it and checks again |
-| `make builds` | The default, minimum and maximum single-hart tops at `-O0` and the two- and four-hart tops at `-O1`, whose litmus loops run long, Verilated without grouping and compiled through ccache. Each build prints how many of its objects came from ccache |
-| `make mutants` | The one-line RTL mutants of `dv/mutants/table.tsv` for the units of `dv/mutants/ci_units.txt`, except the rows of `dv/mutants/pending_rows.txt`, each applied to a copy of `rtl/` and run against its test, up to one row per core and per 4 GB of memory at once (3 GB under `make ci`, where every build and test waits for a jobserver slot), the multi-hart rows first, each row once the unmutated build of its configuration is done, with the equivalence proofs of `dv/mutants/proofs.txt` beside them. Each row's line gives its build time and how many objects ccache served from that unmutated build. It fails on a survivor that `dv/mutants/known_survivors.txt` does not list, on a row whose line is gone, on a build failure or wall-clock limit, on a proof that does not pass, and on more than two waived survivors |
-| `make test` | The top-level testbench on the default, minimum and maximum builds, the compiled programs checked against Spike's commit log, the two-hart top with the one- and two-hart litmus, coherence and atomics tests, the four-hart top with the three- and four-hart tests, the unit testbenches of the L1 and miss handling, the atomics and the PMP, and the L2 model's self-test |
+| `make builds` | The default, minimum and maximum single-hart tops and the two- and four-hart tops, Verilated without grouping and compiled at `-O0` (the Verilator runtime of the multi-hart tops at `-O1`) through ccache. The default, minimum and two-hart builds carry line and user coverage. Each build prints its wall and CPU time and how many of its objects came from ccache |
+| `make mutants` | The one-line RTL mutants of `dv/mutants/table.tsv` for the units of `dv/mutants/ci_units.txt`, except the rows of `dv/mutants/pending_rows.txt`, each applied to a copy of `rtl/` and run against its test, up to one row per core and per 4 GB of memory at once (3 GB under `make ci`, where every build and test waits for a jobserver slot), the multi-hart rows first, each row once the unmutated build of its configuration is done, with the equivalence proofs of `dv/mutants/proofs.txt` beside them once the unmutated builds are done. An eqy proof tries Yosys's SAT induction on each partition before SymbiYosys. Each row's line gives its build time and how many objects ccache served from that unmutated build. A row is killed only when its test fails. It fails on a survivor that `dv/mutants/known_survivors.txt` does not list, on a row whose line is gone, on a build failure, wall-clock limit or runner error, on a proof that does not pass, and on more than two waived survivors |
+| `make test` | The top-level testbench on the default, minimum and maximum builds, the compiled programs checked against Spike's commit log, the two-hart top with the one- and two-hart litmus, coherence and atomics tests, the four-hart top with the three- and four-hart tests, the unit testbenches of the L1 and miss handling, the atomics and the PMP, and the L2 model's self-test. Every test on a coverage build and the atomics bench write a coverage file. `dv/run_tests.py --only` with a pattern that matches no test fails |
 | `make formal` | The SymbiYosys proofs of `dv/formal/proofs_ci.txt` at the formal size (4 LQ and 4 SQ entries, 4 store-buffer entries, 2 MSHRs, the L1 at 4 ways), at most four at a time. It prints one line per proof with its wall and CPU seconds and `N passed, N failed`, and fails on any proof that fails, errors, runs past 600 s or is undecided, on an unreached cover, and on a proof file that no list names |
-| `make coverage` | The default, minimum and two-hart builds with Verilator's line and user coverage run the tests of `dv/coverage/tests.txt`, and the atomics unit bench runs beside them. `scripts/coverage.py` merges the files, prints line and branch coverage for every file in `rtl/` (not the checkers or the macro models), removes the lines of `dv/coverage/exclusions.txt` with their reasons, and counts the cover points of `dv/coverage/cover_points.txt`. It fails under 90% of lines or branches, on a missed cover point that `dv/coverage/known_misses.txt` does not list, on an exclusion that matches nothing, or on a failed test |
+| `make coverage` | The default, minimum and two-hart builds, which carry Verilator's line and user coverage, run the tests of `dv/coverage/tests.txt`, and the atomics unit bench runs beside them. Under `make ci` the target runs `make coverage-from-test` instead, which waits for `make test`, checks in its log that those tests and the bench passed, and takes the files that run wrote. `scripts/coverage.py` merges the files, prints line and branch coverage for every file in `rtl/` (not the checkers or the macro models), removes the lines of `dv/coverage/exclusions.txt` with their reasons, and counts the cover points of `dv/coverage/cover_points.txt`. It fails under 90% of lines or branches, on a missed cover point that `dv/coverage/known_misses.txt` does not list, on an exclusion that matches nothing, or on a failed test |
 
 Targets outside CI:
 
