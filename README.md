@@ -334,3 +334,6 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   drains after a loss, because `sb_drain_bound` is undecided too.
 - Mutant rows 28 and 71 are proved only in part and are the two waivers that
   the table allows.
+- `make ci` is not shown to meet the aims of 30 minutes on 8 cores and 200
+  CPU minutes, because no full run has been made on the present schedule. The
+  last full run took 45 min 46 s and 349 CPU minutes.
