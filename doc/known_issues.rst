@@ -58,8 +58,8 @@ Targets that are missed or not measured
   ``-O0`` and the survivors' eqy proofs used SAT induction. No full run has
   been made since. A ``make ci`` with ``CI_JOBS=4`` in a fresh clone on a
   machine at a load of about 30 finished its five builds in 37.5 CPU minutes
-  and was stopped after 75 minutes, before its tests, most mutant rows and
-  most proofs had run (the README gives its table). The best figure is
+  and was stopped after 81 minutes, before any top-level test or mutant row
+  had finished (the README gives its table). The best figure is
   therefore still the 349 CPU minutes of that earlier run.
 - At the rate of row 26, the mutant rows are the largest share of the CPU
   time. Each row Verilates

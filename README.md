@@ -132,10 +132,11 @@ aims are not shown to be met (see the known issues).
 
 The table gives the CPU time of the jobs that one `make ci` with `CI_JOBS=4`
 finished in a fresh clone, started with `nice` on a machine that other builds,
-proofs and synthesis runs held at a load of about 30 on 8 cores. It was stopped
-after 75 minutes, in its test and mutant phase, so the tests, most mutant rows
-and most proofs are missing, and every figure is larger than on a quiet
-machine. Three rows come from single runs on the same machine, as named.
+proofs and synthesis runs held at a load of about 30 on 8 cores. Its builds
+took 56 minutes there. It was stopped after 81 minutes, when no top-level test
+and no mutant row had finished, so those are missing, as are most proofs, and
+every figure is larger than on a quiet machine. Three rows come from single
+runs on the same machine, as named.
 
 | Job | CPU minutes | Measured by |
 |---|---|---|
@@ -149,9 +150,9 @@ machine. Three rows come from single runs on the same machine, as named.
 | Lint | 1.6 | `make ci` (`[lint]`) |
 | Mutant row 26 on the default build (59 s of it in the build, 175 of 178 objects from ccache) | 2.2 | `python3 scripts/mutants.py run --ids 26` |
 | eqy proof of mutant row 63, SAT induction first | 1.7 | `python3 scripts/mutants.py equiv --id 63 --top flg_lq_mark --extra rtl/flg_lq_pick.sv --undef-zero` |
-| Mutant survivors' proofs, rows 9, 10, 15 and 28 | 0.8, 0.8, 0.9 and 1.1 | `make ci` (`[mutants]`) |
+| Mutant survivors' proofs, rows 19, 28, 15, 9 and 10 | 6.4, 1.1, 0.9, 0.8 and 0.8 | `make ci` (`[mutants]`) |
 | `litmus_mp_plain` on the two-hart build | 1.1 | `python3 dv/run_tests.py --only litmus_mp_plain` |
-| Formal proofs `stlf_select`, `sq_push_once`, `sq_push_reaches`, `load_value`, `load_value_cover` | 0.6, 0.5, 0.5, 0.4 and 0.1 | `make ci` (`[formal]`) |
+| Formal proofs `stlf_select`, `sq_push_once`, `sq_push_reaches`, `load_value`, `sq_push_cover` and `load_value_cover` | 0.6, 0.5, 0.5, 0.4, 0.1 and 0.1 | `make ci` (`[formal]`) |
 
 The five builds took 37.5 CPU minutes together. The four-hart build at `-O0`
 took 785 s of CPU, where the earlier `-O1` build took 1,704 s of wall time
