@@ -150,7 +150,7 @@ runs on the same machine, as named.
 | Lint | 1.6 | `make ci` (`[lint]`) |
 | Mutant row 26 on the default build (59 s of it in the build, 175 of 178 objects from ccache) | 2.2 | `python3 scripts/mutants.py run --ids 26` |
 | eqy proof of mutant row 63, SAT induction first | 1.7 | `python3 scripts/mutants.py equiv --id 63 --top flg_lq_mark --extra rtl/flg_lq_pick.sv --undef-zero` |
-| Mutant survivors' proofs, rows 19, 28, 15, 9 and 10 | 6.4, 1.1, 0.9, 0.8 and 0.8 | `make ci` (`[mutants]`) |
+| Mutant survivors' proofs, rows 19, 9, 28, 15 and 10 | 6.4, 1.4, 1.1, 0.9 and 0.8 | `make ci` (`[mutants]`) |
 | `litmus_mp_plain` on the two-hart build | 1.1 | `python3 dv/run_tests.py --only litmus_mp_plain` |
 | Formal proofs `stlf_select`, `sq_push_once`, `sq_push_reaches`, `load_value`, `sq_push_cover` and `load_value_cover` | 0.6, 0.5, 0.5, 0.4, 0.1 and 0.1 | `make ci` (`[formal]`) |
 
