@@ -105,9 +105,9 @@ and proof waits for a free slot, so the cores are kept busy and never
 oversubscribed, on 8 cores as on 2. The five builds take their slots longest
 first, the four-hart top before the others, and each build's C++ compile
 spreads over the slots that are free. The multi-hart tests start first among
-the tests, because they take longest. A
-configuration that two targets need is built once: the second waits on the
-build folder's lock and then finds the build up to date. The default, minimum
+the tests, because they take longest. A configuration that two targets need
+is built once: the second waits on the build folder's lock and then finds the
+build up to date. The default, minimum
 and two-hart builds carry coverage, so `make test` runs every test once and
 the coverage target of `make ci` only merges the files of that run. Each
 output line carries its target's name, and each target prints its own time.
@@ -156,8 +156,9 @@ runs on the same machine, as named.
 
 The five builds took 37.5 CPU minutes together. The four-hart build at `-O0`
 took 785 s of CPU, where the earlier `-O1` build took 1,704 s of wall time
-with its compile spread over free slots. An `-O1` build of the two-hart top
-compiled 15 of its 260 objects in 9 minutes with three jobs and was stopped.
+with its compile spread over free slots. On the same loaded machine, an `-O1`
+build of the two-hart top without coverage compiled 15 of its 214 C++ files in
+9 minutes with three jobs and was stopped.
 The eqy proof of row 63 took 15 minutes with two jobs before SAT induction was
 tried first. Swapping the SMT solver of the two largest cover proofs gained
 nothing: `sb_cover` took 79.5 s of CPU with bitwuzla, 71.4 s with yices and
