@@ -83,8 +83,6 @@ module flg_dtlb_miss
   logic [        DTLB_PORTS-1:0][  DTLB_MISSES-1:0] port_slot_match;
   logic [        DTLB_PORTS-1:0][  DTLB_MISSES-1:0] port_merge;
   logic [        DTLB_PORTS-1:0][  DTLB_MISSES-1:0] port_claim;
-  logic [        DTLB_PORTS-1:0]                    port_needs_slot;
-  logic [        DTLB_PORTS-1:0]                    port_new_slot;
   logic [        DTLB_PORTS-1:0][  DTLB_MISSES-1:0] port_alloc;
   logic [       DTLB_MISSES-1:0]                    slot_alloc;
   logic [       DTLB_MISSES-1:0]                    slot_claimed;
@@ -122,53 +120,96 @@ module flg_dtlb_miss
         port_claim[p][s] = lookup_miss[p] & port_slot_match[p][s] & slot_responded[s] &
             (slot_page_fault[s] | slot_access_fault[s]);
       end
-      claim_page_fault[p] = |(port_claim[p] & slot_page_fault);
+      claim_page_fault[p]   = |(port_claim[p] & slot_page_fault);
       claim_access_fault[p] = |(port_claim[p] & slot_access_fault) & ~claim_page_fault[p];
-      port_needs_slot[p] = lookup_miss[p] & ~|port_merge[p] & ~|port_claim[p];
     end
   end
 
-  // Share one new slot between ports missing on the same page
+  // Place new misses for one pattern of lookup misses
+  // Ports missing on the same page share one new slot, and free slots go to new misses in port
+  // order. A port's placement depends only on its own miss and those of the lower ports.
+  typedef struct packed {
+    logic [DTLB_PORTS-1:0][DTLB_MISSES-1:0] alloc;
+    logic [DTLB_PORTS-1:0][DTLB_MISSES-1:0] slot;
+  } placement_t;
+
+  localparam int MissPatterns = 2 ** DTLB_PORTS;
+
+  logic [DTLB_PORTS-1:0] port_unserved;
+  logic                  same_page_10;
+  logic                  same_page_20;
+  logic                  same_page_21;
+
+  assign same_page_10 = lookup_vpn[1] == lookup_vpn[0];
+  assign same_page_20 = lookup_vpn[2] == lookup_vpn[0];
+  assign same_page_21 = lookup_vpn[2] == lookup_vpn[1];
+
   always_comb begin
-    port_new_slot[0] = port_needs_slot[0];
-    port_new_slot[1] = port_needs_slot[1] &
-        ~(port_needs_slot[0] & (lookup_vpn[1] == lookup_vpn[0]));
-    port_new_slot[2] = port_needs_slot[2] &
-        ~(port_needs_slot[0] & (lookup_vpn[2] == lookup_vpn[0])) &
-        ~(port_needs_slot[1] & (lookup_vpn[2] == lookup_vpn[1]));
+    for (int p = 0; p < DTLB_PORTS; p++) begin
+      port_unserved[p] = ~|port_merge[p] & ~|(port_slot_match[p] & slot_responded &
+                                              (slot_page_fault | slot_access_fault));
+    end
   end
 
-  // Hand free slots to new misses in port order
-  always_comb begin
+  function automatic placement_t place(input logic [DTLB_PORTS-1:0] miss);
+    logic [DTLB_PORTS-1:0] needs;
+    logic [DTLB_PORTS-1:0] fresh;
     logic [DTLB_MISSES-1:0] free;
+    placement_t result;
+    needs = miss & port_unserved;
+    fresh[0] = needs[0];
+    fresh[1] = needs[1] & ~(needs[0] & same_page_10);
+    fresh[2] = needs[2] & ~(needs[0] & same_page_20) & ~(needs[1] & same_page_21);
     free = ~slot_busy;
     for (int p = 0; p < DTLB_PORTS; p++) begin
-      port_alloc[p] = '0;
-      if (port_new_slot[p] && free != '0) begin
-        port_alloc[p] = slot_bit(first_slot(free));
-        free = free & ~port_alloc[p];
+      result.alloc[p] = '0;
+      if (fresh[p] && free != '0) begin
+        result.alloc[p] = slot_bit(first_slot(free));
+        free = free & ~result.alloc[p];
+      end
+      result.slot[p] = port_merge[p] | result.alloc[p];
+    end
+    if (needs[1] && !fresh[1]) result.slot[1] = result.alloc[0];
+    if (needs[2] && !fresh[2]) begin
+      if (needs[0] && same_page_20) begin
+        result.slot[2] = result.alloc[0];
+      end else begin
+        result.slot[2] = result.slot[1];
       end
     end
+    return result;
+  endfunction
+
+  // Work out every pattern ahead of the CAM result
+  placement_t [MissPatterns-1:0] pattern_placement;
+
+  always_comb begin
+    for (int k = 0; k < MissPatterns; k++) begin
+      pattern_placement[k] = place(DTLB_PORTS'(k));
+    end
+  end
+
+  // Hand free slots to the misses seen
+  always_comb begin
+    port_alloc = pattern_placement[lookup_miss].alloc;
     slot_alloc = port_alloc[0] | port_alloc[1] | port_alloc[2];
   end
 
   // Return the slot id of each miss
+  // The id is chosen last by the misses of this port and the lower ones, so the CAM result
+  // passes only that mux on its way to the load pipe.
   always_comb begin
-    logic [DTLB_PORTS-1:0][DTLB_MISSES-1:0] port_slot;
     for (int p = 0; p < DTLB_PORTS; p++) begin
-      port_slot[p] = port_merge[p] | port_alloc[p];
-    end
-    if (port_needs_slot[1] && !port_new_slot[1]) port_slot[1] = port_alloc[0];
-    if (port_needs_slot[2] && !port_new_slot[2]) begin
-      if (port_needs_slot[0] && lookup_vpn[2] == lookup_vpn[0]) begin
-        port_slot[2] = port_alloc[0];
-      end else begin
-        port_slot[2] = port_slot[1];
+      logic [DTLB_PORTS-1:0] seen;
+      logic [MissPatterns-1:0][DTLB_MISS_ID_WIDTH-1:0] pattern_id;
+      logic [MissPatterns-1:0] pattern_found;
+      for (int k = 0; k < MissPatterns; k++) begin
+        pattern_id[k] = first_slot(pattern_placement[k].slot[p]);
+        pattern_found[k] = |pattern_placement[k].slot[p];
       end
-    end
-    for (int p = 0; p < DTLB_PORTS; p++) begin
-      miss_id_valid[p] = lookup_miss[p] & ~|port_claim[p] & |port_slot[p];
-      miss_id[p] = first_slot(port_slot[p]);
+      seen = lookup_miss & DTLB_PORTS'((1 << (p + 1)) - 1);
+      miss_id_valid[p] = lookup_miss[p] & ~|port_claim[p] & pattern_found[seen];
+      miss_id[p] = pattern_id[seen];
     end
   end
 
