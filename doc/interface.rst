@@ -783,14 +783,23 @@ Events
 ~~~~~~
 
 Every event output is a count for one cycle, and the core's performance
-counters add them up. The load pipe events, ``evt_data_way_reads``,
-``evt_snoop`` and ``evt_split`` are registered, so each one is seen in the
-cycle after its cause (the pipe stage, array read or handshake that it
-counts). For example, a load that enters pipe 0 in cycle t is counted on
-``evt_load_issue[0]`` in cycle t+1, and a snoop accepted in cycle t on
-``evt_snoop`` in cycle t+1. An event of the last cycle before a reset is
-therefore seen in the first cycle of the reset, and these outputs are zero
-from the second reset cycle on.
+counters add them up. The event outputs are driven from flops, and each one
+except ``evt_store_error`` is seen in the cycle after its cause (the pipe
+stage, array read or handshake that it counts). For example, a load that
+enters pipe 0 in cycle t is counted on ``evt_load_issue[0]`` in cycle t+1, a
+snoop accepted in cycle t on ``evt_snoop`` in cycle t+1, and an uncached
+request taken by the L2 in cycle t on ``evt_uncached`` in cycle t+1. An event
+of the last cycle before a reset is therefore seen in the first cycle of the
+reset, and every event output is zero from the second reset cycle on.
+
+``evt_store_error`` is registered twice. The store buffer and the uncached path
+each count their errors in a register, and the block merges the two counts in
+one more register, so an error is seen at least two cycles after the response
+that carries it. Errors that arrive together are reported one a cycle, in
+consecutive cycles. At most three errors wait at a time, which only an error in
+every cycle could exceed. A test must therefore count the pulses of
+``evt_store_error`` after the traffic has ended, not compare them cycle by
+cycle.
 
 .. list-table::
    :header-rows: 1

@@ -173,9 +173,6 @@ Timing paths known from reading
   starts at the store buffer's request register and passes the port mux, the
   write gate and the bank arbiter before it reaches that register. It has not
   been timed since the register was added.
-- ``evt_store_error`` leaves the block through an OR of two registers, and
-  ``evt_uncached`` through a register gated by the reset. They are the only
-  event outputs that are not driven straight from a flop.
 
 Limits of the atomics and the load marks
 ----------------------------------------

@@ -259,8 +259,28 @@ module flg_lsu
 
   assign dispatch_ready = lq_dispatch_ready & sq_dispatch_ready;
   assign nonspec_busy = lq_nonspec_busy | sq_nonspec_busy | uncached_nonspec_busy | amo_nonspec_busy;
-  assign evt_store_error = sb_store_error | uncached_store_error;
   assign ld_issue_ready = pipe_issue_ready;
+
+  // Count store errors, one event a cycle
+  // The store buffer and the uncached unit can report an error in the same cycle, so the second
+  // waits in a backlog. The backlog saturates at three, as the store buffer's own does.
+  logic [1:0] store_error_backlog;
+  logic [2:0] store_error_count;
+
+  assign store_error_count = 3'(store_error_backlog) + 3'(sb_store_error) +
+      3'(uncached_store_error);
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      evt_store_error     <= 1'b0;
+      store_error_backlog <= '0;
+    end else begin
+      evt_store_error <= store_error_count != '0;
+      if (store_error_count == '0) store_error_backlog <= '0;
+      else if (store_error_count > 3'd4) store_error_backlog <= 2'd3;
+      else store_error_backlog <= 2'(store_error_count - 3'd1);
+    end
+  end
 
   // Count the accesses split in each cycle
   logic [LOAD_PIPES:0] split_started;

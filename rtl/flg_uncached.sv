@@ -218,7 +218,7 @@ module flg_uncached
   assign store.done_index = sb_index_q;
 
   assign nonspec_busy = busy_q && !rst;
-  assign evt_uncached = sent_q && !rst;
-  assign evt_store_error = store_error_q && !rst;
+  assign evt_uncached = sent_q;
+  assign evt_store_error = store_error_q;
 
 endmodule
