@@ -80,6 +80,10 @@ module flg_load_pipe_writeback
     input  logic                 [   WORD_ADDR_WIDTH-1:0] resolve_word,
     input  logic                 [    BYTES_PER_WORD-1:0] resolve_byte_mask,
     input  logic                 [        SqPosWidth-1:0] resolve_sq_pos,
+    input  logic                                          ahead_valid,
+    input  logic                 [   PAGE_WORD_WIDTH-1:0] ahead_page_word,
+    input  logic                 [    BYTES_PER_WORD-1:0] ahead_byte_mask,
+    input  logic                 [        SqPosWidth-1:0] ahead_sq_pos,
     input  logic                 [        WORD_WIDTH-1:0] uncached_data_word,
            flg_atomic_wb_if.pipe                          atomic_wb,
 
@@ -124,6 +128,19 @@ module flg_load_pipe_writeback
         resolve_word == word && |(resolve_byte_mask & byte_mask);
   endfunction
 
+  // Match the store that can resolve next cycle against a pass that will then be past DATA
+  // The WB stage and a held first part use only this registered match in the cycle the store
+  // resolves, so the resolving address never reaches the outcome, the cancel or the LQ update.
+  // The word within the page stands for the word, and a store to another page at the same
+  // offset replays the pass too.
+  function automatic logic meets_ahead(input logic [SqPosWidth-1:0] load_sq_tail,
+                                       input logic [PAGE_OFFSET_WIDTH-1:ByteOffsetWidth] page_word,
+                                       input logic [BYTES_PER_WORD-1:0] byte_mask);
+    return ahead_valid && position_older(QUEUE_POS_MAX_WIDTH'(ahead_sq_pos),
+                                         QUEUE_POS_MAX_WIDTH'(load_sq_tail), SqIndexWidth) &&
+        ahead_page_word == page_word && |(ahead_byte_mask & byte_mask);
+  endfunction
+
   logic data_conflict;
 
   assign data_conflict = data_conflict_q || meets_resolve(
@@ -135,6 +152,7 @@ module flg_load_pipe_writeback
   // WB stage
   logic wb_stage_valid_q;
   logic wb_conflict_q;
+  logic wb_ahead_q;
   logic [SqPosWidth-1:0] wb_sq_tail_q;
   logic wb_woken_q;
   logic wb_hit_q;
@@ -195,6 +213,9 @@ module flg_load_pipe_writeback
       wb_mispredict_q <= data_mispredict;
       wb_check_fault_q <= data_check_fault;
       wb_conflict_q <= data_conflict;
+      wb_ahead_q <= meets_ahead(
+          data_sq_tail, data_info_q.va[PAGE_OFFSET_WIDTH-1:ByteOffsetWidth], data_info_q.byte_mask
+      );
       wb_sq_tail_q <= data_sq_tail;
       wb_checked_q <= data_translated_q && data_pmp_allowed &&
           !(data_info_q.split && !pma_cacheable);
@@ -233,9 +254,7 @@ module flg_load_pipe_writeback
   // Decide the outcome of the pass, and replay a finished pass that a resolving store meets
   logic wb_conflict;
 
-  assign wb_conflict = wb_conflict_q || meets_resolve(
-      wb_sq_tail_q, {wb_ppn_q, wb_info_q.va[PAGE_OFFSET_WIDTH-1:ByteOffsetWidth]}, wb_byte_mask_q
-  );
+  assign wb_conflict = wb_conflict_q || (resolve_valid && wb_ahead_q);
 
   always_comb begin
     wb_outcome = OUTCOME_CANCELLED;
@@ -361,9 +380,16 @@ module flg_load_pipe_writeback
       .first_held_done   (split_held_done)
   );
 
-  assign held_conflict = meets_resolve(
-      held_sq_tail_q, split_first_pa[PA_WIDTH-1:ByteOffsetWidth], split_first_byte_mask
-  );
+  // Cover both the part held now and the WB-stage first part that may be held next cycle
+  logic held_ahead_q;
+
+  always_ff @(posedge clk) begin
+    held_ahead_q <= meets_ahead(wb_sq_tail_q, wb_info_q.va[PAGE_OFFSET_WIDTH-1:ByteOffsetWidth],
+                                wb_byte_mask_q) || meets_ahead(
+        held_sq_tail_q, split_first_pa[PAGE_OFFSET_WIDTH-1:ByteOffsetWidth], split_first_byte_mask);
+  end
+
+  assign held_conflict = resolve_valid && held_ahead_q;
 
   // A PMP fault found beside a mispredict writes back at once, and the
   // re-read of the next cycle is left unused.

@@ -733,6 +733,12 @@ interface flg_stlf_if #(
   logic [   BYTES_PER_WORD-1:0] resolve_byte_mask;
   logic [       SqPosWidth-1:0] resolve_sq_pos;
 
+  // Store address that can resolve in the next cycle, for the WB-stage match a cycle ahead
+  logic                         ahead_valid;
+  logic [  PAGE_WORD_WIDTH-1:0] ahead_page_word;
+  logic [   BYTES_PER_WORD-1:0] ahead_byte_mask;
+  logic [       SqPosWidth-1:0] ahead_sq_pos;
+
   modport pipe(
       output tlb_valid,
       output tlb_page_offset,
@@ -751,7 +757,11 @@ interface flg_stlf_if #(
       input resolve_forwards,
       input resolve_word,
       input resolve_byte_mask,
-      input resolve_sq_pos
+      input resolve_sq_pos,
+      input ahead_valid,
+      input ahead_page_word,
+      input ahead_byte_mask,
+      input ahead_sq_pos
   );
 
   modport stlf(
@@ -772,7 +782,11 @@ interface flg_stlf_if #(
       output resolve_forwards,
       output resolve_word,
       output resolve_byte_mask,
-      output resolve_sq_pos
+      output resolve_sq_pos,
+      output ahead_valid,
+      output ahead_page_word,
+      output ahead_byte_mask,
+      output ahead_sq_pos
   );
 endinterface
 

@@ -121,6 +121,7 @@ package flg_pkg;
   localparam int LANE_WIDTH = 32;
   localparam int WORD_WIDTH = 64;
   localparam int BYTES_PER_WORD = 8;
+  localparam int PAGE_WORD_WIDTH = PAGE_OFFSET_WIDTH - $clog2(BYTES_PER_WORD);
   localparam int WORD_ADDR_WIDTH = PA_WIDTH - 3;
   localparam int PIPE_SEARCH_STAGES = 4;
   localparam int TAG_WIDTH = PA_WIDTH - PAGE_OFFSET_WIDTH;

@@ -206,6 +206,10 @@ module flg_sq
   logic                       resolve_fault;
   logic [WORD_ADDR_WIDTH-1:0] resolve_word;
   logic [ BYTES_PER_WORD-1:0] resolve_byte_mask;
+  logic                       ahead_valid;
+  logic [     SqPosWidth-1:0] ahead_pos;
+  logic [PAGE_WORD_WIDTH-1:0] ahead_page_word;
+  logic [ BYTES_PER_WORD-1:0] ahead_byte_mask;
   logic [                2:0] resolve_offset;
   logic                       resolve_va_bit;
   logic                       resolve_split;
@@ -260,6 +264,10 @@ module flg_sq
       .resolve_second    (resolve_second),
       .first_part_valid  (sta_first_part_valid),
       .resolve_uncached  (resolve_uncached),
+      .ahead_valid       (ahead_valid),
+      .ahead_pos         (ahead_pos),
+      .ahead_page_word   (ahead_page_word),
+      .ahead_byte_mask   (ahead_byte_mask),
       .done_valid        (sta_done_valid),
       .done_sq_index     (sta_done_index),
       .done_exception    (sta_done_exception),
@@ -550,6 +558,10 @@ module flg_sq
       .resolve_word     (resolve_word),
       .resolve_byte_mask(resolve_byte_mask),
       .resolve_pos      (resolve_pos),
+      .ahead_valid      (ahead_valid),
+      .ahead_page_word  (ahead_page_word),
+      .ahead_byte_mask  (ahead_byte_mask),
+      .ahead_pos        (ahead_pos),
       .sb_valid         (sb_fwd_valid),
       .sb_line          (sb_fwd_line),
       .sb_byte_mask     (sb_fwd_byte_mask),
@@ -581,6 +593,10 @@ module flg_sq
       .resolve_word     (resolve_word),
       .resolve_byte_mask(resolve_byte_mask),
       .resolve_pos      (resolve_pos),
+      .ahead_valid      (ahead_valid),
+      .ahead_page_word  (ahead_page_word),
+      .ahead_byte_mask  (ahead_byte_mask),
+      .ahead_pos        (ahead_pos),
       .sb_valid         (sb_fwd_valid),
       .sb_line          (sb_fwd_line),
       .sb_byte_mask     (sb_fwd_byte_mask),

@@ -49,6 +49,12 @@ module flg_sta_pipe
     output logic                       resolve_second,
     output logic                       resolve_uncached,
 
+    // TLB stage, which resolves in the next cycle if it advances
+    output logic                       ahead_valid,
+    output logic [     SqPosWidth-1:0] ahead_pos,
+    output logic [PAGE_WORD_WIDTH-1:0] ahead_page_word,
+    output logic [ BYTES_PER_WORD-1:0] ahead_byte_mask,
+
     // Fourth cycle
     output logic                    first_part_valid,
     output logic                    done_valid,
@@ -395,6 +401,14 @@ module flg_sta_pipe
   assign resolve_second = third_op.second;
   assign resolve_uncached = third_pma_checked && !third_pma_cacheable && !third_pma_fault &&
       !third_op.split && !third_op.atomic;
+
+  // Show the TLB stage before it resolves
+  // It is shown whether or not it advances, so only a registered copy of the match may be used,
+  // and only in a cycle in which a store resolves.
+  assign ahead_valid = tlb_stage_valid && !tlb_stage_op.sfence;
+  assign ahead_pos = tlb_stage_op.pos;
+  assign ahead_page_word = tlb_stage_op.va[PAGE_OFFSET_WIDTH-1:$clog2(BYTES_PER_WORD)];
+  assign ahead_byte_mask = tlb_stage_op.byte_mask;
 
   // Complete in the fourth cycle, after the second part of a split store.
   // The first part's fault comes first.

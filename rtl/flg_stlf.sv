@@ -35,6 +35,12 @@ module flg_stlf
     input logic [ BYTES_PER_WORD-1:0] resolve_byte_mask,
     input logic [     SqPosWidth-1:0] resolve_pos,
 
+    // Store address that can resolve in the next cycle
+    input logic                       ahead_valid,
+    input logic [PAGE_WORD_WIDTH-1:0] ahead_page_word,
+    input logic [ BYTES_PER_WORD-1:0] ahead_byte_mask,
+    input logic [     SqPosWidth-1:0] ahead_pos,
+
     // Store buffer view
     input logic [SB_ENTRIES-1:0]                      sb_valid,
     input logic [SB_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] sb_line,
@@ -140,6 +146,10 @@ module flg_stlf
   assign port.resolve_word = resolve_word;
   assign port.resolve_byte_mask = resolve_byte_mask;
   assign port.resolve_sq_pos = resolve_pos;
+  assign port.ahead_valid = ahead_valid;
+  assign port.ahead_page_word = ahead_page_word;
+  assign port.ahead_byte_mask = ahead_byte_mask;
+  assign port.ahead_sq_pos = ahead_pos;
 
   // The byte mask already holds the offset within the word
   logic unused_offset;
