@@ -284,6 +284,32 @@ module flg_sb
     end
   end
 
+  // Find each entry's lowest pending bank and its word
+  // Every entry works out its next lane write from its own flops, so the drain pick only
+  // selects among finished words and never indexes the line data.
+  logic [SB_ENTRIES-1:0][    BANK_WIDTH-1:0] entry_next_bank;
+  logic [SB_ENTRIES-1:0][BYTES_PER_WORD-1:0] entry_next_mask;
+  logic [SB_ENTRIES-1:0][    WORD_WIDTH-1:0] entry_next_data;
+
+  always_comb begin
+    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+      logic [DATA_BANKS-1:0] lowest;
+      lowest = pending_banks[entry] & ~(pending_banks[entry] - 1'b1);
+      entry_next_bank[entry] = '0;
+      entry_next_mask[entry] = '0;
+      entry_next_data[entry] = '0;
+      for (int bank = 0; bank < DATA_BANKS; bank++) begin
+        entry_next_bank[entry] = entry_next_bank[entry] |
+            (BANK_WIDTH'(bank) & {BANK_WIDTH{lowest[bank]}});
+        entry_next_mask[entry] = entry_next_mask[entry] |
+            (entry_byte_mask[entry][BYTES_PER_WORD*bank+:BYTES_PER_WORD] &
+             {BYTES_PER_WORD{lowest[bank]}});
+        entry_next_data[entry] = entry_next_data[entry] |
+            (entry_data[entry][WORD_WIDTH*bank+:WORD_WIDTH] & {WORD_WIDTH{lowest[bank]}});
+      end
+    end
+  end
+
   // Choose the next lane write
   logic                       drain_any;
   logic [   SbIndexWidth-1:0] drain_index;
@@ -298,14 +324,18 @@ module flg_sb
     logic [SB_ENTRIES-1:0] want;
     for (int entry = 0; entry < SB_ENTRIES; entry++)
     want[entry] = eligible[entry] && owned[entry] && |pending_banks[entry] && !lost_hit[entry];
-    drain_pick  = oldest_of(want);
-    drain_any   = |want;
+    drain_pick = oldest_of(want);
+    drain_any = |want;
     drain_index = encode(drain_pick);
-    drain_bank  = '0;
-    for (int bank = DATA_BANKS - 1; bank >= 0; bank--)
-    if (pending_banks[drain_index][bank]) drain_bank = BANK_WIDTH'(bank);
-    drain_byte_mask = entry_byte_mask[drain_index][BYTES_PER_WORD*drain_bank+:BYTES_PER_WORD];
-    drain_data = entry_data[drain_index][WORD_WIDTH*drain_bank+:WORD_WIDTH];
+    drain_bank = '0;
+    drain_byte_mask = '0;
+    drain_data = '0;
+    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+      drain_bank = drain_bank | (entry_next_bank[entry] & {BANK_WIDTH{drain_pick[entry]}});
+      drain_byte_mask = drain_byte_mask |
+          (entry_next_mask[entry] & {BYTES_PER_WORD{drain_pick[entry]}});
+      drain_data = drain_data | (entry_next_data[entry] & {WORD_WIDTH{drain_pick[entry]}});
+    end
     drain_whole = 1'b1;
     for (int lane = 0; lane < LANES_PER_BANK; lane++) begin
       drain_lanes[lane] = |drain_byte_mask[LaneBytes*lane+:LaneBytes];
@@ -503,6 +533,14 @@ module flg_sb
   logic [SB_ENTRIES-1:0] line_enable;
   logic [SB_ENTRIES-1:0] data_enable;
 
+  // Spread the pushed word over the line once for every entry
+  // A per-entry write at a variable bank offset made a shifter for every byte of every entry.
+  logic [LINE_BYTES-1:0] push_line_mask;
+  logic [  LineBits-1:0] push_line_data;
+
+  assign push_line_mask = LINE_BYTES'(push_byte_mask) << (BYTES_PER_WORD * push_bank);
+  assign push_line_data = LineBits'(push_data) << (WORD_WIDTH * push_bank);
+
   assign line_enable = alloc_onehot & {SB_ENTRIES{push_alloc}};
   assign data_enable = line_enable | (coalesce_hit & {SB_ENTRIES{push_coalesce}});
 
@@ -524,6 +562,7 @@ module flg_sb
   logic [SbIndexWidth-1:0] uncached_index;
   logic [BANK_WIDTH-1:0] uncached_bank;
   logic [BYTES_PER_WORD-1:0] uncached_byte_mask;
+  logic [WORD_WIDTH-1:0] uncached_data;
   logic [$clog2(BYTES_PER_WORD)-1:0] uncached_offset;
 
   always_comb begin
@@ -533,12 +572,18 @@ module flg_sb
           entry_state[entry] == SB_UNCACHED;
       uncached_retire[entry] = uncached.done_valid && uncached.done_index == SbIndexWidth'(entry);
     end
+    // An uncached entry never coalesces and never drains through the L1, so its one written
+    // bank is its lowest pending bank, and its word is the one that entry already selects.
     uncached_index = encode(uncached_pick);
-    uncached_bank  = '0;
-    for (int bank = 0; bank < DATA_BANKS; bank++)
-    if (|entry_byte_mask[uncached_index][BYTES_PER_WORD*bank+:BYTES_PER_WORD])
-      uncached_bank = BANK_WIDTH'(bank);
-    uncached_byte_mask = entry_byte_mask[uncached_index][BYTES_PER_WORD*uncached_bank+:BYTES_PER_WORD];
+    uncached_bank = '0;
+    uncached_byte_mask = '0;
+    uncached_data = '0;
+    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+      uncached_bank = uncached_bank | (entry_next_bank[entry] & {BANK_WIDTH{uncached_pick[entry]}});
+      uncached_byte_mask = uncached_byte_mask |
+          (entry_next_mask[entry] & {BYTES_PER_WORD{uncached_pick[entry]}});
+      uncached_data = uncached_data | (entry_next_data[entry] & {WORD_WIDTH{uncached_pick[entry]}});
+    end
     uncached_offset = '0;
     for (int b = BYTES_PER_WORD - 1; b >= 0; b--)
     if (uncached_byte_mask[b]) uncached_offset = $clog2(BYTES_PER_WORD)'(b);
@@ -559,7 +604,7 @@ module flg_sb
       uncached.offer_index <= uncached_index;
       uncached.offer_pa <= {entry_line[uncached_index], uncached_bank, uncached_offset};
       uncached.offer_byte_mask <= uncached_byte_mask;
-      uncached.offer_data <= entry_data[uncached_index][WORD_WIDTH*uncached_bank+:WORD_WIDTH];
+      uncached.offer_data <= uncached_data;
     end
   end
 
@@ -665,20 +710,13 @@ module flg_sb
       // Write bytes, data and epoch
       if (line_enable[entry]) begin
         entry_line[entry]        <= push_line;
-        entry_byte_mask[entry]   <= LINE_BYTES'(push_byte_mask) << (BYTES_PER_WORD * push_bank);
-        entry_data[entry]        <= LineBits'(push_data) << (WORD_WIDTH * push_bank);
+        entry_byte_mask[entry]   <= push_line_mask;
         entry_bank_issued[entry] <= '0;
         entry_current[entry]     <= 1'b1;
         entry_barrier[entry]     <= barrier_pending;
         entry_uncached[entry]    <= push_uncached;
       end else begin
-        if (data_enable[entry]) begin
-          for (int b = 0; b < BYTES_PER_WORD; b++)
-          if (push_byte_mask[b]) begin
-            entry_byte_mask[entry][BYTES_PER_WORD*push_bank+b] <= 1'b1;
-            entry_data[entry][WORD_WIDTH*push_bank+8*b+:8] <= push_data[8*b+:8];
-          end
-        end
+        if (data_enable[entry]) entry_byte_mask[entry] <= entry_byte_mask[entry] | push_line_mask;
         if (request_load && drain_pick[entry]) entry_bank_issued[entry][drain_bank] <= 1'b1;
         if (request_drop && request_index == SbIndexWidth'(entry))
           entry_bank_issued[entry][request_bank] <= 1'b0;
@@ -694,6 +732,14 @@ module flg_sb
         if (|retire) depends[entry] <= depends[entry] & ~retire;
       end
     end
+  end
+
+  // Write the line data a byte at a time
+  always_ff @(posedge clk) begin
+    for (int entry = 0; entry < SB_ENTRIES; entry++)
+    for (int b = 0; b < LINE_BYTES; b++)
+    if (line_enable[entry] || (data_enable[entry] && push_line_mask[b]))
+      entry_data[entry][8*b+:8] <= push_line_data[8*b+:8];
   end
 
   assign empty         = entry_valid == '0;
