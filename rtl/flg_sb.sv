@@ -343,10 +343,22 @@ module flg_sb
     end
   end
 
-  // Hold the chosen lane write in a request register
-  // The L1 sees only this register, so the drain pick never reaches its bank arbiter in the
-  // same cycle. The lane counts as issued from the load on, and a loss of the line before the
-  // write goes out drops the request and gives the lane back.
+  // Hold the chosen lane write in an ahead register, then in a request register
+  // The L1 sees only the request register, and records the place of the next request a cycle
+  // early from the ahead register, so the drain pick never reaches the L1 in the same cycle.
+  // The lane counts as issued from the pick on, and a loss of the line before the write goes
+  // out drops the lane from either register and gives it back.
+  logic                      ahead_valid;
+  logic [  SbIndexWidth-1:0] ahead_index;
+  logic [    BANK_WIDTH-1:0] ahead_bank;
+  logic [     SET_WIDTH-1:0] ahead_set;
+  logic [     WAY_WIDTH-1:0] ahead_way;
+  logic [LANES_PER_BANK-1:0] ahead_lanes;
+  logic [BYTES_PER_WORD-1:0] ahead_byte_mask;
+  logic [    WORD_WIDTH-1:0] ahead_data;
+  logic                      ahead_whole;
+  logic                      ahead_drop;
+  logic                      ahead_load;
   logic                      request_valid;
   logic [  SbIndexWidth-1:0] request_index;
   logic [    BANK_WIDTH-1:0] request_bank;
@@ -413,13 +425,38 @@ module flg_sb
     merge_write_fire = merge_write_valid && dc.write_ready;
     write_fire = !merge_write_valid && dc.write_valid && dc.write_ready;
 
-    dc.next_set = entry_set[drain_index];
-    dc.next_way = entry_way[drain_index];
+    dc.next_set = ahead_set;
+    dc.next_way = ahead_way;
 
     request_fire = write_fire || merge_fire;
     request_drop = request_valid && !request_fire &&
         (lost_hit[request_index] || !owned[request_index]);
-    request_load = drain_any && (!request_valid || request_fire || request_drop);
+    ahead_drop = ahead_valid && (lost_hit[ahead_index] || !owned[ahead_index]);
+    request_load = ahead_valid && !ahead_drop && (!request_valid || request_fire || request_drop);
+    ahead_load = drain_any && (!ahead_valid || request_load || ahead_drop);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      ahead_valid <= 1'b0;
+    end else if (ahead_load) begin
+      ahead_valid <= 1'b1;
+    end else if (request_load || ahead_drop) begin
+      ahead_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ahead_load) begin
+      ahead_index     <= drain_index;
+      ahead_bank      <= drain_bank;
+      ahead_set       <= entry_set[drain_index];
+      ahead_way       <= entry_way[drain_index];
+      ahead_lanes     <= drain_lanes;
+      ahead_byte_mask <= drain_byte_mask;
+      ahead_data      <= drain_data;
+      ahead_whole     <= drain_whole;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -434,14 +471,14 @@ module flg_sb
 
   always_ff @(posedge clk) begin
     if (request_load) begin
-      request_index     <= drain_index;
-      request_bank      <= drain_bank;
-      request_set       <= entry_set[drain_index];
-      request_way       <= entry_way[drain_index];
-      request_lanes     <= drain_lanes;
-      request_byte_mask <= drain_byte_mask;
-      request_data      <= drain_data;
-      request_whole     <= drain_whole;
+      request_index     <= ahead_index;
+      request_bank      <= ahead_bank;
+      request_set       <= ahead_set;
+      request_way       <= ahead_way;
+      request_lanes     <= ahead_lanes;
+      request_byte_mask <= ahead_byte_mask;
+      request_data      <= ahead_data;
+      request_whole     <= ahead_whole;
     end
   end
 
@@ -495,7 +532,8 @@ module flg_sb
     for (int entry = 0; entry < SB_ENTRIES; entry++)
     finished[entry] = entry_valid[entry] && pending_banks[entry] == '0 &&
           !((merge_read_valid || merge_write_valid) && merge_index == SbIndexWidth'(entry)) &&
-          !(request_valid && request_index == SbIndexWidth'(entry));
+          !(request_valid && request_index == SbIndexWidth'(entry)) &&
+          !(ahead_valid && ahead_index == SbIndexWidth'(entry));
     retire = first_one(finished);
   end
 
@@ -717,9 +755,11 @@ module flg_sb
         entry_uncached[entry]    <= push_uncached;
       end else begin
         if (data_enable[entry]) entry_byte_mask[entry] <= entry_byte_mask[entry] | push_line_mask;
-        if (request_load && drain_pick[entry]) entry_bank_issued[entry][drain_bank] <= 1'b1;
+        if (ahead_load && drain_pick[entry]) entry_bank_issued[entry][drain_bank] <= 1'b1;
         if (request_drop && request_index == SbIndexWidth'(entry))
           entry_bank_issued[entry][request_bank] <= 1'b0;
+        if (ahead_drop && ahead_index == SbIndexWidth'(entry))
+          entry_bank_issued[entry][ahead_bank] <= 1'b0;
         if (epoch_start) entry_current[entry] <= 1'b0;
       end
 

@@ -325,6 +325,7 @@ module flg_sb_formal
   logic [SB_ENTRIES-1:0][7:0] entry_byte;
   logic [SB_ENTRIES-1:0]      bank_issued;
   logic [SB_ENTRIES-1:0]      request_here;
+  logic [SB_ENTRIES-1:0]      ahead_here;
   logic [SB_ENTRIES-1:0]      merge_here;
   logic                       merge_busy;
   logic                       youngest_held;
@@ -351,6 +352,8 @@ module flg_sb_formal
       bank_issued[entry] = u_sb.entry_bank_issued[entry][tracked_bank];
       request_here[entry] = u_sb.request_valid && u_sb.request_index == SbIndexWidth'(entry) &&
           u_sb.request_bank == tracked_bank;
+      ahead_here[entry] = u_sb.ahead_valid && u_sb.ahead_index == SbIndexWidth'(entry) &&
+          u_sb.ahead_bank == tracked_bank;
       merge_here[entry] = merge_busy && u_sb.merge_index == SbIndexWidth'(entry) &&
           u_sb.merge_bank == tracked_bank;
       if (has_byte[entry] && entry_byte[entry] == push_count) youngest_held = 1'b1;
@@ -381,7 +384,7 @@ module flg_sb_formal
         end
         if (has_byte[entry]) begin
           assert (entry_byte[entry] != '0 && entry_byte[entry] <= push_count);
-          if (!bank_issued[entry] || request_here[entry] || merge_here[entry])
+          if (!bank_issued[entry] || request_here[entry] || ahead_here[entry] || merge_here[entry])
             assert (entry_byte[entry] > last_written);
             else assert (entry_byte[entry] <= last_written);
         end
@@ -454,6 +457,26 @@ module flg_sb_formal
                 lanes_match(
             u_sb.request_byte_mask, u_sb.request_lanes, u_sb.request_whole
         ));
+      end
+      if (u_sb.ahead_valid) begin
+        a_ahead_entry :
+        assert (u_sb.entry_valid[u_sb.ahead_index] && u_sb.owned[u_sb.ahead_index] &&
+                u_sb.entry_bank_issued[u_sb.ahead_index][u_sb.ahead_bank] &&
+                u_sb.ahead_set == u_sb.entry_set[u_sb.ahead_index] &&
+                u_sb.ahead_way == u_sb.entry_way[u_sb.ahead_index] &&
+                u_sb.ahead_byte_mask ==
+                u_sb.entry_byte_mask[u_sb.ahead_index][BYTES_PER_WORD*u_sb.ahead_bank+:BYTES_PER_WORD] &&
+                u_sb.ahead_data[8*tracked_byte+:8] ==
+                u_sb.entry_data[u_sb.ahead_index][8*(BYTES_PER_WORD*u_sb.ahead_bank+tracked_byte)+:8] &&
+                lanes_match(
+            u_sb.ahead_byte_mask, u_sb.ahead_lanes, u_sb.ahead_whole
+        ));
+        if (u_sb.request_valid)
+          a_ahead_apart :
+          assert (u_sb.request_index != u_sb.ahead_index || u_sb.request_bank != u_sb.ahead_bank);
+        if (merge_busy)
+          a_ahead_merge_apart :
+          assert (u_sb.merge_index != u_sb.ahead_index || u_sb.merge_bank != u_sb.ahead_bank);
       end
       a_merge_one_phase : assert (!(u_sb.merge_read_valid && u_sb.merge_write_valid));
       a_merge_answer_timed : assert (merge_resp_valid_q == u_sb.merge_read_valid);
