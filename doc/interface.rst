@@ -1466,7 +1466,7 @@ Where requests meet
    * - A store address resolving while a younger overlapping load is in the TLB stage of a load pipe
      - The load forwards from the store or waits for its data, as if the address had been known a cycle earlier. A load that meets an uncached or faulting store this way waits for it or replays. No flush request
    * - A store address resolving while a younger overlapping load is in the DATA or WB stage, or is the first part of a split load waiting for its second part
-     - The load does not write back. Its wakeup is cancelled in the WB stage, and it replays. No flush request
+     - The load does not write back. Its wakeup is cancelled in the WB stage, and it replays. No flush request. A load in the WB stage, or a held first part, is matched against the store one cycle before the store resolves, on the word within the page only, so it also replays for an older store that resolves to an overlapping byte at the same page offset in another page
    * - A store address resolving while a younger overlapping load has completed
      - The load is flushed and re-executes (flush request), unless every overlapping byte came from this store or a younger one in the SQ. A split load is judged on each of its words
    * - A load and an older store with the same address whose data is missing

@@ -31,10 +31,6 @@ Targets that are missed or not measured
   (``store.write_ready``, ``load1.ag_grant``, ``store.merge_ready``,
   ``fill.read_ready``), under the interim budget that gives 30% of the period
   to each port, so how much of it remains in the block is not known.
-- The DTLB synthesized alone misses 2.78 ns by 100.7 ps (TNS -464.9 ps,
-  ``make unit-synth UNIT=dtlb``), at the miss ids that a lookup returns
-  (``lookup1.miss_id``, ``lookup2.miss_id``), under the same interim port
-  budget.
 - The per-unit area table of ``make synth`` (``scripts/area_report.py``, also
   run by ``make area``) has no figures, because no full synthesis finished.
   The units that the flow synthesized alone are in the README.
@@ -42,7 +38,7 @@ Targets that are missed or not measured
   DRC met, figures in the README). The L1 data cache has 153,774 cells and 130
   macros after synthesis at 8 ways (80,780 cells at 4 ways), which is about
   46 GB of routing memory by the figure of 18 GB for 60,000 cells, so it
-  cannot be laid out on these machines. The DTLB (47,371 cells) fits but was
+  cannot be laid out on these machines. The DTLB (47,579 cells) fits but was
   not run, because the full-block synthesis had the machine first. The other
   units have no layout config. The unit SDCs in ``syn/`` use an interim port
   budget (30% of the period as the maximum delay, 100 ps as the minimum input
@@ -159,13 +155,22 @@ Mutants
 Timing paths known from reading
 -------------------------------
 
-- The store buffer's requests pass the atomics unit's port mux to the L1
-  without a register. A register there costs one request every two cycles,
-  because the buffer counts a lane as written only in the cycle the L1 takes
-  it.
-- A store address resolving now feeds the load pipe's WB outcome, its cancel
-  output and the LQ update in the same cycle, and its page offset feeds the
-  TLB stage's no-read signal. These paths have not been timed.
+- The atomics unit's port mux has no register of its own. The store buffer's
+  probe, lane write and merge read reach the L1 from the buffer's registers
+  through one 2:1 mux. The next place, which the L1 records a cycle before a
+  request, comes from the buffer's ahead register rather than from its drain
+  pick. A lane write therefore reaches the L1 one cycle later after the pick,
+  and the buffer still issues one a cycle. The L1's ready and probe grant
+  return to the buffer in the same cycle. The merge write's data has a
+  structural path from the L1's merge answer that is never used, because the
+  answer is always held by the write cycle (the store buffer proofs assert
+  it). The GetM request (``getm_line``, from the oldest pick) and the used
+  notice (``used_line``, from the retire pick) reach the miss handling through
+  the mux without a register. None of these paths has been timed.
+- A resolving store's page offset feeds the TLB stage's no-read signal in the
+  same cycle. This path has not been timed. The WB-stage outcome, its cancel
+  output and the LQ update no longer see the resolving address, because the
+  match for a load in WB or a held first part is registered a cycle ahead.
 - The line filters of the store buffer recompute their bucket maps from every
   entry each cycle.
 - ``evt_data_way_reads`` is counted from the L1's bank grants of the same
@@ -192,6 +197,12 @@ Limits of the atomics and the load marks
 
 Limits of the split path and forwarding
 ---------------------------------------
+
+- A load in the WB stage, or a held first part, is matched against a store
+  that resolves over it one cycle early, from the store's TLB stage, on the
+  word within the page only. A load therefore also replays for an older store
+  that resolves to an overlapping byte at the same page offset in another
+  page. No test counts these replays.
 
 - A split load that misses in the L1 replays once before its miss is sent,
   because an MSHR is taken only after both parts have passed their checks.

@@ -178,11 +178,11 @@ because Spike in this package traps on misaligned accesses.
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
 | Line coverage of `rtl/`, default, minimum and two-hart builds and the atomics unit bench | at least 90% | 99.0% (4,336 of 4,378), 21 of 21 cover points | `make coverage` |
 | Branch coverage of `rtl/`, same run | at least 90% | 97.8% (1,772 of 1,812) | `make coverage` |
-| Mutants killed by their test | all but at most two waived | 64 of 75 rows killed, 9 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 66.5 minutes of a `.ci/run` | `make mutants` |
+| Mutants killed by their test | all but at most two waived | 64 of 75 rows killed, 9 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 66.5 minutes of a `.ci/run`. Row 69 has since left the table, because the line it named (the OR of the two store error sources) is gone | `make mutants` |
 | Formal proofs of the CI list | all pass | 22 of 22 passed, 7 min 51 s with two proofs at a time on a loaded machine | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | not measured: no full synthesis finished (see the known issues) | `make synth` |
 | Worst setup slack of the L1 data cache synthesized alone (153,774 cells with 130 macros, 45,214 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | -64.9 ps, TNS -101.2 ps. The four failing endpoints are outputs reached from the store port: `store.write_ready` (-64.9 ps), `load1.ag_grant` (-19.7 ps), `store.merge_ready` (-10.3 ps) and `fill.read_ready` (-6.2 ps). 15 min, 0.7 GB | `make unit-synth UNIT=dcache` |
-| Worst setup slack of the DTLB synthesized alone (47,371 cells, 6,834 um2), same conditions | 0 or more | -100.7 ps, TNS -464.9 ps. The worst endpoints are the miss ids that a lookup returns to the load pipes (`lookup2.miss_id`, `lookup1.miss_id`, -72.2 to -100.7 ps). 14 min | `make unit-synth UNIT=dtlb` |
+| Worst setup slack of the DTLB synthesized alone (47,579 cells, 6,854 um2), same conditions | 0 or more | +74.5 ps, TNS 0. The worst endpoints are `wake.tlb_refill_id[0]` (+74.5 ps) and `lookup0.miss` (+82.5 ps). The miss ids that a lookup returns, which missed by up to 100.7 ps before they were chosen late from every miss pattern, have +136.0 ps or more. 41 min on a loaded machine with 2 cores (ABC 397 s of CPU), 0.4 GB | `make unit-synth UNIT=dtlb` |
 
 ## Layout
 
@@ -224,7 +224,7 @@ Units not laid out:
 | Unit | Reason |
 |---|---|
 | L1 data cache (`flg_dcache`, `UNIT=dcache`) | 153,774 cells and 130 macros at 8 ways, about 46 GB of routing memory |
-| DTLB (`flg_dtlb`, `UNIT=dtlb`) | 47,371 cells at its last synthesis. It fits the memory, but was not run, because one layout or synthesis runs at a time and the full-block synthesis had the machine first |
+| DTLB (`flg_dtlb`, `UNIT=dtlb`) | 47,579 cells at its last synthesis. It fits the memory, but was not run, because one layout or synthesis runs at a time and the full-block synthesis had the machine first |
 | Load queue, store queue and store buffer, forwarding, load pipes, miss handling, predictor and the rest | No config yet. Their cell counts are not known, because no full-block synthesis finished (see the known issues) |
 
 ## Formal proofs
