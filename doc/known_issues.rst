@@ -71,9 +71,10 @@ Formal proofs
   atomics, SFENCE.VMA or FENCE.I and maps all memory cacheable, and the store
   buffer's part drives no uncached stores or grant errors. The end-to-end
   proofs
-  ``sq_sb_store_once`` and ``sq_sb_store_reaches`` are bounded at 13 cycles,
+  ``sq_sb_store_once`` and ``sq_sb_store_reaches`` are bounded at 14 cycles,
   which holds one write of the tracked byte, and were undecided after 60
-  minutes, so they run only in ``make formal-long``, which has not finished.
+  minutes at 13 cycles, so they run only in ``make formal-long``, which has
+  not finished. They have not been run at 14 cycles.
 - The store-buffer proofs track byte 5 of a word. The other byte places rest
   on the buffer handling every byte place alike, which is read from the RTL
   and not proved. ``sb_cover`` reaches its covers only with the narrowed

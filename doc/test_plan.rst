@@ -886,7 +886,7 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
        stores coalesced, after a GetM grant, and after a loss of the line that
        followed an earlier write, and an empty buffer after two written stores.
      - ``flg_sb``, as above
-     - Cover, depth 16, smtbmc with bitwuzla
+     - Cover, depth 18, smtbmc with bitwuzla
      - ``flg_sb_checker`` (its count of probe and loss races)
    * - ``sb_write_owned``
      - The buffer writes and merges only into a line held in E or M.
@@ -899,21 +899,21 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
        store to that byte, younger than every store written to it before.
      - ``flg_sq`` with ``flg_sb``, ``flg_sta_pipe`` and ``flg_stlf``, from the
        commit port to the L1 write port, 4 SQ and 4 store-buffer entries
-     - Bounded, depth 13, smtbmc with yices (``make formal-long``)
+     - Bounded, depth 14, smtbmc with yices (``make formal-long``)
      - ``flg_sq_push_checker``, ``flg_sb_checker``
    * - ``sq_sb_store_reaches``
      - Once neither the SQ nor the store buffer holds a committed store, the
        youngest committed store to the tracked byte is the last value written
        to it.
      - As above
-     - Bounded, depth 13, smtbmc with yices (``make formal-long``)
+     - Bounded, depth 14, smtbmc with yices (``make formal-long``)
      - ``flg_sq_push_checker``, ``flg_sb_delivery_checker``
    * - ``sq_sb_cover``
      - The same wrapper reaches a write of the tracked byte by a committed
        store, and one by a store that coalesced with an older store to its
        line.
      - As above
-     - Cover, depth 13, smtbmc with bitwuzla
+     - Cover, depth 14, smtbmc with bitwuzla
      - ``flg_sq_push_checker`` (its count of compared pushes)
    * - ``dcache_write_owned``
      - A data-macro write into the tracked line that is not a fill beat
@@ -1257,11 +1257,12 @@ store's second part at step 10.
 The end-to-end proofs ``sq_sb_store_once`` and ``sq_sb_store_reaches`` check
 the same property over the SQ with its store buffer in one wrapper, from the
 commit port to the L1 write port, without the join at the push port. They are
-bounded at 13 cycles and were undecided after 60 minutes, so they run only in
-``make formal-long``. A committed store reaches the L1 at the earliest in step
-12 from reset, and ``sq_sb_cover`` reaches that step both for a single store
-and for a store that coalesced with an older one, so that depth checks the
-first write of the tracked byte only.
+bounded at 14 cycles and were undecided after 60 minutes at 13 cycles, so they
+run only in ``make formal-long``. A committed store reaches the L1 at the
+earliest in step 13 from reset, because the store buffer picks a lane write a
+cycle before its request register takes it, and ``sq_sb_cover`` reaches that
+step both for a single store and for a store that coalesced with an older one,
+so that depth checks the first write of the tracked byte only.
 
 ``line_count_filter_search`` passed in 20 to 80 s on a loaded machine. A copy
 of the filter that counts down an entry still holding its line fails it at

@@ -1,7 +1,7 @@
 [options]
 vcd off
 mode cover
-depth 16
+depth 18
 
 [engines]
 smtbmc bitwuzla

@@ -1,7 +1,7 @@
 [options]
 vcd off
 mode bmc
-depth 13
+depth 14
 
 [engines]
 smtbmc yices
