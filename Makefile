@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab ci builds model synth area pnr unit-synth filter-area mutants mutants-all formal formal-long coverage clean
+.PHONY: all lint test elab ci builds model synth area pnr unit-synth module-synth filter-area mutants mutants-all formal formal-long coverage clean
 
 # Targets of make ci, which start together and share the slots of one jobserver
 CI_TARGETS := test mutants coverage formal lint elab
@@ -53,6 +53,9 @@ pnr:
 
 unit-synth:
 	syn/run_pnr.sh --synth-only
+
+module-synth:
+	syn/module_synth.sh
 
 filter-area:
 	syn/filter_area.sh

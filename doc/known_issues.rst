@@ -20,11 +20,26 @@ Targets that are missed or not measured
   line filter (``flg_line_count_filter`` at 144 entries with four maps of 256
   counters) without finishing, and the run was stopped at 4 GB so that a unit
   layout could have the machine. Most of the kept modules, among them the LQ,
-  the SQ and the store buffer, were still to be mapped. The store buffer (``flg_sb``) alone also spent more than 50 minutes
-  in ABC in a unit synthesis on the loaded machine and was stopped. The
-  counting filter and the store buffer are the first modules to restructure
-  for synthesis time. The last run that finished, on a much older design, gave
-  a worst setup slack of -0.39 ns (``make synth``).
+  the SQ and the store buffer, were still to be mapped. The counting filter
+  is the first module to restructure for synthesis time. The last run that
+  finished, on a much older design, gave a worst setup slack of -0.39 ns
+  (``make synth``).
+- The store buffer (``flg_sb``) alone spent more than 50 minutes in ABC in a
+  unit synthesis on a loaded machine and was stopped. Its writes at a variable
+  bank offset (a shifter for every byte of every entry) and its selects that
+  indexed the whole line data by an encoded entry number are gone, which
+  takes the module from 85,469 to 78,590 generic cells and from 85,360 to
+  67,390 mapped cells, and yosys's own ABC script maps it in 113 s instead of
+  212 s (168 s instead of 287 s of CPU for the whole run,
+  ``make module-synth MODULE=flg_sb``). The flow's ABC speed script
+  (``ABC=speed``) has not finished on it, before or after. On a machine with
+  a load near 28 on 8 cores it was stopped after 25 and 50 minutes, with
+  about 5 minutes of ABC CPU time each, so the aim of well under 20 minutes in
+  the flow is not shown. Its logic depth is unchanged at 86 levels of generic
+  gates. The deepest path runs from the entry states through the GetM pick,
+  the GetM line and its compare with every entry back to the entry states,
+  and the push ready output (8,092 generic cells in its cone) still waits on
+  the drain pick.
 - The L1 data cache synthesized alone misses 2.78 ns by 64.9 ps (TNS
   -101.2 ps, ``make unit-synth UNIT=dcache``). Every failing path runs from
   an input of the store port through the unit to an output
