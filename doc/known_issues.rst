@@ -28,9 +28,9 @@ Targets that are missed or not measured
   unit synthesis on a loaded machine and was stopped. Its writes at a variable
   bank offset (a shifter for every byte of every entry) and its selects that
   indexed the whole line data by an encoded entry number are gone, which
-  takes the module from 85,469 to 78,590 generic cells and from 85,360 to
-  67,390 mapped cells, and yosys's own ABC script maps it in 113 s instead of
-  212 s (168 s instead of 287 s of CPU for the whole run,
+  takes the module from 85,469 to 79,111 generic cells and from 85,360 to
+  66,953 mapped cells, and yosys's own ABC script maps it in 92 s instead of
+  212 s (152 s instead of 287 s of CPU for the whole run,
   ``make module-synth MODULE=flg_sb``). The flow's ABC speed script
   (``ABC=speed``) has not finished on it, before or after. On a machine with
   a load near 28 on 8 cores it was stopped after 25 and 50 minutes, with
