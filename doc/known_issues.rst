@@ -187,6 +187,8 @@ Timing paths known from reading
   same cycle. This path has not been timed. The WB-stage outcome, its cancel
   output and the LQ update no longer see the resolving address, because the
   match for a load in WB or a held first part is registered a cycle ahead.
+- The store buffer's ahead register and the WB-stage match a cycle ahead have
+  not been through the design review that the plan's other changes had.
 - The line filters of the store buffer recompute their bucket maps from every
   entry each cycle.
 - ``evt_data_way_reads`` is counted from the L1's bank grants of the same
