@@ -31,11 +31,12 @@ Targets that are missed or not measured
   takes the module from 85,469 to 79,111 generic cells and from 85,360 to
   66,953 mapped cells, and yosys's own ABC script maps it in 92 s instead of
   212 s (152 s instead of 287 s of CPU for the whole run,
-  ``make module-synth MODULE=flg_sb``). The flow's ABC speed script
-  (``ABC=speed``) has not finished on it, before or after. On a machine with
-  a load near 28 on 8 cores it was stopped after 25 and 50 minutes, with
-  about 5 minutes of ABC CPU time each, so the aim of well under 20 minutes in
-  the flow is not shown. Its logic depth is unchanged at 86 levels of generic
+  ``make module-synth MODULE=flg_sb``). With the flow's ABC speed script
+  (``ABC=speed``) ABC takes 701 s of CPU instead of 1,015 s and gives 73,044
+  cells instead of 94,434. On a machine with a load near 28 on 8 cores that
+  was 21 minutes 28 seconds of wall time for the whole run, against 77
+  minutes before, so the aim of well under 20 minutes in the flow is not
+  shown on that machine. Its logic depth is unchanged at 86 levels of generic
   gates. The deepest path runs from the entry states through the GetM pick,
   the GetM line and its compare with every entry back to the entry states,
   and the push ready output (8,092 generic cells in its cone) still waits on
