@@ -3,7 +3,7 @@
 SHELL := /bin/bash
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab ci builds model synth area netlist-sim pnr unit-synth filter-area mutants mutants-all formal formal-long coverage coverage-from-test clean
+.PHONY: all lint test elab ci builds model synth area netlist-sim pnr unit-synth module-synth filter-area mutants mutants-all formal formal-long coverage coverage-from-test clean
 
 # Targets of make ci, which share the slots of one jobserver
 CI_TARGETS := builds test mutants coverage formal lint elab
@@ -73,6 +73,9 @@ pnr:
 
 unit-synth:
 	syn/run_pnr.sh --synth-only
+
+module-synth:
+	syn/module_synth.sh
 
 filter-area:
 	syn/filter_area.sh

@@ -783,14 +783,23 @@ Events
 ~~~~~~
 
 Every event output is a count for one cycle, and the core's performance
-counters add them up. The load pipe events, ``evt_data_way_reads``,
-``evt_snoop`` and ``evt_split`` are registered, so each one is seen in the
-cycle after its cause (the pipe stage, array read or handshake that it
-counts). For example, a load that enters pipe 0 in cycle t is counted on
-``evt_load_issue[0]`` in cycle t+1, and a snoop accepted in cycle t on
-``evt_snoop`` in cycle t+1. An event of the last cycle before a reset is
-therefore seen in the first cycle of the reset, and these outputs are zero
-from the second reset cycle on.
+counters add them up. The event outputs are driven from flops, and each one
+except ``evt_store_error`` is seen in the cycle after its cause (the pipe
+stage, array read or handshake that it counts). For example, a load that
+enters pipe 0 in cycle t is counted on ``evt_load_issue[0]`` in cycle t+1, a
+snoop accepted in cycle t on ``evt_snoop`` in cycle t+1, and an uncached
+request taken by the L2 in cycle t on ``evt_uncached`` in cycle t+1. An event
+of the last cycle before a reset is therefore seen in the first cycle of the
+reset, and every event output is zero from the second reset cycle on.
+
+``evt_store_error`` is registered twice. The store buffer and the uncached path
+each count their errors in a register, and the block merges the two counts in
+one more register, so an error is seen at least two cycles after the response
+that carries it. Errors that arrive together are reported one a cycle, in
+consecutive cycles. At most three errors wait at a time, which only an error in
+every cycle could exceed. A test must therefore count the pulses of
+``evt_store_error`` after the traffic has ended, not compare them cycle by
+cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1546,7 +1555,7 @@ Where requests meet
    * - A store address resolving while a younger overlapping load is in the TLB stage of a load pipe
      - The load forwards from the store or waits for its data, as if the address had been known a cycle earlier. A load that meets an uncached or faulting store this way waits for it or replays. No flush request
    * - A store address resolving while a younger overlapping load is in the DATA or WB stage, or is the first part of a split load waiting for its second part
-     - The load does not write back. Its wakeup is cancelled in the WB stage, and it replays. No flush request
+     - The load does not write back. Its wakeup is cancelled in the WB stage, and it replays. No flush request. A load in the WB stage, or a held first part, is matched against the store one cycle before the store resolves, on the word within the page only, so it also replays for an older store that resolves to an overlapping byte at the same page offset in another page
    * - A store address resolving while a younger overlapping load has completed
      - The load is flushed and re-executes (flush request), unless every overlapping byte came from this store or a younger one in the SQ. A split load is judged on each of its words
    * - A load and an older store with the same address whose data is missing

@@ -23,6 +23,23 @@ Targets that are missed or not measured
   led by ``flg_dcache`` 411 s, ``flg_dcache_state`` 330 s and ``flg_plru``
   314 s). The DTLB and the L1 took 276 s and 293 s of ABC in earlier runs on a
   less loaded machine, so the limit is crossed there by machine load.
+- The store buffer (``flg_sb``) alone spent more than 50 minutes in ABC in a
+  unit synthesis on a loaded machine and was stopped. Its writes at a variable
+  bank offset (a shifter for every byte of every entry) and its selects that
+  indexed the whole line data by an encoded entry number are gone, which
+  takes the module from 85,469 to 79,111 generic cells and from 85,360 to
+  66,953 mapped cells, and yosys's own ABC script maps it in 92 s instead of
+  212 s (152 s instead of 287 s of CPU for the whole run,
+  ``make module-synth MODULE=flg_sb``). With the flow's ABC speed script
+  (``ABC=speed``) ABC takes 701 s of CPU instead of 1,015 s and gives 73,044
+  cells instead of 94,434. On a machine with a load near 28 on 8 cores that
+  was 21 minutes 28 seconds of wall time for the whole run, against 77
+  minutes before, so the aim of well under 20 minutes in the flow is not
+  shown on that machine. Its logic depth is unchanged at 86 levels of generic
+  gates. The deepest path runs from the entry states through the GetM pick,
+  the GetM line and its compare with every entry back to the entry states,
+  and the push ready output (8,092 generic cells in its cone) still waits on
+  the drain pick.
 - Timing at 2.78 ns is shown without the LQ only
   (``make synth SYNTH_PARTIAL=1 SYNTH_JOIN_ONLY=1``), with the LQ's stub in
   place, so no path into, out of or through the LQ is timed. That join misses
@@ -145,22 +162,19 @@ Formal proofs
 - Committed-store delivery is proved without a bound in two parts that meet
   at the store buffer's push port (``sq_push_*`` and ``sb_store_*``).
   ``sq_push_once`` asserts on the SQ's push port every rule that the
-  store-buffer wrapper assumes there (``flg_sb_push_rules``, table in the test
-  plan), so the join is checked, with two steps still read from the RTL. The
-  store-buffer wrapper assumes a nonzero mask and a cached store in every
-  cycle, where the SQ's part proves them only while ``push_valid`` is high,
-  and it numbers the stores to the tracked byte 1, 2, 3, which the SQ's ids
-  match only after renaming each by its rank. Both steps go away when
-  ``flg_sb_formal`` takes ``flg_sb_push_rules`` as assumptions, and a copy
-  changed in that way passes ``sb_store_once``, ``sb_store_reaches`` and
-  ``sb_write_owned``, but the copy is not in the project. The SQ's part
-  dispatches no loads, atomics, SFENCE.VMA or FENCE.I and maps all memory
-  cacheable, and the store buffer's part drives no uncached stores or grant
-  errors. The end-to-end proofs ``sq_sb_store_once`` and
-  ``sq_sb_store_reaches`` are bounded at 13 cycles, which holds one write of
-  the tracked byte, and were undecided after 60 minutes, so they run only in
-  ``make formal-long``, which has not finished. They were not run again after
-  their wrapper took the shared core environment (``flg_sq_core_env``).
+  store-buffer wrapper assumes there, and the store-buffer wrapper takes the
+  same rules as assumptions from the shared module ``flg_sb_push_rules``
+  (table in the test plan), so the join is checked. One step is still read
+  from the RTL: the tracked byte sits at one fixed byte place, which stands
+  for every place only because the buffer treats every byte place alike. The
+  SQ's part dispatches no loads, atomics, SFENCE.VMA or FENCE.I and maps all
+  memory cacheable, and the store buffer's part drives no uncached stores or
+  grant errors. The end-to-end proofs ``sq_sb_store_once`` and
+  ``sq_sb_store_reaches`` are bounded at 14 cycles, which holds one write of
+  the tracked byte, and were undecided after 60 minutes at 13 cycles, so they
+  run only in ``make formal-long``, which has not finished. They have not
+  been run at 14 cycles or since their wrapper took the shared core
+  environment (``flg_sq_core_env``).
 - The store-buffer proofs track byte 5 of a word. The other byte places rest
   on the buffer handling every byte place alike, which is read from the RTL
   and not proved. ``sb_cover`` reaches its covers only with the narrowed
@@ -282,13 +296,24 @@ Mutants
 Timing paths known from reading
 -------------------------------
 
-- The store buffer's requests pass the atomics unit's port mux to the L1
-  without a register. A register there costs one request every two cycles,
-  because the buffer counts a lane as written only in the cycle the L1 takes
-  it.
-- A store address resolving now feeds the load pipe's WB outcome, its cancel
-  output and the LQ update in the same cycle, and its page offset feeds the
-  TLB stage's no-read signal. These paths have not been timed.
+- The atomics unit's port mux has no register of its own. The store buffer's
+  probe, lane write and merge read reach the L1 from the buffer's registers
+  through one 2:1 mux. The next place, which the L1 records a cycle before a
+  request, comes from the buffer's ahead register rather than from its drain
+  pick. A lane write therefore reaches the L1 one cycle later after the pick,
+  and the buffer still issues one a cycle. The L1's ready and probe grant
+  return to the buffer in the same cycle. The merge write's data has a
+  structural path from the L1's merge answer that is never used, because the
+  answer is always held by the write cycle (the store buffer proofs assert
+  it). The GetM request (``getm_line``, from the oldest pick) and the used
+  notice (``used_line``, from the retire pick) reach the miss handling through
+  the mux without a register. None of these paths has been timed.
+- A resolving store's page offset feeds the TLB stage's no-read signal in the
+  same cycle. This path has not been timed. The WB-stage outcome, its cancel
+  output and the LQ update no longer see the resolving address, because the
+  match for a load in WB or a held first part is registered a cycle ahead.
+- The store buffer's ahead register and the WB-stage match a cycle ahead have
+  not been through the design review that the plan's other changes had.
 - The line filters of the store buffer recompute their bucket maps from every
   entry each cycle.
 - The LQ filter's decision (a fold of 24 line bits into 12, 144 tag compares
@@ -297,12 +322,8 @@ Timing paths known from reading
 - ``evt_data_way_reads`` is counted from the L1's bank grants of the same
   cycle, merge reads included. The count is registered, but its path still
   starts at the store buffer's request register and passes the port mux, the
-  write gate and the bank arbiter before it reaches that register. Inside the
-  L1 synthesized alone it meets 2.78 ns under the interim port budget
-  (``make unit-synth UNIT=dcache``), and the whole path has not been timed.
-- ``evt_store_error`` leaves the block through an OR of two registers, and
-  ``evt_uncached`` through a register gated by the reset. They are the only
-  event outputs that are not driven straight from a flop.
+  write gate and the bank arbiter before it reaches that register. It has not
+  been timed since the register was added.
 
 Limits of the atomics and the load marks
 ----------------------------------------
@@ -322,6 +343,12 @@ Limits of the atomics and the load marks
 
 Limits of the split path and forwarding
 ---------------------------------------
+
+- A load in the WB stage, or a held first part, is matched against a store
+  that resolves over it one cycle early, from the store's TLB stage, on the
+  word within the page only. A load therefore also replays for an older store
+  that resolves to an overlapping byte at the same page offset in another
+  page. No test counts these replays.
 
 - A split load that misses in the L1 replays once before its miss is sent,
   because an MSHR is taken only after both parts have passed their checks.

@@ -93,6 +93,10 @@ module flg_load_value_formal
     input logic [WORD_ADDR_WIDTH-1:0]                      resolve_word,
     input logic [ BYTES_PER_WORD-1:0]                      resolve_byte_mask,
     input logic [     SqPosWidth-1:0]                      resolve_pos,
+    input logic                                            ahead_valid,
+    input logic [PAGE_WORD_WIDTH-1:0]                      ahead_page_word,
+    input logic [ BYTES_PER_WORD-1:0]                      ahead_byte_mask,
+    input logic [     SqPosWidth-1:0]                      ahead_pos,
     input logic [     SB_ENTRIES-1:0]                      sb_offer,
     input logic [     SB_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] sb_line,
     input logic [     SB_ENTRIES-1:0][     LINE_BYTES-1:0] sb_byte_mask,
@@ -261,6 +265,10 @@ module flg_load_value_formal
       .resolve_word     (resolve_word),
       .resolve_byte_mask(resolve_byte_mask),
       .resolve_pos      (resolve_pos),
+      .ahead_valid      (ahead_valid),
+      .ahead_page_word  (ahead_page_word),
+      .ahead_byte_mask  (ahead_byte_mask),
+      .ahead_pos        (ahead_pos),
       .sb_valid         (sb_valid),
       .sb_line          (sb_line),
       .sb_byte_mask     (sb_byte_mask),
@@ -753,6 +761,27 @@ module flg_load_value_formal
     if (SPLIT) begin
       c_split_first : cover (wb_tracked && expect_out_q.second && first_out_q.tracked);
       c_split_second : cover (wb_tracked && expect_out_q.second && !first_out_q.tracked);
+    end
+  end
+
+  // Announce every resolving store a cycle ahead, as the store-address pipe does from its TLB stage
+  logic                       ahead_valid_q;
+  logic [PAGE_WORD_WIDTH-1:0] ahead_page_word_q;
+  logic [ BYTES_PER_WORD-1:0] ahead_byte_mask_q;
+  logic [     SqPosWidth-1:0] ahead_pos_q;
+
+  always_ff @(posedge clk) begin
+    ahead_valid_q     <= ahead_valid && !rst;
+    ahead_page_word_q <= ahead_page_word;
+    ahead_byte_mask_q <= ahead_byte_mask;
+    ahead_pos_q       <= ahead_pos;
+  end
+
+  always_comb begin
+    if (!rst && resolve_valid) begin
+      assume (ahead_valid_q && ahead_pos_q == resolve_pos);
+      assume (ahead_page_word_q == resolve_word[PAGE_WORD_WIDTH-1:0]);
+      assume (ahead_byte_mask_q == resolve_byte_mask);
     end
   end
 
