@@ -773,28 +773,37 @@ module flg_sq
 
   // Track the entry flags
   always_ff @(posedge clk) begin
-    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
-      if (entry_alloc[entry]) begin
-        entry_addr_valid[entry]  <= 1'b0;
-        entry_fault[entry]       <= 1'b0;
-        entry_split[entry]       <= 1'b0;
-        entry_addr2_valid[entry] <= 1'b0;
-        entry_data_valid[entry]  <= 1'b0;
-        entry_done[entry]        <= 1'b0;
-      end
-      if (resolve_enable[entry]) begin
-        entry_addr_valid[entry] <= 1'b1;
-        entry_split[entry]      <= resolve_split;
-        entry_fault[entry]      <= resolve_fault;
-      end
-      if (second_enable[entry] && resolve_fault) entry_fault[entry] <= 1'b1;
-      if (second_enable[entry]) entry_addr2_valid[entry] <= 1'b1;
-      if (std_fire && std_index == SqIndexWidth'(entry)) entry_data_valid[entry] <= 1'b1;
+    if (rst) begin
+      entry_addr_valid  <= '0;
+      entry_fault       <= '0;
+      entry_split       <= '0;
+      entry_addr2_valid <= '0;
+      entry_data_valid  <= '0;
+      entry_done        <= '0;
+    end else begin
+      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+        if (entry_alloc[entry]) begin
+          entry_addr_valid[entry]  <= 1'b0;
+          entry_fault[entry]       <= 1'b0;
+          entry_split[entry]       <= 1'b0;
+          entry_addr2_valid[entry] <= 1'b0;
+          entry_data_valid[entry]  <= 1'b0;
+          entry_done[entry]        <= 1'b0;
+        end
+        if (resolve_enable[entry]) begin
+          entry_addr_valid[entry] <= 1'b1;
+          entry_split[entry]      <= resolve_split;
+          entry_fault[entry]      <= resolve_fault;
+        end
+        if (second_enable[entry] && resolve_fault) entry_fault[entry] <= 1'b1;
+        if (second_enable[entry]) entry_addr2_valid[entry] <= 1'b1;
+        if (std_fire && std_index == SqIndexWidth'(entry)) entry_data_valid[entry] <= 1'b1;
 
-      // Mark completion
-      if ((sta_done_live && sta_done_index == SqIndexWidth'(entry)) ||
-          (fence_complete && head_index == SqIndexWidth'(entry)))
-        entry_done[entry] <= 1'b1;
+        // Mark completion
+        if ((sta_done_live && sta_done_index == SqIndexWidth'(entry)) ||
+            (fence_complete && head_index == SqIndexWidth'(entry)))
+          entry_done[entry] <= 1'b1;
+      end
     end
   end
 
