@@ -1566,23 +1566,19 @@ port and the assertion of ``sq_push_once`` that discharges it.
      - Match
    * - ``push_uncached`` is low
      - ``r_push_formed``: a push that is offered is cached
-     - Exact while ``push_valid`` is high. The wrapper ties the input low in
-       every cycle. With ``push_valid`` low the buffer reads it only for
-       ``push_ready``, which the SQ's part takes as a free input
+     - Exact, one rule text on both sides
    * - ``push_byte_mask`` is not zero
      - ``r_push_formed``: a push that is offered has a byte
-     - Exact while ``push_valid`` is high. The wrapper assumes it in every
-       cycle out of reset, and the buffer reads the mask only in a push
+     - Exact, one rule text on both sides
    * - At most 200 stores go to the tracked byte
      - ``r_push_numbered``: no pushed value of the tracked byte exceeds 200.
        The SQ's part dispatches at most 30 operations
      - Exact
-   * - The tracked byte of the n-th store to it carries n
+   * - The pushed values of the tracked byte rise strictly, up to 200
      - ``a_push_numbered``: the n-th push to the tracked byte carries the n-th
        committed store to it. ``r_push_numbered``: the pushed values rise
        strictly, from 1 up
-     - Exact once each value is renamed by its rank among the committed
-       stores. The SQ carries ROB ids, not ranks
+     - Exact, one rule text on both sides
    * - Reset in the first cycle
      - ``flg_formal_start`` in both wrappers
      - Exact
@@ -1591,16 +1587,12 @@ port and the assertion of ``sq_push_once`` that discharges it.
      - No assertion needed
      - Exact
 
-Two steps of the join are still read from the RTL rather than checked. The
-first two rows hold in every cycle only if the buffer ignores the mask and the
-uncached flag outside a push. The fourth row holds only up to the renaming,
-which is sound because the buffer moves a store's bytes without looking at
-them. Both go away when the store-buffer wrapper takes its rules from
-``flg_sb_push_rules`` in assumption mode (``ASSUME = 1``), whose numbering
+The store-buffer wrapper takes its rules from ``flg_sb_push_rules`` in
+assumption mode (``ASSUME = 1``), the same module that ``sq_push_once``
+asserts, so the rules on both sides of the join are one text. Its numbering
 rule is that the pushed values rise, with the last pushed value in place of
-its store count. A copy of ``flg_sb_formal`` changed in that way passes
-``sb_store_once``, ``sb_store_reaches`` and ``sb_write_owned`` at depth 4 with
-smtbmc and bitwuzla, run from a scratch folder. The byte place is not a port
+a store count, which is what the SQ's part proves of the ROB-ordered stores.
+The byte place is not a port
 rule. The SQ's part tracks any byte place, and the buffer's part byte 5 of a
 word (``TRACKED_BYTE``), so the join at the other places rests on the buffer
 handling every byte place alike.

@@ -568,9 +568,8 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   without a register.
 - Committed-store delivery is proved in two unbounded parts joined at the
   store buffer's push port. `sq_push_once` asserts every push rule that the
-  store-buffer proofs assume, but two of those rules match only while a push
-  is offered or after renaming each store by its rank, until the store-buffer
-  wrapper takes the shared rules module. The end-to-end proofs over both units
+  store-buffer proofs assume, from the one module `flg_sb_push_rules` that the
+  store-buffer wrapper takes as its assumptions. The end-to-end proofs over both units
   are undecided at their depth and run outside CI (`make formal-long`). The MSHR
   bound of 763 cycles at 2 MSHRs is proved in parts, but the writeback
   entry's part (`writeback_bound`) is undecided and the L1 arrays' answer
