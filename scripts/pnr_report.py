@@ -58,11 +58,15 @@ def parse_corners(text, corners):
         elif words[0] in ("std_cell_area_um2", "macro_area_um2") and len(words) == 4:
             figures[words[0]] = number(words[1])
             figures[words[2]] = int(number(words[3]))
+        elif words[0] in ("signal_nets", "macro_pins") and len(words) == 4:
+            figures[words[0]] = int(number(words[1]))
+            figures[words[2]] = int(number(words[3]))
         else:
             raise ReportError(f"unparsed line: {line}")
 
     # Check that every figure is there
     needed = ["core_area_um2", "utilization_pct", "std_cell_area_um2", "macro_area_um2"]
+    needed += ["signal_nets", "unrouted_nets", "macro_pins", "unreached_macro_pins"]
     for corner in corners:
         needed += [(corner, k) for k in ("setup_wns_ps", "setup_tns_ps", "hold_wns_ps", "power_w")]
     missing = [str(k) for k in needed if k not in figures]
@@ -79,11 +83,25 @@ def drc_count(logs):
     return int(metrics[key])
 
 
+def run_time(path):
+    """Return wall-clock seconds and peak memory in GB from a GNU time -v file."""
+    text = read(path)
+    elapsed = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): ([\d:.]+)", text)
+    peak = re.search(r"Maximum resident set size \(kbytes\): (\d+)", text)
+    if not elapsed or not peak:
+        raise ReportError(f"no elapsed time or peak memory in {path}")
+    seconds = 0.0
+    for part in elapsed.group(1).split(":"):
+        seconds = seconds * 60 + number(part)
+    return seconds, int(peak.group(1)) / 1048576
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("reports", type=Path, help="flow reports folder of the run")
     parser.add_argument("logs", type=Path, help="flow logs folder of the run")
     parser.add_argument("--corners", default="WC BC")
+    parser.add_argument("--time", type=Path, required=True, help="GNU time -v output of the flow run")
     args = parser.parse_args()
     corners = args.corners.split()
     slow, fast = corners[0], corners[-1]
@@ -92,6 +110,7 @@ def main():
         print(f"pnr report: reading {args.reports}")
         figures = parse_corners(read(args.reports / "6_corners.rpt"), corners)
         drc = drc_count(args.logs)
+        seconds, peak_gb = run_time(args.time)
     except (ReportError, json.JSONDecodeError) as error:
         print(f"pnr report: FAILED, {error}")
         return 1
@@ -106,8 +125,12 @@ def main():
     rows.append(("Utilization", f"{figures['utilization_pct']:.1f}%"))
     rows.append(("Standard-cell area", f"{figures['std_cell_area_um2']:.0f} um2 ({figures['std_cells']} cells)"))
     rows.append(("Macro area", f"{figures['macro_area_um2']:.0f} um2 ({figures['macros']} macros)"))
+    rows.append(("Unrouted signal nets", f"{figures['unrouted_nets']} of {figures['signal_nets']}"))
+    rows.append(("Macro pins not reached", f"{figures['unreached_macro_pins']} of {figures['macro_pins']}"))
     rows.append(("DRC violations after routing", str(drc)))
     rows.append((f"Total power at {slow}", f"{figures[(slow, 'power_w')] * 1e3:.2f} mW"))
+    rows.append(("Run time", f"{int(seconds // 60)} min {int(seconds % 60)} s"))
+    rows.append(("Peak memory", f"{peak_gb:.1f} GB"))
     width = max(len(name) for name, _ in rows)
     for name, value in rows:
         print(f"{name:<{width}}  {value}")
@@ -117,8 +140,10 @@ def main():
         and figures[(fast, "hold_wns_ps")] >= 0
         and figures[(slow, "hold_wns_ps")] >= 0
         and drc == 0
+        and figures["unrouted_nets"] == 0
+        and figures["unreached_macro_pins"] == 0
     )
-    print("pnr report: timing and DRC " + ("met" if met else "NOT met"))
+    print("pnr report: timing, routing and DRC " + ("met" if met else "NOT met"))
     return 0 if met else 2
 
 

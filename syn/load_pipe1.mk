@@ -1,4 +1,4 @@
-# Load pipe 1 synthesis on ASAP7
+# Load pipe 1 layout on ASAP7
 
 UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
@@ -6,5 +6,10 @@ export DESIGN_NAME     = flg_load_pipe
 export DESIGN_NICKNAME = load_pipe1
 export UNIT_INSTANCE   = u_load_pipe1
 export VERILOG_TOP_PARAMS = PIPE_INDEX 1
+
+export CORE_UTILIZATION  = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
 
 include $(UNIT_DIR)unit.mk

@@ -1,9 +1,14 @@
-# Load queue synthesis on ASAP7
+# Load queue layout on ASAP7
 
 UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
 export DESIGN_NAME     = flg_lq
 export DESIGN_NICKNAME = lq
 export UNIT_INSTANCE   = u_lq
+
+export CORE_UTILIZATION  = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
 
 include $(UNIT_DIR)unit.mk

@@ -1,9 +1,14 @@
-# Memory dependence predictor synthesis on ASAP7
+# Memory dependence predictor layout on ASAP7
 
 UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
 export DESIGN_NAME     = flg_mdp
 export DESIGN_NICKNAME = mdp
 export UNIT_INSTANCE   = u_mdp
+
+export CORE_UTILIZATION  = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
 
 include $(UNIT_DIR)unit.mk

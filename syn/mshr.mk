@@ -1,9 +1,19 @@
-# Miss handling synthesis on ASAP7
+# Miss handling layout on ASAP7
 
 UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
 export DESIGN_NAME     = flg_mshr
 export DESIGN_NICKNAME = mshr
 export UNIT_INSTANCE   = u_mshr
+
+export CORE_UTILIZATION  = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+
+# Smallest build of the parameter ranges, for a layout within the machines' memory
+ifeq ($(UNIT_SIZE),min)
+export VERILOG_TOP_PARAMS = MSHR_COUNT 4 LQ_ENTRIES 32 L1_WAYS 4
+endif
 
 include $(UNIT_DIR)unit.mk

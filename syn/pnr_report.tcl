@@ -48,6 +48,49 @@ puts $out [format "std_cell_area_um2 %.1f std_cells %d" $std_area $std_cells]
 puts $out [format "macro_area_um2 %.1f macros %d" $macro_area $macros]
 puts $out [format "utilization_pct %.2f" [expr 100.0 * ($std_area + $macro_area) / $core_area]]
 
+# Count signal nets without wires
+proc is_supply { net } {
+  return [expr { [$net getSigType] == "POWER" || [$net getSigType] == "GROUND" }]
+}
+set signal_nets 0
+set unrouted_nets 0
+foreach net [$block getNets] {
+  if { [is_supply $net] || [$net isSpecial] } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  incr signal_nets
+  if { [$net getWire] == "NULL" } {
+    incr unrouted_nets
+  }
+}
+puts $out "signal_nets $signal_nets unrouted_nets $unrouted_nets"
+
+# Count macro signal pins off a routed net or without a pin access point
+set macro_pins 0
+set macro_pins_unreached 0
+foreach inst [$block getInsts] {
+  if { ![[$inst getMaster] isBlock] } {
+    continue
+  }
+  foreach iterm [$inst getITerms] {
+    set net [$iterm getNet]
+    if { $net == "NULL" || [is_supply $net] } {
+      continue
+    }
+    if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+      continue
+    }
+    incr macro_pins
+    if { [$net getWire] == "NULL" || [llength [$iterm getPrefAccessPoints]] == 0 } {
+      incr macro_pins_unreached
+    }
+  }
+}
+puts $out "macro_pins $macro_pins unreached_macro_pins $macro_pins_unreached"
+
 # Report total power per corner
 foreach corner $::env(CORNERS) {
   puts $out "power corner $corner"

@@ -8,6 +8,8 @@
 #
 # UNIT picks the config syn/$UNIT.mk (default amo, because the L1 does not fit the memory of these machines).
 # A layout or --synth-only also needs the unit's SDC syn/$UNIT.sdc.
+# UNIT_SIZE=min builds the unit at the smallest sizes of the parameter ranges, where its config allows it.
+# PNR_NETLIST lays out an existing netlist of the unit instead of synthesizing it again.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
@@ -21,14 +23,37 @@ design=$(setting DESIGN_NICKNAME)
 module=$(setting DESIGN_NAME)
 instance=$(setting UNIT_INSTANCE)
 
+# Keep a reduced build apart from the default one
 work=$PWD/build/pnr/$unit
+case "${UNIT_SIZE:-}" in
+  "") ;;
+  min)
+    grep -q 'UNIT_SIZE' "$config" || { echo "pnr: $config has no smallest build"; exit 1; }
+    work=${work}_min
+    ;;
+  *) echo "pnr: unknown UNIT_SIZE '$UNIT_SIZE', only min is known"; exit 1 ;;
+esac
+export UNIT_SIZE=${UNIT_SIZE:-}
+
 # Keep a unit synthesis apart from the layout of the same unit
 default_variant=base
 [ "${1:-}" = "--synth-only" ] && default_variant=synth
 variant=${FLOW_VARIANT:-$default_variant}
 mkdir -p "$work"
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work"
-      FLOW_VARIANT="$variant" NUM_CORES="${NUM_CORES:-6}")
+      FLOW_VARIANT="$variant" NUM_CORES="${NUM_CORES:-4}")
+
+# Time the layout against the unit's own SDC, and lay out a given netlist when asked
+if [ "${1:-}" != "--budget" ]; then
+  [ -f "syn/$unit.sdc" ] || { echo "pnr: no syn/$unit.sdc, write it with --budget after make synth"; exit 1; }
+  flow+=(SDC_FILE="$PWD/syn/$unit.sdc")
+fi
+if [ -n "${PNR_NETLIST:-}" ]; then
+  [ -f "$PNR_NETLIST" ] || { echo "pnr: no netlist at $PNR_NETLIST"; exit 1; }
+  grep -q "^module $module\b" "$PNR_NETLIST" || { echo "pnr: $PNR_NETLIST has no module $module"; exit 1; }
+  echo "pnr: laying out the netlist $PNR_NETLIST"
+  flow+=(SYNTH_NETLIST_FILES="$(realpath "$PNR_NETLIST")")
+fi
 reports=$work/reports/asap7/$design/$variant
 logs=$work/logs/asap7/$design/$variant
 
@@ -57,7 +82,6 @@ fi
 
 # Synthesize the unit alone and time its netlist at the slow corner, without placement
 if [ "${1:-}" = "--synth-only" ]; then
-  [ -f "syn/$unit.sdc" ] || { echo "pnr: no syn/$unit.sdc, write it with --budget after make synth"; exit 1; }
   echo "pnr: synthesizing $unit alone (log in build/pnr/$unit/synth.log)"
   /usr/bin/time -v -o "$work/synth_time.txt" "${flow[@]}" synth >"$work/synth.log" 2>&1 || {
     tail -20 "$work/synth.log"
@@ -89,10 +113,10 @@ fi
 
 # Run the flow through detailed route and the final report, unless only the figures are asked for
 if [ "${1:-}" != "--report-only" ]; then
-  echo "pnr: running the flow on $unit (log in build/pnr/$unit/flow.log)"
+  echo "pnr: running the flow on $unit${UNIT_SIZE:+ at size $UNIT_SIZE} (log in ${work#$PWD/}/flow.log)"
   /usr/bin/time -v -o "$work/time.txt" "${flow[@]}" finish >"$work/flow.log" 2>&1 || {
     tail -20 "$work/flow.log"
-    echo "pnr: FAILED, the flow stopped (see build/pnr/$unit/flow.log)"
+    echo "pnr: FAILED, the flow stopped (see ${work#$PWD/}/flow.log)"
     exit 1
   }
   grep -E "Elapsed|Maximum resident" "$work/time.txt"
@@ -105,4 +129,4 @@ echo "pnr: reporting the corners"
   echo "pnr: FAILED, the corner report stopped"
   exit 1
 }
-python3 scripts/pnr_report.py "$reports" "$logs"
+python3 scripts/pnr_report.py "$reports" "$logs" --time "$work/time.txt"

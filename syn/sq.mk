@@ -1,9 +1,14 @@
-# Store queue synthesis on ASAP7
+# Store queue layout on ASAP7
 
 UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
 export DESIGN_NAME     = flg_sq
 export DESIGN_NICKNAME = sq
 export UNIT_INSTANCE   = u_sq
+
+export CORE_UTILIZATION  = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
 
 include $(UNIT_DIR)unit.mk

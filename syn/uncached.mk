@@ -1,9 +1,14 @@
-# Uncached path synthesis on ASAP7
+# Uncached path layout on ASAP7
 
 UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
 export DESIGN_NAME     = flg_uncached
 export DESIGN_NICKNAME = uncached
 export UNIT_INSTANCE   = u_uncached
+
+export CORE_UTILIZATION  = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
 
 include $(UNIT_DIR)unit.mk
