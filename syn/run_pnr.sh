@@ -59,6 +59,7 @@ logs=$work/logs/asap7/$design/$variant
 
 # Write the SDC from the times at the unit's pins in the block netlist
 if [ "${1:-}" = "--budget" ]; then
+  [ -n "$instance" ] || { echo "pnr: $config names no UNIT_INSTANCE, so it has no pins in the block netlist"; exit 1; }
   netlist=${BLOCK_NETLIST:-$PWD/build/synth/flg_lsu.v}
   [ -f "$netlist" ] || { echo "pnr: no block netlist at $netlist, run make synth first"; exit 1; }
   platform=$FLOW_HOME/platforms/asap7/lib/NLDM
