@@ -2,7 +2,7 @@
 
 UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
-# Lay out one child of u_mshr, because the unit has 63,172 cells even at the
+# Lay out one child of u_mshr, because the unit has 63,172 cells even at its
 # smallest build. The config names no UNIT_INSTANCE, so make synth skips it.
 export DESIGN_NAME     = flg_writeback
 export DESIGN_NICKNAME = mshr_writeback
