@@ -7,7 +7,9 @@ UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 export DESIGN_NAME     = flg_dcache_tags
 export DESIGN_NICKNAME = dcache_tags
 
-export CORE_UTILIZATION  = 50
+# Leave room for the halos of the 64 tag macros, which with a halo of 2 um
+# take about 9,800 um2, more than a core at 50% utilization
+export CORE_UTILIZATION  = 25
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
