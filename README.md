@@ -139,7 +139,7 @@ Targets outside CI:
 | `make synth` | The OpenROAD flow's synthesis of the block on ASAP7 by units (see Synthesis below): one flow run per unit instance and one for the top's own logic, several at once, the netlists joined, the whole block timed in OpenSTA at the slow corner, and the area table |
 | `make area` | The area table (`scripts/area_report.py`) of the joined netlist of the last `make synth` |
 | `make netlist-sim` | The joined netlist of `make synth` with the ASAP7 cell models and the macro models: the test `latency` of the default build in Verilator, and a reset from X in Icarus that checks every control output of `flg_lsu` |
-| `make pnr` | The stock flow through detailed route on one unit (`UNIT=amo` by default, `dtlb` or `dcache`), from `syn/<unit>.mk` and `syn/<unit>.sdc`, with a report of slack at both corners, area, DRC count and power |
+| `make pnr` | The stock flow through detailed route on one unit or child (`UNIT=amo` by default, or any config of `syn/` but `config.mk` and `unit.mk`), from `syn/<unit>.mk` and `syn/<unit>.sdc`, with a report of slack at both corners, area, routing, DRC count, power, run time and peak memory |
 | `make unit-synth` | The flow's synthesis of one unit alone (`UNIT=amo` by default, or any config of `syn/` that has its SDC) and a setup-timing report of its netlist at the slow corner without placement |
 | `make filter-area` | Synthesis of the line filters alone at their store-buffer and LQ sizes |
 
@@ -271,45 +271,77 @@ count as control outputs too.
 ## Layout
 
 The full block cannot be laid out on these machines. Routing about 60,000
-cells on ASAP7 takes about 18 GB, the machines have 24 GB, and the last
-full-block synthesis that finished had about 680,000 cells. The L1 data cache
-alone has 153,774 cells and 130 macros at 8 ways (`make unit-synth UNIT=dcache`), so
-it does not fit either. `make pnr` therefore lays out one unit at a time from
-its config and SDC in `syn/`, with the platform settings of the block
-(`CORNERS = WC BC`, `MACRO_PLACE_HALO = 2 2`, `SYNTH_HDL_FRONTEND = slang`,
-`SYNTH_ARGS = -noabc`). The unit SDCs still use an interim port budget of 30%
-of the period as the maximum delay, 100 ps as the minimum input delay and 0 as
-the minimum output delay, because no block netlist exists to derive them from
-(`syn/run_pnr.sh --budget`).
+cells on ASAP7 takes about 18 GB, and the machines have 24 GB. The block is
+therefore laid out unit by unit, as the requirements allow for a block past
+40,000 cells. Every layout uses the shared config `syn/unit.mk` and the SDC
+of its unit. Each unit instance of `flg_lsu` has a config in `syn/` named
+after it (for example `syn/mdp.mk`), which sets the unit module and its
+floorplan and includes `syn/unit.mk`, and an SDC of the same name
+(`syn/mdp.sdc`). The shared config gives every layout the same platform
+settings (`CORNERS = WC BC`, `MACRO_PLACE_HALO = 2 2`,
+`SYNTH_HDL_FRONTEND = slang`, `SYNTH_ARGS = -noabc`). Every unit config sets
+an aspect ratio of 1, a core margin of 2 um, a placement density of 0.60 and a
+core utilization of 50%, except the L1 tag array at 25%, whose 64 macros with
+their halos take more than a core at 50%.
 
-The atomics unit is laid out at 2.78 ns through detailed route and the final
-reports (`make pnr UNIT=amo`):
+You lay out one unit with `make pnr UNIT=<config>`. `syn/run_pnr.sh` runs the
+OpenROAD flow through detailed route and the final step in
+`build/pnr/<config>`, times the routed layout at both corners with its
+extracted parasitics (`syn/pnr_report.tcl`), and prints the figures
+(`scripts/pnr_report.py`). A layout passes when:
 
-| Figure | Value |
-|---|---|
-| Setup WNS and TNS, slow corner (WC) | +793.7 ps, 0 ps |
-| Setup WNS and TNS, fast corner (BC) | +963.5 ps, 0 ps |
-| Hold WNS, fast and slow corner | +47.5 ps, +7.6 ps |
-| Core area and utilization | 1,458 um2, 56.4% |
-| Standard-cell area | 822 um2 (6,858 cells after layout, 5,841 after synthesis) |
-| Macro area | none |
-| DRC violations after routing | 0 |
-| Total power at the slow corner | 0.72 mW |
-| Run time and peak memory | 42 min 42 s, 3.9 GB (beside a CI run on the same machine) |
+- setup and hold slack are not negative at WC and at BC, at 2.78 ns,
+- the router reports no DRC violation,
+- every signal net with two or more pins has a wire,
+- every macro signal pin is on a routed net and has a pin access point.
 
-The first run of this layout stopped in clock tree synthesis, because a
-minimum input delay of 0 made 552 input-to-flop paths hold violations once the
-unit's own clock tree was built, and hold repair reached the flow's buffer
-limit. The SDC now gives the minimum input delay of a flop launched on the
-block's clock tree (see the comment in `syn/amo.sdc`).
+The report fails when one of its figures or files is missing or a line of the
+corner report cannot be parsed.
 
-Units not laid out:
+A unit under about 50,000 cells is laid out at its default size. A larger
+unit is laid out at the smallest build of the parameter ranges (LQ 32, SQ 24,
+4 MSHRs, 4 L1 ways) when that brings it under about 50,000 cells. You select
+that build with `UNIT_SIZE=min` (for example
+`make pnr UNIT=mshr UNIT_SIZE=min`), and it runs in `build/pnr/<config>_min`.
+Where even the smallest build is too large, the unit's children are laid out
+one at a time, each from a config named after the unit and the child (for
+example `syn/mshr_writeback.mk`). A child config names no unit instance, so
+`make synth` does not synthesize it. With `PNR_NETLIST=<file>` the flow lays
+out an existing netlist of the unit (for example a unit netlist of
+`make synth` or `make unit-synth`) instead of synthesizing the unit again.
 
-| Unit | Reason |
-|---|---|
-| L1 data cache (`flg_dcache`, `UNIT=dcache`) | 153,774 cells and 130 macros at 8 ways, about 46 GB of routing memory |
-| DTLB (`flg_dtlb`, `UNIT=dtlb`) | 47,371 cells at its last synthesis. It fits the memory, but was not run, because one layout or synthesis runs at a time and the full-block synthesis had the machine first |
-| Load queue, store queue and store buffer, forwarding, load pipes, miss handling, predictor and the rest | No config yet. Their cell counts are not known, because no full-block synthesis finished (see the known issues) |
+Every unit SDC still uses an interim port budget, because `make synth` has not
+yet given a joined block netlist on this design. Every data input and output
+has a maximum delay of 30% of the period (834 ps). The minimum input delay is
+100 ps, the clock-to-output time of a launching flop after three clock
+buffers at the fast corner, and the minimum output delay is 0. Once the joined
+netlist exists, `UNIT=<config> syn/run_pnr.sh --budget` writes the unit's SDC
+from the times at the unit's pins in it. A child keeps the interim budget,
+because only the pins of a unit instance are timed.
+
+Every layout below used the interim port budget and was run through
+`make pnr UNIT=<config>`, from the unit's netlist of `make unit-synth`
+(`PNR_NETLIST`) where the table says so. The RTL column gives the last commit that changed `rtl/`
+before the run. Cells are counted after synthesis and after layout (the
+layout adds buffers, clock-tree cells and tap cells). Utilization counts
+standard cells and macros against the core.
+
+| Unit | Size | RTL | Cells, synthesis / layout | Core area, utilization | Standard-cell area | Macro area | Setup WNS, TNS at WC | Setup WNS, TNS at BC | Hold WNS at WC, BC | DRC | Power at WC | Peak memory | Run time |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| Uncached path (`make pnr UNIT=uncached`) | default, `make unit-synth` netlist | 51d7e64 | 2,037 / 2,761 | 598 um2, 61.0% | 365 um2 | none | +882.7 ps, 0 ps | +1,011.3 ps, 0 ps | +6.9 ps, +49.0 ps | 0 | 0.39 mW | 2.1 GB | 56 min 43 s |
+
+Units and children not laid out:
+
+| Unit or child | Cells after synthesis | Reason |
+|---|---|---|
+| CSR unit (`UNIT=csr`) | 25,411 | Its layout was still in detailed route when these figures were taken |
+| Dependence predictor (`UNIT=mdp`) | 50,030 and 3 SSIT macros | Global route was reached, and the run was held before detailed route, because its routing did not fit in memory beside the CSR unit's routing and no time was left to finish it after that |
+| DTLB (`UNIT=dtlb`) | 47,371 | Stopped in global placement, because its routing would not fit in memory beside the predictor's and the time left did not allow it after |
+| Miss handling (`UNIT=mshr`) | 99,254, and 63,172 at the smallest build | Too large even at the smallest build, so its children are to be laid out one at a time. At the smallest build they are the writeback entries (31,422 cells, `UNIT=mshr_writeback`), the fill buffer (10,006), the snoop handler (5,568), the allocator (4,344), the coherence arbiter (3,013), the L1 port arbiter (2,504), four entries of about 1,400 cells each and the unit's own logic (745). None was run for lack of time |
+| Load pipes (`UNIT=load_pipe0`, `UNIT=load_pipe1`) | 16,966 each | Not run for lack of time |
+| L1 data cache (`UNIT=dcache`) | 153,774 and 130 macros, and 80,780 at 4 ways | Too large even at 4 ways. Of its children only the tag array was run. The data array (64 macros), the line state logic (28,710) with its PLRU (12,989), the probe logic (34,162), the bank arbiter (4,993), the way predictors and the unit's own logic (56,063) have no layout config |
+| Store queue (`UNIT=sq`) | 310,656 | Too large. Its children are the SQ's own logic (111,938), the store buffer (90,130), two forwarding units (46,000 each) and the store-address pipe (3,926). The SQ's own logic and the store buffer exceed 50,000 cells alone, and the smallest build of the SQ was not synthesized |
+| Load queue (`UNIT=lq`) | not known | Not synthesized on this design, because its line filter is being reworked |
 
 ## Formal proofs
 
