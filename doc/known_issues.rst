@@ -38,16 +38,25 @@ Targets that are missed or not measured
 - The per-unit area table of ``make synth`` (``scripts/area_report.py``, also
   run by ``make area``) has no figures, because no full synthesis finished.
   The units that the flow synthesized alone are in the README.
-- Only the atomics unit has been laid out (``make pnr UNIT=amo``, timing and
-  DRC met, figures in the README). The L1 data cache has 153,774 cells and 130
-  macros after synthesis at 8 ways (80,780 cells at 4 ways), which is about
-  46 GB of routing memory by the figure of 18 GB for 60,000 cells, so it
-  cannot be laid out on these machines. The DTLB (47,371 cells) fits but was
-  not run, because the full-block synthesis had the machine first. The other
-  units have no layout config. The unit SDCs in ``syn/`` use an interim port
-  budget (30% of the period as the maximum delay, 100 ps as the minimum input
-  delay, 0 as the minimum output delay) until ``syn/run_pnr.sh --budget`` can
-  take the delays from a block netlist.
+- Most of the block has not been laid out (``make pnr``, figures and the
+  list of units not laid out in the README). A unit past about 50,000 cells
+  even at its smallest build must be laid out one child at a time. The miss
+  handling unit has 63,172
+  cells even at the smallest build (4 MSHRs, LQ 32, 4 L1 ways), most of them in
+  its writeback entries (31,422). The L1 data cache has 80,780 cells at 4 ways
+  and the store queue 310,656 at the default size. The DTLB (47,371 cells) and
+  the dependence predictor (50,030 cells and 3 macros) were started but not
+  finished, because the machine could not hold two detailed routes of that size
+  beside the other work on it. Detailed route of the CSR unit (25,411 cells)
+  took about 7 GB, which scales to about 12 GB for one of these units.
+- Every unit layout uses an interim port budget (30% of the period as the
+  maximum delay, 100 ps as the minimum input delay, 0 as the minimum output
+  delay), because ``syn/run_pnr.sh --budget`` needs the joined block netlist
+  of ``make synth``. A child of a unit keeps this budget even then, because
+  only the pins of a unit instance are timed in the block.
+- The layout report counts a macro pin as reached when its net is routed and
+  the pin has a pin access point. It does not check that the routed wire
+  touches the pin's shape.
 - No synthesized netlist has been run through a top-level test, or started
   from X in Icarus to show that every control output is known after reset.
 - ``.ci/run`` took 4,322 s (72 minutes) on a fresh clone on 8 cores, against

@@ -393,8 +393,9 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   minutes on the LQ's counting line filter without finishing. The last run
   that finished, on a much older design, gave a worst setup slack of -0.39 ns
   (`make synth`).
-- Only the atomics unit has been laid out. The L1 data cache does not fit the
-  machines' memory, and the DTLB was not run.
+- Only a few units have been laid out, each with an interim port budget. The
+  L1 data cache, the store queue and the miss handling unit must be laid out
+  child by child, and the DTLB and the dependence predictor did not finish.
 - The store buffer's requests still pass the atomics unit's port mux to the L1
   without a register.
 - Committed-store delivery is proved in two unbounded parts joined at the
