@@ -49,6 +49,15 @@ Targets that are missed or not measured
   finished, because the machine could not hold two detailed routes of that size
   beside the other work on it. Detailed route of the CSR unit (25,411 cells)
   took about 7 GB, which scales to about 12 GB for one of these units.
+- The L1 tag array (``make pnr UNIT=dcache_tags``, 656 cells and 64 macros
+  after synthesis) was not laid out in two attempts. At 50% utilization macro
+  placement stopped (MPL-0065), because the 64 macros with their 2 um halos
+  take about 9,800 um2 of a core of 8,803 um2. At 25% utilization the flow
+  reached clock tree synthesis with no setup violation, and hold repair found
+  598 endpoints at the macros' write data and enable pins with a worst hold
+  slack of -210 ps. It inserted 668 hold buffers and reached +0.4 ps, but
+  detailed placement could not place 25 of the new buffers and output buffers
+  (DPL-0036), so the run stopped.
 - Every unit layout uses an interim port budget (30% of the period as the
   maximum delay, 100 ps as the minimum input delay, 0 as the minimum output
   delay), because ``syn/run_pnr.sh --budget`` needs the joined block netlist
