@@ -328,6 +328,7 @@ standard cells and macros against the core.
 
 | Unit | Size | RTL | Cells, synthesis / layout | Core area, utilization | Standard-cell area | Macro area | Setup WNS, TNS at WC | Setup WNS, TNS at BC | Hold WNS at WC, BC | DRC | Power at WC | Peak memory | Run time |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| Atomics unit (`make pnr UNIT=amo`) | default, `make unit-synth` netlist | 51d7e64 | 5,841 / 6,858 | 1,458 um2, 56.4% | 822 um2 | none | +793.7 ps, 0 ps | +963.5 ps, 0 ps | +7.6 ps, +47.5 ps | 0 | 0.72 mW | 3.1 GB | 32 min 10 s |
 | Uncached path (`make pnr UNIT=uncached`) | default, `make unit-synth` netlist | 51d7e64 | 2,037 / 2,761 | 598 um2, 61.0% | 365 um2 | none | +882.7 ps, 0 ps | +1,011.3 ps, 0 ps | +6.9 ps, +49.0 ps | 0 | 0.39 mW | 2.1 GB | 56 min 43 s |
 
 Units and children not laid out:
