@@ -38,17 +38,18 @@ Targets that are missed or not measured
 - The per-unit area table of ``make synth`` (``scripts/area_report.py``, also
   run by ``make area``) has no figures, because no full synthesis finished.
   The units that the flow synthesized alone are in the README.
-- Most of the block has not been laid out (``make pnr``, figures and the
-  list of units not laid out in the README). A unit past about 50,000 cells
-  even at its smallest build must be laid out one child at a time. The miss
-  handling unit has 63,172
-  cells even at the smallest build (4 MSHRs, LQ 32, 4 L1 ways), most of them in
-  its writeback entries (31,422). The L1 data cache has 80,780 cells at 4 ways
-  and the store queue 310,656 at the default size. The DTLB (47,371 cells) and
-  the dependence predictor (50,030 cells and 3 macros) were started but not
-  finished, because the machine could not hold two detailed routes of that size
-  beside the other work on it. Detailed route of the CSR unit (25,411 cells)
-  took about 7 GB, which scales to about 12 GB for one of these units.
+- Only the atomics unit and the uncached path have been laid out
+  (``make pnr UNIT=amo``, ``make pnr UNIT=uncached``). The README lists the
+  units not laid out. A unit past about 50,000 cells even at its smallest
+  build must be laid out one child at a time. The miss handling unit has
+  63,172 cells at its smallest build (4 MSHRs, LQ 32, 4 L1 ways), half of them
+  in its writeback entries (31,422). The L1 data cache has 80,780 cells at 4
+  ways, and the store queue 310,656 at the default size. The dependence
+  predictor (50,030 cells and 3 macros) was stopped after global route and the
+  DTLB (47,371 cells) in global placement, because neither detailed route
+  would fit in memory beside the CSR unit's. That route took 7.3 GB for
+  25,411 cells, so a unit of 50,000 cells is expected to need about twice as
+  much.
 - The L1 tag array (``make pnr UNIT=dcache_tags``, 656 cells and 64 macros
   after synthesis) was not laid out in two attempts. At 50% utilization macro
   placement stopped (MPL-0065), because the 64 macros with their 2 um halos
