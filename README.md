@@ -324,7 +324,8 @@ Every layout below used the interim port budget and was run through
 (`PNR_NETLIST`) where the table says so. The RTL column gives the last commit that changed `rtl/`
 before the run. Cells are counted after synthesis and after layout (the
 layout adds buffers, clock-tree cells and tap cells). Utilization counts
-standard cells and macros against the core.
+standard cells and macros against the core. The run times are long because the
+machine was shared with other work at a load average of about 34 on 8 cores.
 
 | Unit | Size | RTL | Cells, synthesis / layout | Core area, utilization | Standard-cell area | Macro area | Setup WNS, TNS at WC | Setup WNS, TNS at BC | Hold WNS at WC, BC | DRC | Power at WC | Peak memory | Run time |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -337,7 +338,7 @@ Units and children not laid out:
 |---|---|---|
 | CSR unit (`UNIT=csr`) | 25,411 | Its layout was still in detailed route when these figures were taken |
 | Dependence predictor (`UNIT=mdp`) | 50,030 and 3 SSIT macros | Stopped after global route, because its detailed route would not fit in memory beside the CSR unit's and no time was left after that. At global route it had 47,552 placed cells, and timing repair found no setup or hold violation on global-route parasitics |
-| DTLB (`UNIT=dtlb`) | 47,371 | Stopped in global placement, because its routing would not fit in memory beside the predictor's and the time left did not allow it after |
+| DTLB (`UNIT=dtlb`) | 47,371 | Stopped in global placement, because its detailed route would not fit in memory beside the predictor's, and no time was left to run it alone |
 | Miss handling (`UNIT=mshr`) | 99,254, and 63,172 at the smallest build | Too large even at the smallest build, so its children are to be laid out one at a time. At the smallest build they are the writeback entries (31,422 cells, `UNIT=mshr_writeback`), the fill buffer (10,006), the snoop handler (5,568), the allocator (4,344), the coherence arbiter (3,013), the L1 port arbiter (2,504), four entries of about 1,400 cells each and the unit's own logic (745). None was run for lack of time |
 | Load pipes (`UNIT=load_pipe0`, `UNIT=load_pipe1`) | 16,966 each | Not run for lack of time |
 | L1 data cache (`UNIT=dcache`) | 153,774 and 130 macros, and 80,780 at 4 ways | Too large even at 4 ways. Of its children only the tag array was run, and it stopped twice (see the known issues). The data array (64 macros), the line state logic (28,710) with its PLRU (12,989), the probe logic (34,162), the bank arbiter (4,993), the way predictors and the unit's own logic (56,063) have no layout config |
