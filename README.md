@@ -336,7 +336,7 @@ Units and children not laid out:
 
 | Unit or child | Cells after synthesis | Reason |
 |---|---|---|
-| CSR unit (`UNIT=csr`) | 25,411 | Its layout was still in detailed route when these figures were taken |
+| CSR unit (`UNIT=csr`) | 25,411 | A layout of the same RTL with the interim budget was still in detailed route when these figures were taken, at its third iteration with 1,711 violations left and 7.3 GB of memory |
 | Dependence predictor (`UNIT=mdp`) | 50,030 and 3 SSIT macros | Stopped after global route, because its detailed route would not fit in memory beside the CSR unit's and no time was left after that. At global route it had 47,552 placed cells, and timing repair found no setup or hold violation on global-route parasitics |
 | DTLB (`UNIT=dtlb`) | 47,371 | Stopped in global placement, because its detailed route would not fit in memory beside the predictor's, and no time was left to run it alone |
 | Miss handling (`UNIT=mshr`) | 99,254, and 63,172 at the smallest build | Too large even at the smallest build, so its children are to be laid out one at a time. At the smallest build they are the writeback entries (31,422 cells, `UNIT=mshr_writeback`), the fill buffer (10,006), the snoop handler (5,568), the allocator (4,344), the coherence arbiter (3,013), the L1 port arbiter (2,504), four entries of about 1,400 cells each and the unit's own logic (745). None was run for lack of time |
