@@ -47,7 +47,7 @@ Targets that are missed or not measured
   ways, and the store queue 310,656 at the default size. The dependence
   predictor (50,030 cells and 3 macros) was stopped after global route and the
   DTLB (47,371 cells) in global placement, because neither detailed route
-  would fit in memory beside the CSR unit's. That route took 7.3 GB for
+  would fit in memory beside the CSR unit's. That route reached 7.3 GB for
   25,411 cells, so a unit of 50,000 cells is expected to need about twice as
   much.
 - The L1 tag array (``make pnr UNIT=dcache_tags``, 656 cells and 64 macros
