@@ -74,19 +74,35 @@ Targets that are missed or not measured
   and cells than the LQ line comparators whose search it gates
   (``flg_lq_search`` and ``flg_lq_mark``). The other units and the children
   of the L1 are in the README.
-- Only the atomics unit has been laid out (``make pnr UNIT=amo``, timing and
-  DRC met, figures in the README). The L1 data cache has 154,990 cells and 130
-  macros after synthesis at 8 ways, which is about 46 GB of routing memory by
-  the figure of 18 GB for 60,000 cells, so it cannot be laid out whole on
-  these machines. Its largest child is ``flg_dcache_state`` with 42,397 cells
-  including ``flg_plru`` (the README lists them all), and no child has a
-  layout config yet. The DTLB (47,371 cells) fits but was
-  not run, because the full-block synthesis had the machine first. The other
-  units have a config for ``make synth`` but no SDC of their own. The unit
-  SDCs in ``syn/`` use an interim port budget (30% of the period as the
+- Only the atomics unit and the uncached path have been laid out
+  (``make pnr UNIT=amo``, ``make pnr UNIT=uncached``). The README lists the
+  units not laid out. A unit past about 50,000 cells even at its smallest
+  build must be laid out one child at a time. The miss handling unit has
+  63,172 cells at its smallest build (4 MSHRs, LQ 32, 4 L1 ways), half of them
+  in its writeback entries (31,422). The L1 data cache has 80,780 cells at 4
+  ways, and the store queue 310,656 at the default size. The dependence
+  predictor (50,030 cells and 3 macros) was stopped after global route and the
+  DTLB (47,371 cells) in global placement, because neither detailed route
+  would fit in memory beside the CSR unit's. That route reached 7.3 GB for
+  25,411 cells, so a unit of 50,000 cells is expected to need about twice as
+  much.
+- The L1 tag array (``make pnr UNIT=dcache_tags``, 656 cells and 64 macros
+  after synthesis) was not laid out in two attempts. At 50% utilization macro
+  placement stopped (MPL-0065), because the 64 macros with their 2 um halos
+  take about 9,800 um2 of a core of 8,803 um2. At 25% utilization the flow
+  reached clock tree synthesis with no setup violation, and hold repair found
+  598 endpoints at the macros' write data and enable pins with a worst hold
+  slack of -210 ps. It inserted 668 hold buffers and reached +0.4 ps, but
+  detailed placement could not place 25 of the new buffers and output buffers
+  (DPL-0036), so the run stopped.
+- Every unit layout uses an interim port budget (30% of the period as the
   maximum delay, 100 ps as the minimum input delay, 0 as the minimum output
-  delay). ``syn/run_pnr.sh --budget`` takes the delays from the joined netlist
-  of ``make synth`` and was not run, because the join lacks the LQ.
+  delay), because ``syn/run_pnr.sh --budget`` needs the joined block netlist
+  of ``make synth``. A child of a unit keeps this budget even then, because
+  only the pins of a unit instance are timed in the block.
+- The layout report counts a macro pin as reached when its net is routed and
+  the pin has a pin access point. It does not check that the routed wire
+  touches the pin's shape.
 - The test ``latency`` has not run on the synthesized netlist
   (``make netlist-sim``), because the joined netlist lacks the LQ. A
   Verilator lint of the testbench around a 420,000-cell netlist (the block
