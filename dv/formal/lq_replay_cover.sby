@@ -6,14 +6,15 @@ depth 16
 smtbmc yices
 
 [script]
-read_slang --top flg_lq_replay_formal flg_pkg.sv flg_lsu_if.sv flg_line_filter.sv flg_line_count_filter.sv flg_lq_pick.sv flg_replay.sv flg_lq_outcome.sv flg_lq_update.sv flg_lq_head.sv flg_lq_dependence.sv flg_lq_handover.sv flg_lq_search.sv flg_lq_mark.sv flg_lq_ordering.sv flg_lq.sv flg_formal_start.sv flg_lq_replay_formal.sv
+read_slang --top flg_lq_replay_formal flg_pkg.sv flg_lsu_if.sv flg_line_filter.sv flg_line_tag_filter.sv flg_lq_line_match.sv flg_lq_pick.sv flg_replay.sv flg_lq_outcome.sv flg_lq_update.sv flg_lq_head.sv flg_lq_dependence.sv flg_lq_handover.sv flg_lq_search.sv flg_lq_mark.sv flg_lq_ordering.sv flg_lq.sv flg_formal_start.sv flg_lq_replay_formal.sv
 prep -top flg_lq_replay_formal
 
 [files]
 ../../rtl/flg_pkg.sv
 ../../rtl/flg_lsu_if.sv
 ../../rtl/flg_line_filter.sv
-../../rtl/flg_line_count_filter.sv
+../../rtl/flg_line_tag_filter.sv
+../../rtl/flg_lq_line_match.sv
 ../../rtl/flg_lq_pick.sv
 ../../rtl/flg_replay.sv
 ../../rtl/flg_lq_outcome.sv
