@@ -121,29 +121,28 @@ Targets that are missed or not measured
   target of at most 25%, so the margin is small. The filter is not what sets
   it: of the 92 searches for lost lines in that run, 91 found a load holding
   the line. The share of snoops that meet a line a load holds sets the figure.
-- Full LQ searches per snoop summed over the single-hart tests with snoops
-  (check ``figure_snoop_sum`` of ``make test``) are 1,479 for 3,167 snoops
-  (0.467) over the 20 such tests that were run, against at most 0.25. Only 2
-  of the 2,772 searches for lost lines in those tests, and 10 of the 2,696
-  store-address searches, found no load holding the line, so the filter is not
-  what misses the target. Tests such as ``filter_races`` and the ``sb_snoop``
-  tests aim most snoops at lines that loads hold, and every such snoop must
-  search. The program tests, whose read-back of the data region also sends
-  snoops, and the other single-hart tests without another agent were not run
-  for this figure, so the sum over the whole of ``make test`` is not known.
-  The multi-hart tops do not count the LQ's searches, so their snoops are not
-  in the sum.
-- The CI aim of 30 minutes on a quiet 8-core machine and at most 200 CPU
-  minutes (so that ``.ci/run`` ends within 120 minutes on 2 cores) is not
-  shown to be met. The last full ``.ci/run`` on a quiet 8-core machine took
-  45 min 46 s with 349 CPU minutes (322 user, 27 system), before the coverage
-  builds were shared with ``make test``, the multi-hart tops were compiled at
-  ``-O0`` and the survivors' eqy proofs used SAT induction. No full run has
-  been made since. A ``make ci`` with ``CI_JOBS=4`` in a fresh clone on a
-  machine at a load of about 30 finished its five builds in 37.5 CPU minutes
-  and was stopped after 81 minutes, before any top-level test or mutant row
-  had finished (the README gives its table). The best figure is
-  therefore still the 349 CPU minutes of that earlier run.
+- Full LQ searches per snoop summed over every single-hart test of
+  ``make test`` that sends snoops (check ``figure_snoop_sum``) are 1,402 for
+  5,671 snoops (0.247) over 45 tests in a ``.ci/run`` on a fresh clone,
+  against at most 0.25, so the margin is small. The program tests add 2,150
+  snoops with no search. Tests that aim their snoops at lines that loads hold
+  search on most of them (``sb_snoop_upgrade_min`` 0.917, ``filter_races``
+  0.793), and ``figure_sb_filter`` gives 0.274, which no per-test target
+  checks. An earlier sum over 20 of those tests without the program tests
+  gave 0.467. The multi-hart tops do not count the LQ's searches, so their
+  snoops are not in the sum.
+- ``.ci/run`` misses the aim of 30 minutes on a quiet 8-core machine and at
+  most 200 CPU minutes (so that it ends within 120 minutes on 2 cores). Its
+  best figure on the present schedule is 52 min 57 s and 315.3 CPU minutes, on
+  a fresh clone with an empty HOME on 8 cores, with four unit synthesis runs
+  beside it for the whole run and unit layouts for about its first 25 minutes,
+  so the wall time is not a quiet figure. At 315 CPU minutes the run would take
+  about 160 minutes on 2 cores, past the limit of 120. The earlier schedule
+  took 45 min 46 s and 349 CPU minutes on a quiet machine. In that run the
+  proofs ``lq_replay`` and ``lq_replay_cover`` stopped with an error on a
+  stale file list, which was corrected after the run.
+- The mutant rows take 136.6 of the 315.3 CPU minutes (62 rows on the default
+  build 99.1, 5 on the two-hart build 20.8, 10 on the minimum build 16.7).
 - At the rate of row 26, the mutant rows are the largest share of the CPU
   time. Each row Verilates
   the whole top again (53 s of CPU for the default build, 89 s for the
@@ -168,9 +167,7 @@ Targets that are missed or not measured
 Failing tests
 -------------
 
-- ``figure_snoop_sum``, the check that the test runner adds after a run of
-  the whole list, is listed in ``dv/tests/known_failures.txt``, because the
-  summed full LQ searches per snoop miss the target (see above).
+- No test is listed in ``dv/tests/known_failures.txt``.
 
 Formal proofs
 -------------

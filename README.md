@@ -124,49 +124,51 @@ time of each target, the run's wall time from the start of `.ci/run` and its
 summed CPU time. The test runner's line `N passed, N failed` stays the last
 line.
 
-The last full `.ci/run` before the present schedule took 45 min 46 s on a
-quiet 8-core machine with 349 CPU minutes (322 user, 27 system), which would be
-about three hours on 2 cores. Since then the coverage builds are shared with
-`make test`, the multi-hart tops are compiled at `-O0` instead of `-O1`, the
-builds come first, and the eqy proofs of the mutant survivors try SAT
-induction first. No full run has been made on the present schedule, so the
-aims are not shown to be met (see the known issues).
+A `.ci/run` of the present schedule on a fresh clone (`CI=true`, an empty
+HOME, no standard input, 8 cores) took 52 min 57 s and 315.3 CPU minutes, so
+both aims are missed. The machine was not quiet: four unit synthesis runs of
+`make synth` (at a lower priority) ran beside it for the whole run, and unit
+layouts for about its first 25 minutes. In that run the proofs `lq_replay` and
+`lq_replay_cover` stopped with an error, because their file lists still named
+the LQ's former counting filter. Their lists were corrected after the run, and
+both proofs then passed when run alone. Every other check passed: 254 tests,
+65 mutant rows killed with 12 known survivors (10 proved equivalent, 2
+waived), 29 of 31 proofs, 99.0% of lines and 97.6% of branch arms. The
+earlier schedule took 45 min 46 s and 349 CPU minutes on a quiet machine.
 
-The table gives the CPU time of the jobs that one `make ci` with `CI_JOBS=4`
-finished in a fresh clone, started with `nice` on a machine that other builds,
-proofs and synthesis runs held at a load of about 30 on 8 cores. Its builds
-took 56 minutes there. It was stopped after 81 minutes, when no top-level test
-and no mutant row had finished, so those are missing, as are most proofs, and
-every figure is larger than on a quiet machine. Three rows come from single
-runs on the same machine, as named.
-
-| Job | CPU minutes | Measured by |
+| Target | Wall time | CPU minutes |
 |---|---|---|
-| Four-hart build, `-O0` | 13.1 | `make ci` (`[builds]`) |
-| Two-hart build with coverage, `-O0` | 9.3 | `make ci` (`[builds]`) |
-| Default build with coverage | 5.8 | `make ci` (`[builds]`) |
-| Minimum build with coverage | 4.9 | `make ci` (`[builds]`) |
-| Maximum build | 4.4 | `make ci` (`[builds]`) |
-| L1 unit suite (two builds at `-Os`, six seeds) | 2.9 | `make ci` (`[test]`) |
-| Elaboration | 2.1 | `make ci` (`[elab]`) |
-| Lint | 1.6 | `make ci` (`[lint]`) |
-| Mutant row 26 on the default build (59 s of it in the build, 175 of 178 objects from ccache) | 2.2 | `python3 scripts/mutants.py run --ids 26` |
-| eqy proof of mutant row 63, SAT induction first | 1.7 | `python3 scripts/mutants.py equiv --id 63 --top flg_lq_mark --extra rtl/flg_lq_pick.sv --undef-zero` |
-| Mutant survivors' proofs, rows 19, 9, 28, 15 and 10 | 6.4, 1.4, 1.1, 0.9 and 0.8 | `make ci` (`[mutants]`) |
-| `litmus_mp_plain` on the two-hart build | 1.1 | `python3 dv/run_tests.py --only litmus_mp_plain` |
-| Formal proofs `stlf_select`, `sq_push_once`, `sq_push_reaches`, `load_value`, `sq_push_cover` and `load_value_cover` | 0.6, 0.5, 0.5, 0.4, 0.1 and 0.1 | `make ci` (`[formal]`) |
+| builds | 11.5 min | 37.7 |
+| test | 41.2 min | 106.9 |
+| mutants | 37.0 min | 150.2 |
+| coverage (merge of the test run's files) | 0.1 min | 0.1 |
+| formal | 24.6 min | 17.1 |
+| lint | 2.6 min | 1.2 |
+| elab | 4.3 min | 2.0 |
 
-The five builds took 37.5 CPU minutes together. The four-hart build at `-O0`
-took 785 s of CPU, where the earlier `-O1` build took 1,704 s of wall time
-with its compile spread over free slots. On the same loaded machine, an `-O1`
-build of the two-hart top without coverage compiled 15 of its 214 C++ files in
-9 minutes with three jobs and was stopped.
-The eqy proof of row 63 took 15 minutes with two jobs before SAT induction was
-tried first. Swapping the SMT solver of the two largest cover proofs gained
-nothing: `sb_cover` took 79.5 s of CPU with bitwuzla, 71.4 s with yices and
-158.6 s with boolector, and `sq_sb_cover` 76.7 s with bitwuzla and 80.8 s with
-yices, so the proofs keep their engines. At the rate of row 26, the 75 mutant
-rows are the largest share of the run.
+The largest jobs of the same run, from `scripts/ci_times.py`:
+
+| Job | Jobs | CPU minutes |
+|---|---|---|
+| Mutant rows on the default build | 62 | 99.1 |
+| Tests on the two-hart build | 38 | 38.5 |
+| Tests on the default build | 163 | 38.2 |
+| Mutant rows on the two-hart build | 5 | 20.8 |
+| Mutant rows on the minimum build | 10 | 16.7 |
+| Four-hart build, `-O0` | 1 | 13.7 |
+| Tests on the four-hart build | 6 | 12.1 |
+| Two-hart build with coverage | 1 | 10.0 |
+| Tests on the minimum build | 30 | 8.0 |
+| Equivalence proof of mutant row 19 | 1 | 7.1 |
+| Default, minimum and maximum builds | 3 | 14.0 |
+| L1 and atomics unit suites | 2 | 7.7 |
+
+The mutant rows take almost half of the CPU time. Each row Verilates the
+whole top again and runs its test at `-O0`. Swapping the SMT solver of the two
+largest cover proofs gained nothing (`sb_cover` took 79.5 s of CPU with
+bitwuzla, 71.4 s with yices and 158.6 s with boolector), so the proofs keep
+their engines. The eqy proof of row 63 took 15 minutes with two jobs before
+SAT induction was tried first, and 1.4 CPU minutes since.
 
 | Target | What it runs |
 |---|---|
@@ -219,7 +221,7 @@ because Spike in this package traps on misaligned accesses.
 | Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.46 | `make test` (test `figure_store_streaming`) |
 | Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 23.9% (79 of 330 snoops) | `make test` (test `figure_snoop_filter`) |
 | Full LQ searches per snoop, snoops to lines no load reads | at most 25% | 0.7% (2 of 284 snoops) | `make test` (test `figure_snoop_filter_dropped`) |
-| Full LQ searches per snoop, summed over every single-hart test with snoops | at most 25% | 46.7% (1,479 of 3,167 snoops) over the 20 such tests that were run, without the program tests. A known failure, set by tests that aim snoops at lines that loads hold (see the known issues) | `make test` (check `figure_snoop_sum`), printed here by `dv/run_tests.py --only` over those tests |
+| Full LQ searches per snoop, summed over every single-hart test with snoops | at most 25% | 24.7% (1,402 of 5,671 snoops over 45 tests), passing by a small margin. Tests that aim snoops at lines that loads hold give up to 91.7% each (`sb_snoop_upgrade_min`), `figure_sb_filter` 27.4% | `make test` (check `figure_snoop_sum`, in a `.ci/run` on a fresh clone) |
 | LQ line filter against the LQ line comparators that it gates, 144 line slots and 2 lookups | filter below the comparators | 0 flops, 7,053 cells, 982.3 um2 against 0 flops, 20,191 cells, 2,752.3 um2 (the comparators read 7,200 line-address bits held in the LQ entries). Yosys and ABC took 29 s on the filter and 53 s on the comparators, on a loaded machine | `make filter-area` |
 | Full store buffer searches per snoop, stores to 12 lines and snoops to other lines | none (the test's bound from the filter's buckets is 0.014) | 0.000 | `make test` (test `figure_sb_filter`) |
 | Full store buffer searches per snoop, 30% of snoops to the 12 stored lines | none (bound 0.280) | 0.041 | `make test` (test `sb_filter_held`) |
@@ -230,10 +232,10 @@ because Spike in this package traps on misaligned accesses.
 | Store buffer (`flg_sb`) synthesized alone, yosys's own ABC script | none | 66,953 cells (85,360 before its line selects and byte writes were restructured), ABC 92 s (212 s before), 5 min 50 s in all on a loaded machine. With the flow's speed script (`ABC=speed`), 73,044 cells (94,434 before) and ABC 701 s of CPU (1,015 s before), 21 min 28 s in all on a loaded machine | `make module-synth MODULE=flg_sb` |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
-| Line coverage of `rtl/`, default, minimum and two-hart builds and the atomics unit bench | at least 90% | 99.0% (4,336 of 4,378), 21 of 21 cover points | `make coverage` |
-| Branch coverage of `rtl/`, same run | at least 90% | 97.8% (1,772 of 1,812) | `make coverage` |
-| Mutants killed by their test | all but at most two waived | 64 of 75 rows killed, 9 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 66.5 minutes of a `.ci/run`. Row 7 has since left the table, because its line moved into `flg_lq_line_match`, and of the rows drawn since on the LQ filter, search and comparators, 82, 84 and 85 were killed and 83 proved equivalent, run alone (`python3 scripts/mutants.py run --ids 82,83,84,85`, 3.7 minutes). Row 69 has also left the table, because the line it named (the OR of the two store error sources) is gone | `make mutants` |
-| Formal proofs of the CI list | all pass | 22 of 22 passed, 7 min 51 s with two proofs at a time on a loaded machine | `make formal` |
+| Line coverage of `rtl/`, default, minimum and two-hart builds and the atomics unit bench | at least 90% | 99.0% (4,374 of 4,416), 21 of 21 cover points, in a `.ci/run` | `make coverage` |
+| Branch coverage of `rtl/`, same run | at least 90% | 97.6% (1,752 of 1,795) | `make coverage` |
+| Mutants killed by their test | all but at most two waived | 65 of 77 rows killed, 10 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77, 83), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 36.9 minutes of a `.ci/run`. Rows 7 and 69 left the table because their lines are gone, and rows 82 to 85 were drawn on the LQ's new filter and comparators | `make mutants` |
+| Formal proofs of the CI list | all pass | 29 of 31 passed in a `.ci/run` (24.6 min, 17.1 CPU minutes). `lq_replay` and `lq_replay_cover` stopped with an error on a stale file list, which was corrected after that run, and both passed when run alone | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | not measured for the whole block, because the LQ did not finish. Without the LQ: -511.3 ps, TNS -1,043.9 ps (see Synthesis) | `make synth` (with `SYNTH_PARTIAL=1`) |
 | Worst setup slack of the L1 data cache synthesized alone (154,990 cells with 130 macros, 45,288 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | +169.6 ps, TNS 0. The closest endpoints are the outputs `fill.read_ready` (+169.6 ps), `load1.tlb_cancel` (+222.5 ps) and `load1.ag_grant` (+254.7 ps). 12 min, 0.7 GB | `make unit-synth UNIT=dcache` |
 | Worst setup slack of the DTLB synthesized alone (47,579 cells, 6,854 um2), same conditions | 0 or more | +74.5 ps, TNS 0. The worst endpoints are `wake.tlb_refill_id[0]` (+74.5 ps) and `lookup0.miss` (+82.5 ps). The miss ids that a lookup returns, which missed by up to 100.7 ps before they were chosen late from every miss pattern, have +136.0 ps or more. 41 min on a loaded machine with 2 cores (ABC 397 s of CPU), 0.4 GB | `make unit-synth UNIT=dtlb` |
@@ -588,11 +590,9 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   minutes in ABC on the loaded machine.
 - The synthesized netlist has not run a top-level test, and the SQ's netlist
   leaves reset with `atomic.sq_data_valid` unknown.
-- Full LQ searches per snoop summed over the single-hart tests with snoops
-  are 46.7% over the 20 such tests that were run, against at most 25%
-  (check `figure_snoop_sum` of `make test`, a known failure). Nearly every one
-  of those searches finds a load holding the line, because several tests aim
-  their snoops at such lines.
+- Full LQ searches per snoop summed over every single-hart test with snoops
+  are 24.7% (`make test`, check `figure_snoop_sum`), against at most 25%, so
+  the margin is small.
 - Only a few units have been laid out, each with an interim port budget. The
   L1 data cache, the store queue and the miss handling unit must be laid out
   child by child, and the DTLB and the dependence predictor did not finish.
@@ -612,6 +612,6 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   it from the hold.
 - Mutant rows 28 and 71 are proved only in part and are the two waivers that
   the table allows.
-- `make ci` is not shown to meet the aims of 30 minutes on 8 cores and 200
-  CPU minutes, because no full run has been made on the present schedule. The
-  last full run took 45 min 46 s and 349 CPU minutes.
+- `.ci/run` misses the aims of 30 minutes on 8 cores and 200 CPU minutes: its
+  last run took 52 min 57 s and 315.3 CPU minutes, beside synthesis runs. The
+  mutant rows take almost half of the CPU time.
