@@ -8,21 +8,18 @@ shows it. The README gives the figures that meet their targets.
 Targets that are missed or not measured
 ---------------------------------------
 
-- ``make synth`` has not finished on the current design, because the LQ's
-  flow run does not finish. It now synthesizes every unit in a flow run of its
-  own, and the LQ's run was stopped after 47 minutes, when ABC had spent
-  1,716 s on the counting line filter (``flg_line_count_filter`` at 144
-  entries with four maps of 256 counters) alone, on a machine with a load
-  average near 30. The 2-hour limit of a whole ``make synth`` is therefore
-  missed, and no elapsed time of a whole run was measured.
-- Four units took more than 20 minutes in ABC and must be restructured: the
-  LQ (the counting filter, unfinished), the SQ (3,010 s in the earlier flow
-  run whose netlist the join uses, and in the stopped ``make synth`` run the
-  store buffer ``flg_sb`` alone had taken 1,051 s), the DTLB
-  (1,913 s, nearly all in ``flg_dtlb`` itself) and the L1 data cache (1,577 s,
-  led by ``flg_dcache`` 411 s, ``flg_dcache_state`` 330 s and ``flg_plru``
-  314 s). The DTLB and the L1 took 276 s and 293 s of ABC in earlier runs on a
-  less loaded machine, so the limit is crossed there by machine load.
+- ``make synth`` has not given a joined netlist of the whole block. Its last
+  runs, on a machine at a load of 14 to 30, synthesized every unit but the SQ,
+  whose run had not finished when the block was joined (1,229 s of ABC by
+  then, 903 s of it on the store buffer). The LQ, whose counting filter ABC
+  did not map in 86 minutes before, now takes 60 minutes (1,721 s of ABC). The
+  2-hour limit of a whole ``make synth`` was not shown, because no run of every
+  unit at once was made.
+- Three units took more than 20 minutes in ABC on that machine and must be
+  restructured: the LQ (1,721 s, led by ``flg_lq`` 506 s and
+  ``flg_lq_line_match`` 361 s), the SQ (over 1,229 s) and the DTLB (1,734 s,
+  nearly all in ``flg_dtlb``). The DTLB took 276 s of ABC in an earlier run
+  on a less loaded machine, so it may cross the limit only by machine load.
 - The store buffer (``flg_sb``) alone spent more than 50 minutes in ABC in a
   unit synthesis on a loaded machine and was stopped. Its writes at a variable
   bank offset (a shifter for every byte of every entry) and its selects that
@@ -40,17 +37,17 @@ Targets that are missed or not measured
   the GetM line and its compare with every entry back to the entry states,
   and the push ready output (8,092 generic cells in its cone) still waits on
   the drain pick.
-- Timing at 2.78 ns is shown without the LQ only
-  (``make synth SYNTH_PARTIAL=1 SYNTH_JOIN_ONLY=1``), with the LQ's stub in
-  place, so no path into, out of or through the LQ is timed. That join misses
-  2.78 ns by 511.3 ps at the slow corner (TNS -1,043.9 ps, three failing
-  endpoints). The worst path runs combinationally from the ``flush_sq_tail``
-  input through the flush compare of the store-address pipe, the SQ's
-  forwarding port and the writeback and split-load logic of load pipe 0 to
-  the ``cancel_valid`` outputs, with 1,345 ps of logic between a 30% input
-  budget and a 40% output budget. It must be cut by a register in the RTL.
-  The third failing endpoint is the L1's ``evt_data_way_reads[2]`` flop
-  (-21.4 ps), from the same input.
+- Timing at 2.78 ns is shown without the SQ only
+  (``make synth SYNTH_PARTIAL=1 SYNTH_JOIN_ONLY=1``), with the SQ's stub in
+  place, so no path into, out of or through the SQ is timed. That join misses
+  2.78 ns by 156.4 ps at the slow corner (TNS -115,417.4 ps). The worst paths
+  start at the load issue port (``ld_issue_lq_index``, 40% input budget),
+  read the LQ entry of the issued index, claim a tag port of the L1 and end
+  through the MSHRs' L1 port arbiter in the MSHR entries' step flops, or in the
+  way predictor's update buffer (-136.4 ps). An earlier join without the LQ
+  missed by 511.3 ps on a combinational path from ``flush_sq_tail`` through
+  the SQ's store-address pipe and forwarding port and load pipe 0's writeback
+  to ``cancel_valid``, which the present join does not time.
 - The port budgets of ``syn/constraint.sdc`` (20% to 40% of the period by
   port group) are the block's assumptions about the core, the L2 TLB and the
   cluster interface, not figures taken from them.
@@ -69,11 +66,11 @@ Targets that are missed or not measured
   ``make unit-synth UNIT=dtlb``), at the miss ids that a lookup returns
   (``lookup1.miss_id``, ``lookup2.miss_id``), under the same interim port
   budget.
-- The area table of ``make area`` has no LQ row, because the LQ has no
-  netlist, so it cannot show whether the LQ's line filter costs fewer flops
-  and cells than the LQ line comparators whose search it gates
-  (``flg_lq_search`` and ``flg_lq_mark``). The other units and the children
-  of the L1 are in the README.
+- The area table of ``make area`` has no SQ row, because the SQ has no
+  netlist of the present RTL (310,656 cells in an earlier run, before the
+  store buffer was restructured). The LQ's line filter (6,811 cells) is below
+  the LQ line comparators that it gates (20,320 cells), and neither holds a
+  flop.
 - Only the atomics unit and the uncached path have been laid out
   (``make pnr UNIT=amo``, ``make pnr UNIT=uncached``). The README lists the
   units not laid out. A unit past about 50,000 cells even at its smallest
@@ -104,19 +101,15 @@ Targets that are missed or not measured
   the pin has a pin access point. It does not check that the routed wire
   touches the pin's shape.
 - The test ``latency`` has not run on the synthesized netlist
-  (``make netlist-sim``), because the joined netlist lacks the LQ. A
-  Verilator lint of the testbench around a 420,000-cell netlist (the block
-  without the LQ and the SQ) did not finish in 20 minutes, so the whole block
-  (over 728,000 cells without the LQ) may not build in Verilator on these
-  machines.
-- The reset from X of the SQ's netlist alone fails
-  (``make netlist-sim NETLIST_SIM_ARGS=--units``): ``atomic.sq_data_valid``,
-  which the SQ sends to the atomics unit, stays unknown after reset. It
-  selects the data-valid flag of the atomic head's entry, and the per-entry
-  flags of ``flg_sq`` (``entry_data_valid`` among them) have no reset and are
-  cleared only when the entry is allocated. The X does not reach an output of
-  the block in the reset check of the block without the LQ, which passes. The
-  LQ's netlist has not been checked, because it has none.
+  (``make netlist-sim``), because no joined netlist of the whole block
+  exists. A Verilator lint of the testbench around a 420,000-cell netlist did
+  not finish in 20 minutes, so the whole block (775,171 cells without the SQ)
+  may not build in Verilator on these machines.
+- The reset from X of the SQ's earlier netlist alone failed
+  (``make netlist-sim NETLIST_SIM_ARGS=--units``), because the per-entry flags
+  of ``flg_sq`` had no reset and ``atomic.sq_data_valid`` stayed unknown. The
+  flags are now reset, and the new SQ netlist has not been checked, because it
+  has not been synthesized. The LQ's netlist has not been checked either.
 - ``figure_snoop_filter`` gives 23.9% full LQ searches per snoop against the
   target of at most 25%, so the margin is small. The filter is not what sets
   it: of the 92 searches for lost lines in that run, 91 found a load holding

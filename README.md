@@ -236,7 +236,7 @@ because Spike in this package traps on misaligned accesses.
 | Branch coverage of `rtl/`, same run | at least 90% | 97.6% (1,752 of 1,795) | `make coverage` |
 | Mutants killed by their test | all but at most two waived | 65 of 77 rows killed, 10 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77, 83), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 36.9 minutes of a `.ci/run`. Rows 7 and 69 left the table because their lines are gone, and rows 82 to 85 were drawn on the LQ's new filter and comparators | `make mutants` |
 | Formal proofs of the CI list | all pass | 29 of 31 passed in a `.ci/run` (24.6 min, 17.1 CPU minutes). `lq_replay` and `lq_replay_cover` stopped with an error on a stale file list, which was corrected after that run, and both passed when run alone | `make formal` |
-| Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | not measured for the whole block, because the LQ did not finish. Without the LQ: -511.3 ps, TNS -1,043.9 ps (see Synthesis) | `make synth` (with `SYNTH_PARTIAL=1`) |
+| Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | not measured for the whole block, because the SQ's run had not finished when the block was joined. Without the SQ: -156.4 ps, TNS -115,417.4 ps, from the load issue port through the LQ, the L1's tag ports and the MSHRs' L1 port arbiter (see Synthesis). An earlier join without the LQ gave -511.3 ps through the SQ | `make synth` (with `SYNTH_PARTIAL=1`) |
 | Worst setup slack of the L1 data cache synthesized alone (154,990 cells with 130 macros, 45,288 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | +169.6 ps, TNS 0. The closest endpoints are the outputs `fill.read_ready` (+169.6 ps), `load1.tlb_cancel` (+222.5 ps) and `load1.ag_grant` (+254.7 ps). 12 min, 0.7 GB | `make unit-synth UNIT=dcache` |
 | Worst setup slack of the DTLB synthesized alone (47,579 cells, 6,854 um2), same conditions | 0 or more | +74.5 ps, TNS 0. The worst endpoints are `wake.tlb_refill_id[0]` (+74.5 ps) and `lookup0.miss` (+82.5 ps). The miss ids that a lookup returns, which missed by up to 100.7 ps before they were chosen late from every miss pattern, have +136.0 ps or more. 41 min on a loaded machine with 2 cores (ABC 397 s of CPU), 0.4 GB | `make unit-synth UNIT=dtlb` |
 
@@ -309,102 +309,106 @@ capturing flop's hold time is covered by its own clock insertion.
 
 ### Results
 
-The figures below come from `make synth` runs of every unit on the shared
-8-core machine, whose load average stood between 29 and 35 at the time, so
-every run took several times longer than on a quiet machine (the DTLB's ABC
-mapping took 276 s in an earlier run of the same config and 1,913 s here). The
-units ran in batches of two to five runs rather than all at once, so no elapsed
-time of a whole `make synth` was measured. The LQ did not finish: its run was
-stopped after 47 min 44 s, when ABC had spent 1,716 s on the counting line
-filter alone. The SQ run was stopped after 47 min 44 s as well, with 1,051 s
-spent on the store buffer, and the SQ netlist of the join comes from an earlier
-run of the same flow and config on the same RTL, whose log has no time stamps.
+The figures below come from two `make synth` runs on the present RTL (four
+units with `SYNTH_UNITS`, then the other eight), on the shared 8-core machine
+while tests, proofs and a `.ci/run` ran beside them at a load of 14 to 30, so
+every run took longer than on a quiet machine (the DTLB's ABC mapping took
+276 s in an earlier run of the same config on a less loaded machine and
+1,734 s here). No elapsed time of one whole `make synth` was measured. The
+SQ's run had not finished when the block was joined: its ABC mapping had
+taken 1,229 s by then, 903 s of it on the store buffer.
 
 | Instance | Run time | Peak memory | ABC time | Slowest modules in ABC |
 |---|---|---|---|---|
-| `u_load_pipe0` | 8 min 29 s | 0.32 GB | 138 s | `flg_pmp` 72 s, `flg_load_pipe` 44 s |
-| `u_load_pipe1` | 8 min 21 s | 0.32 GB | 136 s | `flg_pmp` 69 s, `flg_load_pipe` 42 s |
-| `u_lq` | stopped at 47 min 44 s | not measured | over 1,718 s, unfinished | `flg_line_count_filter` over 1,716 s |
-| `u_sq` | 56 min 51 s (earlier run) | 1.51 GB | 3,010 s | `flg_sb` over 1,051 s (stopped run), `flg_line_filter` 120 s, `flg_pmp` 89 s |
-| `u_amo` | 4 min 56 s | 0.29 GB | 36 s | `flg_amo` 20 s, `flg_amo_alu` 16 s |
-| `u_dtlb` | 37 min 54 s | 0.39 GB | 1,913 s | `flg_dtlb` 1,895 s |
-| `u_mdp` | 14 min 54 s | 0.39 GB | 492 s | `flg_mdp` 491 s |
-| `u_csr` | 9 min 44 s | 0.33 GB | 197 s | `flg_lsu_csr` 196 s |
-| `u_dcache` | 42 min 22 s | 0.65 GB | 1,577 s | `flg_dcache` 411 s, `flg_dcache_state` 330 s, `flg_plru` 314 s |
-| `u_mshr` | 21 min 40 s | 0.53 GB | 836 s | `flg_mshr_alloc` 370 s, `flg_writeback` 138 s |
-| `u_uncached` | 4 min 22 s | 0.28 GB | 6 s | `flg_uncached` 6 s |
-| top with stubs | 0 min 43 s | 0.31 GB | under 1 s | |
+| `u_load_pipe0` | 16 min 53 s | 0.32 GB | 189 s | `flg_pmp` 99 s, `flg_load_pipe` 46 s |
+| `u_load_pipe1` | 17 min 20 s | 0.32 GB | 201 s | `flg_pmp` 120 s, `flg_load_pipe` 49 s |
+| `u_lq` | 60 min 4 s | 1.16 GB | 1,721 s | `flg_lq` 506 s, `flg_lq_line_match` 361 s, `flg_lq_update` 185 s |
+| `u_sq` | unfinished when joined | | over 1,229 s | `flg_sb` 903 s, `flg_sq` 192 s, `flg_line_filter` 72 s |
+| `u_amo` | 9 min 23 s | 0.29 GB | 86 s | `flg_amo` 49 s, `flg_amo_alu` 35 s |
+| `u_dtlb` | 36 min 11 s | 0.39 GB | 1,734 s | `flg_dtlb` 1,725 s |
+| `u_mdp` | 17 min 29 s | 0.39 GB | 562 s | `flg_mdp` 561 s |
+| `u_csr` | 12 min 1 s | 0.34 GB | 344 s | `flg_lsu_csr` 344 s |
+| `u_dcache` | 34 min 16 s | 0.66 GB | 1,132 s | `flg_dcache_lookup` 248 s, `flg_dcache_probe` 246 s, `flg_dcache_state` 171 s |
+| `u_mshr` | 25 min 34 s | 0.53 GB | 1,017 s | `flg_mshr_alloc` 395 s, `flg_writeback` 142 s |
+| `u_uncached` | 7 min 7 s | 0.28 GB | 17 s | `flg_uncached` 17 s |
+| top with stubs | 2 min 14 s | 0.31 GB | 2 s | |
 
-Four units took more than 20 minutes in ABC and are listed by `make synth` for
-restructuring: the LQ, the SQ, the DTLB and the L1 data cache. The DTLB and the
-L1 took 276 s and 293 s of ABC in earlier runs of the same configs on a less
-loaded machine, while the LQ's counting filter and the store buffer exceed the
-limit in every run so far.
+Three units took more than 20 minutes in ABC on that machine and are listed
+by `make synth` for restructuring: the LQ, the SQ and the DTLB. The LQ's
+counting filter, which ABC did not map in 86 minutes before, is gone, and the
+LQ now maps in 1,721 s with its own logic (506 s) and its line comparators
+(361 s) the slowest parts.
 
-The block was joined and timed without the LQ, whose stub stays in place
+The block was joined and timed without the SQ, whose stub stays in place
 (`make synth SYNTH_PARTIAL=1 SYNTH_JOIN_ONLY=1`), so no path into, out of or
-through the LQ is timed. Every pin of the other ten units linked. At the slow
-corner against `syn/constraint.sdc` the setup WNS is -511.3 ps and the TNS
--1,043.9 ps, with three failing endpoints. The worst hold slack at the slow
-corner with ideal clocks is +63.5 ps. The worst setup paths, one per endpoint:
+through the SQ is timed. Every pin of the other eleven units linked. At the
+slow corner against `syn/constraint.sdc` the setup WNS is -156.4 ps and the
+TNS -115,417.4 ps. The worst hold slack at the slow corner with ideal clocks is
++63.5 ps. The worst setup paths, one per endpoint:
 
 | Start point | End point | Slack |
 |---|---|---|
-| `flush_sq_tail[0]` (input) | `cancel_valid[0]` (output) | -511.3 ps |
-| `flush_sq_tail[0]` (input) | `cancel_valid[1]` (output) | -511.3 ps |
-| `flush_sq_tail[0]` (input) | `u_dcache/evt_data_way_reads[2]` flop | -21.4 ps |
-| `flush_sq_tail[0]` (input) | `u_dcache/u_data.g_bank[1].g_lane[0].g_macro[0].u_ram` macro `addr_in[5]` | +11.4 ps |
-| `flush_sq_tail[0]` (input) | `u_dcache/u_data.g_bank[1].g_lane[1].g_macro[0].u_ram` macro `addr_in[5]` | +11.4 ps |
+| `ld_issue_lq_index[0]` (input) | `u_mshr/g_entry[6].u_entry/step[2]` flop | -156.4 ps |
+| `ld_issue_lq_index[0]` (input) | `u_mshr/g_entry[10].u_entry/step[2]` flop | -156.4 ps |
+| `ld_issue_lq_index[0]` (input) | `u_mshr/g_entry[14].u_entry/step[2]` flop | -156.4 ps |
+| `ld_issue_lq_index[0]` (input) | `u_mshr/g_entry[12].u_entry/step[2]` flop | -149.3 ps |
+| `ld_issue_lq_index[0]` (input) | `u_dcache/g_pipe[0].u_way_pred/entry_q[464]` flop | -136.4 ps |
 
-The worst path is combinational from the flush input to the cancel outputs.
-It compares `flush_sq_tail` in the store-address pipe (`u_sq/u_sta_pipe`),
-passes the forwarding port of the SQ (`u_sq/u_stlf0`) and ends in the
-writeback stage of load pipe 0 and its split-load logic, with 1,345 ps of
-logic between the 30% input budget and the 40% output budget.
+The worst path starts at the load issue port with its 40% input budget, passes
+load pipe 0's AG stage, reads the LQ entry of the issued index, returns to the
+load pipe, claims a tag port of the L1 (`u_dcache/u_tags`), and ends through
+the MSHRs' L1 port arbiter (`u_mshr/u_dc_arb`) in an MSHR entry's step flop,
+all in one cycle. The combinational path from `flush_sq_tail` to
+`cancel_valid` that failed by 511.3 ps in the earlier join ran through the SQ
+and is not timed here.
 
 The area table of the same join (`make area`), in the slow-corner Liberty
 areas:
 
 | Instance | Module | Std cells | Flops | Std-cell area | Macros | Macro area |
 |---|---|---|---|---|---|---|
-| `u_load_pipe0` | `flg_load_pipe` | 16,966 | 1,209 | 2,053.6 um2 | 0 | 0 |
-| `u_load_pipe1` | `flg_load_pipe` | 16,966 | 1,209 | 2,053.6 um2 | 0 | 0 |
-| `u_lq` | `flg_lq` | no netlist | | | | |
-| `u_sq` | `flg_sq` | 310,656 | 24,964 | 37,233.2 um2 | 0 | 0 |
+| `u_load_pipe0` | `flg_load_pipe` | 16,596 | 1,211 | 2,010.4 um2 | 0 | 0 |
+| `u_load_pipe1` | `flg_load_pipe` | 16,596 | 1,211 | 2,010.4 um2 | 0 | 0 |
+| `u_lq` | `flg_lq` | 356,927 | 21,237 | 41,998.4 um2 | 0 | 0 |
+| `u_sq` | `flg_sq` | not joined (310,656 cells and 24,964 flops in an earlier run, before the store buffer was restructured) | | | | |
 | `u_amo` | `flg_amo` | 5,841 | 606 | 737.1 um2 | 0 | 0 |
-| `u_dtlb` | `flg_dtlb` | 47,371 | 5,619 | 6,833.8 um2 | 0 | 0 |
+| `u_dtlb` | `flg_dtlb` | 47,579 | 5,619 | 6,853.8 um2 | 0 | 0 |
 | `u_mdp` | `flg_mdp` | 50,027 | 4,989 | 6,159.5 um2 | 3 | 2,063.9 um2 |
 | `u_csr` | `flg_lsu_csr` | 25,411 | 2,851 | 3,189.5 um2 | 0 | 0 |
-| `u_dcache` | `flg_dcache` | 153,644 | 7,704 | 16,491.7 um2 | 130 | 28,722.8 um2 |
+| `u_dcache` | `flg_dcache` | 154,860 | 7,710 | 16,565.4 um2 | 130 | 28,722.8 um2 |
 | `u_mshr` | `flg_mshr` | 99,254 | 10,598 | 12,841.9 um2 | 0 | 0 |
-| `u_uncached` | `flg_uncached` | 2,037 | 434 | 305.1 um2 | 0 | 0 |
-| top level | `flg_lsu` | 12 | 2 | 1.8 um2 | 0 | 0 |
-| Total without the LQ | | 728,185 | 60,185 | 87,900.8 um2 | 133 | 30,786.7 um2 |
+| `u_uncached` | `flg_uncached` | 2,052 | 434 | 306.4 um2 | 0 | 0 |
+| top level | `flg_lsu` | 28 | 5 | 4.2 um2 | 0 | 0 |
+| Total without the SQ | | 775,171 | 56,471 | 92,677.0 um2 | 133 | 30,786.7 um2 |
 
 The children of the L1 data cache (`flg_dcache`) in the same table. The flow
 flattened `flg_dcache_data` below its size limit, so its row holds only its
-RAM macros and its logic counts as the cache's own:
+RAM macros:
 
 | Instance | Module | Std cells | Flops | Std-cell area | Macros | Macro area |
 |---|---|---|---|---|---|---|
-| `g_pipe[0].u_way_pred` | `flg_way_pred` | 7,993 | 584 | 973.0 um2 | 1 | 1,375.9 um2 |
-| `g_pipe[1].u_way_pred` | `flg_way_pred` | 8,135 | 584 | 977.5 um2 | 1 | 1,375.9 um2 |
-| `u_bank_arb` | `flg_bank_arb` | 4,993 | 0 | 509.8 um2 | 0 | 0 |
+| `g_pipe[0].u_way_pred` | `flg_way_pred` | 7,971 | 584 | 972.1 um2 | 1 | 1,375.9 um2 |
+| `g_pipe[1].u_way_pred` | `flg_way_pred` | 7,618 | 584 | 939.3 um2 | 1 | 1,375.9 um2 |
+| `u_bank_arb` | `flg_bank_arb` | 5,533 | 0 | 551.5 um2 | 0 | 0 |
 | `u_data` | `flg_dcache_data` | flattened | | | 64 | 22,015.0 um2 |
-| `u_probe` | `flg_dcache_probe` | 34,162 | 167 | 3,222.8 um2 | 0 | 0 |
-| `u_state` | `flg_dcache_state` | 41,699 | 5,024 | 5,235.4 um2 | 0 | 0 |
-| `u_tags` | `flg_dcache_tags` | 599 | 12 | 63.7 um2 | 64 | 3,955.8 um2 |
-| own logic | `flg_dcache` | 56,063 | 1,333 | 5,509.4 um2 | 0 | 0 |
+| `u_lookup` | `flg_dcache_lookup` | 25,375 | 1,070 | 2,647.6 um2 | 0 | 0 |
+| `u_probe` | `flg_dcache_probe` | 33,000 | 167 | 3,073.4 um2 | 0 | 0 |
+| `u_return` | `flg_dcache_return` | 23,252 | 191 | 2,184.2 um2 | 0 | 0 |
+| `u_state` | `flg_dcache_state` | 42,397 | 5,024 | 5,294.2 um2 | 0 | 0 |
+| `u_tags` | `flg_dcache_tags` | 582 | 12 | 61.8 um2 | 64 | 3,955.8 um2 |
+| `u_write_gate` | `flg_dcache_write_gate` | 9,118 | 78 | 840.2 um2 | 0 | 0 |
+| own logic | `flg_dcache` | 14 | 0 | 1.2 um2 | 0 | 0 |
 
-The table also gives the LQ's line filter and the LQ line comparators whose
-search it gates, found below `u_lq` by module name: the filter is
-`flg_line_count_filter` (or `flg_line_filter`), and the comparators are in
-`flg_lq_search` (the store-address search) and `flg_lq_mark` (the snoop and
-eviction search). You can name other modules with `--filters` and
-`--comparators` of `scripts/area_report.py`. Because those rows are whole
-modules, the comparator row also holds their pick and age logic. The rows are
-not shown here, because the LQ has no netlist.
+The LQ's line filter and the LQ line comparators whose search it gates, found
+below `u_lq` by module name (`flg_line_tag_filter` and `flg_lq_line_match`;
+`--filters` and `--comparators` of `scripts/area_report.py` name others):
 
+| Instance | Module | Std cells | Flops | Std-cell area |
+|---|---|---|---|---|
+| `u_lq/u_ordering/u_filter` | `flg_line_tag_filter` | 6,811 | 0 | 991.7 um2 |
+| `u_lq/u_ordering/u_line_match` | `flg_lq_line_match` | 20,320 | 0 | 2,981.0 um2 |
+
+The filter has fewer cells than the comparators, and neither holds a flop.
 
 `make netlist-sim` (`syn/netlist_sim.py`) simulates the joined netlist with the
 platform's RVT cell models and `empty.v` and the project's macro models. In
@@ -423,7 +427,7 @@ count as control outputs too.
 
 | Simulation | Result | Make target |
 |---|---|---|
-| Test `latency` in Verilator on the joined netlist | not run, because the join lacks the LQ. A Verilator lint of the testbench around 420,000 cells did not finish in 20 minutes | `make netlist-sim` |
+| Test `latency` in Verilator on the joined netlist | not run. A Verilator lint of the testbench around 420,000 cells did not finish in 20 minutes, and the joined netlist now has 775,000 cells without the SQ | `make netlist-sim` |
 | Reset from X in Icarus, block without the LQ (its stub in place) | passed: 21 of 41 control outputs unknown before the first clock edge, all known from the first reset cycle on and in the 8 cycles after reset, 398 s | `make netlist-sim NETLIST_SIM_ARGS="--only icarus"` |
 | Reset from X in Icarus, each unit netlist alone | 9 of 11 passed. The SQ fails, because `atomic.sq_data_valid` stays unknown after reset (see the known issues), and the LQ has no netlist | `make netlist-sim NETLIST_SIM_ARGS=--units` |
 
@@ -583,13 +587,16 @@ kind, after their wrappers took the shared environment modules. The proofs of
 Every missed target, failing test, unproved property and measured weakness is
 listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 
-- `make synth` does not finish, because ABC does not finish the LQ's
-  counting line filter. Timed without the LQ, the block misses 2.78 ns by
-  511.3 ps (TNS -1,043.9 ps) on a combinational path from `flush_sq_tail` to
-  `cancel_valid`. The LQ, the SQ, the DTLB and the L1 took more than 20
-  minutes in ABC on the loaded machine.
-- The synthesized netlist has not run a top-level test, and the SQ's netlist
-  leaves reset with `atomic.sq_data_valid` unknown.
+- `make synth` has not given a joined netlist of the whole block: the SQ's
+  run had not finished when the block was joined. Timed without the SQ, the
+  block misses 2.78 ns by 156.4 ps (TNS -115,417.4 ps) on paths from the load
+  issue port through the LQ and the L1's tag ports into the MSHRs, and an
+  earlier join without the LQ missed by 511.3 ps on a path from
+  `flush_sq_tail` through the SQ to `cancel_valid`. The LQ, the SQ and the
+  DTLB took more than 20 minutes in ABC on the loaded machine.
+- The synthesized netlist has not run a top-level test. The SQ's entry flags
+  are now reset, after its earlier netlist left reset with
+  `atomic.sq_data_valid` unknown, and its new netlist has not been checked.
 - Full LQ searches per snoop summed over every single-hart test with snoops
   are 24.7% (`make test`, check `figure_snoop_sum`), against at most 25%, so
   the margin is small.
