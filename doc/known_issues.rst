@@ -109,7 +109,8 @@ Targets that are missed or not measured
   (``make netlist-sim NETLIST_SIM_ARGS=--units``), because the per-entry flags
   of ``flg_sq`` had no reset and ``atomic.sq_data_valid`` stayed unknown. The
   flags are now reset, and the new SQ netlist has not been checked, because it
-  has not been synthesized. The LQ's netlist has not been checked either.
+  has not been synthesized. The other ten unit netlists of the present RTL,
+  the LQ's among them, pass the check.
 - ``figure_snoop_filter`` gives 23.9% full LQ searches per snoop against the
   target of at most 25%, so the margin is small. The filter is not what sets
   it: of the 92 searches for lost lines in that run, 91 found a load holding

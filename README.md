@@ -428,8 +428,8 @@ count as control outputs too.
 | Simulation | Result | Make target |
 |---|---|---|
 | Test `latency` in Verilator on the joined netlist | not run. A Verilator lint of the testbench around 420,000 cells did not finish in 20 minutes, and the joined netlist now has 775,000 cells without the SQ | `make netlist-sim` |
-| Reset from X in Icarus, block without the LQ (its stub in place) | passed: 21 of 41 control outputs unknown before the first clock edge, all known from the first reset cycle on and in the 8 cycles after reset, 398 s | `make netlist-sim NETLIST_SIM_ARGS="--only icarus"` |
-| Reset from X in Icarus, each unit netlist alone | 9 of 11 passed. The SQ fails, because `atomic.sq_data_valid` stays unknown after reset (see the known issues), and the LQ has no netlist | `make netlist-sim NETLIST_SIM_ARGS=--units` |
+| Reset from X in Icarus, block without the LQ (its stub in place), on the RTL before the LQ's filter, the timing fixes and the SQ flag reset | passed: 21 of 41 control outputs unknown before the first clock edge, all known from the first reset cycle on and in the 8 cycles after reset, 398 s | `make netlist-sim NETLIST_SIM_ARGS="--only icarus"` |
+| Reset from X in Icarus, each unit netlist alone | 10 of 11 passed on the netlists of the present RTL (the LQ in 198 s, the L1 in 95 s). The SQ has no netlist of the present RTL, so it counts as failed. Its earlier netlist failed, because `atomic.sq_data_valid` stayed unknown after reset, before its entry flags were reset | `make netlist-sim NETLIST_SIM_ARGS=--units` |
 
 ## Layout
 
@@ -596,7 +596,9 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   DTLB took more than 20 minutes in ABC on the loaded machine.
 - The synthesized netlist has not run a top-level test. The SQ's entry flags
   are now reset, after its earlier netlist left reset with
-  `atomic.sq_data_valid` unknown, and its new netlist has not been checked.
+  `atomic.sq_data_valid` unknown. Every other unit netlist of the present RTL
+  leaves reset from X with its control outputs known, and the SQ's has not
+  been made.
 - Full LQ searches per snoop summed over every single-hart test with snoops
   are 24.7% (`make test`, check `figure_snoop_sum`), against at most 25%, so
   the margin is small.
