@@ -127,16 +127,15 @@ Targets that are missed or not measured
   snoops are not in the sum.
 - ``.ci/run`` misses the aim of 30 minutes on a quiet 8-core machine and at
   most 200 CPU minutes (so that it ends within 120 minutes on 2 cores). Its
-  best figure on the present schedule is 52 min 57 s and 315.3 CPU minutes, on
-  a fresh clone with an empty HOME on 8 cores, with four unit synthesis runs
-  beside it for the whole run and unit layouts for about its first 25 minutes,
-  so the wall time is not a quiet figure. At 315 CPU minutes the run would take
-  about 160 minutes on 2 cores, past the limit of 120. The earlier schedule
-  took 45 min 46 s and 349 CPU minutes on a quiet machine. In that run the
-  proofs ``lq_replay`` and ``lq_replay_cover`` stopped with an error on a
-  stale file list, which was corrected after the run.
-- The mutant rows take 136.6 of the 315.3 CPU minutes (62 rows on the default
-  build 99.1, 5 on the two-hart build 20.8, 10 on the minimum build 16.7).
+  best figure on the present schedule is 40 min 45 s and 299.6 CPU minutes, on
+  a fresh clone with an empty HOME on 8 cores, with one unit synthesis run and
+  a reset check of the unit netlists beside it at a lower priority on one
+  core. At 300 CPU minutes the run would take about 150 minutes on 2 cores,
+  past the limit of 120. An earlier run of the same schedule beside four
+  synthesis runs took 52 min 57 s and 315.3 CPU minutes, and the earlier
+  schedule took 45 min 46 s and 349 CPU minutes on a quiet machine.
+- The mutant rows take 133.5 of the 299.6 CPU minutes (62 rows on the default
+  build 97.9, 5 on the two-hart build 18.7, 10 on the minimum build 16.9).
 - At the rate of row 26, the mutant rows are the largest share of the CPU
   time. Each row Verilates
   the whole top again (53 s of CPU for the default build, 89 s for the

@@ -125,43 +125,42 @@ summed CPU time. The test runner's line `N passed, N failed` stays the last
 line.
 
 A `.ci/run` of the present schedule on a fresh clone (`CI=true`, an empty
-HOME, no standard input, 8 cores) took 52 min 57 s and 315.3 CPU minutes, so
-both aims are missed. The machine was not quiet: four unit synthesis runs of
-`make synth` (at a lower priority) ran beside it for the whole run, and unit
-layouts for about its first 25 minutes. In that run the proofs `lq_replay` and
-`lq_replay_cover` stopped with an error, because their file lists still named
-the LQ's former counting filter. Their lists were corrected after the run, and
-both proofs then passed when run alone. Every other check passed: 254 tests,
-65 mutant rows killed with 12 known survivors (10 proved equivalent, 2
-waived), 29 of 31 proofs, 99.0% of lines and 97.6% of branch arms. The
-earlier schedule took 45 min 46 s and 349 CPU minutes on a quiet machine.
+HOME, no standard input, 8 cores) took 40 min 45 s and 299.6 CPU minutes, so
+both aims are missed. One unit synthesis run and a reset check of the unit
+netlists ran beside it at a lower priority, on one core. It passed every
+check: 254 tests, 65 mutant rows killed with 12 known survivors (10 proved
+equivalent, 2 waived), 31 of 31 proofs, 99.0% of lines (4,374 of 4,416) and
+97.6% of branch arms (1,752 of 1,795). An earlier run of the same schedule,
+beside four synthesis runs and unit layouts, took 52 min 57 s and 315.3 CPU
+minutes. The earlier schedule took 45 min 46 s and 349 CPU minutes on a quiet
+machine. At 300 CPU minutes a run would take about 150 minutes on 2 cores.
 
 | Target | Wall time | CPU minutes |
 |---|---|---|
-| builds | 11.5 min | 37.7 |
-| test | 41.2 min | 106.9 |
-| mutants | 37.0 min | 150.2 |
+| builds | 4.5 min | 30.4 |
+| test | 36.1 min | 103.9 |
+| mutants | 31.1 min | 146.4 |
 | coverage (merge of the test run's files) | 0.1 min | 0.1 |
-| formal | 24.6 min | 17.1 |
-| lint | 2.6 min | 1.2 |
-| elab | 4.3 min | 2.0 |
+| formal | 21.4 min | 16.4 |
+| lint | 0.8 min | 0.8 |
+| elab | 1.4 min | 1.5 |
 
 The largest jobs of the same run, from `scripts/ci_times.py`:
 
 | Job | Jobs | CPU minutes |
 |---|---|---|
-| Mutant rows on the default build | 62 | 99.1 |
-| Tests on the two-hart build | 38 | 38.5 |
-| Tests on the default build | 163 | 38.2 |
-| Mutant rows on the two-hart build | 5 | 20.8 |
-| Mutant rows on the minimum build | 10 | 16.7 |
-| Four-hart build, `-O0` | 1 | 13.7 |
-| Tests on the four-hart build | 6 | 12.1 |
-| Two-hart build with coverage | 1 | 10.0 |
-| Tests on the minimum build | 30 | 8.0 |
-| Equivalence proof of mutant row 19 | 1 | 7.1 |
-| Default, minimum and maximum builds | 3 | 14.0 |
-| L1 and atomics unit suites | 2 | 7.7 |
+| Mutant rows on the default build | 62 | 97.9 |
+| Tests on the default build | 163 | 39.9 |
+| Tests on the two-hart build | 38 | 34.9 |
+| Mutant rows on the two-hart build | 5 | 18.7 |
+| Mutant rows on the minimum build | 10 | 16.9 |
+| Tests on the four-hart build | 6 | 11.8 |
+| Four-hart build, `-O0` | 1 | 11.4 |
+| Tests on the minimum build | 30 | 8.6 |
+| Two-hart build with coverage | 1 | 7.9 |
+| Equivalence proof of mutant row 19 | 1 | 6.6 |
+| Default and minimum builds with coverage | 2 | 7.7 |
+| L1 unit suite | 1 | 3.5 |
 
 The mutant rows take almost half of the CPU time. Each row Verilates the
 whole top again and runs its test at `-O0`. Swapping the SMT solver of the two
@@ -234,8 +233,8 @@ because Spike in this package traps on misaligned accesses.
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
 | Line coverage of `rtl/`, default, minimum and two-hart builds and the atomics unit bench | at least 90% | 99.0% (4,374 of 4,416), 21 of 21 cover points, in a `.ci/run` | `make coverage` |
 | Branch coverage of `rtl/`, same run | at least 90% | 97.6% (1,752 of 1,795) | `make coverage` |
-| Mutants killed by their test | all but at most two waived | 65 of 77 rows killed, 10 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77, 83), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 36.9 minutes of a `.ci/run`. Rows 7 and 69 left the table because their lines are gone, and rows 82 to 85 were drawn on the LQ's new filter and comparators | `make mutants` |
-| Formal proofs of the CI list | all pass | 29 of 31 passed in a `.ci/run` (24.6 min, 17.1 CPU minutes). `lq_replay` and `lq_replay_cover` stopped with an error on a stale file list, which was corrected after that run, and both passed when run alone | `make formal` |
+| Mutants killed by their test | all but at most two waived | 65 of 77 rows killed, 10 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77, 83), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 31.1 minutes of a `.ci/run`. Rows 7 and 69 left the table because their lines are gone, and rows 82 to 85 were drawn on the LQ's new filter and comparators | `make mutants` |
+| Formal proofs of the CI list | all pass | 31 of 31 passed in a `.ci/run` (21.4 min, 16.4 CPU minutes) | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | not measured for the whole block, because the SQ's run had not finished when the block was joined. Without the SQ: -156.4 ps, TNS -115,417.4 ps, from the load issue port through the LQ, the L1's tag ports and the MSHRs' L1 port arbiter (see Synthesis). An earlier join without the LQ gave -511.3 ps through the SQ | `make synth` (with `SYNTH_PARTIAL=1`) |
 | Worst setup slack of the L1 data cache synthesized alone (154,990 cells with 130 macros, 45,288 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | +169.6 ps, TNS 0. The closest endpoints are the outputs `fill.read_ready` (+169.6 ps), `load1.tlb_cancel` (+222.5 ps) and `load1.ag_grant` (+254.7 ps). 12 min, 0.7 GB | `make unit-synth UNIT=dcache` |
 | Worst setup slack of the DTLB synthesized alone (47,579 cells, 6,854 um2), same conditions | 0 or more | +74.5 ps, TNS 0. The worst endpoints are `wake.tlb_refill_id[0]` (+74.5 ps) and `lookup0.miss` (+82.5 ps). The miss ids that a lookup returns, which missed by up to 100.7 ps before they were chosen late from every miss pattern, have +136.0 ps or more. 41 min on a loaded machine with 2 cores (ABC 397 s of CPU), 0.4 GB | `make unit-synth UNIT=dtlb` |
@@ -622,5 +621,5 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 - Mutant rows 28 and 71 are proved only in part and are the two waivers that
   the table allows.
 - `.ci/run` misses the aims of 30 minutes on 8 cores and 200 CPU minutes: its
-  last run took 52 min 57 s and 315.3 CPU minutes, beside synthesis runs. The
-  mutant rows take almost half of the CPU time.
+  last run took 40 min 45 s and 299.6 CPU minutes. The mutant rows take almost
+  half of the CPU time.
