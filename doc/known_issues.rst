@@ -8,16 +8,15 @@ shows it. The README gives the figures that meet their targets.
 Targets that are missed or not measured
 ---------------------------------------
 
-- ``make synth`` has not given a joined netlist of the whole block. Its last
-  runs, on a machine at a load of 14 to 30, synthesized every unit but the SQ,
-  whose run had not finished when the block was joined (1,229 s of ABC by
-  then, 903 s of it on the store buffer). The LQ, whose counting filter ABC
-  did not map in 86 minutes before, now takes 60 minutes (1,721 s of ABC). The
-  2-hour limit of a whole ``make synth`` was not shown, because no run of every
-  unit at once was made.
+- ``make synth`` joined and timed the whole block, but its unit runs were
+  made in two batches on a machine at a load of 14 to 30, so the 2-hour limit
+  of one whole ``make synth`` was not shown. The SQ's run alone took 1 h 53
+  min (4,233 s of ABC), and the LQ's 60 minutes (1,721 s of ABC).
 - Three units took more than 20 minutes in ABC on that machine and must be
   restructured: the LQ (1,721 s, led by ``flg_lq`` 506 s and
-  ``flg_lq_line_match`` 361 s), the SQ (over 1,229 s) and the DTLB (1,734 s,
+  ``flg_lq_line_match`` 361 s), the SQ (4,233 s, led by its two forwarding
+  units ``flg_stlf`` with 1,751 s and 1,253 s and the store buffer with 903 s)
+  and the DTLB (1,734 s,
   nearly all in ``flg_dtlb``). The DTLB took 276 s of ABC in an earlier run
   on a less loaded machine, so it may cross the limit only by machine load.
 - The store buffer (``flg_sb``) alone spent more than 50 minutes in ABC in a
@@ -37,17 +36,16 @@ Targets that are missed or not measured
   the GetM line and its compare with every entry back to the entry states,
   and the push ready output (8,092 generic cells in its cone) still waits on
   the drain pick.
-- Timing at 2.78 ns is shown without the SQ only
-  (``make synth SYNTH_PARTIAL=1 SYNTH_JOIN_ONLY=1``), with the SQ's stub in
-  place, so no path into, out of or through the SQ is timed. That join misses
-  2.78 ns by 156.4 ps at the slow corner (TNS -115,417.4 ps). The worst paths
-  start at the load issue port (``ld_issue_lq_index``, 40% input budget),
-  read the LQ entry of the issued index, claim a tag port of the L1 and end
-  through the MSHRs' L1 port arbiter in the MSHR entries' step flops, or in the
-  way predictor's update buffer (-136.4 ps). An earlier join without the LQ
-  missed by 511.3 ps on a combinational path from ``flush_sq_tail`` through
-  the SQ's store-address pipe and forwarding port and load pipe 0's writeback
-  to ``cancel_valid``, which the present join does not time.
+- The joined block misses 2.78 ns at the slow corner by 1,362.3 ps (TNS
+  -135,507.7 ps, ``make synth``). The worst paths run combinationally from
+  the ``flush_lq_tail`` input through the LQ's ordering logic and the pick of
+  the oldest exposed marked load to the ``flush_req_rob_id`` outputs. The path
+  from ``flush_sq_tail`` through the SQ's store-address pipe and forwarding
+  port and load pipe 0's writeback to ``cancel_valid`` still fails by
+  342.8 ps (511.3 ps in an earlier join). A join without the SQ also showed
+  paths from ``ld_issue_lq_index`` through the LQ entry read and the L1's tag
+  ports into the MSHR entries failing by up to 156.4 ps. These are the second
+  attempt at the clock, and each path needs a register in the RTL.
 - The port budgets of ``syn/constraint.sdc`` (20% to 40% of the period by
   port group) are the block's assumptions about the core, the L2 TLB and the
   cluster interface, not figures taken from them.
@@ -66,11 +64,9 @@ Targets that are missed or not measured
   ``make unit-synth UNIT=dtlb``), at the miss ids that a lookup returns
   (``lookup1.miss_id``, ``lookup2.miss_id``), under the same interim port
   budget.
-- The area table of ``make area`` has no SQ row, because the SQ has no
-  netlist of the present RTL (310,656 cells in an earlier run, before the
-  store buffer was restructured). The LQ's line filter (6,811 cells) is below
-  the LQ line comparators that it gates (20,320 cells), and neither holds a
-  flop.
+- The LQ's line filter (6,811 cells) is below the LQ line comparators that
+  it gates (20,320 cells) in the area table of ``make area``, and neither
+  holds a flop. The LQ has 356,927 cells and the SQ 286,412.
 - Only the atomics unit and the uncached path have been laid out
   (``make pnr UNIT=amo``, ``make pnr UNIT=uncached``). The README lists the
   units not laid out. A unit past about 50,000 cells even at its smallest
@@ -101,16 +97,15 @@ Targets that are missed or not measured
   the pin has a pin access point. It does not check that the routed wire
   touches the pin's shape.
 - The test ``latency`` has not run on the synthesized netlist
-  (``make netlist-sim``), because no joined netlist of the whole block
-  exists. A Verilator lint of the testbench around a 420,000-cell netlist did
-  not finish in 20 minutes, so the whole block (775,171 cells without the SQ)
+  (``make netlist-sim``). A Verilator lint of the testbench around a 420,000-cell
+  netlist did not finish in 20 minutes, so the whole block (1,061,583 cells)
   may not build in Verilator on these machines.
 - The reset from X of the SQ's earlier netlist alone failed
   (``make netlist-sim NETLIST_SIM_ARGS=--units``), because the per-entry flags
   of ``flg_sq`` had no reset and ``atomic.sq_data_valid`` stayed unknown. The
-  flags are now reset, and the new SQ netlist has not been checked, because it
-  has not been synthesized. The other ten unit netlists of the present RTL,
-  the LQ's among them, pass the check.
+  flags are now reset. The new SQ netlist was made after the reset check was
+  run and has not been checked. The other ten unit netlists of the present
+  RTL, the LQ's among them, pass the check.
 - ``figure_snoop_filter`` gives 23.9% full LQ searches per snoop against the
   target of at most 25%, so the margin is small. The filter is not what sets
   it: of the 92 searches for lost lines in that run, 91 found a load holding

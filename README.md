@@ -235,7 +235,7 @@ because Spike in this package traps on misaligned accesses.
 | Branch coverage of `rtl/`, same run | at least 90% | 97.6% (1,752 of 1,795) | `make coverage` |
 | Mutants killed by their test | all but at most two waived | 65 of 77 rows killed, 10 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77, 83), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 31.1 minutes of a `.ci/run`. Rows 7 and 69 left the table because their lines are gone, and rows 82 to 85 were drawn on the LQ's new filter and comparators | `make mutants` |
 | Formal proofs of the CI list | all pass | 31 of 31 passed in a `.ci/run` (21.4 min, 16.4 CPU minutes) | `make formal` |
-| Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | not measured for the whole block, because the SQ's run had not finished when the block was joined. Without the SQ: -156.4 ps, TNS -115,417.4 ps, from the load issue port through the LQ, the L1's tag ports and the MSHRs' L1 port arbiter (see Synthesis). An earlier join without the LQ gave -511.3 ps through the SQ | `make synth` (with `SYNTH_PARTIAL=1`) |
+| Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | -1,362.3 ps, TNS -135,507.7 ps, on combinational paths from `flush_lq_tail` through the LQ's pick of the oldest exposed marked load to `flush_req_rob_id` (see Synthesis) | `make synth` |
 | Worst setup slack of the L1 data cache synthesized alone (154,990 cells with 130 macros, 45,288 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | +169.6 ps, TNS 0. The closest endpoints are the outputs `fill.read_ready` (+169.6 ps), `load1.tlb_cancel` (+222.5 ps) and `load1.ag_grant` (+254.7 ps). 12 min, 0.7 GB | `make unit-synth UNIT=dcache` |
 | Worst setup slack of the DTLB synthesized alone (47,579 cells, 6,854 um2), same conditions | 0 or more | +74.5 ps, TNS 0. The worst endpoints are `wake.tlb_refill_id[0]` (+74.5 ps) and `lookup0.miss` (+82.5 ps). The miss ids that a lookup returns, which missed by up to 100.7 ps before they were chosen late from every miss pattern, have +136.0 ps or more. 41 min on a loaded machine with 2 cores (ABC 397 s of CPU), 0.4 GB | `make unit-synth UNIT=dtlb` |
 
@@ -313,16 +313,14 @@ units with `SYNTH_UNITS`, then the other eight), on the shared 8-core machine
 while tests, proofs and a `.ci/run` ran beside them at a load of 14 to 30, so
 every run took longer than on a quiet machine (the DTLB's ABC mapping took
 276 s in an earlier run of the same config on a less loaded machine and
-1,734 s here). No elapsed time of one whole `make synth` was measured. The
-SQ's run had not finished when the block was joined: its ABC mapping had
-taken 1,229 s by then, 903 s of it on the store buffer.
+1,734 s here). No elapsed time of one whole `make synth` was measured.
 
 | Instance | Run time | Peak memory | ABC time | Slowest modules in ABC |
 |---|---|---|---|---|
 | `u_load_pipe0` | 16 min 53 s | 0.32 GB | 189 s | `flg_pmp` 99 s, `flg_load_pipe` 46 s |
 | `u_load_pipe1` | 17 min 20 s | 0.32 GB | 201 s | `flg_pmp` 120 s, `flg_load_pipe` 49 s |
 | `u_lq` | 60 min 4 s | 1.16 GB | 1,721 s | `flg_lq` 506 s, `flg_lq_line_match` 361 s, `flg_lq_update` 185 s |
-| `u_sq` | unfinished when joined | | over 1,229 s | `flg_sb` 903 s, `flg_sq` 192 s, `flg_line_filter` 72 s |
+| `u_sq` | 1 h 53 min 46 s | 0.98 GB | 4,233 s | `flg_stlf` 1,751 s and 1,253 s, `flg_sb` 903 s, `flg_sq` 192 s |
 | `u_amo` | 9 min 23 s | 0.29 GB | 86 s | `flg_amo` 49 s, `flg_amo_alu` 35 s |
 | `u_dtlb` | 36 min 11 s | 0.39 GB | 1,734 s | `flg_dtlb` 1,725 s |
 | `u_mdp` | 17 min 29 s | 0.39 GB | 562 s | `flg_mdp` 561 s |
@@ -338,30 +336,31 @@ counting filter, which ABC did not map in 86 minutes before, is gone, and the
 LQ now maps in 1,721 s with its own logic (506 s) and its line comparators
 (361 s) the slowest parts.
 
-The block was joined and timed without the SQ, whose stub stays in place
-(`make synth SYNTH_PARTIAL=1 SYNTH_JOIN_ONLY=1`), so no path into, out of or
-through the SQ is timed. Every pin of the other eleven units linked. At the
-slow corner against `syn/constraint.sdc` the setup WNS is -156.4 ps and the
-TNS -115,417.4 ps. The worst hold slack at the slow corner with ideal clocks is
-+63.5 ps. The worst setup paths, one per endpoint:
+When the SQ's run had finished (1 h 53 min 46 s, 0.98 GB, 4,233 s of ABC, led
+by the two forwarding units `flg_stlf` with 1,751 s and 1,253 s and the store
+buffer with 903 s), the whole block was joined and timed
+(`make synth SYNTH_JOIN_ONLY=1`, which exited 0). Every pin of all eleven
+units linked. At the slow corner against `syn/constraint.sdc` the setup WNS
+is -1,362.3 ps and the TNS -135,507.7 ps. The worst hold slack at the slow
+corner with ideal clocks is +63.5 ps. The worst setup paths:
 
 | Start point | End point | Slack |
 |---|---|---|
-| `ld_issue_lq_index[0]` (input) | `u_mshr/g_entry[6].u_entry/step[2]` flop | -156.4 ps |
-| `ld_issue_lq_index[0]` (input) | `u_mshr/g_entry[10].u_entry/step[2]` flop | -156.4 ps |
-| `ld_issue_lq_index[0]` (input) | `u_mshr/g_entry[14].u_entry/step[2]` flop | -156.4 ps |
-| `ld_issue_lq_index[0]` (input) | `u_mshr/g_entry[12].u_entry/step[2]` flop | -149.3 ps |
-| `ld_issue_lq_index[0]` (input) | `u_dcache/g_pipe[0].u_way_pred/entry_q[464]` flop | -136.4 ps |
+| `flush_lq_tail[3]` (input) | `flush_req_rob_id[4]` (output) | -1,362.3 ps |
+| `flush_lq_tail[3]` (input) | `flush_req_rob_id[6]` (output) | -1,362.3 ps |
+| `flush_lq_tail[3]` (input) | `flush_req_rob_id[3]` (output) | -1,357.3 ps |
+| `flush_lq_tail[3]` (input) | `flush_req_rob_id[5]` (output) | -1,357.3 ps |
+| `flush_sq_tail[0]` (input) | `cancel_valid[0]` (output) | -342.8 ps |
 
-The worst path starts at the load issue port with its 40% input budget, passes
-load pipe 0's AG stage, reads the LQ entry of the issued index, returns to the
-load pipe, claims a tag port of the L1 (`u_dcache/u_tags`), and ends through
-the MSHRs' L1 port arbiter (`u_mshr/u_dc_arb`) in an MSHR entry's step flop,
-all in one cycle. The combinational path from `flush_sq_tail` to
-`cancel_valid` that failed by 511.3 ps in the earlier join ran through the SQ
-and is not timed here.
+The worst path runs combinationally from the flush input through the LQ's
+ordering logic and the pick of the oldest exposed marked load
+(`u_lq/u_ordering/u_mark/u_expose_pick`) to the flush request output. The path
+from `flush_sq_tail` through the SQ and load pipe 0 to `cancel_valid` still
+fails, by 342.8 ps against 511.3 ps in the earlier join. Before the SQ had
+finished, a join without it gave -156.4 ps on paths from `ld_issue_lq_index`
+through the LQ and the L1's tag ports into the MSHR entries.
 
-The area table of the same join (`make area`), in the slow-corner Liberty
+The area table of the whole join (`make area`), in the slow-corner Liberty
 areas:
 
 | Instance | Module | Std cells | Flops | Std-cell area | Macros | Macro area |
@@ -369,7 +368,7 @@ areas:
 | `u_load_pipe0` | `flg_load_pipe` | 16,596 | 1,211 | 2,010.4 um2 | 0 | 0 |
 | `u_load_pipe1` | `flg_load_pipe` | 16,596 | 1,211 | 2,010.4 um2 | 0 | 0 |
 | `u_lq` | `flg_lq` | 356,927 | 21,237 | 41,998.4 um2 | 0 | 0 |
-| `u_sq` | `flg_sq` | not joined (310,656 cells and 24,964 flops in an earlier run, before the store buffer was restructured) | | | | |
+| `u_sq` | `flg_sq` | 286,412 | 25,057 | 35,059.7 um2 | 0 | 0 |
 | `u_amo` | `flg_amo` | 5,841 | 606 | 737.1 um2 | 0 | 0 |
 | `u_dtlb` | `flg_dtlb` | 47,579 | 5,619 | 6,853.8 um2 | 0 | 0 |
 | `u_mdp` | `flg_mdp` | 50,027 | 4,989 | 6,159.5 um2 | 3 | 2,063.9 um2 |
@@ -378,7 +377,7 @@ areas:
 | `u_mshr` | `flg_mshr` | 99,254 | 10,598 | 12,841.9 um2 | 0 | 0 |
 | `u_uncached` | `flg_uncached` | 2,052 | 434 | 306.4 um2 | 0 | 0 |
 | top level | `flg_lsu` | 28 | 5 | 4.2 um2 | 0 | 0 |
-| Total without the SQ | | 775,171 | 56,471 | 92,677.0 um2 | 133 | 30,786.7 um2 |
+| Total | | 1,061,583 | 81,528 | 127,736.7 um2 | 133 | 30,786.7 um2 |
 
 The children of the L1 data cache (`flg_dcache`) in the same table. The flow
 flattened `flg_dcache_data` below its size limit, so its row holds only its
@@ -426,7 +425,7 @@ count as control outputs too.
 
 | Simulation | Result | Make target |
 |---|---|---|
-| Test `latency` in Verilator on the joined netlist | not run. A Verilator lint of the testbench around 420,000 cells did not finish in 20 minutes, and the joined netlist now has 775,000 cells without the SQ | `make netlist-sim` |
+| Test `latency` in Verilator on the joined netlist | not run. A Verilator lint of the testbench around 420,000 cells did not finish in 20 minutes, and the joined netlist has 1,061,583 cells | `make netlist-sim` |
 | Reset from X in Icarus, block without the LQ (its stub in place), on the RTL before the LQ's filter, the timing fixes and the SQ flag reset | passed: 21 of 41 control outputs unknown before the first clock edge, all known from the first reset cycle on and in the 8 cycles after reset, 398 s | `make netlist-sim NETLIST_SIM_ARGS="--only icarus"` |
 | Reset from X in Icarus, each unit netlist alone | 10 of 11 passed on the netlists of the present RTL (the LQ in 198 s, the L1 in 95 s). The SQ has no netlist of the present RTL, so it counts as failed. Its earlier netlist failed, because `atomic.sq_data_valid` stayed unknown after reset, before its entry flags were reset | `make netlist-sim NETLIST_SIM_ARGS=--units` |
 
@@ -586,18 +585,17 @@ kind, after their wrappers took the shared environment modules. The proofs of
 Every missed target, failing test, unproved property and measured weakness is
 listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 
-- `make synth` has not given a joined netlist of the whole block: the SQ's
-  run had not finished when the block was joined. Timed without the SQ, the
-  block misses 2.78 ns by 156.4 ps (TNS -115,417.4 ps) on paths from the load
-  issue port through the LQ and the L1's tag ports into the MSHRs, and an
-  earlier join without the LQ missed by 511.3 ps on a path from
-  `flush_sq_tail` through the SQ to `cancel_valid`. The LQ, the SQ and the
-  DTLB took more than 20 minutes in ABC on the loaded machine.
+- Timing at 2.78 ns is missed: the joined block of `make synth` has a setup
+  WNS of -1,362.3 ps (TNS -135,507.7 ps) on combinational paths from
+  `flush_lq_tail` through the LQ to `flush_req_rob_id`, and `flush_sq_tail`
+  to `cancel_valid` still fails by 342.8 ps. The LQ, the SQ (its forwarding
+  units and store buffer) and the DTLB took more than 20 minutes in ABC on the
+  loaded machine, and the SQ's run took 1 h 53 min.
 - The synthesized netlist has not run a top-level test. The SQ's entry flags
   are now reset, after its earlier netlist left reset with
   `atomic.sq_data_valid` unknown. Every other unit netlist of the present RTL
-  leaves reset from X with its control outputs known, and the SQ's has not
-  been made.
+  leaves reset from X with its control outputs known, and the SQ's new netlist
+  has not been checked.
 - Full LQ searches per snoop summed over every single-hart test with snoops
   are 24.7% (`make test`, check `figure_snoop_sum`), against at most 25%, so
   the margin is small.
