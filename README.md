@@ -427,7 +427,7 @@ count as control outputs too.
 |---|---|---|
 | Test `latency` in Verilator on the joined netlist | not run. A Verilator lint of the testbench around 420,000 cells did not finish in 20 minutes, and the joined netlist has 1,061,583 cells | `make netlist-sim` |
 | Reset from X in Icarus, block without the LQ (its stub in place), on the RTL before the LQ's filter, the timing fixes and the SQ flag reset | passed: 21 of 41 control outputs unknown before the first clock edge, all known from the first reset cycle on and in the 8 cycles after reset, 398 s | `make netlist-sim NETLIST_SIM_ARGS="--only icarus"` |
-| Reset from X in Icarus, each unit netlist alone | 10 of 11 passed on the netlists of the present RTL (the LQ in 198 s, the L1 in 95 s). The SQ has no netlist of the present RTL, so it counts as failed. Its earlier netlist failed, because `atomic.sq_data_valid` stayed unknown after reset, before its entry flags were reset | `make netlist-sim NETLIST_SIM_ARGS=--units` |
+| Reset from X in Icarus, each unit netlist alone | 10 of 11 passed on the netlists of the present RTL (the LQ in 198 s, the L1 in 95 s). The SQ's netlist of the present RTL was made after this run, so it counted as failed and is not checked. Its earlier netlist failed, because `atomic.sq_data_valid` stayed unknown after reset, before its entry flags were reset | `make netlist-sim NETLIST_SIM_ARGS=--units` |
 
 ## Layout
 
