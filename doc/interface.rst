@@ -1024,9 +1024,9 @@ both fill beats, the install, the completion and the unlock.
    * - Wait
      - Cycles
    * - Tag probe grant, each
-     - 4
-   * - Tag probe answer, each
-     - 1
+     - 3
+   * - Tag probe answer, each, from the grant
+     - 2
    * - Victim choice, each
      - 6
    * - Free writeback entry, each victim choice

@@ -45,7 +45,10 @@ Targets that are missed or not measured
   342.8 ps (511.3 ps in an earlier join). A join without the SQ also showed
   paths from ``ld_issue_lq_index`` through the LQ entry read and the L1's tag
   ports into the MSHR entries failing by up to 156.4 ps. These are the second
-  attempt at the clock, and each path needs a register in the RTL.
+  attempt at the clock, and each path needs a register in the RTL. The MSHR's
+  L1 port arbiter now registers the L1's take of a tag probe, so the paths
+  into the MSHR end at that register, but the joined block has not been timed
+  since.
 - The port budgets of ``syn/constraint.sdc`` (20% to 40% of the period by
   port group) are the block's assumptions about the core, the L2 TLB and the
   cluster interface, not figures taken from them.

@@ -1091,14 +1091,18 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
      - Unbounded, abc pdr, tight
      - none
    * - ``mshr_dc_arb_bound``
-     - At 2 MSHRs an entry's tag probe is granted within 4 cycles, its victim
-       choice within 6, its state write within 4 and its fill beat within 62,
-       only when it asks. A probe answer goes to the entry that sent the probe,
+     - At 2 MSHRs an entry's tag probe is granted within 3 cycles and
+       answered within 2 cycles of the grant, its victim choice is taken
+       within 6, its state write within 4 and its fill beat within 62, only
+       when it asks. A probe answer goes to the entry that sent the probe,
        and a writeback read is granted within 1 cycle and answered to its
        writeback entry.
      - ``flg_mshr_dc_arb`` with two ``flg_mshr_entry``
      - Unbounded, abc pdr, tight except the fill bound
-     - ``flg_mshr_entry_checker`` (the waits are outside its own cycles)
+     - ``flg_mshr_entry_checker`` (the waits are outside its own cycles),
+       ``flg_mshr_dc_arb_checker`` (a probe answer comes in the cycle after
+       the L1's take and goes to one owner, and a probe that is not taken
+       stays on the port unchanged)
    * - ``bank_arb_fill``
      - A fill beat is taken at most 20 cycles after it is offered, 16 of them
        before it turns urgent.
@@ -1428,9 +1432,11 @@ waits along the longest path is 763 cycles, as the specification gives.
        announce and acknowledgement arbiters, ``mshr_dc_arb_bound``
        (``a_*_grant_request``) for the L1 ports
      - Proved
-   * - A tag probe is granted within 4 cycles and answered in the next cycle
-     - ``mshr_entry_join`` (15 and 1)
-     - ``mshr_dc_arb_bound`` (``a_probe_wait``, ``a_probe_answer``)
+   * - A tag probe is granted within 3 cycles and answered within 2 cycles of
+       the grant
+     - ``mshr_entry_join`` (62 and 62)
+     - ``mshr_dc_arb_bound`` (``a_probe_wait``, ``a_answer_wait``,
+       ``a_probe_answer``)
      - Proved
    * - A victim choice is taken within 6 cycles once a writeback entry is free
      - ``mshr_entry_join`` (62)

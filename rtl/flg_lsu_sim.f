@@ -17,6 +17,7 @@ rtl/checkers/flg_lq_wake_checker.sv
 rtl/checkers/flg_lsu_csr_checker.sv
 rtl/checkers/flg_mshr_bound_checker.sv
 rtl/checkers/flg_mshr_checker.sv
+rtl/checkers/flg_mshr_dc_arb_checker.sv
 rtl/checkers/flg_mshr_entry_checker.sv
 rtl/checkers/flg_mshr_progress_checker.sv
 rtl/checkers/flg_pmp_checker.sv

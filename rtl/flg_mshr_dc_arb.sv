@@ -132,25 +132,28 @@ module flg_mshr_dc_arb
 
   // Arbitrate the tag probe port
   // Entry requests reach the L1 ports from offer registers, so the round-robin picks and
-  // field muxes never meet the tag-port claim or the bank arbiter in their own cycle. An
-  // offer holds until it is taken, and its entry stays out of the next pick meanwhile.
-  // Snoop requests come from the snoop unit's step register and go first.
+  // field muxes never meet the tag-port claim or the bank arbiter in their own cycle. Snoop
+  // requests come from the snoop unit's step register and go ahead of entry offers.
+  // The L1's take depends on the load pipes' AG requests of the same cycle, so it is only
+  // registered here. A requester is granted when its probe goes out, and a probe that was not
+  // taken goes out again first. The answer comes in the cycle after the take.
 
-  logic [     OwnerDepth-1:0]                   owner_snoop;
-  logic [     OwnerDepth-1:0][EntryIdWidth-1:0] owner_entry;
-  logic [OwnerIndexWidth-1:0]                   owner_head;
-  logic [OwnerIndexWidth-1:0]                   owner_tail;
-  logic [OwnerCountWidth-1:0]                   owner_count;
-  logic                                         probe_pick_valid;
-  logic [   EntryIdWidth-1:0]                   probe_pick;
-  logic                                         probe_issue;
-  logic                                         probe_entry_issue;
-  logic                                         probe_offer_valid;
-  logic [   EntryIdWidth-1:0]                   probe_offer_entry;
-  logic [      SET_WIDTH-1:0]                   probe_offer_set;
-  logic [      TAG_WIDTH-1:0]                   probe_offer_ptag;
-  logic                                         probe_offer_load;
-  logic [     MSHR_COUNT-1:0]                   probe_candidates;
+  logic                    probe_pick_valid;
+  logic [EntryIdWidth-1:0] probe_pick;
+  logic                    probe_resend;
+  logic                    probe_send_offer;
+  logic                    probe_offer_valid;
+  logic [EntryIdWidth-1:0] probe_offer_entry;
+  logic [   SET_WIDTH-1:0] probe_offer_set;
+  logic [   TAG_WIDTH-1:0] probe_offer_ptag;
+  logic                    probe_offer_load;
+  logic [  MSHR_COUNT-1:0] probe_candidates;
+  logic                    probe_sent_valid;
+  logic                    probe_sent_snoop;
+  logic [EntryIdWidth-1:0] probe_sent_entry;
+  logic [   SET_WIDTH-1:0] probe_sent_set;
+  logic [   TAG_WIDTH-1:0] probe_sent_ptag;
+  logic                    probe_taken_q;
 
   assign probe_candidates = probe_request & ~entry_bit(probe_offer_valid, probe_offer_entry);
 
@@ -166,22 +169,30 @@ module flg_mshr_dc_arb
   );
 
   always_comb begin
-    logic room;
-    room = (owner_count != OwnerCountWidth'(OwnerDepth));
-    dc.probe_valid = !rst && room && (snoop_probe_request || probe_offer_valid);
-    dc.probe_snoop = snoop_probe_request;
-    dc.probe_set = snoop_probe_request ? snoop_probe_set : probe_offer_set;
-    dc.probe_ptag = snoop_probe_request ? snoop_probe_ptag : probe_offer_ptag;
-    probe_issue = dc.probe_valid && dc.probe_ready;
-    probe_entry_issue = probe_issue && !snoop_probe_request;
-    probe_offer_load = !probe_offer_valid || probe_entry_issue;
-    snoop_probe_grant = probe_issue && snoop_probe_request;
-    for (int m = 0; m < MSHR_COUNT; m++) begin
-      probe_grant[m] = probe_entry_issue && (probe_offer_entry == EntryIdWidth'(m));
-      probe_resp_mine[m] = dc.probe_resp_valid && !owner_snoop[owner_head] &&
-          (owner_entry[owner_head] == EntryIdWidth'(m));
+    probe_resend = probe_sent_valid && !probe_taken_q;
+    probe_send_offer = !probe_resend && !snoop_probe_request && probe_offer_valid;
+    dc.probe_valid = !rst && (probe_resend || snoop_probe_request || probe_offer_valid);
+    if (probe_resend) begin
+      dc.probe_snoop = probe_sent_snoop;
+      dc.probe_set   = probe_sent_set;
+      dc.probe_ptag  = probe_sent_ptag;
+    end else if (snoop_probe_request) begin
+      dc.probe_snoop = 1'b1;
+      dc.probe_set   = snoop_probe_set;
+      dc.probe_ptag  = snoop_probe_ptag;
+    end else begin
+      dc.probe_snoop = 1'b0;
+      dc.probe_set   = probe_offer_set;
+      dc.probe_ptag  = probe_offer_ptag;
     end
-    snoop_probe_resp = dc.probe_resp_valid && owner_snoop[owner_head];
+    probe_offer_load  = !probe_offer_valid || probe_send_offer;
+    snoop_probe_grant = !rst && !probe_resend && snoop_probe_request;
+    for (int m = 0; m < MSHR_COUNT; m++) begin
+      probe_grant[m] = !rst && probe_send_offer && (probe_offer_entry == EntryIdWidth'(m));
+      probe_resp_mine[m] = dc.probe_resp_valid && !probe_sent_snoop &&
+          (probe_sent_entry == EntryIdWidth'(m));
+    end
+    snoop_probe_resp = dc.probe_resp_valid && probe_sent_snoop;
   end
 
   // Load the probe offer
@@ -198,28 +209,23 @@ module flg_mshr_dc_arb
     end
   end
 
-  // Remember who owns each probe answer, in issue order
+  // Register the sent probe and its take
   always_ff @(posedge clk) begin
     if (rst) begin
-      owner_head  <= '0;
-      owner_tail  <= '0;
-      owner_count <= '0;
+      probe_sent_valid <= 1'b0;
+      probe_taken_q    <= 1'b0;
     end else begin
-      if (probe_issue) begin
-        owner_tail <= owner_tail + 1'b1;
-      end
-      if (dc.probe_resp_valid) begin
-        owner_head <= owner_head + 1'b1;
-      end
-      owner_count <= owner_count + OwnerCountWidth'(probe_issue) -
-          OwnerCountWidth'(dc.probe_resp_valid);
+      probe_sent_valid <= dc.probe_valid;
+      probe_taken_q    <= dc.probe_valid && dc.probe_ready;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (probe_issue) begin
-      owner_snoop[owner_tail] <= snoop_probe_request;
-      owner_entry[owner_tail] <= probe_offer_entry;
+    if (dc.probe_valid && !probe_resend) begin
+      probe_sent_snoop <= dc.probe_snoop;
+      probe_sent_entry <= probe_offer_entry;
+      probe_sent_set   <= dc.probe_set;
+      probe_sent_ptag  <= dc.probe_ptag;
     end
   end
 

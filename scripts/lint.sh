@@ -62,7 +62,8 @@ run_slang unit_amo --top flg_amo_tb -f rtl/flg_lsu_sim.f +incdir+dv/tb dv/tb/flg
   dv/tb/flg_tb_pkg.sv dv/models/flg_l2_model.sv dv/models/flg_l2tlb_model.sv dv/unit/amo/flg_amo_tb.sv
 run_slang unit_l1 --top flg_l1_tb -y rtl -y rtl/macros --libext .sv rtl/flg_pkg.sv rtl/flg_lsu_if.sv \
   dv/models/flg_l2_model.sv dv/unit/l1/flg_l1_tb.sv rtl/checkers/flg_dcache_checker.sv \
-  rtl/checkers/flg_mshr_checker.sv rtl/checkers/flg_hold_checker.sv
+  rtl/checkers/flg_mshr_checker.sv rtl/checkers/flg_hold_checker.sv \
+  rtl/checkers/flg_mshr_dc_arb_checker.sv
 run_slang unit_pmp --top flg_pmp_tb rtl/flg_pkg.sv rtl/flg_lsu_if.sv rtl/flg_lsu_csr.sv rtl/flg_pmp.sv \
   rtl/checkers/flg_lsu_csr_checker.sv dv/unit/pmp/flg_pmp_tb.sv
 run_slang l2_model --top flg_l2_model_tb rtl/flg_pkg.sv dv/models/flg_l2_model.sv \

@@ -7,7 +7,8 @@ module flg_mshr_dc_arb_formal
     parameter  int LINE_BITS    = 4,
     parameter  int PORT_WAIT    = 2,
     parameter  int FILL_WAIT    = 21,
-    parameter  int PROBE_BOUND  = 5,
+    parameter  int PROBE_BOUND  = 4,
+    parameter  int ANSWER_BOUND = 2,
     parameter  int VICTIM_BOUND = 7,
     parameter  int STATE_BOUND  = 5,
     parameter  int FILL_BOUND   = 63,
@@ -383,8 +384,9 @@ module flg_mshr_dc_arb_formal
     end
   end
 
-  // Count each entry's waits for a grant
+  // Count each entry's waits for a grant, and for a probe answer after its grant
   logic [MSHR_COUNT-1:0][5:0] probe_wait;
+  logic [MSHR_COUNT-1:0][5:0] answer_wait;
   logic [MSHR_COUNT-1:0][5:0] victim_wait;
   logic [MSHR_COUNT-1:0][5:0] state_wait;
   logic [MSHR_COUNT-1:0][5:0] fill_wait;
@@ -393,6 +395,8 @@ module flg_mshr_dc_arb_formal
     for (int m = 0; m < MSHR_COUNT; m++) begin
       if (rst || !probe_request[m] || probe_grant[m]) probe_wait[m] <= '0;
       else if (probe_wait[m] != 6'h3f) probe_wait[m] <= probe_wait[m] + 1'b1;
+      if (rst || !probe_open[m] || probe_resp_mine[m]) answer_wait[m] <= '0;
+      else if (answer_wait[m] != 6'h3f) answer_wait[m] <= answer_wait[m] + 1'b1;
       if (rst || !victim_choose[m] || victim_taken[m]) victim_wait[m] <= '0;
       else if (victim_wait[m] != 6'h3f) victim_wait[m] <= victim_wait[m] + 1'b1;
       if (rst || !state_request[m] || state_grant[m]) state_wait[m] <= '0;
@@ -423,8 +427,8 @@ module flg_mshr_dc_arb_formal
     end
   end
 
-  // Grant every request within its bound, answer every probe to its own entry in the next
-  // cycle, and grant only requests
+  // Grant every request within its bound, answer every probe to its own entry in the cycle
+  // after the L1 takes it and within its bound, and grant only requests
   for (genvar m = 0; m < MSHR_COUNT; m++) begin : g_entry
     always_comb begin
       if (!rst) begin
@@ -433,6 +437,7 @@ module flg_mshr_dc_arb_formal
         a_state_wait : assert (state_wait[m] < 6'(STATE_BOUND));
         a_fill_wait : assert (fill_wait[m] < 6'(FILL_BOUND));
         a_probe_answer : assert (probe_resp_mine[m] == (probe_open[m] && probe_taken_q));
+        a_answer_wait : assert (answer_wait[m] < 6'(ANSWER_BOUND));
         a_probe_grant_request : assert (!probe_grant[m] || probe_request[m]);
         a_victim_take_request : assert (!victim_taken[m] || victim_choose[m]);
         a_state_grant_request : assert (!state_grant[m] || state_request[m]);

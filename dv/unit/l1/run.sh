@@ -33,6 +33,7 @@ for entry in "${configs[@]}"; do
       --x-initial unique --x-assign unique "${params[@]}" -y rtl -y rtl/macros \
       rtl/flg_pkg.sv rtl/flg_lsu_if.sv dv/models/flg_l2_model.sv dv/unit/l1/flg_l1_tb.sv \
       rtl/checkers/flg_dcache_checker.sv rtl/checkers/flg_mshr_checker.sv rtl/checkers/flg_hold_checker.sv \
+      rtl/checkers/flg_mshr_dc_arb_checker.sv \
       --top-module flg_l1_tb -Mdir "${build}" -o flg_l1_tb -j "${verilate_jobs}" >"${build}/build.log" 2>&1 ||
       ! make -C "${build}" -f Vflg_l1_tb.mk "${make_jobs[@]}" >>"${build}/build.log" 2>&1; then
     echo "unit l1: ${name} build FAILED, see ${build}/build.log"

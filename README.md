@@ -563,7 +563,7 @@ kind, after their wrappers took the shared environment modules. The proofs of
 | `mshr_entry_join` | The same with every wait up to 62 cycles, which covers the waits that the other parts of the MSHR bound prove, with a store grant's acknowledgement held for an entry that may drain | abc pdr | unbounded | 32 s CPU, run alone |
 | `mshr_arb_fair_2`, `mshr_arb_fair_8` | The round-robin arbiter passes a waiting requester over at most once for each other requester | abc pdr | unbounded | 1 s each, run alone |
 | `coh_arb_bound` | A Get waits at most 7 cycles, a PutM beat 5 and a grant acknowledgement 7 in the coherence arbiter | abc pdr | unbounded | 2 s, run alone |
-| `mshr_dc_arb_bound` | At 2 MSHRs the L1 ports grant an entry's probe, victim, state write and fill beat within 4, 6, 4 and 62 cycles | abc pdr | unbounded | 89 s CPU, run alone |
+| `mshr_dc_arb_bound` | At 2 MSHRs the L1 ports grant an entry's probe, victim, state write and fill beat within 3, 6, 4 and 62 cycles, and a probe is answered within 2 cycles of its grant | abc pdr | unbounded | 102 s CPU, beside one other job |
 | `bank_arb_fill` | The bank arbiter takes a fill beat within 20 cycles of its offer, without snoops | abc pdr | unbounded | 1 s, run alone |
 | `mshr_surround` | At 2 MSHRs every shared port grants an entry within 15 cycles and the L2 answers its Get within 23 | smtbmc yices | 24 | 42 s |
 | `mshr_bound_cover` | Reaches both MSHRs busy, a secondary merge, the hand-over, a store GetM and an MSHR freed after 20 busy cycles | smtbmc yices, cover | 26 | 16 s |
