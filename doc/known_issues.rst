@@ -285,7 +285,9 @@ Mutants
   place. Row 82 was drawn from the same file while the line of row 80 was
   gone, and it left the table when the registered victim row came back and
   removed its own line before it ran on that design. Row 46 left the table
-  because its line went with the old SSIT.
+  because its line went with the old SSIT. Row 17 left the table because its
+  line in ``flg_dcache_state`` went when the victim set's row came to be read
+  through a one-hot set select, and no row has been drawn in its place.
 - Row 28 is proved only up to the load queue, and the last step, from the
   load queue's inputs to its use of the forwarding flag, was checked by reading
   only. It is the first waiver of ``make mutants``.

@@ -62,11 +62,14 @@ module flg_dcache_state
     return lock;
   endfunction
 
-  logic [  L1_WAYS-1:0] invalid_ways;
-  logic                 invalid_found;
-  logic [WAY_WIDTH-1:0] invalid_way;
-  logic                 tree_found;
-  logic [WAY_WIDTH-1:0] tree_way;
+  logic [  L1_WAYS-1:0]      invalid_ways;
+  logic                      invalid_found;
+  logic [WAY_WIDTH-1:0]      invalid_way;
+  logic                      tree_found;
+  logic [WAY_WIDTH-1:0]      tree_way;
+  logic [  L1_SETS-1:0]      victim_rows;
+  logic [  L1_WAYS-1:0][2:0] victim_states;
+  logic [  L1_WAYS-1:0]      victim_locks;
 
   // Update state and lock flops
   for (genvar set = 0; set < L1_SETS; set++) begin : g_set
@@ -94,6 +97,32 @@ module flg_dcache_state
     end
   end
 
+  // Read the victim set's row through a one-hot set select
+  // An AND-OR over the decoded set maps faster in ABC than a binary mux across 128 rows of
+  // state flops.
+  always_comb begin
+    for (int set = 0; set < L1_SETS; set++) begin
+      victim_rows[set] = victim_set == SET_WIDTH'(set);
+    end
+  end
+
+  for (genvar way = 0; way < L1_WAYS; way++) begin : g_victim_read
+    logic [2:0][L1_SETS-1:0] state_columns;
+    logic [L1_SETS-1:0] lock_column;
+
+    for (genvar set = 0; set < L1_SETS; set++) begin : g_column
+      assign state_columns[0][set] = line_state[set][way][0];
+      assign state_columns[1][set] = line_state[set][way][1];
+      assign state_columns[2][set] = line_state[set][way][2];
+      assign lock_column[set]      = line_lock[set][way];
+    end
+
+    assign victim_states[way][0] = |(state_columns[0] & victim_rows);
+    assign victim_states[way][1] = |(state_columns[1] & victim_rows);
+    assign victim_states[way][2] = |(state_columns[2] & victim_rows);
+    assign victim_locks[way]     = |(lock_column & victim_rows);
+  end
+
   // Register the victim set's row as the writes of this cycle leave it
   // The victim take compares its choice with this row instead of reading the state flops
   // through a set and way mux, which would sit between the choice and the take.
@@ -105,10 +134,8 @@ module flg_dcache_state
       row_update = update_valid && update_set == victim_set && update_way == WAY_WIDTH'(way);
       row_take   = take_valid && take_set == victim_set && take_way == WAY_WIDTH'(way);
       row_dirty  = dirty_valid && dirty_set == victim_set && dirty_way == WAY_WIDTH'(way);
-      victim_row_state[way] <= next_state(
-          line_state[victim_set][way], row_update, row_take, row_dirty
-      );
-      victim_row_lock[way] <= next_lock(line_lock[victim_set][way], row_update);
+      victim_row_state[way] <= next_state(victim_states[way], row_update, row_take, row_dirty);
+      victim_row_lock[way]  <= next_lock(victim_locks[way], row_update);
     end
   end
 
@@ -117,7 +144,7 @@ module flg_dcache_state
     invalid_found = 1'b0;
     invalid_way   = '0;
     for (int way = 0; way < L1_WAYS; way++) begin
-      invalid_ways[way] = line_state[victim_set][way] == LINE_INVALID && !victim_exclude[way];
+      invalid_ways[way] = victim_states[way] == LINE_INVALID && !victim_exclude[way];
     end
     for (int way = L1_WAYS - 1; way >= 0; way--) begin
       if (invalid_ways[way]) begin

@@ -38,19 +38,21 @@ module flg_plru
     return result;
   endfunction
 
-  // Apply the touches in port order
-  always_comb begin
-    tree_next   = tree_q;
-    tree_enable = '0;
-    for (int port = 0; port < TOUCH_PORTS; port++) begin
-      if (touch_valid[port]) begin
-        tree_next[touch_set[port]]   = touch(tree_next[touch_set[port]], touch_way[port]);
-        tree_enable[touch_set[port]] = 1'b1;
+  // Apply the touches to each set in port order
+  // Each set picks out its own touches, so no port reads or writes the tree array at a
+  // variable index.
+  for (genvar set = 0; set < SETS; set++) begin : g_set
+    always_comb begin
+      tree_next[set]   = tree_q[set];
+      tree_enable[set] = 1'b0;
+      for (int port = 0; port < TOUCH_PORTS; port++) begin
+        if (touch_valid[port] && touch_set[port] == SetWidth'(set)) begin
+          tree_next[set]   = touch(tree_next[set], touch_way[port]);
+          tree_enable[set] = 1'b1;
+        end
       end
     end
-  end
 
-  for (genvar set = 0; set < SETS; set++) begin : g_set
     always_ff @(posedge clk) begin
       if (rst) tree_q[set] <= '0;
       else if (tree_enable[set]) tree_q[set] <= tree_next[set];

@@ -229,11 +229,12 @@ because Spike in this package traps on misaligned accesses.
 | SSIT macro area, three 256x64 macros | none | 2,106.7 um2 (10,160.9 um2 for the earlier three 2048x39 macros), from the LEF sizes | `make synth` (macro list `syn/macros.txt`) |
 | Store buffer line filter, bucket map against a tag filter of its size | none | 820.8 um2 (5,811 cells, 243 flops) against 71.1 um2 (500 cells, no flops) | `make filter-area` |
 | Store buffer (`flg_sb`) synthesized alone, yosys's own ABC script | none | 66,953 cells (85,360 before its line selects and byte writes were restructured), ABC 92 s (212 s before), 5 min 50 s in all on a loaded machine. With the flow's speed script (`ABC=speed`), 73,044 cells (94,434 before) and ABC 701 s of CPU (1,015 s before), 21 min 28 s in all on a loaded machine | `make module-synth MODULE=flg_sb` |
+| L1 line state with its pseudo-LRU (`flg_dcache_state` and `flg_plru`) synthesized alone, the flow's speed script | none | 35,709 cells, ABC 80 s, 4 min 26 s in all (42,915 cells, ABC 181 s and 7 min 54 s before the victim row was read through a one-hot set select and the PLRU touches were decoded per set), on a machine at a load near 20 | `make module-synth MODULE=flg_dcache_state ABC=speed` |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
 | Line coverage of `rtl/`, default, minimum and two-hart builds and the atomics unit bench | at least 90% | 99.0% (4,374 of 4,416), 21 of 21 cover points, in a `.ci/run` | `make coverage` |
 | Branch coverage of `rtl/`, same run | at least 90% | 97.6% (1,752 of 1,795) | `make coverage` |
-| Mutants killed by their test | all but at most two waived | 65 of 77 rows killed, 10 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77, 83), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 31.1 minutes of a `.ci/run`. Rows 7 and 69 left the table because their lines are gone, and rows 82 to 85 were drawn on the LQ's new filter and comparators | `make mutants` |
+| Mutants killed by their test | all but at most two waived | 65 of 77 rows killed, 10 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77, 83), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 31.1 minutes of a `.ci/run`. Rows 7 and 69 left the table because their lines are gone, row 17 left it for the same reason after that run, and rows 82 to 85 were drawn on the LQ's new filter and comparators | `make mutants` |
 | Formal proofs of the CI list | all pass | 31 of 31 passed in a `.ci/run` (21.4 min, 16.4 CPU minutes) | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | -1,362.3 ps, TNS -135,507.7 ps, on combinational paths from `flush_lq_tail` through the LQ's pick of the oldest exposed marked load to `flush_req_rob_id` (see Synthesis) | `make synth` |
 | Worst setup slack of the L1 data cache synthesized alone (154,990 cells with 130 macros, 45,288 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | +169.6 ps, TNS 0. The closest endpoints are the outputs `fill.read_ready` (+169.6 ps), `load1.tlb_cancel` (+222.5 ps) and `load1.ag_grant` (+254.7 ps). 12 min, 0.7 GB | `make unit-synth UNIT=dcache` |
