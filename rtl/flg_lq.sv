@@ -200,6 +200,7 @@ module flg_lq
   logic [LQ_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] entry_line;
   logic [LQ_ENTRIES-1:0] entry_alias_flip;
   logic [LQ_ENTRIES-1:0] entry_second;
+  logic [LQ_ENTRIES-1:0] entry_wrap;
 
 
   // State views read only by the bound checker
@@ -646,6 +647,7 @@ module flg_lq
       waiting_mshr[i] = control_q[i].state == ENTRY_WAIT
           && control_q[i].wait_for.cause == WAIT_MSHR;
       entry_va[i] = result_q[i].va;
+      entry_wrap[i] = control_q[i].wrap;
       entry_second[i] = control_q[i].wait_second;
       entry_line[i] = control_q[i].wait_second ?
           result_q[i].word2[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH] :
@@ -661,8 +663,10 @@ module flg_lq
       .clk             (clk),
       .rst             (rst),
       .waiting         (waiting_mshr),
-      .kill            (kill),
+      .wrap            (entry_wrap),
       .head            (head_q[LqIndexWidth-1:0]),
+      .flush_discards  (flush_discards),
+      .flush_lq_tail   (flush_lq_tail),
       .entry_va        (entry_va),
       .entry_line      (entry_line),
       .entry_alias_flip(entry_alias_flip),

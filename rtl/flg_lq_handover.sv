@@ -10,8 +10,10 @@ module flg_lq_handover
     input logic rst,
 
     input logic [  LQ_ENTRIES-1:0]                      waiting,
-    input logic [  LQ_ENTRIES-1:0]                      kill,
+    input logic [  LQ_ENTRIES-1:0]                      wrap,
     input logic [LqIndexWidth-1:0]                      head,
+    input logic                                         flush_discards,
+    input logic [  LqIndexWidth:0]                      flush_lq_tail,
     input logic [  LQ_ENTRIES-1:0][       VA_WIDTH-1:0] entry_va,
     input logic [  LQ_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] entry_line,
     input logic [  LQ_ENTRIES-1:0]                      entry_alias_flip,
@@ -64,7 +66,16 @@ module flg_lq_handover
   end
 
   // Drop an offer whose load was flushed, redirected or taken last cycle
-  assign offer_valid = offer_q && !kill[offer_index] && waiting[offer_index];
+  // The flush is compared with the offered position alone, which is shorter than reading the
+  // kill of every entry through the index.
+  logic offer_flushed;
+
+  assign offer_flushed = flush_discards && !position_older(
+      QUEUE_POS_MAX_WIDTH'({wrap[offer_index], offer_index}),
+      QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+      LqIndexWidth
+  );
+  assign offer_valid = offer_q && !offer_flushed && waiting[offer_index];
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
