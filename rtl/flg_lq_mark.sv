@@ -9,6 +9,7 @@ module flg_lq_mark
     input logic clk,
     input logic rst,
     input logic flush_valid,
+    input logic flush_discards,
     input logic [LqIndexWidth:0] flush_lq_tail,
 
     // Line invalidated or evicted
@@ -25,18 +26,19 @@ module flg_lq_mark
     input  logic [     LQ_ENTRIES-1:0] entry_line_match2,
 
     // Completed loads and their marks
-    input logic [  LQ_ENTRIES-1:0]                      completed,
-    input logic [  LQ_ENTRIES-1:0]                      marked,
-    input logic [  LQ_ENTRIES-1:0]                      wrap,
-    input logic [  LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word,
-    input logic [  LQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_byte_mask,
-    input logic [  LQ_ENTRIES-1:0][   ROB_ID_WIDTH-1:0] entry_rob_id,
-    input logic [  LQ_ENTRIES-1:0]                      entry_split,
-    input logic [  LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word2,
-    input logic [  LQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_mask2,
-    input logic [  LQ_ENTRIES-1:0]                      kill,
-    input logic [  LQ_ENTRIES-1:0]                      retire,
-    input logic [LqIndexWidth-1:0]                      head,
+    input logic [        LQ_ENTRIES-1:0]                      completed,
+    input logic [        LQ_ENTRIES-1:0]                      marked,
+    input logic [        LQ_ENTRIES-1:0]                      wrap,
+    input logic [        LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word,
+    input logic [        LQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_byte_mask,
+    input logic [        LQ_ENTRIES-1:0][   ROB_ID_WIDTH-1:0] entry_rob_id,
+    input logic [        LQ_ENTRIES-1:0]                      entry_split,
+    input logic [        LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] entry_word2,
+    input logic [        LQ_ENTRIES-1:0][ BYTES_PER_WORD-1:0] entry_mask2,
+    input logic [        LQ_ENTRIES-1:0]                      kill,
+    input logic [        LQ_ENTRIES-1:0]                      retire,
+    input logic [COMMIT_COUNT_WIDTH-1:0]                      commit_lq_count,
+    input logic [      LqIndexWidth-1:0]                      head,
 
     // Loads completing in the WB stage of each pipe
     input logic [LOAD_PIPES-1:0]                      wb_valid,
@@ -165,51 +167,110 @@ module flg_lq_mark
 
   always_ff @(posedge clk) begin
     if (rst) exposed_q <= '0;
-    else exposed_q <= exposed & ~kill;
+    else exposed_q <= exposed & ~kill & ~retire;
+  end
+
+  // Mark the positions that each commit count retires
+  // The picks below read these from registered state, so the commit count only selects
+  // among their results.
+  localparam int CommitChoices = 2 ** COMMIT_COUNT_WIDTH;
+
+  logic [CommitChoices-1:0][LQ_ENTRIES-1:0] near_head;
+
+  always_comb begin
+    logic [LqIndexWidth-1:0] position;
+    position = head;
+    near_head[0] = '0;
+    for (int k = 1; k < CommitChoices; k++) begin
+      near_head[k] = near_head[k-1];
+      for (int i = 0; i < LQ_ENTRIES; i++) begin
+        if (position == LqIndexWidth'(i)) near_head[k][i] = 1'b1;
+      end
+      position = position == LqIndexWidth'(LQ_ENTRIES - 1) ? '0 : position + 1'b1;
+    end
   end
 
   // Pick the oldest exposed load in the writeback cycle of the load that exposed it
-  logic [  LQ_ENTRIES-1:0] expose_onehot;
-  logic [LqIndexWidth-1:0] expose_index;
-  logic                    expose_any;
+  logic [   LQ_ENTRIES-1:0] expose_onehot;
+  logic [ LqIndexWidth-1:0] expose_index;
+  logic                     expose_any;
+  logic                     expose_wrap;
+  logic                     expose_flushed;
+  logic                     expose_retired;
+  logic [CommitChoices-1:0] expose_near_head;
 
   flg_lq_pick #(
       .ENTRIES(LQ_ENTRIES)
   ) u_expose_pick (
-      .request(exposed_q & ~kill & ~retire),
+      .request(exposed_q),
       .head   (head),
       .valid  (expose_any),
       .onehot (expose_onehot),
       .index  (expose_index)
   );
 
-  assign expose_valid  = !rst && expose_any;
-  assign expose_rob_id = entry_rob_id[expose_index];
+  always_comb begin
+    expose_rob_id = '0;
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      expose_rob_id = expose_rob_id | ({ROB_ID_WIDTH{expose_onehot[i]}} & entry_rob_id[i]);
+    end
+    expose_wrap = |(expose_onehot & wrap);
+    for (int k = 0; k < CommitChoices; k++) begin
+      expose_near_head[k] = |(expose_onehot & near_head[k]);
+    end
+  end
+
+  assign expose_retired = expose_near_head[commit_lq_count];
+
+  // Apply this cycle's flush and commit to the picked load only, to keep the flush and commit
+  // inputs out of the pick. A flush discards every load from its tail on, so when the oldest
+  // exposed load is discarded every younger one is too. No exposed load can commit in this
+  // cycle, because the load that exposed it has not written back yet (the checker asserts it).
+  assign expose_flushed = flush_discards && !position_older(
+      QUEUE_POS_MAX_WIDTH'({expose_wrap, expose_index}),
+      QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+      LqIndexWidth
+  );
+  assign expose_valid = !rst && expose_any && !expose_flushed && !expose_retired;
 
   // Keep the oldest marked load in a register. Leave out loads committed now, because a fence
-  // or atomic behind them can complete in the next cycle.
-  logic [  LQ_ENTRIES-1:0] oldest_onehot;
-  logic [LqIndexWidth-1:0] oldest_index;
-  logic                    oldest_any;
+  // or atomic behind them can complete in the next cycle. Loads that a flush discards now need
+  // no mask, because the flush clears the register.
+  logic [CommitChoices-1:0][LQ_ENTRIES-1:0] choice_onehot;
+  logic [CommitChoices-1:0][LqIndexWidth-1:0] choice_index;
+  logic [CommitChoices-1:0] choice_any;
+  logic [CommitChoices-1:0] choice_wrap;
+  logic [CommitChoices-1:0][ROB_ID_WIDTH-1:0] choice_rob_id;
 
-  flg_lq_pick #(
-      .ENTRIES(LQ_ENTRIES)
-  ) u_oldest_pick (
-      .request(completed & marked & ~kill & ~retire),
-      .head   (head),
-      .valid  (oldest_any),
-      .onehot (oldest_onehot),
-      .index  (oldest_index)
-  );
+  for (genvar k = 0; k < CommitChoices; k++) begin : g_choice
+    flg_lq_pick #(
+        .ENTRIES(LQ_ENTRIES)
+    ) u_oldest_pick (
+        .request(completed & marked & ~near_head[k]),
+        .head   (head),
+        .valid  (choice_any[k]),
+        .onehot (choice_onehot[k]),
+        .index  (choice_index[k])
+    );
+
+    always_comb begin
+      choice_rob_id[k] = '0;
+      for (int i = 0; i < LQ_ENTRIES; i++) begin
+        choice_rob_id[k] = choice_rob_id[k] |
+            ({ROB_ID_WIDTH{choice_onehot[k][i]}} & entry_rob_id[i]);
+      end
+      choice_wrap[k] = |(choice_onehot[k] & wrap);
+    end
+  end
 
   logic                  oldest_valid_q;
   logic [LqPosWidth-1:0] oldest_pos_q;
 
   always_ff @(posedge clk) begin
     if (rst || flush_valid) oldest_valid_q <= 1'b0;
-    else oldest_valid_q <= oldest_any;
-    oldest_rob_id <= entry_rob_id[oldest_index];
-    oldest_pos_q  <= {wrap[oldest_index], oldest_index};
+    else oldest_valid_q <= choice_any[commit_lq_count];
+    oldest_rob_id <= choice_rob_id[commit_lq_count];
+    oldest_pos_q  <= {choice_wrap[commit_lq_count], choice_index[commit_lq_count]};
   end
 
   // Name no load that a flush in this cycle discards
@@ -224,8 +285,5 @@ module flg_lq_mark
     if (rst) evt_mark <= 1'b0;
     else evt_mark <= |mark_set || |wb_mark;
   end
-
-  logic unused_onehots;
-  assign unused_onehots = ^{expose_onehot, oldest_onehot};
 
 endmodule

@@ -24,7 +24,9 @@ module flg_lq_ordering
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [LQ_ENTRIES-1:0] kill,
     input logic [LQ_ENTRIES-1:0] commit_hit,
+    input logic [COMMIT_COUNT_WIDTH-1:0] commit_lq_count,
     input logic flush_valid,
+    input logic flush_discards,
     input logic [LqIndexWidth:0] flush_lq_tail,
 
     // Pipe passes and search stages
@@ -74,6 +76,7 @@ module flg_lq_ordering
   logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] entry_fwd_mask;
   logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] entry_fwd_mask2;
   logic [LQ_ENTRIES-1:0][ROB_ID_WIDTH-1:0] entry_rob_id;
+  logic [LQ_ENTRIES-1:0] entry_wrap;
 
   // Split the word address of each part at the line for the comparators
   localparam int SearchOffsetWidth = WORD_ADDR_WIDTH - LINE_ADDR_WIDTH;
@@ -202,7 +205,10 @@ module flg_lq_ordering
       .entry_fwd_mask2   (entry_fwd_mask2),
       .entry_rob_id      (entry_rob_id),
       .kill              (kill),
+      .wrap              (entry_wrap),
       .head              (head_q[LqIndexWidth-1:0]),
+      .flush_discards    (flush_discards),
+      .flush_lq_tail     (flush_lq_tail),
       .violation_valid   (order_violation_valid),
       .violation_lq_index(order_violation_lq_index),
       .violation_rob_id  (order_violation_rob_id),
@@ -212,7 +218,6 @@ module flg_lq_ordering
   // Mark completed loads whose line leaves the L1, and find the ones that must re-execute
   logic [LQ_ENTRIES-1:0] mark_completed;
   logic [LQ_ENTRIES-1:0] mark_current;
-  logic [LQ_ENTRIES-1:0] entry_wrap;
   logic [LOAD_PIPES-1:0] mark_wb_valid;
   logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] mark_wb_index;
   logic [LOAD_PIPES-1:0] mark_wb_wrap;
@@ -248,6 +253,7 @@ module flg_lq_ordering
       .clk              (clk),
       .rst              (rst),
       .flush_valid      (flush_valid),
+      .flush_discards   (flush_discards),
       .flush_lq_tail    (flush_lq_tail),
       .lost_valid       (wake_lost_valid),
       .lost_snoop       (wake_lost_snoop),
@@ -269,6 +275,7 @@ module flg_lq_ordering
       .entry_mask2      (entry_byte_mask2),
       .kill             (kill),
       .retire           (commit_hit),
+      .commit_lq_count  (commit_lq_count),
       .head             (head_q[LqIndexWidth-1:0]),
       .wb_valid         (mark_wb_valid),
       .wb_lq_index      (mark_wb_index),

@@ -33,7 +33,10 @@ module flg_lq_search
     input logic [LQ_ENTRIES-1:0][  ROB_ID_WIDTH-1:0] entry_rob_id,
 
     input logic [  LQ_ENTRIES-1:0] kill,
+    input logic [  LQ_ENTRIES-1:0] wrap,
     input logic [LqIndexWidth-1:0] head,
+    input logic                    flush_discards,
+    input logic [  LqIndexWidth:0] flush_lq_tail,
 
     output logic                    violation_valid,
     output logic [LqIndexWidth-1:0] violation_lq_index,
@@ -44,8 +47,9 @@ module flg_lq_search
   logic [LQ_ENTRIES-1:0] younger;
   logic [LQ_ENTRIES-1:0] completed_match;
   logic [LQ_ENTRIES-1:0] flag_next;
-  logic [LQ_ENTRIES-1:0] remaining;
   logic [LQ_ENTRIES-1:0] oldest_onehot;
+  logic                  oldest_any;
+  logic                  oldest_wrap;
 
   // Compare completed loads, each word of a split load on its own
   // The lines are compared outside (flg_lq_line_match), so only the word within the line is
@@ -89,14 +93,12 @@ module flg_lq_search
   end
 
   // Pick the oldest violator
-  assign remaining = flagged & ~kill;
-
   flg_lq_pick #(
       .ENTRIES(LQ_ENTRIES)
   ) u_oldest (
-      .request(remaining),
+      .request(flagged),
       .head   (head),
-      .valid  (violation_valid),
+      .valid  (oldest_any),
       .onehot (oldest_onehot),
       .index  (violation_lq_index)
   );
@@ -107,6 +109,16 @@ module flg_lq_search
     for (int e = 0; e < LQ_ENTRIES; e++) begin
       violation_rob_id = violation_rob_id | ({ROB_ID_WIDTH{oldest_onehot[e]}} & entry_rob_id[e]);
     end
+    oldest_wrap = |(oldest_onehot & wrap);
   end
+
+  // Drop the violator if this cycle's flush discards it
+  // The flush is applied after the pick, to keep the flush inputs out of it. A flush discards
+  // every load from its tail on, so no younger violator survives when the oldest does not.
+  assign violation_valid = oldest_any && !(flush_discards && !position_older(
+      QUEUE_POS_MAX_WIDTH'({oldest_wrap, violation_lq_index}),
+      QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+      LqIndexWidth
+  ));
 
 endmodule

@@ -37,8 +37,14 @@ module flg_lq_checker
     input logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0]                   stage_valid,
     input logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0][LqIndexWidth-1:0] stage_lq_index,
 
-    input logic [LQ_ENTRIES-1:0] accept_hit,
-    input logic [LQ_ENTRIES-1:0] violation_flagged
+    input logic [           LQ_ENTRIES-1:0]                 accept_hit,
+    input logic [           LQ_ENTRIES-1:0]                 violation_flagged,
+    input logic                                             violation_valid,
+    input logic [           LQ_ENTRIES-1:0]                 exposed,
+    input logic                                             expose_valid,
+    input logic [           LQ_ENTRIES-1:0]                 kill,
+    input logic [           LQ_ENTRIES-1:0]                 commit_hit,
+    input logic [2**COMMIT_COUNT_WIDTH-1:0][LQ_ENTRIES-1:0] near_head
 );
 
   localparam logic [LqIndexWidth:0] LqEntriesWide = (LqIndexWidth + 1)'(LQ_ENTRIES);
@@ -186,6 +192,23 @@ module flg_lq_checker
   assert property (@(posedge clk) disable iff (rst) (violation_flagged & entry_free) == '0)
   else $error("flg_lq: ordering violation flagged on a free entry");
 
+  // Flush and commit after the picks
+  a_violation_after_flush :
+  assert property (@(posedge clk) disable iff (rst) violation_valid == |(violation_flagged & ~kill))
+  else $error("flg_lq: violation pick disagrees with the flush of this cycle");
+
+  a_exposed_not_committed :
+  assert property (@(posedge clk) disable iff (rst) (exposed & commit_hit) == '0)
+  else $error("flg_lq: an exposed marked load commits before its flush request");
+
+  a_commit_choice :
+  assert property (@(posedge clk) disable iff (rst) near_head[commit_lq_count] == commit_hit)
+  else $error("flg_lq: oldest marked pick for %0d commits masks other entries", commit_lq_count);
+
+  a_expose_after_flush :
+  assert property (@(posedge clk) disable iff (rst) expose_valid == |(exposed & ~kill))
+  else $error("flg_lq: exposed load pick disagrees with the flush of this cycle");
+
 endmodule
 
 bind flg_lq flg_lq_checker #(
@@ -216,7 +239,13 @@ bind flg_lq flg_lq_checker #(
     .stage_valid      (stage_valid),
     .stage_lq_index   (stage_lq_index),
     .accept_hit       (accept_hit),
-    .violation_flagged(violation_flagged)
+    .violation_flagged(violation_flagged),
+    .violation_valid  (u_ordering.order_violation_valid),
+    .exposed          (u_ordering.u_mark.exposed_q),
+    .expose_valid     (u_ordering.order_expose_valid),
+    .kill             (kill),
+    .commit_hit       (commit_hit),
+    .near_head        (u_ordering.u_mark.near_head)
 );
 
 bind flg_lq flg_hold_checker #(
