@@ -130,35 +130,49 @@ module flg_lq_mark
 
   // Find marked younger loads that overlap a completing load, comparing every part of the
   // one with every part of the other
+  // Each part of each WB stage has its own compare module, because one module for all four
+  // took far longer to map.
   logic [LQ_ENTRIES-1:0] exposed;
   logic [LQ_ENTRIES-1:0] exposed_q;
+  logic [LOAD_PIPES-1:0][1:0][LQ_ENTRIES-1:0] part_overlap;
 
-  function automatic logic parts_overlap(
-      input logic [WORD_ADDR_WIDTH-1:0] word_a, input logic [BYTES_PER_WORD-1:0] mask_a,
-      input logic [WORD_ADDR_WIDTH-1:0] word_b, input logic [BYTES_PER_WORD-1:0] mask_b);
-    return word_a == word_b && |(mask_a & mask_b);
-  endfunction
+  for (genvar p = 0; p < LOAD_PIPES; p++) begin : g_expose
+    flg_lq_expose_match #(
+        .LQ_ENTRIES(LQ_ENTRIES)
+    ) u_first (
+        .entry_word     (entry_word),
+        .entry_byte_mask(entry_byte_mask),
+        .entry_split    (entry_split),
+        .entry_word2    (entry_word2),
+        .entry_mask2    (entry_mask2),
+        .word           (wb_word[p]),
+        .byte_mask      (wb_byte_mask[p]),
+        .overlap        (part_overlap[p][0])
+    );
+
+    flg_lq_expose_match #(
+        .LQ_ENTRIES(LQ_ENTRIES)
+    ) u_second (
+        .entry_word     (entry_word),
+        .entry_byte_mask(entry_byte_mask),
+        .entry_split    (entry_split),
+        .entry_word2    (entry_word2),
+        .entry_mask2    (entry_mask2),
+        .word           (wb_word2[p]),
+        .byte_mask      (wb_byte_mask2[p]),
+        .overlap        (part_overlap[p][1])
+    );
+  end
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
       exposed[i] = 1'b0;
       for (int p = 0; p < LOAD_PIPES; p++) begin
-        logic first_first;
-        logic first_second;
-        logic second_first;
-        logic second_second;
-        first_first = parts_overlap(entry_word[i], entry_byte_mask[i], wb_word[p], wb_byte_mask[p]);
-        first_second = wb_split[p] &&
-            parts_overlap(entry_word[i], entry_byte_mask[i], wb_word2[p], wb_byte_mask2[p]);
-        second_first = entry_split[i] &&
-            parts_overlap(entry_word2[i], entry_mask2[i], wb_word[p], wb_byte_mask[p]);
-        second_second = entry_split[i] && wb_split[p] &&
-            parts_overlap(entry_word2[i], entry_mask2[i], wb_word2[p], wb_byte_mask2[p]);
         if (wb_valid[p] && completed[i] && marked[i] && position_older(
                 QUEUE_POS_MAX_WIDTH'({wb_wrap[p], wb_lq_index[p]}),
                 QUEUE_POS_MAX_WIDTH'({wrap[i], LqIndexWidth'(i)}),
                 LqIndexWidth
-            ) && (first_first || first_second || second_first || second_second)) begin
+            ) && (part_overlap[p][0][i] || (wb_split[p] && part_overlap[p][1][i]))) begin
           exposed[i] = 1'b1;
         end
       end

@@ -137,16 +137,20 @@ module flg_lq_ordering
   );
 
   // Compare the lines of both parts of every entry with each lookup
+  // Each lookup has its own comparator module, because one module for both took far longer
+  // to map.
   logic [FilterQueries-1:0][1:0][LQ_ENTRIES-1:0] line_match;
 
-  flg_lq_line_match #(
-      .SLOTS  (2 * LQ_ENTRIES),
-      .QUERIES(FilterQueries)
-  ) u_line_match (
-      .slot_line (filter_slot_line),
-      .query_line(filter_query_line),
-      .match     (line_match)
-  );
+  for (genvar q = 0; q < FilterQueries; q++) begin : g_line_match
+    flg_lq_line_match #(
+        .SLOTS  (2 * LQ_ENTRIES),
+        .QUERIES(1)
+    ) u_line_match (
+        .slot_line (filter_slot_line),
+        .query_line(filter_query_line[q]),
+        .match     (line_match[q])
+    );
+  end
 
   // Count the full searches made for snoops
   always_ff @(posedge clk) begin

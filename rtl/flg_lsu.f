@@ -30,6 +30,7 @@ rtl/flg_lq_ordering.sv
 rtl/flg_lq_head.sv
 rtl/flg_lq_handover.sv
 rtl/flg_lq_line_match.sv
+rtl/flg_lq_expose_match.sv
 rtl/flg_lq_mark.sv
 rtl/flg_lq_outcome.sv
 rtl/flg_lq_pick.sv

@@ -119,6 +119,7 @@ UNIT_FILES = {
         "rtl/flg_amo_alu.sv": "program_atomics",
         "rtl/flg_amo_mux.sv": "program_atomics",
         "rtl/flg_lq_mark.sv": "litmus_corr",
+        "rtl/flg_lq_expose_match.sv": "litmus_corr",
     },
     "mdp": {
         "rtl/flg_mdp.sv": "mdp_clear",
