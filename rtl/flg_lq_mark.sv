@@ -193,12 +193,13 @@ module flg_lq_mark
 
   always_comb begin
     logic [LqIndexWidth-1:0] position;
+    logic [  LQ_ENTRIES-1:0] retired;
     position = head;
-    near_head[0] = '0;
-    for (int k = 1; k < CommitChoices; k++) begin
-      near_head[k] = near_head[k-1];
+    retired  = '0;
+    for (int k = 0; k < CommitChoices; k++) begin
+      near_head[k] = retired;
       for (int i = 0; i < LQ_ENTRIES; i++) begin
-        if (position == LqIndexWidth'(i)) near_head[k][i] = 1'b1;
+        if (position == LqIndexWidth'(i)) retired[i] = 1'b1;
       end
       position = position == LqIndexWidth'(LQ_ENTRIES - 1) ? '0 : position + 1'b1;
     end
