@@ -45,7 +45,12 @@ Targets that are missed or not measured
   342.8 ps (511.3 ps in an earlier join). A join without the SQ also showed
   paths from ``ld_issue_lq_index`` through the LQ entry read and the L1's tag
   ports into the MSHR entries failing by up to 156.4 ps. These are the second
-  attempt at the clock, and each path needs a register in the RTL.
+  attempt at the clock, and each path needs a register in the RTL. Since that
+  join the LQ picks the oldest exposed marked load and the oldest ordering
+  violator from registered state only and applies the flush of the same cycle
+  to the picked load with one position compare, so ``flush_lq_tail`` and
+  ``commit_lq_count`` no longer pass through either pick or the ROB-id read.
+  The join has not been run again since.
 - The port budgets of ``syn/constraint.sdc`` (20% to 40% of the period by
   port group) are the block's assumptions about the core, the L2 TLB and the
   cluster interface, not figures taken from them.
@@ -297,6 +302,18 @@ Mutants
 Timing paths known from reading
 -------------------------------
 
+- Every LQ output that the flush, commit and issue inputs reach in the same
+  cycle was listed from a cone query on ``flg_lq`` with its registers cut.
+  The valid bits of the violation, the exposed marked load, the oldest marked
+  load and the hand-over offer each see ``flush_lq_tail`` through one
+  position compare, and the exposed load's valid bit also sees
+  ``commit_lq_count`` through a 4-to-1 select. The replay valid to each load
+  pipe still reads the kill bit of every entry through the replay index
+  (``flg_replay``). The hand-over's ``oldest_valid`` compares
+  ``oldest_rob_id`` with the head's ROB id. The AG stage of each load pipe
+  reads its entry fields through the issued LQ index, a 72-to-1 read after
+  the issue port's 40% input budget. Only the last of these has been timed in
+  a join (see above).
 - The atomics unit's port mux has no register of its own. The store buffer's
   probe, lane write and merge read reach the L1 from the buffer's registers
   through one 2:1 mux. The next place, which the L1 records a cycle before a
