@@ -130,8 +130,8 @@ module flg_lq_mark
 
   // Find marked younger loads that overlap a completing load, comparing every part of the
   // one with every part of the other
-  // Each part of each WB stage has its own compare module, because one module for all four
-  // took far longer to map.
+  // Each part of each WB stage has its own compare module, because ABC maps four small
+  // modules in less time than one large one.
   logic [LQ_ENTRIES-1:0] exposed;
   logic [LQ_ENTRIES-1:0] exposed_q;
   logic [LOAD_PIPES-1:0][1:0][LQ_ENTRIES-1:0] part_overlap;

@@ -137,8 +137,8 @@ module flg_lq_ordering
   );
 
   // Compare the lines of both parts of every entry with each lookup
-  // Each lookup has its own comparator module, because one module for both took far longer
-  // to map.
+  // Each lookup has its own comparator module, because ABC maps two small modules in less
+  // time than one large one.
   logic [FilterQueries-1:0][1:0][LQ_ENTRIES-1:0] line_match;
 
   for (genvar q = 0; q < FilterQueries; q++) begin : g_line_match
