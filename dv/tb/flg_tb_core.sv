@@ -258,6 +258,7 @@ module flg_tb_core
   endfunction
 
   `include "flg_tb_core_sh.svh"
+  `include "flg_tb_race_core.svh"
 
   // Reset state
   function automatic void clear_state();
@@ -338,6 +339,7 @@ module flg_tb_core
       end
       return;
     end
+    check_discarded_outputs();
 
     // Cancels revoke only the previous cycle's wakeup
     for (int p = 0; p < LOAD_PIPES; p++) begin
@@ -563,6 +565,8 @@ module flg_tb_core
       if (evt_way_mispredict[p]) mispredict_loads++;
     end
     observe_singlehart();
+    observe_race();
+    observe_drain();
   endfunction
 
   function automatic void record_latency(int slot);
@@ -613,7 +617,7 @@ module flg_tb_core
         rob.delete(i);
       end
     end
-    next_rob_id = first_id;
+    next_rob_id = first_id + ROB_ID_WIDTH'(rob_id_skip());
     flushes++;
   endfunction
 
@@ -625,6 +629,7 @@ module flg_tb_core
     flush_request_t request;
     if (nonspec_busy) return 1'b0;
     if (run_csr_op()) return 1'b1;
+    if (race_flush()) return 1'b1;
 
     // Answer the oldest due request
     chosen = -1;
@@ -768,6 +773,8 @@ module flg_tb_core
       blocked = flush_req_valid && flush_req_rob_id == rob[0].rob_id;
       foreach (flush_requests[i]) if (flush_requests[i].rob_id == rob[0].rob_id) blocked = 1'b1;
       if (!ready || blocked) break;
+      check_race_commit(0);
+      note_drain_commit(0);
       check_commit(0);
       if (flg_tb_program_pkg::program_trace != null)
         flg_tb_program_pkg::program_trace.update_reference(env, rob[0].prog_index);
@@ -877,6 +884,7 @@ module flg_tb_core
       if (!(rob[i].op.kind inside {KIND_LOAD, KIND_LR}) || rob[i].issued) continue;
       if (rob[i].op.pipe >= 0 && rob[i].op.pipe != pipe) continue;
       if (rob[i].op.kind == KIND_LR && pipe != 0) continue;
+      if (race_gated(i)) continue;
       if (rob[i].op.issue_gap >= 0) begin
         // A gap load left at the head after a flush has nothing to follow
         if (i > 0 && (!rob[i-1].issued || cycle < rob[i-1].issue_cycle + longint'(rob[i].op.issue_gap)))
@@ -1417,6 +1425,7 @@ module flg_tb_core
         error("fewer loads issued at their gap than rounds, so the scenario was not exercised");
     end
     summarize_singlehart();
+    summarize_race();
   endfunction
 
 endmodule

@@ -26,6 +26,13 @@ package flg_tb_mem_pkg;
   localparam int CHECK_NO_FLUSH = 7;
   localparam int CHECK_INVAL_OLDER = 8;
   localparam int CHECK_INVAL_YOUNGER = 9;
+  localparam int CHECK_RACE_HOLD = 10;
+  localparam int CHECK_RACE_OLDER = 11;
+  localparam int CHECK_RACE_NAMED = 12;
+  localparam int CHECK_RACE_YOUNGER = 13;
+  localparam int CHECK_RACE_GATED = 14;
+  localparam int CHECK_DRAIN_STORE = 15;
+  localparam int CHECK_DRAIN_CLOSE = 16;
 
   // One CSR access of a setup or of a CSR instruction in the program
   typedef struct {

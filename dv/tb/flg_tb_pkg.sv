@@ -585,6 +585,7 @@ package flg_tb_pkg;
       ctx.mprv = 1'b0;
       ctx.mpp = PRIV_M;
       read_singlehart_knobs();
+      read_race_knobs();
       tables = new(knobs.mode == 2 ? 4 : 3);
     endfunction
 
@@ -619,6 +620,8 @@ package flg_tb_pkg;
         "slow_producer": build_slow_producer();
         "fault_flush": build_fault_flush();
         "alias_handover": build_alias_handover();
+        "flush_race": build_flush_race();
+        "sb_drain_race": build_sb_drain_race();
         default: begin
           if (singlehart_scenario()) build_singlehart();
           else build_random(knobs.ops);
@@ -1622,6 +1625,7 @@ package flg_tb_pkg;
     endfunction
 
     `include "flg_tb_workload_sh.svh"
+    `include "flg_tb_race_work.svh"
 
     // Read back every stored doubleword at the end
     function void build_readback();

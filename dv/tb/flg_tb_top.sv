@@ -767,7 +767,7 @@ module flg_tb_top
     longint last_commit;
     logic [LINE_BYTES*8-1:0] held;
     if (rst) fence_checks.delete();
-    else if (env != null && env.knobs.test == "fence_drain") begin
+    else if (env != null && env.knobs.test inside {"fence_drain", "sb_drain_race"}) begin
 
       // Snoop every line an older committed store wrote when a draining fence completes
       if (st_done_valid) begin
@@ -953,6 +953,7 @@ module flg_tb_top
   endfunction
 
   `include "flg_tb_top_sh.svh"
+  `include "flg_tb_race_top.svh"
 
   function automatic void finish_run(string reason);
     longint clean_evictions;
@@ -1108,7 +1109,8 @@ module flg_tb_top
     l2.agent_put_percent = knobs.agent_put_pct;
 
     // Keep every byte of a directed invalidation too, so memory stays what the reference model holds
-    if (knobs.test == "inval_window") l2.agent_change_percent = 0;
+    if (knobs.test inside {"inval_window", "flush_race", "sb_drain_race"})
+      l2.agent_change_percent = 0;
     load_l2_memory();
 
     reset_cycles(6);
