@@ -154,6 +154,57 @@ Top-level tests
        least three cycles after the snoop answer, a flush request must name
        the younger load no later than that writeback. At least 4 rounds of
        the first kind and 2 of the second must occur.
+   * - ``flush_race_*``
+     - Each round sets up one case and has the core model flush at a swept
+       cycle. In ``violation`` a load reads a doubleword before the address of
+       an older store to it resolves. In ``exposed`` the younger of two loads
+       of one doubleword completes, another agent invalidates the line, and
+       only then does the older load issue. In ``forward`` a load takes every
+       byte from an older store that a slow load keeps from committing. In
+       ``miss``, ``mispredict`` (``lsuctrl.WAYPRED_EN`` clear) and ``bank``
+       (two loads of one bank in two sets, issued together) the named load's
+       cancel or retry is due. The flush starts at the named load (its tail
+       just older than the load), at the operation after it (just younger), or,
+       in three of the cases, at the older store or load. It falls from two
+       cycles before to two cycles after the store's completion or the older
+       load's writeback, or one to six cycles after the named load's issue, and
+       each cycle and side recurs in the sweep. After every flush the core
+       model skips ahead 48 ROB ids, so a late output for a discarded operation
+       cannot pass for the same operation dispatched again. The ``violation``
+       and ``miss`` cases also run on the minimum build. From the flush cycle
+       on, no writeback, wakeup, store completion or flush request may name a
+       discarded operation, and a cancel may do so only in the flush cycle. A
+       flush request for a violation must come by the store's completion, and
+       one for an exposed load by the older load's writeback, unless a flush
+       discarded the load by then, and the core model fails a load that it
+       commits while such a request was due. Every value matches the reference
+       model. Each flush point on each side (the cycle of the event and the two
+       after it) must be reached at least three times, and at least three
+       quarters of the loads that the flush kept must show their case: a flush
+       request, a writeback in t+4 for the forwarded load or in t+5 after a
+       mispredict or a lost bank, or a cancel in t+3 for a miss.
+   * - ``sb_drain_race_*``
+     - Rounds of 24 stores to 20 lines (every fifth store to the line of the
+       one before, every fourth a byte), on the minimum and default builds.
+       Rounds go in pairs: the first stores to a page that no earlier operation
+       used, so every line needs a GetM, and the second stores to the same
+       lines, which the hart then holds in M. Each round is closed by an AMO
+       (aq, rl or both), a fence rw,rw or a fence w,r, and each kind closes
+       rounds of both sorts. The L2 model answers a Get in 6 cycles. As each
+       store commits, another agent is asked, half the time, to read or take
+       its line up to 8 cycles later, so that lines are snooped while their
+       stores wait in the store buffer. The time from the last store's commit
+       to the fence's completion, or to ``nonspec_busy`` for the AMO, must stay
+       within 800 cycles for each line and for each snoop to one of them before
+       the round closes. The 800 cycles are one round of the drain in the Miss
+       and drain bounds section of the interface specification: a tag probe (4
+       and 1 cycles), the MSHR bound of 763 cycles and 16 lane writes of 2
+       cycles. That section gives figures only at 2 MSHRs and without snoops,
+       so the bound only catches a hang or a livelock, and the test prints the
+       longest drain and its share of the bound. At least as many snoops as
+       rounds must meet a buffered line. Values and the final memory match the
+       reference model, and when a fence completes, another agent reads every
+       line stored before it, which must match as in ``fence_drain_*``.
    * - ``program_*``
      - Freestanding RV64GC programs in C and assembly: copies, overlapping
        moves and fills of odd sizes and alignments, string length and
@@ -209,7 +260,7 @@ when the case is not reached.
      - ``sc_evict``
      - A PutM of the reserved line comes before the SC
    * - An aq/rl AMO behind a full store buffer
-     - ``amo_full_sb``
+     - ``amo_full_sb``, ``sb_drain_race_*``
      - The AMO is the oldest operation while 16 committed stores wait for
        their lines
    * - A way mispredict in the same cycle as a bank conflict
