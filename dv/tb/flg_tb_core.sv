@@ -812,6 +812,7 @@ module flg_tb_core
       prog_op_t   op;
       op = env.workload.ops[fetch_index];
       if (op.barrier && (rob.size() > 0 || slot_count > 0)) break;
+      if (op.barrier && race_dispatch_held()) break;
       if (op.csr_group != 0) begin
         dispatch_csr_op(op);
         continue;

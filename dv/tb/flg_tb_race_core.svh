@@ -45,6 +45,7 @@
   longint race_snoop_plan[logic [PA_WIDTH-1:0]];
 
   drain_round_t drain_rounds[$];
+  bit drain_readback_pending;
   longint drain_max_cycles;
   real drain_max_share;
   int drain_loss_total;
@@ -68,6 +69,13 @@
   // pass for one of the operations dispatched again
   function automatic int rob_id_skip();
     return env.workload.rob_skip;
+  endfunction
+
+  // Start no drain round while the lines of the last fence are read back, because its stores
+  // can go to the same lines. The harness sees the new read-back a cycle after the fence.
+  function automatic bit race_dispatch_held();
+    if (!drain_test() || drain_rounds.size() == 0) return 1'b0;
+    return drain_readback_pending || cycle <= drain_rounds[drain_rounds.size()-1].close_done + 2;
   endfunction
 
   // Keep the gated older load of a round waiting until the testbench releases it

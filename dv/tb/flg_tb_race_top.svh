@@ -63,6 +63,9 @@
       race_released_round = -1;
     end else if (env != null) begin
       if (env.knobs.test == "flush_race" && env.workload.race_case == "exposed") follow_exposed_round();
-      if (env.knobs.test == "sb_drain_race") follow_drain_snoops();
+      if (env.knobs.test == "sb_drain_race") begin
+        follow_drain_snoops();
+        core.drain_readback_pending = fence_checks.size() > 0;
+      end
     end
   end
