@@ -475,3 +475,27 @@ Verification gaps
 - The contention tests run with the L2 model's gaps and stalls off, so that
   their bounds hold. The ``litmus_*_contended`` tests do not check how often
   the fence or AMO met a store buffer whose line was away.
+- The ``flush_race_*`` tests place each flush from a predicted event: the
+  store's completion in the fourth cycle of its address, the named load's
+  issue, or, for ``flush_race_exposed``, the older load's writeback as the
+  last round measured it. A round whose flush discards the store or the older
+  load is counted against that prediction, because the event no longer
+  shows. Only the event's cycle and the two after it must be reached on each
+  side. The flushes one and two cycles before it run but are not required.
+- The interface specification allows a cancel for a load that a flush
+  discards in the same cycle, and its rule for discarded operations names no
+  cancel. The tests fail a cancel for a discarded load after the flush cycle,
+  because it would revoke a wakeup that the rule forbids.
+- The drain bound of ``sb_drain_race_*`` takes 800 cycles for each buffered
+  line and each snoop to one of them, from the figures that the specification
+  gives at 2 MSHRs without snoops. The builds have 4 and 16 MSHRs and the
+  other agent snoops the lines, so only a hang or a livelock reaches the
+  bound. The longest drain measured on the present design was 179 cycles on
+  the minimum build and 112 on the default build, about 1% of its bound.
+- ``flush_race_exposed`` sends 60 snoops to lines that completed loads hold,
+  each of which needs a full LQ search, and the two ``sb_drain_race_*`` tests
+  send 832 snoops with one full search on the present design. All three
+  enter the sum of ``figure_snoop_sum``, which was 24.7% before they were
+  added. Together they count 61 full searches for 892 snoops (6.8%), so they
+  lower the sum, but the sum over the whole list with them has not been
+  measured.
