@@ -197,8 +197,8 @@ Top-level tests
        to the fence's completion, or to ``nonspec_busy`` for the AMO, must stay
        within 800 cycles for each line and for each snoop to one of them before
        the round closes. The 800 cycles are one round of the drain in the Miss
-       and drain bounds section of the interface specification: a tag probe (4
-       and 1 cycles), the MSHR bound of 763 cycles and 16 lane writes of 2
+       and drain bounds section of the interface specification: a tag probe and
+       its answer (5 cycles), the MSHR bound of 763 cycles and 16 lane writes of 2
        cycles. That section gives figures only at 2 MSHRs and without snoops,
        so the bound only catches a hang or a livelock, and the test prints the
        longest drain and its share of the bound. At least as many snoops as
