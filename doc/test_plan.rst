@@ -198,13 +198,14 @@ Top-level tests
        within 800 cycles for each line and for each snoop to one of them before
        the round closes. The 800 cycles are one round of the drain in the Miss
        and drain bounds section of the interface specification: a tag probe and
-       its answer (5 cycles), the MSHR bound of 763 cycles and 16 lane writes of 2
-       cycles. That section gives figures only at 2 MSHRs and without snoops,
-       so the bound only catches a hang or a livelock, and the test prints the
-       longest drain and its share of the bound. At least as many snoops as
-       rounds must meet a buffered line. Values and the final memory match the
-       reference model, and when a fence completes, another agent reads every
-       line stored before it, which must match as in ``fence_drain_*``.
+       its answer (5 cycles), the MSHR bound of 763 cycles and 16 lane writes
+       of 2 cycles. That section gives figures only at 2 MSHRs and without
+       snoops, so the bound only catches a hang or a livelock, and the test
+       prints the longest drain and its share of the bound. At least as many
+       snoops as rounds must meet a buffered line. Values and the final memory
+       match the reference model, and when a fence completes, another agent
+       reads every line stored before it, which must match as in
+       ``fence_drain_*``.
    * - ``program_*``
      - Freestanding RV64GC programs in C and assembly: copies, overlapping
        moves and fills of odd sizes and alignments, string length and
