@@ -1092,7 +1092,9 @@ Contract with the core
   core must not flush it.
 - A flush (``flush_valid``) discards every LQ entry whose position is not older
   than ``flush_lq_tail`` and every SQ entry not older than ``flush_sq_tail``.
-  The tails become those positions. Committed stores are never discarded. From
+  The tails become those positions. Both tails must be the queue tails at one
+  point in program order, so that every discarded store is younger than every
+  load that the flush keeps. Committed stores are never discarded. From
   the flush cycle on, the block presents no writeback, wakeup, completion or
   flush request for a discarded operation.
 - A flush request is a one-cycle pulse. The core answers with a flush after at

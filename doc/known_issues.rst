@@ -41,10 +41,14 @@ Targets that are missed or not measured
   the ``flush_lq_tail`` input through the LQ's ordering logic and the pick of
   the oldest exposed marked load to the ``flush_req_rob_id`` outputs. The path
   from ``flush_sq_tail`` through the SQ's store-address pipe and forwarding
-  port and load pipe 0's writeback to ``cancel_valid`` still fails by
-  342.8 ps (511.3 ps in an earlier join). A join without the SQ also showed
-  paths from ``ld_issue_lq_index`` through the LQ entry read and the L1's tag
-  ports into the MSHR entries failing by up to 156.4 ps. These are the second
+  port and load pipe 0's writeback to ``cancel_valid`` failed by 342.8 ps
+  (511.3 ps in an earlier join). The forwarding ports now take the resolving
+  store before its flush check, and a Yosys cone query of ``flg_sq`` finds no
+  combinational path from ``flush_sq_tail`` or ``flush_valid`` to either
+  forwarding port, but the block has not been joined and timed again since.
+  A join without the SQ also showed paths from ``ld_issue_lq_index`` through
+  the LQ entry read and the L1's tag ports into the MSHR entries failing by up
+  to 156.4 ps. These are the second
   attempt at the clock, and each path needs a register in the RTL.
 - The port budgets of ``syn/constraint.sdc`` (20% to 40% of the period by
   port group) are the block's assumptions about the core, the L2 TLB and the

@@ -21,6 +21,7 @@ rtl/checkers/flg_mshr_entry_checker.sv
 rtl/checkers/flg_mshr_progress_checker.sv
 rtl/checkers/flg_pmp_checker.sv
 rtl/checkers/flg_replay_checker.sv
+rtl/checkers/flg_resolve_flush_checker.sv
 rtl/checkers/flg_sb_checker.sv
 rtl/checkers/flg_sb_delivery_checker.sv
 rtl/checkers/flg_sb_drain_checker.sv

@@ -201,6 +201,7 @@ module flg_sq
   // Translate and resolve store addresses
   logic                       sta_block;
   logic                       resolve_valid;
+  logic                       resolve_shown;
   logic [     SqPosWidth-1:0] resolve_pos;
   logic                       resolve_sfence;
   logic                       resolve_fault;
@@ -253,6 +254,7 @@ module flg_sq
       .tlb               (tlb),
       .pmp               (pmp),
       .resolve_valid     (resolve_valid),
+      .resolve_shown     (resolve_shown),
       .resolve_pos       (resolve_pos),
       .resolve_sfence    (resolve_sfence),
       .resolve_fault     (resolve_fault),
@@ -532,7 +534,10 @@ module flg_sq
 
   // Show a resolving address to the pipes before the fault and PMA checks of its entry. Only
   // stores, SCs, AMOs and SFENCE.VMA take the store-address pipe.
-  assign fwd_resolve_valid = resolve_valid && !resolve_sfence;
+  // The flush check is left out to keep flush_sq_tail off the cancel and writeback outputs. A
+  // store that a flush discards is older than no surviving load, so only loads discarded in the
+  // same cycle can meet it.
+  assign fwd_resolve_valid = resolve_shown && !resolve_sfence;
   assign fwd_resolve_forwards = !resolve_fault && !resolve_uncached;
 
   flg_stlf #(

@@ -38,6 +38,7 @@ module flg_sta_pipe
 
     // Third cycle
     output logic                       resolve_valid,
+    output logic                       resolve_shown,
     output logic [     SqPosWidth-1:0] resolve_pos,
     output logic                       resolve_sfence,
     output logic                       resolve_fault,
@@ -388,6 +389,7 @@ module flg_sta_pipe
   assign third_check_fault = third_pma_checked && (!third_pmp_allowed || third_pma_fault ||
       ((third_op.split || third_op.atomic) && !third_pma_cacheable));
   assign resolve_valid = third_valid && !discarded(third_op.pos);
+  assign resolve_shown = third_valid;
   assign resolve_pos = third_op.pos;
   assign resolve_sfence = third_op.sfence;
   assign resolve_fault = third_op.fault || third_check_fault;

@@ -48,6 +48,7 @@ module flg_sta_pipe_miter
     logic [VA_WIDTH-1:0]        tlb_va;
     logic                       tlb_is_store;
     logic                       resolve_valid;
+    logic                       resolve_shown;
     logic [SqPosWidth-1:0]      resolve_pos;
     logic                       resolve_sfence;
     logic                       resolve_fault;
@@ -128,6 +129,7 @@ module flg_sta_pipe_miter
       .tlb               (tlb_gold),
       .pmp               (pmp),
       .resolve_valid     (gold_out.resolve_valid),
+      .resolve_shown     (gold_out.resolve_shown),
       .resolve_pos       (gold_out.resolve_pos),
       .resolve_sfence    (gold_out.resolve_sfence),
       .resolve_fault     (gold_out.resolve_fault),
@@ -170,6 +172,7 @@ module flg_sta_pipe_miter
       .tlb               (tlb_gate),
       .pmp               (pmp),
       .resolve_valid     (gate_out.resolve_valid),
+      .resolve_shown     (gate_out.resolve_shown),
       .resolve_pos       (gate_out.resolve_pos),
       .resolve_sfence    (gate_out.resolve_sfence),
       .resolve_fault     (gate_out.resolve_fault),

@@ -355,8 +355,14 @@ corner with ideal clocks is +63.5 ps. The worst setup paths:
 The worst path runs combinationally from the flush input through the LQ's
 ordering logic and the pick of the oldest exposed marked load
 (`u_lq/u_ordering/u_mark/u_expose_pick`) to the flush request output. The path
-from `flush_sq_tail` through the SQ and load pipe 0 to `cancel_valid` still
-fails, by 342.8 ps against 511.3 ps in the earlier join. Before the SQ had
+from `flush_sq_tail` through the SQ and load pipe 0 to `cancel_valid` failed
+by 342.8 ps against 511.3 ps in the earlier join. It ran through the flush
+check of the resolving store that the forwarding ports show to the load pipes.
+The ports now take that store before its flush check, because a store that a
+flush discards is older than no load that the flush keeps, and a Yosys cone
+query of `flg_sq` finds no combinational path from `flush_sq_tail` or
+`flush_valid` to either port. The block has not been joined and timed again
+since. Before the SQ had
 finished, a join without it gave -156.4 ps on paths from `ld_issue_lq_index`
 through the LQ and the L1's tag ports into the MSHR entries.
 
@@ -587,8 +593,9 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 
 - Timing at 2.78 ns is missed: the joined block of `make synth` has a setup
   WNS of -1,362.3 ps (TNS -135,507.7 ps) on combinational paths from
-  `flush_lq_tail` through the LQ to `flush_req_rob_id`, and `flush_sq_tail`
-  to `cancel_valid` still fails by 342.8 ps. The LQ, the SQ (its forwarding
+  `flush_lq_tail` through the LQ to `flush_req_rob_id`. The path from
+  `flush_sq_tail` to `cancel_valid`, which failed by 342.8 ps, is gone from
+  the RTL but has not been timed in a join. The LQ, the SQ (its forwarding
   units and store buffer) and the DTLB took more than 20 minutes in ABC on the
   loaded machine, and the SQ's run took 1 h 53 min.
 - The synthesized netlist has not run a top-level test. The SQ's entry flags
