@@ -394,41 +394,46 @@ module flg_sq
     return ROB_ID_WIDTH'(a - oldest_rob_id) < ROB_ID_WIDTH'(b - oldest_rob_id);
   endfunction
 
+  // Compare the three candidates pairwise in parallel, so that only one ROB id subtraction and
+  // compare lies between the late LQ picks and the flush request
+  logic violation_flush;
+  logic expose_first;
+  logic marked_first;
+  logic expose_before_violation;
+  logic marked_before_violation;
+  logic marked_before_expose;
+
   always_comb begin
     fence_acquire = fence_complete && head_kind == KIND_FENCE &&
         (entry_succ[head_index][FENCE_BIT_R] || entry_succ[head_index][FENCE_BIT_I]);
     marked_flush = order.marked_valid && (fence_acquire || atomic.exposer_done);
+    violation_flush = (sta_done_live || sta_first_part_valid) && order.violation_valid;
 
-    load_flush_valid = 1'b0;
+    expose_before_violation = rob_before(order.expose_rob_id, order.violation_rob_id);
+    marked_before_violation = rob_before(order.marked_rob_id, order.violation_rob_id);
+    marked_before_expose = rob_before(order.marked_rob_id, order.expose_rob_id);
+
+    expose_first = order.expose_valid && (!violation_flush || expose_before_violation);
+    marked_first = marked_flush && (expose_first ? marked_before_expose :
+        (!violation_flush || marked_before_violation));
+
+    load_flush_valid = violation_flush || order.expose_valid || marked_flush;
     load_flush_rob_id = order.violation_rob_id;
-    if ((sta_done_live || sta_first_part_valid) && order.violation_valid) begin
-      load_flush_valid = 1'b1;
-    end
-    if (order.expose_valid && (!load_flush_valid || rob_before(
-            order.expose_rob_id, load_flush_rob_id
-        ))) begin
-      load_flush_valid  = 1'b1;
-      load_flush_rob_id = order.expose_rob_id;
-    end
-    if (marked_flush && (!load_flush_valid || rob_before(
-            order.marked_rob_id, load_flush_rob_id
-        ))) begin
-      load_flush_valid  = 1'b1;
-      load_flush_rob_id = order.marked_rob_id;
-    end
+    if (marked_first) load_flush_rob_id = order.marked_rob_id;
+    else if (expose_first) load_flush_rob_id = order.expose_rob_id;
   end
 
   // Outputs from flops are masked in reset, which covers the cycle before the first reset edge
   always_comb begin
-    st_done_valid          = !rst && (fence_complete || sta_done_live);
-    st_done_sq_index       = fence_complete ? head_index : sta_done_index;
-    st_done_rob_id         = entry_rob_id[st_done_sq_index];
-    st_done_exception      = !fence_complete && sta_done_exception;
-    st_done_cause          = sta_done_cause;
-    st_done_tval           = sta_done_tval;
+    st_done_valid = !rst && (fence_complete || sta_done_live);
+    st_done_sq_index = fence_complete ? head_index : sta_done_index;
+    st_done_rob_id = fence_complete ? entry_rob_id[head_index] : entry_rob_id[sta_done_index];
+    st_done_exception = !fence_complete && sta_done_exception;
+    st_done_cause = sta_done_cause;
+    st_done_tval = sta_done_tval;
 
-    flush_req_valid        = 1'b0;
-    flush_req_rob_id       = entry_rob_id[head_index];
+    flush_req_valid = 1'b0;
+    flush_req_rob_id = entry_rob_id[head_index];
     flush_req_younger_only = 1'b1;
     if (rst) flush_req_valid = 1'b0;
     else if (fence_complete && head_kind != KIND_FENCE) flush_req_valid = 1'b1;
