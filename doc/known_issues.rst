@@ -19,6 +19,25 @@ Targets that are missed or not measured
   and the DTLB (1,734 s,
   nearly all in ``flg_dtlb``). The DTLB took 276 s of ABC in an earlier run
   on a less loaded machine, so it may cross the limit only by machine load.
+- The forwarding unit (``flg_stlf``) has been restructured for ABC. Its
+  one-hot selects drive AND-OR trees instead of priority chains as long as the
+  queue, its position encoders are log-deep, the age compare of its DATA
+  stage is registered from the TLB stage, and its wide physical compares are
+  a module of their own (``flg_stlf_match``), which the flow maps apart from
+  the selects. ``make module-synth MODULE=flg_stlf ABC=speed``, which flattens
+  the module and so maps the compares with the selects again, gave ABC 1,013 s
+  of CPU before and 881 s after on a machine at a load near 20, with a
+  generic logic depth of 159 before and 55 after. The figure after was taken
+  before the compares moved into their own module, which the flattening
+  undoes. In a flow run of the SQ
+  with the configuration and command that ``make synth`` uses, on a machine
+  at a load near 20, ABC took 124 s and 104 s for the two ``flg_stlf``
+  modules and 9 s for each ``flg_stlf_match``, against 922 s and 788 s for
+  the two ``flg_stlf`` in a ``make synth`` run of the earlier RTL on the same
+  machine. The store buffer took 784 s and 1,692 s in those two runs, so part
+  of the drop is machine load. The SQ's ABC time in all was 1,273 s, still
+  over 20 minutes, and the store buffer (784 s) and ``flg_sq`` (158 s) lead
+  it.
 - The store buffer (``flg_sb``) alone spent more than 50 minutes in ABC in a
   unit synthesis on a loaded machine and was stopped. Its writes at a variable
   bank offset (a shifter for every byte of every entry) and its selects that

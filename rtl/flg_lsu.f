@@ -52,6 +52,7 @@ rtl/flg_split.sv
 rtl/flg_split_load.sv
 rtl/flg_sq.sv
 rtl/flg_sta_pipe.sv
+rtl/flg_stlf_match.sv
 rtl/flg_stlf.sv
 rtl/flg_uncached.sv
 rtl/flg_way_pred.sv

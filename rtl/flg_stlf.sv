@@ -89,11 +89,19 @@ module flg_stlf
     return pick[WideEntries-1:SQ_ENTRIES] | pick[SQ_ENTRIES-1:0];
   endfunction
 
+  // Encode each position bit as its own OR, so the encoder stays log-deep
   function automatic logic [SqPosWidth-1:0] encode_pos(input logic [SQ_ENTRIES-1:0] onehot);
     logic [SqPosWidth-1:0] pos;
-    pos = '0;
-    for (int entry = 0; entry < SQ_ENTRIES; entry++)
-    if (onehot[entry]) pos = pos | {sq_wrap[entry], SqIndexWidth'(entry)};
+    for (int bit_index = 0; bit_index < SqIndexWidth; bit_index++) begin
+      logic [SQ_ENTRIES-1:0] has_bit;
+      for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+        logic [SqIndexWidth-1:0] index;
+        index = SqIndexWidth'(entry);
+        has_bit[entry] = index[bit_index];
+      end
+      pos[bit_index] = |(onehot & has_bit);
+    end
+    pos[SqIndexWidth] = |(onehot & sq_wrap);
     return pos;
   endfunction
 
@@ -107,6 +115,7 @@ module flg_stlf
   logic [SQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] tlb_offset_bytes2;
   logic [SQ_ENTRIES-1:0] tlb_unready;
   logic [SqPosWidth-1:0] tlb_unready_pos;
+  logic [SQ_ENTRIES-1:0] tlb_older;
 
   assign tlb_load_mask = port.tlb_byte_mask;
   assign tlb_page_word = port.tlb_page_offset[PAGE_OFFSET_WIDTH-1:3];
@@ -120,6 +129,7 @@ module flg_stlf
         QUEUE_POS_MAX_WIDTH'(port.tlb_sq_tail),
         SqIndexWidth
       );
+      tlb_older[entry] = older;
       resolving = resolve_valid && resolve_pos[SqIndexWidth-1:0] == SqIndexWidth'(entry) &&
           resolve_word[PageWordWidth-1:0] == tlb_page_word;
       tlb_offset_bytes[entry] = '0;
@@ -158,7 +168,7 @@ module flg_stlf
   // Register the DATA stage
   logic                                          data_stage_valid;
   logic [BYTES_PER_WORD-1:0]                     data_load_mask;
-  logic [    SqPosWidth-1:0]                     data_sq_tail;
+  logic [    SQ_ENTRIES-1:0]                     data_older;
   logic [    SQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] data_offset_bytes;
   logic [    SQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] data_offset_bytes2;
   logic                                          data_no_read;
@@ -172,7 +182,7 @@ module flg_stlf
   always_ff @(posedge clk) begin
     if (port.tlb_valid) begin
       data_load_mask     <= tlb_load_mask;
-      data_sq_tail       <= port.tlb_sq_tail;
+      data_older         <= tlb_older;
       data_offset_bytes  <= tlb_offset_bytes;
       data_offset_bytes2 <= tlb_offset_bytes2;
       data_no_read       <= |tlb_unready;
@@ -188,73 +198,120 @@ module flg_stlf
 
   assign load_bank = port.data_pa[LINE_OFFSET_WIDTH-1:3];
 
+  // Take the age order from the TLB stage. An entry that turns valid since then was dispatched
+  // after the load and is never older, and one that leaves drops out through its valid bit.
+  logic [SQ_ENTRIES-1:0]                older_first;
+  logic [SQ_ENTRIES-1:0]                older_second;
+  logic [SQ_ENTRIES-1:0][PPN_WIDTH-1:0] first_ppn;
+  logic [SQ_ENTRIES-1:0][PPN_WIDTH-1:0] second_ppn;
+
   always_comb begin
     for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
-      logic older;
-      older = sq_valid[entry] && position_older(
-        QUEUE_POS_MAX_WIDTH'({sq_wrap[entry], SqIndexWidth'(entry)}),
-        QUEUE_POS_MAX_WIDTH'(data_sq_tail),
-        SqIndexWidth
-      );
-      sq_match[entry] = older && sq_addr_valid[entry] &&
-          sq_word[entry][WORD_ADDR_WIDTH-1:PageWordWidth] ==
-          port.data_pa[PA_WIDTH-1:PAGE_OFFSET_WIDTH];
-      sq_match2[entry] = older && sq_addr2_valid[entry] &&
-          sq_word2[entry][WORD_ADDR_WIDTH-1:PageWordWidth] ==
-          port.data_pa[PA_WIDTH-1:PAGE_OFFSET_WIDTH];
+      older_first[entry]  = sq_valid[entry] && data_older[entry] && sq_addr_valid[entry];
+      older_second[entry] = sq_valid[entry] && data_older[entry] && sq_addr2_valid[entry];
+      first_ppn[entry]    = sq_word[entry][WORD_ADDR_WIDTH-1:PageWordWidth];
+      second_ppn[entry]   = sq_word2[entry][WORD_ADDR_WIDTH-1:PageWordWidth];
     end
+  end
+
+  // Keep the wide compares in a module of their own, so that ABC maps them apart from the
+  // selects. Mapped together with the selects they took most of the module's ABC time.
+  flg_stlf_match #(
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .SB_ENTRIES(SB_ENTRIES)
+  ) u_match (
+      .sq_valid (older_first),
+      .sq_ppn   (first_ppn),
+      .sq_valid2(older_second),
+      .sq_ppn2  (second_ppn),
+      .sb_valid (sb_valid),
+      .sb_line  (sb_line),
+      .load_ppn (port.data_pa[PA_WIDTH-1:PAGE_OFFSET_WIDTH]),
+      .load_line(port.data_pa[PA_WIDTH-1:LINE_OFFSET_WIDTH]),
+      .sq_match (sq_match),
+      .sq_match2(sq_match2),
+      .sb_match (sb_match)
+  );
+
+  // Take each store buffer entry's word and byte mask at the load's bank
+  logic [SB_ENTRIES-1:0][    WORD_WIDTH-1:0] sb_bank_word;
+  logic [SB_ENTRIES-1:0][BYTES_PER_WORD-1:0] sb_bank_mask;
+
+  always_comb begin
+    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+      sb_bank_word[entry] = sb_data[entry][WORD_WIDTH*load_bank+:WORD_WIDTH];
+      sb_bank_mask[entry] = sb_byte_mask[entry][BYTES_PER_WORD*load_bank+:BYTES_PER_WORD];
+    end
+  end
+
+  // Turn the data into one column of entries per bit
+  logic [WORD_WIDTH-1:0][SQ_ENTRIES-1:0] sq_column;
+  logic [WORD_WIDTH-1:0][SB_ENTRIES-1:0] sb_column;
+
+  always_comb begin
+    for (int entry = 0; entry < SQ_ENTRIES; entry++)
+    for (int bit_index = 0; bit_index < WORD_WIDTH; bit_index++)
+    sq_column[bit_index][entry] = sq_data[entry][bit_index];
+  end
+
+  always_comb begin
     for (int entry = 0; entry < SB_ENTRIES; entry++)
-    sb_match[entry] = sb_valid[entry] &&
-          sb_line[entry] == port.data_pa[PA_WIDTH-1:LINE_OFFSET_WIDTH];
+    for (int bit_index = 0; bit_index < WORD_WIDTH; bit_index++)
+    sb_column[bit_index][entry] = sb_bank_word[entry][bit_index];
   end
 
   // Select the youngest older store per byte
-  logic [BYTES_PER_WORD-1:0] sq_hit;
-  logic [BYTES_PER_WORD-1:0] sq_ready;
-  logic [BYTES_PER_WORD-1:0] sb_hit;
-  logic [BYTES_PER_WORD-1:0] fwd_mask;
-  logic [BYTES_PER_WORD-1:0] wait_bytes;
-  logic [    WORD_WIDTH-1:0] fwd_data;
-  logic [    SQ_ENTRIES-1:0] suppliers;
-  logic [    SQ_ENTRIES-1:0] blockers;
+  // The one-hot selects drive AND-OR trees, because a loop of conditional ORs becomes a
+  // priority mux chain as long as the queue.
+  logic [BYTES_PER_WORD-1:0]                 sq_hit;
+  logic [BYTES_PER_WORD-1:0]                 sq_ready;
+  logic [BYTES_PER_WORD-1:0]                 sb_hit;
+  logic [BYTES_PER_WORD-1:0]                 fwd_mask;
+  logic [BYTES_PER_WORD-1:0]                 wait_bytes;
+  logic [    WORD_WIDTH-1:0]                 fwd_data;
+  logic [BYTES_PER_WORD-1:0][SQ_ENTRIES-1:0] sq_select;
+  logic [BYTES_PER_WORD-1:0][SB_ENTRIES-1:0] sb_select;
+  logic [    SQ_ENTRIES-1:0]                 suppliers;
+  logic [    SQ_ENTRIES-1:0]                 blockers;
 
   always_comb begin
-    suppliers = '0;
-    blockers  = '0;
-    fwd_data  = '0;
     for (int b = 0; b < BYTES_PER_WORD; b++) begin
       logic [SQ_ENTRIES-1:0] candidates;
-      logic [SQ_ENTRIES-1:0] select;
       logic [SB_ENTRIES-1:0] sb_candidates;
-      logic [SB_ENTRIES-1:0] sb_select;
-      logic [           7:0] sq_byte;
-      logic [           7:0] sb_byte;
 
       for (int entry = 0; entry < SQ_ENTRIES; entry++)
       candidates[entry] = (sq_match[entry] && data_offset_bytes[entry][b]) ||
           (sq_match2[entry] && data_offset_bytes2[entry][b]);
-      select = pick_youngest(candidates);
+      sq_select[b] = pick_youngest(candidates);
       sq_hit[b] = |candidates;
-      sq_ready[b] = |(select & sq_data_ready);
-      sq_byte = '0;
-      for (int entry = 0; entry < SQ_ENTRIES; entry++)
-      if (select[entry]) sq_byte = sq_byte | sq_data[entry][8*b+:8];
+      sq_ready[b] = |(sq_select[b] & sq_data_ready);
 
       for (int entry = 0; entry < SB_ENTRIES; entry++)
-      sb_candidates[entry] = sb_match[entry] && data_load_mask[b] &&
-            sb_byte_mask[entry][{load_bank, 3'(b)}];
+      sb_candidates[entry] = sb_match[entry] && data_load_mask[b] && sb_bank_mask[entry][b];
       for (int entry = 0; entry < SB_ENTRIES; entry++)
-      sb_select[entry] = sb_candidates[entry] && !(|(sb_candidates & sb_older[entry]));
+      sb_select[b][entry] = sb_candidates[entry] && !(|(sb_candidates & sb_older[entry]));
       sb_hit[b] = |sb_candidates;
-      sb_byte   = '0;
-      for (int entry = 0; entry < SB_ENTRIES; entry++)
-      if (sb_select[entry]) sb_byte = sb_byte | sb_data[entry][8*{load_bank, 3'(b)}+:8];
 
-      fwd_mask[b] = sq_hit[b] ? sq_ready[b] : sb_hit[b];
+      for (int bit_index = 8 * b; bit_index < 8 * b + 8; bit_index++)
+      fwd_data[bit_index] = sq_hit[b] ? |(sq_select[b] & sq_column[bit_index]) :
+          |(sb_select[b] & sb_column[bit_index]);
+
+      fwd_mask[b]   = sq_hit[b] ? sq_ready[b] : sb_hit[b];
       wait_bytes[b] = sq_hit[b] && !sq_ready[b];
-      fwd_data[8*b+:8] = sq_hit[b] ? sq_byte : sb_byte;
-      if (sq_hit[b] && sq_ready[b]) suppliers = suppliers | select;
-      if (wait_bytes[b]) blockers = blockers | select;
+    end
+  end
+
+  // Collect the entries that supply a byte and those that hold one back
+  always_comb begin
+    for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
+      logic [BYTES_PER_WORD-1:0] supplies;
+      logic [BYTES_PER_WORD-1:0] holds;
+      for (int b = 0; b < BYTES_PER_WORD; b++) begin
+        supplies[b] = sq_select[b][entry] && sq_ready[b];
+        holds[b] = sq_select[b][entry] && wait_bytes[b];
+      end
+      suppliers[entry] = |supplies;
+      blockers[entry]  = |holds;
     end
   end
 

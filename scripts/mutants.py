@@ -135,6 +135,7 @@ UNIT_FILES = {
         "rtl/flg_sta_pipe.sv": "store_faults",
         "rtl/flg_sb.sv": "store_backpressure",
         "rtl/flg_stlf.sv": "store_sizes",
+        "rtl/flg_stlf_match.sv": "store_sizes",
     },
 }
 

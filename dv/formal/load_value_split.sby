@@ -6,7 +6,7 @@ depth 8
 smtbmc bitwuzla
 
 [script]
-read_slang --top flg_load_value_formal -G SPLIT=1 flg_pkg.sv flg_lsu_if.sv flg_agu.sv flg_split.sv flg_pma.sv flg_pmp.sv flg_load_pipe_align.sv flg_split_load.sv flg_load_pipe_writeback.sv flg_load_pipe.sv flg_stlf.sv flg_formal_start.sv flg_sq_view_env.sv flg_load_value_formal.sv
+read_slang --top flg_load_value_formal -G SPLIT=1 flg_pkg.sv flg_lsu_if.sv flg_agu.sv flg_split.sv flg_pma.sv flg_pmp.sv flg_load_pipe_align.sv flg_split_load.sv flg_load_pipe_writeback.sv flg_load_pipe.sv flg_stlf_match.sv flg_stlf.sv flg_formal_start.sv flg_sq_view_env.sv flg_load_value_formal.sv
 prep -top flg_load_value_formal
 
 [files]
@@ -20,6 +20,7 @@ prep -top flg_load_value_formal
 ../../rtl/flg_split_load.sv
 ../../rtl/flg_load_pipe_writeback.sv
 ../../rtl/flg_load_pipe.sv
+../../rtl/flg_stlf_match.sv
 ../../rtl/flg_stlf.sv
 flg_formal_start.sv
 flg_sq_view_env.sv

@@ -7,7 +7,7 @@ depth 3
 smtbmc bitwuzla
 
 [script]
-read_slang --top flg_sq_push_formal -G CHECK=1 flg_pkg.sv flg_lsu_if.sv flg_pma.sv flg_pmp.sv flg_split.sv flg_sta_pipe.sv flg_stlf.sv flg_sb_open.sv flg_sq.sv flg_formal_start.sv flg_sb_push_rules.sv flg_sq_core_env.sv flg_sq_push_formal.sv
+read_slang --top flg_sq_push_formal -G CHECK=1 flg_pkg.sv flg_lsu_if.sv flg_pma.sv flg_pmp.sv flg_split.sv flg_sta_pipe.sv flg_stlf_match.sv flg_stlf.sv flg_sb_open.sv flg_sq.sv flg_formal_start.sv flg_sb_push_rules.sv flg_sq_core_env.sv flg_sq_push_formal.sv
 prep -top flg_sq_push_formal
 
 [files]
@@ -17,6 +17,7 @@ prep -top flg_sq_push_formal
 ../../rtl/flg_pmp.sv
 ../../rtl/flg_split.sv
 ../../rtl/flg_sta_pipe.sv
+../../rtl/flg_stlf_match.sv
 ../../rtl/flg_stlf.sv
 flg_sb_open.sv
 ../../rtl/flg_sq.sv

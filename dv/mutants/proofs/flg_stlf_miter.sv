@@ -261,7 +261,7 @@ module flg_stlf_miter
     if (first_cycle) begin
       assume (gold.data_stage_valid == gate.data_stage_valid);
       assume (gold.data_load_mask == gate.data_load_mask);
-      assume (gold.data_sq_tail == gate.data_sq_tail);
+      assume (gold.data_older == gate.data_older);
       assume (gold.data_offset_bytes == gate.data_offset_bytes);
       assume (gold.data_no_read == gate.data_no_read);
       assume (gold.data_no_read_pos == gate.data_no_read_pos);
@@ -280,7 +280,7 @@ module flg_stlf_miter
   always_comb begin
     assert (gold.data_stage_valid == gate.data_stage_valid);
     assert (gold.data_load_mask == gate.data_load_mask);
-    assert (gold.data_sq_tail == gate.data_sq_tail);
+    assert (gold.data_older == gate.data_older);
     assert (gold.data_offset_bytes == gate.data_offset_bytes);
     assert (gold.data_no_read == gate.data_no_read);
     assert (gold.data_no_read_pos == gate.data_no_read_pos);
