@@ -599,7 +599,9 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   `flush_sq_tail` to `cancel_valid`, which failed by 342.8 ps, is gone from
   the RTL but has not been timed in a join. The LQ, the SQ (its forwarding
   units and store buffer) and the DTLB took more than 20 minutes in ABC on the
-  loaded machine, and the SQ's run took 1 h 53 min.
+  loaded machine, and the SQ's run took 1 h 53 min. With the forwarding units
+  restructured, a flow run of the SQ took 1,273 s of ABC, still over 20
+  minutes, led by the store buffer (784 s).
 - The synthesized netlist has not run a top-level test. The SQ's entry flags
   are now reset, after its earlier netlist left reset with
   `atomic.sq_data_valid` unknown. Every other unit netlist of the present RTL
