@@ -19,6 +19,25 @@ Targets that are missed or not measured
   and the DTLB (1,734 s,
   nearly all in ``flg_dtlb``). The DTLB took 276 s of ABC in an earlier run
   on a less loaded machine, so it may cross the limit only by machine load.
+- The forwarding unit (``flg_stlf``) has been restructured for ABC. Its
+  one-hot selects drive AND-OR trees instead of priority chains as long as the
+  queue, its position encoders are log-deep, the age compare of its DATA
+  stage is registered from the TLB stage, and its wide physical compares are
+  a module of their own (``flg_stlf_match``), which the flow maps apart from
+  the selects. ``make module-synth MODULE=flg_stlf ABC=speed``, which flattens
+  the module and so maps the compares with the selects again, gave ABC 1,013 s
+  of CPU before and 881 s after on a machine at a load near 20, with a
+  generic logic depth of 159 before and 55 after. The figure after was taken
+  before the compares moved into their own module, which the flattening
+  undoes. In a flow run of the SQ
+  with the configuration and command that ``make synth`` uses, on a machine
+  at a load near 20, ABC took 124 s and 104 s for the two ``flg_stlf``
+  modules and 9 s for each ``flg_stlf_match``, against 922 s and 788 s for
+  the two ``flg_stlf`` in a ``make synth`` run of the earlier RTL on the same
+  machine. The store buffer took 784 s and 1,692 s in those two runs, so part
+  of the drop is machine load. The SQ's ABC time in all was 1,273 s, still
+  over 20 minutes, and the store buffer (784 s) and ``flg_sq`` (158 s) lead
+  it.
 - The store buffer (``flg_sb``) alone spent more than 50 minutes in ABC in a
   unit synthesis on a loaded machine and was stopped. Its writes at a variable
   bank offset (a shifter for every byte of every entry) and its selects that
@@ -41,17 +60,20 @@ Targets that are missed or not measured
   the ``flush_lq_tail`` input through the LQ's ordering logic and the pick of
   the oldest exposed marked load to the ``flush_req_rob_id`` outputs. The path
   from ``flush_sq_tail`` through the SQ's store-address pipe and forwarding
-  port and load pipe 0's writeback to ``cancel_valid`` still fails by
-  342.8 ps (511.3 ps in an earlier join). A join without the SQ also showed
-  paths from ``ld_issue_lq_index`` through the LQ entry read and the L1's tag
-  ports into the MSHR entries failing by up to 156.4 ps. These are the second
-  attempt at the clock, and each path needs a register in the RTL. Since that
-  join the MSHR's L1 port arbiter registers the L1's take of a tag probe, so
-  the paths into the MSHR end at that register, and the LQ picks the oldest
-  exposed marked load and the oldest ordering violator from registered state
-  only and applies the flush of the same cycle to the picked load with one
-  position compare, so ``flush_lq_tail`` and ``commit_lq_count`` no longer
-  pass through either pick or the ROB-id read.
+  port and load pipe 0's writeback to ``cancel_valid`` failed by 342.8 ps
+  (511.3 ps in an earlier join). A join without the SQ also showed paths from
+  ``ld_issue_lq_index`` through the LQ entry read and the L1's tag ports into
+  the MSHR entries failing by up to 156.4 ps. These are the second attempt at
+  the clock, and each path needs a register in the RTL. Since that join the
+  MSHR's L1 port arbiter registers the L1's take of a tag probe, so the paths
+  into the MSHR end at that register. The LQ picks the oldest exposed marked
+  load and the oldest ordering violator from registered state only and
+  applies the flush of the same cycle to the picked load with one position
+  compare, so ``flush_lq_tail`` and ``commit_lq_count`` no longer pass through
+  either pick or the ROB-id read. The forwarding ports take the resolving
+  store before its flush check, and a Yosys cone query of ``flg_sq`` finds no
+  combinational path from ``flush_sq_tail`` or ``flush_valid`` to either
+  forwarding port.
 - The port budgets of ``syn/constraint.sdc`` (20% to 40% of the period by
   port group) are the block's assumptions about the core, the L2 TLB and the
   cluster interface, not figures taken from them.

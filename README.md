@@ -230,6 +230,7 @@ because Spike in this package traps on misaligned accesses.
 | Store buffer line filter, bucket map against a tag filter of its size | none | 820.8 um2 (5,811 cells, 243 flops) against 71.1 um2 (500 cells, no flops) | `make filter-area` |
 | Store buffer (`flg_sb`) synthesized alone, yosys's own ABC script | none | 66,953 cells (85,360 before its line selects and byte writes were restructured), ABC 92 s (212 s before), 5 min 50 s in all on a loaded machine. With the flow's speed script (`ABC=speed`), 73,044 cells (94,434 before) and ABC 701 s of CPU (1,015 s before), 21 min 28 s in all on a loaded machine | `make module-synth MODULE=flg_sb` |
 | L1 line state with its pseudo-LRU (`flg_dcache_state` and `flg_plru`) synthesized alone, the flow's speed script | none | 35,709 cells, ABC 80 s, 4 min 26 s in all (42,915 cells, ABC 181 s and 7 min 54 s before the victim row was read through a one-hot set select and the PLRU touches were decoded per set), on a machine at a load near 20 | `make module-synth MODULE=flg_dcache_state ABC=speed` |
+| Forwarding unit (`flg_stlf`) synthesized alone and flattened, the flow's speed script (`ABC=speed`) | none | 53,003 generic and 46,662 mapped cells, generic logic depth 55, ABC 881 s of CPU, 25 min 46 s in all, measured before the compares moved into `flg_stlf_match`, which the script's flattening undoes (the same 53,003 generic cells). Before its selects and encoders were restructured, 53,551 and 46,103 cells, depth 159, ABC 1,013 s and 32 min 54 s. Both on a machine at a load near 20 | `make module-synth MODULE=flg_stlf ABC=speed` |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
 | Line coverage of `rtl/`, default, minimum and two-hart builds and the atomics unit bench | at least 90% | 99.0% (4,374 of 4,416), 21 of 21 cover points, in a `.ci/run` | `make coverage` |
@@ -239,6 +240,7 @@ because Spike in this package traps on misaligned accesses.
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | -1,362.3 ps, TNS -135,507.7 ps, on combinational paths from `flush_lq_tail` through the LQ's pick of the oldest exposed marked load to `flush_req_rob_id` (see Synthesis) | `make synth` |
 | Worst setup slack of the L1 data cache synthesized alone (154,990 cells with 130 macros, 45,288 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | +169.6 ps, TNS 0. The closest endpoints are the outputs `fill.read_ready` (+169.6 ps), `load1.tlb_cancel` (+222.5 ps) and `load1.ag_grant` (+254.7 ps). 12 min, 0.7 GB | `make unit-synth UNIT=dcache` |
 | Worst setup slack of the DTLB synthesized alone (47,579 cells, 6,854 um2), same conditions | 0 or more | +74.5 ps, TNS 0. The worst endpoints are `wake.tlb_refill_id[0]` (+74.5 ps) and `lookup0.miss` (+82.5 ps). The miss ids that a lookup returns, which missed by up to 100.7 ps before they were chosen late from every miss pattern, have +136.0 ps or more. 41 min on a loaded machine with 2 cores (ABC 397 s of CPU), 0.4 GB | `make unit-synth UNIT=dtlb` |
+| Worst setup slack of the SQ synthesized alone (281,747 cells, 34,608 um2), same conditions | 0 or more | +84.7 ps, TNS 0. The worst endpoints are the store buffer's `uncached.quiet` register (+84.7 ps) and `sq_free_count` (+90.6 ps). The forwarding ports' `tlb_no_read` has +231.9 ps, and `flush_req_rob_id` +311.8 ps. 27 min 30 s (1,103 s of CPU) on a machine at a load near 20 | `make unit-synth UNIT=sq` |
 
 ## Synthesis
 
@@ -356,8 +358,14 @@ corner with ideal clocks is +63.5 ps. The worst setup paths:
 The worst path runs combinationally from the flush input through the LQ's
 ordering logic and the pick of the oldest exposed marked load
 (`u_lq/u_ordering/u_mark/u_expose_pick`) to the flush request output. The path
-from `flush_sq_tail` through the SQ and load pipe 0 to `cancel_valid` still
-fails, by 342.8 ps against 511.3 ps in the earlier join. Before the SQ had
+from `flush_sq_tail` through the SQ and load pipe 0 to `cancel_valid` failed
+by 342.8 ps against 511.3 ps in the earlier join. It ran through the flush
+check of the resolving store that the forwarding ports show to the load pipes.
+The ports now take that store before its flush check, because a store that a
+flush discards is older than no load that the flush keeps, and a Yosys cone
+query of `flg_sq` finds no combinational path from `flush_sq_tail` or
+`flush_valid` to either port. The block has not been joined and timed again
+since. Before the SQ had
 finished, a join without it gave -156.4 ps on paths from `ld_issue_lq_index`
 through the LQ and the L1's tag ports into the MSHR entries.
 
@@ -588,10 +596,13 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 
 - Timing at 2.78 ns is missed: the joined block of `make synth` has a setup
   WNS of -1,362.3 ps (TNS -135,507.7 ps) on combinational paths from
-  `flush_lq_tail` through the LQ to `flush_req_rob_id`, and `flush_sq_tail`
-  to `cancel_valid` still fails by 342.8 ps. The LQ, the SQ (its forwarding
+  `flush_lq_tail` through the LQ to `flush_req_rob_id`. The path from
+  `flush_sq_tail` to `cancel_valid`, which failed by 342.8 ps, is gone from
+  the RTL but has not been timed in a join. The LQ, the SQ (its forwarding
   units and store buffer) and the DTLB took more than 20 minutes in ABC on the
-  loaded machine, and the SQ's run took 1 h 53 min.
+  loaded machine, and the SQ's run took 1 h 53 min. With the forwarding units
+  restructured, a flow run of the SQ took 1,273 s of ABC, still over 20
+  minutes, led by the store buffer (784 s).
 - The synthesized netlist has not run a top-level test. The SQ's entry flags
   are now reset, after its earlier netlist left reset with
   `atomic.sq_data_valid` unknown. Every other unit netlist of the present RTL
