@@ -280,9 +280,11 @@ Mutants
   data cache checker's victim assertion (``python3 scripts/mutants.py run
   --ids 80``).
 - Row 63 survives ``litmus_corr`` and is proved equivalent only with the
-  out-of-range reads of its extra loop pass taken as zero (``--undef-zero``),
-  which is how the language's X acts in that condition. Its eqy proof took 15
-  minutes with two jobs on a loaded machine, and ``make mutants`` reruns it.
+  out-of-range reads of its extra loop pass taken as zero (``setundef -zero``
+  in its SymbiYosys miter), which is how the language's X acts in that
+  condition. The miter holds both copies of ``flg_lq_mark`` at the default LQ
+  size and assumes that they power up in the same state, with reset in the
+  first cycle. ``make mutants`` reruns it.
 - Rows 58 and 59 left the table before they ran, because the lines they named
   in ``flg_dcache_probe`` were rewritten. Rows 80 and 81 were drawn in their
   place. Row 82 was drawn from the same file while the line of row 80 was
