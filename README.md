@@ -166,8 +166,9 @@ The mutant rows take almost half of the CPU time. Each row Verilates the
 whole top again and runs its test at `-O0`. Swapping the SMT solver of the two
 largest cover proofs gained nothing (`sb_cover` took 79.5 s of CPU with
 bitwuzla, 71.4 s with yices and 158.6 s with boolector), so the proofs keep
-their engines. The eqy proof of row 63 took 15 minutes with two jobs before
-SAT induction was tried first, and 1.4 CPU minutes since.
+their engines. Row 63 is proved by a SymbiYosys miter of `flg_lq_mark` (about
+30 s of CPU), because an eqy proof of the file with its split comparators did
+not get past the partition step in 40 minutes.
 
 | Target | What it runs |
 |---|---|
