@@ -1063,10 +1063,15 @@ given, but the own cycles of each step are the same.
 The store buffer drains because a GetM sent for an entry that may drain now is
 acknowledged only after that entry has written its line, or 64 cycles after
 the fill (see the Flagler-LSU coherence protocol, The grant acknowledgement),
-and the L2 sends no snoop for the line in between. Lane writes made before a
-loss stay made, and an entry asks for the line again once it may drain. The
+and the L2 sends no snoop for the line in between. The store buffer chooses
+each GetM a cycle before it offers it to the miss handling, and reports an
+entry's line used in the cycle after the entry leaves. A GetM therefore counts
+as sent for an entry that may drain when the entry could drain in the cycle
+before the GetM was taken. Lane writes made before a loss stay made, and an
+entry asks for the line again only once it may drain, so at most one of its
+GetMs is sent without that mark. The
 oldest entry, which no fence or older store holds back, therefore loses its
-line once after a GetM sent while it could not drain yet, once for each data
+line once after a GetM sent without the mark, once for each data
 bank that it has still to write, and once after each tag probe that found the
 line in E or M. Such a probe needs a fill of the line between the loss and the
 probe, and the store buffer asks for none, so without loads of the same hart to

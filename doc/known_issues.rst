@@ -212,7 +212,7 @@ Formal proofs
   does not bound how often this repeats, only the timing of that hart's loads
   does. The drain proofs do not drive load fills, and ``flg_sb_drain_checker``
   allows the oldest entry 10 losses.
-- ``sb_drain_bound`` states a bound of 127 cycles on every entry's stay, with
+- ``sb_drain_bound`` states a bound of 143 cycles on every entry's stay, with
   the same environment as ``sb_drain_step``. It was undecided after 9 minutes
   in its earlier environment of one loss per entry and was not run in this
   one. It runs only in ``make formal-long``.

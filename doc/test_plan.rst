@@ -1007,7 +1007,7 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
        stores coalesced, after a GetM grant, and after a loss of the line that
        followed an earlier write, and an empty buffer after two written stores.
      - ``flg_sb``, as above
-     - Cover, depth 18, smtbmc with bitwuzla
+     - Cover, depth 20, smtbmc with bitwuzla
      - ``flg_sb_checker`` (its count of probe and loss races)
    * - ``sb_write_owned``
      - The buffer writes and merges only into a line held in E or M.
@@ -1139,7 +1139,7 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
      - Unbounded, abc pdr (``make formal-long``), undecided
      - ``flg_mshr_bound_checker``
    * - ``sb_drain_bound``
-     - Every store-buffer entry leaves the buffer within 127 cycles of its
+     - Every store-buffer entry leaves the buffer within 143 cycles of its
        allocation.
      - ``flg_sb``, 4 entries
      - Unbounded, abc pdr (``make formal-long``), undecided
@@ -1607,11 +1607,13 @@ than the last written value until its lane is written, the lane write request
 and the merge in flight match their entries, an entry is at the tracked place
 only if it holds the tracked line and owns it, an owned entry of the tracked
 line finds the line in E or M, the loss filter searches for every line the
-buffer holds, the probe offer and the probe in flight match their entries, and
-the byte in the L1 is the last written value or another agent's. ``sb_cover``
-reaches a write after two stores coalesced and a write after a GetM grant at
-step 8, an empty buffer after two written stores at step 13, and a write after
-a loss of the line that followed an earlier write at step 15.
+buffer holds, the probe offer, the GetM offer and the probe in flight match
+their entries, the merge write's word holds the tracked byte of its entry or
+else the byte in the L1, and the byte in the L1 is the last written value or
+another agent's. ``sb_cover`` reaches a write after two stores coalesced and a
+write after a GetM grant at step 10, an empty buffer after two written stores
+at step 16, and a write after a loss of the line that followed an earlier
+write at step 19, so it runs to depth 20.
 
 The store-buffer proofs above are safety properties, so none of them shows
 that the buffer drains after a loss. The drain is split in the same way as the
@@ -1628,12 +1630,15 @@ acknowledgement of a grant for an entry that may drain. The hold is the MSHR's
 properties together for 10 minutes (frame 17), ``sb_drain_losses`` alone for
 15 minutes (frame 11) and ``sb_drain_step`` alone for 10 minutes (frame 10)
 without a result and without a counterexample, so both are undecided and run in ``make formal-long``. ``sb_drain_bound`` states
-the whole stay of every entry (at most 127 cycles) in the same wrapper. It was
-undecided after 9 minutes in its earlier environment, which allowed one loss
-per entry, and was not run in the present one. ``sb_drain_cover`` reaches an
-empty buffer after a loss of a buffered line that followed a grant at step 10,
-and an entry in its 13th cycle at step 15, so the drain wrapper's environment
-is not empty.
+the whole stay of every entry (at most 143 cycles) in the same wrapper. The
+bound was 127 cycles before the GetM left the store buffer from a register.
+That register adds one cycle to each GetM, so to each of the oldest entry's 4
+rounds, and an entry behind 3 others waits for 4 such stays, which adds 16
+cycles. The proof was undecided after 9 minutes in its earlier environment,
+which allowed one loss per entry, and was not run in the present one.
+``sb_drain_cover`` reaches an empty buffer after a loss of a buffered line
+that followed a grant at step 12, and an entry in its 13th cycle at step 15,
+so the drain wrapper's environment is not empty.
 
 The SQ's part is unbounded too. Its induction closes at depth 3 with facts of
 the SQ and its store-address pipe stated beside the properties and proved with

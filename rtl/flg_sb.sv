@@ -156,29 +156,62 @@ module flg_sb
     end
   end
 
-  // Request ownership
-  logic [SB_ENTRIES-1:0] getm_pick;
-  logic                  getm_fire;
-  logic [SB_ENTRIES-1:0] getm_line_hit;
+  // Offer a GetM from a register
+  // The oldest entry that needs a GetM is chosen a cycle ahead, so the miss handling sees only
+  // flops. The offer stays until it is taken or a grant reaches its line, and entries of the
+  // offered line are left out of the next choice because both move them out of SB_GETM.
+  logic                       getm_fire;
+  logic [     SB_ENTRIES-1:0] getm_line_hit;
+  logic [     SB_ENTRIES-1:0] getm_choice;
+  logic [LINE_ADDR_WIDTH-1:0] getm_choice_line;
+  logic [      SET_WIDTH-1:0] getm_choice_set;
+  logic                       getm_offer_valid;
+  logic [   SbIndexWidth-1:0] getm_offer_index;
+  logic [LINE_ADDR_WIDTH-1:0] getm_offer_line;
+  logic [      SET_WIDTH-1:0] getm_offer_set;
+  logic                       getm_offer_oldest;
+  logic                       getm_offer_load;
 
   always_comb begin
     logic [SB_ENTRIES-1:0] want;
-    for (int entry = 0; entry < SB_ENTRIES; entry++)
-    want[entry] = entry_valid[entry] && entry_state[entry] == SB_GETM;
-    getm_pick = oldest_of(want);
-    coh.getm_valid = !rst && |want;
-    coh.getm_line = '0;
-    coh.getm_set = '0;
-    for (int entry = 0; entry < SB_ENTRIES; entry++)
-    if (getm_pick[entry]) begin
-      coh.getm_line = coh.getm_line | entry_line[entry];
-      coh.getm_set  = coh.getm_set | entry_set[entry];
+    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
+      getm_line_hit[entry] = entry_valid[entry] && entry_state[entry] == SB_GETM &&
+          entry_line[entry] == getm_offer_line;
+      want[entry] = entry_valid[entry] && entry_state[entry] == SB_GETM &&
+          !(getm_offer_valid && entry_line[entry] == getm_offer_line);
     end
-    coh.getm_oldest = |(getm_pick & eligible);
-    getm_fire = coh.getm_valid && coh.getm_ready;
+    getm_choice = oldest_of(want);
+    getm_choice_line = '0;
+    getm_choice_set = '0;
     for (int entry = 0; entry < SB_ENTRIES; entry++)
-    getm_line_hit[entry] = entry_valid[entry] && entry_state[entry] == SB_GETM &&
-          entry_line[entry] == coh.getm_line;
+    if (getm_choice[entry]) begin
+      getm_choice_line = getm_choice_line | entry_line[entry];
+      getm_choice_set  = getm_choice_set | entry_set[entry];
+    end
+
+    coh.getm_valid = !rst && getm_offer_valid;
+    coh.getm_line = getm_offer_line;
+    coh.getm_set = getm_offer_set;
+    coh.getm_oldest = getm_offer_oldest;
+    getm_fire = coh.getm_valid && coh.getm_ready;
+    getm_offer_load = !getm_offer_valid || getm_fire || grant_hit[getm_offer_index];
+  end
+
+  // Load the GetM offer, and note when its entry becomes free to drain while it waits
+  always_ff @(posedge clk) begin
+    if (rst) getm_offer_valid <= 1'b0;
+    else if (getm_offer_load) getm_offer_valid <= |(getm_choice & ~grant_hit);
+  end
+
+  always_ff @(posedge clk) begin
+    if (getm_offer_load) begin
+      getm_offer_index  <= encode(getm_choice);
+      getm_offer_line   <= getm_choice_line;
+      getm_offer_set    <= getm_choice_set;
+      getm_offer_oldest <= |(getm_choice & eligible);
+    end else if (eligible[getm_offer_index]) begin
+      getm_offer_oldest <= 1'b1;
+    end
   end
 
   // Coalesce or allocate
@@ -382,19 +415,10 @@ module flg_sb
   logic [LANES_PER_BANK-1:0] merge_lanes;
   logic [BYTES_PER_WORD-1:0] merge_byte_mask;
   logic [    WORD_WIDTH-1:0] merge_data;
-  logic                      merge_resp_held;
-  logic [    WORD_WIDTH-1:0] merge_resp_data;
-  logic [    WORD_WIDTH-1:0] merge_old_data;
-  logic [    WORD_WIDTH-1:0] merge_new_data;
+  logic [    WORD_WIDTH-1:0] merge_write_data;
   logic                      merge_fire;
   logic                      write_fire;
   logic                      merge_write_fire;
-
-  always_comb begin
-    merge_old_data = merge_resp_held ? merge_resp_data : dc.merge_resp_data;
-    for (int b = 0; b < BYTES_PER_WORD; b++)
-    merge_new_data[8*b+:8] = merge_byte_mask[b] ? merge_data[8*b+:8] : merge_old_data[8*b+:8];
-  end
 
   always_comb begin
     dc.merge_valid = !rst && request_valid && !request_whole && !merge_read_valid &&
@@ -411,7 +435,7 @@ module flg_sb
       dc.write_way = merge_way;
       dc.write_bank = merge_bank;
       dc.write_lane_mask = merge_lanes;
-      dc.write_data = merge_new_data;
+      dc.write_data = merge_write_data;
       dc.write_urgent = 1'b1;
     end else begin
       dc.write_valid = !rst && request_valid && request_whole;
@@ -486,14 +510,10 @@ module flg_sb
     if (rst) begin
       merge_read_valid  <= 1'b0;
       merge_write_valid <= 1'b0;
-      merge_resp_held   <= 1'b0;
     end else begin
       merge_read_valid <= merge_fire;
       if (merge_read_valid) merge_write_valid <= 1'b1;
       else if (merge_write_fire) merge_write_valid <= 1'b0;
-      if (merge_fire || merge_write_fire) merge_resp_held <= 1'b0;
-      else if (dc.merge_resp_valid && (merge_read_valid || merge_write_valid))
-        merge_resp_held <= 1'b1;
     end
   end
 
@@ -507,8 +527,13 @@ module flg_sb
       merge_byte_mask <= request_byte_mask;
       merge_data      <= request_data;
     end
-    if (dc.merge_resp_valid && (merge_read_valid || merge_write_valid) && !merge_resp_held)
-      merge_resp_data <= dc.merge_resp_data;
+
+    // Merge the answer into the write word as it arrives. The L1 answers in the cycle after the
+    // read, so the write port never sees the L1's read data in the same cycle.
+    if (merge_read_valid)
+      for (int b = 0; b < BYTES_PER_WORD; b++)
+      merge_write_data[8*b+:8] <= merge_byte_mask[b] ? merge_data[8*b+:8] :
+          dc.merge_resp_data[8*b+:8];
   end
 
   // Count the cycles a probe or lane write has waited
@@ -537,12 +562,28 @@ module flg_sb
     retire = first_one(finished);
   end
 
+  // Report a granted line used a cycle after its entry retires
+  logic                       used_valid_q;
+  logic [LINE_ADDR_WIDTH-1:0] used_line_q;
+  logic [LINE_ADDR_WIDTH-1:0] retire_line;
+
   always_comb begin
-    coh.used_valid = !rst && |(retire & entry_granted);
-    coh.used_line  = '0;
+    retire_line = '0;
     for (int entry = 0; entry < SB_ENTRIES; entry++)
-    if (retire[entry]) coh.used_line = coh.used_line | entry_line[entry];
+    if (retire[entry]) retire_line = retire_line | entry_line[entry];
   end
+
+  always_ff @(posedge clk) begin
+    if (rst) used_valid_q <= 1'b0;
+    else used_valid_q <= |(retire & entry_granted);
+  end
+
+  always_ff @(posedge clk) begin
+    if (|retire) used_line_q <= retire_line;
+  end
+
+  assign coh.used_valid = !rst && used_valid_q;
+  assign coh.used_line  = used_line_q;
 
   // Skip the line compare when no entry can hold the lost line
   flg_line_filter #(

@@ -315,6 +315,7 @@ module flg_sb_formal
   // property
   localparam logic [2:0] StateProbe = 3'd0;
   localparam logic [2:0] StateProbing = 3'd1;
+  localparam logic [2:0] StateGetm = 3'd2;
   localparam logic [2:0] StateOwned = 3'd4;
   localparam int LaneBytes = BYTES_PER_WORD / LANES_PER_BANK;
 
@@ -439,6 +440,17 @@ module flg_sb_formal
     end
   end
 
+  // Check the GetM offer against its entry
+  always_comb begin
+    if (CHECK <= 2 && !rst && u_sb.getm_offer_valid) begin
+      a_getm_offer_entry :
+      assert (u_sb.entry_valid[u_sb.getm_offer_index] &&
+              u_sb.entry_state[u_sb.getm_offer_index] == StateGetm &&
+              u_sb.getm_offer_line == u_sb.entry_line[u_sb.getm_offer_index] &&
+              u_sb.getm_offer_set == u_sb.entry_set[u_sb.getm_offer_index]);
+    end
+  end
+
   // Check the lane write request and the merge in flight against their entries
   always_comb begin
     if (CHECK <= 2 && !rst) begin
@@ -505,16 +517,15 @@ module flg_sb_formal
       end
       if (u_sb.merge_read_valid) begin
         a_merge_read :
-        assert (!u_sb.merge_resp_held && merge_tracked_q ==
-                (u_sb.merge_set == tracked_set && u_sb.merge_way == tracked_way &&
-                 u_sb.merge_bank == tracked_bank));
+        assert (merge_tracked_q == (u_sb.merge_set == tracked_set && u_sb.merge_way == tracked_way &&
+                                    u_sb.merge_bank == tracked_bank));
       end
-      if (u_sb.merge_write_valid) begin
-        a_merge_held : assert (u_sb.merge_resp_held);
-        if (u_sb.merge_set == tracked_set && u_sb.merge_way == tracked_way &&
-            u_sb.merge_bank == tracked_bank)
-          a_merge_old_byte : assert (u_sb.merge_resp_data[8*tracked_byte+:8] == memory_byte);
-      end
+      if (u_sb.merge_write_valid && u_sb.merge_set == tracked_set &&
+          u_sb.merge_way == tracked_way && u_sb.merge_bank == tracked_bank)
+        a_merge_write_byte :
+        assert (u_sb.merge_write_data[8*tracked_byte+:8] ==
+                (u_sb.merge_byte_mask[tracked_byte] ? u_sb.merge_data[8*tracked_byte+:8] :
+                 memory_byte));
     end
   end
 

@@ -1,7 +1,7 @@
 [options]
 vcd off
 mode cover
-depth 18
+depth 20
 
 [engines]
 smtbmc bitwuzla

@@ -29,7 +29,9 @@ module flg_amo_checker
     input logic [        LqIndexWidth:0] op_pos,
     input logic [        LqIndexWidth:0] head_pos,
     input logic                          wb_valid,
-    input logic                          wb_ready
+    input logic                          wb_ready,
+    input logic                          used_valid,
+    input logic                          sb_used_valid
 );
 
   localparam int CountWidth = 10;
@@ -67,6 +69,10 @@ module flg_amo_checker
   // Take the store buffer's ports only while the buffer is empty
   a_ports_when_empty :
   assert property (@(posedge clk) disable iff (rst) ports_owned |-> sb_empty);
+
+  // Never meet the store buffer's used notice, because the port mux passes only one line
+  a_used_apart :
+  assert property (@(posedge clk) disable iff (rst) !(used_valid && sb_used_valid));
 
   a_runs_head :
   assert property (@(posedge clk) disable iff (rst) active |-> op_pos == head_pos);
@@ -124,5 +130,7 @@ bind flg_amo flg_amo_checker #(
     .op_pos        (op_pos),
     .head_pos      (atomic.head_pos),
     .wb_valid      (wb.valid),
-    .wb_ready      (wb.ready)
+    .wb_ready      (wb.ready),
+    .used_valid    (used_valid_q),
+    .sb_used_valid (sb_coh.used_valid)
 );

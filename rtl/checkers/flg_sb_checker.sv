@@ -34,6 +34,15 @@ module flg_sb_checker
     input logic [   LINE_ADDR_WIDTH-1:0]                      getm_line,
     input logic                                               probe_owned,
     input logic [$clog2(SB_ENTRIES)-1:0]                      probe_index,
+    input logic [        SB_ENTRIES-1:0][                2:0] entry_state,
+    input logic [        SB_ENTRIES-1:0]                      eligible,
+    input logic [        SB_ENTRIES-1:0]                      entry_granted,
+    input logic [$clog2(SB_ENTRIES)-1:0]                      getm_index,
+    input logic [         SET_WIDTH-1:0]                      getm_set,
+    input logic                                               getm_oldest,
+    input logic                                               getm_reload,
+    input logic                                               used_valid,
+    input logic [   LINE_ADDR_WIDTH-1:0]                      used_line,
 
     input logic                       dc_write_valid,
     input logic                       dc_write_ready,
@@ -58,13 +67,11 @@ module flg_sb_checker
   int unsigned entry_sequence[SB_ENTRIES];
   bit held_em[logic [LINE_ADDR_WIDTH-1:0]];
   logic [SET_WIDTH+WAY_WIDTH-1:0] held_place[logic [LINE_ADDR_WIDTH-1:0]];
-  logic merge_resp_seen;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       epoch <= 0;
       alloc_count <= 0;
-      merge_resp_seen <= 1'b0;
     end else begin
       if (epoch_start) epoch <= epoch + 1;
       if (push_alloc) alloc_count <= alloc_count + 1;
@@ -74,8 +81,6 @@ module flg_sb_checker
           entry_sequence[entry] <= alloc_count;
         end
       end
-      if (merge_fire) merge_resp_seen <= 1'b0;
-      else if (dc_merge_resp_valid) merge_resp_seen <= 1'b1;
     end
   end
 
@@ -113,6 +118,56 @@ module flg_sb_checker
       assert (!(waiting_entries[entry] && entry_line[entry] == getm_line))
       else $error("second GetM for line %h while entry %0d waits for a grant", getm_line, entry);
   end
+
+  // Offer a GetM only for an entry that waits to send it, at that entry's line and set
+  localparam logic [2:0] StateGetm = 3'd2;
+
+  a_getm_offer_entry :
+  assert property (@(posedge clk) disable iff (rst)
+      getm_valid |-> entry_valid[getm_index] && entry_state[getm_index] == StateGetm &&
+      entry_line[getm_index] == getm_line && entry_set[getm_index] == getm_set)
+  else $error("GetM offered for entry %0d, which does not wait to send one", getm_index);
+
+  // Keep an offer that is not taken, unless a grant reaches its line
+  a_getm_offer_held :
+  assert property (@(posedge clk) disable iff (rst)
+      getm_valid && !getm_fire && !(coh_grant_valid && coh_grant_line == getm_line) |=>
+      getm_valid && $stable(
+      getm_line
+  ) && $stable(
+      getm_index
+  ))
+  else $error("GetM offer withdrawn or changed before it was taken");
+
+  // Mark the offer oldest only for an entry that may drain, and a cycle after it may
+  a_getm_oldest_drains :
+  assert property (@(posedge clk) disable iff (rst) getm_valid && getm_oldest |-> eligible[getm_index])
+  else $error("GetM offered as oldest for entry %0d, which may not drain", getm_index);
+
+  a_getm_oldest_follows :
+  assert property (@(posedge clk) disable iff (rst)
+      getm_valid && !getm_reload && eligible[getm_index] |=> getm_oldest)
+  else $error("GetM offer for an entry that may drain is not marked oldest");
+
+  // Report a granted entry's line used in the cycle after it retires, and only then
+  logic [LINE_ADDR_WIDTH-1:0] retire_line;
+
+  always_comb begin
+    retire_line = '0;
+    for (int entry = 0; entry < SB_ENTRIES; entry++)
+    if (retire[entry]) retire_line = entry_line[entry];
+  end
+
+  a_used_after_retire :
+  assert property (@(posedge clk) disable iff (rst)
+      |(retire & entry_granted) |=> used_valid && used_line == $past(
+      retire_line
+  ))
+  else $error("granted store-buffer entry retired without a used notice");
+
+  a_used_only_after_retire :
+  assert property (@(posedge clk) disable iff (rst) used_valid |-> $past(|(retire & entry_granted)))
+  else $error("used notice without a granted entry retired");
 
   // A GetM gets an MSHR within a bound, because loads cannot hold it off
   localparam int GetmWaitBound = 512;
@@ -191,13 +246,14 @@ module flg_sb_checker
   assert property (@(posedge clk) disable iff (rst) !(epoch_start && push_valid))
   else $error("epoch change and store push in one cycle");
 
-  // The reserved write is taken, and its merge data came back in time
+  // The reserved write is taken, and the merge answer comes in the cycle after the read, where
+  // the buffer takes it into the write word
   assert property (@(posedge clk) disable iff (rst) merge_write_valid |-> dc_write_ready)
   else $error("reserved merge write refused");
 
-  assert property (@(posedge clk) disable iff (rst)
-                   merge_write_valid |-> merge_resp_seen || dc_merge_resp_valid)
-  else $error("merge write without merge read data");
+  a_merge_answer_next :
+  assert property (@(posedge clk) disable iff (rst) merge_read_valid |-> dc_merge_resp_valid)
+  else $error("merge read not answered in the cycle after it");
 
   assert property (@(posedge clk) disable iff (rst) merge_read_valid |=> merge_write_valid)
   else $error("merge read not followed by its write");
@@ -329,6 +385,15 @@ bind flg_sb flg_sb_checker #(
     .getm_line          (coh.getm_line),
     .probe_owned        (probe_owned),
     .probe_index        (probe_index),
+    .entry_state        (entry_state),
+    .eligible           (eligible),
+    .entry_granted      (entry_granted),
+    .getm_index         (getm_offer_index),
+    .getm_set           (coh.getm_set),
+    .getm_oldest        (coh.getm_oldest),
+    .getm_reload        (getm_offer_load),
+    .used_valid         (coh.used_valid),
+    .used_line          (coh.used_line),
     .dc_write_valid     (dc.write_valid),
     .dc_write_ready     (dc.write_ready),
     .dc_merge_resp_valid(dc.merge_resp_valid),

@@ -553,7 +553,7 @@ kind, after their wrappers took the shared environment modules. The proofs of
 | `sq_push_cover` | Reaches two pushes to the tracked byte and a split store's second part | smtbmc bitwuzla, cover | 11 | 20 s |
 | `sb_store_once` | The store buffer writes each store to the L1 at most once and after every older store to its byte | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 60 s |
 | `sb_store_reaches` | An empty store buffer has written the youngest store to every byte | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 63 s |
-| `sb_cover` | Reaches coalescing, a GetM grant before a write, a loss of the line between two writes, and a drained buffer | smtbmc bitwuzla, cover | 18 | 598 s on a loaded machine |
+| `sb_cover` | Reaches coalescing, a GetM grant before a write, a loss of the line between two writes, and a drained buffer | smtbmc bitwuzla, cover | 20 | 324 s (100 s CPU), run by sby alone on a loaded machine after the GetM register |
 | `sb_write_owned` | The store buffer writes and merges only into lines held in E or M | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 57 s |
 | `sq_sb_cover` | Reaches an L1 write of a committed store, alone and coalesced, over the SQ with its store buffer | smtbmc bitwuzla, cover | 14 | 579 s on a loaded machine |
 | `dcache_write_owned` | The L1 writes a line's data, other than a fill, only while the line is in E or M | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 39 s |
@@ -575,7 +575,7 @@ kind, after their wrappers took the shared environment modules. The proofs of
 | `sq_sb_store_once` | The L1 receives each committed store once and in order, from the commit port (`make formal-long`) | smtbmc yices | 14 | not run |
 | `sq_sb_store_reaches` | An empty SQ and store buffer have written the youngest committed store (`make formal-long`) | smtbmc yices | 14 | not run |
 | `mshr_busy_bound` | At 2 MSHRs every MSHR frees within 255 cycles of its allocation, one property over the whole unit (`make formal-long`) | abc pdr | unbounded | stopped undecided after 720 s, run alone |
-| `sb_drain_bound` | Every store-buffer entry drains within 127 cycles, with losses outside the held acknowledgement free (`make formal-long`) | abc pdr | unbounded | not run in this environment, undecided after 540 s in the earlier one |
+| `sb_drain_bound` | Every store-buffer entry drains within 143 cycles, with losses outside the held acknowledgement free (`make formal-long`) | abc pdr | unbounded | not run in this environment, undecided after 540 s in the earlier one |
 | `writeback_bound` | A writeback entry's read offer and PutM are bounded and at most 7 others go ahead of it (`make formal-long`) | abc pdr | unbounded | stopped undecided after 600 s, run alone |
 | `sb_drain_step` | The oldest store-buffer entry changes state or writes a bank at least every 16 cycles, with any number of losses outside the held acknowledgement (`make formal-long`) | abc pdr | unbounded | stopped undecided after 600 s, run beside one other job |
 | `sb_drain_losses` | The oldest store-buffer entry loses its line at most 3 times (`make formal-long`) | abc pdr | unbounded | stopped undecided after 900 s, run beside one other job |
