@@ -30,12 +30,17 @@ Targets that are missed or not measured
   (``ABC=speed``) ABC takes 701 s of CPU instead of 1,015 s and gives 73,044
   cells instead of 94,434. On a machine with a load near 28 on 8 cores that
   was 21 minutes 28 seconds of wall time for the whole run, against 77
-  minutes before, so the aim of well under 20 minutes in the flow is not
-  shown on that machine. Its logic depth is unchanged at 86 levels of generic
-  gates. The deepest path runs from the entry states through the GetM pick,
-  the GetM line and its compare with every entry back to the entry states,
-  and the push ready output (8,092 generic cells in its cone) still waits on
-  the drain pick.
+  minutes before. Since the GetM offer, the used notice and the merge write
+  word are registered, the module has 79,285 generic cells and a logic depth
+  of 82 levels of generic gates (86 before). yosys's own script maps it in
+  76 s of ABC to 66,627 cells (120 s of CPU and 5 min 24 s of wall time for
+  the whole run), and the speed script in 820 s of ABC to 73,887 cells
+  (874 s of CPU). The speed run took 41 min 46 s of wall time on a machine at
+  a load of 18 to 26 on 8 cores, so the aim of well under 20 minutes in the
+  flow is met in CPU time but is not shown in wall time on that machine. The
+  deepest path now runs from the age order through the fence and same-line
+  rules and the drain pick to the issued-bank flags, and the push ready output
+  still waits on the drain pick.
 - The joined block misses 2.78 ns at the slow corner by 1,362.3 ps (TNS
   -135,507.7 ps, ``make synth``). The worst paths run combinationally from
   the ``flush_lq_tail`` input through the LQ's ordering logic and the pick of
@@ -297,18 +302,32 @@ Mutants
 Timing paths known from reading
 -------------------------------
 
-- The atomics unit's port mux has no register of its own. The store buffer's
-  probe, lane write and merge read reach the L1 from the buffer's registers
-  through one 2:1 mux. The next place, which the L1 records a cycle before a
-  request, comes from the buffer's ahead register rather than from its drain
-  pick. A lane write therefore reaches the L1 one cycle later after the pick,
-  and the buffer still issues one a cycle. The L1's ready and probe grant
-  return to the buffer in the same cycle. The merge write's data has a
-  structural path from the L1's merge answer that is never used, because the
-  answer is always held by the write cycle (the store buffer proofs assert
-  it). The GetM request (``getm_line``, from the oldest pick) and the used
-  notice (``used_line``, from the retire pick) reach the miss handling through
-  the mux without a register. None of these paths has been timed.
+- The L1's tag-port grant to the store buffer's probe misses 2.78 ns in the
+  joined block by 137.5 ps. The path starts at the ``ld_issue_lq_index``
+  input, passes the LQ, load pipe 0's tag-port claim and the L1's tag
+  set-bank arbitration to the probe ready, which reaches the buffer at about
+  2,530 ps through the atomics unit's port mux and then needs about 380 ps
+  more to the entry states and the probe offer. This was timed in OpenSTA on
+  the joined netlist of ``make synth``, through the pin
+  ``u_amo/dc.probe_ready``, and with the store buffer's netlist of the
+  present RTL put in its place it fails by 165.1 ps. A fix must keep the
+  probe ready off the entry states, for example by marking the probe in
+  flight from ``probe_busy`` and ``probe_index`` alone.
+- The atomics unit's port mux has no register of its own, and the other paths
+  through it meet 2.78 ns with margin. The store buffer drives every L1
+  request (tag probe, lane write, merge read and next place) from its own
+  registers, the merge write's word included, and drives the GetM request and
+  the used notice from registers too. In the joined netlist of ``make
+  synth`` with the present store buffer in place, the lane write and merge
+  read paths through the mux have 1,283.4 ps and 1,232.7 ps of slack, the L1's
+  write and merge readies back into the buffer 702.5 ps and 662.7 ps, the
+  GetM line and valid 1,541.2 ps and 1,106.5 ps (801.7 ps and 805.6 ps before
+  the GetM offer), and the used line and valid 2,142.0 ps and 2,227.7 ps
+  (1,282.2 ps and 1,391.1 ps before). The mux itself adds at most 80.7 ps
+  towards the L1 and 52.7 ps back, on the atomics unit's netlist of ``make
+  synth``. The store buffer's netlist is that of its module run with the
+  flow's ABC speed script, not the flow's own run of the SQ, so these figures
+  are not a result of ``make synth``.
 - A resolving store's page offset feeds the TLB stage's no-read signal in the
   same cycle. This path has not been timed. The WB-stage outcome, its cancel
   output and the LQ update no longer see the resolving address, because the
