@@ -22,23 +22,25 @@ Targets that are missed or not measured
 - The store buffer (``flg_sb``) alone spent more than 50 minutes in ABC in a
   unit synthesis on a loaded machine and was stopped. Its writes at a variable
   bank offset (a shifter for every byte of every entry) and its selects that
-  indexed the whole line data by an encoded entry number are gone, which
-  takes the module from 85,469 to 79,111 generic cells and from 85,360 to
-  66,953 mapped cells, and yosys's own ABC script maps it in 92 s instead of
-  212 s (152 s instead of 287 s of CPU for the whole run,
-  ``make module-synth MODULE=flg_sb``). With the flow's ABC speed script
-  (``ABC=speed``) ABC takes 701 s of CPU instead of 1,015 s and gives 73,044
-  cells instead of 94,434. On a machine with a load near 28 on 8 cores that
-  was 21 minutes 28 seconds of wall time for the whole run, against 77
-  minutes before. Since the GetM offer, the used notice and the merge write
-  word are registered, the module has 79,285 generic cells and a logic depth
-  of 82 levels of generic gates (86 before). yosys's own script maps it in
-  76 s of ABC to 66,627 cells (120 s of CPU and 5 min 24 s of wall time for
-  the whole run), and the speed script in 820 s of ABC to 73,887 cells
-  (874 s of CPU). The speed run took 41 min 46 s of wall time on a machine at
-  a load of 18 to 26 on 8 cores, so the aim of well under 20 minutes in the
-  flow is met in CPU time but is not shown in wall time on that machine. The
-  deepest path now runs from the age order through the fence and same-line
+  indexed the whole line data by an encoded entry number are gone, which takes
+  the module from 85,469 to 79,111 generic cells and from 85,360 to 66,953
+  mapped cells, and yosys's own ABC script maps it in 92 s instead of 212 s
+  (152 s instead of 287 s of CPU for the whole run, ``make module-synth
+  MODULE=flg_sb``). With the flow's ABC speed script (``ABC=speed``) ABC takes
+  701 s of CPU instead of 1,015 s and gives 73,044 cells instead of 94,434. On
+  a machine with a load near 28 on 8 cores that was 21 minutes 28 seconds of
+  wall time for the whole run, against 77 minutes before. Since the GetM
+  offer, the used notice and the merge write word are registered, the module
+  has 79,285 generic cells and a logic depth of 82 levels of generic gates (86
+  before). yosys's own script maps it in 76 s of ABC to 66,627 cells (120 s of
+  CPU and 5 min 24 s of wall time for the whole run), and the speed script in
+  820 s of ABC to 73,887 cells (874 s of CPU). The speed run took 41 min 46 s
+  of wall time on a machine at a load of 18 to 26 on 8 cores, so the aim of
+  well under 20 minutes in the flow is met in CPU time but is not shown in
+  wall time on that machine. These runs came before the probe offer was
+  changed. After it, the same speed script run outside ``make module-synth``
+  (to write a netlist for OpenSTA) took 549 s of ABC and gave 74,391 cells.
+  The deepest path now runs from the age order through the fence and same-line
   rules and the drain pick to the issued-bank flags, and the push ready output
   still waits on the drain pick.
 - The joined block misses 2.78 ns at the slow corner by 1,362.3 ps (TNS
@@ -302,27 +304,29 @@ Mutants
 Timing paths known from reading
 -------------------------------
 
-- The L1's tag-port grant to the store buffer's probe misses 2.78 ns in the
-  joined block by 137.5 ps. The path starts at the ``ld_issue_lq_index``
-  input, passes the LQ, load pipe 0's tag-port claim and the L1's tag
-  set-bank arbitration to the probe ready, which reaches the buffer at about
-  2,530 ps through the atomics unit's port mux and then needs about 380 ps
-  more to the entry states and the probe offer. This was timed in OpenSTA on
-  the joined netlist of ``make synth``, through the pin
-  ``u_amo/dc.probe_ready``, and with the store buffer's netlist of the
-  present RTL put in its place it fails by 165.1 ps. A fix must keep the
-  probe ready off the entry states, for example by marking the probe in
-  flight from ``probe_busy`` and ``probe_index`` alone.
+- The L1's tag-port grant, which the atomics unit's port mux passes to the
+  store buffer and uses for the atomics unit's own probe, misses 2.78 ns in
+  the joined block. The path starts at the ``ld_issue_lq_index`` input and
+  passes the LQ, load pipe 0's tag-port claim and the L1's tag set-bank
+  arbitration, so the grant reaches the mux at about 2,500 ps. It failed by
+  137.5 ps into the store buffer's entry states in ``make synth``. The buffer
+  now turns an entry SB_PROBING when it chooses it for the probe offer and
+  reloads the offer a cycle after the take, so the grant reaches only its
+  in-flight flags, and with that netlist in place the path into the buffer
+  has 152.1 ps of slack. The same grant still fails by 25.5 ps inside the
+  atomics unit, from its own probe take through its next step to
+  ``ports_owned``. These figures come from OpenSTA on the joined netlist of
+  ``make synth`` with the store buffer's module netlist put in place.
 - The atomics unit's port mux has no register of its own, and the other paths
   through it meet 2.78 ns with margin. The store buffer drives every L1
   request (tag probe, lane write, merge read and next place) from its own
   registers, the merge write's word included, and drives the GetM request and
   the used notice from registers too. In the joined netlist of ``make
   synth`` with the present store buffer in place, the lane write and merge
-  read paths through the mux have 1,283.4 ps and 1,232.7 ps of slack, the L1's
-  write and merge readies back into the buffer 702.5 ps and 662.7 ps, the
-  GetM line and valid 1,541.2 ps and 1,106.5 ps (801.7 ps and 805.6 ps before
-  the GetM offer), and the used line and valid 2,142.0 ps and 2,227.7 ps
+  read paths through the mux have 1,299.9 ps and 1,284.9 ps of slack, the L1's
+  write and merge readies back into the buffer 718.9 ps and 679.0 ps, the
+  GetM line and valid 1,541.2 ps and 1,171.2 ps (801.7 ps and 805.6 ps before
+  the GetM offer), and the used line and valid 2,142.1 ps and 2,227.7 ps
   (1,282.2 ps and 1,391.1 ps before). The mux itself adds at most 80.7 ps
   towards the L1 and 52.7 ps back, on the atomics unit's netlist of ``make
   synth``. The store buffer's netlist is that of its module run with the

@@ -247,7 +247,10 @@ module flg_sb
 
   // Probe the tags
   // The oldest entry that needs a probe is chosen a cycle ahead into an offer register, which
-  // alone reaches the tag-port claim. An offer whose entry receives a grant is withdrawn.
+  // alone reaches the tag-port claim, and turns SB_PROBING as it is chosen. The offer is
+  // reloaded in the cycle after it is taken rather than in the taking cycle, and a loss is
+  // noted from the offer, so the L1's late probe grant reaches only the in-flight flags. An
+  // offer whose entry receives a grant is withdrawn.
   logic                       probe_busy;
   logic [   SbIndexWidth-1:0] probe_index;
   logic [ProbeCountWidth-1:0] probe_wait;
@@ -263,6 +266,7 @@ module flg_sb
   logic [      SET_WIDTH-1:0] probe_offer_set;
   logic [      TAG_WIDTH-1:0] probe_offer_ptag;
   logic                       probe_offer_load;
+  logic                       probe_offer_taken;
   logic                       probe_offer_granted;
   logic [      SET_WIDTH-1:0] probe_choice_set;
   logic [      TAG_WIDTH-1:0] probe_choice_ptag;
@@ -272,10 +276,7 @@ module flg_sb
     for (int entry = 0; entry < SB_ENTRIES; entry++)
     want[entry] = entry_valid[entry] && entry_state[entry] == SB_PROBE && |pending_banks[entry];
     probe_pick = '0;
-    if (probe_offer_valid) begin
-      probe_pick[probe_offer_index] = 1'b1;
-      want[probe_offer_index] = 1'b0;
-    end
+    if (probe_offer_valid) probe_pick[probe_offer_index] = 1'b1;
     probe_choice = oldest_of(want);
     probe_choice_set = '0;
     probe_choice_ptag = '0;
@@ -289,8 +290,9 @@ module flg_sb
     dc.probe_ptag = probe_offer_ptag;
     dc.probe_urgent = probe_wait == ProbeCountWidth'(PROBE_BOUND);
     probe_fire = dc.probe_valid && dc.probe_ready;
+    probe_offer_taken = probe_offer_valid && probe_busy && probe_offer_index == probe_index;
     probe_offer_granted = probe_offer_valid && grant_hit[probe_offer_index];
-    probe_offer_load = !probe_offer_valid || probe_fire || probe_offer_granted;
+    probe_offer_load = !probe_offer_valid || probe_offer_taken || probe_offer_granted;
 
     probe_answer = probe_busy && dc.probe_resp_valid && entry_valid[probe_index] &&
         entry_state[probe_index] == SB_PROBING;
@@ -764,7 +766,7 @@ module flg_sb
             entry_state[entry] <= probe_line_waiting ? SB_WAIT_GRANT : SB_GETM;
             if (dc.probe_resp_hit) entry_set[entry] <= dc.probe_resp_set;
           end
-        end else if (probe_fire && probe_pick[entry]) begin
+        end else if (probe_offer_load && probe_choice[entry] && !grant_hit[entry]) begin
           entry_state[entry] <= SB_PROBING;
         end else if (getm_fire && getm_line_hit[entry]) begin
           entry_state[entry] <= SB_WAIT_GRANT;
@@ -776,9 +778,10 @@ module flg_sb
         end
       end
 
-      // Note a loss from the cycle the probe is taken until its answer
-      if (probe_fire && probe_pick[entry]) entry_lost_seen[entry] <= lost_hit[entry];
-      else if (lost_hit[entry] && entry_state[entry] == SB_PROBING) entry_lost_seen[entry] <= 1'b1;
+      // Note a loss from the cycle the probe is offered to the L1 until its answer
+      if (dc.probe_valid && probe_pick[entry]) entry_lost_seen[entry] <= lost_hit[entry];
+      else if (lost_hit[entry] && probe_busy && probe_index == SbIndexWidth'(entry))
+        entry_lost_seen[entry] <= 1'b1;
 
       // The oldest entry of a granted line reports when it has drained
       if (push_alloc && alloc_onehot[entry]) entry_granted[entry] <= 1'b0;

@@ -313,7 +313,6 @@ module flg_sb_formal
 
   // Strengthen the induction with facts of the buffer, each asserted and proved beside the
   // property
-  localparam logic [2:0] StateProbe = 3'd0;
   localparam logic [2:0] StateProbing = 3'd1;
   localparam logic [2:0] StateGetm = 3'd2;
   localparam logic [2:0] StateOwned = 3'd4;
@@ -374,7 +373,8 @@ module flg_sb_formal
               u_sb.entry_way[entry] == tracked_way)
             assert (u_sb.entry_line[entry] == tracked_line);
           if (u_sb.entry_state[entry] == StateProbing)
-            assert (u_sb.probe_busy && u_sb.probe_index == SbIndexWidth'(entry));
+            assert ((u_sb.probe_offer_valid && u_sb.probe_offer_index == SbIndexWidth'(entry)) ||
+                    (u_sb.probe_busy && u_sb.probe_index == SbIndexWidth'(entry)));
           if (u_sb.entry_state[entry] < StateOwned) assert (|u_sb.pending_banks[entry]);
         end
         if (line_hit[entry] && u_sb.owned[entry]) begin
@@ -426,7 +426,7 @@ module flg_sb_formal
       if (u_sb.probe_offer_valid) begin
         a_offer_entry :
         assert (u_sb.entry_valid[u_sb.probe_offer_index] &&
-                u_sb.entry_state[u_sb.probe_offer_index] == StateProbe &&
+                u_sb.entry_state[u_sb.probe_offer_index] == StateProbing &&
                 u_sb.probe_offer_set == u_sb.entry_set[u_sb.probe_offer_index] &&
                 u_sb.probe_offer_ptag ==
                 u_sb.entry_line[u_sb.probe_offer_index][LINE_ADDR_WIDTH-1:TagShift]);

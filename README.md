@@ -228,7 +228,7 @@ because Spike in this package traps on misaligned accesses.
 | Replays per load behind a slow store producer, predictor on and off | none | 1.125 and 1.175 | `make test` (same tests) |
 | SSIT macro area, three 256x64 macros | none | 2,106.7 um2 (10,160.9 um2 for the earlier three 2048x39 macros), from the LEF sizes | `make synth` (macro list `syn/macros.txt`) |
 | Store buffer line filter, bucket map against a tag filter of its size | none | 820.8 um2 (5,811 cells, 243 flops) against 71.1 um2 (500 cells, no flops) | `make filter-area` |
-| Store buffer (`flg_sb`) synthesized alone, yosys's own ABC script | none | 66,627 cells, ABC 76 s, 120 s of CPU and 5 min 24 s in all on a loaded machine, logic depth 82 generic gates (86 before the GetM offer, used notice and merge write word were registered). With the flow's speed script (`ABC=speed`), 73,887 cells and ABC 820 s of CPU, 41 min 46 s in all on a machine at a load of 18 to 26 | `make module-synth MODULE=flg_sb`, `make module-synth MODULE=flg_sb ABC=speed` |
+| Store buffer (`flg_sb`) synthesized alone, yosys's own ABC script | none | 66,627 cells, ABC 76 s, 120 s of CPU and 5 min 24 s in all on a loaded machine, logic depth 82 generic gates (86 before the GetM offer, used notice and merge write word were registered). With the flow's speed script (`ABC=speed`), 73,887 cells and ABC 820 s of CPU, 41 min 46 s in all on a machine at a load of 18 to 26. Both runs came before the probe offer change, which the known issues give | `make module-synth MODULE=flg_sb`, `make module-synth MODULE=flg_sb ABC=speed` |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
 | Line coverage of `rtl/`, default, minimum and two-hart builds and the atomics unit bench | at least 90% | 99.0% (4,374 of 4,416), 21 of 21 cover points, in a `.ci/run` | `make coverage` |
@@ -602,13 +602,14 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 - Only a few units have been laid out, each with an interim port budget. The
   L1 data cache, the store queue and the miss handling unit must be laid out
   child by child, and the DTLB and the dependence predictor did not finish.
-- The L1's tag-port grant to the store buffer's probe fails 2.78 ns by
-  137.5 ps in the joined block (165.1 ps with the present store buffer's
-  netlist in place), on a path from `ld_issue_lq_index` through the LQ, load
-  pipe 0 and the L1's tag arbitration to the buffer's entry states. The
-  store buffer's other paths through the atomics unit's port mux, its GetM
-  request and its used notice, which now leave from registers, meet 2.78 ns
-  with at least 662.7 ps to spare.
+- The L1's tag-port grant fails 2.78 ns by 25.5 ps inside the atomics unit,
+  on a path from `ld_issue_lq_index` through the LQ, load pipe 0 and the L1's
+  tag arbitration to the atomics unit's `ports_owned` register. Into the store
+  buffer the same grant now has 152.1 ps of slack (it failed by 137.5 ps
+  before the buffer's probe offer was changed). The store buffer's other
+  paths through the atomics unit's port mux, its GetM request and its used
+  notice, which now leave from registers, meet 2.78 ns with at least
+  679.0 ps to spare.
 - Committed-store delivery is proved in two unbounded parts joined at the
   store buffer's push port. `sq_push_once` asserts every push rule that the
   store-buffer proofs assume, from the one module `flg_sb_push_rules` that the
