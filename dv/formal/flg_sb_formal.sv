@@ -313,8 +313,8 @@ module flg_sb_formal
 
   // Strengthen the induction with facts of the buffer, each asserted and proved beside the
   // property
-  localparam logic [2:0] StateProbe = 3'd0;
   localparam logic [2:0] StateProbing = 3'd1;
+  localparam logic [2:0] StateGetm = 3'd2;
   localparam logic [2:0] StateOwned = 3'd4;
   localparam int LaneBytes = BYTES_PER_WORD / LANES_PER_BANK;
 
@@ -373,7 +373,8 @@ module flg_sb_formal
               u_sb.entry_way[entry] == tracked_way)
             assert (u_sb.entry_line[entry] == tracked_line);
           if (u_sb.entry_state[entry] == StateProbing)
-            assert (u_sb.probe_busy && u_sb.probe_index == SbIndexWidth'(entry));
+            assert ((u_sb.probe_offer_valid && u_sb.probe_offer_index == SbIndexWidth'(entry)) ||
+                    (u_sb.probe_busy && u_sb.probe_index == SbIndexWidth'(entry)));
           if (u_sb.entry_state[entry] < StateOwned) assert (|u_sb.pending_banks[entry]);
         end
         if (line_hit[entry] && u_sb.owned[entry]) begin
@@ -425,7 +426,7 @@ module flg_sb_formal
       if (u_sb.probe_offer_valid) begin
         a_offer_entry :
         assert (u_sb.entry_valid[u_sb.probe_offer_index] &&
-                u_sb.entry_state[u_sb.probe_offer_index] == StateProbe &&
+                u_sb.entry_state[u_sb.probe_offer_index] == StateProbing &&
                 u_sb.probe_offer_set == u_sb.entry_set[u_sb.probe_offer_index] &&
                 u_sb.probe_offer_ptag ==
                 u_sb.entry_line[u_sb.probe_offer_index][LINE_ADDR_WIDTH-1:TagShift]);
@@ -436,6 +437,17 @@ module flg_sb_formal
         assert (probe_tracked == (u_sb.entry_line[u_sb.probe_index] == tracked_line) &&
                 probe_set_q == u_sb.entry_set[u_sb.probe_index]);
       end
+    end
+  end
+
+  // Check the GetM offer against its entry
+  always_comb begin
+    if (CHECK <= 2 && !rst && u_sb.getm_offer_valid) begin
+      a_getm_offer_entry :
+      assert (u_sb.entry_valid[u_sb.getm_offer_index] &&
+              u_sb.entry_state[u_sb.getm_offer_index] == StateGetm &&
+              u_sb.getm_offer_line == u_sb.entry_line[u_sb.getm_offer_index] &&
+              u_sb.getm_offer_set == u_sb.entry_set[u_sb.getm_offer_index]);
     end
   end
 
@@ -505,16 +517,15 @@ module flg_sb_formal
       end
       if (u_sb.merge_read_valid) begin
         a_merge_read :
-        assert (!u_sb.merge_resp_held && merge_tracked_q ==
-                (u_sb.merge_set == tracked_set && u_sb.merge_way == tracked_way &&
-                 u_sb.merge_bank == tracked_bank));
+        assert (merge_tracked_q == (u_sb.merge_set == tracked_set && u_sb.merge_way == tracked_way &&
+                                    u_sb.merge_bank == tracked_bank));
       end
-      if (u_sb.merge_write_valid) begin
-        a_merge_held : assert (u_sb.merge_resp_held);
-        if (u_sb.merge_set == tracked_set && u_sb.merge_way == tracked_way &&
-            u_sb.merge_bank == tracked_bank)
-          a_merge_old_byte : assert (u_sb.merge_resp_data[8*tracked_byte+:8] == memory_byte);
-      end
+      if (u_sb.merge_write_valid && u_sb.merge_set == tracked_set &&
+          u_sb.merge_way == tracked_way && u_sb.merge_bank == tracked_bank)
+        a_merge_write_byte :
+        assert (u_sb.merge_write_data[8*tracked_byte+:8] ==
+                (u_sb.merge_byte_mask[tracked_byte] ? u_sb.merge_data[8*tracked_byte+:8] :
+                 memory_byte));
     end
   end
 

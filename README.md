@@ -229,7 +229,7 @@ because Spike in this package traps on misaligned accesses.
 | Replays per load behind a slow store producer, predictor on and off | none | 1.125 and 1.175 | `make test` (same tests) |
 | SSIT macro area, three 256x64 macros | none | 2,106.7 um2 (10,160.9 um2 for the earlier three 2048x39 macros), from the LEF sizes | `make synth` (macro list `syn/macros.txt`) |
 | Store buffer line filter, bucket map against a tag filter of its size | none | 820.8 um2 (5,811 cells, 243 flops) against 71.1 um2 (500 cells, no flops) | `make filter-area` |
-| Store buffer (`flg_sb`) synthesized alone, yosys's own ABC script | none | 66,953 cells (85,360 before its line selects and byte writes were restructured), ABC 92 s (212 s before), 5 min 50 s in all on a loaded machine. With the flow's speed script (`ABC=speed`), 73,044 cells (94,434 before) and ABC 701 s of CPU (1,015 s before), 21 min 28 s in all on a loaded machine | `make module-synth MODULE=flg_sb` |
+| Store buffer (`flg_sb`) synthesized alone, yosys's own ABC script | none | 66,627 cells, ABC 76 s, 120 s of CPU and 5 min 24 s in all on a loaded machine, logic depth 82 generic gates (86 before the GetM offer, used notice and merge write word were registered). With the flow's speed script (`ABC=speed`), 73,887 cells and ABC 820 s of CPU, 41 min 46 s in all on a machine at a load of 18 to 26. Both runs came before the probe offer change, which the known issues give | `make module-synth MODULE=flg_sb`, `make module-synth MODULE=flg_sb ABC=speed` |
 | L1 line state with its pseudo-LRU (`flg_dcache_state` and `flg_plru`) synthesized alone, the flow's speed script | none | 35,709 cells, ABC 80 s, 4 min 26 s in all (42,915 cells, ABC 181 s and 7 min 54 s before the victim row was read through a one-hot set select and the PLRU touches were decoded per set), on a machine at a load near 20 | `make module-synth MODULE=flg_dcache_state ABC=speed` |
 | Forwarding unit (`flg_stlf`) synthesized alone and flattened, the flow's speed script (`ABC=speed`) | none | 53,003 generic and 46,662 mapped cells, generic logic depth 55, ABC 881 s of CPU, 25 min 46 s in all, measured before the compares moved into `flg_stlf_match`, which the script's flattening undoes (the same 53,003 generic cells). Before its selects and encoders were restructured, 53,551 and 46,103 cells, depth 159, ABC 1,013 s and 32 min 54 s. Both on a machine at a load near 20 | `make module-synth MODULE=flg_stlf ABC=speed` |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
@@ -563,7 +563,7 @@ kind, after their wrappers took the shared environment modules. The proofs of
 | `sq_push_cover` | Reaches two pushes to the tracked byte and a split store's second part | smtbmc bitwuzla, cover | 11 | 20 s |
 | `sb_store_once` | The store buffer writes each store to the L1 at most once and after every older store to its byte | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 60 s |
 | `sb_store_reaches` | An empty store buffer has written the youngest store to every byte | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 63 s |
-| `sb_cover` | Reaches coalescing, a GetM grant before a write, a loss of the line between two writes, and a drained buffer | smtbmc bitwuzla, cover | 18 | 598 s on a loaded machine |
+| `sb_cover` | Reaches coalescing, a GetM grant before a write, a loss of the line between two writes, and a drained buffer | smtbmc bitwuzla, cover | 20 | 324 s (100 s CPU), run by sby alone on a loaded machine after the GetM register |
 | `sb_write_owned` | The store buffer writes and merges only into lines held in E or M | smtbmc bitwuzla, k-induction | unbounded (k = 4) | 57 s |
 | `sq_sb_cover` | Reaches an L1 write of a committed store, alone and coalesced, over the SQ with its store buffer | smtbmc bitwuzla, cover | 14 | 579 s on a loaded machine |
 | `dcache_write_owned` | The L1 writes a line's data, other than a fill, only while the line is in E or M | smtbmc bitwuzla, k-induction | unbounded (k = 2) | 39 s |
@@ -585,7 +585,7 @@ kind, after their wrappers took the shared environment modules. The proofs of
 | `sq_sb_store_once` | The L1 receives each committed store once and in order, from the commit port (`make formal-long`) | smtbmc yices | 14 | not run |
 | `sq_sb_store_reaches` | An empty SQ and store buffer have written the youngest committed store (`make formal-long`) | smtbmc yices | 14 | not run |
 | `mshr_busy_bound` | At 2 MSHRs every MSHR frees within 255 cycles of its allocation, one property over the whole unit (`make formal-long`) | abc pdr | unbounded | stopped undecided after 720 s, run alone |
-| `sb_drain_bound` | Every store-buffer entry drains within 127 cycles, with losses outside the held acknowledgement free (`make formal-long`) | abc pdr | unbounded | not run in this environment, undecided after 540 s in the earlier one |
+| `sb_drain_bound` | Every store-buffer entry drains within 143 cycles, with losses outside the held acknowledgement free (`make formal-long`) | abc pdr | unbounded | not run in this environment, undecided after 540 s in the earlier one |
 | `writeback_bound` | A writeback entry's read offer and PutM are bounded and at most 7 others go ahead of it (`make formal-long`) | abc pdr | unbounded | stopped undecided after 600 s, run alone |
 | `sb_drain_step` | The oldest store-buffer entry changes state or writes a bank at least every 16 cycles, with any number of losses outside the held acknowledgement (`make formal-long`) | abc pdr | unbounded | stopped undecided after 600 s, run beside one other job |
 | `sb_drain_losses` | The oldest store-buffer entry loses its line at most 3 times (`make formal-long`) | abc pdr | unbounded | stopped undecided after 900 s, run beside one other job |
@@ -615,8 +615,14 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 - Only a few units have been laid out, each with an interim port budget. The
   L1 data cache, the store queue and the miss handling unit must be laid out
   child by child, and the DTLB and the dependence predictor did not finish.
-- The store buffer's requests still pass the atomics unit's port mux to the L1
-  without a register.
+- The L1's tag-port grant fails 2.78 ns by 25.5 ps inside the atomics unit,
+  on a path from `ld_issue_lq_index` through the LQ, load pipe 0 and the L1's
+  tag arbitration to the atomics unit's `ports_owned` register. Into the store
+  buffer the same grant now has 152.1 ps of slack (it failed by 137.5 ps
+  before the buffer's probe offer was changed). The store buffer's other
+  paths through the atomics unit's port mux, its GetM request and its used
+  notice, which now leave from registers, meet 2.78 ns with at least
+  679.0 ps to spare.
 - Committed-store delivery is proved in two unbounded parts joined at the
   store buffer's push port. `sq_push_once` asserts every push rule that the
   store-buffer proofs assume, from the one module `flg_sb_push_rules` that the
