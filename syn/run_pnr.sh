@@ -9,19 +9,74 @@
 # UNIT picks the config syn/$UNIT.mk (default amo, because the L1 does not fit the memory of these machines).
 # A layout or --synth-only also needs the unit's SDC syn/$UNIT.sdc.
 # UNIT_SIZE=min builds the unit at the smallest sizes of the parameter ranges, where its config allows it.
-# PNR_NETLIST lays out an existing netlist of the unit instead of synthesizing it again.
+# PNR_NETLIST lays out an existing netlist of the unit instead of synthesizing it again. For a child
+# config (UNIT_CHILD) it may be the netlist of the parent unit, from which the child is taken.
+# --budget takes several configs in UNIT, separated by spaces, and times the block netlist once for all.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 : "${FLOW_HOME:?FLOW_HOME is not set}"
 
+platform=$FLOW_HOME/platforms/asap7/lib/NLDM
+slow_libs() {
+  ls "$platform"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib.gz
+  ls "$platform"/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib | head -1
+  for macro in $(cat syn/macros.txt); do
+    echo "$platform/$macro.lib"
+  done
+}
+config_setting() { sed -n "s/^export $2 *= *//p" "syn/$1.mk"; }
+config_title() { sed -n '1s/^# *//;1s/ layout on ASAP7//p' "syn/$1.mk"; }
+
+# Write the SDCs of several configs from one timing run of the block netlist
+if [ "${1:-}" = "--budget" ]; then
+  configs=(${UNIT:-amo})
+  netlist=${BLOCK_NETLIST:-$PWD/build/synth/flg_lsu.v}
+  budget_dir=$PWD/build/pnr/budget
+  mkdir -p "$budget_dir"
+  instances=()
+  outputs=()
+  for unit in "${configs[@]}"; do
+    [ -f "syn/$unit.mk" ] || { echo "pnr: no config syn/$unit.mk"; exit 1; }
+    instance=$(config_setting "$unit" UNIT_INSTANCE)
+    [ -n "$instance" ] || continue
+    instances+=("$instance")
+    outputs+=("$budget_dir/$unit.txt")
+  done
+  if [ ${#instances[@]} -gt 0 ]; then
+    [ -f "$netlist" ] || { echo "pnr: no block netlist at $netlist, run make synth first"; exit 1; }
+    echo "pnr: timing ${instances[*]} in $netlist (log in ${budget_dir#$PWD/}/budget.log)"
+    NETLIST=$netlist TOP=flg_lsu BLOCK_SDC=$PWD/syn/constraint.sdc UNIT="${instances[*]}" \
+      LIBS="$(slow_libs | tr '\n' ' ')" OUT="${outputs[*]}" \
+      /usr/bin/time -v -o "$budget_dir/time.txt" sta -no_splash -exit syn/unit_budget.tcl >"$budget_dir/budget.log" 2>&1 || {
+      tail -5 "$budget_dir/budget.log"
+      echo "pnr: FAILED, the block timing stopped"
+      exit 1
+    }
+    grep -E "Elapsed|Maximum resident" "$budget_dir/time.txt"
+  fi
+
+  # A child config has no pins in the block, so it keeps the interim budget
+  for unit in "${configs[@]}"; do
+    design=$(config_setting "$unit" DESIGN_NAME)
+    instance=$(config_setting "$unit" UNIT_INSTANCE)
+    if [ -n "$instance" ]; then
+      python3 scripts/unit_sdc.py "$budget_dir/$unit.txt" --design "$design" --instance "$instance" \
+        --title "$(config_title "$unit") constraints" --source "make synth" --output "syn/$unit.sdc"
+    else
+      python3 scripts/unit_sdc.py --interim --design "$design" \
+        --title "$(config_title "$unit") constraints" --output "syn/$unit.sdc"
+    fi
+  done
+  exit 0
+fi
+
 unit=${UNIT:-amo}
 config=$PWD/syn/$unit.mk
 [ -f "$config" ] || { echo "pnr: no config $config"; exit 1; }
-setting() { sed -n "s/^export $1 *= *//p" "$config"; }
-design=$(setting DESIGN_NICKNAME)
-module=$(setting DESIGN_NAME)
-instance=$(setting UNIT_INSTANCE)
+design=$(config_setting "$unit" DESIGN_NICKNAME)
+module=$(config_setting "$unit" DESIGN_NAME)
+child=$(config_setting "$unit" UNIT_CHILD)
 
 # Keep a reduced build apart from the default one
 work=$PWD/build/pnr/$unit
@@ -43,42 +98,55 @@ mkdir -p "$work"
 flow=(make -f "$FLOW_HOME/Makefile" DESIGN_CONFIG="$config" WORK_HOME="$work"
       FLOW_VARIANT="$variant" NUM_CORES="${NUM_CORES:-4}")
 
-# Time the layout against the unit's own SDC, and lay out a given netlist when asked
-if [ "${1:-}" != "--budget" ]; then
-  [ -f "syn/$unit.sdc" ] || { echo "pnr: no syn/$unit.sdc, write it with --budget after make synth"; exit 1; }
-  flow+=(SDC_FILE="$PWD/syn/$unit.sdc")
-fi
-if [ -n "${PNR_NETLIST:-}" ]; then
-  [ -f "$PNR_NETLIST" ] || { echo "pnr: no netlist at $PNR_NETLIST"; exit 1; }
-  grep -q "^module $module\b" "$PNR_NETLIST" || { echo "pnr: $PNR_NETLIST has no module $module"; exit 1; }
-  echo "pnr: laying out the netlist $PNR_NETLIST"
-  flow+=(SYNTH_NETLIST_FILES="$(realpath "$PNR_NETLIST")")
-fi
+# Time the layout against the unit's own SDC
+[ -f "syn/$unit.sdc" ] || { echo "pnr: no syn/$unit.sdc, write it with --budget"; exit 1; }
+flow+=(SDC_FILE="$PWD/syn/$unit.sdc")
 reports=$work/reports/asap7/$design/$variant
 logs=$work/logs/asap7/$design/$variant
 
-# Write the SDC from the times at the unit's pins in the block netlist
-if [ "${1:-}" = "--budget" ]; then
-  [ -n "$instance" ] || { echo "pnr: $config names no UNIT_INSTANCE, so it has no pins in the block netlist"; exit 1; }
-  netlist=${BLOCK_NETLIST:-$PWD/build/synth/flg_lsu.v}
-  [ -f "$netlist" ] || { echo "pnr: no block netlist at $netlist, run make synth first"; exit 1; }
-  platform=$FLOW_HOME/platforms/asap7/lib/NLDM
-  libs="$(ls "$platform"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib.gz)"
-  libs="$libs $(ls "$platform"/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib | head -1)"
-  for macro in $(cat syn/macros.txt); do
-    libs="$libs $platform/$macro.lib"
-  done
-  echo "pnr: timing $instance in $netlist"
-  NETLIST=$netlist TOP=flg_lsu BLOCK_SDC=$PWD/syn/constraint.sdc UNIT=$instance LIBS="$libs" \
-    OUT="$work/pin_times.txt" sta -no_splash -exit syn/unit_budget.tcl >"$work/budget.log" 2>&1 || {
-    tail -5 "$work/budget.log"
-    echo "pnr: FAILED, the block timing stopped"
-    exit 1
-  }
-  python3 scripts/unit_sdc.py "$work/pin_times.txt" --design "$module" --instance "$instance" \
-    --title "$(sed -n '1s/^# *//;1s/ layout on ASAP7//p' "$config") constraints" \
-    --source "make synth" --output "syn/$unit.sdc"
-  exit 0
+# Note where the netlist comes from and the last commit of its RTL
+rtl_commit() {
+  local top
+  top=$(git -C "$1" rev-parse --show-toplevel)
+  echo "$(git -C "$top" log -1 --format=%h -- rtl)$(git -C "$top" status --porcelain -- rtl | grep -q . && echo ', with uncommitted changes')"
+}
+if [ "${1:-}" != "--report-only" ]; then
+  if [ -n "${PNR_NETLIST:-}" ]; then
+    [ -f "$PNR_NETLIST" ] || { echo "pnr: no netlist at $PNR_NETLIST"; exit 1; }
+    source_netlist=$(realpath "$PNR_NETLIST")
+    printf 'netlist %s\nrtl %s\n' "$source_netlist" "$(rtl_commit "$(dirname "$source_netlist")")" >"$work/source.txt"
+  else
+    printf 'netlist synthesized by the flow\nrtl %s\n' "$(rtl_commit "$PWD")" >"$work/source.txt"
+  fi
+fi
+
+# Lay out a given netlist, or a child module taken from the netlist of its unit
+if [ -n "${PNR_NETLIST:-}" ] && [ "${1:-}" != "--report-only" ]; then
+  netlist=$(realpath "$PNR_NETLIST")
+  if ! grep -q "^module $module(" "$netlist"; then
+    [ -n "$child" ] || { echo "pnr: $PNR_NETLIST has no module $module"; exit 1; }
+
+    # The flow names a kept child after its parent and instance path, for example flg_plru$flg_dcache_state.u_plru
+    mapfile -t matches < <(sed -n 's/^module \\\([^ ]*\) *(.*/\1/p' "$netlist" | grep -F "$module\$" | grep -F ".$child" |
+      awk -v tail=".$child" 'substr($0, length($0) - length(tail) + 1) == tail')
+    [ ${#matches[@]} -eq 1 ] || { echo "pnr: ${#matches[@]} modules of $PNR_NETLIST match $module at $child: ${matches[*]}"; exit 1; }
+    echo "pnr: taking ${matches[0]} from $PNR_NETLIST as $module"
+    {
+      slow_libs | sed 's/^/read_liberty -lib /'
+      echo "read_verilog $netlist"
+      echo "hierarchy -top \\${matches[0]}"
+      echo "rename \\${matches[0]} $module"
+      echo "write_verilog -noattr $work/child.v"
+    } >"$work/child.ys"
+    yosys -q -l "$work/child.log" "$work/child.ys" >/dev/null || {
+      tail -5 "$work/child.log"
+      echo "pnr: FAILED, yosys could not take $module from the netlist"
+      exit 1
+    }
+    netlist=$work/child.v
+  fi
+  echo "pnr: laying out the netlist $netlist"
+  flow+=(SYNTH_NETLIST_FILES="$netlist")
 fi
 
 # Synthesize the unit alone and time its netlist at the slow corner, without placement
@@ -92,12 +160,7 @@ if [ "${1:-}" = "--synth-only" ]; then
   grep -E "Elapsed|Maximum resident" "$work/synth_time.txt"
   netlist=$work/results/asap7/$design/$variant/1_2_yosys.v
   [ -f "$netlist" ] || { echo "pnr: no netlist at $netlist"; exit 1; }
-  platform=$FLOW_HOME/platforms/asap7/lib/NLDM
-  libs="$(ls "$platform"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib.gz)"
-  libs="$libs $(ls "$platform"/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib | head -1)"
-  for macro in $(cat syn/macros.txt); do
-    libs="$libs $platform/$macro.lib"
-  done
+  libs=$(slow_libs | tr '\n' ' ')
   cat >"$work/synth_sta.tcl" <<TCL
 foreach lib {$libs} { read_liberty \$lib }
 read_verilog $netlist
@@ -130,4 +193,5 @@ echo "pnr: reporting the corners"
   echo "pnr: FAILED, the corner report stopped"
   exit 1
 }
-python3 scripts/pnr_report.py "$reports" "$logs" --time "$work/time.txt"
+python3 scripts/pnr_report.py "$reports" "$logs" --time "$work/time.txt" --source "$work/source.txt" \
+  --netlist "$work/results/asap7/$design/$variant/1_2_yosys.v" --design "$module"

@@ -1,6 +1,7 @@
 # Port budgets of one unit from the synthesized block
 
-# Environment: NETLIST, TOP, BLOCK_SDC, UNIT (instance path), LIBS, OUT (text of arrival and required times)
+# Environment: NETLIST, TOP, BLOCK_SDC, UNIT (instance paths), LIBS, OUT (one file of arrival and required
+# times for each instance)
 foreach name {NETLIST TOP BLOCK_SDC UNIT LIBS OUT} {
   if { ![info exists ::env($name)] } {
     error "unit_budget: $name is not set"
@@ -18,14 +19,10 @@ read_sdc $::env(BLOCK_SDC)
 report_worst_slack -max
 report_worst_slack -min
 
-set unit $::env(UNIT)
-set unit_pins [get_pins $unit/*]
-if { [llength $unit_pins] == 0 } {
-  error "unit_budget: no pins on $unit"
-}
-puts "unit_budget: timing [llength $unit_pins] pins of $unit"
+# Propagate required times to every pin, not only the endpoints
+sta::find_requireds
 
-# Find the leaf pins on the block side of a unit pin
+# Find the leaf pins on the block side of a unit pin, across the other units' hierarchy
 proc outside_pins { pin direction } {
   global unit
   set net [get_nets -of_objects $pin]
@@ -33,19 +30,23 @@ proc outside_pins { pin direction } {
   if { $net == "" } {
     return $leaves
   }
-  foreach leaf [get_pins -of_objects $net] {
+  set connected [$net connected_pin_iterator]
+  while { [$connected has_next] } {
+    set leaf [$connected next]
     if { [get_property $leaf is_hierarchical] || [string first "$unit/" [get_full_name $leaf]] == 0 } {
       continue
     }
-    if { [get_property $leaf direction] == $direction } {
+
+    # A block input port drives the net like a leaf output
+    set leaf_direction [get_property $leaf direction]
+    if { [$leaf is_top_level_port] } {
+      set leaf_direction [expr { $leaf_direction == "input" ? "output" : "input" }]
+    }
+    if { $leaf_direction == $direction } {
       lappend leaves $leaf
     }
   }
-  foreach port [get_ports -quiet -of_objects $net] {
-    if { [get_property $port direction] != $direction } {
-      lappend leaves [sta::get_port_pin $port]
-    }
-  }
+  $connected finish
   return $leaves
 }
 
@@ -78,52 +79,63 @@ proc worst_time { pin what min_max } {
   return $worst
 }
 
-set out [open $::env(OUT) w]
-foreach pin $unit_pins {
-  set name [string range [get_full_name $pin] [expr [string length $unit] + 1] end]
-  set direction [get_property $pin direction]
-  if { $direction == "input" } {
-    # Arrival at the block-side driver
-    set max ""
-    set min ""
-    foreach driver [outside_pins $pin output] {
-      set time [worst_time $driver arrival max]
-      if { $time != "" && ($max == "" || $time > $max) } {
-        set max $time
-      }
-      set time [worst_time $driver arrival min]
-      if { $time != "" && ($min == "" || $time < $min) } {
-        set min $time
-      }
-    }
-  } else {
-    # Required time at the block-side loads
-    set max ""
-    set min ""
-    foreach load [outside_pins $pin input] {
-      set time [worst_time $load required max]
-      if { $time != "" && ($max == "" || $time < $max) } {
-        set max $time
-      }
-      set time [worst_time $load required min]
-      if { $time != "" && ($min == "" || $time > $min) } {
-        set min $time
-      }
-    }
-  }
-  if { $max == "" } {
-    set max none
-  }
-  if { $min == "" } {
-    set min none
-  }
-  if { $max != "none" } {
-    set max [format %.1f $max]
-  }
-  if { $min != "none" } {
-    set min [format %.1f $min]
-  }
-  puts $out "$direction $name $max $min"
+if { [llength $::env(UNIT)] != [llength $::env(OUT)] } {
+  error "unit_budget: UNIT and OUT differ in length"
 }
-close $out
-puts "unit_budget: wrote $::env(OUT)"
+foreach unit $::env(UNIT) file $::env(OUT) {
+  set unit_pins [get_pins $unit/*]
+  if { [llength $unit_pins] == 0 } {
+    error "unit_budget: no pins on $unit"
+  }
+  puts "unit_budget: timing [llength $unit_pins] pins of $unit"
+
+  set out [open $file w]
+  foreach pin $unit_pins {
+    set name [string range [get_full_name $pin] [expr [string length $unit] + 1] end]
+    set direction [get_property $pin direction]
+    if { $direction == "input" } {
+      # Arrival at the block-side driver
+      set max ""
+      set min ""
+      foreach driver [outside_pins $pin output] {
+        set time [worst_time $driver arrival max]
+        if { $time != "" && ($max == "" || $time > $max) } {
+          set max $time
+        }
+        set time [worst_time $driver arrival min]
+        if { $time != "" && ($min == "" || $time < $min) } {
+          set min $time
+        }
+      }
+    } else {
+      # Required time at the block-side loads
+      set max ""
+      set min ""
+      foreach load [outside_pins $pin input] {
+        set time [worst_time $load required max]
+        if { $time != "" && ($max == "" || $time < $max) } {
+          set max $time
+        }
+        set time [worst_time $load required min]
+        if { $time != "" && ($min == "" || $time > $min) } {
+          set min $time
+        }
+      }
+    }
+    if { $max == "" } {
+      set max none
+    }
+    if { $min == "" } {
+      set min none
+    }
+    if { $max != "none" } {
+      set max [format %.1f $max]
+    }
+    if { $min != "none" } {
+      set min [format %.1f $min]
+    }
+    puts $out "$direction $name $max $min"
+  }
+  close $out
+  puts "unit_budget: wrote $file"
+}
