@@ -96,12 +96,61 @@ def run_time(path):
     return seconds, int(peak.group(1)) / 1048576
 
 
+def netlist_cells(path, design):
+    """Return the standard cells and macros below the design in a hierarchical netlist."""
+    modules = {}
+    current = None
+    for line in read(path).splitlines():
+        header = re.match(r"module (\\?\S+?)\s*\(", line)
+        if header:
+            current = modules.setdefault(header.group(1).lstrip("\\"), [])
+            continue
+        if line.startswith("endmodule"):
+            current = None
+            continue
+        instance = re.match(r"\s+(\S+)\s+\S+\s*\($", line)
+        if current is not None and instance:
+            current.append(instance.group(1).lstrip("\\"))
+    if design not in modules:
+        raise ReportError(f"no module {design} in {path}")
+
+    def count(module, depth=0):
+        if depth > 64:
+            raise ReportError(f"hierarchy of {path} is deeper than 64 levels")
+        cells, macros = 0, 0
+        for kind in modules[module]:
+            if kind in modules:
+                more = count(kind, depth + 1)
+                cells, macros = cells + more[0], macros + more[1]
+            elif kind.startswith("fakeram") or kind.startswith("fakeregfile"):
+                macros += 1
+            else:
+                cells += 1
+        return cells, macros
+
+    return count(design)
+
+
+def read_source(path):
+    """Return the netlist and RTL commit noted by syn/run_pnr.sh."""
+    source = {}
+    for line in read(path).splitlines():
+        key, _, value = line.partition(" ")
+        source[key] = value
+    if "netlist" not in source or not source.get("rtl"):
+        raise ReportError(f"no netlist or RTL commit in {path}")
+    return source
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("reports", type=Path, help="flow reports folder of the run")
     parser.add_argument("logs", type=Path, help="flow logs folder of the run")
     parser.add_argument("--corners", default="WC BC")
     parser.add_argument("--time", type=Path, required=True, help="GNU time -v output of the flow run")
+    parser.add_argument("--source", type=Path, required=True, help="netlist source and RTL commit of the run")
+    parser.add_argument("--netlist", type=Path, required=True, help="netlist that the flow placed")
+    parser.add_argument("--design", required=True, help="top module of the layout")
     args = parser.parse_args()
     corners = args.corners.split()
     slow, fast = corners[0], corners[-1]
@@ -111,11 +160,18 @@ def main():
         figures = parse_corners(read(args.reports / "6_corners.rpt"), corners)
         drc = drc_count(args.logs)
         seconds, peak_gb = run_time(args.time)
+        source = read_source(args.source)
+        synth_cells, synth_macros = netlist_cells(args.netlist, args.design)
     except (ReportError, json.JSONDecodeError) as error:
         print(f"pnr report: FAILED, {error}")
         return 1
 
-    rows = []
+    rows = [
+        ("Netlist", source["netlist"]),
+        ("RTL commit", source["rtl"]),
+        ("Cells after synthesis", f"{synth_cells} ({synth_macros} macros)"),
+        ("Cells after layout", f"{figures['std_cells']} ({figures['macros']} macros)"),
+    ]
     for corner in corners:
         rows.append((f"Setup WNS at {corner}", f"{figures[(corner, 'setup_wns_ps')]:.1f} ps"))
         rows.append((f"Setup TNS at {corner}", f"{figures[(corner, 'setup_tns_ps')]:.1f} ps"))
