@@ -6,9 +6,12 @@ export DESIGN_NAME     = flg_lsu_csr
 export DESIGN_NICKNAME = csr
 export UNIT_INSTANCE   = u_csr
 
-export CORE_UTILIZATION  = 50
+# Spread the cells and the 1,979 port pins over a larger core, because the
+# detailed route at 50% utilization and a density of 0.60 stalled with 1,711
+# violations after two hours
+export CORE_UTILIZATION  = 35
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
-export PLACE_DENSITY     = 0.60
+export PLACE_DENSITY     = 0.50
 
 include $(UNIT_DIR)unit.mk

@@ -1,0 +1,17 @@
+# L1 return stages layout on ASAP7
+
+UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+# Lay out one child of u_dcache, because the L1 has 80,780 cells even at 4
+# ways. The config names no UNIT_INSTANCE, so make synth skips it.
+export DESIGN_NAME     = flg_dcache_return
+export DESIGN_NICKNAME = dcache_return
+export UNIT_CHILD      = u_return
+export SDC_FILE        = $(UNIT_DIR)dcache_return.sdc
+
+export CORE_UTILIZATION  = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+
+include $(UNIT_DIR)unit.mk
