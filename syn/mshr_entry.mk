@@ -1,0 +1,18 @@
+# MSHR entry layout on ASAP7
+
+UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+# Lay out one child of u_mshr, because the unit has 63,172 cells even at its
+# smallest build. The config names no UNIT_INSTANCE, so make synth skips it.
+# The unit has one entry for each MSHR, and this is the first of them.
+export DESIGN_NAME     = flg_mshr_entry
+export DESIGN_NICKNAME = mshr_entry
+export UNIT_CHILD      = g_entry[0].u_entry
+export SDC_FILE        = $(UNIT_DIR)mshr_entry.sdc
+
+export CORE_UTILIZATION  = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+
+include $(UNIT_DIR)unit.mk
