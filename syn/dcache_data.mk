@@ -21,4 +21,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 
+# Place the macros in a grid, because the flow's macro placer stops on an
+# assertion in a design without standard cells
+export MACRO_PLACEMENT_TCL = $(UNIT_DIR)dcache_data_place.tcl
+
 include $(UNIT_DIR)unit.mk
