@@ -68,7 +68,40 @@ foreach net [$block getNets] {
 }
 puts $out "signal_nets $signal_nets unrouted_nets $unrouted_nets"
 
-# Count macro signal pins off a routed net or without a pin access point
+# Check that a routed shape of the net overlaps the pin on one of its layers.
+# The router keeps no record of the pins that it connects, so this is found
+# from the wire's path shapes and the pin's shapes.
+proc pin_reached { iterm net } {
+  set wire [$net getWire]
+  if { $wire == "NULL" } {
+    return 0
+  }
+  set pin [$iterm getBBox]
+  set layers {}
+  foreach mpin [[$iterm getMTerm] getMPins] {
+    foreach box [$mpin getGeometry] {
+      lappend layers [[$box getTechLayer] getName]
+    }
+  }
+  set paths [odb::dbWirePathItr]
+  set path [odb::dbWirePath]
+  set path_shape [odb::dbWirePathShape]
+  $paths begin $wire
+  while { [$paths getNextPath $path] } {
+    while { [$paths getNextShape $path_shape] } {
+      set shape [$path_shape cget -shape]
+      if { [$shape xMin] > [$pin xMax] || [$shape xMax] < [$pin xMin] || [$shape yMin] > [$pin yMax] || [$shape yMax] < [$pin yMin] } {
+        continue
+      }
+      if { [$shape isVia] || [lsearch -exact $layers [[$path_shape cget -layer] getName]] >= 0 } {
+        return 1
+      }
+    }
+  }
+  return 0
+}
+
+# Count macro signal pins that no routed shape reaches
 set macro_pins 0
 set macro_pins_unreached 0
 foreach inst [$block getInsts] {
@@ -84,7 +117,7 @@ foreach inst [$block getInsts] {
       continue
     }
     incr macro_pins
-    if { [$net getWire] == "NULL" || [llength [$iterm getPrefAccessPoints]] == 0 } {
+    if { ![pin_reached $iterm $net] } {
       incr macro_pins_unreached
     }
   }
