@@ -434,16 +434,15 @@ count as control outputs too.
 The full block cannot be laid out on these machines. Routing about 60,000
 cells on ASAP7 takes about 18 GB, and the machines have 24 GB. The block is
 therefore laid out unit by unit, as the requirements allow for a block past
-40,000 cells. Every layout uses the shared config `syn/unit.mk` and the SDC
-of its unit. Each unit instance of `flg_lsu` has a config in `syn/` named
+40,000 cells. Each unit instance of `flg_lsu` has a config in `syn/` named
 after it (for example `syn/mdp.mk`), which sets the unit module and its
-floorplan and includes `syn/unit.mk`, and an SDC of the same name
-(`syn/mdp.sdc`). The shared config gives every layout the same platform
-settings (`CORNERS = WC BC`, `MACRO_PLACE_HALO = 2 2`,
-`SYNTH_HDL_FRONTEND = slang`, `SYNTH_ARGS = -noabc`). Every unit config sets
-an aspect ratio of 1, a core margin of 2 um, a placement density of 0.60 and a
-core utilization of 50%, except the L1 tag array at 25%, whose 64 macros with
-their halos take more than a core at 50%.
+floorplan and includes the shared config `syn/unit.mk`, and an SDC of the
+same name (`syn/mdp.sdc`). The shared config gives every layout the same
+platform settings (`CORNERS = WC BC`, `MACRO_PLACE_HALO = 2 2`,
+`SYNTH_HDL_FRONTEND = slang`, `SYNTH_ARGS = -noabc`). A unit config sets an
+aspect ratio of 1, a core margin of 2 um, a placement density of 0.60 and a
+core utilization of 50%, unless its own config gives a reason for other
+values.
 
 You lay out one unit with `make pnr UNIT=<config>`. `syn/run_pnr.sh` runs the
 OpenROAD flow through detailed route and the final step in
@@ -454,65 +453,111 @@ extracted parasitics (`syn/pnr_report.tcl`), and prints the figures
 - setup and hold slack are not negative at WC and at BC, at 2.78 ns,
 - the router reports no DRC violation,
 - every signal net with two or more pins has a wire,
-- every macro signal pin is on a routed net and has a pin access point.
+- every macro signal pin is reached by a routed shape of its net, a wire on
+  one of the pin's layers or a via, that overlaps the pin.
 
 The report fails when one of its figures or files is missing or a line of the
-corner report cannot be parsed.
+corner report cannot be parsed. Besides those figures it gives the netlist
+that was laid out, the last commit that changed `rtl/` in the tree that made
+the netlist, and the cells of that netlist.
 
-A unit under about 50,000 cells is laid out at its default size. A larger
-unit is laid out at the smallest build of the parameter ranges (LQ 32, SQ 24,
-4 MSHRs, 4 L1 ways) when that brings it under about 50,000 cells. You select
-that build with `UNIT_SIZE=min` (for example
+With `PNR_NETLIST=<file>` the flow lays out an existing netlist (for example a
+unit netlist of `make synth`, in
+`build/synth/units/<config>/results/asap7/<design>/synth/1_2_yosys.v`) instead
+of synthesizing the unit again. A unit under about 50,000 cells is laid out at
+its default size. A larger unit is laid out at the smallest build of the
+parameter ranges (LQ 32, SQ 24, 4 MSHRs, 4 L1 ways) when that brings it under
+about 50,000 cells. You select that build with `UNIT_SIZE=min` (for example
 `make pnr UNIT=mshr UNIT_SIZE=min`), and it runs in `build/pnr/<config>_min`.
+
 Where even the smallest build is too large, the unit's children are laid out
 one at a time, each from a config named after the unit and the child (for
 example `syn/mshr_writeback.mk`). A child config names no unit instance, so
-`make synth` does not synthesize it. With `PNR_NETLIST=<file>` the flow lays
-out an existing netlist of the unit (for example a unit netlist of
-`make synth` or `make unit-synth`) instead of synthesizing the unit again.
+`make synth` does not synthesize it, and it names the child's instance path
+in its unit (`UNIT_CHILD`, for example `g_pipe[0].u_way_pred`). When
+`PNR_NETLIST` is the netlist of the unit, `syn/run_pnr.sh` takes the child
+module and the modules below it out of that netlist with Yosys, so the child
+is not synthesized again. The flow merges the L1 data array
+(`flg_dcache_data`), which only wires its 64 macros, into `flg_dcache`, so its
+config (`syn/dcache_data.mk`) synthesizes the module alone and places the
+macros in a fixed grid (`syn/dcache_data_place.tcl`).
 
-Every unit SDC still uses an interim port budget, because `make synth` has not
-yet given a joined block netlist on this design. Every data input and output
-has a maximum delay of 30% of the period (834 ps). The minimum input delay is
-100 ps, the clock-to-output time of a launching flop after three clock
-buffers at the fast corner, and the minimum output delay is 0. Once the joined
-netlist exists, `UNIT=<config> syn/run_pnr.sh --budget` writes the unit's SDC
-from the times at the unit's pins in it. A child keeps the interim budget,
-because only the pins of a unit instance are timed.
+### Port budgets
 
-Every layout below used the interim port budget and was run through
-`make pnr UNIT=<config>`, from the unit's netlist of `make unit-synth`
-(`PNR_NETLIST`) where the table says so. The RTL column gives the last commit that changed `rtl/`
-before the run. Cells are counted after synthesis and after layout (the
-layout adds buffers, clock-tree cells and tap cells). Utilization counts
-standard cells and macros against the core. The run times are long because the
-machine was shared with other work at a load average of about 34 on 8 cores.
+Every unit SDC is generated by `scripts/unit_sdc.py` from the joined block
+netlist of `make synth`. You write the SDCs of several configs with one timing
+run of that netlist:
+
+```
+UNIT="amo csr dcache dtlb load_pipe0 load_pipe1 lq mdp mshr sq uncached" \
+  BLOCK_NETLIST=build/synth/flg_lsu.v syn/run_pnr.sh --budget
+```
+
+OpenSTA (`syn/unit_budget.tcl`) times the block at the slow corner against
+`syn/constraint.sdc`, with an ideal clock and without placement, and takes the
+times at the block-side pins of each unit pin, following the nets into the
+other units. An input's maximum and minimum delays are the latest and earliest
+arrival there. An output's maximum delay is the period less the earliest
+setup required time at its loads, and its minimum delay is the latest hold
+required time with its sign inverted. Each bus takes the worst figure of its
+bits. A port that no timed path reaches (a constant input or an unused
+output) keeps the interim budget: 30% of the period (834 ps) as the maximum
+delay, 100 ps as the minimum input delay and 0 as the minimum output delay.
+The reset keeps the block's reset budget. A child config has no pins in the
+block netlist, so `--budget` gives it the interim budget on every port.
+
+The minimum delays come from the slow corner, because `make synth` times only
+that corner, so the hold checks at BC take arrival times that are later than
+the fast corner would give. The 100 ps minimum input delay of the interim
+budget counts no clock insertion delay before the launching flop, while the
+layout adds its own clock tree's insertion delay at every capturing pin. A
+child whose inputs go straight to macro pins therefore sees every input as a
+hold violation (see the L1 data array below).
+
+### Results
+
+The layouts below were run through `make pnr UNIT=<config>` with
+`PNR_NETLIST` set to the unit netlist of one `make synth` run on the RTL of
+66ff5fa (`NUM_CORES=2`, at `nice -n 5`, beside other work at a load of 15 to
+25 on 8 cores). The atomics unit and the uncached path come from earlier runs
+with the interim budget on the netlists of `make unit-synth`. Cells are
+counted after synthesis and after layout (the layout adds buffers, clock-tree
+cells and tap cells). Utilization counts standard cells and macros against
+the core.
 
 | Unit | Size | RTL | Cells, synthesis / layout | Core area, utilization | Standard-cell area | Macro area | Setup WNS, TNS at WC | Setup WNS, TNS at BC | Hold WNS at WC, BC | DRC | Power at WC | Peak memory | Run time |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| Atomics unit (`make pnr UNIT=amo`) | default, `make unit-synth` netlist | 51d7e64 | 5,841 / 6,858 | 1,458 um2, 56.4% | 822 um2 | none | +793.7 ps, 0 ps | +963.5 ps, 0 ps | +7.6 ps, +47.5 ps | 0 | 0.72 mW | 3.1 GB | 32 min 10 s |
-| Uncached path (`make pnr UNIT=uncached`) | default, `make unit-synth` netlist | 51d7e64 | 2,037 / 2,761 | 598 um2, 61.0% | 365 um2 | none | +882.7 ps, 0 ps | +1,011.3 ps, 0 ps | +6.9 ps, +49.0 ps | 0 | 0.39 mW | 2.1 GB | 56 min 43 s |
+| Atomics unit (`make pnr UNIT=amo`) | default, `make unit-synth` netlist, interim budget | 51d7e64 | 5,841 / 6,858 | 1,458 um2, 56.4% | 822 um2 | none | +793.7 ps, 0 ps | +963.5 ps, 0 ps | +7.6 ps, +47.5 ps | 0 | 0.72 mW | 3.1 GB | 32 min 10 s |
+| Uncached path (`make pnr UNIT=uncached`) | default, `make unit-synth` netlist, interim budget | 51d7e64 | 2,037 / 2,761 | 598 um2, 61.0% | 365 um2 | none | +882.7 ps, 0 ps | +1,011.3 ps, 0 ps | +6.9 ps, +49.0 ps | 0 | 0.39 mW | 2.1 GB | 56 min 43 s |
+| L1 way predictor of load pipe 0 (`make pnr UNIT=dcache_way_pred`) | default, taken from the `make synth` netlist of `flg_dcache`, interim budget, 40% utilization, aspect ratio 2 | 66ff5fa (last change to `rtl/` in 9f284d3) | 7,971 and 1 macro / 7,921 and 1 macro | 5,923 um2, 40.4% | 989 um2 | 1,404 um2 | +55.8 ps, 0 ps | +632.4 ps, 0 ps | +3.1 ps, +14.7 ps | 0 | 2.51 mW | 4.1 GB | 65 min 29 s |
+
+Every signal net of these layouts is routed. The way predictor's 267 macro
+signal pins are all reached by a routed shape of their nets.
 
 Units and children not laid out:
 
 | Unit or child | Cells after synthesis | Reason |
 |---|---|---|
-| CSR unit (`UNIT=csr`) | 25,411 | A layout of the same RTL with the interim budget was still in detailed route when these figures were taken, at its third iteration with 1,711 violations left and 7.3 GB of memory |
-| Dependence predictor (`UNIT=mdp`) | 50,030 and 3 SSIT macros | Stopped after global route, because its detailed route would not fit in memory beside the CSR unit's and no time was left after that. At global route it had 47,552 placed cells, and timing repair found no setup or hold violation on global-route parasitics |
-| DTLB (`UNIT=dtlb`) | 47,371 | Stopped in global placement, because its detailed route would not fit in memory beside the predictor's, and no time was left to run it alone |
-| Miss handling (`UNIT=mshr`) | 99,254, and 63,172 at the smallest build | Too large even at the smallest build, so its children are to be laid out one at a time. At the smallest build they are the writeback entries (31,422 cells, `UNIT=mshr_writeback`), the fill buffer (10,006), the snoop handler (5,568), the allocator (4,344), the coherence arbiter (3,013), the L1 port arbiter (2,504), four entries of about 1,400 cells each and the unit's own logic (745). None was run for lack of time |
-| Load pipes (`UNIT=load_pipe0`, `UNIT=load_pipe1`) | 16,966 each | Not run for lack of time |
-| L1 data cache (`UNIT=dcache`) | 153,774 and 130 macros, and 80,780 at 4 ways | Too large even at 4 ways. Of its children only the tag array was run, and it stopped twice (see the known issues). The data array (64 macros), the line state logic (28,710) with its PLRU (12,989), the probe logic (34,162), the bank arbiter (4,993), the way predictors and the unit's own logic (56,063) have no layout config |
-| Store queue (`UNIT=sq`) | 310,656 | Too large. Its children are the SQ's own logic (111,938), the store buffer (90,130), two forwarding units (46,000 each) and the store-address pipe (3,926). The SQ's own logic and the store buffer exceed 50,000 cells alone, and the smallest build of the SQ was not synthesized |
-| Load queue (`UNIT=lq`) | not known | Not synthesized on this design, because its line filter is being reworked |
+| L1 data array (`UNIT=dcache_data`) | no standard cells, 64 macros | Not laid out in two attempts. At 35% utilization (a core of 64,086 um2) the flow's macro placer stopped on an assertion in a design without standard cells. With the macros placed in a grid by `syn/dcache_data_place.tcl`, clock tree synthesis found 2,688 macro input pins with hold violations under the interim budget, because the 100 ps minimum input delay leaves out the insertion delay of the child's own clock tree. Hold repair inserted 5,952 buffers, reached a hold WNS of -517.1 ps and stopped at its buffer limit (RSZ-0060). No setup violation was found. 12 min 42 s, 0.8 GB |
+| L1 tag array (`UNIT=dcache_tags`) | 582 and 64 macros | Not laid out in two attempts. At 50% utilization macro placement stopped (MPL-0065), because the 64 macros with their 2 um halos take about 9,800 um2 of a core of 8,803 um2. At 25% utilization hold repair at the macros' write data and enable pins reached +0.4 ps with 668 buffers, but detailed placement could not place 25 of them (DPL-0036) |
+| L1 bank arbiter (`UNIT=dcache_bank_arb`), store write gate (`UNIT=dcache_write_gate`) | 5,533 and 9,118 | Still running when this table was written |
+| DTLB (`UNIT=dtlb`) | 47,579 | Not run. On the shared machine the way predictor (7,971 cells) took 65 minutes, so a layout of 47,579 cells could not finish in the time left before the machine was needed for other work. With its SDC from the joined block, its `make synth` netlist has +192.2 ps of setup slack at the slow corner before placement (`make unit-synth UNIT=dtlb PNR_NETLIST=<unit netlist>`, which times the given netlist without synthesizing it again) |
+| Dependence predictor (`UNIT=mdp`) | 50,027 and 3 SSIT macros | Not run, for the same reason. Its netlist has +718.1 ps before placement (`make unit-synth` in the same way). An earlier run with the interim budget was stopped after global route, where timing repair found no setup or hold violation |
+| CSR unit (`UNIT=csr`) | 25,411 | Not run again. Its detailed route at 50% utilization and a density of 0.60 stalled at 1,711 violations after two hours, so its config now sets 35% and 0.50 to spread the cells and its 1,979 port pins. Its netlist has +1,583.0 ps before placement (`make unit-synth` in the same way) |
+| Load pipes (`UNIT=load_pipe0`, `UNIT=load_pipe1`) | 16,596 each | Not run. With the SDC from the joined block, the netlist of load pipe 0 misses setup by 333.9 ps before placement (TNS -1,532.8 ps, `make unit-synth` in the same way), on the block's failing path from `flush_sq_tail` through the SQ and the load pipe to `cancel_valid` |
+| L1 line state (`UNIT=dcache_state`), probe (`UNIT=dcache_probe`), lookup (`UNIT=dcache_lookup`) and return stages (`UNIT=dcache_return`) | 42,397 (with its PLRU), 33,000, 25,375 and 23,252 | Not run for lack of time |
+| Miss handling (`UNIT=mshr`) | 99,254, and 63,172 at the smallest build | Too large even at the smallest build, so its children are laid out one at a time from the unit's default netlist: the writeback entries (32,022 cells, `UNIT=mshr_writeback`), the allocator (13,050, `UNIT=mshr_alloc`), the fill buffer (10,292, `UNIT=mshr_fill_buffer`), the L1 port arbiter (6,639, `UNIT=mshr_dc_arb`), the snoop handler (5,567, `UNIT=mshr_snoop`), the coherence arbiter (3,013, `UNIT=mshr_coh_arb`) and one of the 16 entries (1,384, `UNIT=mshr_entry`). The unit's own logic, with the small round-robin arbiters that the flow merges into it, has no config. None was run for lack of time |
+| L1 data cache (`UNIT=dcache`) | 154,860 and 130 macros, and 80,780 at 4 ways | Too large even at 4 ways, so it is laid out child by child (see below) |
+| Store queue (`UNIT=sq`) | 286,412 | Too large. Its children are the SQ's own logic, the store buffer, two forwarding units and the store-address pipe. The SQ's own logic and the store buffer exceed 50,000 cells alone, and the smallest build of the SQ was not synthesized |
+| Load queue (`UNIT=lq`) | 356,927 | Too large, and its children have no layout config |
 
 ### L1 data cache children
 
 Every child of `flg_dcache` is small enough by that figure to be laid out alone, and
 `flg_dcache` itself holds only the wiring between them. The flow's synthesis
 keeps each child as its own module, and the table gives its cell count at 8
-ways from `make unit-synth UNIT=dcache`. The flow merges `flg_dcache_data`,
-which only wires the data macros, into `flg_dcache`.
+ways from `make synth`. The flow merges `flg_dcache_data`, which only wires
+the data macros, into `flg_dcache`.
 
 | Module | Instance | Cells | Macros | Contents |
 |---|---|---|---|---|
