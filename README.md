@@ -529,10 +529,13 @@ the core.
 |---|---|---|---|---|---|---|---|---|---|---|---|---|---|
 | Atomics unit (`make pnr UNIT=amo`) | default, `make unit-synth` netlist, interim budget | 51d7e64 | 5,841 / 6,858 | 1,458 um2, 56.4% | 822 um2 | none | +793.7 ps, 0 ps | +963.5 ps, 0 ps | +7.6 ps, +47.5 ps | 0 | 0.72 mW | 3.1 GB | 32 min 10 s |
 | Uncached path (`make pnr UNIT=uncached`) | default, `make unit-synth` netlist, interim budget | 51d7e64 | 2,037 / 2,761 | 598 um2, 61.0% | 365 um2 | none | +882.7 ps, 0 ps | +1,011.3 ps, 0 ps | +6.9 ps, +49.0 ps | 0 | 0.39 mW | 2.1 GB | 56 min 43 s |
+| L1 bank arbiter (`make pnr UNIT=dcache_bank_arb`) | default, taken from the `make synth` netlist of `flg_dcache`, interim budget | 66ff5fa (last change to `rtl/` in 9f284d3) | 5,533 / 5,819 | 1,092 um2, 52.6% | 575 um2 | none | +1.6 ps, 0 ps | +584.5 ps, 0 ps | +172.6 ps, +135.3 ps | 0 | 0.15 mW | 1.6 GB | 32 min 28 s |
 | L1 way predictor of load pipe 0 (`make pnr UNIT=dcache_way_pred`) | default, taken from the `make synth` netlist of `flg_dcache`, interim budget, 40% utilization, aspect ratio 2 | 66ff5fa (last change to `rtl/` in 9f284d3) | 7,971 and 1 macro / 7,921 and 1 macro | 5,923 um2, 40.4% | 989 um2 | 1,404 um2 | +55.8 ps, 0 ps | +632.4 ps, 0 ps | +3.1 ps, +14.7 ps | 0 | 2.51 mW | 4.1 GB | 65 min 29 s |
 
 Every signal net of these layouts is routed. The way predictor's 267 macro
-signal pins are all reached by a routed shape of their nets.
+signal pins are all reached by a routed shape of their nets. The bank arbiter
+has no flops, so its paths run from its inputs to its outputs inside the
+interim budget (1,112 ps of logic), and it meets that with 1.6 ps to spare.
 
 Units and children not laid out:
 
@@ -540,7 +543,7 @@ Units and children not laid out:
 |---|---|---|
 | L1 data array (`UNIT=dcache_data`) | no standard cells, 64 macros | Not laid out in two attempts. At 35% utilization (a core of 64,086 um2) the flow's macro placer stopped on an assertion in a design without standard cells. With the macros placed in a grid by `syn/dcache_data_place.tcl`, clock tree synthesis found 2,688 macro input pins with hold violations under the interim budget, because the 100 ps minimum input delay leaves out the insertion delay of the child's own clock tree. Hold repair inserted 5,952 buffers, reached a hold WNS of -517.1 ps and stopped at its buffer limit (RSZ-0060). No setup violation was found. 12 min 42 s, 0.8 GB |
 | L1 tag array (`UNIT=dcache_tags`) | 582 and 64 macros | Not laid out in two attempts. At 50% utilization macro placement stopped (MPL-0065), because the 64 macros with their 2 um halos take about 9,800 um2 of a core of 8,803 um2. At 25% utilization hold repair at the macros' write data and enable pins reached +0.4 ps with 668 buffers, but detailed placement could not place 25 of them (DPL-0036) |
-| L1 bank arbiter (`UNIT=dcache_bank_arb`), store write gate (`UNIT=dcache_write_gate`) | 5,533 and 9,118 | Still running when this table was written |
+| L1 store write gate (`UNIT=dcache_write_gate`) | 9,118 | Still running when this table was written |
 | DTLB (`UNIT=dtlb`) | 47,579 | Not run. On the shared machine the way predictor (7,971 cells) took 65 minutes, so a layout of 47,579 cells could not finish in the time left before the machine was needed for other work. With its SDC from the joined block, its `make synth` netlist has +192.2 ps of setup slack at the slow corner before placement (`make unit-synth UNIT=dtlb PNR_NETLIST=<unit netlist>`, which times the given netlist without synthesizing it again) |
 | Dependence predictor (`UNIT=mdp`) | 50,027 and 3 SSIT macros | Not run, for the same reason. Its netlist has +718.1 ps before placement (`make unit-synth` in the same way). An earlier run with the interim budget was stopped after global route, where timing repair found no setup or hold violation |
 | CSR unit (`UNIT=csr`) | 25,411 | Not run again. Its detailed route at 50% utilization and a density of 0.60 stalled at 1,711 violations after two hours, so its config now sets 35% and 0.50 to spread the cells and its 1,979 port pins. Its netlist has +1,583.0 ps before placement (`make unit-synth` in the same way) |
