@@ -9,7 +9,9 @@ export DESIGN_NICKNAME = dcache_write_gate
 export UNIT_CHILD      = u_write_gate
 export SDC_FILE        = $(UNIT_DIR)dcache_write_gate.sdc
 
-export CORE_UTILIZATION  = 50
+# Spread the core so that its 3,237 port pins fit on its edges, because
+# the pin placer finds about 10 pin positions per um of core perimeter
+export CORE_UTILIZATION  = 9
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60

@@ -9,7 +9,9 @@ export DESIGN_NICKNAME = mshr_coh_arb
 export UNIT_CHILD      = u_coh_arb
 export SDC_FILE        = $(UNIT_DIR)mshr_coh_arb.sdc
 
-export CORE_UTILIZATION  = 50
+# Spread the core so that its 1,792 port pins fit on its edges, because
+# the pin placer finds about 10 pin positions per um of core perimeter
+export CORE_UTILIZATION  = 10
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60

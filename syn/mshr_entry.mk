@@ -10,7 +10,9 @@ export DESIGN_NICKNAME = mshr_entry
 export UNIT_CHILD      = g_entry[0].u_entry
 export SDC_FILE        = $(UNIT_DIR)mshr_entry.sdc
 
-export CORE_UTILIZATION  = 50
+# Spread the core so that its 748 port pins fit on its edges, because
+# the pin placer finds about 10 pin positions per um of core perimeter
+export CORE_UTILIZATION  = 25
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
