@@ -543,13 +543,13 @@ Units and children not laid out:
 |---|---|---|
 | L1 data array (`UNIT=dcache_data`) | no standard cells, 64 macros | Not laid out in two attempts. At 35% utilization (a core of 64,086 um2) the flow's macro placer stopped on an assertion in a design without standard cells. With the macros placed in a grid by `syn/dcache_data_place.tcl`, clock tree synthesis found 2,688 macro input pins with hold violations under the interim budget, because the 100 ps minimum input delay leaves out the insertion delay of the child's own clock tree. Hold repair inserted 5,952 buffers, reached a hold WNS of -517.1 ps and stopped at its buffer limit (RSZ-0060). No setup violation was found. 12 min 42 s, 0.8 GB |
 | L1 tag array (`UNIT=dcache_tags`) | 582 and 64 macros | Not laid out in two attempts. At 50% utilization macro placement stopped (MPL-0065), because the 64 macros with their 2 um halos take about 9,800 um2 of a core of 8,803 um2. At 25% utilization hold repair at the macros' write data and enable pins reached +0.4 ps with 668 buffers, but detailed placement could not place 25 of them (DPL-0036) |
-| L1 store write gate (`UNIT=dcache_write_gate`) | 9,118 | Still running when this table was written |
+| L1 store write gate (`UNIT=dcache_write_gate`) | 9,118 | The first attempt stopped in pin placement, because its 3,237 port pins did not fit on the edges of a core at 50% utilization (PPL-0024, 1,812 pin positions on a core of 1,669 um2). The second, at 9%, was still running when this table was written |
 | DTLB (`UNIT=dtlb`) | 47,579 | Not run. On the shared machine the way predictor (7,971 cells) took 65 minutes, so a layout of 47,579 cells could not finish in the time left before the machine was needed for other work. With its SDC from the joined block, its `make synth` netlist has +192.2 ps of setup slack at the slow corner before placement (`make unit-synth UNIT=dtlb PNR_NETLIST=<unit netlist>`, which times the given netlist without synthesizing it again) |
 | Dependence predictor (`UNIT=mdp`) | 50,027 and 3 SSIT macros | Not run, for the same reason. Its netlist has +718.1 ps before placement (`make unit-synth` in the same way). An earlier run with the interim budget was stopped after global route, where timing repair found no setup or hold violation |
 | CSR unit (`UNIT=csr`) | 25,411 | Not run again. Its detailed route at 50% utilization and a density of 0.60 stalled at 1,711 violations after two hours, so its config now sets 35% and 0.50 to spread the cells and its 1,979 port pins. Its netlist has +1,583.0 ps before placement (`make unit-synth` in the same way) |
 | Load pipes (`UNIT=load_pipe0`, `UNIT=load_pipe1`) | 16,596 each | Not run. With the SDC from the joined block, the netlist of load pipe 0 misses setup by 333.9 ps before placement (TNS -1,532.8 ps, `make unit-synth` in the same way), on the block's failing path from `flush_sq_tail` through the SQ and the load pipe to `cancel_valid` |
 | L1 line state (`UNIT=dcache_state`), probe (`UNIT=dcache_probe`), lookup (`UNIT=dcache_lookup`) and return stages (`UNIT=dcache_return`) | 42,397 (with its PLRU), 33,000, 25,375 and 23,252 | Not run for lack of time |
-| Miss handling (`UNIT=mshr`) | 99,254, and 63,172 at the smallest build | Too large even at the smallest build, so its children are laid out one at a time from the unit's default netlist: the writeback entries (32,022 cells, `UNIT=mshr_writeback`), the allocator (13,050, `UNIT=mshr_alloc`), the fill buffer (10,292, `UNIT=mshr_fill_buffer`), the L1 port arbiter (6,639, `UNIT=mshr_dc_arb`), the snoop handler (5,567, `UNIT=mshr_snoop`), the coherence arbiter (3,013, `UNIT=mshr_coh_arb`) and one of the 16 entries (1,384, `UNIT=mshr_entry`). The unit's own logic, with the small round-robin arbiters that the flow merges into it, has no config. None was run for lack of time |
+| Miss handling (`UNIT=mshr`) | 99,254, and 63,172 at the smallest build | Too large even at the smallest build, so its children are laid out one at a time from the unit's default netlist: the writeback entries (32,022 cells, `UNIT=mshr_writeback`), the allocator (13,050, `UNIT=mshr_alloc`), the fill buffer (10,292, `UNIT=mshr_fill_buffer`), the L1 port arbiter (6,639, `UNIT=mshr_dc_arb`), the snoop handler (5,567, `UNIT=mshr_snoop`), the coherence arbiter (3,013, `UNIT=mshr_coh_arb`) and one of the 16 entries (1,384, `UNIT=mshr_entry`). The unit's own logic, with the small round-robin arbiters that the flow merges into it, has no config. The children with many ports (up to 2,960) have cores of 8% to 25% utilization, so that their pins fit on the core edges. The coherence arbiter was still running when this table was written, and the others were not run |
 | L1 data cache (`UNIT=dcache`) | 154,860 and 130 macros, and 80,780 at 4 ways | Too large even at 4 ways, so it is laid out child by child (see below) |
 | Store queue (`UNIT=sq`) | 286,412 | Too large. Its children are the SQ's own logic, the store buffer, two forwarding units and the store-address pipe. The SQ's own logic and the store buffer exceed 50,000 cells alone, and the smallest build of the SQ was not synthesized |
 | Load queue (`UNIT=lq`) | 356,927 | Too large, and its children have no layout config |
