@@ -102,18 +102,33 @@ Targets that are missed or not measured
 - The LQ's line filter (6,811 cells) is below the LQ line comparators that
   it gates (20,320 cells) in the area table of ``make area``, and neither
   holds a flop. The LQ has 356,927 cells and the SQ 286,412.
-- Only the atomics unit and the uncached path have been laid out
-  (``make pnr UNIT=amo``, ``make pnr UNIT=uncached``). The README lists the
-  units not laid out. A unit past about 50,000 cells even at its smallest
-  build must be laid out one child at a time. The miss handling unit has
-  63,172 cells at its smallest build (4 MSHRs, LQ 32, 4 L1 ways), half of them
-  in its writeback entries (31,422). The L1 data cache has 80,780 cells at 4
-  ways, and the store queue 310,656 at the default size. The dependence
-  predictor (50,030 cells and 3 macros) was stopped after global route and the
-  DTLB (47,371 cells) in global placement, because neither detailed route
-  would fit in memory beside the CSR unit's. That route reached 7.3 GB for
-  25,411 cells, so a unit of 50,000 cells is expected to need about twice as
-  much.
+- Only the atomics unit, the uncached path, the L1 way predictor of load
+  pipe 0 and the L1 bank arbiter have been laid out (``make pnr UNIT=amo``,
+  ``uncached``, ``dcache_way_pred``, ``dcache_bank_arb``). The bank arbiter
+  meets 2.78 ns at WC with 1.6 ps to spare. The README lists the units and
+  children not laid out. The DTLB, the dependence predictor, the CSR unit and
+  most L1 and MSHR children have configs but were not run, because the way
+  predictor alone took 65 minutes on the shared machine. A unit past about
+  50,000 cells even at its smallest build must be laid out one child at a
+  time. The miss handling unit has 63,172 cells at its smallest build
+  (4 MSHRs, LQ 32, 4 L1 ways), half of them in its writeback entries
+  (31,422). The L1 data cache has 80,780 cells at 4 ways, and the store queue
+  310,656 at the default size.
+- The L1 data array (``make pnr UNIT=dcache_data``, 64 macros) was not laid
+  out in two attempts. The flow's macro placer stopped on an assertion in a
+  design without standard cells, and with the macros placed in a grid
+  (``syn/dcache_data_place.tcl``), hold repair at 2,688 macro input pins
+  stopped at its buffer limit with a hold WNS of -517.1 ps. The child's
+  interim minimum input delay of 100 ps includes no clock insertion delay
+  before the launching flop.
+- With the port budget from the joined block of 66ff5fa, load pipe 0 misses
+  setup by 333.9 ps before placement (``make unit-synth UNIT=load_pipe0
+  PNR_NETLIST=...``), on the block's path from ``flush_sq_tail`` to
+  ``cancel_valid`` that the SQ no longer has.
+- The L1 store write gate (``make pnr UNIT=dcache_write_gate``) failed its
+  first attempt, because its 3,237 port pins did not fit on the edges of a
+  core at 50% utilization (PPL-0024). The children with many pins now set
+  their utilization from the pin count.
 - The L1 tag array (``make pnr UNIT=dcache_tags``, 656 cells and 64 macros
   after synthesis) was not laid out in two attempts. At 50% utilization macro
   placement stopped (MPL-0065), because the 64 macros with their 2 um halos
@@ -123,14 +138,17 @@ Targets that are missed or not measured
   slack of -210 ps. It inserted 668 hold buffers and reached +0.4 ps, but
   detailed placement could not place 25 of the new buffers and output buffers
   (DPL-0036), so the run stopped.
-- Every unit layout uses an interim port budget (30% of the period as the
+- Every unit SDC takes its delays from the joined block netlist of 66ff5fa
+  (``syn/run_pnr.sh --budget``). The minimum delays come from the slow
+  corner, so the hold checks at BC are optimistic where logic precedes a unit
+  pin. A child of a unit keeps the interim budget (30% of the period as the
   maximum delay, 100 ps as the minimum input delay, 0 as the minimum output
-  delay), because ``syn/run_pnr.sh --budget`` needs the joined block netlist
-  of ``make synth``. A child of a unit keeps this budget even then, because
-  only the pins of a unit instance are timed in the block.
-- The layout report counts a macro pin as reached when its net is routed and
-  the pin has a pin access point. It does not check that the routed wire
-  touches the pin's shape.
+  delay), because only the pins of a unit instance are timed in the block.
+  The atomics unit and the uncached path were laid out with the interim
+  budget and have not been laid out again with their new SDCs.
+- The layout report counts a macro pin as reached when a routed wire on one
+  of the pin's layers, or a via, overlaps the pin's bounding box. It is not a
+  full connectivity check.
 - The test ``latency`` has not run on the synthesized netlist
   (``make netlist-sim``). A Verilator lint of the testbench around a 420,000-cell
   netlist did not finish in 20 minutes, so the whole block (1,061,583 cells)
