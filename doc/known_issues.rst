@@ -96,16 +96,17 @@ Targets that are missed or not measured
 - The layout report counts a macro pin as reached when its net is routed and
   the pin has a pin access point. It does not check that the routed wire
   touches the pin's shape.
-- The test ``latency`` has not run on the synthesized netlist
-  (``make netlist-sim``). A Verilator lint of the testbench around a 420,000-cell
-  netlist did not finish in 20 minutes, so the whole block (1,061,583 cells)
-  may not build in Verilator on these machines.
-- The reset from X of the SQ's earlier netlist alone failed
-  (``make netlist-sim NETLIST_SIM_ARGS=--units``), because the per-entry flags
-  of ``flg_sq`` had no reset and ``atomic.sq_data_valid`` stayed unknown. The
-  flags are now reset. The new SQ netlist was made after the reset check was
-  run and has not been checked. The other ten unit netlists of the present
-  RTL, the LQ's among them, pass the check.
+- The test ``latency`` passes on the joined netlist (``make netlist-sim``),
+  but Verilator runs the netlist as plain logic that yosys made from the
+  Liberty functions of the cells, not the platform's cell models, and in two
+  states. The bound checkers are left out, and the testbench's reads inside
+  the MSHR, the store buffer and the LQ's hand-over are held at 0, so no
+  other test has run on the netlist.
+- The reset from X of the joined netlist in Icarus did not finish, because
+  ``iverilog`` passed the limit of 8 GB a run after 110 s. Every unit netlist
+  of the present RTL passes the check alone, the SQ's among them
+  (``make netlist-sim NETLIST_SIM_ARGS=--units``). The whole block has left
+  reset only from random two-state values, in the Verilator run.
 - ``figure_snoop_filter`` gives 23.9% full LQ searches per snoop against the
   target of at most 25%, so the margin is small. The filter is not what sets
   it: of the 92 searches for lost lines in that run, 91 found a load holding

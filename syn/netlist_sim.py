@@ -457,14 +457,22 @@ def block_test(args, work, flow_home):
         raise SimError(f"no module flg_lsu in {args.netlist}")
     units = [kind for kind, _, _ in unit_netlist.instances_of(modules["flg_lsu"]) if kind in modules]
     print(f"netlist-sim: turning {args.netlist} into plain logic, {len(units)} units and the top", flush=True)
-    sources = {unit: plain_netlist(args, work, modules, unit, plain_name(unit), flow_home) for unit in units}
+    # Name each unit block after its instance, because Verilator spells a double underscore out in its file names
+    blocks = {unit: "flg_netlist_" + unit.rsplit(".", 1)[-1] for unit in units}
+    sources = {unit: plain_netlist(args, work, modules, unit, blocks[unit], flow_home) for unit in units}
     top = plain_netlist(args, work, modules, "flg_lsu", NETLIST_TOP, flow_home, outside=units)
     del modules
+    text = top.read_text()
+    for unit, block in blocks.items():
+        text, count = re.subn(rf"^  {re.escape(plain_name(unit))} ", f"  {block} ", text, flags=re.M)
+        if count != 1:
+            raise SimError(f"no single instance of {unit} in the top netlist")
+    top.write_text(text)
 
     # Build the units one at a time, largest first, so that only one large block is in memory
     libraries = []
     for unit in sorted(units, key=lambda name: sources[name].stat().st_size, reverse=True):
-        libraries += build_library(args, work, sources[unit], plain_name(unit))
+        libraries += build_library(args, work, sources[unit], blocks[unit])
     macros = sorted((ROOT / "rtl" / "macros").glob("*.sv"))
     sources = [ROOT / "rtl" / "flg_pkg.sv", *macros, top, *libraries, write_block_wrapper(work)]
     return verilator_test(args, work, sources, "the joined netlist")

@@ -188,7 +188,7 @@ Targets outside CI:
 | `make model` | The Murphi models of the coherence messages, of the L1 pipeline and of two-hart memory ordering with rumur (Debian package `rumur`) |
 | `make synth` | The OpenROAD flow's synthesis of the block on ASAP7 by units (see Synthesis below): one flow run per unit instance and one for the top's own logic, several at once, the netlists joined, the whole block timed in OpenSTA at the slow corner, and the area table |
 | `make area` | The area table (`scripts/area_report.py`) of the joined netlist of the last `make synth` |
-| `make netlist-sim` | The joined netlist of `make synth` with the ASAP7 cell models and the macro models: the test `latency` of the default build in Verilator, and a reset from X in Icarus that checks every control output of `flg_lsu` |
+| `make netlist-sim` | The joined netlist of `make synth`: the test `latency` of the default build in Verilator, on the netlist turned into plain logic by yosys and built unit by unit into libraries, and a reset from X in Icarus with the ASAP7 cell models that checks every control output of `flg_lsu`. `NETLIST_SIM_ARGS` can put one unit netlist in place of its RTL (`--substitute`) or reset each unit netlist alone (`--units`) |
 | `make pnr` | The stock flow through detailed route on one unit or child (`UNIT=amo` by default, or any config of `syn/` but `config.mk` and `unit.mk`), from `syn/<unit>.mk` and `syn/<unit>.sdc`, with a report of slack at both corners, area, routing, DRC count, power, run time and peak memory |
 | `make unit-synth` | The flow's synthesis of one unit alone (`UNIT=amo` by default, or any config of `syn/` that has its SDC) and a setup-timing report of its netlist at the slow corner without placement |
 | `make module-synth` | Yosys synthesis of one module alone (`MODULE=flg_sb` by default), mapped by ABC on the slow-corner RVT cells with yosys's own script or, with `ABC=speed`, the flow's speed script, under a wall-clock limit, with its time, cell counts and logic depth |
@@ -408,26 +408,69 @@ below `u_lq` by module name (`flg_line_tag_filter` and `flg_lq_line_match`;
 
 The filter has fewer cells than the comparators, and neither holds a flop.
 
-`make netlist-sim` (`syn/netlist_sim.py`) simulates the joined netlist with the
-platform's RVT cell models and `empty.v` and the project's macro models. In
-Verilator it builds the default testbench around the netlist and runs the test
-`latency`. The testbench reads a few signals inside the RTL hierarchy (MSHR
-entries, the store buffer's write and the LQ's hand-over), and a wrapper holds
-these at 0 in the netlist build, so only tests that do not depend on them are
-valid there (`latency` does not). In Icarus it starts the netlist from X, every
-flop and macro output unknown, holds `rst` for 16 cycles with every input at 0,
-and fails if any control output of `flg_lsu` (the valids, readies, busy flags,
+`make netlist-sim` (`syn/netlist_sim.py`) simulates the netlists of
+`make synth`. In Verilator it builds the default testbench around the joined
+netlist and runs the test `latency`, and in Icarus it resets the joined netlist
+from X.
+
+A Verilator lint of the testbench around a 420,000-cell netlist with the
+platform's cell models did not finish in 20 minutes, and Verilator takes about
+5.7 KB a gate of plain logic (5.2 GB for the LQ's 917,443 gates and flops), so
+the 2.7 million gates and flops of the block do not fit in one Verilator process on
+these machines. The script therefore first turns the netlist into plain
+logic. Yosys reads the slow-corner RVT Liberty files with their logic
+functions, so that every cell becomes a few gates or a flop, flattens the cells
+into the netlist's modules and writes these as plain Verilog. The modules and
+the RAM macro instances are kept, and the project's macro models stand behind
+the macros. Escaped names become plain identifiers with `__` in place of each
+dot (the pin `load1.ag_grant` becomes `load1__ag_grant`). One yosys run reads
+at most 60,000 cells (`--batch-cells`), because its Verilog reader takes about
+10 KB a cell. Each unit of `flg_lsu` is then verilated and compiled into a
+library of its own (`verilator --lib-create`), largest first, and the
+testbench build reads only the top's own logic and the wrappers of the
+libraries. No Verilator process holds more than one unit.
+
+With `--substitute <instance>` the test runs instead on the RTL of the block
+with the netlist of one unit from `build/synth/units` in place of that unit
+(`--substitute all` takes every unit in turn). A generated wrapper with the
+unit's RTL header connects the interface signals to the flat ports of the
+netlist. Both load pipes are `flg_load_pipe`, so their wrapper takes the
+netlist for the `PIPE_INDEX` of the unit's config and a renamed copy of the RTL
+for the other pipe.
+
+The bound checkers of `rtl/checkers` are left out of every netlist build. The
+testbench reads a few signals inside the RTL hierarchy (MSHR entries, the store
+buffer's write and the LQ's hand-over). Where that hierarchy is a netlist, the
+wrapper holds these signals at 0, so only tests that do not depend on them are
+valid there (`latency` does not).
+
+In Icarus the script simulates the netlist itself with the platform's RVT cell
+models, `empty.v` and the project's macro models. It starts from X, every flop
+and macro output unknown, holds `rst` for 16 cycles with every input at 0, and
+fails if any control output of `flg_lsu` (the valids, readies, busy flags,
 queue tails and free counts, and events) is unknown in the 8 cycles after the
 reset falls. The check also fails when nothing is unknown before the first
 clock edge, because then it could not have found an X. With `--units` the same
-check runs on every unit netlist of `build/synth/units` alone, where the grants
-count as control outputs too.
+check runs on every unit netlist of `build/synth/units` alone (or on the units
+named after it), where the grants count as control outputs too.
+
+Every step has a limit of 3,600 s (`--timeout`) and of 8 GB over all its
+processes (`--memory-limit`, sampled every second), and prints its time and
+peak memory. The target fails on a missing netlist, a step that fails or
+reaches a limit, a wrapper port whose width differs from the netlist's, and a
+test or check that does not print its pass line.
+
+The results below come from `make netlist-sim` with
+`NETLIST_SIM_ARGS="--synth-dir <folder>"` naming the results of a full
+`make synth` of the present RTL (1,061,583 cells), on the shared 8-core machine
+with two jobs.
 
 | Simulation | Result | Make target |
 |---|---|---|
-| Test `latency` in Verilator on the joined netlist | not run. A Verilator lint of the testbench around 420,000 cells did not finish in 20 minutes, and the joined netlist has 1,061,583 cells | `make netlist-sim` |
-| Reset from X in Icarus, block without the LQ (its stub in place), on the RTL before the LQ's filter, the timing fixes and the SQ flag reset | passed: 21 of 41 control outputs unknown before the first clock edge, all known from the first reset cycle on and in the 8 cycles after reset, 398 s | `make netlist-sim NETLIST_SIM_ARGS="--only icarus"` |
-| Reset from X in Icarus, each unit netlist alone | 10 of 11 passed on the netlists of the present RTL (the LQ in 198 s, the L1 in 95 s). The SQ's netlist of the present RTL was made after this run, so it counted as failed and is not checked. Its earlier netlist failed, because `atomic.sq_data_valid` stayed unknown after reset, before its entry flags were reset | `make netlist-sim NETLIST_SIM_ARGS=--units` |
+| Test `latency` in Verilator on the joined netlist | passed, 519 cycles, with 4 cycles load-to-use on a way-predicted hit and on a forwarded load and 5 on a way mispredict. Yosys made 2,699,524 gates and flops (81,528 flops) in 251 s, at most 1.25 GB a run. The units took 1,591 s to build into libraries, the LQ 325 s to verilate at 5.21 GB and 275 s to compile, the SQ 299 s at 3.90 GB and 156 s. The testbench build and the run took 38 s. 31 min 24 s in all | `make netlist-sim NETLIST_SIM_ARGS="--only verilator"` |
+| Test `latency` in Verilator on the RTL with one unit netlist in place of its unit | passed for each of the 11 units alone. The LQ, the SQ, the MSHR unit and the atomics unit were built as libraries, as above (the LQ took 351 s to verilate at 5.19 GB). The other seven ran with earlier forms of the script, which verilated the unit's plain logic in the testbench's own process (both load pipes, the CSR unit, the predictor and the uncached path) or with Verilator's `--hierarchical` (the DTLB and the L1 data cache, 4.04 GB) | `make netlist-sim NETLIST_SIM_ARGS="--substitute all"` |
+| Reset from X in Icarus, joined netlist | not finished. `iverilog` reached the limit of 8 GB after 110 s and was stopped. Its peaks on the unit netlists alone add up to about 10 GB. In a manual run, `iverilog` took 3.39 GB and 547 s on the LQ's plain logic from yosys against 3.48 GB and 54 s on its cells, so plain logic does not help | `make netlist-sim NETLIST_SIM_ARGS="--only icarus"` |
+| Reset from X in Icarus, each unit netlist alone | passed for all 11 unit netlists of the present RTL, in two runs as the netlists appeared, the SQ's among them (13 of its 28 control outputs unknown before the first clock edge, all known after reset). The largest compiles were the LQ's (54 s, 3.48 GB) and the SQ's (38 s, 2.83 GB) | `make netlist-sim NETLIST_SIM_ARGS=--units` |
 
 ## Layout
 
@@ -591,11 +634,11 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   to `cancel_valid` still fails by 342.8 ps. The LQ, the SQ (its forwarding
   units and store buffer) and the DTLB took more than 20 minutes in ABC on the
   loaded machine, and the SQ's run took 1 h 53 min.
-- The synthesized netlist has not run a top-level test. The SQ's entry flags
-  are now reset, after its earlier netlist left reset with
-  `atomic.sq_data_valid` unknown. Every other unit netlist of the present RTL
-  leaves reset from X with its control outputs known, and the SQ's new netlist
-  has not been checked.
+- The joined netlist passes the test `latency` in Verilator, but as plain
+  logic that yosys made from the Liberty functions, in two-state simulation and
+  without the bound checkers. Every unit netlist leaves reset from X with its
+  control outputs known in Icarus, the SQ's included, but the reset check of
+  the joined netlist needs more than the 8 GB that a run may take.
 - Full LQ searches per snoop summed over every single-hart test with snoops
   are 24.7% (`make test`, check `figure_snoop_sum`), against at most 25%, so
   the margin is small.
