@@ -25,11 +25,11 @@ CELL_LIBERTY = ("asap7sc7p5t_AO_RVT_SS", "asap7sc7p5t_INVBUF_RVT_SS", "asap7sc7p
                 "asap7sc7p5t_SEQ_RVT_SS")
 CONTROL = re.compile(r"(_valid|_ready|_grant|_busy)$|^evt_|^(lq|sq)_(tail|free_count)$")
 RESET_CYCLES = 16
+CHECK_CYCLES = 8
 TIME_LIMIT = -1000
 MEMORY_LIMIT = -1001
-CHECK_CYCLES = 8
 
-# Split the generated C++ finely, so that no single file of a million-cell model stalls the compile
+# Split the generated C++ finely, so that no single file of a large unit stalls the compile
 NETLIST_VERILATOR_FLAGS = ["--output-split", "20000", "--output-split-cfuncs", "2000", "-Wno-UNOPTFLAT", "-Wwarn-WIDTH"]
 
 # The testbench reads these signals inside the RTL hierarchy, so a netlist wrapper holds them at 0
