@@ -468,7 +468,7 @@ with two jobs.
 | Simulation | Result | Make target |
 |---|---|---|
 | Test `latency` in Verilator on the joined netlist | passed, 519 cycles, with 4 cycles load-to-use on a way-predicted hit and on a forwarded load and 5 on a way mispredict. Yosys made 2,699,524 gates and flops (81,528 flops) in 251 s, at most 1.25 GB a run. The units took 1,591 s to build into libraries, the LQ 325 s to verilate at 5.21 GB and 275 s to compile, the SQ 299 s at 3.90 GB and 156 s. The testbench build and the run took 38 s. 31 min 24 s in all | `make netlist-sim NETLIST_SIM_ARGS="--only verilator"` |
-| Test `latency` in Verilator on the RTL with one unit netlist in place of its unit | passed for each of the 11 units alone, each unit built as a library as above, in four runs of `--substitute` with the units named. The LQ took 351 s to verilate at 5.19 GB, the SQ 256 s at 3.90 GB and the L1 data cache 129 s at 2.26 GB | `make netlist-sim NETLIST_SIM_ARGS="--substitute all"` |
+| Test `latency` in Verilator on the RTL with one unit netlist in place of its unit | passed for each of the 11 units alone, each unit built as a library as above, in five runs of `--substitute` with the units named. The LQ took 351 s to verilate at 5.19 GB, the SQ 256 s at 3.90 GB and the L1 data cache 129 s at 2.26 GB | `make netlist-sim NETLIST_SIM_ARGS="--substitute all"` |
 | Reset from X in Icarus, joined netlist | not finished. `iverilog` reached the limit of 8 GB after 110 s and was stopped. Its peaks on the unit netlists alone add up to about 10 GB. In a manual run, `iverilog` took 3.39 GB and 547 s on the LQ's plain logic from yosys against 3.48 GB and 54 s on its cells, so plain logic does not help | `make netlist-sim NETLIST_SIM_ARGS="--only icarus"` |
 | Reset from X in Icarus, each unit netlist alone | passed for all 11 unit netlists of the present RTL, in two runs as the netlists appeared, the SQ's among them (13 of its 28 control outputs unknown before the first clock edge, all known after reset). The largest compiles were the LQ's (54 s, 3.48 GB) and the SQ's (38 s, 2.83 GB) | `make netlist-sim NETLIST_SIM_ARGS=--units` |
 
