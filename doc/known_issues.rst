@@ -8,17 +8,21 @@ shows it. The README gives the figures that meet their targets.
 Targets that are missed or not measured
 ---------------------------------------
 
-- ``make synth`` joined and timed the whole block, but its unit runs were
-  made in two batches on a machine at a load of 14 to 30, so the 2-hour limit
-  of one whole ``make synth`` was not shown. The SQ's run alone took 1 h 53
-  min (4,233 s of ABC), and the LQ's 60 minutes (1,721 s of ABC).
-- Three units took more than 20 minutes in ABC on that machine and must be
-  restructured: the LQ (1,721 s, led by ``flg_lq`` 506 s and
-  ``flg_lq_line_match`` 361 s), the SQ (4,233 s, led by its two forwarding
-  units ``flg_stlf`` with 1,751 s and 1,253 s and the store buffer with 903 s)
-  and the DTLB (1,734 s,
-  nearly all in ``flg_dtlb``). The DTLB took 276 s of ABC in an earlier run
-  on a less loaded machine, so it may cross the limit only by machine load.
+- The SQ took 1,505 s of ABC in its ``make synth`` run of the present RTL,
+  over the limit of 20 minutes, and ``make synth`` lists it for
+  restructuring. Its own logic ``flg_sq`` was the slowest module with 592 s
+  (158 s to 192 s in earlier runs), ahead of the store buffer (371 s) and the
+  forwarding units (230 s). The run went beside a ``.ci/run`` at a load near
+  13, and the same module took widely different times in runs at other loads
+  (the store buffer 371 s, 784 s and 1,692 s), so the figure is not a quiet
+  machine's. In the whole run of 66ff5fa the LQ (2,020 s) and the L1 data
+  cache (1,314 s) crossed the limit too, and with the present RTL they take
+  396 s and 234 s.
+- The 2-hour limit of one whole ``make synth`` was shown on 66ff5fa (71 min
+  21 s of flow runs with 8 at once). The present RTL was synthesized unit by
+  unit for the LQ, the SQ, the L1 and the miss handling unit and joined with
+  the other units' netlists of that run, whose RTL has not changed, so no
+  single run of the present RTL was timed.
 - The forwarding unit (``flg_stlf``) has been restructured for ABC. Its
   one-hot selects drive AND-OR trees instead of priority chains as long as the
   queue, its position encoders are log-deep, the age compare of its DATA
@@ -62,25 +66,24 @@ Targets that are missed or not measured
   The deepest path now runs from the age order through the fence and same-line
   rules and the drain pick to the issued-bank flags, and the push ready output
   still waits on the drain pick.
-- The joined block misses 2.78 ns at the slow corner by 1,362.3 ps (TNS
-  -135,507.7 ps, ``make synth``). The worst paths run combinationally from
-  the ``flush_lq_tail`` input through the LQ's ordering logic and the pick of
-  the oldest exposed marked load to the ``flush_req_rob_id`` outputs. The path
-  from ``flush_sq_tail`` through the SQ's store-address pipe and forwarding
-  port and load pipe 0's writeback to ``cancel_valid`` failed by 342.8 ps
-  (511.3 ps in an earlier join). A join without the SQ also showed paths from
-  ``ld_issue_lq_index`` through the LQ entry read and the L1's tag ports into
-  the MSHR entries failing by up to 156.4 ps. These are the second attempt at
-  the clock, and each path needs a register in the RTL. Since that join the
-  MSHR's L1 port arbiter registers the L1's take of a tag probe, so the paths
-  into the MSHR end at that register. The LQ picks the oldest exposed marked
-  load and the oldest ordering violator from registered state only and
-  applies the flush of the same cycle to the picked load with one position
-  compare, so ``flush_lq_tail`` and ``commit_lq_count`` no longer pass through
-  either pick or the ROB-id read. The forwarding ports take the resolving
-  store before its flush check, and a Yosys cone query of ``flg_sq`` finds no
-  combinational path from ``flush_sq_tail`` or ``flush_valid`` to either
-  forwarding port.
+- The joined block misses 2.78 ns at the slow corner by 94.1 ps (TNS
+  -27,172.0 ps, ``make synth``). Every failing path starts at the
+  ``ld_issue_lq_index`` input (40% of the period as its budget), reads a
+  replayed load's fields through the LQ's 72-to-1 entry read, computes load
+  pipe 0's AG-stage tag request, and passes the L1's tag port arbitration to
+  the address pins of the tag macros, whose last gate drives 8 macro pins
+  without placement buffering. Fixing it needs a register on the replay read,
+  or the issue port carrying the fields the AG stage needs. This was the third
+  attempt at the clock. The whole run of 66ff5fa missed by 1,362.3 ps (TNS
+  -135,507.7 ps) on combinational paths from ``flush_lq_tail`` to
+  ``flush_req_rob_id``, with ``flush_sq_tail`` to ``cancel_valid`` at
+  -342.8 ps and paths into the MSHR entries and the store buffer's entry
+  states. Those are gone: the LQ picks its flush-request loads from
+  registered state and applies the flush of the same cycle as one position
+  compare on the picked load, the forwarding ports take the resolving store
+  before its flush check, the MSHR's L1 port arbiter registers the L1's take
+  of a tag probe, and the store buffer chooses its probe offer without the
+  L1's grant and drives its GetM request and used notice from registers.
 - The port budgets of ``syn/constraint.sdc`` (20% to 40% of the period by
   port group) are the block's assumptions about the core, the L2 TLB and the
   cluster interface, not figures taken from them.
@@ -158,8 +161,11 @@ Targets that are missed or not measured
 - The reset from X of the joined netlist in Icarus did not finish, because
   ``iverilog`` passed the limit of 8 GB a run after 110 s. Every unit netlist
   of the present RTL passes the check alone, the SQ's among them
-  (``make netlist-sim NETLIST_SIM_ARGS=--units``). The whole block has left
-  reset only from random two-state values, in the Verilator run.
+  (``make netlist-sim NETLIST_SIM_ARGS=--units``, on the netlists of 66ff5fa
+  for the units unchanged since and of the present RTL for the LQ, the SQ,
+  the L1 and the miss handling unit). The whole block has left reset only
+  from random two-state values, in the Verilator run of the netlist of
+  66ff5fa.
 - ``figure_snoop_filter`` gives 23.9% full LQ searches per snoop against the
   target of at most 25%, so the margin is small. The filter is not what sets
   it: of the 92 searches for lost lines in that run, 91 found a load holding
@@ -365,8 +371,10 @@ Timing paths known from reading
   (``flg_replay``). The hand-over's ``oldest_valid`` compares
   ``oldest_rob_id`` with the head's ROB id. The AG stage of each load pipe
   reads its entry fields through the issued LQ index, a 72-to-1 read after
-  the issue port's 40% input budget. Only the last of these has been timed in
-  a join (see above).
+  the issue port's 40% input budget. The join of the present RTL times all
+  of them, and only the last fails (see above): each of its 721 failing
+  endpoints (the tag macros' address pins down to -94.1 ps and the way
+  predictors' entry flops down to -31.7 ps) starts at ``ld_issue_lq_index``.
 - The L1's tag-port grant, which the atomics unit's port mux passes to the
   store buffer and uses for the atomics unit's own probe, misses 2.78 ns in
   the joined block. The path starts at the ``ld_issue_lq_index`` input and

@@ -238,7 +238,7 @@ because Spike in this package traps on misaligned accesses.
 | Branch coverage of `rtl/`, same run | at least 90% | 97.6% (1,752 of 1,795) | `make coverage` |
 | Mutants killed by their test | all but at most two waived | 65 of 77 rows killed, 10 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77, 83), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 31.1 minutes of a `.ci/run`. Rows 7 and 69 left the table because their lines are gone, row 17 left it for the same reason after that run, and rows 82 to 85 were drawn on the LQ's new filter and comparators | `make mutants` |
 | Formal proofs of the CI list | all pass | 31 of 31 passed in a `.ci/run` (21.4 min, 16.4 CPU minutes) | `make formal` |
-| Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | -1,362.3 ps, TNS -135,507.7 ps, on combinational paths from `flush_lq_tail` through the LQ's pick of the oldest exposed marked load to `flush_req_rob_id` (see Synthesis) | `make synth` |
+| Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | -94.1 ps, TNS -27,172.0 ps, on paths from `ld_issue_lq_index` through the LQ's entry read, load pipe 0's AG stage and the L1's tag port arbitration to the tag macros' address pins (see Synthesis). -1,362.3 ps and TNS -135,507.7 ps in the whole run of 66ff5fa | `make synth` |
 | Worst setup slack of the L1 data cache synthesized alone (154,990 cells with 130 macros, 45,288 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | +169.6 ps, TNS 0. The closest endpoints are the outputs `fill.read_ready` (+169.6 ps), `load1.tlb_cancel` (+222.5 ps) and `load1.ag_grant` (+254.7 ps). 12 min, 0.7 GB | `make unit-synth UNIT=dcache` |
 | Worst setup slack of the DTLB synthesized alone (47,579 cells, 6,854 um2), same conditions | 0 or more | +74.5 ps, TNS 0. The worst endpoints are `wake.tlb_refill_id[0]` (+74.5 ps) and `lookup0.miss` (+82.5 ps). The miss ids that a lookup returns, which missed by up to 100.7 ps before they were chosen late from every miss pattern, have +136.0 ps or more. 41 min on a loaded machine with 2 cores (ABC 397 s of CPU), 0.4 GB | `make unit-synth UNIT=dtlb` |
 | Worst setup slack of the SQ synthesized alone (281,747 cells, 34,608 um2), same conditions | 0 or more | +84.7 ps, TNS 0. The worst endpoints are the store buffer's `uncached.quiet` register (+84.7 ps) and `sq_free_count` (+90.6 ps). The forwarding ports' `tlb_no_read` has +231.9 ps, and `flush_req_rob_id` +311.8 ps. 27 min 30 s (1,103 s of CPU) on a machine at a load near 20 | `make unit-synth UNIT=sq` |
@@ -312,82 +312,84 @@ capturing flop's hold time is covered by its own clock insertion.
 
 ### Results
 
-The figures below come from two `make synth` runs on the present RTL (four
-units with `SYNTH_UNITS`, then the other eight), on the shared 8-core machine
-while tests, proofs and a `.ci/run` ran beside them at a load of 14 to 30, so
-every run took longer than on a quiet machine (the DTLB's ABC mapping took
-276 s in an earlier run of the same config on a less loaded machine and
-1,734 s here). No elapsed time of one whole `make synth` was measured.
+The figures below come from a whole `make synth` of 66ff5fa, then from unit
+runs of the units whose RTL changed after it, joined with the other unit
+netlists of the first run. All ran on the shared 8-core machine beside tests,
+proofs and layouts at a load of 5 to 25, and the last SQ run beside a
+`.ci/run`, so the times are longer than on a quiet machine.
 
-| Instance | Run time | Peak memory | ABC time | Slowest modules in ABC |
-|---|---|---|---|---|
-| `u_load_pipe0` | 16 min 53 s | 0.32 GB | 189 s | `flg_pmp` 99 s, `flg_load_pipe` 46 s |
-| `u_load_pipe1` | 17 min 20 s | 0.32 GB | 201 s | `flg_pmp` 120 s, `flg_load_pipe` 49 s |
-| `u_lq` | 60 min 4 s | 1.16 GB | 1,721 s | `flg_lq` 506 s, `flg_lq_line_match` 361 s, `flg_lq_update` 185 s |
-| `u_sq` | 1 h 53 min 46 s | 0.98 GB | 4,233 s | `flg_stlf` 1,751 s and 1,253 s, `flg_sb` 903 s, `flg_sq` 192 s |
-| `u_amo` | 9 min 23 s | 0.29 GB | 86 s | `flg_amo` 49 s, `flg_amo_alu` 35 s |
-| `u_dtlb` | 36 min 11 s | 0.39 GB | 1,734 s | `flg_dtlb` 1,725 s |
-| `u_mdp` | 17 min 29 s | 0.39 GB | 562 s | `flg_mdp` 561 s |
-| `u_csr` | 12 min 1 s | 0.34 GB | 344 s | `flg_lsu_csr` 344 s |
-| `u_dcache` | 34 min 16 s | 0.66 GB | 1,132 s | `flg_dcache_lookup` 248 s, `flg_dcache_probe` 246 s, `flg_dcache_state` 171 s |
-| `u_mshr` | 25 min 34 s | 0.53 GB | 1,017 s | `flg_mshr_alloc` 395 s, `flg_writeback` 142 s |
-| `u_uncached` | 7 min 7 s | 0.28 GB | 17 s | `flg_uncached` 17 s |
-| top with stubs | 2 min 14 s | 0.31 GB | 2 s | |
+The whole `make synth` of 66ff5fa took 71 min 21 s from the first flow run to
+the last (1 h 12 min 54 s with the join, the timing and the area table), with
+8 flow runs at once. Its flow runs held at most 1.16 GB each and 5.6 GB summed
+over all of them, and the join and timing process peaked at 3.2 GB.
 
-Three units took more than 20 minutes in ABC on that machine and are listed
-by `make synth` for restructuring: the LQ, the SQ and the DTLB. The LQ's
-counting filter, which ABC did not map in 86 minutes before, is gone, and the
-LQ now maps in 1,721 s with its own logic (506 s) and its line comparators
-(361 s) the slowest parts.
+| Instance | RTL | Run time | Peak memory | ABC time | Slowest modules in ABC |
+|---|---|---|---|---|---|
+| `u_load_pipe0` | 66ff5fa | 1 min 56 s | 0.32 GB | 32 s | `flg_pmp` 16 s, `flg_load_pipe` 10 s |
+| `u_load_pipe1` | 66ff5fa | 1 min 54 s | 0.32 GB | 32 s | `flg_pmp` 15 s, `flg_load_pipe` 10 s |
+| `u_lq` | present | 10 min 11 s | 1.20 GB | 396 s | `flg_lq_update` 144 s, `flg_lq` 62 s, `flg_lq_dependence` 21 s |
+| `u_sq` | present | 29 min 38 s | 0.97 GB | 1,505 s | `flg_sq` 592 s, `flg_sb` 371 s, `flg_stlf` 230 s |
+| `u_amo` | 66ff5fa | 1 min 23 s | 0.29 GB | 12 s | `flg_amo` 7 s, `flg_amo_alu` 4 s |
+| `u_dtlb` | 66ff5fa | 15 min 56 s | 0.39 GB | 780 s | `flg_dtlb` 737 s |
+| `u_mdp` | 66ff5fa | 3 min 17 s | 0.39 GB | 99 s | `flg_mdp` 99 s |
+| `u_csr` | 66ff5fa | 2 min 22 s | 0.34 GB | 56 s | `flg_lsu_csr` 56 s |
+| `u_dcache` | present | 8 min 34 s | 0.65 GB | 234 s | `flg_dcache_state` 60 s, `flg_dcache_probe` 43 s, `flg_dcache_lookup` 25 s |
+| `u_mshr` | present | 5 min 11 s | 0.53 GB | 150 s | `flg_mshr_alloc` 56 s, `flg_writeback` 22 s, `flg_fill_buffer` 16 s |
+| `u_uncached` | 66ff5fa | 1 min 25 s | 0.28 GB | 2 s | `flg_uncached` 2 s |
+| top with stubs | 66ff5fa | 0 min 27 s | 0.31 GB | 0 s | |
 
-When the SQ's run had finished (1 h 53 min 46 s, 0.98 GB, 4,233 s of ABC, led
-by the two forwarding units `flg_stlf` with 1,751 s and 1,253 s and the store
-buffer with 903 s), the whole block was joined and timed
-(`make synth SYNTH_JOIN_ONLY=1`, which exited 0). Every pin of all eleven
-units linked. At the slow corner against `syn/constraint.sdc` the setup WNS
-is -1,362.3 ps and the TNS -135,507.7 ps. The worst hold slack at the slow
-corner with ideal clocks is +63.5 ps. The worst setup paths:
+The units marked 66ff5fa have had no RTL change since. In the whole run of
+66ff5fa three units took more than 20 minutes in ABC: the LQ (2,020 s, led by
+`flg_lq_mark` with 586 s), the SQ (3,792 s, led by the store buffer with
+1,692 s and the two forwarding units with 922 s and 788 s) and the L1 data
+cache (1,314 s). With the present RTL the LQ and the L1 map well inside the
+limit, but the SQ still takes 1,505 s, with its own logic (`flg_sq`, 158 s to
+192 s in earlier runs) now the slowest module at 592 s. `make synth` lists
+the SQ for restructuring.
+
+The present RTL joined and timed (`make synth SYNTH_JOIN_ONLY=1`, exit 0,
+every pin of all eleven units linked) misses 2.78 ns at the slow corner by
+94.1 ps, with a TNS of -27,172.0 ps. The whole run of 66ff5fa gave -1,362.3 ps
+and -135,507.7 ps. The worst hold slack at the slow corner with ideal clocks
+is +63.5 ps. The worst setup paths of the present RTL:
 
 | Start point | End point | Slack |
 |---|---|---|
-| `flush_lq_tail[3]` (input) | `flush_req_rob_id[4]` (output) | -1,362.3 ps |
-| `flush_lq_tail[3]` (input) | `flush_req_rob_id[6]` (output) | -1,362.3 ps |
-| `flush_lq_tail[3]` (input) | `flush_req_rob_id[3]` (output) | -1,357.3 ps |
-| `flush_lq_tail[3]` (input) | `flush_req_rob_id[5]` (output) | -1,357.3 ps |
-| `flush_sq_tail[0]` (input) | `cancel_valid[0]` (output) | -342.8 ps |
+| `ld_issue_lq_index[0]` (input) | `u_dcache/u_tags/g_bank[1].g_copy[0].g_way[0]` tag macro, `addr_in[4]` | -94.1 ps |
+| `ld_issue_lq_index[0]` (input) | the other 7 ways of the same tag bank copy, `addr_in[4]` | -94.1 ps |
+| `ld_issue_lq_index[0]` (input) | `u_dcache/u_tags/g_bank[2].g_copy[1]` tag macros, `addr_in[0]` | -93.2 ps |
+| `ld_issue_lq_index[0]` (input) | the same macros, `addr_in[1]` | -93.0 ps |
 
-The worst path runs combinationally from the flush input through the LQ's
-ordering logic and the pick of the oldest exposed marked load
-(`u_lq/u_ordering/u_mark/u_expose_pick`) to the flush request output. The path
-from `flush_sq_tail` through the SQ and load pipe 0 to `cancel_valid` failed
-by 342.8 ps against 511.3 ps in the earlier join. It ran through the flush
-check of the resolving store that the forwarding ports show to the load pipes.
-The ports now take that store before its flush check, because a store that a
-flush discards is older than no load that the flush keeps, and a Yosys cone
-query of `flg_sq` finds no combinational path from `flush_sq_tail` or
-`flush_valid` to either port. The block has not been joined and timed again
-since. Before the SQ had
-finished, a join without it gave -156.4 ps on paths from `ld_issue_lq_index`
-through the LQ and the L1's tag ports into the MSHR entries.
+Every one of the 721 failing endpoints (the tag macros' address pins, and the
+way predictors' entry flops down to -31.7 ps) is reached from the load issue
+port. The issued LQ index
+reads a replayed load's fields out of the LQ (a 72-to-1 read behind six levels
+of fan-out buffers), load pipe 0 computes its AG-stage tag request from them,
+and the L1's tag port arbitration drives the tag macros' address pins, whose
+last gate drives 8 macro pins without placement buffering (276.5 ps). The
+flush paths of the earlier run are gone: the LQ picks its flush-request loads
+from registered state, the forwarding ports take the resolving store before
+its flush check, the MSHR registers the L1's take of a tag probe, and the
+store buffer's GetM request and used notice leave from registers.
 
-The area table of the whole join (`make area`), in the slow-corner Liberty
+The area table of the present join (`make area`), in the slow-corner Liberty
 areas:
 
 | Instance | Module | Std cells | Flops | Std-cell area | Macros | Macro area |
 |---|---|---|---|---|---|---|
 | `u_load_pipe0` | `flg_load_pipe` | 16,596 | 1,211 | 2,010.4 um2 | 0 | 0 |
 | `u_load_pipe1` | `flg_load_pipe` | 16,596 | 1,211 | 2,010.4 um2 | 0 | 0 |
-| `u_lq` | `flg_lq` | 356,927 | 21,237 | 41,998.4 um2 | 0 | 0 |
-| `u_sq` | `flg_sq` | 286,412 | 25,057 | 35,059.7 um2 | 0 | 0 |
+| `u_lq` | `flg_lq` | 360,128 | 21,237 | 42,469.1 um2 | 0 | 0 |
+| `u_sq` | `flg_sq` | 281,609 | 25,252 | 34,589.4 um2 | 0 | 0 |
 | `u_amo` | `flg_amo` | 5,841 | 606 | 737.1 um2 | 0 | 0 |
 | `u_dtlb` | `flg_dtlb` | 47,579 | 5,619 | 6,853.8 um2 | 0 | 0 |
 | `u_mdp` | `flg_mdp` | 50,027 | 4,989 | 6,159.5 um2 | 3 | 2,063.9 um2 |
 | `u_csr` | `flg_lsu_csr` | 25,411 | 2,851 | 3,189.5 um2 | 0 | 0 |
-| `u_dcache` | `flg_dcache` | 154,860 | 7,710 | 16,565.4 um2 | 130 | 28,722.8 um2 |
-| `u_mshr` | `flg_mshr` | 99,254 | 10,598 | 12,841.9 um2 | 0 | 0 |
+| `u_dcache` | `flg_dcache` | 148,464 | 7,710 | 16,042.0 um2 | 130 | 28,722.8 um2 |
+| `u_mshr` | `flg_mshr` | 99,214 | 10,629 | 12,771.4 um2 | 0 | 0 |
 | `u_uncached` | `flg_uncached` | 2,052 | 434 | 306.4 um2 | 0 | 0 |
 | top level | `flg_lsu` | 28 | 5 | 4.2 um2 | 0 | 0 |
-| Total | | 1,061,583 | 81,528 | 127,736.7 um2 | 133 | 30,786.7 um2 |
+| Total | | 1,053,545 | 81,754 | 127,143.2 um2 | 133 | 30,786.7 um2 |
 
 The children of the L1 data cache (`flg_dcache`) in the same table. The flow
 flattened `flg_dcache_data` below its size limit, so its row holds only its
@@ -395,28 +397,31 @@ RAM macros:
 
 | Instance | Module | Std cells | Flops | Std-cell area | Macros | Macro area |
 |---|---|---|---|---|---|---|
-| `g_pipe[0].u_way_pred` | `flg_way_pred` | 7,971 | 584 | 972.1 um2 | 1 | 1,375.9 um2 |
-| `g_pipe[1].u_way_pred` | `flg_way_pred` | 7,618 | 584 | 939.3 um2 | 1 | 1,375.9 um2 |
+| `g_pipe[0].u_way_pred` | `flg_way_pred` | 7,618 | 584 | 939.3 um2 | 1 | 1,375.9 um2 |
+| `g_pipe[1].u_way_pred` | `flg_way_pred` | 7,890 | 584 | 964.3 um2 | 1 | 1,375.9 um2 |
 | `u_bank_arb` | `flg_bank_arb` | 5,533 | 0 | 551.5 um2 | 0 | 0 |
 | `u_data` | `flg_dcache_data` | flattened | | | 64 | 22,015.0 um2 |
 | `u_lookup` | `flg_dcache_lookup` | 25,375 | 1,070 | 2,647.6 um2 | 0 | 0 |
 | `u_probe` | `flg_dcache_probe` | 33,000 | 167 | 3,073.4 um2 | 0 | 0 |
 | `u_return` | `flg_dcache_return` | 23,252 | 191 | 2,184.2 um2 | 0 | 0 |
-| `u_state` | `flg_dcache_state` | 42,397 | 5,024 | 5,294.2 um2 | 0 | 0 |
+| `u_state` | `flg_dcache_state` | 36,082 | 5,024 | 4,778.7 um2 | 0 | 0 |
 | `u_tags` | `flg_dcache_tags` | 582 | 12 | 61.8 um2 | 64 | 3,955.8 um2 |
 | `u_write_gate` | `flg_dcache_write_gate` | 9,118 | 78 | 840.2 um2 | 0 | 0 |
 | own logic | `flg_dcache` | 14 | 0 | 1.2 um2 | 0 | 0 |
 
-The LQ's line filter and the LQ line comparators whose search it gates, found
-below `u_lq` by module name (`flg_line_tag_filter` and `flg_lq_line_match`;
-`--filters` and `--comparators` of `scripts/area_report.py` name others):
+The LQ's line filter and the LQ line comparators whose search it gates, one
+comparator module per lookup, found below `u_lq` by module name
+(`flg_line_tag_filter` and `flg_lq_line_match`; `--filters` and
+`--comparators` of `scripts/area_report.py` name others):
 
 | Instance | Module | Std cells | Flops | Std-cell area |
 |---|---|---|---|---|
 | `u_lq/u_ordering/u_filter` | `flg_line_tag_filter` | 6,811 | 0 | 991.7 um2 |
-| `u_lq/u_ordering/u_line_match` | `flg_lq_line_match` | 20,320 | 0 | 2,981.0 um2 |
+| `u_lq/u_ordering/g_line_match[0].u_line_match` | `flg_lq_line_match` | 10,160 | 0 | 1,485.8 um2 |
+| `u_lq/u_ordering/g_line_match[1].u_line_match` | `flg_lq_line_match` | 10,160 | 0 | 1,485.8 um2 |
 
-The filter has fewer cells than the comparators, and neither holds a flop.
+The filter has fewer cells than the two comparators together (20,320), and
+none of them holds a flop.
 
 `make netlist-sim` (`syn/netlist_sim.py`) simulates the netlists of
 `make synth`. In Verilator it builds the default testbench around the joined
@@ -471,16 +476,17 @@ reaches a limit, a wrapper port whose width differs from the netlist's, and a
 test or check that does not print its pass line.
 
 The results below come from `make netlist-sim` with
-`NETLIST_SIM_ARGS="--synth-dir <folder>"` naming the results of a full
-`make synth` of the present RTL (1,061,583 cells), on the shared 8-core machine
-with two jobs.
+`NETLIST_SIM_ARGS="--synth-dir <folder>"` naming the results of the whole
+`make synth` of 66ff5fa (1,061,583 cells), on the shared 8-core machine with
+two jobs, except where a row names the present RTL.
 
 | Simulation | Result | Make target |
 |---|---|---|
 | Test `latency` in Verilator on the joined netlist | passed, 519 cycles, with 4 cycles load-to-use on a way-predicted hit and on a forwarded load and 5 on a way mispredict. Yosys made 2,699,524 gates and flops (81,528 flops) in 251 s, at most 1.25 GB a run. The units took 1,591 s to build into libraries, the LQ 325 s to verilate at 5.21 GB and 275 s to compile, the SQ 299 s at 3.90 GB and 156 s. The testbench build and the run took 38 s. 31 min 24 s in all | `make netlist-sim NETLIST_SIM_ARGS="--only verilator"` |
 | Test `latency` in Verilator on the RTL with one unit netlist in place of its unit | passed for each of the 11 units alone, each unit built as a library as above, in five runs of `--substitute` with the units named. The LQ took 351 s to verilate at 5.19 GB, the SQ 256 s at 3.90 GB and the L1 data cache 129 s at 2.26 GB | `make netlist-sim NETLIST_SIM_ARGS="--substitute all"` |
 | Reset from X in Icarus, joined netlist | not finished. `iverilog` reached the limit of 8 GB after 110 s and was stopped. Its peaks on the unit netlists alone add up to about 10 GB. In a manual run, `iverilog` took 3.39 GB and 547 s on the LQ's plain logic from yosys against 3.48 GB and 54 s on its cells, so plain logic does not help | `make netlist-sim NETLIST_SIM_ARGS="--only icarus"` |
-| Reset from X in Icarus, each unit netlist alone | passed for all 11 unit netlists of the present RTL, in two runs as the netlists appeared, the SQ's among them (13 of its 28 control outputs unknown before the first clock edge, all known after reset). The largest compiles were the LQ's (54 s, 3.48 GB) and the SQ's (38 s, 2.83 GB) | `make netlist-sim NETLIST_SIM_ARGS=--units` |
+| Reset from X in Icarus, each unit netlist alone | passed for all 11 unit netlists of 66ff5fa, in two runs as the netlists appeared, the SQ's among them (13 of its 28 control outputs unknown before the first clock edge, all known after reset). The largest compiles were the LQ's (54 s, 3.48 GB) and the SQ's (38 s, 2.83 GB) | `make netlist-sim NETLIST_SIM_ARGS=--units` |
+| Reset from X in Icarus, the unit netlists of the present RTL that changed after 66ff5fa | passed for the LQ, the SQ, the L1 data cache and the miss handling unit (4 of 4), the LQ compiled in 49 s at 3.52 GB and the SQ in 43 s at 2.78 GB | `make netlist-sim NETLIST_SIM_ARGS="--units u_lq u_sq u_dcache u_mshr"` |
 
 ## Layout
 
@@ -686,15 +692,13 @@ kind, after their wrappers took the shared environment modules. The proofs of
 Every missed target, failing test, unproved property and measured weakness is
 listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 
-- Timing at 2.78 ns is missed: the joined block of `make synth` has a setup
-  WNS of -1,362.3 ps (TNS -135,507.7 ps) on combinational paths from
-  `flush_lq_tail` through the LQ to `flush_req_rob_id`. The path from
-  `flush_sq_tail` to `cancel_valid`, which failed by 342.8 ps, is gone from
-  the RTL but has not been timed in a join. The LQ, the SQ (its forwarding
-  units and store buffer) and the DTLB took more than 20 minutes in ABC on the
-  loaded machine, and the SQ's run took 1 h 53 min. With the forwarding units
-  restructured, a flow run of the SQ took 1,273 s of ABC, still over 20
-  minutes, led by the store buffer (784 s).
+- Timing at 2.78 ns is missed by 94.1 ps (TNS -27,172.0 ps) in the joined
+  block of `make synth`, on paths from `ld_issue_lq_index` through the LQ's
+  entry read and load pipe 0's AG stage to the L1's tag macros. The flush
+  paths of the earlier run (-1,362.3 ps) are gone. The SQ took 1,505 s in ABC,
+  over the limit of 20 minutes, led by its own logic `flg_sq` (592 s). The
+  atomics unit's `ports_owned` register was found 25.5 ps short on the L1's
+  probe grant in an earlier netlist and has not been changed.
 - The joined netlist passes the test `latency` in Verilator, but as plain
   logic that yosys made from the Liberty functions, in two-state simulation and
   without the bound checkers. Every unit netlist leaves reset from X with its
