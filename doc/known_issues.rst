@@ -105,10 +105,15 @@ Targets that are missed or not measured
 - The LQ's line filter (6,811 cells) is below the LQ line comparators that
   it gates (20,320 cells) in the area table of ``make area``, and neither
   holds a flop. The LQ has 356,927 cells and the SQ 286,412.
-- Only the atomics unit, the uncached path, the L1 way predictor of load
-  pipe 0 and the L1 bank arbiter have been laid out (``make pnr UNIT=amo``,
-  ``uncached``, ``dcache_way_pred``, ``dcache_bank_arb``). The bank arbiter
-  meets 2.78 ns at WC with 1.6 ps to spare. The README lists the units and
+- Only the atomics unit, the uncached path, four children of the L1 (the way
+  predictor of load pipe 0, the bank arbiter and the store write gate) and
+  two of the miss handling unit (its coherence arbiter and one entry) have
+  been laid out (``make pnr UNIT=amo``, ``uncached``, ``dcache_way_pred``,
+  ``dcache_bank_arb``, ``dcache_write_gate``, ``mshr_coh_arb``,
+  ``mshr_entry``). The bank arbiter meets 2.78 ns at WC with 1.6 ps to spare.
+  The MSHR's L1 port arbiter (``mshr_dc_arb``) stopped in its first attempt
+  in clock tree synthesis, where hold repair reached its buffer limit
+  (RSZ-0060). The README lists the units and
   children not laid out. The DTLB, the dependence predictor, the CSR unit and
   most L1 and MSHR children have configs but were not run, because the way
   predictor alone took 65 minutes on the shared machine. A unit past about
@@ -131,7 +136,7 @@ Targets that are missed or not measured
 - The L1 store write gate (``make pnr UNIT=dcache_write_gate``) failed its
   first attempt, because its 3,237 port pins did not fit on the edges of a
   core at 50% utilization (PPL-0024). The children with many pins now set
-  their utilization from the pin count.
+  their utilization from the pin count, and its second attempt passed.
 - The L1 tag array (``make pnr UNIT=dcache_tags``, 656 cells and 64 macros
   after synthesis) was not laid out in two attempts. At 50% utilization macro
   placement stopped (MPL-0065), because the 64 macros with their 2 um halos

@@ -590,6 +590,9 @@ the core.
 | Uncached path (`make pnr UNIT=uncached`) | default, `make unit-synth` netlist, interim budget | 51d7e64 | 2,037 / 2,761 | 598 um2, 61.0% | 365 um2 | none | +882.7 ps, 0 ps | +1,011.3 ps, 0 ps | +6.9 ps, +49.0 ps | 0 | 0.39 mW | 2.1 GB | 56 min 43 s |
 | L1 bank arbiter (`make pnr UNIT=dcache_bank_arb`) | default, taken from the `make synth` netlist of `flg_dcache`, interim budget | 66ff5fa (last change to `rtl/` in 9f284d3) | 5,533 / 5,819 | 1,092 um2, 52.6% | 575 um2 | none | +1.6 ps, 0 ps | +584.5 ps, 0 ps | +172.6 ps, +135.3 ps | 0 | 0.15 mW | 1.6 GB | 32 min 28 s |
 | L1 way predictor of load pipe 0 (`make pnr UNIT=dcache_way_pred`) | default, taken from the `make synth` netlist of `flg_dcache`, interim budget, 40% utilization, aspect ratio 2 | 66ff5fa (last change to `rtl/` in 9f284d3) | 7,971 and 1 macro / 7,921 and 1 macro | 5,923 um2, 40.4% | 989 um2 | 1,404 um2 | +55.8 ps, 0 ps | +632.4 ps, 0 ps | +3.1 ps, +14.7 ps | 0 | 2.51 mW | 4.1 GB | 65 min 29 s |
+| L1 store write gate (`make pnr UNIT=dcache_write_gate`) | default, taken from the `make synth` netlist of `flg_dcache`, interim budget, utilization set from its 3,237 port pins | 66ff5fa (last change to `rtl/` in 9f284d3) | 9,118 / 10,909 | 9,307 um2, 10.6% | 984 um2 | none | +573.5 ps, 0 ps | +825.9 ps, 0 ps | +49.0 ps, +50.8 ps | 0 | 0.43 mW | 6.1 GB | 34 min 7 s |
+| MSHR coherence arbiter (`make pnr UNIT=mshr_coh_arb`) | default, taken from the `make synth` netlist of `flg_mshr`, interim budget, utilization set from its 1,792 port pins | 66ff5fa (last change to `rtl/` in 9f284d3) | 3,013 / 5,247 | 4,951 um2, 13.9% | 687 um2 | none | +762.6 ps, 0 ps | +953.3 ps, 0 ps | +27.7 ps, +47.7 ps | 0 | 0.81 mW | 3.7 GB | 18 min 57 s |
+| One MSHR entry (`make pnr UNIT=mshr_entry`) | default, `g_entry[0]` taken from the `make synth` netlist of `flg_mshr`, interim budget | 66ff5fa (last change to `rtl/` in 9f284d3) | 1,384 / 2,070 | 763 um2, 32.5% | 248 um2 | none | +668.9 ps, 0 ps | +912.9 ps, 0 ps | +5.7 ps, +51.6 ps | 0 | 0.45 mW | 1.6 GB | 13 min 30 s |
 
 Every signal net of these layouts is routed. The way predictor's 267 macro
 signal pins are all reached by a routed shape of their nets. The bank arbiter
@@ -602,13 +605,12 @@ Units and children not laid out:
 |---|---|---|
 | L1 data array (`UNIT=dcache_data`) | no standard cells, 64 macros | Not laid out in two attempts. At 35% utilization (a core of 64,086 um2) the flow's macro placer stopped on an assertion in a design without standard cells. With the macros placed in a grid by `syn/dcache_data_place.tcl`, clock tree synthesis found 2,688 macro input pins with hold violations under the interim budget, because the 100 ps minimum input delay leaves out the insertion delay of the child's own clock tree. Hold repair inserted 5,952 buffers, reached a hold WNS of -517.1 ps and stopped at its buffer limit (RSZ-0060). No setup violation was found. 12 min 42 s, 0.8 GB |
 | L1 tag array (`UNIT=dcache_tags`) | 582 and 64 macros | Not laid out in two attempts. At 50% utilization macro placement stopped (MPL-0065), because the 64 macros with their 2 um halos take about 9,800 um2 of a core of 8,803 um2. At 25% utilization hold repair at the macros' write data and enable pins reached +0.4 ps with 668 buffers, but detailed placement could not place 25 of them (DPL-0036) |
-| L1 store write gate (`UNIT=dcache_write_gate`) | 9,118 | The first attempt stopped in pin placement, because its 3,237 port pins did not fit on the edges of a core at 50% utilization (PPL-0024, 1,812 pin positions on a core of 1,669 um2). The second, at 9%, was still running when this table was written |
 | DTLB (`UNIT=dtlb`) | 47,579 | Not run. On the shared machine the way predictor (7,971 cells) took 65 minutes, so a layout of 47,579 cells could not finish in the time left before the machine was needed for other work. With its SDC from the joined block, its `make synth` netlist has +192.2 ps of setup slack at the slow corner before placement (`make unit-synth UNIT=dtlb PNR_NETLIST=<unit netlist>`, which times the given netlist without synthesizing it again) |
 | Dependence predictor (`UNIT=mdp`) | 50,027 and 3 SSIT macros | Not run, for the same reason. Its netlist has +718.1 ps before placement (`make unit-synth` in the same way). An earlier run with the interim budget was stopped after global route, where timing repair found no setup or hold violation |
 | CSR unit (`UNIT=csr`) | 25,411 | Not run again. Its detailed route at 50% utilization and a density of 0.60 stalled at 1,711 violations after two hours, so its config now sets 35% and 0.50 to spread the cells and its 1,979 port pins. Its netlist has +1,583.0 ps before placement (`make unit-synth` in the same way) |
 | Load pipes (`UNIT=load_pipe0`, `UNIT=load_pipe1`) | 16,596 each | Not run. With the SDC from the joined block, the netlist of load pipe 0 misses setup by 333.9 ps before placement (TNS -1,532.8 ps, `make unit-synth` in the same way), on the block's failing path from `flush_sq_tail` through the SQ and the load pipe to `cancel_valid` |
 | L1 line state (`UNIT=dcache_state`), probe (`UNIT=dcache_probe`), lookup (`UNIT=dcache_lookup`) and return stages (`UNIT=dcache_return`) | 42,397 (with its PLRU), 33,000, 25,375 and 23,252 | Not run for lack of time |
-| Miss handling (`UNIT=mshr`) | 99,254, and 63,172 at the smallest build | Too large even at the smallest build, so its children are laid out one at a time from the unit's default netlist: the writeback entries (32,022 cells, `UNIT=mshr_writeback`), the allocator (13,050, `UNIT=mshr_alloc`), the fill buffer (10,292, `UNIT=mshr_fill_buffer`), the L1 port arbiter (6,639, `UNIT=mshr_dc_arb`), the snoop handler (5,567, `UNIT=mshr_snoop`), the coherence arbiter (3,013, `UNIT=mshr_coh_arb`) and one of the 16 entries (1,384, `UNIT=mshr_entry`). The unit's own logic, with the small round-robin arbiters that the flow merges into it, has no config. The children with many ports (up to 2,960) have cores of 8% to 25% utilization, so that their pins fit on the core edges. The coherence arbiter was still running when this table was written, and the others were not run |
+| Miss handling (`UNIT=mshr`) | 99,254, and 63,172 at the smallest build | Too large even at the smallest build, so its children are laid out one at a time from the unit's default netlist: the writeback entries (32,022 cells, `UNIT=mshr_writeback`), the allocator (13,050, `UNIT=mshr_alloc`), the fill buffer (10,292, `UNIT=mshr_fill_buffer`), the L1 port arbiter (6,639, `UNIT=mshr_dc_arb`), the snoop handler (5,567, `UNIT=mshr_snoop`), the coherence arbiter (3,013, `UNIT=mshr_coh_arb`) and one of the 16 entries (1,384, `UNIT=mshr_entry`). The unit's own logic, with the small round-robin arbiters that the flow merges into it, has no config. The children with many ports (up to 2,960) have cores of 8% to 25% utilization, so that their pins fit on the core edges. The coherence arbiter and the entry are laid out (see above). The L1 port arbiter's first attempt stopped in clock tree synthesis, where hold repair reached its buffer limit (RSZ-0060), and its RTL has changed since that netlist was made. The snoop handler was still running when this table was written, and the others were not run |
 | L1 data cache (`UNIT=dcache`) | 154,860 and 130 macros, and 80,780 at 4 ways | Too large even at 4 ways, so it is laid out child by child (see below) |
 | Store queue (`UNIT=sq`) | 286,412 | Too large. Its children are the SQ's own logic, the store buffer, two forwarding units and the store-address pipe. The SQ's own logic and the store buffer exceed 50,000 cells alone, and the smallest build of the SQ was not synthesized |
 | Load queue (`UNIT=lq`) | 356,927 | Too large, and its children have no layout config |
