@@ -105,7 +105,7 @@ Targets that are missed or not measured
 - The LQ's line filter (6,811 cells) is below the LQ line comparators that
   it gates (20,320 cells) in the area table of ``make area``, and neither
   holds a flop. The LQ has 356,927 cells and the SQ 286,412.
-- Only the atomics unit, the uncached path, four children of the L1 (the way
+- Only the atomics unit, the uncached path, three children of the L1 (the way
   predictor of load pipe 0, the bank arbiter and the store write gate) and
   two of the miss handling unit (its coherence arbiter and one entry) have
   been laid out (``make pnr UNIT=amo``, ``uncached``, ``dcache_way_pred``,

@@ -709,9 +709,12 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 - Full LQ searches per snoop summed over every single-hart test with snoops
   are 24.7% (`make test`, check `figure_snoop_sum`), against at most 25%, so
   the margin is small.
-- Only a few units have been laid out, each with an interim port budget. The
-  L1 data cache, the store queue and the miss handling unit must be laid out
-  child by child, and the DTLB and the dependence predictor did not finish.
+- Only the atomics unit, the uncached path and five children of the L1 and
+  the miss handling unit have been laid out, all with the interim port
+  budget. The L1 data and tag arrays miss after two attempts each. The DTLB,
+  the dependence predictor, the CSR unit, the load pipes, the LQ, the SQ and
+  most children were not run. Unit SDCs now come from the joined block of
+  66ff5fa (`syn/run_pnr.sh --budget`).
 - The L1's tag-port grant fails 2.78 ns by 25.5 ps inside the atomics unit,
   on a path from `ld_issue_lq_index` through the LQ, load pipe 0 and the L1's
   tag arbitration to the atomics unit's `ports_owned` register. Into the store
