@@ -381,8 +381,8 @@ Timing paths known from reading
   endpoints (the tag macros' address pins down to -94.1 ps and the way
   predictors' entry flops down to -31.7 ps) starts at ``ld_issue_lq_index``.
 - The L1's tag-port grant, which the atomics unit's port mux passes to the
-  store buffer and uses for the atomics unit's own probe, misses 2.78 ns in
-  the joined block. The path starts at the ``ld_issue_lq_index`` input and
+  store buffer and uses for the atomics unit's own probe, arrives late in the
+  joined block. The path starts at the ``ld_issue_lq_index`` input and
   passes the LQ, load pipe 0's tag-port claim and the L1's tag set-bank
   arbitration, so the grant reaches the mux at about 2,500 ps. It failed by
   137.5 ps into the store buffer's entry states in ``make synth``. The buffer
@@ -392,7 +392,10 @@ Timing paths known from reading
   has 152.1 ps of slack. The same grant still fails by 25.5 ps inside the
   atomics unit, from its own probe take through its next step to
   ``ports_owned``. These figures come from OpenSTA on the joined netlist of
-  ``make synth`` with the store buffer's module netlist put in place.
+  ``make synth`` of 66ff5fa with the store buffer's module netlist put in
+  place. In the join of the present RTL (``make synth``), with the SQ's own
+  flow netlist, no failing path ends in the atomics unit or the store
+  buffer.
 - The atomics unit's port mux has no register of its own, and the other paths
   through it meet 2.78 ns with margin. The store buffer drives every L1
   request (tag probe, lane write, merge read and next place) from its own

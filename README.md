@@ -698,9 +698,7 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   block of `make synth`, on paths from `ld_issue_lq_index` through the LQ's
   entry read and load pipe 0's AG stage to the L1's tag macros. The flush
   paths of the earlier run (-1,362.3 ps) are gone. The SQ took 1,505 s in ABC,
-  over the limit of 20 minutes, led by its own logic `flg_sq` (592 s). The
-  atomics unit's `ports_owned` register was found 25.5 ps short on the L1's
-  probe grant in an earlier netlist and has not been changed.
+  over the limit of 20 minutes, led by its own logic `flg_sq` (592 s).
 - The joined netlist passes the test `latency` in Verilator, but as plain
   logic that yosys made from the Liberty functions, in two-state simulation and
   without the bound checkers. Every unit netlist leaves reset from X with its
@@ -715,14 +713,13 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   the dependence predictor, the CSR unit, the load pipes, the LQ, the SQ and
   most children were not run. Unit SDCs now come from the joined block of
   66ff5fa (`syn/run_pnr.sh --budget`).
-- The L1's tag-port grant fails 2.78 ns by 25.5 ps inside the atomics unit,
-  on a path from `ld_issue_lq_index` through the LQ, load pipe 0 and the L1's
-  tag arbitration to the atomics unit's `ports_owned` register. Into the store
-  buffer the same grant now has 152.1 ps of slack (it failed by 137.5 ps
-  before the buffer's probe offer was changed). The store buffer's other
-  paths through the atomics unit's port mux, its GetM request and its used
-  notice, which now leave from registers, meet 2.78 ns with at least
-  679.0 ps to spare.
+- The L1's tag-port grant reaches the atomics unit and the store buffer late,
+  from `ld_issue_lq_index` through the LQ, load pipe 0 and the L1's tag
+  arbitration. With the store buffer's module netlist in the join of 66ff5fa
+  it had 152.1 ps of slack into the buffer and missed by 25.5 ps into the
+  atomics unit's `ports_owned` register. In the join of the present RTL no
+  path into either unit fails, and the atomics unit's port mux still has no
+  register of its own.
 - Committed-store delivery is proved in two unbounded parts joined at the
   store buffer's push port. `sq_push_once` asserts every push rule that the
   store-buffer proofs assume, from the one module `flg_sb_push_rules` that the
