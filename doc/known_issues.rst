@@ -171,31 +171,33 @@ Targets that are missed or not measured
   the L1 and the miss handling unit). The whole block has left reset only
   from random two-state values, in the Verilator run of the netlist of
   66ff5fa.
-- ``figure_snoop_filter`` gives 23.9% full LQ searches per snoop against the
+- ``figure_snoop_filter`` gives 20.5% (23.9% before) full LQ searches per snoop against the
   target of at most 25%, so the margin is small. The filter is not what sets
   it: of the 92 searches for lost lines in that run, 91 found a load holding
   the line. The share of snoops that meet a line a load holds sets the figure.
 - Full LQ searches per snoop summed over every single-hart test of
-  ``make test`` that sends snoops (check ``figure_snoop_sum``) are 1,402 for
-  5,671 snoops (0.247) over 45 tests in a ``.ci/run`` on a fresh clone,
-  against at most 0.25, so the margin is small. The program tests add 2,150
-  snoops with no search. Tests that aim their snoops at lines that loads hold
-  search on most of them (``sb_snoop_upgrade_min`` 0.917, ``filter_races``
-  0.793), and ``figure_sb_filter`` gives 0.274, which no per-test target
-  checks. An earlier sum over 20 of those tests without the program tests
+  ``make test`` that sends snoops (check ``figure_snoop_sum``) are 1,502 for
+  6,591 snoops (0.228) over 47 tests in the last ``.ci/run`` on a fresh
+  clone (0.247 over 45 tests before the race tests were added), against at
+  most 0.25, so the margin is small. Tests that aim their snoops at lines
+  that loads hold search on most of them (``sb_snoop_upgrade_min`` 0.936),
+  and ``figure_sb_filter`` gives 0.287, which no per-test target checks. An earlier sum over 20 of those tests without the program tests
   gave 0.467. The multi-hart tops do not count the LQ's searches, so their
   snoops are not in the sum.
 - ``.ci/run`` misses the aim of 30 minutes on a quiet 8-core machine and at
   most 200 CPU minutes (so that it ends within 120 minutes on 2 cores). Its
-  best figure on the present schedule is 40 min 45 s and 299.6 CPU minutes, on
-  a fresh clone with an empty HOME on 8 cores, with one unit synthesis run and
-  a reset check of the unit netlists beside it at a lower priority on one
-  core. At 300 CPU minutes the run would take about 150 minutes on 2 cores,
-  past the limit of 120. An earlier run of the same schedule beside four
-  synthesis runs took 52 min 57 s and 315.3 CPU minutes, and the earlier
-  schedule took 45 min 46 s and 349 CPU minutes on a quiet machine.
-- The mutant rows take 133.5 of the 299.6 CPU minutes (62 rows on the default
-  build 97.9, 5 on the two-hart build 18.7, 10 on the minimum build 16.9).
+  best wall time on the present schedule is 40 min 45 s (299.6 CPU minutes),
+  on a fresh clone with an empty HOME on 8 cores, with one unit synthesis run
+  and a reset check of the unit netlists beside it at a lower priority on one
+  core. The last run, on the present design, took 47 min 17 s and 230.4 CPU
+  minutes beside a unit synthesis run, unit layouts on two cores and other
+  checks. At 230 CPU minutes the run would take about 115 minutes on 2
+  cores, within the limit of 120 but with little margin. An earlier run
+  beside four synthesis runs took 52 min 57 s and 315.3 CPU minutes, and the
+  earlier schedule took 45 min 46 s and 349 CPU minutes on a quiet machine.
+- The mutant rows take 107.5 of the 230.4 CPU minutes of the last run (61
+  rows on the default build 79.3, 5 on the two-hart build 15.6, 10 on the
+  minimum build 12.6).
 - At the rate of row 26, the mutant rows are the largest share of the CPU
   time. Each row Verilates
   the whole top again (53 s of CPU for the default build, 89 s for the
@@ -598,6 +600,5 @@ Verification gaps
   each of which needs a full LQ search, and the two ``sb_drain_race_*`` tests
   send 832 snoops with one full search on the present design. All three
   enter the sum of ``figure_snoop_sum``, which was 24.7% before they were
-  added. Together they count 61 full searches for 892 snoops (6.8%), so they
-  lower the sum, but the sum over the whole list with them has not been
-  measured.
+  added and 22.8% (1,502 of 6,591 snoops over 47 tests) in the last
+  ``.ci/run``.

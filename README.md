@@ -124,43 +124,41 @@ time of each target, the run's wall time from the start of `.ci/run` and its
 summed CPU time. The test runner's line `N passed, N failed` stays the last
 line.
 
-A `.ci/run` of the present schedule on a fresh clone (`CI=true`, an empty
-HOME, no standard input, 8 cores) took 40 min 45 s and 299.6 CPU minutes, so
-both aims are missed. One unit synthesis run and a reset check of the unit
-netlists ran beside it at a lower priority, on one core. It passed every
-check: 254 tests, 65 mutant rows killed with 12 known survivors (10 proved
-equivalent, 2 waived), 31 of 31 proofs, 99.0% of lines (4,374 of 4,416) and
-97.6% of branch arms (1,752 of 1,795). An earlier run of the same schedule,
-beside four synthesis runs and unit layouts, took 52 min 57 s and 315.3 CPU
-minutes. The earlier schedule took 45 min 46 s and 349 CPU minutes on a quiet
-machine. At 300 CPU minutes a run would take about 150 minutes on 2 cores.
+A `.ci/run` of the present design on a fresh clone (`CI=true`, an empty
+HOME, no standard input, 8 cores) took 47 min 17 s and 230.4 CPU minutes, so
+both aims are missed. A unit synthesis run, unit layouts on two cores, a
+netlist reset check and an OpenSTA run went beside it at a lower priority. It
+passed every check: 264 tests, 64 mutant rows killed with 12 known survivors
+(10 proved equivalent, 2 waived), 31 of 31 proofs, 99.2% of lines (4,430 of
+4,467) and 97.9% of branch arms (1,751 of 1,788). The run before it, on the
+earlier design beside one synthesis run, took 40 min 45 s and 299.6 CPU
+minutes. At 230 CPU minutes a run would take about 115 minutes on 2 cores.
 
 | Target | Wall time | CPU minutes |
 |---|---|---|
-| builds | 4.5 min | 30.4 |
-| test | 36.1 min | 103.9 |
-| mutants | 31.1 min | 146.4 |
-| coverage (merge of the test run's files) | 0.1 min | 0.1 |
-| formal | 21.4 min | 16.4 |
-| lint | 0.8 min | 0.8 |
-| elab | 1.4 min | 1.5 |
+| builds | 10.4 min | 27.8 |
+| test | 36.7 min | 74.9 |
+| mutants | 32.6 min | 115.1 |
+| coverage (merge of the test run's files) | 0.0 min | 0.0 |
+| formal | 18.8 min | 9.9 |
+| lint | 2.3 min | 1.0 |
+| elab | 3.7 min | 1.5 |
 
 The largest jobs of the same run, from `scripts/ci_times.py`:
 
 | Job | Jobs | CPU minutes |
 |---|---|---|
-| Mutant rows on the default build | 62 | 97.9 |
-| Tests on the default build | 163 | 39.9 |
-| Tests on the two-hart build | 38 | 34.9 |
-| Mutant rows on the two-hart build | 5 | 18.7 |
-| Mutant rows on the minimum build | 10 | 16.9 |
-| Tests on the four-hart build | 6 | 11.8 |
-| Four-hart build, `-O0` | 1 | 11.4 |
-| Tests on the minimum build | 30 | 8.6 |
-| Two-hart build with coverage | 1 | 7.9 |
-| Equivalence proof of mutant row 19 | 1 | 6.6 |
-| Default and minimum builds with coverage | 2 | 7.7 |
-| L1 unit suite | 1 | 3.5 |
+| Mutant rows on the default build | 61 | 79.3 |
+| Tests on the default build | 170 | 30.1 |
+| Tests on the two-hart build | 38 | 23.1 |
+| Mutant rows on the two-hart build | 5 | 15.6 |
+| Mutant rows on the minimum build | 10 | 12.6 |
+| Four-hart build, `-O0` | 1 | 10.2 |
+| Tests on the four-hart build | 6 | 8.1 |
+| Two-hart build with coverage | 1 | 7.1 |
+| Tests on the minimum build | 33 | 6.9 |
+| Equivalence proof of mutant row 19 | 1 | 4.1 |
+| Default and minimum builds with coverage | 2 | 7.3 |
 
 The mutant rows take almost half of the CPU time. Each row Verilates the
 whole top again and runs its test at `-O0`. Swapping the SMT solver of the two
@@ -216,12 +214,12 @@ because Spike in this package traps on misaligned accesses.
 | Load-to-use latency, pipe 1 of a bank conflict | none | 5 | `make test` (test `bank_pairs`) |
 | Loads per cycle, L1-resident trace (one store per four loads, random banks) | at least 1.8 | 1.846 | `make test` (test `figure_resident`) |
 | Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.106 | `make test` (test `figure_way_reads`) |
-| Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.83 | `make test` (test `figure_streaming`) |
+| Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.90 | `make test` (test `figure_streaming`) |
 | Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 15.86 | `make test` (unit suite `unit_l1`) |
-| Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.46 | `make test` (test `figure_store_streaming`) |
-| Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 23.9% (79 of 330 snoops) | `make test` (test `figure_snoop_filter`) |
-| Full LQ searches per snoop, snoops to lines no load reads | at most 25% | 0.7% (2 of 284 snoops) | `make test` (test `figure_snoop_filter_dropped`) |
-| Full LQ searches per snoop, summed over every single-hart test with snoops | at most 25% | 24.7% (1,402 of 5,671 snoops over 45 tests), passing by a small margin. Tests that aim snoops at lines that loads hold give up to 91.7% each (`sb_snoop_upgrade_min`), `figure_sb_filter` 27.4% | `make test` (check `figure_snoop_sum`, in a `.ci/run` on a fresh clone) |
+| Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.41 | `make test` (test `figure_store_streaming`) |
+| Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 20.5% (63 of 307 snoops) | `make test` (test `figure_snoop_filter`) |
+| Full LQ searches per snoop, snoops to lines no load reads | at most 25% | 2.0% (6 of 304 snoops) | `make test` (test `figure_snoop_filter_dropped`) |
+| Full LQ searches per snoop, summed over every single-hart test with snoops | at most 25% | 22.8% (1,502 of 6,591 snoops over 47 tests). Tests that aim snoops at lines that loads hold give up to 93.6% each (`sb_snoop_upgrade_min`), `figure_sb_filter` 28.7% | `make test` (check `figure_snoop_sum`, in a `.ci/run` on a fresh clone) |
 | LQ line filter against the LQ line comparators that it gates, 144 line slots and 2 lookups | filter below the comparators | 0 flops, 7,053 cells, 982.3 um2 against 0 flops, 20,191 cells, 2,752.3 um2 (the comparators read 7,200 line-address bits held in the LQ entries). Yosys and ABC took 29 s on the filter and 53 s on the comparators, on a loaded machine | `make filter-area` |
 | Full store buffer searches per snoop, stores to 12 lines and snoops to other lines | none (the test's bound from the filter's buckets is 0.014) | 0.000 | `make test` (test `figure_sb_filter`) |
 | Full store buffer searches per snoop, 30% of snoops to the 12 stored lines | none (bound 0.280) | 0.041 | `make test` (test `sb_filter_held`) |
@@ -234,10 +232,10 @@ because Spike in this package traps on misaligned accesses.
 | Forwarding unit (`flg_stlf`) synthesized alone and flattened, the flow's speed script (`ABC=speed`) | none | 53,003 generic and 46,662 mapped cells, generic logic depth 55, ABC 881 s of CPU, 25 min 46 s in all, measured before the compares moved into `flg_stlf_match`, which the script's flattening undoes (the same 53,003 generic cells). Before its selects and encoders were restructured, 53,551 and 46,103 cells, depth 159, ABC 1,013 s and 32 min 54 s. Both on a machine at a load near 20 | `make module-synth MODULE=flg_stlf ABC=speed` |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
-| Line coverage of `rtl/`, default, minimum and two-hart builds and the atomics unit bench | at least 90% | 99.0% (4,374 of 4,416), 21 of 21 cover points, in a `.ci/run` | `make coverage` |
-| Branch coverage of `rtl/`, same run | at least 90% | 97.6% (1,752 of 1,795) | `make coverage` |
-| Mutants killed by their test | all but at most two waived | 65 of 77 rows killed, 10 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77, 83), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 31.1 minutes of a `.ci/run`. Rows 7 and 69 left the table because their lines are gone, row 17 left it for the same reason after that run, and rows 82 to 85 were drawn on the LQ's new filter and comparators | `make mutants` |
-| Formal proofs of the CI list | all pass | 31 of 31 passed in a `.ci/run` (21.4 min, 16.4 CPU minutes) | `make formal` |
+| Line coverage of `rtl/`, default, minimum and two-hart builds and the atomics unit bench | at least 90% | 99.2% (4,430 of 4,467), 21 of 21 cover points, in a `.ci/run` | `make coverage` |
+| Branch coverage of `rtl/`, same run | at least 90% | 97.9% (1,751 of 1,788) | `make coverage` |
+| Mutants killed by their test | all but at most two waived | 64 of 76 rows killed, 10 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77, 83), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 32.5 minutes of a `.ci/run`. Rows 7, 17 and 69 left the table because their lines are gone | `make mutants` |
+| Formal proofs of the CI list | all pass | 31 of 31 passed in a `.ci/run` (18.8 min, 9.9 CPU minutes) | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | -94.1 ps, TNS -27,172.0 ps, on paths from `ld_issue_lq_index` through the LQ's entry read, load pipe 0's AG stage and the L1's tag port arbitration to the tag macros' address pins (see Synthesis). -1,362.3 ps and TNS -135,507.7 ps in the whole run of 66ff5fa | `make synth` |
 | Worst setup slack of the L1 data cache synthesized alone (154,990 cells with 130 macros, 45,288 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | +169.6 ps, TNS 0. The closest endpoints are the outputs `fill.read_ready` (+169.6 ps), `load1.tlb_cancel` (+222.5 ps) and `load1.ag_grant` (+254.7 ps). 12 min, 0.7 GB | `make unit-synth UNIT=dcache` |
 | Worst setup slack of the DTLB synthesized alone (47,579 cells, 6,854 um2), same conditions | 0 or more | +74.5 ps, TNS 0. The worst endpoints are `wake.tlb_refill_id[0]` (+74.5 ps) and `lookup0.miss` (+82.5 ps). The miss ids that a lookup returns, which missed by up to 100.7 ps before they were chosen late from every miss pattern, have +136.0 ps or more. 41 min on a loaded machine with 2 cores (ABC 397 s of CPU), 0.4 GB | `make unit-synth UNIT=dtlb` |
@@ -705,7 +703,7 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   control outputs known in Icarus, the SQ's included, but the reset check of
   the joined netlist needs more than the 8 GB that a run may take.
 - Full LQ searches per snoop summed over every single-hart test with snoops
-  are 24.7% (`make test`, check `figure_snoop_sum`), against at most 25%, so
+  are 22.8% (`make test`, check `figure_snoop_sum`), against at most 25%, so
   the margin is small.
 - Only the atomics unit, the uncached path and five children of the L1 and
   the miss handling unit have been laid out, all with the interim port
@@ -735,5 +733,6 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 - Mutant rows 28 and 71 are proved only in part and are the two waivers that
   the table allows.
 - `.ci/run` misses the aims of 30 minutes on 8 cores and 200 CPU minutes: its
-  last run took 40 min 45 s and 299.6 CPU minutes. The mutant rows take almost
-  half of the CPU time.
+  last run took 47 min 17 s and 230.4 CPU minutes beside layouts and a
+  synthesis run (40 min 45 s and 299.6 CPU minutes before, beside less). The
+  mutant rows take half of the CPU time.
