@@ -107,10 +107,10 @@ Targets that are missed or not measured
   holds a flop. The LQ has 356,927 cells and the SQ 286,412.
 - Only the atomics unit, the uncached path, three children of the L1 (the way
   predictor of load pipe 0, the bank arbiter and the store write gate) and
-  two of the miss handling unit (its coherence arbiter and one entry) have
-  been laid out (``make pnr UNIT=amo``, ``uncached``, ``dcache_way_pred``,
-  ``dcache_bank_arb``, ``dcache_write_gate``, ``mshr_coh_arb``,
-  ``mshr_entry``). The bank arbiter meets 2.78 ns at WC with 1.6 ps to spare.
+  three of the miss handling unit (its coherence arbiter, its snoop handler
+  and one entry) have been laid out (``make pnr UNIT=amo``, ``uncached``,
+  ``dcache_way_pred``, ``dcache_bank_arb``, ``dcache_write_gate``,
+  ``mshr_coh_arb``, ``mshr_snoop``, ``mshr_entry``). The bank arbiter meets 2.78 ns at WC with 1.6 ps to spare.
   The MSHR's L1 port arbiter (``mshr_dc_arb``) stopped in its first attempt
   in clock tree synthesis, where hold repair reached its buffer limit
   (RSZ-0060). The README lists the units and
@@ -163,14 +163,12 @@ Targets that are missed or not measured
   states. The bound checkers are left out, and the testbench's reads inside
   the MSHR, the store buffer and the LQ's hand-over are held at 0, so no
   other test has run on the netlist.
-- The reset from X of the joined netlist in Icarus did not finish, because
-  ``iverilog`` passed the limit of 8 GB a run after 110 s. Every unit netlist
-  of the present RTL passes the check alone, the SQ's among them
-  (``make netlist-sim NETLIST_SIM_ARGS=--units``, on the netlists of 66ff5fa
-  for the units unchanged since and of the present RTL for the LQ, the SQ,
-  the L1 and the miss handling unit). The whole block has left reset only
-  from random two-state values, in the Verilator run of the netlist of
-  66ff5fa.
+- The reset from X of the joined netlist in Icarus passes only with the
+  memory limit of a run raised from its default of 8 GB to 15 GB
+  (``make netlist-sim NETLIST_SIM_ARGS="--only icarus --memory-limit 15"``),
+  because ``iverilog`` takes 10.35 GB for the joined netlist of the present
+  RTL. With the default limit the run fails. The unit netlists pass alone
+  with the default limit.
 - ``figure_snoop_filter`` gives 20.5% (23.9% before) full LQ searches per snoop against the
   target of at most 25%, so the margin is small. The filter is not what sets
   it: of the 92 searches for lost lines in that run, 91 found a load holding

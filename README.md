@@ -482,7 +482,7 @@ two jobs, except where a row names the present RTL.
 |---|---|---|
 | Test `latency` in Verilator on the joined netlist | passed, 519 cycles, with 4 cycles load-to-use on a way-predicted hit and on a forwarded load and 5 on a way mispredict. Yosys made 2,699,524 gates and flops (81,528 flops) in 251 s, at most 1.25 GB a run. The units took 1,591 s to build into libraries, the LQ 325 s to verilate at 5.21 GB and 275 s to compile, the SQ 299 s at 3.90 GB and 156 s. The testbench build and the run took 38 s. 31 min 24 s in all | `make netlist-sim NETLIST_SIM_ARGS="--only verilator"` |
 | Test `latency` in Verilator on the RTL with one unit netlist in place of its unit | passed for each of the 11 units alone, each unit built as a library as above, in five runs of `--substitute` with the units named. The LQ took 351 s to verilate at 5.19 GB, the SQ 256 s at 3.90 GB and the L1 data cache 129 s at 2.26 GB | `make netlist-sim NETLIST_SIM_ARGS="--substitute all"` |
-| Reset from X in Icarus, joined netlist | not finished. `iverilog` reached the limit of 8 GB after 110 s and was stopped. Its peaks on the unit netlists alone add up to about 10 GB. In a manual run, `iverilog` took 3.39 GB and 547 s on the LQ's plain logic from yosys against 3.48 GB and 54 s on its cells, so plain logic does not help | `make netlist-sim NETLIST_SIM_ARGS="--only icarus"` |
+| Reset from X in Icarus, joined netlist of the present RTL (1,053,545 cells) | passed: 26 of 41 control outputs of `flg_lsu` unknown before the first clock edge, all known after reset. `iverilog` took 117 s at 10.35 GB and the simulation 66 s at 3.67 GB. The default limit of 8 GB a run stops the compile, so the run raised it. With that limit, a run on the netlist of 66ff5fa was stopped after 110 s | `make netlist-sim NETLIST_SIM_ARGS="--only icarus --memory-limit 15"` |
 | Reset from X in Icarus, each unit netlist alone | passed for all 11 unit netlists of 66ff5fa, in two runs as the netlists appeared, the SQ's among them (13 of its 28 control outputs unknown before the first clock edge, all known after reset). The largest compiles were the LQ's (54 s, 3.48 GB) and the SQ's (38 s, 2.83 GB) | `make netlist-sim NETLIST_SIM_ARGS=--units` |
 | Reset from X in Icarus, the unit netlists of the present RTL that changed after 66ff5fa | passed for the LQ, the SQ, the L1 data cache and the miss handling unit (4 of 4), the LQ compiled in 49 s at 3.52 GB and the SQ in 43 s at 2.78 GB | `make netlist-sim NETLIST_SIM_ARGS="--units u_lq u_sq u_dcache u_mshr"` |
 
@@ -591,6 +591,7 @@ the core.
 | L1 store write gate (`make pnr UNIT=dcache_write_gate`) | default, taken from the `make synth` netlist of `flg_dcache`, interim budget, utilization set from its 3,237 port pins | 66ff5fa (last change to `rtl/` in 9f284d3) | 9,118 / 10,909 | 9,307 um2, 10.6% | 984 um2 | none | +573.5 ps, 0 ps | +825.9 ps, 0 ps | +49.0 ps, +50.8 ps | 0 | 0.43 mW | 6.1 GB | 34 min 7 s |
 | MSHR coherence arbiter (`make pnr UNIT=mshr_coh_arb`) | default, taken from the `make synth` netlist of `flg_mshr`, interim budget, utilization set from its 1,792 port pins | 66ff5fa (last change to `rtl/` in 9f284d3) | 3,013 / 5,247 | 4,951 um2, 13.9% | 687 um2 | none | +762.6 ps, 0 ps | +953.3 ps, 0 ps | +27.7 ps, +47.7 ps | 0 | 0.81 mW | 3.7 GB | 18 min 57 s |
 | One MSHR entry (`make pnr UNIT=mshr_entry`) | default, `g_entry[0]` taken from the `make synth` netlist of `flg_mshr`, interim budget | 66ff5fa (last change to `rtl/` in 9f284d3) | 1,384 / 2,070 | 763 um2, 32.5% | 248 um2 | none | +668.9 ps, 0 ps | +912.9 ps, 0 ps | +5.7 ps, +51.6 ps | 0 | 0.45 mW | 1.6 GB | 13 min 30 s |
+| MSHR snoop handler (`make pnr UNIT=mshr_snoop`) | default, taken from the `make synth` netlist of `flg_mshr`, interim budget, utilization set from its port pins | 66ff5fa (last change to `rtl/` in 9f284d3) | 5,567 / 7,201 | 3,632 um2, 24.0% | 873 um2 | none | +846.2 ps, 0 ps | +987.9 ps, 0 ps | +21.1 ps, +46.6 ps | 0 | 1.10 mW | 3.3 GB | 20 min 31 s |
 
 Every signal net of these layouts is routed. The way predictor's 267 macro
 signal pins are all reached by a routed shape of their nets. The bank arbiter
@@ -608,7 +609,7 @@ Units and children not laid out:
 | CSR unit (`UNIT=csr`) | 25,411 | Not run again. Its detailed route at 50% utilization and a density of 0.60 stalled at 1,711 violations after two hours, so its config now sets 35% and 0.50 to spread the cells and its 1,979 port pins. Its netlist has +1,583.0 ps before placement (`make unit-synth` in the same way) |
 | Load pipes (`UNIT=load_pipe0`, `UNIT=load_pipe1`) | 16,596 each | Not run. With the SDC from the joined block, the netlist of load pipe 0 misses setup by 333.9 ps before placement (TNS -1,532.8 ps, `make unit-synth` in the same way), on the block's failing path from `flush_sq_tail` through the SQ and the load pipe to `cancel_valid` |
 | L1 line state (`UNIT=dcache_state`), probe (`UNIT=dcache_probe`), lookup (`UNIT=dcache_lookup`) and return stages (`UNIT=dcache_return`) | 42,397 (with its PLRU), 33,000, 25,375 and 23,252 | Not run for lack of time |
-| Miss handling (`UNIT=mshr`) | 99,254, and 63,172 at the smallest build | Too large even at the smallest build, so its children are laid out one at a time from the unit's default netlist: the writeback entries (32,022 cells, `UNIT=mshr_writeback`), the allocator (13,050, `UNIT=mshr_alloc`), the fill buffer (10,292, `UNIT=mshr_fill_buffer`), the L1 port arbiter (6,639, `UNIT=mshr_dc_arb`), the snoop handler (5,567, `UNIT=mshr_snoop`), the coherence arbiter (3,013, `UNIT=mshr_coh_arb`) and one of the 16 entries (1,384, `UNIT=mshr_entry`). The unit's own logic, with the small round-robin arbiters that the flow merges into it, has no config. The children with many ports (up to 2,960) have cores of 8% to 25% utilization, so that their pins fit on the core edges. The coherence arbiter and the entry are laid out (see above). The L1 port arbiter's first attempt stopped in clock tree synthesis, where hold repair reached its buffer limit (RSZ-0060), and its RTL has changed since that netlist was made. The snoop handler was still running when this table was written, and the others were not run |
+| Miss handling (`UNIT=mshr`) | 99,254, and 63,172 at the smallest build | Too large even at the smallest build, so its children are laid out one at a time from the unit's default netlist: the writeback entries (32,022 cells, `UNIT=mshr_writeback`), the allocator (13,050, `UNIT=mshr_alloc`), the fill buffer (10,292, `UNIT=mshr_fill_buffer`), the L1 port arbiter (6,639, `UNIT=mshr_dc_arb`), the snoop handler (5,567, `UNIT=mshr_snoop`), the coherence arbiter (3,013, `UNIT=mshr_coh_arb`) and one of the 16 entries (1,384, `UNIT=mshr_entry`). The unit's own logic, with the small round-robin arbiters that the flow merges into it, has no config. The children with many ports (up to 2,960) have cores of 8% to 25% utilization, so that their pins fit on the core edges. The coherence arbiter and the entry are laid out (see above). The L1 port arbiter's first attempt stopped in clock tree synthesis, where hold repair reached its buffer limit (RSZ-0060), and its RTL has changed since that netlist was made. The snoop handler is laid out too (see above), and the others were not run |
 | L1 data cache (`UNIT=dcache`) | 154,860 and 130 macros, and 80,780 at 4 ways | Too large even at 4 ways, so it is laid out child by child (see below) |
 | Store queue (`UNIT=sq`) | 286,412 | Too large. Its children are the SQ's own logic, the store buffer, two forwarding units and the store-address pipe. The SQ's own logic and the store buffer exceed 50,000 cells alone, and the smallest build of the SQ was not synthesized |
 | Load queue (`UNIT=lq`) | 356,927 | Too large, and its children have no layout config |
@@ -700,12 +701,13 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 - The joined netlist passes the test `latency` in Verilator, but as plain
   logic that yosys made from the Liberty functions, in two-state simulation and
   without the bound checkers. Every unit netlist leaves reset from X with its
-  control outputs known in Icarus, the SQ's included, but the reset check of
-  the joined netlist needs more than the 8 GB that a run may take.
+  control outputs known in Icarus, and so does the joined netlist of the
+  present RTL, with the memory limit of a run raised to 15 GB (its compile
+  took 10.35 GB). Only `latency` has run on a netlist, the one of 66ff5fa.
 - Full LQ searches per snoop summed over every single-hart test with snoops
   are 22.8% (`make test`, check `figure_snoop_sum`), against at most 25%, so
   the margin is small.
-- Only the atomics unit, the uncached path and five children of the L1 and
+- Only the atomics unit, the uncached path and six children of the L1 and
   the miss handling unit have been laid out, all with the interim port
   budget. The L1 data and tag arrays miss after two attempts each. The DTLB,
   the dependence predictor, the CSR unit, the load pipes, the LQ, the SQ and
