@@ -157,7 +157,7 @@ Targets that are missed or not measured
 - The layout report counts a macro pin as reached when a routed wire on one
   of the pin's layers, or a via, overlaps the pin's bounding box. It is not a
   full connectivity check.
-- The test ``latency`` passes on the joined netlist (``make netlist-sim``),
+- The test ``latency`` passes on the joined netlist of 66ff5fa (``make netlist-sim``),
   but Verilator runs the netlist as plain logic that yosys made from the
   Liberty functions of the cells, not the platform's cell models, and in two
   states. The bound checkers are left out, and the testbench's reads inside

@@ -698,7 +698,7 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   entry read and load pipe 0's AG stage to the L1's tag macros. The flush
   paths of the earlier run (-1,362.3 ps) are gone. The SQ took 1,505 s in ABC,
   over the limit of 20 minutes, led by its own logic `flg_sq` (592 s).
-- The joined netlist passes the test `latency` in Verilator, but as plain
+- The joined netlist of 66ff5fa passes the test `latency` in Verilator, but as plain
   logic that yosys made from the Liberty functions, in two-state simulation and
   without the bound checkers. Every unit netlist leaves reset from X with its
   control outputs known in Icarus, and so does the joined netlist of the
