@@ -70,9 +70,12 @@ module flg_lq_handover
   // kill of every entry through the index.
   logic offer_flushed;
 
-  assign offer_flushed = flush_discards && !position_older(
-      QUEUE_POS_MAX_WIDTH'({wrap[offer_index], offer_index}),
+  assign offer_flushed = position_flushed(
+      flush_discards,
       QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+      QUEUE_POS_MAX_WIDTH'({
+        wrap[offer_index], offer_index
+      }),
       LqIndexWidth
   );
   assign offer_valid = offer_q && !offer_flushed && waiting[offer_index];

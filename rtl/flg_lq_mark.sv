@@ -241,9 +241,12 @@ module flg_lq_mark
   // inputs out of the pick. A flush discards every load from its tail on, so when the oldest
   // exposed load is discarded every younger one is too. No exposed load can commit in this
   // cycle, because the load that exposed it has not written back yet (the checker asserts it).
-  assign expose_flushed = flush_discards && !position_older(
-      QUEUE_POS_MAX_WIDTH'({expose_wrap, expose_index}),
+  assign expose_flushed = position_flushed(
+      flush_discards,
       QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+      QUEUE_POS_MAX_WIDTH'({
+        expose_wrap, expose_index
+      }),
       LqIndexWidth
   );
   assign expose_valid = !rst && expose_any && !expose_flushed && !expose_retired;

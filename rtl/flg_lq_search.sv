@@ -115,10 +115,11 @@ module flg_lq_search
   // Drop the violator if this cycle's flush discards it
   // The flush is applied after the pick, to keep the flush inputs out of it. A flush discards
   // every load from its tail on, so no younger violator survives when the oldest does not.
-  assign violation_valid = oldest_any && !(flush_discards && !position_older(
-      QUEUE_POS_MAX_WIDTH'({oldest_wrap, violation_lq_index}),
+  assign violation_valid = oldest_any && !position_flushed(
+      flush_discards,
       QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+      QUEUE_POS_MAX_WIDTH'({oldest_wrap, violation_lq_index}),
       LqIndexWidth
-  ));
+  );
 
 endmodule
