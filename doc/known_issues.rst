@@ -182,20 +182,16 @@ Targets that are missed or not measured
   and ``figure_sb_filter`` gives 0.287, which no per-test target checks. An earlier sum over 20 of those tests without the program tests
   gave 0.467. The multi-hart tops do not count the LQ's searches, so their
   snoops are not in the sum.
-- ``.ci/run`` misses the aim of 30 minutes on a quiet 8-core machine and at
-  most 200 CPU minutes (so that it ends within 120 minutes on 2 cores). Its
-  best wall time on the present schedule is 40 min 45 s (299.6 CPU minutes),
-  on a fresh clone with an empty HOME on 8 cores, with one unit synthesis run
-  and a reset check of the unit netlists beside it at a lower priority on one
-  core. The last run, on the present design, took 47 min 17 s and 230.4 CPU
-  minutes beside a unit synthesis run, unit layouts on two cores and other
-  checks. At 230 CPU minutes the run would take about 115 minutes on 2
-  cores, within the limit of 120 but with little margin. An earlier run
-  beside four synthesis runs took 52 min 57 s and 315.3 CPU minutes, and the
-  earlier schedule took 45 min 46 s and 349 CPU minutes on a quiet machine.
-- The mutant rows take 107.5 of the 230.4 CPU minutes of the last run (61
-  rows on the default build 79.3, 5 on the two-hart build 15.6, 10 on the
-  minimum build 12.6).
+- ``.ci/run`` misses the aim of at most 200 CPU minutes (so that it ends
+  within 120 minutes on 2 cores). The last run, on a fresh clone with an
+  empty HOME on a quiet 8-core machine, took 225.4 CPU minutes and 28 min
+  56 s, so the aim of 30 minutes was met in that run. At 225 CPU minutes the
+  run would take about 113 minutes on 2 cores, within the limit of 120 but
+  with little margin. A run of the commit before, beside a unit synthesis run
+  and layouts, took 47 min 17 s and 230.4 CPU minutes.
+- The mutant rows take 107.3 of the 225.4 CPU minutes of the last run (61
+  rows on the default build 78.6, 5 on the two-hart build 15.9, 10 on the
+  minimum build 12.8).
 - At the rate of row 26, the mutant rows are the largest share of the CPU
   time. Each row Verilates
   the whole top again (53 s of CPU for the default build, 89 s for the

@@ -125,40 +125,40 @@ summed CPU time. The test runner's line `N passed, N failed` stays the last
 line.
 
 A `.ci/run` of the present design on a fresh clone (`CI=true`, an empty
-HOME, no standard input, 8 cores) took 47 min 17 s and 230.4 CPU minutes, so
-both aims are missed. A unit synthesis run, unit layouts on two cores, a
-netlist reset check and an OpenSTA run went beside it at a lower priority. It
-passed every check: 264 tests, 64 mutant rows killed with 12 known survivors
-(10 proved equivalent, 2 waived), 31 of 31 proofs, 99.2% of lines (4,430 of
-4,467) and 97.9% of branch arms (1,751 of 1,788). The run before it, on the
-earlier design beside one synthesis run, took 40 min 45 s and 299.6 CPU
-minutes. At 230 CPU minutes a run would take about 115 minutes on 2 cores.
+HOME, no standard input, 8 cores, nothing else running) took 28 min 56 s and
+225.4 CPU minutes, so the aim of 30 minutes is met and the aim of 200 CPU
+minutes is missed. It passed every check: 264 tests, 64 mutant rows killed
+with 12 known survivors (10 proved equivalent, 2 waived), 31 of 31 proofs,
+99.2% of lines (4,430 of 4,467) and 97.9% of branch arms (1,751 of 1,788). A
+run of the commit before, beside a unit synthesis run and layouts, took
+47 min 17 s and 230.4 CPU minutes. At 225 CPU minutes a run would take about
+113 minutes on 2 cores, within the limit of 120 but with little margin.
 
 | Target | Wall time | CPU minutes |
 |---|---|---|
-| builds | 10.4 min | 27.8 |
-| test | 36.7 min | 74.9 |
-| mutants | 32.6 min | 115.1 |
+| builds | 3.6 min | 25.5 |
+| test | 25.2 min | 72.0 |
+| mutants | 22.0 min | 115.4 |
 | coverage (merge of the test run's files) | 0.0 min | 0.0 |
-| formal | 18.8 min | 9.9 |
-| lint | 2.3 min | 1.0 |
-| elab | 3.7 min | 1.5 |
+| formal | 14.4 min | 10.0 |
+| lint | 0.9 min | 1.0 |
+| elab | 1.3 min | 1.4 |
 
 The largest jobs of the same run, from `scripts/ci_times.py`:
 
 | Job | Jobs | CPU minutes |
 |---|---|---|
-| Mutant rows on the default build | 61 | 79.3 |
-| Tests on the default build | 170 | 30.1 |
-| Tests on the two-hart build | 38 | 23.1 |
-| Mutant rows on the two-hart build | 5 | 15.6 |
-| Mutant rows on the minimum build | 10 | 12.6 |
-| Four-hart build, `-O0` | 1 | 10.2 |
-| Tests on the four-hart build | 6 | 8.1 |
-| Two-hart build with coverage | 1 | 7.1 |
-| Tests on the minimum build | 33 | 6.9 |
-| Equivalence proof of mutant row 19 | 1 | 4.1 |
-| Default and minimum builds with coverage | 2 | 7.3 |
+| Mutant rows on the default build | 61 | 78.6 |
+| Tests on the default build | 170 | 28.6 |
+| Tests on the two-hart build | 38 | 22.7 |
+| Mutant rows on the two-hart build | 5 | 15.9 |
+| Mutant rows on the minimum build | 10 | 12.8 |
+| Four-hart build, `-O0` | 1 | 9.3 |
+| Tests on the four-hart build | 6 | 7.7 |
+| Two-hart build with coverage | 1 | 6.5 |
+| Tests on the minimum build | 33 | 6.4 |
+| Equivalence proof of mutant row 19 | 1 | 4.5 |
+| Default and minimum builds with coverage | 2 | 6.7 |
 
 The mutant rows take almost half of the CPU time. Each row Verilates the
 whole top again and runs its test at `-O0`. Swapping the SMT solver of the two
@@ -234,8 +234,8 @@ because Spike in this package traps on misaligned accesses.
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
 | Line coverage of `rtl/`, default, minimum and two-hart builds and the atomics unit bench | at least 90% | 99.2% (4,430 of 4,467), 21 of 21 cover points, in a `.ci/run` | `make coverage` |
 | Branch coverage of `rtl/`, same run | at least 90% | 97.9% (1,751 of 1,788) | `make coverage` |
-| Mutants killed by their test | all but at most two waived | 64 of 76 rows killed, 10 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77, 83), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 32.5 minutes of a `.ci/run`. Rows 7, 17 and 69 left the table because their lines are gone | `make mutants` |
-| Formal proofs of the CI list | all pass | 31 of 31 passed in a `.ci/run` (18.8 min, 9.9 CPU minutes) | `make formal` |
+| Mutants killed by their test | all but at most two waived | 64 of 76 rows killed, 10 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77, 83), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 22.0 minutes of a `.ci/run`. Rows 7, 17 and 69 left the table because their lines are gone | `make mutants` |
+| Formal proofs of the CI list | all pass | 31 of 31 passed in a `.ci/run` (14.4 min, 10.0 CPU minutes) | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | -94.1 ps, TNS -27,172.0 ps, on paths from `ld_issue_lq_index` through the LQ's entry read, load pipe 0's AG stage and the L1's tag port arbitration to the tag macros' address pins (see Synthesis). -1,362.3 ps and TNS -135,507.7 ps in the whole run of 66ff5fa | `make synth` |
 | Worst setup slack of the L1 data cache synthesized alone (154,990 cells with 130 macros, 45,288 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | +169.6 ps, TNS 0. The closest endpoints are the outputs `fill.read_ready` (+169.6 ps), `load1.tlb_cancel` (+222.5 ps) and `load1.ag_grant` (+254.7 ps). 12 min, 0.7 GB | `make unit-synth UNIT=dcache` |
 | Worst setup slack of the DTLB synthesized alone (47,579 cells, 6,854 um2), same conditions | 0 or more | +74.5 ps, TNS 0. The worst endpoints are `wake.tlb_refill_id[0]` (+74.5 ps) and `lookup0.miss` (+82.5 ps). The miss ids that a lookup returns, which missed by up to 100.7 ps before they were chosen late from every miss pattern, have +136.0 ps or more. 41 min on a loaded machine with 2 cores (ABC 397 s of CPU), 0.4 GB | `make unit-synth UNIT=dtlb` |
@@ -734,7 +734,6 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   it from the hold.
 - Mutant rows 28 and 71 are proved only in part and are the two waivers that
   the table allows.
-- `.ci/run` misses the aims of 30 minutes on 8 cores and 200 CPU minutes: its
-  last run took 47 min 17 s and 230.4 CPU minutes beside layouts and a
-  synthesis run (40 min 45 s and 299.6 CPU minutes before, beside less). The
-  mutant rows take half of the CPU time.
+- `.ci/run` misses the aim of 200 CPU minutes: its last run took 225.4 CPU
+  minutes (28 min 56 s on a quiet 8-core machine, within the aim of 30
+  minutes). The mutant rows take half of the CPU time.
