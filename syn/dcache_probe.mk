@@ -6,6 +6,7 @@ UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 # ways. The config names no UNIT_INSTANCE, so make synth skips it.
 export DESIGN_NAME     = flg_dcache_probe
 export DESIGN_NICKNAME = dcache_probe
+export UNIT_PARENT     = u_dcache
 export UNIT_CHILD      = u_probe
 export SDC_FILE        = $(UNIT_DIR)dcache_probe.sdc
 

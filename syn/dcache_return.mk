@@ -6,6 +6,7 @@ UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 # ways. The config names no UNIT_INSTANCE, so make synth skips it.
 export DESIGN_NAME     = flg_dcache_return
 export DESIGN_NICKNAME = dcache_return
+export UNIT_PARENT     = u_dcache
 export UNIT_CHILD      = u_return
 export SDC_FILE        = $(UNIT_DIR)dcache_return.sdc
 

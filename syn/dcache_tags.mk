@@ -6,6 +6,7 @@ UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 # ways. The config names no UNIT_INSTANCE, so make synth skips it.
 export DESIGN_NAME     = flg_dcache_tags
 export DESIGN_NICKNAME = dcache_tags
+export UNIT_PARENT     = u_dcache
 export UNIT_CHILD      = u_tags
 
 # Leave room for the halos of the 64 tag macros, which with a halo of 2 um

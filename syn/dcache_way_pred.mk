@@ -7,6 +7,7 @@ UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 # pipes have a copy of the predictor, and this is the copy of pipe 0.
 export DESIGN_NAME     = flg_way_pred
 export DESIGN_NICKNAME = dcache_way_pred
+export UNIT_PARENT     = u_dcache
 export UNIT_CHILD      = g_pipe[0].u_way_pred
 export SDC_FILE        = $(UNIT_DIR)dcache_way_pred.sdc
 

@@ -6,6 +6,7 @@ UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 # smallest build. The config names no UNIT_INSTANCE, so make synth skips it.
 export DESIGN_NAME     = flg_mshr_alloc
 export DESIGN_NICKNAME = mshr_alloc
+export UNIT_PARENT     = u_mshr
 export UNIT_CHILD      = u_alloc
 export SDC_FILE        = $(UNIT_DIR)mshr_alloc.sdc
 

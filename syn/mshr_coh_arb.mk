@@ -6,6 +6,7 @@ UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 # smallest build. The config names no UNIT_INSTANCE, so make synth skips it.
 export DESIGN_NAME     = flg_coh_arb
 export DESIGN_NICKNAME = mshr_coh_arb
+export UNIT_PARENT     = u_mshr
 export UNIT_CHILD      = u_coh_arb
 export SDC_FILE        = $(UNIT_DIR)mshr_coh_arb.sdc
 

@@ -7,6 +7,7 @@ UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 # The unit has one entry for each MSHR, and this is the first of them.
 export DESIGN_NAME     = flg_mshr_entry
 export DESIGN_NICKNAME = mshr_entry
+export UNIT_PARENT     = u_mshr
 export UNIT_CHILD      = g_entry[0].u_entry
 export SDC_FILE        = $(UNIT_DIR)mshr_entry.sdc
 

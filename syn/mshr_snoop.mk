@@ -6,6 +6,7 @@ UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 # smallest build. The config names no UNIT_INSTANCE, so make synth skips it.
 export DESIGN_NAME     = flg_snoop
 export DESIGN_NICKNAME = mshr_snoop
+export UNIT_PARENT     = u_mshr
 export UNIT_CHILD      = u_snoop
 export SDC_FILE        = $(UNIT_DIR)mshr_snoop.sdc
 

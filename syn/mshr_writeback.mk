@@ -6,6 +6,7 @@ UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 # smallest build. The config names no UNIT_INSTANCE, so make synth skips it.
 export DESIGN_NAME     = flg_writeback
 export DESIGN_NICKNAME = mshr_writeback
+export UNIT_PARENT     = u_mshr
 export UNIT_CHILD      = u_writeback
 
 export CORE_UTILIZATION  = 50

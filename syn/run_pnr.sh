@@ -26,6 +26,18 @@ slow_libs() {
   done
 }
 config_setting() { sed -n "s/^export $2 *= *//p" "syn/$1.mk"; }
+# A child config names its unit's instance (UNIT_PARENT) and its own path inside the unit (UNIT_CHILD)
+block_instance() {
+  local instance parent child
+  instance=$(config_setting "$1" UNIT_INSTANCE)
+  parent=$(config_setting "$1" UNIT_PARENT)
+  child=$(config_setting "$1" UNIT_CHILD)
+  if [ -n "$instance" ]; then
+    echo "$instance"
+  elif [ -n "$parent" ] && [ -n "$child" ]; then
+    echo "$parent/$child"
+  fi
+}
 config_title() { sed -n '1s/^# *//;1s/ layout on ASAP7//p' "syn/$1.mk"; }
 
 # Write the SDCs of several configs from one timing run of the block netlist
@@ -38,7 +50,7 @@ if [ "${1:-}" = "--budget" ]; then
   outputs=()
   for unit in "${configs[@]}"; do
     [ -f "syn/$unit.mk" ] || { echo "pnr: no config syn/$unit.mk"; exit 1; }
-    instance=$(config_setting "$unit" UNIT_INSTANCE)
+    instance=$(block_instance "$unit")
     [ -n "$instance" ] || continue
     instances+=("$instance")
     outputs+=("$budget_dir/$unit.txt")
@@ -56,10 +68,10 @@ if [ "${1:-}" = "--budget" ]; then
     grep -E "Elapsed|Maximum resident" "$budget_dir/time.txt"
   fi
 
-  # A child config has no pins in the block, so it keeps the interim budget
+  # A config without an instance in the block keeps the interim budget
   for unit in "${configs[@]}"; do
     design=$(config_setting "$unit" DESIGN_NAME)
-    instance=$(config_setting "$unit" UNIT_INSTANCE)
+    instance=$(block_instance "$unit")
     if [ -n "$instance" ]; then
       python3 scripts/unit_sdc.py "$budget_dir/$unit.txt" --design "$design" --instance "$instance" \
         --title "$(config_title "$unit") constraints" --source "make synth" --output "syn/$unit.sdc"

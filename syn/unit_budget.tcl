@@ -79,10 +79,35 @@ proc worst_time { pin what min_max } {
   return $worst
 }
 
+# Find the instance of a child path such as u_lq/u_ordering.u_mark, where a dot
+# is either a level of hierarchy or part of a generate block's instance name
+proc block_instances { path } {
+  set dot [string first . $path]
+  if { $dot < 0 } {
+    return [list $path]
+  }
+  set head [string range $path 0 [expr $dot - 1]]
+  set found {}
+  foreach tail [block_instances [string range $path [expr $dot + 1] end]] {
+    lappend found "$head/$tail" "$head.$tail"
+  }
+  return $found
+}
+
 if { [llength $::env(UNIT)] != [llength $::env(OUT)] } {
   error "unit_budget: UNIT and OUT differ in length"
 }
-foreach unit $::env(UNIT) file $::env(OUT) {
+foreach path $::env(UNIT) file $::env(OUT) {
+  set matches {}
+  foreach candidate [block_instances $path] {
+    if { [get_cells -quiet $candidate] != "" } {
+      lappend matches $candidate
+    }
+  }
+  if { [llength $matches] != 1 } {
+    error "unit_budget: [llength $matches] instances match $path: $matches"
+  }
+  set unit [lindex $matches 0]
   set unit_pins [get_pins $unit/*]
   if { [llength $unit_pins] == 0 } {
     error "unit_budget: no pins on $unit"

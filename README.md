@@ -560,8 +560,14 @@ required time with its sign inverted. Each bus takes the worst figure of its
 bits. A port that no timed path reaches (a constant input or an unused
 output) keeps the interim budget: 30% of the period (834 ps) as the maximum
 delay, 100 ps as the minimum input delay and 0 as the minimum output delay.
-The reset keeps the block's reset budget. A child config has no pins in the
-block netlist, so `--budget` gives it the interim budget on every port.
+The reset keeps the block's reset budget. The flow's synthesis keeps child
+modules, so a child config is timed in the same way at its own pins: it names
+its unit's instance (`UNIT_PARENT`, for example `u_dcache`) beside its path in
+the unit (`UNIT_CHILD`), and `--budget` times the pins of that instance. A
+child without a clock pin gets a clock without a source, against which its
+paths from inputs to outputs are timed. The L1 data array, which the flow
+merges into `flg_dcache`, has no pins in the block netlist and keeps the
+interim budget on every port.
 
 The minimum delays come from the slow corner, because `make synth` times only
 that corner, so the hold checks at BC take arrival times that are later than
