@@ -147,7 +147,8 @@ def main():
         if not entry["max"] or not entry["min"]:
             # No timed path reaches these pins in the block
             untimed.append(bus)
-            delays = (budget, args.input_min if entry["dir"] == "input" else 0.0)
+            # An output that drives nothing in the block must only arrive within the cycle
+            delays = (budget, args.input_min) if entry["dir"] == "input" else (0.0, 0.0)
         elif entry["dir"] == "input":
             delays = (max(entry["max"]), min(entry["min"]))
         else:
@@ -158,7 +159,8 @@ def main():
         body[kind].append(f"set_{kind}_delay -min {delays[1]:7.1f} -clock core_clock [get_ports {port}]")
 
     if untimed:
-        lines.append("# No timed path of the block reaches these ports, so they take the block's port budget")
+        lines.append("# No timed path of the block reaches these ports. An input takes the block's port")
+        lines.append("# budget, and an output, which drives nothing in the block, a delay of 0")
         for bus in untimed:
             lines.append(f"#   {bus}")
         lines.append("")

@@ -20,7 +20,8 @@ create_clock -name core_clock -period $clock_period [get_ports clk]
 set_input_delay -max 556 -clock core_clock [get_ports rst]
 set_input_delay -min 100 -clock core_clock [get_ports rst]
 
-# No timed path of the block reaches these ports, so they take the block's port budget
+# No timed path of the block reaches these ports. An input takes the block's port
+# budget, and an output, which drives nothing in the block, a delay of 0
 #   coh.sb_empty
 #   sb_coh.snoop_line
 #   sb_coh.snoop_waiting
@@ -175,7 +176,7 @@ set_output_delay -max   171.7 -clock core_clock [get_ports {coh.getm_set[*]}]
 set_output_delay -min    75.2 -clock core_clock [get_ports {coh.getm_set[*]}]
 set_output_delay -max  1371.0 -clock core_clock [get_ports coh.getm_valid]
 set_output_delay -min   145.2 -clock core_clock [get_ports coh.getm_valid]
-set_output_delay -max   834.0 -clock core_clock [get_ports coh.sb_empty]
+set_output_delay -max     0.0 -clock core_clock [get_ports coh.sb_empty]
 set_output_delay -min     0.0 -clock core_clock [get_ports coh.sb_empty]
 set_output_delay -max   423.1 -clock core_clock [get_ports {coh.used_line[*]}]
 set_output_delay -min   104.8 -clock core_clock [get_ports {coh.used_line[*]}]
@@ -251,15 +252,15 @@ set_output_delay -max  1508.8 -clock core_clock [get_ports sb_coh.lost_valid]
 set_output_delay -min   102.6 -clock core_clock [get_ports sb_coh.lost_valid]
 set_output_delay -max   101.5 -clock core_clock [get_ports sb_coh.put_error]
 set_output_delay -min    31.1 -clock core_clock [get_ports sb_coh.put_error]
-set_output_delay -max   834.0 -clock core_clock [get_ports {sb_coh.snoop_line[*]}]
+set_output_delay -max     0.0 -clock core_clock [get_ports {sb_coh.snoop_line[*]}]
 set_output_delay -min     0.0 -clock core_clock [get_ports {sb_coh.snoop_line[*]}]
-set_output_delay -max   834.0 -clock core_clock [get_ports sb_coh.snoop_waiting]
+set_output_delay -max     0.0 -clock core_clock [get_ports sb_coh.snoop_waiting]
 set_output_delay -min     0.0 -clock core_clock [get_ports sb_coh.snoop_waiting]
 set_output_delay -max   395.4 -clock core_clock [get_ports sb_dc.merge_ready]
 set_output_delay -min    17.9 -clock core_clock [get_ports sb_dc.merge_ready]
 set_output_delay -max   118.8 -clock core_clock [get_ports {sb_dc.merge_resp_data[*]}]
 set_output_delay -min    58.6 -clock core_clock [get_ports {sb_dc.merge_resp_data[*]}]
-set_output_delay -max   834.0 -clock core_clock [get_ports sb_dc.merge_resp_valid]
+set_output_delay -max     0.0 -clock core_clock [get_ports sb_dc.merge_resp_valid]
 set_output_delay -min     0.0 -clock core_clock [get_ports sb_dc.merge_resp_valid]
 set_output_delay -max    95.8 -clock core_clock [get_ports sb_dc.probe_ready]
 set_output_delay -min    27.0 -clock core_clock [get_ports sb_dc.probe_ready]

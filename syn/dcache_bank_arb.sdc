@@ -21,7 +21,8 @@ create_clock -name core_clock -period $clock_period
 set_input_delay -max 556 -clock core_clock [get_ports rst]
 set_input_delay -min 100 -clock core_clock [get_ports rst]
 
-# No timed path of the block reaches these ports, so they take the block's port budget
+# No timed path of the block reaches these ports. An input takes the block's port
+# budget, and an output, which drives nothing in the block, a delay of 0
 #   bank_user
 
 # Inputs
@@ -121,7 +122,7 @@ set_input_delay -min   167.0 -clock core_clock [get_ports {write_way[*]}]
 # Outputs
 set_output_delay -max   173.1 -clock core_clock [get_ports {ag_grant[*]}]
 set_output_delay -min    18.2 -clock core_clock [get_ports {ag_grant[*]}]
-set_output_delay -max   834.0 -clock core_clock [get_ports {bank_user[*]}]
+set_output_delay -max     0.0 -clock core_clock [get_ports {bank_user[*]}]
 set_output_delay -min     0.0 -clock core_clock [get_ports {bank_user[*]}]
 set_output_delay -max    50.0 -clock core_clock [get_ports {data_addr[*]}]
 set_output_delay -min   -50.0 -clock core_clock [get_ports {data_addr[*]}]

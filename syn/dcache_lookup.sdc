@@ -20,7 +20,8 @@ create_clock -name core_clock -period $clock_period [get_ports clk]
 set_input_delay -max 556 -clock core_clock [get_ports rst]
 set_input_delay -min 100 -clock core_clock [get_ports rst]
 
-# No timed path of the block reaches these ports, so they take the block's port budget
+# No timed path of the block reaches these ports. An input takes the block's port
+# budget, and an output, which drives nothing in the block, a delay of 0
 #   data_hit_ways
 #   data_state
 
@@ -71,7 +72,7 @@ set_output_delay -max   384.5 -clock core_clock [get_ports {data_bank_q[*]}]
 set_output_delay -min   121.8 -clock core_clock [get_ports {data_bank_q[*]}]
 set_output_delay -max  1365.5 -clock core_clock [get_ports {data_hit[*]}]
 set_output_delay -min    12.5 -clock core_clock [get_ports {data_hit[*]}]
-set_output_delay -max   834.0 -clock core_clock [get_ports {data_hit_ways[*]}]
+set_output_delay -max     0.0 -clock core_clock [get_ports {data_hit_ways[*]}]
 set_output_delay -min     0.0 -clock core_clock [get_ports {data_hit_ways[*]}]
 set_output_delay -max    69.0 -clock core_clock [get_ports {data_lanes_q[*]}]
 set_output_delay -min    37.9 -clock core_clock [get_ports {data_lanes_q[*]}]
@@ -85,7 +86,7 @@ set_output_delay -max   348.6 -clock core_clock [get_ports {data_read_way_q[*]}]
 set_output_delay -min    82.1 -clock core_clock [get_ports {data_read_way_q[*]}]
 set_output_delay -max   494.5 -clock core_clock [get_ports {data_set_q[*]}]
 set_output_delay -min    38.2 -clock core_clock [get_ports {data_set_q[*]}]
-set_output_delay -max   834.0 -clock core_clock [get_ports {data_state[*]}]
+set_output_delay -max     0.0 -clock core_clock [get_ports {data_state[*]}]
 set_output_delay -min     0.0 -clock core_clock [get_ports {data_state[*]}]
 set_output_delay -max   428.8 -clock core_clock [get_ports {data_way[*]}]
 set_output_delay -min    38.4 -clock core_clock [get_ports {data_way[*]}]

@@ -20,7 +20,8 @@ create_clock -name core_clock -period $clock_period [get_ports clk]
 set_input_delay -max 556 -clock core_clock [get_ports rst]
 set_input_delay -min 100 -clock core_clock [get_ports rst]
 
-# No timed path of the block reaches these ports, so they take the block's port budget
+# No timed path of the block reaches these ports. An input takes the block's port
+# budget, and an output, which drives nothing in the block, a delay of 0
 #   probe_hits
 
 # Inputs
@@ -84,7 +85,7 @@ set_output_delay -max   419.3 -clock core_clock [get_ports fill_resp_valid]
 set_output_delay -min    90.7 -clock core_clock [get_ports fill_resp_valid]
 set_output_delay -max   154.6 -clock core_clock [get_ports {fill_resp_way[*]}]
 set_output_delay -min    42.9 -clock core_clock [get_ports {fill_resp_way[*]}]
-set_output_delay -max   834.0 -clock core_clock [get_ports {probe_hits[*]}]
+set_output_delay -max     0.0 -clock core_clock [get_ports {probe_hits[*]}]
 set_output_delay -min     0.0 -clock core_clock [get_ports {probe_hits[*]}]
 set_output_delay -max   379.7 -clock core_clock [get_ports store_resp_hit]
 set_output_delay -min   120.5 -clock core_clock [get_ports store_resp_hit]

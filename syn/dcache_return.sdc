@@ -20,7 +20,8 @@ create_clock -name core_clock -period $clock_period [get_ports clk]
 set_input_delay -max 556 -clock core_clock [get_ports rst]
 set_input_delay -min 100 -clock core_clock [get_ports rst]
 
-# No timed path of the block reaches these ports, so they take the block's port budget
+# No timed path of the block reaches these ports. An input takes the block's port
+# budget, and an output, which drives nothing in the block, a delay of 0
 #   merge_resp_valid
 
 # Inputs
@@ -72,7 +73,7 @@ set_output_delay -max   556.0 -clock core_clock [get_ports {evt_data_way_reads[*
 set_output_delay -min    -0.0 -clock core_clock [get_ports {evt_data_way_reads[*]}]
 set_output_delay -max   249.2 -clock core_clock [get_ports {merge_resp_data[*]}]
 set_output_delay -min    40.3 -clock core_clock [get_ports {merge_resp_data[*]}]
-set_output_delay -max   834.0 -clock core_clock [get_ports merge_resp_valid]
+set_output_delay -max     0.0 -clock core_clock [get_ports merge_resp_valid]
 set_output_delay -min     0.0 -clock core_clock [get_ports merge_resp_valid]
 set_output_delay -max   301.1 -clock core_clock [get_ports read_resp_beat]
 set_output_delay -min    43.9 -clock core_clock [get_ports read_resp_beat]

@@ -20,7 +20,8 @@ create_clock -name core_clock -period $clock_period [get_ports clk]
 set_input_delay -max 556 -clock core_clock [get_ports rst]
 set_input_delay -min 100 -clock core_clock [get_ports rst]
 
-# No timed path of the block reaches these ports, so they take the block's port budget
+# No timed path of the block reaches these ports. An input takes the block's port
+# budget, and an output, which drives nothing in the block, a delay of 0
 #   insert_dropped
 #   insert_full
 
@@ -51,7 +52,7 @@ set_input_delay -max  2057.3 -clock core_clock [get_ports read_valid]
 set_input_delay -min   223.1 -clock core_clock [get_ports read_valid]
 
 # Outputs
-set_output_delay -max   834.0 -clock core_clock [get_ports insert_dropped]
+set_output_delay -max     0.0 -clock core_clock [get_ports insert_dropped]
 set_output_delay -min     0.0 -clock core_clock [get_ports insert_dropped]
 set_output_delay -max    82.5 -clock core_clock [get_ports {lookup_row[*]}]
 set_output_delay -min    30.0 -clock core_clock [get_ports {lookup_row[*]}]

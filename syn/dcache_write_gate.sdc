@@ -20,7 +20,8 @@ create_clock -name core_clock -period $clock_period [get_ports clk]
 set_input_delay -max 556 -clock core_clock [get_ports rst]
 set_input_delay -min 100 -clock core_clock [get_ports rst]
 
-# No timed path of the block reaches these ports, so they take the block's port budget
+# No timed path of the block reaches these ports. An input takes the block's port
+# budget, and an output, which drives nothing in the block, a delay of 0
 #   place_owned_q
 #   place_set_q
 #   place_taken_q
@@ -85,13 +86,13 @@ set_output_delay -max   855.7 -clock core_clock [get_ports choice_guard]
 set_output_delay -min   178.3 -clock core_clock [get_ports choice_guard]
 set_output_delay -max   607.6 -clock core_clock [get_ports merge_allowed]
 set_output_delay -min   106.6 -clock core_clock [get_ports merge_allowed]
-set_output_delay -max   834.0 -clock core_clock [get_ports {place_owned_q[*]}]
+set_output_delay -max     0.0 -clock core_clock [get_ports {place_owned_q[*]}]
 set_output_delay -min     0.0 -clock core_clock [get_ports {place_owned_q[*]}]
-set_output_delay -max   834.0 -clock core_clock [get_ports {place_set_q[*]}]
+set_output_delay -max     0.0 -clock core_clock [get_ports {place_set_q[*]}]
 set_output_delay -min     0.0 -clock core_clock [get_ports {place_set_q[*]}]
-set_output_delay -max   834.0 -clock core_clock [get_ports {place_taken_q[*]}]
+set_output_delay -max     0.0 -clock core_clock [get_ports {place_taken_q[*]}]
 set_output_delay -min     0.0 -clock core_clock [get_ports {place_taken_q[*]}]
-set_output_delay -max   834.0 -clock core_clock [get_ports {place_way_q[*]}]
+set_output_delay -max     0.0 -clock core_clock [get_ports {place_way_q[*]}]
 set_output_delay -min     0.0 -clock core_clock [get_ports {place_way_q[*]}]
 set_output_delay -max   550.0 -clock core_clock [get_ports {reserve_next_bank_q[*]}]
 set_output_delay -min   182.7 -clock core_clock [get_ports {reserve_next_bank_q[*]}]

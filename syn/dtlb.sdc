@@ -20,7 +20,8 @@ create_clock -name core_clock -period $clock_period [get_ports clk]
 set_input_delay -max 556 -clock core_clock [get_ports rst]
 set_input_delay -min 100 -clock core_clock [get_ports rst]
 
-# No timed path of the block reaches these ports, so they take the block's port budget
+# No timed path of the block reaches these ports. An input takes the block's port
+# budget, and an output, which drives nothing in the block, a delay of 0
 #   lookup0.is_store
 #   lookup1.is_store
 #   lookup2.is_store
@@ -125,11 +126,11 @@ set_output_delay -max   647.1 -clock core_clock [get_ports lookup2.access_fault]
 set_output_delay -min    53.2 -clock core_clock [get_ports lookup2.access_fault]
 set_output_delay -max   644.2 -clock core_clock [get_ports lookup2.hit]
 set_output_delay -min   110.1 -clock core_clock [get_ports lookup2.hit]
-set_output_delay -max   834.0 -clock core_clock [get_ports lookup2.miss]
+set_output_delay -max     0.0 -clock core_clock [get_ports lookup2.miss]
 set_output_delay -min     0.0 -clock core_clock [get_ports lookup2.miss]
-set_output_delay -max   834.0 -clock core_clock [get_ports {lookup2.miss_id[*]}]
+set_output_delay -max     0.0 -clock core_clock [get_ports {lookup2.miss_id[*]}]
 set_output_delay -min     0.0 -clock core_clock [get_ports {lookup2.miss_id[*]}]
-set_output_delay -max   834.0 -clock core_clock [get_ports lookup2.miss_id_valid]
+set_output_delay -max     0.0 -clock core_clock [get_ports lookup2.miss_id_valid]
 set_output_delay -min     0.0 -clock core_clock [get_ports lookup2.miss_id_valid]
 set_output_delay -max   646.8 -clock core_clock [get_ports lookup2.page_fault]
 set_output_delay -min    46.4 -clock core_clock [get_ports lookup2.page_fault]

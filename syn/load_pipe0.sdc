@@ -20,7 +20,8 @@ create_clock -name core_clock -period $clock_period [get_ports clk]
 set_input_delay -max 556 -clock core_clock [get_ports rst]
 set_input_delay -min 100 -clock core_clock [get_ports rst]
 
-# No timed path of the block reaches these ports, so they take the block's port budget
+# No timed path of the block reaches these ports. An input takes the block's port
+# budget, and an output, which drives nothing in the block, a delay of 0
 #   lq.stage_byte_mask
 #   tlb.is_store
 
@@ -231,7 +232,7 @@ set_output_delay -max  1112.0 -clock core_clock [get_ports issue_ready]
 set_output_delay -min    -0.0 -clock core_clock [get_ports issue_ready]
 set_output_delay -max  1616.1 -clock core_clock [get_ports {lq.ag_lq_index[*]}]
 set_output_delay -min    89.1 -clock core_clock [get_ports {lq.ag_lq_index[*]}]
-set_output_delay -max   834.0 -clock core_clock [get_ports {lq.stage_byte_mask[*]}]
+set_output_delay -max     0.0 -clock core_clock [get_ports {lq.stage_byte_mask[*]}]
 set_output_delay -min     0.0 -clock core_clock [get_ports {lq.stage_byte_mask[*]}]
 set_output_delay -max   621.7 -clock core_clock [get_ports {lq.stage_lq_index[*]}]
 set_output_delay -min   123.8 -clock core_clock [get_ports {lq.stage_lq_index[*]}]
@@ -309,7 +310,7 @@ set_output_delay -max  1517.1 -clock core_clock [get_ports {stlf.tlb_sq_tail[*]}
 set_output_delay -min   118.2 -clock core_clock [get_ports {stlf.tlb_sq_tail[*]}]
 set_output_delay -max   895.6 -clock core_clock [get_ports stlf.tlb_valid]
 set_output_delay -min   110.9 -clock core_clock [get_ports stlf.tlb_valid]
-set_output_delay -max   834.0 -clock core_clock [get_ports tlb.is_store]
+set_output_delay -max     0.0 -clock core_clock [get_ports tlb.is_store]
 set_output_delay -min     0.0 -clock core_clock [get_ports tlb.is_store]
 set_output_delay -max  1738.4 -clock core_clock [get_ports {tlb.va[*]}]
 set_output_delay -min    66.7 -clock core_clock [get_ports {tlb.va[*]}]

@@ -20,7 +20,8 @@ create_clock -name core_clock -period $clock_period [get_ports clk]
 set_input_delay -max 556 -clock core_clock [get_ports rst]
 set_input_delay -min 100 -clock core_clock [get_ports rst]
 
-# No timed path of the block reaches these ports, so they take the block's port budget
+# No timed path of the block reaches these ports. An input takes the block's port
+# budget, and an output, which drives nothing in the block, a delay of 0
 #   atomic_wb.cause
 #   atomic_wb.data
 #   atomic_wb.dest
@@ -196,7 +197,7 @@ set_input_delay -max   890.5 -clock core_clock [get_ports {xlate_mode[*]}]
 set_input_delay -min   131.1 -clock core_clock [get_ports {xlate_mode[*]}]
 
 # Outputs
-set_output_delay -max   834.0 -clock core_clock [get_ports atomic_wb.ready]
+set_output_delay -max     0.0 -clock core_clock [get_ports atomic_wb.ready]
 set_output_delay -min     0.0 -clock core_clock [get_ports atomic_wb.ready]
 set_output_delay -max  1112.0 -clock core_clock [get_ports {cancel_dest[*]}]
 set_output_delay -min    -0.0 -clock core_clock [get_ports {cancel_dest[*]}]
@@ -240,7 +241,7 @@ set_output_delay -max  1112.0 -clock core_clock [get_ports issue_ready]
 set_output_delay -min    -0.0 -clock core_clock [get_ports issue_ready]
 set_output_delay -max  1611.6 -clock core_clock [get_ports {lq.ag_lq_index[*]}]
 set_output_delay -min    89.1 -clock core_clock [get_ports {lq.ag_lq_index[*]}]
-set_output_delay -max   834.0 -clock core_clock [get_ports {lq.stage_byte_mask[*]}]
+set_output_delay -max     0.0 -clock core_clock [get_ports {lq.stage_byte_mask[*]}]
 set_output_delay -min     0.0 -clock core_clock [get_ports {lq.stage_byte_mask[*]}]
 set_output_delay -max   615.5 -clock core_clock [get_ports {lq.stage_lq_index[*]}]
 set_output_delay -min   141.6 -clock core_clock [get_ports {lq.stage_lq_index[*]}]
@@ -318,7 +319,7 @@ set_output_delay -max  1484.3 -clock core_clock [get_ports {stlf.tlb_sq_tail[*]}
 set_output_delay -min   116.5 -clock core_clock [get_ports {stlf.tlb_sq_tail[*]}]
 set_output_delay -max   763.0 -clock core_clock [get_ports stlf.tlb_valid]
 set_output_delay -min    77.4 -clock core_clock [get_ports stlf.tlb_valid]
-set_output_delay -max   834.0 -clock core_clock [get_ports tlb.is_store]
+set_output_delay -max     0.0 -clock core_clock [get_ports tlb.is_store]
 set_output_delay -min     0.0 -clock core_clock [get_ports tlb.is_store]
 set_output_delay -max  1668.0 -clock core_clock [get_ports {tlb.va[*]}]
 set_output_delay -min    57.3 -clock core_clock [get_ports {tlb.va[*]}]

@@ -20,7 +20,8 @@ create_clock -name core_clock -period $clock_period [get_ports clk]
 set_input_delay -max 556 -clock core_clock [get_ports rst]
 set_input_delay -min 100 -clock core_clock [get_ports rst]
 
-# No timed path of the block reaches these ports, so they take the block's port budget
+# No timed path of the block reaches these ports. An input takes the block's port
+# budget, and an output, which drives nothing in the block, a delay of 0
 #   dispatch_ready
 #   nonspec_busy
 
@@ -277,7 +278,7 @@ set_output_delay -max    71.9 -clock core_clock [get_ports {atomic.head_va[*]}]
 set_output_delay -min    38.0 -clock core_clock [get_ports {atomic.head_va[*]}]
 set_output_delay -max   463.6 -clock core_clock [get_ports atomic.head_valid]
 set_output_delay -min   132.0 -clock core_clock [get_ports atomic.head_valid]
-set_output_delay -max   834.0 -clock core_clock [get_ports dispatch_ready]
+set_output_delay -max     0.0 -clock core_clock [get_ports dispatch_ready]
 set_output_delay -min     0.0 -clock core_clock [get_ports dispatch_ready]
 set_output_delay -max   556.0 -clock core_clock [get_ports evt_lq_full_search]
 set_output_delay -min    -0.0 -clock core_clock [get_ports evt_lq_full_search]
@@ -301,7 +302,7 @@ set_output_delay -max   834.0 -clock core_clock [get_ports {lq_free_count[*]}]
 set_output_delay -min    -0.0 -clock core_clock [get_ports {lq_free_count[*]}]
 set_output_delay -max   834.0 -clock core_clock [get_ports {lq_tail[*]}]
 set_output_delay -min    -0.0 -clock core_clock [get_ports {lq_tail[*]}]
-set_output_delay -max   834.0 -clock core_clock [get_ports nonspec_busy]
+set_output_delay -max     0.0 -clock core_clock [get_ports nonspec_busy]
 set_output_delay -min     0.0 -clock core_clock [get_ports nonspec_busy]
 set_output_delay -max  1539.5 -clock core_clock [get_ports {order.expose_rob_id[*]}]
 set_output_delay -min    58.2 -clock core_clock [get_ports {order.expose_rob_id[*]}]

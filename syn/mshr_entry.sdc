@@ -20,7 +20,8 @@ create_clock -name core_clock -period $clock_period [get_ports clk]
 set_input_delay -max 556 -clock core_clock [get_ports rst]
 set_input_delay -min 100 -clock core_clock [get_ports rst]
 
-# No timed path of the block reaches these ports, so they take the block's port budget
+# No timed path of the block reaches these ports. An input takes the block's port
+# budget, and an output, which drives nothing in the block, a delay of 0
 #   ack_pending
 
 # Inputs
@@ -100,7 +101,7 @@ set_input_delay -max   161.5 -clock core_clock [get_ports {writeback_valid[*]}]
 set_input_delay -min   102.4 -clock core_clock [get_ports {writeback_valid[*]}]
 
 # Outputs
-set_output_delay -max   834.0 -clock core_clock [get_ports ack_pending]
+set_output_delay -max     0.0 -clock core_clock [get_ports ack_pending]
 set_output_delay -min     0.0 -clock core_clock [get_ports ack_pending]
 set_output_delay -max   636.0 -clock core_clock [get_ports ack_request]
 set_output_delay -min   177.2 -clock core_clock [get_ports ack_request]

@@ -20,7 +20,8 @@ create_clock -name core_clock -period $clock_period [get_ports clk]
 set_input_delay -max 556 -clock core_clock [get_ports rst]
 set_input_delay -min 100 -clock core_clock [get_ports rst]
 
-# No timed path of the block reaches these ports, so they take the block's port budget
+# No timed path of the block reaches these ports. An input takes the block's port
+# budget, and an output, which drives nothing in the block, a delay of 0
 #   dispatch_ready
 #   std_issue_ready
 #   tlb.is_store
@@ -264,7 +265,7 @@ set_output_delay -max  1232.4 -clock core_clock [get_ports dc.write_valid]
 set_output_delay -min   173.4 -clock core_clock [get_ports dc.write_valid]
 set_output_delay -max  1122.6 -clock core_clock [get_ports {dc.write_way[*]}]
 set_output_delay -min    39.3 -clock core_clock [get_ports {dc.write_way[*]}]
-set_output_delay -max   834.0 -clock core_clock [get_ports dispatch_ready]
+set_output_delay -max     0.0 -clock core_clock [get_ports dispatch_ready]
 set_output_delay -min     0.0 -clock core_clock [get_ports dispatch_ready]
 set_output_delay -max   556.0 -clock core_clock [get_ports evt_sb_full_search]
 set_output_delay -min    -0.0 -clock core_clock [get_ports evt_sb_full_search]
@@ -332,7 +333,7 @@ set_output_delay -max   834.0 -clock core_clock [get_ports st_done_valid]
 set_output_delay -min    -0.0 -clock core_clock [get_ports st_done_valid]
 set_output_delay -max  1112.0 -clock core_clock [get_ports sta_issue_ready]
 set_output_delay -min    -0.0 -clock core_clock [get_ports sta_issue_ready]
-set_output_delay -max   834.0 -clock core_clock [get_ports std_issue_ready]
+set_output_delay -max     0.0 -clock core_clock [get_ports std_issue_ready]
 set_output_delay -min     0.0 -clock core_clock [get_ports std_issue_ready]
 set_output_delay -max   207.4 -clock core_clock [get_ports {stlf0.ahead_byte_mask[*]}]
 set_output_delay -min   146.0 -clock core_clock [get_ports {stlf0.ahead_byte_mask[*]}]
@@ -398,7 +399,7 @@ set_output_delay -max  1788.2 -clock core_clock [get_ports stlf1.wb_wait]
 set_output_delay -min   119.0 -clock core_clock [get_ports stlf1.wb_wait]
 set_output_delay -max   779.0 -clock core_clock [get_ports {stlf1.wb_wait_sq_pos[*]}]
 set_output_delay -min    71.0 -clock core_clock [get_ports {stlf1.wb_wait_sq_pos[*]}]
-set_output_delay -max   834.0 -clock core_clock [get_ports tlb.is_store]
+set_output_delay -max     0.0 -clock core_clock [get_ports tlb.is_store]
 set_output_delay -min     0.0 -clock core_clock [get_ports tlb.is_store]
 set_output_delay -max  1623.0 -clock core_clock [get_ports {tlb.va[*]}]
 set_output_delay -min    65.9 -clock core_clock [get_ports {tlb.va[*]}]

@@ -558,8 +558,10 @@ arrival there. An output's maximum delay is the period less the earliest
 setup required time at its loads, and its minimum delay is the latest hold
 required time with its sign inverted. Each bus takes the worst figure of its
 bits. A port that no timed path reaches (a constant input or an unused
-output) keeps the interim budget: 30% of the period (834 ps) as the maximum
-delay, 100 ps as the minimum input delay and 0 as the minimum output delay.
+output) takes a fixed budget. An input takes 30% of the period (834 ps) as
+its maximum delay and 100 ps as its minimum. An output that drives nothing in
+the block takes 0 as both delays, so that it must only arrive within the
+cycle.
 The reset keeps the block's reset budget. The flow's synthesis keeps child
 modules, so a child config is timed in the same way at its own pins: it names
 its unit's instance (`UNIT_PARENT`, for example `u_dcache`) beside its path in
