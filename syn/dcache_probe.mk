@@ -10,7 +10,9 @@ export UNIT_PARENT     = u_dcache
 export UNIT_CHILD      = u_probe
 export SDC_FILE        = $(UNIT_DIR)dcache_probe.sdc
 
-export CORE_UTILIZATION  = 50
+# Spread the core so that its 7,234 port pins fit on its edges, because
+# the pin placer finds about 10 pin positions per um of core perimeter
+export CORE_UTILIZATION  = 7
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
