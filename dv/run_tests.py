@@ -444,16 +444,20 @@ SNOOP_SEARCH_TARGET = 0.25
 SNOOP_EVENTS = re.compile(r"^events: \d+ DTLB misses, \d+ L1 misses, (\d+) snoops, (\d+) full LQ searches,", re.M)
 
 
-def report_snoop_searches(tests):
+def report_snoop_searches(tests, left_out=()):
     """Print each test's full LQ searches per snoop and the sum over all of them.
 
     Returns False when a log cannot be read or the summed figure is over the target. The
-    multi-hart tops do not count the LQ's searches, so only single-hart tests are summed."""
+    multi-hart tops do not count the LQ's searches, so only single-hart tests are summed. A listed
+    known failure that failed is left out, because its run may have stopped before the counts."""
     total_snoops = total_searches = summed = 0
     lines = []
     readable = True
     for test in tests:
         if test["config"] in MULTI_HART_CONFIGS:
+            continue
+        if test["name"] in left_out:
+            lines.append(f"  {test['name']}: left out, a known failure that failed")
             continue
         log = BUILD_ROOT / "logs" / f"{test['name']}.log"
         match = SNOOP_EVENTS.search(log.read_text(errors="replace")) if log.exists() else None
@@ -670,7 +674,7 @@ def run_all(args, tests, known, slots):
     # Fail the summed snoop figure as a test of its own, on a run of the whole list only
     ran = [test for test in tests if test["name"] in results]
     if any(test["config"] not in MULTI_HART_CONFIGS for test in ran) and not args.coverage:
-        met = report_snoop_searches(ran)
+        met = report_snoop_searches(ran, {name for name, result in results.items() if not result and name in known})
         if args.only:
             print("  the summed figure of a run with --only is printed, not held to the target")
         else:
