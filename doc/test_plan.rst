@@ -471,6 +471,79 @@ against the ROB and the committed stores.
        Default and minimum builds, and Sv48 in U mode.
      - Values match, and every line of the rounds is requested from the L2
        exactly once, so no alias replay sends a request.
+   * - ``lq_sweep``, ``lq_sweep_min``, ``lq_sweep_max``, ``lq_sweep_snoops``
+     - Rounds of loads on every LQ index of the default, minimum and maximum
+       builds, which replay for a cold or secondary miss (the L2 answers in 30
+       cycles), a bank conflict between the two pipes, store data issued 10 to
+       16 cycles late, or an ordering violation. The core model issues 70% of
+       the rounds in the cycle after dispatch and the rest one to three cycles
+       later, on both pipes. A load takes the next LQ entry in program order,
+       so a violation round is placed on the last two entries and the first.
+       The lines are chosen so that no set holds more lines than the minimum
+       build has ways, so nothing is evicted. About one cycle in a thousand,
+       and in one cycle in twenty while the youngest live load sits on the
+       first or last LQ index, the core model flushes from the youngest live
+       load. In
+       ``lq_sweep_snoops`` another agent reads or takes a line that the loads
+       use about once every 70 cycles.
+     - Values match the reference model. Each non-faulting writeback has an
+       uncancelled wakeup on its pipe two cycles before, and each wakeup
+       follows a pass of that load on its pipe two cycles before (the core's
+       issue of exactly that load, or a cycle with ``ld_issue_ready`` low after
+       its issue), or its own wakeup a cycle before. Every pass is counted on
+       ``evt_load_issue`` a cycle later, and the count needs an issue or a low
+       ready. A re-execute request must name a load that an older overlapping
+       store resolved over after the load's issue, or whose line was snooped
+       after it. Every LQ index must see a load written back after a later
+       pass, and one that was also issued in the cycle after its dispatch.
+       Requests must name a load at index 0, at the last index and past the
+       wrap from the oldest live load. Replays must take both pipes in one
+       cycle and one pipe in consecutive cycles, a commit must take the last
+       and first LQ entries together, and a flush from the youngest load must
+       meet an end of the LQ.
+   * - ``lq_sweep_oldest_flush``
+     - 100 rounds of ``lq_sweep`` at full dispatch width, on a fixed seed, with
+       the flushes taken from the oldest live load instead. The core model
+       flushes whenever the live entries wrap past the end of the LQ or the
+       oldest sits at an end, once for each load, and in 20 cycles in a
+       thousand otherwise, so the warm-up loads are flushed while their
+       misses are in flight.
+     - As ``lq_sweep``. The L2 model fails a grant that is not acknowledged
+       within 128 cycles. Listed as a known failure.
+   * - ``lq_sweep_late_data``
+     - ``lq_sweep`` without flushes, with half of the store rounds issuing the
+       store's data in the load's TLB stage and the other half resolving the
+       store's address in the load's AG stage.
+     - As ``lq_sweep``, failing each writeback without a wakeup. The other
+       sweeps count, and do not fail, a writeback without a wakeup when an
+       older store to the load's bytes had its address issued one to three
+       cycles before the load's last pass or its data issued from one cycle
+       before to one cycle after it, a case that the load timing table does
+       not list. Listed as a known failure.
+   * - ``sq_sweep``, ``sq_sweep_min``, ``sq_sweep_max``
+     - 16 rounds on the default, minimum and maximum builds. In each round a
+       load that issues late keeps the round's stores from committing while
+       the SQ fills, so that dispatch stops on ``sq_free_count`` of 0. The
+       round has the SQ size less 0 to 6 doubleword stores, so the oldest and
+       youngest stores move through the SQ indices from round to round. Each
+       line takes two or three stores, and a load follows every fourth store
+       and reads its doubleword, with four more loads of doublewords stored
+       several times. The store that takes SQ index 0 writes the doubleword of
+       the store on the last index, and a load reads it. Each round stores to a page not used for 7 rounds, so the
+       store buffer waits for GetMs, and another agent reads or takes a stored
+       line about once every 33 cycles. The store buffer coalesces the stores
+       of a line in whatever entry holds it, which the ports do not show.
+     - Values and the final memory match the reference model, with the
+       wakeup, writeback and pass rules of ``lq_sweep``. A load whose bytes all
+       come from one uncommitted store that completed before the load's issue,
+       with its data issued two or more cycles before, must write back in t+4
+       or t+5 unless a bank or tag-port conflict or a way mispredict was
+       counted on its pipe during its first pass. Loads must forward from every SQ index, from the oldest
+       and the youngest SQ entry and from a store past the wrap from an older
+       store to the same bytes. The SQ must fill, a commit must take the last
+       and first SQ entries together, and at least 8 committed stores must wait
+       in the SQ at once for room in the store buffer, as measured from
+       ``sq_free_count`` and the stores in flight.
 
 Program traces
 --------------

@@ -99,6 +99,8 @@ module flg_tb_core
     input  logic                      csr_resp_error,
 
     input logic [LOAD_PIPES-1:0] evt_way_mispredict,
+    input logic [LOAD_PIPES-1:0] evt_load_issue,
+    input logic [LOAD_PIPES-1:0] evt_bank_conflict,
 
     output logic finished
 );
@@ -259,6 +261,7 @@ module flg_tb_core
 
   `include "flg_tb_core_sh.svh"
   `include "flg_tb_race_core.svh"
+  `include "flg_tb_sweep_core.svh"
 
   // Reset state
   function automatic void clear_state();
@@ -331,6 +334,7 @@ module flg_tb_core
     access_result_t unused;
 
     if (rst) begin
+      observe_sweep();
       if (dispatch_ready || ld_issue_ready != 0 || sta_issue_ready || std_issue_ready) begin
         error("a ready output is high in reset");
       end
@@ -567,6 +571,7 @@ module flg_tb_core
     observe_singlehart();
     observe_race();
     observe_drain();
+    observe_sweep();
   endfunction
 
   function automatic void record_latency(int slot);
@@ -673,6 +678,8 @@ module flg_tb_core
     end
 
     if (flush_at_violation()) return 1'b1;
+
+    if (sweep_flush()) return 1'b1;
 
     if (flush_after_miss()) return 1'b1;
 
@@ -786,6 +793,7 @@ module flg_tb_core
       end
       note_written(rob[0].op);
       note_committed_singlehart(rob[0]);
+      note_sweep_commit(rob[0]);
       if (rob[0].op.timed) timed_committed++;
       lq_count += rob[0].has_lq;
       sq_count += rob[0].has_sq;
@@ -898,6 +906,7 @@ module flg_tb_core
     end
     if (candidates.size() == 0) return -1;
     foreach (candidates[i]) if (rob[candidates[i]].op.urgent) return candidates[i];
+    foreach (candidates[i]) if (rob[candidates[i]].op.eager) return candidates[i];
 
     // Pick oldest first when the core must not hold issue, because a random pick strands old loads and fills the LQ
     if (env.knobs.full_issue != 0) return candidates[0];
@@ -1061,7 +1070,7 @@ module flg_tb_core
       slot = pick_load(p);
       if (window_open && slot < 0) window_no_load++;
       if (slot < 0) continue;
-      if (rob[slot].op.issue_gap < 0 && env.knobs.full_issue == 0 && !rob[slot].op.urgent &&
+      if (rob[slot].op.issue_gap < 0 && env.knobs.full_issue == 0 && !rob[slot].op.urgent && !rob[slot].op.eager &&
           !chance(
               80
           ))
@@ -1104,6 +1113,7 @@ module flg_tb_core
         candidates.push_back(i);
       end
       foreach (candidates[i]) if (slot < 0 && rob[candidates[i]].op.urgent) slot = candidates[i];
+      foreach (candidates[i]) if (slot < 0 && rob[candidates[i]].op.eager) slot = candidates[i];
       if (slot < 0 && candidates.size() > 0 && (env.knobs.full_issue != 0 || chance(85)))
         slot = candidates[urange(0, candidates.size()-1)];
       if (slot >= 0) begin
@@ -1133,6 +1143,7 @@ module flg_tb_core
       end
       slot = -1;
       foreach (candidates[i]) if (slot < 0 && rob[candidates[i]].op.urgent) slot = candidates[i];
+      foreach (candidates[i]) if (slot < 0 && rob[candidates[i]].op.eager) slot = candidates[i];
       if (slot < 0 && candidates.size() > 0 && (env.knobs.full_issue != 0 || chance(85)))
         slot = candidates[urange(0, candidates.size()-1)];
       if (slot >= 0) begin
@@ -1230,6 +1241,7 @@ module flg_tb_core
       lq_expect   = int'(lq_tail);
       sq_expect   = int'(sq_tail);
       tails_known = 1'b1;
+      start_sweep_heads();
     end else begin
       if (int'(lq_tail) != lq_expect)
         error($sformatf("lq_tail %0h, expected %0h", lq_tail, lq_expect));
@@ -1238,6 +1250,7 @@ module flg_tb_core
     end
 
     oldest_rob_id = rob.size() > 0 ? rob[0].rob_id : next_rob_id;
+    sweep_cycle_start();
     drive_csr();
     flushing = decide_flush();
     if (!flushing) begin
@@ -1258,6 +1271,7 @@ module flg_tb_core
     was_reset = 1'b1;
     wait (env != null);
     trace = $test$plusargs("trace");
+    sweep_on = env.knobs.test inside {"lq_sweep", "sq_sweep"};
     foreach (env.workload.ops[i]) timed_total += env.workload.ops[i].timed;
     forever begin
       @(negedge clk);
@@ -1427,6 +1441,7 @@ module flg_tb_core
     end
     summarize_singlehart();
     summarize_race();
+    summarize_sweep();
   endfunction
 
 endmodule

@@ -33,6 +33,14 @@ package flg_tb_mem_pkg;
   localparam int CHECK_RACE_GATED = 14;
   localparam int CHECK_DRAIN_STORE = 15;
   localparam int CHECK_DRAIN_CLOSE = 16;
+  localparam int CHECK_SWEEP_WARM = 17;
+  localparam int CHECK_SWEEP_MISS = 18;
+  localparam int CHECK_SWEEP_HIT = 19;
+  localparam int CHECK_SWEEP_BANK = 20;
+  localparam int CHECK_SWEEP_FORWARD = 21;
+  localparam int CHECK_SWEEP_VIOLATION = 22;
+  localparam int CHECK_SWEEP_HOLD = 23;
+  localparam int CHECK_SWEEP_STORE = 24;
 
   // One CSR access of a setup or of a CSR instruction in the program
   typedef struct {

@@ -69,6 +69,7 @@ package flg_tb_pkg;
     bit aq;
     bit rl;
     bit urgent;
+    bit eager;
   } prog_op_t;
 
   // Outcome predicted for one access
@@ -150,6 +151,8 @@ package flg_tb_pkg;
     int min_held_store;
     int min_id_reuse;
     int fault_flush;
+    int lq_entries;
+    int sq_entries;
   } knobs_t;
 
   function automatic logic [7:0] initial_byte(logic [PA_WIDTH-1:0] pa);
@@ -586,6 +589,7 @@ package flg_tb_pkg;
       ctx.mpp = PRIV_M;
       read_singlehart_knobs();
       read_race_knobs();
+      read_sweep_knobs();
       tables = new(knobs.mode == 2 ? 4 : 3);
     endfunction
 
@@ -622,6 +626,8 @@ package flg_tb_pkg;
         "alias_handover": build_alias_handover();
         "flush_race": build_flush_race();
         "sb_drain_race": build_sb_drain_race();
+        "lq_sweep": build_lq_sweep();
+        "sq_sweep": build_sq_sweep();
         default: begin
           if (singlehart_scenario()) build_singlehart();
           else build_random(knobs.ops);
@@ -1626,6 +1632,7 @@ package flg_tb_pkg;
 
     `include "flg_tb_workload_sh.svh"
     `include "flg_tb_race_work.svh"
+    `include "flg_tb_sweep_work.svh"
 
     // Read back every stored doubleword at the end
     function void build_readback();

@@ -617,6 +617,8 @@ module flg_tb_top
     void'($value$plusargs("min_id_reuse=%d", knobs.min_id_reuse));
     void'($value$plusargs("fault_flush=%d", knobs.fault_flush));
     knobs.mshrs = MSHR_COUNT;
+    knobs.lq_entries = LQ_ENTRIES;
+    knobs.sq_entries = SQ_ENTRIES;
     if (knobs.creq_ready_pct == 0) knobs.creq_ready_pct = 100;
     return knobs;
   endfunction
@@ -954,6 +956,7 @@ module flg_tb_top
 
   `include "flg_tb_top_sh.svh"
   `include "flg_tb_race_top.svh"
+  `include "flg_tb_sweep_top.svh"
 
   function automatic void finish_run(string reason);
     longint clean_evictions;
@@ -1109,7 +1112,7 @@ module flg_tb_top
     l2.agent_put_percent = knobs.agent_put_pct;
 
     // Keep every byte of a directed invalidation too, so memory stays what the reference model holds
-    if (knobs.test inside {"inval_window", "flush_race", "sb_drain_race"})
+    if (knobs.test inside {"inval_window", "flush_race", "sb_drain_race", "lq_sweep", "sq_sweep"})
       l2.agent_change_percent = 0;
     load_l2_memory();
 

@@ -1,0 +1,223 @@
+// Queue index sweep scenarios
+
+    int first_pct;
+    int edge_flush;
+    int sweep_snoop;
+    int wake_strict;
+    int edge_kind;
+    int late_rounds;
+    int sweep_fresh_pages[$];
+    int sweep_warm_pages[$];
+    logic [VA_WIDTH-1:0] sweep_warm_lines[$];
+    logic [PA_WIDTH-1:0] sweep_snoop_lines[$];
+
+    function void read_sweep_knobs();
+      first_pct = 50;
+      void'($value$plusargs("first_pct=%d", first_pct));
+      void'($value$plusargs("edge_flush=%d", edge_flush));
+      void'($value$plusargs("sweep_snoop=%d", sweep_snoop));
+      void'($value$plusargs("wake_strict=%d", wake_strict));
+      void'($value$plusargs("edge_kind=%d", edge_kind));
+      void'($value$plusargs("late_rounds=%d", late_rounds));
+    endfunction
+
+    // Line n of data page p, by the address the hart uses
+    function logic [VA_WIDTH-1:0] sweep_line(int page, int line);
+      if (translating()) return DATA_VA + VA_WIDTH'(page * 4096 + line * 64);
+      return VA_WIDTH'(data_page[page]) + VA_WIDTH'(line * 64);
+    endfunction
+
+    // Pick data pages by the set half they fill (PA bit 12), so that at 4 ways no set holds
+    // more lines of the scenario than it has ways and nothing is evicted
+    function void pick_sweep_pages(int fresh_per_half, int warm_per_half);
+      int even[$];
+      int odd[$];
+      for (int i = 0; i < DATA_PAGES; i++) begin
+        if (data_page[i][12]) odd.push_back(i);
+        else even.push_back(i);
+      end
+      if (even.size() < fresh_per_half + warm_per_half || odd.size() < fresh_per_half + warm_per_half)
+        $fatal(1, "%s: too few data pages in one set half", knobs.test);
+      for (int i = 0; i < fresh_per_half; i++) begin
+        sweep_fresh_pages.push_back(even[i]);
+        sweep_fresh_pages.push_back(odd[i]);
+      end
+      for (int i = fresh_per_half; i < fresh_per_half + warm_per_half; i++) begin
+        sweep_warm_pages.push_back(even[i]);
+        sweep_warm_pages.push_back(odd[i]);
+      end
+    endfunction
+
+    function prog_op_t sweep_load(logic [VA_WIDTH-1:0] va, bit first, int role);
+      prog_op_t op;
+      op = blank_op(KIND_LOAD);
+      op.size = chance(50) ? SIZE_DOUBLE : SIZE_WORD;
+      op.is_unsigned = op.size != SIZE_DOUBLE && chance(50);
+      set_address(op, op.size == SIZE_DOUBLE ? va : va + VA_WIDTH'(4 * urange(0, 1)));
+      op.operand_delay = first ? 0 : urange(1, knobs.issue_delay > 0 ? knobs.issue_delay : 1);
+      op.eager = first;
+      op.check_kind = role;
+      return op;
+    endfunction
+
+    function prog_op_t sweep_store(logic [VA_WIDTH-1:0] va, int address_delay, int data_delay);
+      prog_op_t op;
+      op = blank_op(KIND_STORE);
+      op.size = SIZE_DOUBLE;
+      op.data = {$urandom, $urandom};
+      set_address(op, va);
+      op.operand_delay = address_delay;
+      op.data_delay = data_delay;
+      op.eager = address_delay == 0;
+      stored_words.push_back({op.va[63:3], 3'd0});
+      return op;
+    endfunction
+
+    function int lq_count(prog_op_t list[$]);
+      int count;
+      count = 0;
+      foreach (list[i]) count += list[i].kind inside {KIND_LOAD, KIND_LR, KIND_SC, KIND_AMO};
+      return count;
+    endfunction
+
+    function int sq_count(prog_op_t list[$]);
+      int count;
+      count = 0;
+      foreach (list[i]) count += list[i].kind inside {KIND_STORE, KIND_SC, KIND_AMO, KIND_FENCE, KIND_FENCE_I, KIND_SFENCE};
+      return count;
+    endfunction
+
+    // Rounds of loads that replay for a cold miss, a secondary miss, a bank conflict, a store
+    // whose data is late, or an ordering violation. The LQ takes every load in program order, so
+    // a few hundred loads wrap it several times and each round type meets every index.
+    function void build_lq_sweep();
+      logic [VA_WIDTH-1:0] cold;
+      logic [VA_WIDTH-1:0] warm;
+      logic [VA_WIDTH-1:0] twin;
+      prog_op_t op;
+      int fresh;
+      int kind;
+      bit first;
+      pick_sweep_pages(3, 1);
+      foreach (sweep_warm_pages[i]) begin
+        for (int line = 0; line < 64; line++) begin
+          sweep_warm_lines.push_back(sweep_line(sweep_warm_pages[i], line));
+          sweep_snoop_lines.push_back(data_page[sweep_warm_pages[i]] + PA_WIDTH'(64 * line));
+        end
+      end
+
+      // Warm the lines that hits, bank pairs, forwarding and violations use
+      foreach (sweep_warm_lines[i]) ops.push_back(sweep_load(sweep_warm_lines[i], 1'b1, CHECK_SWEEP_WARM));
+
+      fresh = 0;
+      for (int round = 0; round < knobs.rounds; round++) begin
+        first = chance(first_pct);
+        warm = sweep_warm_lines[urange(0, sweep_warm_lines.size() - 1)] + VA_WIDTH'(8 * urange(0, 7));
+
+        // Every load takes the next LQ entry and a flush gives it back, so the loads of a round
+        // sit at known indices. Put a violation on the last two entries and the first.
+        kind = round % 4;
+        if (knobs.lq_entries > 0 && (lq_count(ops) + 2) % knobs.lq_entries < 3) kind = 3;
+        case (kind)
+          0, 2: begin
+            if (fresh < 6 * 64) begin
+              cold = sweep_line(sweep_fresh_pages[fresh / 64], fresh % 64);
+              fresh++;
+            end else cold = warm;
+            ops.push_back(sweep_load(cold + VA_WIDTH'(8 * urange(0, 7)), first, CHECK_SWEEP_MISS));
+            ops.push_back(sweep_load(cold + VA_WIDTH'(8 * urange(0, 7)), first, CHECK_SWEEP_MISS));
+            ops.push_back(sweep_load(cold + VA_WIDTH'(8 * urange(0, 7)), first, CHECK_SWEEP_MISS));
+            ops.push_back(sweep_load(warm, first, CHECK_SWEEP_HIT));
+          end
+          1: begin
+            // Same bank, another set, on both pipes in one cycle
+            twin = warm ^ 64'h40;
+            op = sweep_load(warm, first, CHECK_SWEEP_BANK);
+            op.pipe = 0;
+            ops.push_back(op);
+            op = sweep_load(twin, 1'b0, CHECK_SWEEP_BANK);
+            op.operand_delay = 0;
+            op.pipe = 1;
+            op.issue_gap = 0;
+            ops.push_back(op);
+            ops.push_back(sweep_load(warm ^ 64'h80, first, CHECK_SWEEP_HIT));
+          end
+          default: begin
+            if (round % 12 == 3) begin
+              // Store data arrives late, so the load waits for it
+              ops.push_back(sweep_store(warm, 0, 10 + urange(0, 6)));
+              ops.push_back(sweep_load(warm, first, CHECK_SWEEP_FORWARD));
+            end else if (round % 12 == 7 || (late_rounds != 0 && round % 2 == 1)) begin
+              // Store data issued in the load's TLB stage
+              ops.push_back(sweep_store(warm, 0, 1));
+              ops.push_back(sweep_load(warm, 1'b1, CHECK_SWEEP_FORWARD));
+            end else if (late_rounds != 0) begin
+              // Store address resolving in the load's AG stage
+              ops.push_back(sweep_store(warm, 0, 0));
+              op = sweep_load(warm, 1'b1, CHECK_SWEEP_FORWARD);
+              op.operand_delay = 2;
+              ops.push_back(op);
+            end else begin
+              // Store address resolves after the younger loads of its bytes have completed
+              ops.push_back(sweep_store(warm, 16 + urange(0, 8), 0));
+              ops.push_back(sweep_load(warm, 1'b1, CHECK_SWEEP_VIOLATION));
+              ops.push_back(sweep_load(warm, first, CHECK_SWEEP_VIOLATION));
+            end
+            ops.push_back(sweep_load(warm ^ 64'h100, first, CHECK_SWEEP_HIT));
+          end
+        endcase
+      end
+    endfunction
+
+    // Rounds that fill the SQ behind a held load, with a load after every fourth store that
+    // reads that store's doubleword, and lines stored two and three times. The number of stores
+    // changes from round to round, so the oldest and youngest stores of a round move through
+    // every SQ index. Each round stores to a new page, so the store buffer waits for GetMs and
+    // fills while the L2 snoops the stored lines.
+    function void build_sq_sweep();
+      logic [VA_WIDTH-1:0] line_va;
+      logic [VA_WIDTH-1:0] targets[$];
+      prog_op_t op;
+      int page;
+      int count;
+      int line;
+      bit across;
+      if (knobs.sq_entries <= 0) $fatal(1, "%s needs the SQ size", knobs.test);
+      pick_sweep_pages(7, 0);
+      for (int round = 0; round < knobs.rounds; round++) begin
+        page = sweep_fresh_pages[round % sweep_fresh_pages.size()];
+        count = knobs.sq_entries - (round * 3) % 7;
+
+        // Hold the round's stores from commit until the SQ has filled
+        op = sweep_load(sweep_line(page, 63), 1'b0, CHECK_SWEEP_HOLD);
+        op.operand_delay = 40 + 2 * knobs.sq_entries;
+        ops.push_back(op);
+
+        targets.delete();
+        for (int i = 0; i < count; i++) begin
+          // Two or three stores to each line, some to one doubleword. The store that takes SQ
+          // index 0 writes the doubleword of the store before it, on the last index.
+          line = (i / 3) % 48;
+          across = i > 0 && sq_count(ops) % knobs.sq_entries == 0;
+          if (!across)
+            line_va = sweep_line(page, line) + VA_WIDTH'(8 * (i % 3 == 2 ? 0 : urange(0, 7)));
+          op = sweep_store(line_va, 0, 0);
+          op.check_kind = CHECK_SWEEP_STORE;
+          ops.push_back(op);
+          sweep_snoop_lines.push_back(data_page[page] + PA_WIDTH'(64 * line));
+          targets.push_back(line_va);
+          if (i % 4 == 0 || i == count - 1 || across) begin
+            op = sweep_load(line_va, 1'b0, CHECK_SWEEP_FORWARD);
+            op.operand_delay = 6;
+            ops.push_back(op);
+          end
+        end
+
+        // Loads of bytes that several stores of the round wrote
+        for (int i = 0; i < 4; i++) begin
+          op = sweep_load({targets[urange(0, targets.size() - 1)][63:3], 3'd0}, 1'b0, CHECK_SWEEP_FORWARD);
+          op.operand_delay = 2;
+          ops.push_back(op);
+        end
+      end
+    endfunction
