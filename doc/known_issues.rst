@@ -216,7 +216,24 @@ Targets that are missed or not measured
 Failing tests
 -------------
 
-- No test is listed in ``dv/tests/known_failures.txt``.
+- ``lq_sweep_oldest_flush`` fails. When the core flushes from the oldest
+  live load, mostly while the live LQ entries wrap past the end of the queue
+  and loads wait for misses (L2 latency of 30 cycles), the L2 model stops on
+  a grant that the block has not acknowledged within 128 cycles. The
+  coherence protocol holds an acknowledgement for at most 64 cycles after
+  the fill. The same workload passes with flushes from the youngest live
+  load (``lq_sweep``) and without flushes, and ``miss_flush_*``, which never
+  flush the oldest load, pass.
+- ``lq_sweep_late_data`` fails. A load whose older store to the same bytes
+  resolves its address in the load's AG stage, or has its data issued in the
+  load's TLB stage, writes back in t+4 with the store's data but without a
+  wakeup in t+2. The load timing table of the interface specification gives
+  a wakeup in t+2 for every load that writes back forwarded bytes in t+4,
+  and a writeback without a wakeup only for faults and uncached loads, so
+  either the design must wake the load or the specification must list the
+  case. The other sweep tests count these writebacks (a store address issued
+  one to three cycles before the load's pass, or store data issued from one
+  cycle before to one cycle after it) and print the count.
 
 Formal proofs
 -------------
@@ -538,6 +555,11 @@ Verification gaps
   ``program_misaligned`` is traced in QEMU's user-mode emulator. Spike keeps an
   LR reservation across the same hart's own plain store.
 - Only the default store-buffer size (``SB_ENTRIES`` of 16) is simulated.
+- The ports do not show which store-buffer entry takes a store, so
+  ``sq_sweep_*`` cannot check that every entry coalesces. It fills the buffer
+  in every round and stores two or three times to each line, and it checks
+  only the values, the final memory and that committed stores back up in the
+  SQ.
 - The interface specification does not say which address bits select a data
   bank, or which of a way-mispredict re-read and a new load wins a bank they
   both want. ``bank_pairs`` and ``mispredict_bank*`` take the bank from VA
