@@ -217,13 +217,13 @@ Failing tests
 -------------
 
 - ``lq_sweep_oldest_flush`` fails. When the core flushes from the oldest
-  live load, mostly while the live LQ entries wrap past the end of the queue
-  and loads wait for misses (L2 latency of 30 cycles), the L2 model stops on
-  a grant that the block has not acknowledged within 128 cycles. The
-  coherence protocol holds an acknowledgement for at most 64 cycles after
-  the fill. The same workload passes with flushes from the youngest live
-  load (``lq_sweep``) and without flushes, and ``miss_flush_*``, which never
-  flush the oldest load, pass.
+  live load while the LQ is full of loads that wait for misses (128 loads to
+  new lines, an L2 latency of 30 cycles), the L2 model stops on a grant that
+  the block has not acknowledged within 128 cycles, about 1,000 cycles into
+  the run. The coherence protocol sends an acknowledgement at the latest 64
+  cycles after the fill, and at the fill for a grant whose loads were all
+  flushed. ``lq_sweep``, which flushes only from the youngest live load,
+  passes, and ``miss_flush_*`` never flush the oldest load.
 - ``lq_sweep_late_data`` fails. A load whose older store to the same bytes
   resolves its address in the load's AG stage, or has its data issued in the
   load's TLB stage, writes back in t+4 with the store's data but without a
