@@ -98,265 +98,225 @@ module flg_lq_update
 );
 
   localparam int Sources = LOAD_PIPES + 1;
-  localparam int HandoverSource = LOAD_PIPES;
-  localparam int ReplayCountWidth = $clog2(REPLAY_STARVE_LIMIT + 2);
-  localparam logic [ReplayCountWidth-1:0] ReplayCountMax = ReplayCountWidth'(REPLAY_STARVE_LIMIT + 1);
 
-  logic [LQ_ENTRIES-1:0] picked;
-  logic [LQ_ENTRIES-1:0] done_hit;
-  logic [LQ_ENTRIES-1:0] atomic_done_hit;
-  logic [Sources-1:0] resolved_complete;
-  logic [Sources-1:0] resolved_checked;
-  logic [Sources-1:0] resolved_ready;
-  logic [Sources-1:0] resolved_wait_tlb;
-  logic [Sources-1:0] resolved_wait_fill;
-  logic [Sources-1:0] resolved_wait_mshr;
-  logic [Sources-1:0] resolved_wait_store;
-  logic [Sources-1:0] resolved_wait_uncached;
-  logic [Sources-1:0] resolved_fault;
-  logic [Sources-1:0] resolved_alias_toggle;
   entry_update_t [Sources-1:0] update;
+  logic [LQ_ENTRIES-1:0][MSHR_ID_WIDTH-1:0] wait_id;
+  logic [LQ_ENTRIES-1:0] wait_any;
+  logic [LQ_ENTRIES-1:0][SqPosWidth-1:0] wait_sq_pos;
+  logic [LQ_ENTRIES-1:0] tlb_match;
+  logic [LQ_ENTRIES-1:0] fill_match;
+  logic [LQ_ENTRIES-1:0] alloc_match;
+  logic [LQ_ENTRIES-1:0] store_match;
+  logic [LQ_ENTRIES-1:0] result_from_atomic;
+  logic [LOAD_PIPES-1:0][WORD_ADDR_WIDTH-1:0] pass_word;
+  logic [LOAD_PIPES-1:0] pass_split;
+  logic [LOAD_PIPES-1:0][WORD_ADDR_WIDTH-1:0] pass_word2;
+  logic [LOAD_PIPES-1:0][BYTES_PER_WORD-1:0] pass_byte_mask2;
+  logic [LOAD_PIPES-1:0][BYTES_PER_WORD-1:0] pass_fwd_mask2;
+  logic [LQ_ENTRIES-1:0][VA_WIDTH-1:0] va_next;
+  logic [LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] word_next;
+  logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] byte_mask_next;
+  logic [LQ_ENTRIES-1:0] fwd_any_next;
+  logic [LQ_ENTRIES-1:0][SqPosWidth-1:0] fwd_oldest_next;
+  logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] fwd_mask_next;
+  logic [LQ_ENTRIES-1:0] split_next;
+  logic [LQ_ENTRIES-1:0][WORD_ADDR_WIDTH-1:0] word2_next;
+  logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] byte_mask2_next;
+  logic [LQ_ENTRIES-1:0][BYTES_PER_WORD-1:0] fwd_mask2_next;
 
-  // Match a store whose address and data have both arrived
-  function automatic logic store_ready(input logic [SqPosWidth-1:0] pos);
-    return (order_data_ready_valid && order_data_ready_sq_pos == pos) ||
-        (order_addr_ready_valid && order_addr_ready_sq_pos == pos);
-  endfunction
-
-  // Resolve outcomes against the wake window
-  flg_lq_outcome #(
-      .SQ_ENTRIES(SQ_ENTRIES)
-  ) u_outcome (
-      .clk              (clk),
-      .rst              (rst),
-      .outcome          (wb_outcome),
-      .wait_id          (wb_wait_id),
-      .wait_any         (wb_wait_any),
-      .wait_sq_pos      (wb_wait_sq_pos),
-      .done_present     (handover_done_present),
-      .done_mshr_id     (handover_done_mshr_id),
-      .tlb_refill_valid (wake_tlb_refill_valid),
-      .tlb_refill_id    (wake_tlb_refill_id),
-      .fill_valid       (wake_fill_valid),
-      .fill_mshr_id     (wake_fill_mshr_id),
-      .fill_error       (wake_fill_error),
-      .fill_alias       (wake_fill_alias),
-      .data_ready_valid (order_data_ready_valid),
-      .data_ready_sq_pos(order_data_ready_sq_pos),
-      .addr_ready_valid (order_addr_ready_valid),
-      .addr_ready_sq_pos(order_addr_ready_sq_pos),
-      .sq_head          (order_sq_head),
-      .complete         (resolved_complete),
-      .checked          (resolved_checked),
-      .ready            (resolved_ready),
-      .wait_tlb         (resolved_wait_tlb),
-      .wait_fill        (resolved_wait_fill),
-      .wait_mshr        (resolved_wait_mshr),
-      .wait_store       (resolved_wait_store),
-      .wait_uncached    (resolved_wait_uncached),
-      .fault            (resolved_fault),
-      .alias_toggle     (resolved_alias_toggle)
+  // Resolve the passes and the hand-over
+  flg_lq_update_pass #(
+      .LQ_ENTRIES    (LQ_ENTRIES),
+      .SQ_ENTRIES    (SQ_ENTRIES),
+      .entry_result_t(entry_result_t),
+      .entry_update_t(entry_update_t)
+  ) u_pass (
+      .clk                    (clk),
+      .rst                    (rst),
+      .wb_valid               (wb_valid),
+      .wb_lq_index            (wb_lq_index),
+      .wb_outcome             (wb_outcome),
+      .wb_wait_id             (wb_wait_id),
+      .wb_wait_any            (wb_wait_any),
+      .wb_wait_sq_pos         (wb_wait_sq_pos),
+      .wb_va                  (wb_va),
+      .wb_pa                  (wb_pa),
+      .wb_fwd_any             (wb_fwd_any),
+      .wb_fwd_oldest          (wb_fwd_oldest),
+      .wb_fwd_mask            (wb_fwd_mask),
+      .wb_byte_mask           (wb_byte_mask),
+      .pipe0_wb_split         (pipe0_wb_split),
+      .pipe0_wb_word2         (pipe0_wb_word2),
+      .pipe0_wb_byte_mask2    (pipe0_wb_byte_mask2),
+      .pipe0_wb_fwd_mask2     (pipe0_wb_fwd_mask2),
+      .pipe1_wb_split         (pipe1_wb_split),
+      .pipe1_wb_word2         (pipe1_wb_word2),
+      .pipe1_wb_byte_mask2    (pipe1_wb_byte_mask2),
+      .pipe1_wb_fwd_mask2     (pipe1_wb_fwd_mask2),
+      .handover_done_present  (handover_done_present),
+      .handover_done_mshr_id  (handover_done_mshr_id),
+      .wake_tlb_refill_valid  (wake_tlb_refill_valid),
+      .wake_tlb_refill_id     (wake_tlb_refill_id),
+      .wake_fill_valid        (wake_fill_valid),
+      .wake_fill_mshr_id      (wake_fill_mshr_id),
+      .wake_fill_error        (wake_fill_error),
+      .wake_fill_alias        (wake_fill_alias),
+      .order_data_ready_valid (order_data_ready_valid),
+      .order_data_ready_sq_pos(order_data_ready_sq_pos),
+      .order_addr_ready_valid (order_addr_ready_valid),
+      .order_addr_ready_sq_pos(order_addr_ready_sq_pos),
+      .order_sq_head          (order_sq_head),
+      .update                 (update),
+      .pass_result            (pass_result),
+      .wb_hit                 (wb_hit)
   );
 
-  always_comb begin
-    for (int src = 0; src < Sources; src++) begin
-      update[src] = '0;
-      if (src < LOAD_PIPES) begin
-        update[src].wait_for.id = wb_wait_id[src];
-        update[src].wait_for.any = wb_wait_any[src];
-        update[src].wait_for.sq_pos = wb_wait_sq_pos[src];
-      end else begin
-        update[src].wait_for.id = handover_done_mshr_id;
-      end
-      if (resolved_wait_tlb[src]) begin
-        update[src].wait_for.cause = WAIT_TLB;
-      end else if (resolved_wait_fill[src]) begin
-        update[src].wait_for.cause = WAIT_FILL;
-      end else if (resolved_wait_mshr[src]) begin
-        update[src].wait_for.cause = WAIT_MSHR;
-      end else if (resolved_wait_store[src]) begin
-        update[src].wait_for.cause = WAIT_STORE;
-      end else if (resolved_wait_uncached[src]) begin
-        update[src].wait_for.cause = WAIT_UNCACHED;
-      end else begin
-        update[src].wait_for.cause = WAIT_TLB;
-      end
-
-      if (resolved_complete[src]) begin
-        update[src].state = ENTRY_DONE;
-      end else if (resolved_ready[src]) begin
-        update[src].state = ENTRY_READY;
-      end else begin
-        update[src].state = ENTRY_WAIT;
-      end
-      update[src].fault = resolved_fault[src];
-      update[src].alias_toggle = resolved_alias_toggle[src];
-      update[src].checked = resolved_checked[src];
-    end
-  end
-
-  // Collect the stored pass results
-  always_comb begin
-    for (int p = 0; p < LOAD_PIPES; p++) begin
-      pass_result[p].va = wb_va[p];
-      pass_result[p].word = wb_pa[p][PA_WIDTH-1:PA_WIDTH-WORD_ADDR_WIDTH];
-      pass_result[p].byte_mask = wb_byte_mask[p];
-      pass_result[p].fwd_any = wb_fwd_any[p];
-      pass_result[p].fwd_oldest = wb_fwd_oldest[p];
-      pass_result[p].fwd_mask = wb_fwd_mask[p];
-      pass_result[p].split = p == 0 ? pipe0_wb_split : pipe1_wb_split;
-      pass_result[p].word2 = p == 0 ? pipe0_wb_word2 : pipe1_wb_word2;
-      pass_result[p].byte_mask2 = p == 0 ? pipe0_wb_byte_mask2 : pipe1_wb_byte_mask2;
-      pass_result[p].fwd_mask2 = p == 0 ? pipe0_wb_fwd_mask2 : pipe1_wb_fwd_mask2;
-    end
-  end
-
-  // Decode the per-entry strobes
+  // Pick the wait fields of every entry
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      for (int p = 0; p < LOAD_PIPES; p++) begin
-        wb_hit[p][i] = wb_valid[p] && wb_lq_index[p] == LqIndexWidth'(i);
-      end
-      picked[i] = pick_onehot[0][i] | pick_onehot[1][i];
-      done_hit[i] = handover_done_valid && handover_done_lq_index == LqIndexWidth'(i);
-      atomic_resolved_hit[i] = atomic_resolved_valid &&
-          atomic_resolved_lq_index == LqIndexWidth'(i);
-      atomic_done_hit[i] = atomic_done_valid && atomic_done_index == LqIndexWidth'(i);
+      wait_id[i] = control_q[i].wait_for.id;
+      wait_any[i] = control_q[i].wait_for.any;
+      wait_sq_pos[i] = control_q[i].wait_for.sq_pos;
     end
   end
 
-  // Step every entry
+  // Match the waits against the wake events
+  flg_lq_update_wake #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_wake (
+      .wait_id                (wait_id),
+      .wait_any               (wait_any),
+      .wait_sq_pos            (wait_sq_pos),
+      .entry_line             (entry_line),
+      .mdp_disabled           (mdp_disabled),
+      .wake_tlb_refill_valid  (wake_tlb_refill_valid),
+      .wake_tlb_refill_id     (wake_tlb_refill_id),
+      .wake_fill_valid        (wake_fill_valid),
+      .wake_fill_mshr_id      (wake_fill_mshr_id),
+      .wake_alloc_valid       (wake_alloc_valid),
+      .wake_alloc_line        (wake_alloc_line),
+      .order_data_ready_valid (order_data_ready_valid),
+      .order_data_ready_sq_pos(order_data_ready_sq_pos),
+      .order_addr_ready_valid (order_addr_ready_valid),
+      .order_addr_ready_sq_pos(order_addr_ready_sq_pos),
+      .order_sq_head          (order_sq_head),
+      .tlb_match              (tlb_match),
+      .fill_match             (fill_match),
+      .alloc_match            (alloc_match),
+      .store_match            (store_match)
+  );
+
+  // Step the control state of every entry
+  flg_lq_update_step #(
+      .LQ_ENTRIES     (LQ_ENTRIES),
+      .entry_control_t(entry_control_t),
+      .entry_update_t (entry_update_t)
+  ) u_step (
+      .control_q               (control_q),
+      .control_next            (control_next),
+      .control_enable          (control_enable),
+      .result_enable           (result_enable),
+      .result_from_atomic      (result_from_atomic),
+      .alloc_hit               (alloc_hit),
+      .alloc_wrap              (alloc_wrap),
+      .kill                    (kill),
+      .commit_hit              (commit_hit),
+      .pick_onehot             (pick_onehot),
+      .accept_hit              (accept_hit),
+      .mark_set                (mark_set),
+      .wb_mark                 (wb_mark),
+      .wb_hit                  (wb_hit),
+      .update                  (update),
+      .wb_outcome              (wb_outcome),
+      .wb_alias_flip           (wb_alias_flip),
+      .wb_split_checked        (wb_split_checked),
+      .wb_wait_second          (wb_wait_second),
+      .wb_alias_flip2          (wb_alias_flip2),
+      .wb_atomic_fault         (wb_atomic_fault),
+      .pipe0_wb_split_slow     (pipe0_wb_split_slow),
+      .pipe1_wb_split_slow     (pipe1_wb_split_slow),
+      .tlb_match               (tlb_match),
+      .fill_match              (fill_match),
+      .alloc_match             (alloc_match),
+      .store_match             (store_match),
+      .wake_fill_error         (wake_fill_error),
+      .wake_fill_alias         (wake_fill_alias),
+      .wake_alloc_mshr_id      (wake_alloc_mshr_id),
+      .handover_done_valid     (handover_done_valid),
+      .handover_done_lq_index  (handover_done_lq_index),
+      .uncached_done_valid     (uncached_done_valid),
+      .uncached_done_lq_index  (uncached_done_lq_index),
+      .uncached_done_error     (uncached_done_error),
+      .atomic_done_valid       (atomic_done_valid),
+      .atomic_done_index       (atomic_done_index),
+      .atomic_resolved_valid   (atomic_resolved_valid),
+      .atomic_resolved_lq_index(atomic_resolved_lq_index),
+      .atomic_resolved_fault   (atomic_resolved_fault),
+      .atomic_resolved_hit     (atomic_resolved_hit)
+  );
+
+  // Gather the pass fields of both pipes
+  assign pass_word = {
+    wb_pa[1][PA_WIDTH-1:PA_WIDTH-WORD_ADDR_WIDTH], wb_pa[0][PA_WIDTH-1:PA_WIDTH-WORD_ADDR_WIDTH]
+  };
+  assign pass_split = {pipe1_wb_split, pipe0_wb_split};
+  assign pass_word2 = {pipe1_wb_word2, pipe0_wb_word2};
+  assign pass_byte_mask2 = {pipe1_wb_byte_mask2, pipe0_wb_byte_mask2};
+  assign pass_fwd_mask2 = {pipe1_wb_fwd_mask2, pipe0_wb_fwd_mask2};
+
+  // Write the virtual addresses
+  flg_lq_update_va #(
+      .LQ_ENTRIES(LQ_ENTRIES)
+  ) u_va (
+      .wb_va             (wb_va),
+      .pipe1_hit         (wb_hit[1]),
+      .result_from_atomic(result_from_atomic),
+      .atomic_resolved_va(atomic_resolved_va),
+      .va_next           (va_next)
+  );
+
+  // Write the physical records
+  flg_lq_update_result #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) u_result (
+      .wb_word             (pass_word),
+      .wb_byte_mask        (wb_byte_mask),
+      .wb_fwd_any          (wb_fwd_any),
+      .wb_fwd_oldest       (wb_fwd_oldest),
+      .wb_fwd_mask         (wb_fwd_mask),
+      .wb_split            (pass_split),
+      .wb_word2            (pass_word2),
+      .wb_byte_mask2       (pass_byte_mask2),
+      .wb_fwd_mask2        (pass_fwd_mask2),
+      .pipe1_hit           (wb_hit[1]),
+      .result_from_atomic  (result_from_atomic),
+      .atomic_resolved_word(atomic_resolved_word),
+      .word_next           (word_next),
+      .byte_mask_next      (byte_mask_next),
+      .fwd_any_next        (fwd_any_next),
+      .fwd_oldest_next     (fwd_oldest_next),
+      .fwd_mask_next       (fwd_mask_next),
+      .split_next          (split_next),
+      .word2_next          (word2_next),
+      .byte_mask2_next     (byte_mask2_next),
+      .fwd_mask2_next      (fwd_mask2_next)
+  );
+
+  // Pack the next result of every entry
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      entry_control_t current;
-      entry_update_t  pass_update;
-      logic           pass_alias;
-      logic           pass_atomic;
-      logic           pass_marked;
-      logic           pass_atomic_fault;
-      logic           pass_alias2;
-      logic           pass_wait_second;
-      logic           store_gone;
-      current = control_q[i];
-      store_gone = position_older(
-        QUEUE_POS_MAX_WIDTH'(current.wait_for.sq_pos),
-        QUEUE_POS_MAX_WIDTH'(order_sq_head),
-        SqIndexWidth
-      );
-      pass_update = wb_hit[1][i] ? update[1] : update[0];
-      pass_alias = wb_hit[1][i] ? wb_alias_flip[1] : wb_alias_flip[0];
-      pass_atomic = wb_hit[1][i] ? wb_outcome[1] == OUTCOME_ATOMIC :
-          wb_outcome[0] == OUTCOME_ATOMIC;
-      pass_alias2 = wb_hit[1][i] ? wb_alias_flip2[1] : wb_alias_flip2[0];
-      pass_wait_second = wb_hit[1][i] ? wb_wait_second[1] : wb_wait_second[0];
-      control_next[i] = current;
-      control_enable[i] = 1'b0;
-      pass_marked = wb_hit[1][i] ? wb_mark[1] : wb_mark[0];
-      pass_atomic_fault = wb_hit[1][i] ? wb_atomic_fault[1] : wb_atomic_fault[0];
-      result_enable[i] = 1'b0;
-      result_next[i] = wb_hit[1][i] ? pass_result[1] : pass_result[0];
-
-      if (kill[i] || commit_hit[i]) begin
-        control_next[i].state = ENTRY_FREE;
-        control_enable[i] = 1'b1;
-      end else if (alloc_hit[i]) begin
-        control_next[i] = '0;
-        control_next[i].state = ENTRY_ISSUE;
-        control_next[i].wrap = alloc_wrap[i];
-        control_enable[i] = 1'b1;
-      end else if (atomic_done_hit[i]) begin
-        control_next[i].state = ENTRY_DONE;
-        control_enable[i] = 1'b1;
-      end else if (atomic_resolved_hit[i]) begin
-        control_next[i].state = ENTRY_ATOMIC;
-        control_next[i].fault = atomic_resolved_fault;
-        control_enable[i] = 1'b1;
-        result_enable[i] = 1'b1;
-        result_next[i].va = atomic_resolved_va;
-        result_next[i].word = atomic_resolved_word;
-      end else if (wb_hit[0][i] || wb_hit[1][i]) begin
-        control_next[i].state = pass_atomic ? ENTRY_ATOMIC : pass_update.state;
-        control_next[i].wait_for = pass_update.wait_for;
-        control_next[i].fault = pass_atomic ? pass_atomic_fault : pass_update.fault;
-        control_next[i].checked = pass_update.checked;
-        // An alias found for a split load's second part turns that part's set
-        control_next[i].wait_second = pass_wait_second;
-        control_next[i].alias_flip = pass_alias ^ (pass_update.alias_toggle && !pass_wait_second);
-        control_next[i].alias_flip2 = pass_alias2 ^ (pass_update.alias_toggle && pass_wait_second);
-        control_next[i].split_clean = current.split_clean ||
-            (wb_hit[1][i] ? wb_split_checked[1] : wb_split_checked[0]);
-        control_next[i].split_slow = current.split_slow ||
-            (wb_hit[1][i] ? pipe1_wb_split_slow : pipe0_wb_split_slow);
-        control_next[i].marked = pass_marked;
-        control_enable[i] = 1'b1;
-        result_enable[i] = 1'b1;
-      end else if (mark_set[i]) begin
-        control_next[i].marked = 1'b1;
-        control_enable[i] = 1'b1;
-      end else if (picked[i]) begin
-        control_next[i].state = ENTRY_PIPE;
-        if (current.replay_count != ReplayCountMax) begin
-          control_next[i].replay_count = current.replay_count + 1'b1;
-        end
-        control_enable[i] = 1'b1;
-      end else if (current.state == ENTRY_WAIT) begin
-        unique case (current.wait_for.cause)
-          WAIT_TLB: begin
-            if (wake_tlb_refill_valid && (current.wait_for.any
-                || wake_tlb_refill_id == current.wait_for.id[DTLB_MISS_ID_WIDTH-1:0])) begin
-              control_next[i].state = ENTRY_READY;
-              control_enable[i] = 1'b1;
-            end
-          end
-          WAIT_FILL: begin
-            if (wake_fill_valid && wake_fill_mshr_id == current.wait_for.id) begin
-              control_next[i].state = ENTRY_READY;
-              control_next[i].fault = wake_fill_error;
-              control_next[i].alias_flip = current.alias_flip ^
-                  (wake_fill_alias && !current.wait_second);
-              control_next[i].alias_flip2 = current.alias_flip2 ^
-                  (wake_fill_alias && current.wait_second);
-              control_enable[i] = 1'b1;
-            end
-          end
-          WAIT_MSHR: begin
-            if (accept_hit[i]) begin
-              control_next[i].wait_for.cause = WAIT_HANDOVER;
-              control_enable[i] = 1'b1;
-            end else if (wake_alloc_valid && wake_alloc_line == entry_line[i]) begin
-              control_next[i].wait_for.cause = WAIT_FILL;
-              control_next[i].wait_for.id = wake_alloc_mshr_id;
-              control_enable[i] = 1'b1;
-            end
-          end
-          WAIT_HANDOVER: begin
-            if (done_hit[i]) begin
-              control_next[i].state = update[HandoverSource].state;
-              control_next[i].wait_for = update[HandoverSource].wait_for;
-              control_next[i].fault = update[HandoverSource].fault;
-              control_next[i].alias_flip = current.alias_flip ^
-                  (update[HandoverSource].alias_toggle && !current.wait_second);
-              control_next[i].alias_flip2 = current.alias_flip2 ^
-                  (update[HandoverSource].alias_toggle && current.wait_second);
-              control_enable[i] = 1'b1;
-            end
-          end
-          WAIT_STORE: begin
-            if (store_gone || store_ready(current.wait_for.sq_pos) || mdp_disabled) begin
-              control_next[i].state = ENTRY_READY;
-              control_enable[i] = 1'b1;
-            end
-          end
-          WAIT_UNCACHED: begin
-            if (uncached_done_valid && uncached_done_lq_index == LqIndexWidth'(i)) begin
-              control_next[i].state = ENTRY_READY;
-              control_next[i].fault = uncached_done_error;
-              control_enable[i] = 1'b1;
-            end
-          end
-          default: ;
-        endcase
-      end
+      result_next[i].va = va_next[i];
+      result_next[i].word = word_next[i];
+      result_next[i].byte_mask = byte_mask_next[i];
+      result_next[i].fwd_any = fwd_any_next[i];
+      result_next[i].fwd_oldest = fwd_oldest_next[i];
+      result_next[i].fwd_mask = fwd_mask_next[i];
+      result_next[i].split = split_next[i];
+      result_next[i].word2 = word2_next[i];
+      result_next[i].byte_mask2 = byte_mask2_next[i];
+      result_next[i].fwd_mask2 = fwd_mask2_next[i];
     end
   end
 

@@ -25,6 +25,11 @@ rtl/flg_line_filter.sv
 rtl/flg_line_tag_filter.sv
 rtl/flg_lq.sv
 rtl/flg_lq_update.sv
+rtl/flg_lq_update_pass.sv
+rtl/flg_lq_update_wake.sv
+rtl/flg_lq_update_step.sv
+rtl/flg_lq_update_va.sv
+rtl/flg_lq_update_result.sv
 rtl/flg_lq_dependence.sv
 rtl/flg_lq_ordering.sv
 rtl/flg_lq_head.sv

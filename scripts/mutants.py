@@ -65,6 +65,11 @@ UNIT_FILES = {
     "lq": {
         "rtl/flg_lq.sv": "load_flush",
         "rtl/flg_lq_update.sv": "load_flush",
+        "rtl/flg_lq_update_pass.sv": "load_flush",
+        "rtl/flg_lq_update_wake.sv": "load_misses_min",
+        "rtl/flg_lq_update_step.sv": "load_flush",
+        "rtl/flg_lq_update_va.sv": "load_flush",
+        "rtl/flg_lq_update_result.sv": "load_flush",
         "rtl/flg_lq_dependence.sv": "mdp_clear",
         "rtl/flg_lq_ordering.sv": "store_random",
         "rtl/flg_lq_head.sv": "program_atomics",

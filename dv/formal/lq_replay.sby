@@ -6,7 +6,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang --top flg_lq_replay_formal flg_pkg.sv flg_lsu_if.sv flg_line_filter.sv flg_line_tag_filter.sv flg_lq_line_match.sv flg_lq_pick.sv flg_replay.sv flg_lq_outcome.sv flg_lq_update.sv flg_lq_head.sv flg_lq_dependence.sv flg_lq_handover.sv flg_lq_search.sv flg_lq_expose_match.sv flg_lq_mark.sv flg_lq_ordering.sv flg_lq.sv flg_formal_start.sv flg_lq_replay_formal.sv
+read_slang --top flg_lq_replay_formal flg_pkg.sv flg_lsu_if.sv flg_line_filter.sv flg_line_tag_filter.sv flg_lq_line_match.sv flg_lq_pick.sv flg_replay.sv flg_lq_outcome.sv flg_lq_update.sv flg_lq_update_pass.sv flg_lq_update_wake.sv flg_lq_update_step.sv flg_lq_update_va.sv flg_lq_update_result.sv flg_lq_head.sv flg_lq_dependence.sv flg_lq_handover.sv flg_lq_search.sv flg_lq_expose_match.sv flg_lq_mark.sv flg_lq_ordering.sv flg_lq.sv flg_formal_start.sv flg_lq_replay_formal.sv
 prep -top flg_lq_replay_formal
 
 [files]
@@ -19,6 +19,11 @@ prep -top flg_lq_replay_formal
 ../../rtl/flg_replay.sv
 ../../rtl/flg_lq_outcome.sv
 ../../rtl/flg_lq_update.sv
+../../rtl/flg_lq_update_pass.sv
+../../rtl/flg_lq_update_wake.sv
+../../rtl/flg_lq_update_step.sv
+../../rtl/flg_lq_update_va.sv
+../../rtl/flg_lq_update_result.sv
 ../../rtl/flg_lq_head.sv
 ../../rtl/flg_lq_dependence.sv
 ../../rtl/flg_lq_handover.sv

@@ -146,7 +146,7 @@ bind flg_lsu flg_lsu_cover #(
     .wb_valid(u_lq.wb_valid),
     .wb_outcome(u_lq.wb_outcome),
     .resolved_valid({handover.done_valid, u_lq.wb_valid}),
-    .alias_toggle(u_lq.u_update.resolved_alias_toggle),
+    .alias_toggle(u_lq.u_update.u_pass.resolved_alias_toggle),
     .fill_alias(lq_wake.fill_valid && lq_wake.fill_alias),
     .way_mispredict(evt_way_mispredict),
     .bank_conflict(evt_bank_conflict),
