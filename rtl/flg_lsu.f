@@ -48,6 +48,13 @@ rtl/flg_pmp.sv
 rtl/flg_ram_sp.sv
 rtl/flg_replay.sv
 rtl/flg_sb.sv
+rtl/flg_sb_data.sv
+rtl/flg_sb_drain.sv
+rtl/flg_sb_entries.sv
+rtl/flg_sb_getm.sv
+rtl/flg_sb_probe.sv
+rtl/flg_sb_read.sv
+rtl/flg_sb_uncached.sv
 rtl/flg_snoop.sv
 rtl/flg_split.sv
 rtl/flg_split_load.sv

@@ -345,6 +345,18 @@ package flg_pkg;
     WAIT_UNCACHED = 3'd5
   } wait_cause_e;
 
+  // Store buffer entry states
+  typedef enum logic [2:0] {
+    SB_PROBE         = 3'd0,
+    SB_PROBING       = 3'd1,
+    SB_GETM          = 3'd2,
+    SB_WAIT_GRANT    = 3'd3,
+    SB_OWNED         = 3'd4,
+    SB_LOST          = 3'd5,
+    SB_UNCACHED      = 3'd6,
+    SB_UNCACHED_SENT = 3'd7
+  } sb_state_e;
+
   // Replay bound
   localparam int REPLAY_STARVE_LIMIT = 8;
 

@@ -259,7 +259,7 @@ module flg_sb_formal
   always_ff @(posedge clk) begin
     if (rst) merge_open <= 1'b0;
     else if (merge_fire && merge_line) merge_open <= 1'b1;
-    else if (u_sb.merge_write_fire) merge_open <= 1'b0;
+    else if (u_sb.u_drain.merge_write_fire) merge_open <= 1'b0;
   end
 
   always_comb begin
@@ -347,13 +347,13 @@ module flg_sb_formal
       has_byte[entry] = line_hit[entry] &&
           u_sb.entry_byte_mask[entry][BYTES_PER_WORD*tracked_bank+tracked_byte];
       entry_byte[entry] = u_sb.entry_data[entry][8*(BYTES_PER_WORD*tracked_bank+tracked_byte)+:8];
-      bank_issued[entry] = u_sb.entry_bank_issued[entry][tracked_bank];
+      bank_issued[entry] = u_sb.u_entries.entry_bank_issued[entry][tracked_bank];
       request_here[entry] = u_sb.request_valid && u_sb.request_index == SbIndexWidth'(entry) &&
           u_sb.request_bank == tracked_bank;
       ahead_here[entry] = u_sb.ahead_valid && u_sb.ahead_index == SbIndexWidth'(entry) &&
           u_sb.ahead_bank == tracked_bank;
       merge_here[entry] = merge_busy && u_sb.merge_index == SbIndexWidth'(entry) &&
-          u_sb.merge_bank == tracked_bank;
+          u_sb.u_drain.merge_bank == tracked_bank;
       if (has_byte[entry] && entry_byte[entry] == push_count) youngest_held = 1'b1;
     end
   end
@@ -373,8 +373,8 @@ module flg_sb_formal
               u_sb.entry_way[entry] == tracked_way)
             assert (u_sb.entry_line[entry] == tracked_line);
           if (u_sb.entry_state[entry] == StateProbing)
-            assert ((u_sb.probe_offer_valid && u_sb.probe_offer_index == SbIndexWidth'(entry)) ||
-                    (u_sb.probe_busy && u_sb.probe_index == SbIndexWidth'(entry)));
+            assert ((u_sb.u_probe.probe_offer_valid && u_sb.u_probe.probe_offer_index == SbIndexWidth'(entry)) ||
+                    (u_sb.u_probe.probe_busy && u_sb.probe_index == SbIndexWidth'(entry)));
           if (u_sb.entry_state[entry] < StateOwned) assert (|u_sb.pending_banks[entry]);
         end
         if (line_hit[entry] && u_sb.owned[entry]) begin
@@ -396,7 +396,7 @@ module flg_sb_formal
                       !u_sb.entry_valid[other]);
           end
           if (other != entry && line_hit[entry] && line_hit[other] && u_sb.older[entry][other])
-            assert (u_sb.depends[other][entry] && u_sb.entry_bank_issued[other] == '0);
+            assert (u_sb.u_entries.depends[other][entry] && u_sb.u_entries.entry_bank_issued[other] == '0);
           if (other != entry && has_byte[entry] && has_byte[other] && u_sb.older[entry][other])
             assert (entry_byte[entry] < entry_byte[other]);
         end
@@ -422,16 +422,16 @@ module flg_sb_formal
   // Check the probe offer, the probe in flight and the L1's answer to it
   always_comb begin
     if (CHECK <= 2 && !rst) begin
-      a_probe_answer_timed : assert (probe_resp_valid_q == u_sb.probe_busy);
-      if (u_sb.probe_offer_valid) begin
+      a_probe_answer_timed : assert (probe_resp_valid_q == u_sb.u_probe.probe_busy);
+      if (u_sb.u_probe.probe_offer_valid) begin
         a_offer_entry :
-        assert (u_sb.entry_valid[u_sb.probe_offer_index] &&
-                u_sb.entry_state[u_sb.probe_offer_index] == StateProbing &&
-                u_sb.probe_offer_set == u_sb.entry_set[u_sb.probe_offer_index] &&
-                u_sb.probe_offer_ptag ==
-                u_sb.entry_line[u_sb.probe_offer_index][LINE_ADDR_WIDTH-1:TagShift]);
+        assert (u_sb.entry_valid[u_sb.u_probe.probe_offer_index] &&
+                u_sb.entry_state[u_sb.u_probe.probe_offer_index] == StateProbing &&
+                u_sb.u_probe.probe_offer_set == u_sb.entry_set[u_sb.u_probe.probe_offer_index] &&
+                u_sb.u_probe.probe_offer_ptag ==
+                u_sb.entry_line[u_sb.u_probe.probe_offer_index][LINE_ADDR_WIDTH-1:TagShift]);
       end
-      if (u_sb.probe_busy && u_sb.entry_valid[u_sb.probe_index] &&
+      if (u_sb.u_probe.probe_busy && u_sb.entry_valid[u_sb.probe_index] &&
           u_sb.entry_state[u_sb.probe_index] == StateProbing) begin
         a_probe_line :
         assert (probe_tracked == (u_sb.entry_line[u_sb.probe_index] == tracked_line) &&
@@ -442,12 +442,12 @@ module flg_sb_formal
 
   // Check the GetM offer against its entry
   always_comb begin
-    if (CHECK <= 2 && !rst && u_sb.getm_offer_valid) begin
+    if (CHECK <= 2 && !rst && u_sb.u_getm.getm_offer_valid) begin
       a_getm_offer_entry :
-      assert (u_sb.entry_valid[u_sb.getm_offer_index] &&
-              u_sb.entry_state[u_sb.getm_offer_index] == StateGetm &&
-              u_sb.getm_offer_line == u_sb.entry_line[u_sb.getm_offer_index] &&
-              u_sb.getm_offer_set == u_sb.entry_set[u_sb.getm_offer_index]);
+      assert (u_sb.entry_valid[u_sb.u_getm.getm_offer_index] &&
+              u_sb.entry_state[u_sb.u_getm.getm_offer_index] == StateGetm &&
+              u_sb.u_getm.getm_offer_line == u_sb.entry_line[u_sb.u_getm.getm_offer_index] &&
+              u_sb.u_getm.getm_offer_set == u_sb.entry_set[u_sb.u_getm.getm_offer_index]);
     end
   end
 
@@ -457,74 +457,74 @@ module flg_sb_formal
       if (u_sb.request_valid) begin
         a_request_entry :
         assert (u_sb.entry_valid[u_sb.request_index] && u_sb.owned[u_sb.request_index] &&
-                u_sb.entry_bank_issued[u_sb.request_index][u_sb.request_bank] &&
-                u_sb.request_set == u_sb.entry_set[u_sb.request_index] &&
-                u_sb.request_way == u_sb.entry_way[u_sb.request_index] &&
-                u_sb.request_byte_mask ==
+                u_sb.u_entries.entry_bank_issued[u_sb.request_index][u_sb.request_bank] &&
+                u_sb.u_drain.request_set == u_sb.entry_set[u_sb.request_index] &&
+                u_sb.u_drain.request_way == u_sb.entry_way[u_sb.request_index] &&
+                u_sb.u_drain.request_byte_mask ==
                 u_sb.entry_byte_mask[u_sb.request_index][BYTES_PER_WORD*u_sb.request_bank+:BYTES_PER_WORD] &&
-                u_sb.request_data[8*tracked_byte+:8] ==
+                u_sb.u_drain.request_data[8*tracked_byte+:8] ==
                 u_sb.entry_data[u_sb.request_index][8*(BYTES_PER_WORD*u_sb.request_bank+tracked_byte)+:8] &&
                 lanes_match(
-            u_sb.request_byte_mask, u_sb.request_lanes, u_sb.request_whole
+            u_sb.u_drain.request_byte_mask, u_sb.u_drain.request_lanes, u_sb.u_drain.request_whole
         ));
       end
       if (u_sb.ahead_valid) begin
         a_ahead_entry :
         assert (u_sb.entry_valid[u_sb.ahead_index] && u_sb.owned[u_sb.ahead_index] &&
-                u_sb.entry_bank_issued[u_sb.ahead_index][u_sb.ahead_bank] &&
-                u_sb.ahead_set == u_sb.entry_set[u_sb.ahead_index] &&
-                u_sb.ahead_way == u_sb.entry_way[u_sb.ahead_index] &&
-                u_sb.ahead_byte_mask ==
+                u_sb.u_entries.entry_bank_issued[u_sb.ahead_index][u_sb.ahead_bank] &&
+                u_sb.u_drain.ahead_set == u_sb.entry_set[u_sb.ahead_index] &&
+                u_sb.u_drain.ahead_way == u_sb.entry_way[u_sb.ahead_index] &&
+                u_sb.u_drain.ahead_byte_mask ==
                 u_sb.entry_byte_mask[u_sb.ahead_index][BYTES_PER_WORD*u_sb.ahead_bank+:BYTES_PER_WORD] &&
-                u_sb.ahead_data[8*tracked_byte+:8] ==
+                u_sb.u_drain.ahead_data[8*tracked_byte+:8] ==
                 u_sb.entry_data[u_sb.ahead_index][8*(BYTES_PER_WORD*u_sb.ahead_bank+tracked_byte)+:8] &&
                 lanes_match(
-            u_sb.ahead_byte_mask, u_sb.ahead_lanes, u_sb.ahead_whole
+            u_sb.u_drain.ahead_byte_mask, u_sb.u_drain.ahead_lanes, u_sb.u_drain.ahead_whole
         ));
         if (u_sb.request_valid)
           a_ahead_apart :
           assert (u_sb.request_index != u_sb.ahead_index || u_sb.request_bank != u_sb.ahead_bank);
         if (merge_busy)
           a_ahead_merge_apart :
-          assert (u_sb.merge_index != u_sb.ahead_index || u_sb.merge_bank != u_sb.ahead_bank);
+          assert (u_sb.merge_index != u_sb.ahead_index || u_sb.u_drain.merge_bank != u_sb.ahead_bank);
       end
       a_merge_one_phase : assert (!(u_sb.merge_read_valid && u_sb.merge_write_valid));
       a_merge_answer_timed : assert (merge_resp_valid_q == u_sb.merge_read_valid);
       a_merge_open :
-      assert (merge_open == (merge_busy && u_sb.merge_set == tracked_set &&
-                             u_sb.merge_way == tracked_way));
+      assert (merge_open == (merge_busy && u_sb.u_drain.merge_set == tracked_set &&
+                             u_sb.u_drain.merge_way == tracked_way));
       if (merge_busy) begin
         a_merge_entry :
         assert (u_sb.entry_valid[u_sb.merge_index] &&
-                u_sb.entry_bank_issued[u_sb.merge_index][u_sb.merge_bank] &&
-                u_sb.merge_byte_mask ==
-                u_sb.entry_byte_mask[u_sb.merge_index][BYTES_PER_WORD*u_sb.merge_bank+:BYTES_PER_WORD] &&
-                u_sb.merge_data[8*tracked_byte+:8] ==
-                u_sb.entry_data[u_sb.merge_index][8*(BYTES_PER_WORD*u_sb.merge_bank+tracked_byte)+:8] &&
+                u_sb.u_entries.entry_bank_issued[u_sb.merge_index][u_sb.u_drain.merge_bank] &&
+                u_sb.u_drain.merge_byte_mask ==
+                u_sb.entry_byte_mask[u_sb.merge_index][BYTES_PER_WORD*u_sb.u_drain.merge_bank+:BYTES_PER_WORD] &&
+                u_sb.u_drain.merge_data[8*tracked_byte+:8] ==
+                u_sb.entry_data[u_sb.merge_index][8*(BYTES_PER_WORD*u_sb.u_drain.merge_bank+tracked_byte)+:8] &&
                 lanes_match(
-            u_sb.merge_byte_mask, u_sb.merge_lanes, 1'b0
+            u_sb.u_drain.merge_byte_mask, u_sb.u_drain.merge_lanes, 1'b0
         ));
         a_merge_place :
-        assert ((u_sb.merge_set == tracked_set && u_sb.merge_way == tracked_way) ==
+        assert ((u_sb.u_drain.merge_set == tracked_set && u_sb.u_drain.merge_way == tracked_way) ==
                 (u_sb.entry_line[u_sb.merge_index] == tracked_line));
-        if (u_sb.merge_set == tracked_set && u_sb.merge_way == tracked_way)
+        if (u_sb.u_drain.merge_set == tracked_set && u_sb.u_drain.merge_way == tracked_way)
           a_merge_line :
           assert (u_sb.owned[u_sb.merge_index] && u_sb.entry_set[u_sb.merge_index] == tracked_set &&
                   u_sb.entry_way[u_sb.merge_index] == tracked_way);
         if (u_sb.request_valid)
           a_merge_apart :
-          assert (u_sb.request_index != u_sb.merge_index || u_sb.request_bank != u_sb.merge_bank);
+          assert (u_sb.request_index != u_sb.merge_index || u_sb.request_bank != u_sb.u_drain.merge_bank);
       end
       if (u_sb.merge_read_valid) begin
         a_merge_read :
-        assert (merge_tracked_q == (u_sb.merge_set == tracked_set && u_sb.merge_way == tracked_way &&
-                                    u_sb.merge_bank == tracked_bank));
+        assert (merge_tracked_q == (u_sb.u_drain.merge_set == tracked_set && u_sb.u_drain.merge_way == tracked_way &&
+                                    u_sb.u_drain.merge_bank == tracked_bank));
       end
-      if (u_sb.merge_write_valid && u_sb.merge_set == tracked_set &&
-          u_sb.merge_way == tracked_way && u_sb.merge_bank == tracked_bank)
+      if (u_sb.merge_write_valid && u_sb.u_drain.merge_set == tracked_set &&
+          u_sb.u_drain.merge_way == tracked_way && u_sb.u_drain.merge_bank == tracked_bank)
         a_merge_write_byte :
-        assert (u_sb.merge_write_data[8*tracked_byte+:8] ==
-                (u_sb.merge_byte_mask[tracked_byte] ? u_sb.merge_data[8*tracked_byte+:8] :
+        assert (u_sb.u_drain.merge_write_data[8*tracked_byte+:8] ==
+                (u_sb.u_drain.merge_byte_mask[tracked_byte] ? u_sb.u_drain.merge_data[8*tracked_byte+:8] :
                  memory_byte));
     end
   end
@@ -567,7 +567,7 @@ module flg_sb_formal
       lost_after_write <= 1'b0;
       writes           <= '0;
     end else begin
-      if (u_sb.push_coalesce && u_sb.push_line == tracked_line) coalesced <= 1'b1;
+      if (u_sb.u_entries.push_coalesce && u_sb.push_line == tracked_line) coalesced <= 1'b1;
       if (grant_tracked) granted <= 1'b1;
       if (lost_tracked && writes != '0) lost_after_write <= 1'b1;
       if (write_changes && writes != 2'd3) writes <= writes + 1'b1;

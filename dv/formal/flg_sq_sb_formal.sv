@@ -411,7 +411,7 @@ module flg_sq_sb_formal
   always_ff @(posedge clk) begin
     if (rst) merge_open <= 1'b0;
     else if (merge_fire && merge_line) merge_open <= 1'b1;
-    else if (u_sq.u_sb.merge_write_fire) merge_open <= 1'b0;
+    else if (u_sq.u_sb.u_drain.merge_write_fire) merge_open <= 1'b0;
   end
 
   always_comb begin
@@ -466,7 +466,8 @@ module flg_sq_sb_formal
 
   always_ff @(posedge clk) begin
     if (rst) coalesced <= 1'b0;
-    else if (u_sq.u_sb.push_coalesce && u_sq.u_sb.push_line == tracked_line) coalesced <= 1'b1;
+    else if (u_sq.u_sb.u_entries.push_coalesce && u_sq.u_sb.push_line == tracked_line)
+      coalesced <= 1'b1;
   end
 
   always_comb begin

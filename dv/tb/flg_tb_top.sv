@@ -507,8 +507,8 @@ module flg_tb_top
         end
       end
 
-      if ((dut.u_sq.u_sb.write_fire || dut.u_sq.u_sb.merge_fire) &&
-          !dut.u_sq.u_sb.entry_granted[dut.u_sq.u_sb.request_index]) begin
+      if ((dut.u_sq.u_sb.u_drain.write_fire || dut.u_sq.u_sb.u_drain.merge_fire) &&
+          !dut.u_sq.u_sb.u_entries.entry_granted[dut.u_sq.u_sb.request_index]) begin
         written_line = dut.u_sq.u_sb.entry_line[dut.u_sq.u_sb.request_index];
         for (int entry = 0; entry < MSHR_COUNT; entry++) begin
           if (mshr_ack_pending[entry] && mshr_line[entry] == written_line) held_ack_stores++;

@@ -79,7 +79,7 @@ bind flg_sb flg_sb_drain_checker #(
     .entry_state(entry_state),
     .older(older),
     .pending_banks(pending_banks),
-    .outside_wait((dc.probe_valid && !dc.probe_ready) || probe_busy || (request_valid &&
-                  !request_fire) || merge_read_valid || merge_write_valid ||
-                  (coh.getm_valid && !coh.getm_ready) || |waiting_entries)
+    .outside_wait((dc.probe_valid && !dc.probe_ready) || u_probe.probe_busy || (request_valid &&
+                  !u_drain.request_fire) || merge_read_valid || merge_write_valid ||
+                  (coh.getm_valid && !coh.getm_ready) || |u_entries.waiting_entries)
 );

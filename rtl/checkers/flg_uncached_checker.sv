@@ -229,6 +229,6 @@ bind flg_lsu flg_uncached_checker #(
     .sb_push_word     (u_sq.u_sb.push_word),
     .sb_push_byte_mask(u_sq.u_sb.push_byte_mask),
     .sb_push_data     (u_sq.u_sb.push_data),
-    .sb_coalesce_hit  (u_sq.u_sb.coalesce_hit),
+    .sb_coalesce_hit  (u_sq.u_sb.u_entries.coalesce_hit),
     .sb_entry_uncached(u_sq.u_sb.entry_uncached)
 );
