@@ -122,6 +122,15 @@ Targets that are missed or not measured
   (4 MSHRs, LQ 32, 4 L1 ways), half of them in its writeback entries
   (31,422). The L1 data cache has 80,780 cells at 4 ways, and the store queue
   310,656 at the default size.
+- The store buffer must be laid out as its children, and none of them has
+  been. In the SQ's netlist of ``make unit-synth UNIT=sq`` its children have
+  79,532 cells in all, against 73,582 for the store buffer before it was
+  split, and its own module holds only their wiring, which the flow merges
+  into ``flg_sq``. The largest child is the line data (32,789 cells). Their
+  configs (``syn/sq_sb_*.mk``) have no SDCs yet. The line data and the word
+  reads of the drain and the uncached offer carry the forwarding view and
+  have about 9,500 port pins each, so their cores are spread to 6% and 1.5%
+  utilization, and the word reads hold no flops.
 - The L1 data array (``make pnr UNIT=dcache_data``, 64 macros) was not laid
   out in two attempts. The flow's macro placer stopped on an assertion in a
   design without standard cells, and with the macros placed in a grid
