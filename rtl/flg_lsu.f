@@ -40,8 +40,10 @@ rtl/flg_lsu_csr.sv
 rtl/flg_mshr.sv
 rtl/flg_mshr_alloc.sv
 rtl/flg_mshr_arb.sv
+rtl/flg_mshr_coh_port.sv
 rtl/flg_mshr_dc_arb.sv
 rtl/flg_mshr_entry.sv
+rtl/flg_mshr_notify.sv
 rtl/flg_plru.sv
 rtl/flg_pma.sv
 rtl/flg_pmp.sv

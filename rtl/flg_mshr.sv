@@ -180,8 +180,12 @@ module flg_mshr
   logic                                                 snoop_touch_valid;
   logic [   LINE_ADDR_WIDTH-1:0]                        snoop_touch_line;
   logic                                                 snoop_lost_valid;
-  logic                                                 lost_snoop;
   logic                                                 snoop_hold;
+
+  // Lines lost, for the load queue
+  logic                                                 load_lost_valid;
+  logic                                                 load_lost_snoop;
+  logic [   LINE_ADDR_WIDTH-1:0]                        load_lost_line;
 
   // Allocation and fill plumbing
   logic                                                 getm_ready;
@@ -372,11 +376,11 @@ module flg_mshr
       .touch_valid           (touch_valid),
       .touch_line            (touch_line),
       .lost_valid            (sb.lost_valid),
-      .lost_snoop            (lost_snoop),
+      .lost_snoop            (sb.lost_snoop),
       .lost_line             (sb.lost_line),
-      .load_lost_valid       (wake.lost_valid),
-      .load_lost_snoop       (wake.lost_snoop),
-      .load_lost_line        (wake.lost_line)
+      .load_lost_valid       (load_lost_valid),
+      .load_lost_snoop       (load_lost_snoop),
+      .load_lost_line        (load_lost_line)
   );
 
   // Buffer fill beats
@@ -397,22 +401,6 @@ module flg_mshr
       .release_valid(fill_release),
       .release_id   (MSHR_ID_WIDTH'(fill_pick))
   );
-
-  // Route responses
-  always_comb begin
-    logic accepted;
-    logic data_or_grant;
-    accepted = cresp_valid && cresp_ready;
-    data_or_grant = (cresp_opcode == RESP_DATA_S) || (cresp_opcode == RESP_DATA_E) ||
-        (cresp_opcode == RESP_DATA_M) || (cresp_opcode == RESP_UPGRADE);
-    for (int m = 0; m < MSHR_COUNT; m++) begin
-      resp_mine[m] = accepted && data_or_grant && (cresp_id == COH_ID_WIDTH'(m));
-    end
-    put_ack_valid = accepted && (cresp_opcode == RESP_PUT_ACK) &&
-        (cresp_id >= COH_ID_WRITEBACK_BASE) && (cresp_id < COH_ID_UNCACHED);
-  end
-
-  assign sb.put_error = put_ack_valid && cresp_error;
 
   // Hold dirty victims
 
@@ -502,152 +490,88 @@ module flg_mshr
       .waiting_line       (sb.snoop_line)
   );
 
-  // Send wakeups, store-buffer grants and announcements
+  // Send wakeups, store-buffer grants and events
 
-  logic                    wake_pick_valid;
-  logic [EntryIdWidth-1:0] wake_pick;
-  logic                    announce_pick_valid;
-  logic [EntryIdWidth-1:0] announce_pick;
-
-  flg_mshr_arb #(
-      .REQUESTERS(MSHR_COUNT)
-  ) u_wake_arb (
-      .clk        (clk),
-      .rst        (rst),
-      .request    (wake_request),
-      .advance    (wake_pick_valid),
-      .grant_valid(wake_pick_valid),
-      .grant_index(wake_pick)
+  flg_mshr_notify #(
+      .MSHR_COUNT(MSHR_COUNT)
+  ) u_notify (
+      .clk              (clk),
+      .rst              (rst),
+      .entry_busy       (entry_busy),
+      .entry_store      (entry_store),
+      .entry_line       (entry_line),
+      .entry_target_set (entry_target_set),
+      .entry_target_way (entry_target_way),
+      .wake_request     (wake_request),
+      .wake_error       (wake_error),
+      .wake_alias       (wake_alias),
+      .wake_grant       (wake_grant),
+      .announce_request (announce_request),
+      .announce_grant   (announce_grant),
+      .load_lost_valid  (load_lost_valid),
+      .load_lost_snoop  (load_lost_snoop),
+      .load_lost_line   (load_lost_line),
+      .wake             (wake),
+      .store_grant_valid(sb.grant_valid),
+      .store_grant_line (sb.grant_line),
+      .store_grant_set  (sb.grant_set),
+      .store_grant_way  (sb.grant_way),
+      .store_grant_error(sb.grant_error),
+      .snoop_accepted   (snoop_accepted),
+      .evt_mshr_busy    (evt_mshr_busy),
+      .evt_snoop        (evt_snoop)
   );
 
-  flg_mshr_arb #(
-      .REQUESTERS(MSHR_COUNT)
-  ) u_announce_arb (
-      .clk        (clk),
-      .rst        (rst),
-      .request    (announce_request),
-      .advance    (announce_pick_valid),
-      .grant_valid(announce_pick_valid),
-      .grant_index(announce_pick)
+  // Send Gets and grant acknowledgements, and route responses
+
+  flg_mshr_coh_port #(
+      .MSHR_COUNT(MSHR_COUNT)
+  ) u_coh_port (
+      .clk              (clk),
+      .rst              (rst),
+      .entry_line       (entry_line),
+      .get_request      (get_request),
+      .get_opcode       (get_opcode),
+      .get_grant        (get_grant),
+      .ack_request      (ack_request),
+      .ack_grant        (ack_grant),
+      .ack_sent         (ack_sent),
+      .resp_mine        (resp_mine),
+      .put_ack_valid    (put_ack_valid),
+      .put_error        (sb.put_error),
+      .put_valid        (put_valid),
+      .put_ready        (put_ready),
+      .put_id           (put_id),
+      .put_addr         (put_addr),
+      .put_beat         (put_beat),
+      .put_data         (put_data),
+      .uncached         (uncached),
+      .snoop_resp_valid (snoop_resp_valid),
+      .snoop_resp_ready (snoop_resp_ready),
+      .snoop_resp_opcode(snoop_resp_opcode),
+      .snoop_resp_addr  (snoop_resp_addr),
+      .snoop_resp_beat  (snoop_resp_beat),
+      .snoop_resp_data  (snoop_resp_data),
+      .creq_valid       (creq_valid),
+      .creq_ready       (creq_ready),
+      .creq_opcode      (creq_opcode),
+      .creq_id          (creq_id),
+      .creq_addr        (creq_addr),
+      .creq_beat        (creq_beat),
+      .creq_data        (creq_data),
+      .creq_mask        (creq_mask),
+      .cresp_valid      (cresp_valid),
+      .cresp_ready      (cresp_ready),
+      .cresp_opcode     (cresp_opcode),
+      .cresp_id         (cresp_id),
+      .cresp_error      (cresp_error),
+      .srsp_valid       (srsp_valid),
+      .srsp_ready       (srsp_ready),
+      .srsp_opcode      (srsp_opcode),
+      .srsp_id          (srsp_id),
+      .srsp_addr        (srsp_addr),
+      .srsp_beat        (srsp_beat),
+      .srsp_data        (srsp_data)
   );
-
-  always_comb begin
-    wake.fill_valid = !rst && wake_pick_valid;
-    wake.fill_mshr_id = MSHR_ID_WIDTH'(wake_pick);
-    wake.fill_error = wake_error[wake_pick];
-    wake.fill_alias = wake_alias[wake_pick];
-    wake.alloc_valid = !rst && announce_pick_valid;
-    wake.alloc_mshr_id = MSHR_ID_WIDTH'(announce_pick);
-    wake.alloc_line = entry_line[announce_pick];
-    sb.lost_snoop = lost_snoop;
-    for (int m = 0; m < MSHR_COUNT; m++) begin
-      wake_grant[m] = wake.fill_valid && (wake_pick == EntryIdWidth'(m));
-      announce_grant[m] = wake.alloc_valid && (announce_pick == EntryIdWidth'(m));
-    end
-
-    sb.grant_valid = wake.fill_valid && entry_store[wake_pick];
-    sb.grant_line  = entry_line[wake_pick];
-    sb.grant_set   = entry_target_set[wake_pick];
-    sb.grant_way   = entry_target_way[wake_pick];
-    sb.grant_error = wake_error[wake_pick];
-  end
-
-  // Send Gets and grant acknowledgements
-
-  logic                    get_pick_valid;
-  logic [EntryIdWidth-1:0] get_pick;
-  logic                    get_ready;
-  logic                    ack_pick_valid;
-  logic [EntryIdWidth-1:0] ack_pick;
-  logic                    ack_ready;
-
-  flg_mshr_arb #(
-      .REQUESTERS(MSHR_COUNT)
-  ) u_get_arb (
-      .clk        (clk),
-      .rst        (rst),
-      .request    (get_request),
-      .advance    (get_ready),
-      .grant_valid(get_pick_valid),
-      .grant_index(get_pick)
-  );
-
-  flg_mshr_arb #(
-      .REQUESTERS(MSHR_COUNT)
-  ) u_ack_arb (
-      .clk        (clk),
-      .rst        (rst),
-      .request    (ack_request),
-      .advance    (ack_ready),
-      .grant_valid(ack_pick_valid),
-      .grant_index(ack_pick)
-  );
-
-  always_comb begin
-    for (int m = 0; m < MSHR_COUNT; m++) begin
-      get_grant[m] = get_ready && (get_pick == EntryIdWidth'(m));
-      ack_grant[m] = ack_ready && (ack_pick == EntryIdWidth'(m));
-      ack_sent[m] = srsp_valid && srsp_ready && (srsp_opcode == SRESP_GRANT_ACK) &&
-          (srsp_id == COH_ID_WIDTH'(m));
-    end
-  end
-
-  flg_coh_arb u_coh_arb (
-      .clk           (clk),
-      .rst           (rst),
-      .get_valid     (get_pick_valid),
-      .get_ready     (get_ready),
-      .get_opcode    (get_opcode[get_pick]),
-      .get_id        (COH_ID_WIDTH'(get_pick)),
-      .get_addr      ({entry_line[get_pick], {LINE_OFFSET_WIDTH{1'b0}}}),
-      .put_valid     (put_valid),
-      .put_ready     (put_ready),
-      .put_id        (put_id),
-      .put_addr      (put_addr),
-      .put_beat      (put_beat),
-      .put_data      (put_data),
-      .uncached_valid(uncached.valid),
-      .uncached_ready(uncached.ready),
-      .uncached_write(uncached.write),
-      .uncached_addr (uncached.addr),
-      .uncached_data (uncached.data),
-      .uncached_mask (uncached.mask),
-      .creq_valid    (creq_valid),
-      .creq_ready    (creq_ready),
-      .creq_opcode   (creq_opcode),
-      .creq_id       (creq_id),
-      .creq_addr     (creq_addr),
-      .creq_beat     (creq_beat),
-      .creq_data     (creq_data),
-      .creq_mask     (creq_mask),
-      .snoop_valid   (snoop_resp_valid),
-      .snoop_ready   (snoop_resp_ready),
-      .snoop_opcode  (snoop_resp_opcode),
-      .snoop_addr    (snoop_resp_addr),
-      .snoop_beat    (snoop_resp_beat),
-      .snoop_data    (snoop_resp_data),
-      .ack_valid     (ack_pick_valid),
-      .ack_ready     (ack_ready),
-      .ack_id        (COH_ID_WIDTH'(ack_pick)),
-      .ack_addr      ({entry_line[ack_pick], {LINE_OFFSET_WIDTH{1'b0}}}),
-      .srsp_valid    (srsp_valid),
-      .srsp_ready    (srsp_ready),
-      .srsp_opcode   (srsp_opcode),
-      .srsp_id       (srsp_id),
-      .srsp_addr     (srsp_addr),
-      .srsp_beat     (srsp_beat),
-      .srsp_data     (srsp_data)
-  );
-
-  // Count busy entries and accepted snoops
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      evt_mshr_busy <= '0;
-      evt_snoop     <= 1'b0;
-    end else begin
-      evt_mshr_busy <= MshrCountWidth'($countones(entry_busy));
-      evt_snoop     <= snoop_accepted;
-    end
-  end
 
 endmodule

@@ -104,6 +104,8 @@ UNIT_FILES = {
         "rtl/flg_writeback.sv": "store_evict_min",
         "rtl/flg_snoop.sv": "store_snoops",
         "rtl/flg_coh_arb.sv": "store_backpressure",
+        "rtl/flg_mshr_notify.sv": "store_backpressure",
+        "rtl/flg_mshr_coh_port.sv": "store_backpressure",
     },
     "uncached": {
         "rtl/flg_pma.sv": "pma_map_sv39",

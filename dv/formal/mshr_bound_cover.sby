@@ -6,7 +6,7 @@ depth 26
 smtbmc yices
 
 [script]
-read_slang --top flg_mshr_formal flg_pkg.sv flg_lsu_if.sv flg_mshr_entry.sv flg_mshr_alloc.sv flg_mshr_arb.sv flg_mshr_dc_arb.sv flg_fill_buffer.sv flg_writeback.sv flg_snoop.sv flg_coh_arb.sv flg_mshr.sv flg_mshr_formal.sv
+read_slang --top flg_mshr_formal flg_pkg.sv flg_lsu_if.sv flg_mshr_entry.sv flg_mshr_alloc.sv flg_mshr_arb.sv flg_mshr_dc_arb.sv flg_fill_buffer.sv flg_writeback.sv flg_snoop.sv flg_coh_arb.sv flg_mshr_notify.sv flg_mshr_coh_port.sv flg_mshr.sv flg_mshr_formal.sv
 prep -top flg_mshr_formal
 
 [files]
@@ -20,5 +20,7 @@ prep -top flg_mshr_formal
 ../../rtl/flg_writeback.sv
 ../../rtl/flg_snoop.sv
 ../../rtl/flg_coh_arb.sv
+../../rtl/flg_mshr_notify.sv
+../../rtl/flg_mshr_coh_port.sv
 ../../rtl/flg_mshr.sv
 flg_mshr_formal.sv
