@@ -1,18 +1,18 @@
-# MSHR coherence arbiter layout on ASAP7
+# MSHR wakeups and grants layout on ASAP7
 
 UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
 # Lay out one child of u_mshr, because the unit has 63,172 cells even at its
 # smallest build. The config names no UNIT_INSTANCE, so make synth skips it.
-export DESIGN_NAME     = flg_coh_arb
-export DESIGN_NICKNAME = mshr_coh_arb
+export DESIGN_NAME     = flg_mshr_notify
+export DESIGN_NICKNAME = mshr_notify
 export UNIT_PARENT     = u_mshr
-export UNIT_CHILD      = u_coh_arb
-export SDC_FILE        = $(UNIT_DIR)mshr_coh_arb.sdc
+export UNIT_CHILD      = u_notify
+export SDC_FILE        = $(UNIT_DIR)mshr_notify.sdc
 
-# Spread the core so that its 1,792 port pins fit on its edges, because
+# Spread the core so that its 1,325 port pins fit on its edges, because
 # the pin placer finds about 10 pin positions per um of core perimeter
-export CORE_UTILIZATION  = 10
+export CORE_UTILIZATION  = 12
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
