@@ -8,6 +8,7 @@ export DESIGN_NAME     = flg_dcache_tags
 export DESIGN_NICKNAME = dcache_tags
 export UNIT_PARENT     = u_dcache
 export UNIT_CHILD      = u_tags
+export SDC_FILE        = $(UNIT_DIR)dcache_tags.sdc
 
 # Leave room for the halos of the 64 tag macros, which with a halo of 2 um
 # take about 9,800 um2, more than a core at 50% utilization

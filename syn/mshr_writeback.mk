@@ -8,6 +8,7 @@ export DESIGN_NAME     = flg_writeback
 export DESIGN_NICKNAME = mshr_writeback
 export UNIT_PARENT     = u_mshr
 export UNIT_CHILD      = u_writeback
+export SDC_FILE        = $(UNIT_DIR)mshr_writeback.sdc
 
 export CORE_UTILIZATION  = 50
 export CORE_ASPECT_RATIO = 1
