@@ -1027,7 +1027,7 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
        pushed once and in program order. The push port also keeps every push
        rule that the store-buffer proofs assume (see the table of the join
        below).
-     - ``flg_sq`` with ``flg_sta_pipe`` and ``flg_stlf``, from the commit port
+     - ``flg_sq`` with every child but the store buffer, from the commit port
        to the push port, 4 SQ entries, the store buffer left open
      - Unbounded, k-induction at depth 3, smtbmc with bitwuzla
      - ``flg_sq_push_checker`` (``a_push_committed_in_order``)
@@ -1070,7 +1070,7 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
    * - ``sq_sb_store_once``
      - A write of the L1 that changes the tracked byte carries a committed
        store to that byte, younger than every store written to it before.
-     - ``flg_sq`` with ``flg_sb``, ``flg_sta_pipe`` and ``flg_stlf``, from the
+     - ``flg_sq`` with all its children, the store buffer among them, from the
        commit port to the L1 write port, 4 SQ and 4 store-buffer entries
      - Bounded, depth 14, smtbmc with yices (``make formal-long``)
      - ``flg_sq_push_checker``, ``flg_sb_checker``

@@ -52,6 +52,11 @@ rtl/flg_snoop.sv
 rtl/flg_split.sv
 rtl/flg_split_load.sv
 rtl/flg_sq.sv
+rtl/flg_sq_alloc.sv
+rtl/flg_sq_entries.sv
+rtl/flg_sq_address.sv
+rtl/flg_sq_data.sv
+rtl/flg_sq_head.sv
 rtl/flg_sta_pipe.sv
 rtl/flg_stlf_match.sv
 rtl/flg_stlf.sv

@@ -133,6 +133,11 @@ UNIT_FILES = {
     },
     "store": {
         "rtl/flg_sq.sv": "store_random",
+        "rtl/flg_sq_alloc.sv": "store_random",
+        "rtl/flg_sq_entries.sv": "store_random",
+        "rtl/flg_sq_address.sv": "store_random",
+        "rtl/flg_sq_data.sv": "store_random",
+        "rtl/flg_sq_head.sv": "fence_drain_default",
         "rtl/flg_sta_pipe.sv": "store_faults",
         "rtl/flg_sb.sv": "store_backpressure",
         "rtl/flg_stlf.sv": "store_sizes",

@@ -253,7 +253,7 @@ module flg_sq_push_formal
   logic [IdCount-1:0] unpushed_ids;
   logic [IdCount-1:0] oldest_unpushed;
 
-  assign push_valid = u_sq.head_committed && u_sq.head_store;
+  assign push_valid = u_sq.u_head.head_committed && u_sq.u_head.head_store;
   assign push_fire = push_valid && u_sq.sb_push_ready;
   assign push_tracked = push_fire && u_sq.push_word == tracked_word &&
       u_sq.push_byte_mask[tracked_byte];
@@ -284,16 +284,16 @@ module flg_sq_push_formal
     // power-of-two size
     for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
       logic [SqIndexWidth-1:0] offset;
-      offset = SqIndexWidth'(entry) - u_sq.head_index;
+      offset = SqIndexWidth'(entry) - u_sq.u_head.head_index;
       queue_pos[entry] = u_sq.head + SqPosWidth'(offset);
       in_queue[entry] = distance(u_sq.head, queue_pos[entry]) < queue_count;
       held[entry] = distance(u_sq.head, queue_pos[entry]) < committed_count;
       first_part_hit[entry] = u_sq.entry_word[entry] == tracked_word &&
           u_sq.entry_byte_mask[entry][tracked_byte];
-      second_part_hit[entry] = u_sq.entry_split[entry] && u_sq.entry_word2[entry] == tracked_word &&
+      second_part_hit[entry] = u_sq.u_entries.entry_split[entry] && u_sq.entry_word2[entry] == tracked_word &&
           u_sq.entry_byte_mask2[entry][tracked_byte];
       if (held[entry] && !fence[entry] && covers[entry] &&
-          !(SqIndexWidth'(entry) == u_sq.head_index && u_sq.head_second_q && first_part_hit[entry]))
+          !(SqIndexWidth'(entry) == u_sq.u_head.head_index && u_sq.u_head.head_second_q && first_part_hit[entry]))
         expect_unpushed[entry_id[entry][IdWidth-1:0]] = 1'b1;
     end
   end
@@ -310,10 +310,10 @@ module flg_sq_push_formal
       a_counts : assert (queue_count <= SqPosWidth'(SQ_ENTRIES) && committed_count <= queue_count);
       a_unpushed : assert (unpushed_ids == expect_unpushed && (pushed_ids & ~committed_ids) == '0);
       a_ids_start : assert (next_id >= 8'd1 && next_id <= 8'(IdCount));
-      if (u_sq.head_second_q) begin
+      if (u_sq.u_head.head_second_q) begin
         a_second_head :
-        assert (held[u_sq.head_index] && !fence[u_sq.head_index] &&
-                u_sq.entry_split[u_sq.head_index]);
+        assert (held[u_sq.u_head.head_index] && !fence[u_sq.u_head.head_index] &&
+                u_sq.u_entries.entry_split[u_sq.u_head.head_index]);
       end
       for (int id = 0; id < IdCount; id++) begin
         if (8'(id) >= next_id) assert (!committed_ids[id]);
@@ -324,32 +324,32 @@ module flg_sq_push_formal
         if (in_queue[entry]) begin
           assert (u_sq.entry_wrap[entry] == queue_pos[entry][SqIndexWidth] &&
                   wrap[entry] == queue_pos[entry][SqIndexWidth] &&
-                  u_sq.entry_rob_id[entry] == ROB_ID_WIDTH'(entry_id[entry]) &&
-                  u_sq.entry_kind[entry] == (fence[entry] ? KIND_FENCE : KIND_STORE) &&
+                  u_sq.u_entries.entry_rob_id[entry] == ROB_ID_WIDTH'(entry_id[entry]) &&
+                  u_sq.u_entries.entry_kind[entry] == (fence[entry] ? KIND_FENCE : KIND_STORE) &&
                   entry_id[entry] >= 8'd1 && entry_id[entry] < next_id);
           if (data_issued[entry]) assert (u_sq.entry_data_valid[entry]);
           if (fence[entry])
-            assert (!covers[entry] && !u_sq.entry_addr_valid[entry] &&
-                    !u_sq.entry_addr2_valid[entry]);
+            assert (!covers[entry] && !u_sq.u_entries.entry_addr_valid[entry] &&
+                    !u_sq.u_entries.entry_addr2_valid[entry]);
           if (!fence[entry] && !addr_issued[entry])
-            assert (!done[entry] && !u_sq.entry_addr_valid[entry] && !covers[entry]);
-          if (!fence[entry] && u_sq.entry_addr2_valid[entry])
-            assert (u_sq.entry_addr_valid[entry] && u_sq.entry_split[entry]);
+            assert (!done[entry] && !u_sq.u_entries.entry_addr_valid[entry] && !covers[entry]);
+          if (!fence[entry] && u_sq.u_entries.entry_addr2_valid[entry])
+            assert (u_sq.u_entries.entry_addr_valid[entry] && u_sq.u_entries.entry_split[entry]);
           if (covers[entry])
-            assert ((u_sq.entry_addr_valid[entry] && first_part_hit[entry]) ||
-                    (u_sq.entry_addr2_valid[entry] && second_part_hit[entry]));
-          if (!fence[entry] && !u_sq.entry_fault[entry] &&
-              ((u_sq.entry_addr_valid[entry] && first_part_hit[entry]) ||
-               (u_sq.entry_addr2_valid[entry] && second_part_hit[entry])))
+            assert ((u_sq.u_entries.entry_addr_valid[entry] && first_part_hit[entry]) ||
+                    (u_sq.u_entries.entry_addr2_valid[entry] && second_part_hit[entry]));
+          if (!fence[entry] && !u_sq.u_entries.entry_fault[entry] &&
+              ((u_sq.u_entries.entry_addr_valid[entry] && first_part_hit[entry]) ||
+               (u_sq.u_entries.entry_addr2_valid[entry] && second_part_hit[entry])))
             assert (covers[entry]);
-          if (!fence[entry] && u_sq.entry_addr_valid[entry] && !u_sq.entry_fault[entry])
-            assert (u_sq.entry_byte_mask[entry] != '0 && !u_sq.entry_uncached[entry] &&
-                    (!u_sq.entry_addr2_valid[entry] || u_sq.entry_byte_mask2[entry] != '0));
-          if (data_issued[entry] && (!u_sq.entry_addr_valid[entry] || u_sq.entry_split[entry]))
+          if (!fence[entry] && u_sq.u_entries.entry_addr_valid[entry] && !u_sq.u_entries.entry_fault[entry])
+            assert (u_sq.entry_byte_mask[entry] != '0 && !u_sq.u_entries.entry_uncached[entry] &&
+                    (!u_sq.u_entries.entry_addr2_valid[entry] || u_sq.entry_byte_mask2[entry] != '0));
+          if (data_issued[entry] && (!u_sq.u_entries.entry_addr_valid[entry] || u_sq.u_entries.entry_split[entry]))
             assert (u_sq.entry_data[entry] == {BYTES_PER_WORD{entry_id[entry]}});
-          if (u_sq.entry_addr_valid[entry] && !u_sq.entry_split[entry] &&
-              !u_sq.entry_fault[entry]) begin
-            assert (lowest_byte(u_sq.entry_byte_mask[entry], u_sq.entry_offset[entry]));
+          if (u_sq.u_entries.entry_addr_valid[entry] && !u_sq.u_entries.entry_split[entry] &&
+              !u_sq.u_entries.entry_fault[entry]) begin
+            assert (lowest_byte(u_sq.entry_byte_mask[entry], u_sq.u_address.entry_offset[entry]));
             if (data_issued[entry] && u_sq.entry_byte_mask[entry][tracked_byte])
               assert (u_sq.entry_data[entry][8*tracked_byte+:8] == entry_id[entry]);
           end
@@ -368,16 +368,16 @@ module flg_sq_push_formal
         if (held[entry] && !fence[entry] && covers[entry])
           assert (committed_ids[entry_id[entry][IdWidth-1:0]] &&
                   pushed_ids[entry_id[entry][IdWidth-1:0]] ==
-                  (SqIndexWidth'(entry) == u_sq.head_index && u_sq.head_second_q &&
+                  (SqIndexWidth'(entry) == u_sq.u_head.head_index && u_sq.u_head.head_second_q &&
                    first_part_hit[entry]));
-        if (in_queue[entry] && !fence[entry] && u_sq.entry_addr2_valid[entry])
+        if (in_queue[entry] && !fence[entry] && u_sq.u_entries.entry_addr2_valid[entry])
           assert (u_sq.entry_word2[entry][PAGE_OFFSET_WIDTH-4:0] ==
                   u_sq.entry_word[entry][PAGE_OFFSET_WIDTH-4:0] + 1'b1);
         if (in_queue[entry] && !fence[entry] && done[entry] && !faulted[entry]) begin
-          assert (u_sq.entry_addr_valid[entry] && !u_sq.entry_fault[entry] &&
-                  !u_sq.entry_uncached[entry] && u_sq.entry_byte_mask[entry] != '0 &&
-                  (!u_sq.entry_split[entry] ||
-                   (u_sq.entry_addr2_valid[entry] && u_sq.entry_byte_mask2[entry] != '0)));
+          assert (u_sq.u_entries.entry_addr_valid[entry] && !u_sq.u_entries.entry_fault[entry] &&
+                  !u_sq.u_entries.entry_uncached[entry] && u_sq.entry_byte_mask[entry] != '0 &&
+                  (!u_sq.u_entries.entry_split[entry] ||
+                   (u_sq.u_entries.entry_addr2_valid[entry] && u_sq.entry_byte_mask2[entry] != '0)));
           assert (covers[entry] == (first_part_hit[entry] || second_part_hit[entry]));
           if (data_issued[entry] && (first_part_hit[entry] || second_part_hit[entry]))
             assert (u_sq.entry_data[entry][8*tracked_byte+:8] == entry_id[entry]);
@@ -478,12 +478,12 @@ module flg_sq_push_formal
         assert (!u_sq.u_sta_pipe.third_op.sfence && !u_sq.u_sta_pipe.third_op.atomic);
       if (u_sq.u_sta_pipe.fourth_valid) assert (!u_sq.u_sta_pipe.fourth_sfence);
       if (u_sq.u_sta_pipe.fourth_valid)
-        assert (u_sq.entry_fault[u_sq.u_sta_pipe.fourth_pos[SqIndexWidth-1:0]] ==
+        assert (u_sq.u_entries.entry_fault[u_sq.u_sta_pipe.fourth_pos[SqIndexWidth-1:0]] ==
                 (u_sq.u_sta_pipe.fourth_fault ||
                  (u_sq.u_sta_pipe.fourth_second && u_sq.u_sta_pipe.first_fault_q)));
       for (int slot = 0; slot < PipeSlots; slot++) begin
         if (slot_valid[slot] && slot_second[slot] &&
-            !u_sq.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]]) begin
+            !u_sq.u_entries.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]]) begin
           logic first_ahead;
           first_ahead = 1'b0;
           for (int other = 1; other < slot; other++) begin
@@ -522,7 +522,7 @@ module flg_sq_push_formal
         if (slot_valid[slot] && slot >= 1 && slot_second[slot]) begin
           logic [PAGE_OFFSET_WIDTH-4:0] first_word;
           first_word = u_sq.entry_word[slot_pos[slot][SqIndexWidth-1:0]][PAGE_OFFSET_WIDTH-4:0];
-          if (!u_sq.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]]) begin
+          if (!u_sq.u_entries.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]]) begin
             for (int other = 1; other < slot; other++) begin
               if (slot_valid[other] && slot_pos[other] == slot_pos[slot] && !slot_second[other])
                 first_word = slot_word[other];
@@ -533,25 +533,25 @@ module flg_sq_push_formal
             else assert (slot_word[slot] == first_word + 1'b1);
         end
         if (slot_valid[slot] && slot >= 1 && slot_second[slot] &&
-            u_sq.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]] &&
+            u_sq.u_entries.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]] &&
             !u_sq.u_sta_pipe.third_first)
-          assert (u_sq.entry_fault[slot_pos[slot][SqIndexWidth-1:0]] ==
+          assert (u_sq.u_entries.entry_fault[slot_pos[slot][SqIndexWidth-1:0]] ==
                   u_sq.u_sta_pipe.first_fault_q);
         if (slot_valid[slot] && slot_second[slot] &&
-            u_sq.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]])
-          assert (u_sq.entry_split[slot_pos[slot][SqIndexWidth-1:0]]);
+            u_sq.u_entries.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]])
+          assert (u_sq.u_entries.entry_split[slot_pos[slot][SqIndexWidth-1:0]]);
         if (slot_valid[slot] && slot == 0 && !slot_second[slot])
-          assert (u_sq.entry_split[slot_pos[slot][SqIndexWidth-1:0]] == slot_split[slot]);
+          assert (u_sq.u_entries.entry_split[slot_pos[slot][SqIndexWidth-1:0]] == slot_split[slot]);
         if (slot_valid[slot] && slot >= 1 && slot <= 3 && !slot_second[slot])
-          assert (!u_sq.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]] &&
-                  !u_sq.entry_addr2_valid[slot_pos[slot][SqIndexWidth-1:0]] &&
+          assert (!u_sq.u_entries.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]] &&
+                  !u_sq.u_entries.entry_addr2_valid[slot_pos[slot][SqIndexWidth-1:0]] &&
                   !covers[slot_pos[slot][SqIndexWidth-1:0]]);
         if (slot_valid[slot] && slot >= 1 && slot_second[slot])
-          assert (!u_sq.entry_addr2_valid[slot_pos[slot][SqIndexWidth-1:0]]);
+          assert (!u_sq.u_entries.entry_addr2_valid[slot_pos[slot][SqIndexWidth-1:0]]);
         if (slot_valid[slot] && slot <= 1 && (slot == 0 || slot_second[slot]))
-          assert (u_sq.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]]);
+          assert (u_sq.u_entries.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]]);
         if (slot_valid[slot] && slot == 0 && slot_second[slot])
-          assert (u_sq.entry_addr2_valid[slot_pos[slot][SqIndexWidth-1:0]]);
+          assert (u_sq.u_entries.entry_addr2_valid[slot_pos[slot][SqIndexWidth-1:0]]);
         for (int other = slot + 1; other < PipeSlots; other++) begin
           if (slot_valid[slot] && slot_valid[other] && slot_pos[slot] == slot_pos[other])
             assert (slot_split[slot] && slot_split[other] && slot_second[slot] != slot_second[other]);
@@ -563,7 +563,7 @@ module flg_sq_push_formal
   // Check that the SQ and this wrapper see the same push_ready, because an undriven signal can
   // reach its readers as separate free values
   always_comb begin
-    if (CHECK <= 1 && !rst && u_sq.head_store && (!u_sq.head_split || u_sq.head_second_q))
+    if (CHECK <= 1 && !rst && u_sq.u_head.head_store && (!u_sq.head_split || u_sq.u_head.head_second_q))
       a_push_seen : assert (u_sq.depart == push_fire);
   end
 
@@ -650,7 +650,7 @@ module flg_sq_push_formal
       second_part <= 1'b0;
     end else begin
       if (push_tracked && pushes != 2'd3) pushes <= pushes + 1'b1;
-      if (push_tracked && u_sq.head_split && u_sq.head_second_q) second_part <= 1'b1;
+      if (push_tracked && u_sq.head_split && u_sq.u_head.head_second_q) second_part <= 1'b1;
     end
   end
 

@@ -7,7 +7,7 @@ depth 14
 smtbmc yices
 
 [script]
-read_slang --top flg_sq_sb_formal -G CHECK=1 flg_pkg.sv flg_lsu_if.sv flg_line_filter.sv flg_pma.sv flg_pmp.sv flg_split.sv flg_sta_pipe.sv flg_stlf_match.sv flg_stlf.sv flg_sb.sv flg_sq.sv flg_formal_start.sv flg_sq_core_env.sv flg_sq_sb_formal.sv
+read_slang --top flg_sq_sb_formal -G CHECK=1 flg_pkg.sv flg_lsu_if.sv flg_line_filter.sv flg_pma.sv flg_pmp.sv flg_split.sv flg_sta_pipe.sv flg_stlf_match.sv flg_stlf.sv flg_sb.sv flg_sq.sv flg_sq_alloc.sv flg_sq_entries.sv flg_sq_address.sv flg_sq_data.sv flg_sq_head.sv flg_formal_start.sv flg_sq_core_env.sv flg_sq_sb_formal.sv
 prep -top flg_sq_sb_formal
 
 [files]
@@ -22,6 +22,11 @@ prep -top flg_sq_sb_formal
 ../../rtl/flg_stlf.sv
 ../../rtl/flg_sb.sv
 ../../rtl/flg_sq.sv
+../../rtl/flg_sq_alloc.sv
+../../rtl/flg_sq_entries.sv
+../../rtl/flg_sq_address.sv
+../../rtl/flg_sq_data.sv
+../../rtl/flg_sq_head.sv
 flg_formal_start.sv
 flg_sq_core_env.sv
 flg_sq_sb_formal.sv

@@ -93,7 +93,9 @@ module flg_sq_checker
   end
 
   // Dispatch stays within the free count
-  assert property (@(posedge clk) disable iff (rst) $countones(slot_take) <= 32'(sq_free_count))
+  assert property (@(posedge clk) disable iff (rst) $countones(
+      u_alloc.slot_take
+  ) <= 32'(sq_free_count))
   else $error("SQ dispatch beyond the free count");
 
   // Commit only completed entries, and completed stores with data
@@ -192,22 +194,22 @@ bind flg_sq flg_sq_checker #(
     .clk                 (clk),
     .rst                 (rst),
     .entry_valid         (entry_valid),
-    .entry_kind          (entry_kind),
-    .entry_done          (entry_done),
+    .entry_kind          (u_entries.entry_kind),
+    .entry_done          (u_entries.entry_done),
     .entry_data_valid    (entry_data_valid),
-    .entry_fault         (entry_fault),
+    .entry_fault         (u_entries.entry_fault),
     .head                (head),
     .tail                (tail),
     .commit_pos          (commit_pos),
     .sq_tail             (sq_tail),
     .sq_free_count       (sq_free_count),
-    .slot_take           (slot_take),
+    .slot_take           (u_alloc.slot_take),
     .depart              (depart),
-    .head_store          (head_store),
-    .sb_push_valid       (head_committed && head_store),
+    .head_store          (u_head.head_store),
+    .sb_push_valid       (push_valid),
     .sb_push_ready       (sb_push_ready),
-    .split_first_push    (head_split && !head_second_q),
-    .split_second_pending(head_second_q),
+    .split_first_push    (head_split && !u_head.head_second_q),
+    .split_second_pending(u_head.head_second_q),
     .commit_sq_count     (commit_sq_count),
     .flush_valid         (flush_valid),
     .flush_sq_tail       (flush_sq_tail),
@@ -223,7 +225,7 @@ bind flg_sq flg_sq_checker #(
     .nonspec_busy        (nonspec_busy)
 );
 
-bind flg_sq flg_hold_checker #(
+bind flg_sq_entries flg_hold_checker #(
     .NAME   ("flg_sq ROB id"),
     .ENTRIES(SQ_ENTRIES),
     .WIDTH  (ROB_ID_WIDTH)
@@ -234,7 +236,7 @@ bind flg_sq flg_hold_checker #(
     .payload(entry_rob_id)
 );
 
-bind flg_sq flg_hold_checker #(
+bind flg_sq_entries flg_hold_checker #(
     .NAME   ("flg_sq kind"),
     .ENTRIES(SQ_ENTRIES),
     .WIDTH  (KIND_WIDTH)
@@ -245,7 +247,7 @@ bind flg_sq flg_hold_checker #(
     .payload(entry_kind)
 );
 
-bind flg_sq flg_hold_checker #(
+bind flg_sq_address flg_hold_checker #(
     .NAME   ("flg_sq address"),
     .ENTRIES(SQ_ENTRIES),
     .WIDTH  (WORD_ADDR_WIDTH)
@@ -256,7 +258,7 @@ bind flg_sq flg_hold_checker #(
     .payload(entry_word)
 );
 
-bind flg_sq flg_hold_checker #(
+bind flg_sq_address flg_hold_checker #(
     .NAME   ("flg_sq byte mask"),
     .ENTRIES(SQ_ENTRIES),
     .WIDTH  (BYTES_PER_WORD)
@@ -267,7 +269,7 @@ bind flg_sq flg_hold_checker #(
     .payload(entry_byte_mask)
 );
 
-bind flg_sq flg_hold_checker #(
+bind flg_sq_data flg_hold_checker #(
     .NAME   ("flg_sq data"),
     .ENTRIES(SQ_ENTRIES),
     .WIDTH  (WORD_WIDTH)
