@@ -8,16 +8,20 @@ shows it. The README gives the figures that meet their targets.
 Targets that are missed or not measured
 ---------------------------------------
 
-- The SQ took 1,505 s of ABC in its ``make synth`` run of the present RTL,
-  over the limit of 20 minutes, and ``make synth`` lists it for
-  restructuring. Its own logic ``flg_sq`` was the slowest module with 592 s
-  (158 s to 192 s in earlier runs), ahead of the store buffer (371 s) and the
-  forwarding units (230 s). The run went beside a ``.ci/run`` at a load near
-  13, and the same module took widely different times in runs at other loads
-  (the store buffer 371 s, 784 s and 1,692 s), so the figure is not a quiet
-  machine's. In the whole run of 66ff5fa the LQ (2,020 s) and the L1 data
-  cache (1,314 s) crossed the limit too, and with the present RTL they take
-  396 s and 234 s.
+- The SQ takes more than 20 minutes of ABC, so ``make synth`` lists it for
+  restructuring. Its ``make synth`` run before its own logic was split took
+  1,505 s, with that logic (``flg_sq``) the slowest module at 592 s, ahead of
+  the store buffer (371 s) and the forwarding units (230 s). That logic is now
+  five child modules, and ``flg_sq`` holds only their wiring. In a ``make
+  unit-synth UNIT=sq`` run of the split RTL at a load near 28 on 8 cores, the
+  five children took 150 s of ABC together (``flg_sq_data`` 91 s,
+  ``flg_sq_address`` 39 s), the store buffer 881 s and the forwarding units
+  175 s and 185 s, 1,460 s for the unit in all. The store buffer now leads
+  the SQ's ABC time. The same module takes widely different times at
+  different loads (the store buffer 371 s, 639 s, 784 s, 881 s and 1,692 s),
+  so none of these figures is a quiet machine's. In the whole run of 66ff5fa
+  the LQ (2,020 s) and the L1 data cache (1,314 s) crossed the limit too, and
+  with the present RTL they take 396 s and 234 s.
 - The 2-hour limit of one whole ``make synth`` was shown on 66ff5fa (71 min
   21 s of flow runs with 8 at once). The present RTL was synthesized unit by
   unit for the LQ, the SQ, the L1 and the miss handling unit and joined with
