@@ -164,6 +164,13 @@ module flg_load_pipe
   // AG stage
 
   logic ag_take;
+  logic ag_wrap;
+  logic [SIZE_WIDTH-1:0] ag_size;
+  logic ag_unsigned;
+  logic [DEST_WIDTH-1:0] ag_dest;
+  logic [ROB_ID_WIDTH-1:0] ag_rob_id;
+  logic [SqPosWidth-1:0] ag_sq_tail;
+  logic ag_atomic;
   logic ag_replay_fault;
   logic ag_uncached_data;
   logic [LqIndexWidth-1:0] ag_index;
@@ -257,8 +264,33 @@ module flg_load_pipe
   assign ag_replay_fault = claimed_q && lq.replay_fault;
   assign ag_uncached_data = claimed_q && uncached.data_valid
       && uncached.data_lq_index == lq.replay_lq_index;
-  assign lq.ag_lq_index = ag_index;
-  assign ag_pos = {lq.ag_lq_wrap, ag_index};
+  // Read the entry fields by the issued index alone
+  // The core's index arrives late in the cycle and goes on to the tag ports, so
+  // it meets no select here. The LQ answers with a presented replay's fields
+  // itself, and a retried pass takes them from its first pass.
+  assign lq.ag_lq_index = issue_lq_index;
+
+  always_comb begin
+    if (retry_q) begin
+      ag_wrap     = tlb_info_q.pos[LqIndexWidth];
+      ag_size     = tlb_info_q.size;
+      ag_unsigned = tlb_info_q.is_unsigned;
+      ag_dest     = tlb_info_q.dest;
+      ag_rob_id   = tlb_info_q.rob_id;
+      ag_sq_tail  = tlb_sq_tail_q;
+      ag_atomic   = tlb_info_q.atomic;
+    end else begin
+      ag_wrap     = lq.ag_lq_wrap;
+      ag_size     = lq.ag_size;
+      ag_unsigned = lq.ag_unsigned;
+      ag_dest     = lq.ag_dest;
+      ag_rob_id   = lq.ag_rob_id;
+      ag_sq_tail  = lq.ag_sq_tail;
+      ag_atomic   = lq.ag_atomic;
+    end
+  end
+
+  assign ag_pos = {ag_wrap, ag_index};
 
   flg_agu u_agu (
       .replay_select(claimed_q || retry_q),
@@ -266,9 +298,9 @@ module flg_load_pipe
       .offset       (issue_offset),
       .replay_va    (retry_q ? tlb_info_q.va : lq.replay_va),
       .alias_flip   (ag_alias_flip),
-      .size         (lq.ag_size),
+      .size         (ag_size),
       .xlate_mode   (xlate_mode),
-      .atomic       (lq.ag_atomic),
+      .atomic       (ag_atomic),
       .va           (ag_va),
       .set          (ag_set),
       .bank         (ag_bank),
@@ -337,14 +369,14 @@ module flg_load_pipe
   always_ff @(posedge clk) begin
     if (ag_pair) begin
       second_base_q       <= ag_info;
-      second_sq_tail_q    <= lq.ag_sq_tail;
+      second_sq_tail_q    <= ag_sq_tail;
       second_alias_flip_q <= lq.replay_alias_flip2 && claimed_q;
     end
   end
 
   // Request the bank and tag read. An LR only translates here.
   assign dc.ag_valid = (ag_take && !ag_replay_fault && !ag_uncached_data && !ag_solo &&
-      !lq.ag_atomic) ||
+      !ag_atomic) ||
       (second_pending_q && !rst);
   assign dc.ag_set = second_pending_q ? second_set : ag_set;
   assign dc.ag_bank = second_pending_q ? second_va[LINE_OFFSET_WIDTH-1:ByteOffsetWidth] : ag_bank;
@@ -355,17 +387,17 @@ module flg_load_pipe
   // Collect the pass fields
   always_comb begin
     ag_info.pos         = ag_pos;
-    ag_info.rob_id      = lq.ag_rob_id;
-    ag_info.dest        = lq.ag_dest;
-    ag_info.size        = lq.ag_size;
-    ag_info.is_unsigned = lq.ag_unsigned;
+    ag_info.rob_id      = ag_rob_id;
+    ag_info.dest        = ag_dest;
+    ag_info.size        = ag_size;
+    ag_info.is_unsigned = ag_unsigned;
     ag_info.va          = ag_va;
     ag_info.alias_flip  = ag_alias_flip;
     // Name the second part's first byte when its fill answered with an error
     if (ag_replay_fault && lq.replay_fault_second) begin
       ag_info.va = {ag_va[VA_WIDTH-1:ByteOffsetWidth] + 1'b1, ByteOffsetWidth'(0)};
     end
-    ag_info.atomic    = lq.ag_atomic;
+    ag_info.atomic    = ag_atomic;
     ag_info.set       = ag_set;
     ag_info.byte_mask = ag_byte_mask;
     ag_info.split     = ag_pair;
@@ -390,7 +422,7 @@ module flg_load_pipe
   assign pipe_take = ag_take || (second_pending_q && !rst);
   assign pipe_info = second_pending_q ? second_info : ag_info;
   assign pipe_status = second_pending_q ? second_status : ag_status;
-  assign pipe_sq_tail = second_pending_q ? second_sq_tail_q : lq.ag_sq_tail;
+  assign pipe_sq_tail = second_pending_q ? second_sq_tail_q : ag_sq_tail;
 
   always_ff @(posedge clk) begin
     if (rst) tlb_valid_q <= 1'b0;

@@ -192,6 +192,9 @@ module flg_lq
   logic [LQ_ENTRIES-1:0] entry_slow;
   logic [LOAD_PIPES-1:0] replay_valid;
   logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] replay_index;
+  logic [LOAD_PIPES-1:0] replay_shown_q;
+  entry_static_t [LOAD_PIPES-1:0] ag_static;
+  logic [LOAD_PIPES-1:0] ag_wrap;
   logic head_rob_oldest;
 
   // Hand-over
@@ -297,20 +300,39 @@ module flg_lq
   assign stage_byte_mask[1] = pipe1.stage_byte_mask;
 
   // Read the entry fields for AG
-  assign pipe0.ag_lq_wrap = control_q[ag_lq_index[0]].wrap;
-  assign pipe0.ag_size = static_q[ag_lq_index[0]].size;
-  assign pipe0.ag_unsigned = static_q[ag_lq_index[0]].is_unsigned;
-  assign pipe0.ag_dest = static_q[ag_lq_index[0]].dest;
-  assign pipe0.ag_rob_id = static_q[ag_lq_index[0]].rob_id;
-  assign pipe0.ag_sq_tail = static_q[ag_lq_index[0]].sq_tail;
-  assign pipe0.ag_atomic = mem_kind_e'(static_q[ag_lq_index[0]].kind) == KIND_LR;
-  assign pipe1.ag_lq_wrap = control_q[ag_lq_index[1]].wrap;
-  assign pipe1.ag_size = static_q[ag_lq_index[1]].size;
-  assign pipe1.ag_unsigned = static_q[ag_lq_index[1]].is_unsigned;
-  assign pipe1.ag_dest = static_q[ag_lq_index[1]].dest;
-  assign pipe1.ag_rob_id = static_q[ag_lq_index[1]].rob_id;
-  assign pipe1.ag_sq_tail = static_q[ag_lq_index[1]].sq_tail;
-  assign pipe1.ag_atomic = mem_kind_e'(static_q[ag_lq_index[1]].kind) == KIND_LR;
+  // A pipe in its replay cycle reads the presented entry, whose index comes
+  // from a register, so the core's late issue index reaches the read alone.
+  always_ff @(posedge clk) begin
+    if (rst) replay_shown_q <= '0;
+    else replay_shown_q <= claim_valid;
+  end
+
+  always_comb begin
+    for (int p = 0; p < LOAD_PIPES; p++) begin
+      if (replay_shown_q[p]) begin
+        ag_static[p] = static_q[replay_index[p]];
+        ag_wrap[p]   = control_q[replay_index[p]].wrap;
+      end else begin
+        ag_static[p] = static_q[ag_lq_index[p]];
+        ag_wrap[p]   = control_q[ag_lq_index[p]].wrap;
+      end
+    end
+  end
+
+  assign pipe0.ag_lq_wrap = ag_wrap[0];
+  assign pipe0.ag_size = ag_static[0].size;
+  assign pipe0.ag_unsigned = ag_static[0].is_unsigned;
+  assign pipe0.ag_dest = ag_static[0].dest;
+  assign pipe0.ag_rob_id = ag_static[0].rob_id;
+  assign pipe0.ag_sq_tail = ag_static[0].sq_tail;
+  assign pipe0.ag_atomic = mem_kind_e'(ag_static[0].kind) == KIND_LR;
+  assign pipe1.ag_lq_wrap = ag_wrap[1];
+  assign pipe1.ag_size = ag_static[1].size;
+  assign pipe1.ag_unsigned = ag_static[1].is_unsigned;
+  assign pipe1.ag_dest = ag_static[1].dest;
+  assign pipe1.ag_rob_id = ag_static[1].rob_id;
+  assign pipe1.ag_sq_tail = ag_static[1].sq_tail;
+  assign pipe1.ag_atomic = mem_kind_e'(ag_static[1].kind) == KIND_LR;
 
   // Place the dispatch slots
   always_comb begin

@@ -169,7 +169,7 @@ interface flg_lq_pipe_if #(
   localparam int LqIndexWidth = $clog2(LQ_ENTRIES);
   localparam int SqPosWidth = $clog2(SQ_ENTRIES) + 1;
 
-  // AG stage: entry fields read by index
+  // AG stage: fields of the issued entry, or of the replay that the LQ presents
   logic [      LqIndexWidth-1:0]                      ag_lq_index;
   logic                                               ag_lq_wrap;
   logic [        SIZE_WIDTH-1:0]                      ag_size;
