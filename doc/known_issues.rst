@@ -337,9 +337,11 @@ Mutants
 - Row 63 survives ``litmus_corr`` and is proved equivalent only with the
   out-of-range reads of its extra loop pass taken as zero (``setundef -zero``
   in its SymbiYosys miter), which is how the language's X acts in that
-  condition. The miter holds both copies of ``flg_lq_mark`` at the default LQ
-  size and assumes that they power up in the same state, with reset in the
-  first cycle. ``make mutants`` reruns it.
+  condition. The miter holds both copies of the exposure picks
+  (``flg_lq_expose``) at the default LQ size, with the overlaps from the
+  compare modules as free inputs, and assumes that they power up in the same
+  state, with reset in the first cycle. No other row changes that file, so
+  its control was run once by hand. ``make mutants`` reruns the proof.
 - Rows 58 and 59 left the table before they ran, because the lines they named
   in ``flg_dcache_probe`` were rewritten. Rows 80 and 81 were drawn in their
   place. Row 82 was drawn from the same file while the line of row 80 was

@@ -51,8 +51,6 @@ module flg_lq
   localparam int LqPosWidth = LqIndexWidth + 1;
   localparam int SqPosWidth = SqIndexWidth + 1;
   localparam int ReplayCountWidth = $clog2(REPLAY_STARVE_LIMIT + 2);
-  localparam logic [LqIndexWidth:0] LqEntriesWide = LqPosWidth'(LQ_ENTRIES);
-  localparam logic [SqIndexWidth:0] SqEntriesWide = SqPosWidth'(SQ_ENTRIES);
 
   // Check that positions fit the shared age compare
   if (LqIndexWidth > QUEUE_INDEX_MAX_WIDTH || SqIndexWidth > QUEUE_INDEX_MAX_WIDTH) begin : g_bad_depth
@@ -84,6 +82,24 @@ module flg_lq
     logic [BYTES_PER_WORD-1:0]  byte_mask2;
     logic [BYTES_PER_WORD-1:0]  fwd_mask2;
   } entry_result_t;
+
+  // The same without the address, which is held apart
+  typedef struct packed {
+    logic [WORD_ADDR_WIDTH-1:0] word;
+    logic [BYTES_PER_WORD-1:0]  byte_mask;
+    logic                       fwd_any;
+    logic [SqPosWidth-1:0]      fwd_oldest;
+    logic [BYTES_PER_WORD-1:0]  fwd_mask;
+    logic                       split;
+    logic [WORD_ADDR_WIDTH-1:0] word2;
+    logic [BYTES_PER_WORD-1:0]  byte_mask2;
+    logic [BYTES_PER_WORD-1:0]  fwd_mask2;
+  } entry_pass_t;
+
+  // Check that a pass result is its address above the other fields
+  if ($bits(entry_result_t) != VA_WIDTH + $bits(entry_pass_t)) begin : g_bad_pass
+    $error("flg_lq: entry_pass_t must hold the fields of entry_result_t below the address");
+  end
 
   typedef struct packed {
     wait_cause_e              cause;
@@ -118,19 +134,19 @@ module flg_lq
   } entry_update_t;
 
   entry_static_t [LQ_ENTRIES-1:0] static_q;
-  entry_static_t [LQ_ENTRIES-1:0] static_next;
-  logic [LQ_ENTRIES-1:0] static_enable;
   entry_result_t [LQ_ENTRIES-1:0] result_q;
   entry_result_t [LQ_ENTRIES-1:0] result_next;
   logic [LQ_ENTRIES-1:0] result_enable;
+  entry_pass_t [LQ_ENTRIES-1:0] pass_q;
+  entry_pass_t [LQ_ENTRIES-1:0] pass_next;
+  logic [LQ_ENTRIES-1:0][VA_WIDTH-1:0] va_next;
   entry_control_t [LQ_ENTRIES-1:0] control_q;
   entry_control_t [LQ_ENTRIES-1:0] control_next;
   logic [LQ_ENTRIES-1:0] control_enable;
+  logic [LQ_ENTRIES-1:0][CAUSE_WIDTH-1:0] atomic_cause_q;
 
   logic [LqPosWidth-1:0] head_q;
-  logic [LqPosWidth-1:0] head_next;
   logic [LqPosWidth-1:0] tail_q;
-  logic [LqPosWidth-1:0] tail_next;
   logic [LqCountWidth-1:0] free_count_q;
 
   // Pipe ports as arrays
@@ -156,58 +172,52 @@ module flg_lq
   logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0][WORD_ADDR_WIDTH-1:0] stage_word;
   logic [LOAD_PIPES-1:0][PIPE_SEARCH_STAGES-1:0][BYTES_PER_WORD-1:0] stage_byte_mask;
 
-  // Dispatch slots
-  logic [DISPATCH_WIDTH-1:0] lq_take;
-  logic [DISPATCH_WIDTH-1:0] sq_take;
-  logic [DISPATCH_WIDTH-1:0][LqPosWidth-1:0] slot_lq_pos;
-  logic [DISPATCH_WIDTH-1:0][SqPosWidth-1:0] slot_sq_pos;
-  logic [1:0] alloc_count;
+  // Per-entry events
   logic [LQ_ENTRIES-1:0] alloc_hit;
   logic [LQ_ENTRIES-1:0] alloc_wrap;
-  entry_static_t [DISPATCH_WIDTH-1:0] slot_static;
-
-  // Per-entry events
   logic flush_discards;
   logic [LQ_ENTRIES-1:0] kill;
   logic [LQ_ENTRIES-1:0] commit_hit;
   logic [LOAD_PIPES-1:0][LQ_ENTRIES-1:0] wb_hit;
   logic [LQ_ENTRIES-1:0] accept_hit;
   logic [LQ_ENTRIES-1:0] atomic_resolved_hit;
-  logic [LQ_ENTRIES-1:0][CAUSE_WIDTH-1:0] atomic_cause_q;
   logic [LOAD_PIPES-1:0] wb_atomic_fault;
   logic [LOAD_PIPES-1:0][CAUSE_WIDTH-1:0] wb_cause;
   logic [LQ_ENTRIES-1:0] mark_set;
   logic [LOAD_PIPES-1:0] wb_mark;
-
+  logic mdp_disabled;
 
   entry_result_t [LOAD_PIPES-1:0] pass_result;
+
+  // Entry fields by name
+  logic [LQ_ENTRIES-1:0][VA_WIDTH-1:0] entry_va;
+  logic [LQ_ENTRIES-1:0][ROB_ID_WIDTH-1:0] entry_rob_id;
+  logic [LQ_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] entry_first_line;
+  logic [LQ_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] entry_second_line;
+  logic [LQ_ENTRIES-1:0] entry_wrap;
+  logic [LQ_ENTRIES-1:0] entry_second;
+  logic [LQ_ENTRIES-1:0] entry_split;
 
   // Replay selection
   logic [LQ_ENTRIES-1:0] entry_ready;
   logic [LQ_ENTRIES-1:0] entry_starved;
+  logic [LQ_ENTRIES-1:0] entry_in_pipe;
+  logic [LQ_ENTRIES-1:0] entry_slow;
   logic [LOAD_PIPES-1:0][LQ_ENTRIES-1:0] pick_onehot;
   logic [LOAD_PIPES-1:0] claim_valid;
-  logic [LQ_ENTRIES-1:0] entry_in_pipe;
-  logic [LQ_ENTRIES-1:0] entry_split;
-  logic [LQ_ENTRIES-1:0] entry_slow;
   logic [LOAD_PIPES-1:0] replay_valid;
   logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] replay_index;
-  logic [LOAD_PIPES-1:0] replay_shown_q;
-  entry_static_t [LOAD_PIPES-1:0] ag_static;
-  logic [LOAD_PIPES-1:0] ag_wrap;
   logic head_rob_oldest;
 
   // Hand-over
   logic [LQ_ENTRIES-1:0] waiting_mshr;
-  logic [LQ_ENTRIES-1:0][VA_WIDTH-1:0] entry_va;
   logic [LQ_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] entry_line;
   logic [LQ_ENTRIES-1:0] entry_alias_flip;
-  logic [LQ_ENTRIES-1:0] entry_second;
-  logic [LQ_ENTRIES-1:0] entry_wrap;
-
 
   // State views read only by the bound checker
   // verilator lint_off UNUSEDSIGNAL
+  logic [DISPATCH_WIDTH-1:0] lq_take;
+  logic [LQ_ENTRIES-1:0] static_enable;
   logic [LQ_ENTRIES-1:0] violation_flagged;
   logic [LQ_ENTRIES-1:0] entry_free;
   logic [LQ_ENTRIES-1:0] entry_waiting;
@@ -215,41 +225,6 @@ module flg_lq
   logic [LQ_ENTRIES-1:0] entry_done;
   logic [LQ_ENTRIES-1:0] entry_handover;
   // verilator lint_on UNUSEDSIGNAL
-
-
-  function automatic logic [LqPosWidth-1:0] lq_advance(input logic [LqPosWidth-1:0] pos,
-                                                       input logic [1:0] count);
-    logic [LqIndexWidth:0] sum;
-    sum = {1'b0, pos[LqIndexWidth-1:0]} + LqPosWidth'(count);
-    if (sum >= LqEntriesWide) begin
-      sum = sum - LqEntriesWide;
-      return {~pos[LqIndexWidth], sum[LqIndexWidth-1:0]};
-    end
-    return {pos[LqIndexWidth], sum[LqIndexWidth-1:0]};
-  endfunction
-
-  function automatic logic [SqPosWidth-1:0] sq_advance(input logic [SqPosWidth-1:0] pos,
-                                                       input logic [1:0] count);
-    logic [SqIndexWidth:0] sum;
-    sum = {1'b0, pos[SqIndexWidth-1:0]} + SqPosWidth'(count);
-    if (sum >= SqEntriesWide) begin
-      sum = sum - SqEntriesWide;
-      return {~pos[SqIndexWidth], sum[SqIndexWidth-1:0]};
-    end
-    return {pos[SqIndexWidth], sum[SqIndexWidth-1:0]};
-  endfunction
-
-  function automatic logic [LqCountWidth-1:0] lq_distance(input logic [LqPosWidth-1:0] from_pos,
-                                                          input logic [LqPosWidth-1:0] to_pos);
-    logic [LqIndexWidth+1:0] span;
-    span = {2'b00, to_pos[LqIndexWidth-1:0]} - {2'b00, from_pos[LqIndexWidth-1:0]};
-    if (from_pos[LqIndexWidth] != to_pos[LqIndexWidth]) begin
-      span = span + {1'b0, LqEntriesWide};
-    end
-    return LqCountWidth'(span);
-  endfunction
-
-  logic mdp_disabled;
 
   // Gather the pipe ports
   assign ag_lq_index[0] = pipe0.ag_lq_index;
@@ -299,141 +274,137 @@ module flg_lq
   assign stage_byte_mask[0] = pipe0.stage_byte_mask;
   assign stage_byte_mask[1] = pipe1.stage_byte_mask;
 
-  // Read the entry fields for AG
-  // A pipe in its replay cycle reads the presented entry, whose index comes
-  // from a register, so the core's late issue index reaches the read alone.
-  always_ff @(posedge clk) begin
-    if (rst) replay_shown_q <= '0;
-    else replay_shown_q <= claim_valid;
-  end
+  // Place dispatched loads and move the pointers
+  flg_lq_alloc #(
+      .LQ_ENTRIES     (LQ_ENTRIES),
+      .SQ_ENTRIES     (SQ_ENTRIES),
+      .entry_static_t (entry_static_t),
+      .entry_control_t(entry_control_t)
+  ) u_alloc (
+      .clk              (clk),
+      .rst              (rst),
+      .dispatch_ready   (dispatch_ready),
+      .dispatch_valid   (dispatch_valid),
+      .dispatch_kind    (dispatch_kind),
+      .dispatch_rob_id  (dispatch_rob_id),
+      .dispatch_dest    (dispatch_dest),
+      .dispatch_size    (dispatch_size),
+      .dispatch_unsigned(dispatch_unsigned),
+      .dispatch_aq      (dispatch_aq),
+      .dispatch_amo_op  (dispatch_amo_op),
+      .sq_tail          (sq_tail),
+      .lq_take          (lq_take),
+      .commit_lq_count  (commit_lq_count),
+      .flush_valid      (flush_valid),
+      .flush_lq_tail    (flush_lq_tail),
+      .head_q           (head_q),
+      .tail_q           (tail_q),
+      .free_count_q     (free_count_q),
+      .control_q        (control_q),
+      .flush_discards   (flush_discards),
+      .alloc_hit        (alloc_hit),
+      .alloc_wrap       (alloc_wrap),
+      .commit_hit       (commit_hit),
+      .kill             (kill),
+      .static_q         (static_q),
+      .static_enable    (static_enable)
+  );
 
+  assign lq_tail = tail_q;
+  assign lq_free_count = free_count_q;
+
+  // Hold the entry state
+  flg_lq_control #(
+      .LQ_ENTRIES     (LQ_ENTRIES),
+      .entry_control_t(entry_control_t)
+  ) u_control (
+      .clk                  (clk),
+      .rst                  (rst),
+      .control_next         (control_next),
+      .control_enable       (control_enable),
+      .control_q            (control_q),
+      .atomic_resolved_hit  (atomic_resolved_hit),
+      .atomic_resolved_cause(atomic.resolved_cause),
+      .wb_hit               (wb_hit),
+      .wb_atomic_fault      (wb_atomic_fault),
+      .wb_cause             (wb_cause),
+      .atomic_cause_q       (atomic_cause_q)
+  );
+
+  // Split each pass result into its address and the rest
   always_comb begin
-    for (int p = 0; p < LOAD_PIPES; p++) begin
-      if (replay_shown_q[p]) begin
-        ag_static[p] = static_q[replay_index[p]];
-        ag_wrap[p]   = control_q[replay_index[p]].wrap;
-      end else begin
-        ag_static[p] = static_q[ag_lq_index[p]];
-        ag_wrap[p]   = control_q[ag_lq_index[p]].wrap;
-      end
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      va_next[i]   = result_next[i].va;
+      pass_next[i] = result_next[i][$bits(entry_pass_t)-1:0];
     end
   end
-
-  assign pipe0.ag_lq_wrap = ag_wrap[0];
-  assign pipe0.ag_size = ag_static[0].size;
-  assign pipe0.ag_unsigned = ag_static[0].is_unsigned;
-  assign pipe0.ag_dest = ag_static[0].dest;
-  assign pipe0.ag_rob_id = ag_static[0].rob_id;
-  assign pipe0.ag_sq_tail = ag_static[0].sq_tail;
-  assign pipe0.ag_atomic = mem_kind_e'(ag_static[0].kind) == KIND_LR;
-  assign pipe1.ag_lq_wrap = ag_wrap[1];
-  assign pipe1.ag_size = ag_static[1].size;
-  assign pipe1.ag_unsigned = ag_static[1].is_unsigned;
-  assign pipe1.ag_dest = ag_static[1].dest;
-  assign pipe1.ag_rob_id = ag_static[1].rob_id;
-  assign pipe1.ag_sq_tail = ag_static[1].sq_tail;
-  assign pipe1.ag_atomic = mem_kind_e'(ag_static[1].kind) == KIND_LR;
-
-  // Place the dispatch slots
-  always_comb begin
-    logic [1:0] lq_count;
-    logic [1:0] sq_count;
-    lq_count = '0;
-    sq_count = '0;
-    for (int s = 0; s < DISPATCH_WIDTH; s++) begin
-      unique case (mem_kind_e'(dispatch_kind[s]))
-        KIND_LOAD, KIND_LR: begin
-          lq_take[s] = dispatch_valid[s];
-          sq_take[s] = 1'b0;
-        end
-        KIND_SC, KIND_AMO: begin
-          lq_take[s] = dispatch_valid[s];
-          sq_take[s] = dispatch_valid[s];
-        end
-        default: begin
-          lq_take[s] = 1'b0;
-          sq_take[s] = dispatch_valid[s];
-        end
-      endcase
-      slot_lq_pos[s] = lq_advance(tail_q, lq_count);
-      slot_sq_pos[s] = sq_advance(sq_tail, sq_count);
-      lq_count = lq_count + {1'b0, lq_take[s]};
-      sq_count = sq_count + {1'b0, sq_take[s]};
-      slot_static[s].kind = dispatch_kind[s];
-      slot_static[s].rob_id = dispatch_rob_id[s];
-      slot_static[s].dest = dispatch_dest[s];
-      slot_static[s].size = dispatch_size[s];
-      slot_static[s].is_unsigned = dispatch_unsigned[s];
-      slot_static[s].aq = dispatch_aq[s];
-      slot_static[s].amo_op = dispatch_amo_op[s];
-      slot_static[s].sq_tail = slot_sq_pos[s];
-    end
-    alloc_count = lq_count;
-  end
-
-  // Decode allocation, commit and flush per entry
-  // A flush to the current tail discards nothing. On a full queue the head
-  // sits a whole ring behind that tail, where the position compare fails.
-  assign flush_discards = flush_valid && flush_lq_tail != tail_q;
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      logic [LqPosWidth-1:0] commit_pos;
-      alloc_hit[i]   = 1'b0;
-      alloc_wrap[i]  = 1'b0;
-      static_next[i] = slot_static[0];
-      for (int s = 0; s < DISPATCH_WIDTH; s++) begin
-        if (lq_take[s] && slot_lq_pos[s][LqIndexWidth-1:0] == LqIndexWidth'(i)) begin
-          alloc_hit[i]   = 1'b1;
-          alloc_wrap[i]  = slot_lq_pos[s][LqIndexWidth];
-          static_next[i] = slot_static[s];
-        end
-      end
-
-      commit_hit[i] = 1'b0;
-      commit_pos = head_q;
-      for (int k = 0; k < 3; k++) begin
-        if (COMMIT_COUNT_WIDTH'(k) < commit_lq_count
-            && commit_pos[LqIndexWidth-1:0] == LqIndexWidth'(i)) begin
-          commit_hit[i] = 1'b1;
-        end
-        commit_pos = lq_advance(commit_pos, 2'd1);
-      end
-
-      kill[i] = flush_discards && control_q[i].state != ENTRY_FREE && !position_older(
-        QUEUE_POS_MAX_WIDTH'({control_q[i].wrap, LqIndexWidth'(i)}),
-        QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
-        LqIndexWidth
-      );
+      result_q[i] = {entry_va[i], pass_q[i]};
     end
   end
 
-  assign static_enable = alloc_hit;
+  flg_lq_va #(
+      .LQ_ENTRIES(LQ_ENTRIES)
+  ) u_va (
+      .clk      (clk),
+      .va_next  (va_next),
+      .va_enable(result_enable),
+      .va_q     (entry_va)
+  );
 
-  // Move the queue pointers
+  flg_lq_results #(
+      .LQ_ENTRIES  (LQ_ENTRIES),
+      .entry_pass_t(entry_pass_t)
+  ) u_results (
+      .clk        (clk),
+      .pass_next  (pass_next),
+      .pass_enable(result_enable),
+      .pass_q     (pass_q)
+  );
+
+  // Name the entry fields that several children read
   always_comb begin
-    head_next = lq_advance(head_q, commit_lq_count);
-    tail_next = flush_valid ? flush_lq_tail : lq_advance(tail_q, alloc_count);
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      head_q <= '0;
-      tail_q <= '0;
-      free_count_q <= LqCountWidth'(LQ_ENTRIES);
-    end else begin
-      head_q <= head_next;
-      tail_q <= tail_next;
-      free_count_q <= LqCountWidth'(LQ_ENTRIES) - lq_distance(head_next, tail_next);
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      entry_rob_id[i] = static_q[i].rob_id;
+      entry_first_line[i] = result_q[i].word[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
+      entry_second_line[i] = result_q[i].word2[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
+      entry_wrap[i] = control_q[i].wrap;
+      entry_second[i] = control_q[i].wait_second;
+      entry_split[i] = result_q[i].split;
     end
   end
 
-  // Refuse dispatch only in reset
-  // A register cleared by reset would also refuse the first cycle after it,
-  // and the free count already limits what the core may send.
-  assign dispatch_ready = !rst;
-  assign lq_tail = tail_q;
-  assign lq_free_count = free_count_q;
+  // Decode the entry states
+  flg_lq_status #(
+      .LQ_ENTRIES     (LQ_ENTRIES),
+      .entry_control_t(entry_control_t)
+  ) u_status (
+      .control_q          (control_q),
+      .entry_split        (entry_split),
+      .entry_first_line   (entry_first_line),
+      .entry_second_line  (entry_second_line),
+      .entry_rob_id       (entry_rob_id),
+      .head               (head_q[LqIndexWidth-1:0]),
+      .oldest_rob_id      (oldest_rob_id),
+      .flush_valid        (flush_valid),
+      .entry_ready        (entry_ready),
+      .entry_in_pipe      (entry_in_pipe),
+      .entry_starved      (entry_starved),
+      .entry_slow         (entry_slow),
+      .head_rob_oldest    (head_rob_oldest),
+      .waiting_mshr       (waiting_mshr),
+      .entry_line         (entry_line),
+      .entry_alias_flip   (entry_alias_flip),
+      .oldest_waiting_fill(handover.oldest_valid),
+      .oldest_mshr_id     (handover.oldest_mshr_id),
+      .entry_free         (entry_free),
+      .entry_waiting      (entry_waiting),
+      .entry_in_flight    (entry_in_flight),
+      .entry_done         (entry_done),
+      .entry_handover     (entry_handover)
+  );
 
   // Resolve passes and step every entry
   flg_lq_update #(
@@ -520,35 +491,6 @@ module flg_lq
       .uncached_done_error     (uncached.done_error)
   );
 
-  // Update the entries under their enables
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < LQ_ENTRIES; i++) begin
-      if (rst) begin
-        control_q[i] <= '0;
-      end else if (control_enable[i]) begin
-        control_q[i] <= control_next[i];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int i = 0; i < LQ_ENTRIES; i++) begin
-      if (static_enable[i]) begin
-        static_q[i] <= static_next[i];
-      end
-      if (result_enable[i]) begin
-        result_q[i] <= result_next[i];
-      end
-      if (atomic_resolved_hit[i]) begin
-        atomic_cause_q[i] <= atomic.resolved_cause;
-      end else if (wb_hit[1][i] && wb_atomic_fault[1]) begin
-        atomic_cause_q[i] <= wb_cause[1];
-      end else if (wb_hit[0][i] && wb_atomic_fault[0]) begin
-        atomic_cause_q[i] <= wb_cause[0];
-      end
-    end
-  end
-
   // Offer the head load to the atomics unit and the uncached path
   flg_lq_head #(
       .LQ_ENTRIES     (LQ_ENTRIES),
@@ -610,19 +552,70 @@ module flg_lq
       .mdp                        (mdp)
   );
 
+  // Read the entries for each pipe
+  flg_lq_pipe_read #(
+      .LQ_ENTRIES     (LQ_ENTRIES),
+      .SQ_ENTRIES     (SQ_ENTRIES),
+      .entry_static_t (entry_static_t),
+      .entry_control_t(entry_control_t),
+      .entry_result_t (entry_result_t)
+  ) u_read0 (
+      .clk                (clk),
+      .rst                (rst),
+      .static_q           (static_q),
+      .control_q          (control_q),
+      .result_q           (result_q),
+      .claim_valid        (claim_valid[0]),
+      .replay_index       (replay_index[0]),
+      .ag_lq_index        (ag_lq_index[0]),
+      .ag_lq_wrap         (pipe0.ag_lq_wrap),
+      .ag_size            (pipe0.ag_size),
+      .ag_unsigned        (pipe0.ag_unsigned),
+      .ag_dest            (pipe0.ag_dest),
+      .ag_rob_id          (pipe0.ag_rob_id),
+      .ag_sq_tail         (pipe0.ag_sq_tail),
+      .ag_atomic          (pipe0.ag_atomic),
+      .replay_va          (pipe0.replay_va),
+      .replay_alias_flip  (pipe0.replay_alias_flip),
+      .replay_fault       (pipe0.replay_fault),
+      .replay_alias_flip2 (pipe0.replay_alias_flip2),
+      .replay_split_clean (pipe0.replay_split_clean),
+      .replay_fault_second(pipe0.replay_fault_second),
+      .replay_split_slow  (pipe0.replay_split_slow)
+  );
+
+  flg_lq_pipe_read #(
+      .LQ_ENTRIES     (LQ_ENTRIES),
+      .SQ_ENTRIES     (SQ_ENTRIES),
+      .entry_static_t (entry_static_t),
+      .entry_control_t(entry_control_t),
+      .entry_result_t (entry_result_t)
+  ) u_read1 (
+      .clk                (clk),
+      .rst                (rst),
+      .static_q           (static_q),
+      .control_q          (control_q),
+      .result_q           (result_q),
+      .claim_valid        (claim_valid[1]),
+      .replay_index       (replay_index[1]),
+      .ag_lq_index        (ag_lq_index[1]),
+      .ag_lq_wrap         (pipe1.ag_lq_wrap),
+      .ag_size            (pipe1.ag_size),
+      .ag_unsigned        (pipe1.ag_unsigned),
+      .ag_dest            (pipe1.ag_dest),
+      .ag_rob_id          (pipe1.ag_rob_id),
+      .ag_sq_tail         (pipe1.ag_sq_tail),
+      .ag_atomic          (pipe1.ag_atomic),
+      .replay_va          (pipe1.replay_va),
+      .replay_alias_flip  (pipe1.replay_alias_flip),
+      .replay_fault       (pipe1.replay_fault),
+      .replay_alias_flip2 (pipe1.replay_alias_flip2),
+      .replay_split_clean (pipe1.replay_split_clean),
+      .replay_fault_second(pipe1.replay_fault_second),
+      .replay_split_slow  (pipe1.replay_split_slow)
+  );
+
   // Select replays
-  always_comb begin
-    for (int i = 0; i < LQ_ENTRIES; i++) begin
-      entry_split[i]   = result_q[i].split;
-      entry_slow[i]    = result_q[i].split && control_q[i].split_slow;
-      entry_ready[i]   = control_q[i].state == ENTRY_READY;
-      entry_in_pipe[i] = control_q[i].state == ENTRY_PIPE;
-      entry_starved[i] = control_q[i].replay_count > ReplayCountWidth'(REPLAY_STARVE_LIMIT);
-    end
-  end
-
-  assign head_rob_oldest = static_q[head_q[LqIndexWidth-1:0]].rob_id == oldest_rob_id;
-
   flg_replay #(
       .LQ_ENTRIES(LQ_ENTRIES)
   ) u_replay (
@@ -645,40 +638,11 @@ module flg_lq
   assign pipe0.replay_claim = claim_valid[0];
   assign pipe0.replay_valid = replay_valid[0];
   assign pipe0.replay_lq_index = replay_index[0];
-  assign pipe0.replay_va = result_q[replay_index[0]].va;
-  assign pipe0.replay_alias_flip = control_q[replay_index[0]].alias_flip;
-  assign pipe0.replay_fault = control_q[replay_index[0]].fault;
-  assign pipe0.replay_alias_flip2 = control_q[replay_index[0]].alias_flip2;
-  assign pipe0.replay_split_clean = control_q[replay_index[0]].split_clean;
-  assign pipe0.replay_fault_second = control_q[replay_index[0]].wait_second;
-  assign pipe0.replay_split_slow = control_q[replay_index[0]].split_slow;
   assign pipe1.replay_claim = claim_valid[1];
   assign pipe1.replay_valid = replay_valid[1];
   assign pipe1.replay_lq_index = replay_index[1];
-  assign pipe1.replay_va = result_q[replay_index[1]].va;
-  assign pipe1.replay_alias_flip = control_q[replay_index[1]].alias_flip;
-  assign pipe1.replay_fault = control_q[replay_index[1]].fault;
-  assign pipe1.replay_alias_flip2 = control_q[replay_index[1]].alias_flip2;
-  assign pipe1.replay_split_clean = control_q[replay_index[1]].split_clean;
-  assign pipe1.replay_fault_second = control_q[replay_index[1]].wait_second;
-  assign pipe1.replay_split_slow = control_q[replay_index[1]].split_slow;
 
   // Offer the oldest load without an MSHR
-  always_comb begin
-    for (int i = 0; i < LQ_ENTRIES; i++) begin
-      waiting_mshr[i] = control_q[i].state == ENTRY_WAIT
-          && control_q[i].wait_for.cause == WAIT_MSHR;
-      entry_va[i] = result_q[i].va;
-      entry_wrap[i] = control_q[i].wrap;
-      entry_second[i] = control_q[i].wait_second;
-      entry_line[i] = control_q[i].wait_second ?
-          result_q[i].word2[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH] :
-          result_q[i].word[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
-      entry_alias_flip[i] = control_q[i].wait_second ? control_q[i].alias_flip2 :
-          control_q[i].alias_flip;
-    end
-  end
-
   flg_lq_handover #(
       .LQ_ENTRIES(LQ_ENTRIES)
   ) u_handover (
@@ -701,12 +665,6 @@ module flg_lq
       .offer_set       (handover.set),
       .offer_va_hash   (handover.va_hash)
   );
-
-  // Report the ROB-oldest load waiting on an MSHR
-  assign handover.oldest_valid = !flush_valid && head_rob_oldest
-      && control_q[head_q[LqIndexWidth-1:0]].state == ENTRY_WAIT
-      && control_q[head_q[LqIndexWidth-1:0]].wait_for.cause == WAIT_FILL;
-  assign handover.oldest_mshr_id = control_q[head_q[LqIndexWidth-1:0]].wait_for.id;
 
   // Filter, search and mark for ordering
   flg_lq_ordering #(
@@ -757,17 +715,5 @@ module flg_lq
 
   // Non-speculative operations are not executed here yet
   assign nonspec_busy = 1'b0;
-
-  // Summarize entry states for the checker
-  always_comb begin
-    for (int i = 0; i < LQ_ENTRIES; i++) begin
-      entry_free[i] = control_q[i].state == ENTRY_FREE;
-      entry_waiting[i] = control_q[i].state == ENTRY_WAIT || control_q[i].state == ENTRY_READY;
-      entry_in_flight[i] = control_q[i].state == ENTRY_ISSUE || control_q[i].state == ENTRY_PIPE;
-      entry_done[i] = control_q[i].state == ENTRY_DONE;
-      entry_handover[i] = control_q[i].state == ENTRY_WAIT
-          && control_q[i].wait_for.cause == WAIT_HANDOVER;
-    end
-  end
 
 endmodule

@@ -71,71 +71,42 @@ module flg_lq_mark
     output logic evt_mark
 );
 
-  localparam int LqPosWidth = LqIndexWidth + 1;
-  localparam int LineShift = WORD_ADDR_WIDTH - LINE_ADDR_WIDTH;
-
-  // Register the loss, then compare it with completed loads and the WB stages
-  logic                       loss_q;
-  logic [LINE_ADDR_WIDTH-1:0] loss_line_q;
-  logic                       loss_snoop_q;
-
-  always_ff @(posedge clk) begin
-    if (rst) loss_q <= 1'b0;
-    else loss_q <= lost_valid;
-  end
-
-  always_ff @(posedge clk) begin
-    if (lost_valid) begin
-      loss_line_q  <= lost_line;
-      loss_snoop_q <= lost_snoop;
-    end
-  end
-
-  assign loss_valid = loss_q;
-  assign loss_snoop = loss_snoop_q;
-  assign loss_line  = loss_line_q;
-
-  // Remember a loss of a split load's first line while the first part waits for the second,
-  // because neither the WB marks nor the entry marks see the load in those cycles
-  logic [LOAD_PIPES-1:0] held_lost;
-  logic [LOAD_PIPES-1:0] held_lost_q;
-
-  always_comb begin
-    for (int p = 0; p < LOAD_PIPES; p++) begin
-      held_lost[p] = loss_q && ((first_valid[p] &&
-          first_word[p][WORD_ADDR_WIDTH-1:LineShift] == loss_line_q) || (held_valid[p] &&
-          held_word[p][WORD_ADDR_WIDTH-1:LineShift] == loss_line_q));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) held_lost_q <= '0;
-    else held_lost_q <= (held_lost | (held_lost_q & held_valid)) & ~wb_valid;
-  end
-
-  // Mark a split load when either of its lines is lost
-  // The entries' lines are compared with the loss outside (flg_lq_line_match).
-  always_comb begin
-    for (int i = 0; i < LQ_ENTRIES; i++) begin
-      mark_set[i] = loss_q && loss_search && completed[i] && !marked[i] &&
-          (entry_line_match[i] || (entry_split[i] && entry_line_match2[i]));
-    end
-    for (int p = 0; p < LOAD_PIPES; p++) begin
-      logic line_match;
-      line_match = wb_word[p][WORD_ADDR_WIDTH-1:LineShift] == loss_line_q ||
-          (wb_split[p] && wb_word2[p][WORD_ADDR_WIDTH-1:LineShift] == loss_line_q);
-      wb_mark[p] = wb_valid[p] && ((loss_q && line_match) || (wb_split[p] && held_lost_q[p]));
-    end
-  end
-
-  // Find marked younger loads that overlap a completing load, comparing every part of the
-  // one with every part of the other
-  // Each part of each WB stage has its own compare module, because ABC maps four small
-  // modules in less time than one large one.
-  logic [LQ_ENTRIES-1:0] exposed;
-  logic [LQ_ENTRIES-1:0] exposed_q;
   logic [LOAD_PIPES-1:0][1:0][LQ_ENTRIES-1:0] part_overlap;
 
+  // Mark loads whose line leaves the L1
+  flg_lq_loss #(
+      .LQ_ENTRIES(LQ_ENTRIES)
+  ) u_loss (
+      .clk              (clk),
+      .rst              (rst),
+      .lost_valid       (lost_valid),
+      .lost_snoop       (lost_snoop),
+      .lost_line        (lost_line),
+      .loss_valid       (loss_valid),
+      .loss_snoop       (loss_snoop),
+      .loss_line        (loss_line),
+      .loss_search      (loss_search),
+      .entry_line_match (entry_line_match),
+      .entry_line_match2(entry_line_match2),
+      .completed        (completed),
+      .marked           (marked),
+      .entry_split      (entry_split),
+      .wb_valid         (wb_valid),
+      .wb_word          (wb_word),
+      .wb_split         (wb_split),
+      .wb_word2         (wb_word2),
+      .first_valid      (first_valid),
+      .first_word       (first_word),
+      .held_valid       (held_valid),
+      .held_word        (held_word),
+      .mark_set         (mark_set),
+      .wb_mark          (wb_mark),
+      .evt_mark         (evt_mark)
+  );
+
+  // Compare every part of each completing load with every part of the entries
+  // Each part of each WB stage has its own compare module, because ABC maps four small
+  // modules in less time than one large one.
   for (genvar p = 0; p < LOAD_PIPES; p++) begin : g_expose
     flg_lq_expose_match #(
         .LQ_ENTRIES(LQ_ENTRIES)
@@ -164,144 +135,32 @@ module flg_lq_mark
     );
   end
 
-  always_comb begin
-    for (int i = 0; i < LQ_ENTRIES; i++) begin
-      exposed[i] = 1'b0;
-      for (int p = 0; p < LOAD_PIPES; p++) begin
-        if (wb_valid[p] && completed[i] && marked[i] && position_older(
-                QUEUE_POS_MAX_WIDTH'({wb_wrap[p], wb_lq_index[p]}),
-                QUEUE_POS_MAX_WIDTH'({wrap[i], LqIndexWidth'(i)}),
-                LqIndexWidth
-            ) && (part_overlap[p][0][i] || (wb_split[p] && part_overlap[p][1][i]))) begin
-          exposed[i] = 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rst) exposed_q <= '0;
-    else exposed_q <= exposed & ~kill & ~retire;
-  end
-
-  // Mark the positions that each commit count retires
-  // The picks below read these from registered state, so the commit count only selects
-  // among their results.
-  localparam int CommitChoices = 2 ** COMMIT_COUNT_WIDTH;
-
-  logic [CommitChoices-1:0][LQ_ENTRIES-1:0] near_head;
-
-  always_comb begin
-    logic [LqIndexWidth-1:0] position;
-    logic [  LQ_ENTRIES-1:0] retired;
-    position = head;
-    retired  = '0;
-    for (int k = 0; k < CommitChoices; k++) begin
-      near_head[k] = retired;
-      for (int i = 0; i < LQ_ENTRIES; i++) begin
-        if (position == LqIndexWidth'(i)) retired[i] = 1'b1;
-      end
-      position = position == LqIndexWidth'(LQ_ENTRIES - 1) ? '0 : position + 1'b1;
-    end
-  end
-
-  // Pick the oldest exposed load in the writeback cycle of the load that exposed it
-  logic [   LQ_ENTRIES-1:0] expose_onehot;
-  logic [ LqIndexWidth-1:0] expose_index;
-  logic                     expose_any;
-  logic                     expose_wrap;
-  logic                     expose_flushed;
-  logic                     expose_retired;
-  logic [CommitChoices-1:0] expose_near_head;
-
-  flg_lq_pick #(
-      .ENTRIES(LQ_ENTRIES)
-  ) u_expose_pick (
-      .request(exposed_q),
-      .head   (head),
-      .valid  (expose_any),
-      .onehot (expose_onehot),
-      .index  (expose_index)
+  // Pick the exposed and the oldest marked loads
+  flg_lq_expose #(
+      .LQ_ENTRIES(LQ_ENTRIES)
+  ) u_expose (
+      .clk            (clk),
+      .rst            (rst),
+      .flush_valid    (flush_valid),
+      .flush_discards (flush_discards),
+      .flush_lq_tail  (flush_lq_tail),
+      .completed      (completed),
+      .marked         (marked),
+      .wrap           (wrap),
+      .entry_rob_id   (entry_rob_id),
+      .kill           (kill),
+      .retire         (retire),
+      .commit_lq_count(commit_lq_count),
+      .head           (head),
+      .wb_valid       (wb_valid),
+      .wb_lq_index    (wb_lq_index),
+      .wb_wrap        (wb_wrap),
+      .wb_split       (wb_split),
+      .part_overlap   (part_overlap),
+      .expose_valid   (expose_valid),
+      .expose_rob_id  (expose_rob_id),
+      .oldest_valid   (oldest_valid),
+      .oldest_rob_id  (oldest_rob_id)
   );
-
-  always_comb begin
-    expose_rob_id = '0;
-    for (int i = 0; i < LQ_ENTRIES; i++) begin
-      expose_rob_id = expose_rob_id | ({ROB_ID_WIDTH{expose_onehot[i]}} & entry_rob_id[i]);
-    end
-    expose_wrap = |(expose_onehot & wrap);
-    for (int k = 0; k < CommitChoices; k++) begin
-      expose_near_head[k] = |(expose_onehot & near_head[k]);
-    end
-  end
-
-  assign expose_retired = expose_near_head[commit_lq_count];
-
-  // Apply this cycle's flush and commit to the picked load only, to keep the flush and commit
-  // inputs out of the pick. A flush discards every load from its tail on, so when the oldest
-  // exposed load is discarded every younger one is too. No exposed load can commit in this
-  // cycle, because the load that exposed it has not written back yet (the checker asserts it).
-  assign expose_flushed = position_flushed(
-      flush_discards,
-      QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
-      QUEUE_POS_MAX_WIDTH'({
-        expose_wrap, expose_index
-      }),
-      LqIndexWidth
-  );
-  assign expose_valid = !rst && expose_any && !expose_flushed && !expose_retired;
-
-  // Keep the oldest marked load in a register. Leave out loads committed now, because a fence
-  // or atomic behind them can complete in the next cycle. Loads that a flush discards now need
-  // no mask, because the flush clears the register.
-  logic [CommitChoices-1:0][LQ_ENTRIES-1:0] choice_onehot;
-  logic [CommitChoices-1:0][LqIndexWidth-1:0] choice_index;
-  logic [CommitChoices-1:0] choice_any;
-  logic [CommitChoices-1:0] choice_wrap;
-  logic [CommitChoices-1:0][ROB_ID_WIDTH-1:0] choice_rob_id;
-
-  for (genvar k = 0; k < CommitChoices; k++) begin : g_choice
-    flg_lq_pick #(
-        .ENTRIES(LQ_ENTRIES)
-    ) u_oldest_pick (
-        .request(completed & marked & ~near_head[k]),
-        .head   (head),
-        .valid  (choice_any[k]),
-        .onehot (choice_onehot[k]),
-        .index  (choice_index[k])
-    );
-
-    always_comb begin
-      choice_rob_id[k] = '0;
-      for (int i = 0; i < LQ_ENTRIES; i++) begin
-        choice_rob_id[k] = choice_rob_id[k] |
-            ({ROB_ID_WIDTH{choice_onehot[k][i]}} & entry_rob_id[i]);
-      end
-      choice_wrap[k] = |(choice_onehot[k] & wrap);
-    end
-  end
-
-  logic                  oldest_valid_q;
-  logic [LqPosWidth-1:0] oldest_pos_q;
-
-  always_ff @(posedge clk) begin
-    if (rst || flush_valid) oldest_valid_q <= 1'b0;
-    else oldest_valid_q <= choice_any[commit_lq_count];
-    oldest_rob_id <= choice_rob_id[commit_lq_count];
-    oldest_pos_q  <= {choice_wrap[commit_lq_count], choice_index[commit_lq_count]};
-  end
-
-  // Name no load that a flush in this cycle discards
-  assign oldest_valid = oldest_valid_q && !position_flushed(
-      flush_valid,
-      QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
-      QUEUE_POS_MAX_WIDTH'(oldest_pos_q),
-      LqIndexWidth
-  );
-
-  always_ff @(posedge clk) begin
-    if (rst) evt_mark <= 1'b0;
-    else evt_mark <= |mark_set || |wb_mark;
-  end
 
 endmodule

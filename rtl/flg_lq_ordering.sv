@@ -90,12 +90,12 @@ module flg_lq_ordering
 
   // Filter the searches by the lines of completed loads
   // Each entry has a slot for its line and one for its second part's line, valid only for a
-  // split load. A load waiting for a hand-over holds its slots as well, because it can complete
-  // without another pass.
+  // split load.
   localparam int FilterLoss = 0;
   localparam int FilterStore = 1;
   localparam int FilterQueries = 2;
 
+  logic [LQ_ENTRIES-1:0][KIND_WIDTH-1:0] entry_kind;
   logic [LQ_ENTRIES-1:0] filter_entry;
   logic [LQ_ENTRIES-1:0] filter_split;
   logic [1:0][LQ_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] filter_slot_line;
@@ -105,15 +105,19 @@ module flg_lq_ordering
   logic loss_valid;
   logic loss_snoop;
   logic [LINE_ADDR_WIDTH-1:0] loss_line;
+  logic [LQ_ENTRIES-1:0] mark_completed;
+  logic [LQ_ENTRIES-1:0] mark_current;
+  logic [LOAD_PIPES-1:0] mark_wb_valid;
+  logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] mark_wb_index;
+  logic [LOAD_PIPES-1:0] mark_wb_wrap;
+  logic [LOAD_PIPES-1:0][WORD_ADDR_WIDTH-1:0] mark_wb_word;
+  logic [LOAD_PIPES-1:0][BYTES_PER_WORD-1:0] mark_wb_byte_mask;
+  logic [LOAD_PIPES-1:0] mark_first_valid;
+  logic [LOAD_PIPES-1:0] mark_held_valid;
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      logic handover;
-      handover = control_q[i].state == ENTRY_WAIT &&
-          control_q[i].wait_for.cause inside {WAIT_MSHR, WAIT_HANDOVER};
-      filter_entry[i] = mem_kind_e'(static_q[i].kind) == KIND_LOAD &&
-          (control_q[i].state == ENTRY_DONE || handover);
-      filter_split[i] = filter_entry[i] && result_q[i].split;
+      entry_kind[i] = static_q[i].kind;
       filter_slot_line[0][i] = result_q[i].word[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
       filter_slot_line[1][i] = result_q[i].word2[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
     end
@@ -122,6 +126,34 @@ module flg_lq_ordering
     filter_query[FilterStore] = order_search_valid;
     filter_query_line[FilterStore] = order_search_word[WORD_ADDR_WIDTH-1:WORD_ADDR_WIDTH-LINE_ADDR_WIDTH];
   end
+
+  // Decide which entries each search covers
+  flg_lq_order_status #(
+      .LQ_ENTRIES     (LQ_ENTRIES),
+      .entry_control_t(entry_control_t)
+  ) u_status (
+      .clk               (clk),
+      .rst               (rst),
+      .control_q         (control_q),
+      .entry_kind        (entry_kind),
+      .entry_split       (entry_split2),
+      .filter_entry      (filter_entry),
+      .filter_split      (filter_split),
+      .search_completed  (search_completed),
+      .mark_completed    (mark_completed),
+      .wb_valid          (wb_valid),
+      .stage_valid       (stage_valid),
+      .stage_lq_index    (stage_lq_index),
+      .mark_wb_valid     (mark_wb_valid),
+      .mark_wb_index     (mark_wb_index),
+      .mark_wb_wrap      (mark_wb_wrap),
+      .mark_first_valid  (mark_first_valid),
+      .mark_held_valid   (mark_held_valid),
+      .store_search      (filter_search[FilterStore]),
+      .loss_snoop        (loss_snoop),
+      .loss_search       (filter_search[FilterLoss]),
+      .evt_lq_full_search(evt_lq_full_search)
+  );
 
   flg_line_tag_filter #(
       .ENTRIES(2 * LQ_ENTRIES),
@@ -152,18 +184,9 @@ module flg_lq_ordering
     );
   end
 
-  // Count the full searches made for snoops
-  always_ff @(posedge clk) begin
-    if (rst) evt_lq_full_search <= 1'b0;
-    else evt_lq_full_search <= loss_snoop && filter_search[FilterLoss];
-  end
-
   // Search younger loads for a resolving store
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      logic plain_load;
-      plain_load = mem_kind_e'(static_q[i].kind) == KIND_LOAD;
-      search_completed[i] = plain_load && control_q[i].state == ENTRY_DONE && control_q[i].checked;
       entry_word[i] = result_q[i].word;
       entry_offset[i] = result_q[i].word[SearchOffsetWidth-1:0];
       entry_byte_mask[i] = result_q[i].byte_mask;
@@ -194,7 +217,7 @@ module flg_lq_ordering
       .search_offset     (order_search_word[SearchOffsetWidth-1:0]),
       .search_byte_mask  (order_search_byte_mask),
       .search_sq_pos     (order_search_sq_pos),
-      .completed         (search_completed & {LQ_ENTRIES{filter_search[FilterStore]}}),
+      .completed         (search_completed),
       .entry_line_match  (store_line_match),
       .entry_offset      (entry_offset),
       .entry_byte_mask   (entry_byte_mask),
@@ -220,34 +243,18 @@ module flg_lq_ordering
   );
 
   // Mark completed loads whose line leaves the L1, and find the ones that must re-execute
-  logic [LQ_ENTRIES-1:0] mark_completed;
-  logic [LQ_ENTRIES-1:0] mark_current;
-  logic [LOAD_PIPES-1:0] mark_wb_valid;
-  logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] mark_wb_index;
-  logic [LOAD_PIPES-1:0] mark_wb_wrap;
-  logic [LOAD_PIPES-1:0][WORD_ADDR_WIDTH-1:0] mark_wb_word;
-  logic [LOAD_PIPES-1:0][BYTES_PER_WORD-1:0] mark_wb_byte_mask;
-  logic [LOAD_PIPES-1:0] mark_first_valid;
-  logic [LOAD_PIPES-1:0] mark_held_valid;
 
   // Take the WB stage of the store-address search export, ahead of the held split part
   localparam int MarkStage = 2;
 
   always_comb begin
     for (int i = 0; i < LQ_ENTRIES; i++) begin
-      mark_completed[i] = mem_kind_e'(static_q[i].kind) == KIND_LOAD &&
-          control_q[i].state == ENTRY_DONE && !control_q[i].fault;
       mark_current[i] = control_q[i].marked;
-      entry_wrap[i] = control_q[i].wrap;
+      entry_wrap[i]   = control_q[i].wrap;
     end
     for (int p = 0; p < LOAD_PIPES; p++) begin
-      mark_wb_valid[p] = stage_valid[p][MarkStage] && wb_valid[p];
-      mark_wb_index[p] = stage_lq_index[p][MarkStage];
-      mark_wb_wrap[p] = control_q[mark_wb_index[p]].wrap;
       mark_wb_word[p] = pass_result[p].word;
       mark_wb_byte_mask[p] = pass_result[p].byte_mask;
-      mark_first_valid[p] = stage_valid[p][MarkStage] && !wb_valid[p];
-      mark_held_valid[p] = stage_valid[p][MarkStage+1];
     end
   end
 

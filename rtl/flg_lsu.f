@@ -24,14 +24,23 @@ rtl/flg_mdp.sv
 rtl/flg_line_filter.sv
 rtl/flg_line_tag_filter.sv
 rtl/flg_lq.sv
+rtl/flg_lq_alloc.sv
+rtl/flg_lq_control.sv
+rtl/flg_lq_va.sv
+rtl/flg_lq_results.sv
+rtl/flg_lq_status.sv
+rtl/flg_lq_pipe_read.sv
 rtl/flg_lq_update.sv
 rtl/flg_lq_dependence.sv
 rtl/flg_lq_ordering.sv
+rtl/flg_lq_order_status.sv
 rtl/flg_lq_head.sv
 rtl/flg_lq_handover.sv
 rtl/flg_lq_line_match.sv
 rtl/flg_lq_expose_match.sv
 rtl/flg_lq_mark.sv
+rtl/flg_lq_loss.sv
+rtl/flg_lq_expose.sv
 rtl/flg_lq_outcome.sv
 rtl/flg_lq_pick.sv
 rtl/flg_lq_search.sv

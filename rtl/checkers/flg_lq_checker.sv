@@ -241,11 +241,11 @@ bind flg_lq flg_lq_checker #(
     .accept_hit       (accept_hit),
     .violation_flagged(violation_flagged),
     .violation_valid  (u_ordering.order_violation_valid),
-    .exposed          (u_ordering.u_mark.exposed_q),
+    .exposed          (u_ordering.u_mark.u_expose.exposed_q),
     .expose_valid     (u_ordering.order_expose_valid),
     .kill             (kill),
     .commit_hit       (commit_hit),
-    .near_head        (u_ordering.u_mark.near_head)
+    .near_head        (u_ordering.u_mark.u_expose.near_head)
 );
 
 bind flg_lq flg_hold_checker #(

@@ -158,8 +158,8 @@ bind flg_lsu flg_lsu_cover #(
           u_load_pipe0.u_writeback.u_split_load.held_valid_q &&
           u_load_pipe0.u_writeback.u_split_load.held_outcome_q != flg_pkg::OUTCOME_FAULT
     }),
-    .loss_valid(u_lq.u_ordering.u_mark.loss_q),
-    .loss_snoop(u_lq.u_ordering.u_mark.loss_snoop_q),
+    .loss_valid(u_lq.u_ordering.u_mark.u_loss.loss_q),
+    .loss_snoop(u_lq.u_ordering.u_mark.u_loss.loss_snoop_q),
     .mark_set(u_lq.u_ordering.u_mark.mark_set),
     .wb_mark(u_lq.u_ordering.u_mark.wb_mark),
     .expose_valid(u_lq.u_ordering.u_mark.expose_valid),

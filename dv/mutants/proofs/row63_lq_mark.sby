@@ -12,14 +12,13 @@ cover: depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang --top flg_lq_mark_miter -Wno-index-oob flg_pkg.sv flg_lq_pick.sv flg_lq_expose_match.sv flg_lq_mark.sv flg_lq_mark_gate.sv flg_lq_mark_miter.sv
+read_slang --top flg_lq_mark_miter -Wno-index-oob flg_pkg.sv flg_lq_pick.sv flg_lq_expose.sv flg_lq_expose_gate.sv flg_lq_mark_miter.sv
 prep -flatten -top flg_lq_mark_miter
 setundef -zero
 
 [files]
 ../../../rtl/flg_pkg.sv
 ../../../rtl/flg_lq_pick.sv
-../../../rtl/flg_lq_expose_match.sv
-../../../rtl/flg_lq_mark.sv
-../../../build/mutants/prove/63/flg_lq_mark_gate.sv
+../../../rtl/flg_lq_expose.sv
+../../../build/mutants/prove/63/flg_lq_expose_gate.sv
 flg_lq_mark_miter.sv
