@@ -186,6 +186,7 @@ module flg_load_pipe
   logic ag_crosses;
   logic ag_pair;
   logic ag_solo;
+  logic ag_claim_crossing;
   load_info_t ag_info;
   pass_status_t ag_status;
 
@@ -375,7 +376,11 @@ module flg_load_pipe
   end
 
   // Request the bank and tag read. An LR only translates here.
-  assign dc.ag_valid = (ag_take && !ag_replay_fault && !ag_uncached_data && !ag_solo &&
+  // A load that crosses a word under a replay claim never requests, faulting or
+  // not, because the fault check waits on the whole 64-bit add and would
+  // otherwise reach the tag ports. A faulting pass ends in AG either way.
+  assign ag_claim_crossing = ag_crosses && lq.replay_claim;
+  assign dc.ag_valid = (ag_take && !ag_replay_fault && !ag_uncached_data && !ag_claim_crossing &&
       !ag_atomic) ||
       (second_pending_q && !rst);
   assign dc.ag_set = second_pending_q ? second_set : ag_set;
