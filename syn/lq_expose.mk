@@ -1,0 +1,18 @@
+# LQ exposure picks layout on ASAP7
+
+UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+# Lay out one child of u_lq, because the LQ has 371,667 cells. The config
+# names no UNIT_INSTANCE, so make synth skips it.
+export DESIGN_NAME     = flg_lq_expose
+export DESIGN_NICKNAME = lq_expose
+export UNIT_PARENT     = u_lq
+export UNIT_CHILD      = u_ordering.u_mark.u_expose
+export SDC_FILE        = $(UNIT_DIR)lq_expose.sdc
+
+export CORE_UTILIZATION  = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+
+include $(UNIT_DIR)unit.mk

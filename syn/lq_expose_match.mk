@@ -1,0 +1,22 @@
+# LQ exposure compare layout on ASAP7
+
+UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+# Lay out one child of u_lq, because the LQ has 371,667 cells. The config
+# names no UNIT_INSTANCE, so make synth skips it.
+# The marks have one compare module for each part of each WB stage, and this
+# is the first part of pipe 0.
+export DESIGN_NAME     = flg_lq_expose_match
+export DESIGN_NICKNAME = lq_expose_match
+export UNIT_PARENT     = u_lq
+export UNIT_CHILD      = u_ordering.u_mark.g_expose[0].u_first
+export SDC_FILE        = $(UNIT_DIR)lq_expose_match.sdc
+
+# Spread the core so that its 8,989 port pins fit on its edges, because
+# the pin placer finds about 10 pin positions per um of core perimeter
+export CORE_UTILIZATION  = 1.9
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+
+include $(UNIT_DIR)unit.mk

@@ -1,0 +1,20 @@
+# LQ head offer layout on ASAP7
+
+UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+# Lay out one child of u_lq, because the LQ has 371,667 cells. The config
+# names no UNIT_INSTANCE, so make synth skips it.
+export DESIGN_NAME     = flg_lq_head
+export DESIGN_NICKNAME = lq_head
+export UNIT_PARENT     = u_lq
+export UNIT_CHILD      = u_head
+export SDC_FILE        = $(UNIT_DIR)lq_head.sdc
+
+# Spread the core so that its 20,563 port pins fit on its edges, because
+# the pin placer finds about 10 pin positions per um of core perimeter
+export CORE_UTILIZATION  = 0.5
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+
+include $(UNIT_DIR)unit.mk

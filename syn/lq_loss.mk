@@ -1,0 +1,20 @@
+# LQ invalidation marks layout on ASAP7
+
+UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+# Lay out one child of u_lq, because the LQ has 371,667 cells. The config
+# names no UNIT_INSTANCE, so make synth skips it.
+export DESIGN_NAME     = flg_lq_loss
+export DESIGN_NICKNAME = lq_loss
+export UNIT_PARENT     = u_lq
+export UNIT_CHILD      = u_ordering.u_mark.u_loss
+export SDC_FILE        = $(UNIT_DIR)lq_loss.sdc
+
+# Spread the core so that its 974 port pins fit on its edges, because
+# the pin placer finds about 10 pin positions per um of core perimeter
+export CORE_UTILIZATION  = 13
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+
+include $(UNIT_DIR)unit.mk

@@ -1,0 +1,21 @@
+# LQ reads for a load pipe layout on ASAP7
+
+UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+# Lay out one child of u_lq, because the LQ has 371,667 cells. The config
+# names no UNIT_INSTANCE, so make synth skips it.
+# The LQ has one read module per load pipe, and this is the one of pipe 0.
+export DESIGN_NAME     = flg_lq_pipe_read
+export DESIGN_NICKNAME = lq_pipe_read
+export UNIT_PARENT     = u_lq
+export UNIT_CHILD      = u_read0
+export SDC_FILE        = $(UNIT_DIR)lq_pipe_read.sdc
+
+# Spread the core so that its 19,987 port pins fit on its edges, because
+# the pin placer finds about 10 pin positions per um of core perimeter
+export CORE_UTILIZATION  = 0.3
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export PLACE_DENSITY     = 0.60
+
+include $(UNIT_DIR)unit.mk
