@@ -49,9 +49,6 @@ module flg_lq_pipe_read
   // verilator lint_off UNUSEDSIGNAL
   entry_static_t ag_static;
   // verilator lint_on UNUSEDSIGNAL
-  logic [LQ_ENTRIES-1:0] issue_select;
-  entry_static_t issue_static;
-  logic issue_wrap;
 
   // Read the entry fields for AG
   // A pipe in its replay cycle reads the presented entry, whose index comes
@@ -61,31 +58,13 @@ module flg_lq_pipe_read
     else replay_shown_q <= claim_valid;
   end
 
-  // Read the issued entry through a one-hot select
-  // A shifter read would hang over a thousand mux selects on the low index bit,
-  // and its buffer tree alone cost about 330 ps of the path to the tag ports.
-  always_comb begin
-    for (int i = 0; i < LQ_ENTRIES; i++) begin
-      issue_select[i] = ag_lq_index == LqIndexWidth'(i);
-    end
-  end
-
-  always_comb begin
-    issue_static = '0;
-    issue_wrap   = 1'b0;
-    for (int i = 0; i < LQ_ENTRIES; i++) begin
-      issue_static = issue_static | ({$bits(entry_static_t) {issue_select[i]}} & static_q[i]);
-      issue_wrap   = issue_wrap | (issue_select[i] & control_q[i].wrap);
-    end
-  end
-
   always_comb begin
     if (replay_shown_q) begin
       ag_static  = static_q[replay_index];
       ag_lq_wrap = control_q[replay_index].wrap;
     end else begin
-      ag_static  = issue_static;
-      ag_lq_wrap = issue_wrap;
+      ag_static  = static_q[ag_lq_index];
+      ag_lq_wrap = control_q[ag_lq_index].wrap;
     end
   end
 
