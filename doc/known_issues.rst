@@ -66,19 +66,33 @@ Targets that are missed or not measured
   The deepest path now runs from the age order through the fence and same-line
   rules and the drain pick to the issued-bank flags, and the push ready output
   still waits on the drain pick.
-- The joined block misses 2.78 ns at the slow corner by 94.1 ps (TNS
-  -27,172.0 ps, ``make synth``). Every failing path starts at the
-  ``ld_issue_lq_index`` input (40% of the period as its budget), reads a
-  replayed load's fields through the LQ's 72-to-1 entry read, computes load
-  pipe 0's AG-stage tag request, and passes the L1's tag port arbitration to
-  the address pins of the tag macros, whose last gate drives 8 macro pins
-  without placement buffering. Fixing it needs a register on the replay read,
-  or the issue port carrying the fields the AG stage needs. This was the third
-  attempt at the clock. The whole run of 66ff5fa missed by 1,362.3 ps (TNS
-  -135,507.7 ps) on combinational paths from ``flush_lq_tail`` to
-  ``flush_req_rob_id``, with ``flush_sq_tail`` to ``cancel_valid`` at
-  -342.8 ps and paths into the MSHR entries and the store buffer's entry
-  states. Those are gone: the LQ picks its flush-request loads from
+- The joined block of ``make synth`` on the RTL before the LQ's AG read was
+  changed missed 2.78 ns at the slow corner by 94.1 ps (TNS -27,172.0 ps).
+  Every failing path started at the ``ld_issue_lq_index`` input (40% of the
+  period as its budget), passed load pipe 0's replay and retry select, the
+  LQ's 72-to-1 read of the AG entry and the pipe's tag request, and ended at
+  the tag macros' address pins. The pipe now sends the issue index to the LQ
+  without a select, the LQ reads a presented replay's fields by its
+  registered replay index, and a retried pass takes its fields from its first
+  pass. That left the address fault of the 64-bit add as the worst input to
+  the tag request (-79.5 ps from ``ld_issue_base``), so a load that crosses a
+  word under a replay claim no longer requests the bank, faulting or not. A
+  full ``make synth`` has not been run on this RTL. In a join
+  (``SYNTH_JOIN_ONLY=1 syn/run_synth.sh``) of the other unit netlists and the
+  top netlist of the earlier run with ``make unit-synth`` netlists of the LQ
+  (the split RTL before its entry storage was divided, which holds the same
+  logic) and of load pipe 0 on this RTL, and of load pipe 1 before the fault
+  change, the worst path from ``ld_issue_lq_index`` has +90.5 ps, the worst
+  from load pipe 0's ``ld_issue_base`` bits +444.8 ps, and the worst through
+  load pipe 0 +140.5 ps. The block still missed by 79.0 ps (TNS -18,094.2 ps)
+  on load pipe 1's fault path, which that pipe's netlist did not yet carry
+  the change for. A one-hot read of the issued entry was tried and was slower
+  (506 ps against 443 ps from the index to the AG size in the LQ netlist).
+  This was the fourth attempt at the clock. The whole run of 66ff5fa missed
+  by 1,362.3 ps (TNS -135,507.7 ps) on combinational paths from
+  ``flush_lq_tail`` to ``flush_req_rob_id``, with ``flush_sq_tail`` to
+  ``cancel_valid`` at -342.8 ps and paths into the MSHR entries and the
+  store buffer's entry states. Those are gone: the LQ picks its flush-request loads from
   registered state and applies the flush of the same cycle as one position
   compare on the picked load, the forwarding ports take the resolving store
   before its flush check, the MSHR's L1 port arbiter registers the L1's take
@@ -105,6 +119,16 @@ Targets that are missed or not measured
 - The LQ's line filter (6,811 cells) is below the LQ line comparators that
   it gates (20,320 cells) in the area table of ``make area``, and neither
   holds a flop. The LQ has 356,927 cells and the SQ 286,412.
+- The LQ is laid out child by child, and none of its child configs
+  (``syn/lq_*.mk``) has been run. ``flg_lq`` and the ordering and mark
+  modules above the children hold only wiring. The children that take whole
+  entry arrays as ports have far more port pins than their cells need:
+  ``flg_lq_results`` 21,241 pins for 34,128 cells, ``flg_lq_head`` 20,563
+  pins for 26,925 cells, each load pipe's ``flg_lq_pipe_read`` 19,987 pins
+  and ``flg_lq_status`` 14,494 pins (cells and pins from
+  ``make unit-synth UNIT=lq``). At about 10 pin positions per um of core
+  perimeter their configs set core utilizations of 0.3% to 3%, which leave
+  long wires to the pins.
 - Only the atomics unit, the uncached path, three children of the L1 (the way
   predictor of load pipe 0, the bank arbiter and the store write gate) and
   three of the miss handling unit (its coherence arbiter, its snoop handler
@@ -374,10 +398,11 @@ Timing paths known from reading
   (``flg_replay``). The hand-over's ``oldest_valid`` compares
   ``oldest_rob_id`` with the head's ROB id. The AG stage of each load pipe
   reads its entry fields through the issued LQ index, a 72-to-1 read after
-  the issue port's 40% input budget. The join of the present RTL times all
-  of them, and only the last fails (see above): each of its 721 failing
-  endpoints (the tag macros' address pins down to -94.1 ps and the way
-  predictors' entry flops down to -31.7 ps) starts at ``ld_issue_lq_index``.
+  the issue port's 40% input budget. The join of the RTL before the AG read
+  change timed all of them, and only the last failed (see above): each of
+  its 721 failing endpoints (the tag macros' address pins down to -94.1 ps
+  and the way predictors' entry flops down to -31.7 ps) started at
+  ``ld_issue_lq_index``. The read now takes the issue index alone.
 - The L1's tag-port grant, which the atomics unit's port mux passes to the
   store buffer and uses for the atomics unit's own probe, arrives late in the
   joined block. The path starts at the ``ld_issue_lq_index`` input and
