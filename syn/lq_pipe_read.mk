@@ -2,7 +2,7 @@
 
 UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
-# Lay out one child of u_lq, because the LQ has 371,667 cells. The config
+# Lay out one child of u_lq, because the LQ has 374,697 cells. The config
 # names no UNIT_INSTANCE, so make synth skips it.
 # The LQ has one read module per load pipe, and this is the one of pipe 0.
 export DESIGN_NAME     = flg_lq_pipe_read

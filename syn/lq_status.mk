@@ -2,7 +2,7 @@
 
 UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 
-# Lay out one child of u_lq, because the LQ has 371,667 cells. The config
+# Lay out one child of u_lq, because the LQ has 374,697 cells. The config
 # names no UNIT_INSTANCE, so make synth skips it.
 export DESIGN_NAME     = flg_lq_status
 export DESIGN_NICKNAME = lq_status
