@@ -77,17 +77,14 @@ Targets that are missed or not measured
   pass. That left the address fault of the 64-bit add as the worst input to
   the tag request (-79.5 ps from ``ld_issue_base``), so a load that crosses a
   word under a replay claim no longer requests the bank, faulting or not. A
-  full ``make synth`` has not been run on this RTL. In a join
-  (``SYNTH_JOIN_ONLY=1 syn/run_synth.sh``) of the other unit netlists and the
-  top netlist of the earlier run with ``make unit-synth`` netlists of the LQ
-  (the split RTL before its entry storage was divided, which holds the same
-  logic) and of load pipe 0 on this RTL, and of load pipe 1 before the fault
-  change, the worst path from ``ld_issue_lq_index`` has +90.5 ps, the worst
-  from load pipe 0's ``ld_issue_base`` bits +444.8 ps, and the worst through
-  load pipe 0 +140.5 ps. The block still missed by 79.0 ps (TNS -18,094.2 ps)
-  on load pipe 1's fault path, which that pipe's netlist did not yet carry
-  the change for. A one-hot read of the issued entry was tried and was slower
-  (506 ps against 443 ps from the index to the AG size in the LQ netlist).
+  full ``make synth`` has not been run on this RTL. A join
+  (``SYNTH_JOIN_ONLY=1 syn/run_synth.sh``) of the ``make unit-synth``
+  netlists of the LQ and both load pipes on this RTL with the other unit
+  netlists and the top netlist of the earlier run meets 2.78 ns with a worst
+  slack of +140.1 ps (TNS 0), on the path from ``ld_issue_lq_index`` through
+  load pipe 1 to the tag macros. A one-hot read of the issued entry was tried
+  and was slower (506 ps against 443 ps from the index to the AG size in the
+  LQ netlist).
   This was the fourth attempt at the clock. The whole run of 66ff5fa missed
   by 1,362.3 ps (TNS -135,507.7 ps) on combinational paths from
   ``flush_lq_tail`` to ``flush_req_rob_id``, with ``flush_sq_tail`` to
