@@ -975,6 +975,12 @@ t+1) in every case, so the mispredicted load and that load never compete for the
 writeback slot. The cancelled load replays. A writeback can come without a
 wakeup, for example for a fault.
 
+A load takes a store's bytes in its DATA stage when the store's address pass has
+reached its third cycle and its data has been issued by the load's TLB stage
+(t+1), so data issued in t+1 still gives the wakeup in t+2 and the writeback in
+t+4. When the youngest older store of a byte has its data issued later, the load
+waits, and its wakeup of t+2 is cancelled in t+3.
+
 Replays are invisible to the core except through ``ld_issue_ready``. A load that
 replays is woken again by its later pass. A load that loses its data bank or tag
 port in the AG stage is retried by its own pipe in t+1, unless the LQ has

@@ -499,7 +499,10 @@ module flg_load_pipe
 
   // Wake only a load that can still write back in t+4, or a split load's
   // second part for t+5. The first part never wakes.
-  assign tlb_wake = tlb_translated && !stlf.tlb_no_read && !tlb_kill &&
+  // A load whose data read the forwarding port suppresses wakes as well, because its store's
+  // data can be issued in this cycle and be forwarded in DATA. If it waits instead, the WB
+  // stage cancels the wakeup.
+  assign tlb_wake = tlb_translated && !tlb_kill &&
       !(tlb_info_q.split && (!tlb_info_q.second || tlb_info_q.slow));
 
   always_ff @(posedge clk) begin
