@@ -224,16 +224,13 @@ Failing tests
   cycles after the fill, and at the fill for a grant whose loads were all
   flushed. ``lq_sweep``, which flushes only from the youngest live load,
   passes, and ``miss_flush_*`` never flush the oldest load.
-- ``lq_sweep_late_data`` fails. A load whose older store to the same bytes
-  resolves its address in the load's AG stage, or has its data issued in the
-  load's TLB stage, writes back in t+4 with the store's data but without a
-  wakeup in t+2. The load timing table of the interface specification gives
-  a wakeup in t+2 for every load that writes back forwarded bytes in t+4,
-  and a writeback without a wakeup only for faults and uncached loads, so
-  either the design must wake the load or the specification must list the
-  case. The other sweep tests count these writebacks (a store address issued
-  one to three cycles before the load's pass, or store data issued from one
-  cycle before to one cycle after it) and print the count.
+- ``lq_sweep_late_data`` fails on two of the sweep's coverage checks, not on
+  its timing checks. Every load in it that writes back forwarded bytes in t+4
+  has its wakeup in t+2. Its late-data rounds take the place of the
+  ordering-violation rounds, so no re-execute request is raised and the check
+  for one at index 0, at the last LQ index and past the wrap always fails. On
+  its seed, LQ index 33 also sees no replayed load issued in the cycle after
+  dispatch.
 
 Formal proofs
 -------------
