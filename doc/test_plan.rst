@@ -518,8 +518,9 @@ against the ROB and the committed stores.
        sweeps count, and do not fail, a writeback without a wakeup when an
        older store to the load's bytes had its address issued one to three
        cycles before the load's last pass or its data issued from one cycle
-       before to one cycle after it, a case that the load timing table does
-       not list. Listed as a known failure.
+       before to one cycle after it. Listed as a known failure, because its
+       late-data rounds take the place of the ordering-violation rounds, so
+       two of the sweep's coverage checks cannot be met.
    * - ``sq_sweep``, ``sq_sweep_min``, ``sq_sweep_max``
      - 16 rounds on the default, minimum and maximum builds. In each round a
        load that issues late keeps the round's stores from committing while
