@@ -242,7 +242,10 @@ The L1 sends the acknowledgement once that operation has used the line, and at
 the latest 64 cycles after the fill is written. Every other grant is
 acknowledged as soon as the fill is written. This includes a grant whose
 waiting loads were all flushed and a grant with an error. Until the
-acknowledgement is sent, the line is kept out of victim selection.
+acknowledgement is sent, the line is kept out of victim selection. Every grant
+must be acknowledged within 128 cycles of its last beat, the limit that the L2
+model checks (``grant_ack_limit``), so the fill must be written promptly as
+well.
 
 Writebacks
 ~~~~~~~~~~

@@ -1017,7 +1017,9 @@ forwarded or read from the L1, and leaves the choice of store to
 cycles, not counting cycles in which the L2 owes it an answer, the coherence
 channels or the L1 fill port hold a request back, or a snoop is in progress,
 because the full-size L2 model answers in 40 cycles and 16 MSHRs share the
-ports. No checker states the per-port waits of ``mshr_surround``, which checks
+ports. ``flg_mshr_checker`` counts those waits as well, because it asserts
+that every grant is acknowledged within 128 cycles of its last beat, the limit
+of the L2 model. No checker states the per-port waits of ``mshr_surround``, which checks
 both of its MSHRs rather than a tracked one. ``flg_mshr_entry_checker`` states
 the parts of the MSHR bound that do not depend on the MSHR count: at most 3
 cycles of an entry's own in each step, 63 in the completion, and 11 steps

@@ -50,10 +50,12 @@ module flg_mshr_checker
   localparam int TrackIndexWidth = $clog2(SnoopTrack);
   localparam int HoldWidth = 8;
   localparam logic [HoldWidth-1:0] AckHoldBound = 8'd64;
+  localparam logic [HoldWidth-1:0] GrantAckBound = 8'd128;
 
   logic [            Ids-1:0]                      outstanding;
   logic [            Ids-1:0]                      grant_open;
   logic [     MSHR_COUNT-1:0][      HoldWidth-1:0] held_cycles;
+  logic [     MSHR_COUNT-1:0][      HoldWidth-1:0] grant_cycles;
   logic [     SnoopTrack-1:0][LINE_ADDR_WIDTH-1:0] snoop_line;
   logic [TrackIndexWidth-1:0]                      snoop_head;
   logic [TrackIndexWidth-1:0]                      snoop_tail;
@@ -115,6 +117,21 @@ module flg_mshr_checker
         held_cycles[m] <= '0;
       end else if (held_cycles[m] != '1) begin
         held_cycles[m] <= held_cycles[m] + 1'b1;
+      end
+    end
+  end
+
+  // Count cycles from a grant's last beat to its acknowledgement
+  always_ff @(posedge clk) begin
+    for (int m = 0; m < MSHR_COUNT; m++) begin
+      if (rst) begin
+        grant_cycles[m] <= '0;
+      end else if (grant_done && (cresp_id == COH_ID_WIDTH'(m))) begin
+        grant_cycles[m] <= HoldWidth'(1);
+      end else if (!grant_open[m]) begin
+        grant_cycles[m] <= '0;
+      end else if (grant_cycles[m] != '1) begin
+        grant_cycles[m] <= grant_cycles[m] + 1'b1;
       end
     end
   end
@@ -207,6 +224,15 @@ module flg_mshr_checker
     a_ack_hold_bound :
     assert property (@(posedge clk) disable iff (rst) held_cycles[m] <= AckHoldBound)
     else $error("flg_mshr: MSHR %0d holds its acknowledgement past the bound", m);
+  end
+
+  for (genvar m = 0; m < MSHR_COUNT; m++) begin : g_grant_ack
+    a_grant_ack_bound :
+    assert property (@(posedge clk) disable iff (rst)
+        (grant_cycles[m] < GrantAckBound) || (srsp_valid && srsp_ready &&
+        (srsp_opcode == SRESP_GRANT_ACK) && (srsp_id == COH_ID_WIDTH'(m))))
+    else
+      $error("flg_mshr: grant for MSHR %0d not acknowledged within 128 cycles of its last beat", m);
   end
 
   // Check snoop responses
