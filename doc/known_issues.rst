@@ -223,7 +223,21 @@ Failing tests
   the run. The coherence protocol sends an acknowledgement at the latest 64
   cycles after the fill, and at the fill for a grant whose loads were all
   flushed. ``lq_sweep``, which flushes only from the youngest live load,
-  passes, and ``miss_flush_*`` never flush the oldest load.
+  passes, and ``miss_flush_*`` never flush the oldest load. The
+  acknowledgement itself is not held. The grant's MSHR waits in its fill step
+  for the single fill port of ``flg_mshr_dc_arb``. Each flush sends every live
+  load through a load pipe again, so a load holds a bank of the fill's first
+  half in nearly every cycle. Each fill then waits the 16 cycles to urgency,
+  counted afresh for every offer, and the port serves the MSHRs in turn, so the
+  last of 15 queued fills is written about 270 cycles after its grant. Keeping
+  the wait count across queued fills removes the failure (grants acknowledged
+  within 27 cycles), but each form tried so far costs ``lq_sweep`` or
+  ``lq_sweep_snoops`` one LQ index of their replay coverage, so none is in
+  the design. With the fault removed this test still fails the replay coverage
+  that every ``lq_sweep`` run checks (24 LQ indices without a replayed load
+  and no re-execute request at index 0 in 100 rounds), and the same knobs with
+  flushes from the youngest load fail it too. ``flg_mshr_checker`` asserts
+  that every grant is acknowledged within 128 cycles of its last beat.
 - ``lq_sweep_late_data`` fails. A load whose older store to the same bytes
   resolves its address in the load's AG stage, or has its data issued in the
   load's TLB stage, writes back in t+4 with the store's data but without a
