@@ -257,7 +257,22 @@ Failing tests
   the run. The coherence protocol sends an acknowledgement at the latest 64
   cycles after the fill, and at the fill for a grant whose loads were all
   flushed. ``lq_sweep``, which flushes only from the youngest live load,
-  passes, and ``miss_flush_*`` never flush the oldest load.
+  passes, and ``miss_flush_*`` never flush the oldest load. The
+  acknowledgement itself is not held. The grant's MSHR waits in its fill step
+  for the single fill port of ``flg_mshr_dc_arb``. Each flush sends every live
+  load through a load pipe again, so a load holds a bank of the fill's first
+  half in nearly every cycle. Each fill then waits the 16 cycles to urgency,
+  counted afresh for every offer, and the port serves the MSHRs in turn, so the
+  last of 15 queued fills is written about 270 cycles after its grant. Keeping
+  the wait count across queued fills removes the failure (grants acknowledged
+  within 27 cycles). That change is not yet in the design, because with each
+  form tried so far ``lq_sweep`` or ``lq_sweep_snoops`` misses one LQ index
+  of its replay coverage on its fixed seed, and those sweeps need more rounds
+  before the change can land without a failing test. With the fault removed this test still fails the replay coverage
+  that every ``lq_sweep`` run checks (24 LQ indices without a replayed load
+  and no re-execute request at index 0 in 100 rounds), and the same knobs with
+  flushes from the youngest load fail it too. ``flg_mshr_checker`` asserts
+  that every grant is acknowledged within 128 cycles of its last beat.
 - ``lq_sweep_late_data`` fails on two of the sweep's coverage checks, not on
   its timing checks. Every load in it that writes back forwarded bytes in t+4
   has its wakeup in t+2. Its late-data rounds take the place of the
