@@ -236,7 +236,7 @@ because Spike in this package traps on misaligned accesses.
 | Branch coverage of `rtl/`, same run | at least 90% | 97.9% (1,751 of 1,788) | `make coverage` |
 | Mutants killed by their test | all but at most two waived | 64 of 76 rows killed, 10 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77, 83), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 22.0 minutes of a `.ci/run`. Rows 7, 17 and 69 left the table because their lines are gone | `make mutants` |
 | Formal proofs of the CI list | all pass | 31 of 31 passed in a `.ci/run` (14.4 min, 10.0 CPU minutes) | `make formal` |
-| Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | -94.1 ps, TNS -27,172.0 ps, on paths from `ld_issue_lq_index` through the LQ's entry read, load pipe 0's AG stage and the L1's tag port arbitration to the tag macros' address pins (see Synthesis). -1,362.3 ps and TNS -135,507.7 ps in the whole run of 66ff5fa | `make synth` |
+| Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | +140.1 ps, TNS 0, on the path from `ld_issue_lq_index` through load pipe 1 to the tag macros' address pins, in the join of unit runs of `make synth` described under Synthesis. -94.1 ps before the LQ's AG read was changed, and -1,362.3 ps in the whole run of 66ff5fa | `make synth` |
 | Worst setup slack of the L1 data cache synthesized alone (154,990 cells with 130 macros, 45,288 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | +169.6 ps, TNS 0. The closest endpoints are the outputs `fill.read_ready` (+169.6 ps), `load1.tlb_cancel` (+222.5 ps) and `load1.ag_grant` (+254.7 ps). 12 min, 0.7 GB | `make unit-synth UNIT=dcache` |
 | Worst setup slack of the DTLB synthesized alone (47,579 cells, 6,854 um2), same conditions | 0 or more | +74.5 ps, TNS 0. The worst endpoints are `wake.tlb_refill_id[0]` (+74.5 ps) and `lookup0.miss` (+82.5 ps). The miss ids that a lookup returns, which missed by up to 100.7 ps before they were chosen late from every miss pattern, have +136.0 ps or more. 41 min on a loaded machine with 2 cores (ABC 397 s of CPU), 0.4 GB | `make unit-synth UNIT=dtlb` |
 | Worst setup slack of the SQ synthesized alone (281,747 cells, 34,608 um2), same conditions | 0 or more | +84.7 ps, TNS 0. The worst endpoints are the store buffer's `uncached.quiet` register (+84.7 ps) and `sq_free_count` (+90.6 ps). The forwarding ports' `tlb_no_read` has +231.9 ps, and `flush_req_rob_id` +311.8 ps. 27 min 30 s (1,103 s of CPU) on a machine at a load near 20 | `make unit-synth UNIT=sq` |
@@ -311,10 +311,10 @@ capturing flop's hold time is covered by its own clock insertion.
 ### Results
 
 The figures below come from a whole `make synth` of 66ff5fa, then from unit
-runs of the units whose RTL changed after it, joined with the other unit
-netlists of the first run. All ran on the shared 8-core machine beside tests,
-proofs and layouts at a load of 5 to 25, and the last SQ run beside a
-`.ci/run`, so the times are longer than on a quiet machine.
+runs (`SYNTH_UNITS`) of the units whose RTL changed after it, joined with the
+other unit netlists of the earlier runs (`SYNTH_JOIN_ONLY=1`). All ran on the
+shared 8-core machine beside tests, proofs and layouts, so the times are
+longer than on a quiet machine.
 
 The whole `make synth` of 66ff5fa took 71 min 21 s from the first flow run to
 the last (1 h 12 min 54 s with the join, the timing and the area table), with
@@ -323,71 +323,63 @@ over all of them, and the join and timing process peaked at 3.2 GB.
 
 | Instance | RTL | Run time | Peak memory | ABC time | Slowest modules in ABC |
 |---|---|---|---|---|---|
-| `u_load_pipe0` | 66ff5fa | 1 min 56 s | 0.32 GB | 32 s | `flg_pmp` 16 s, `flg_load_pipe` 10 s |
-| `u_load_pipe1` | 66ff5fa | 1 min 54 s | 0.32 GB | 32 s | `flg_pmp` 15 s, `flg_load_pipe` 10 s |
-| `u_lq` | present | 10 min 11 s | 1.20 GB | 396 s | `flg_lq_update` 144 s, `flg_lq` 62 s, `flg_lq_dependence` 21 s |
-| `u_sq` | present | 29 min 38 s | 0.97 GB | 1,505 s | `flg_sq` 592 s, `flg_sb` 371 s, `flg_stlf` 230 s |
+| `u_load_pipe0` | 28178d0 | 3 min 46 s | 0.32 GB | 56 s | `flg_pmp` 29 s, `flg_load_pipe` 16 s |
+| `u_load_pipe1` | 28178d0 | 3 min 42 s | 0.32 GB | 55 s | `flg_pmp` 30 s, `flg_load_pipe` 16 s |
+| `u_lq` | 28178d0 | 15 min 18 s | 1.28 GB | 663 s | `flg_lq_expose_match` 70 s, `flg_lq_update_step` 65 s |
+| `u_sq` | 290880a | 17 min 11 s | 0.97 GB | 780 s | `flg_stlf` 203 s, `flg_sq_data` 182 s, second `flg_stlf` 131 s |
 | `u_amo` | 66ff5fa | 1 min 23 s | 0.29 GB | 12 s | `flg_amo` 7 s, `flg_amo_alu` 4 s |
 | `u_dtlb` | 66ff5fa | 15 min 56 s | 0.39 GB | 780 s | `flg_dtlb` 737 s |
 | `u_mdp` | 66ff5fa | 3 min 17 s | 0.39 GB | 99 s | `flg_mdp` 99 s |
 | `u_csr` | 66ff5fa | 2 min 22 s | 0.34 GB | 56 s | `flg_lsu_csr` 56 s |
-| `u_dcache` | present | 8 min 34 s | 0.65 GB | 234 s | `flg_dcache_state` 60 s, `flg_dcache_probe` 43 s, `flg_dcache_lookup` 25 s |
-| `u_mshr` | present | 5 min 11 s | 0.53 GB | 150 s | `flg_mshr_alloc` 56 s, `flg_writeback` 22 s, `flg_fill_buffer` 16 s |
+| `u_dcache` | 359aa30 | 8 min 34 s | 0.65 GB | 234 s | `flg_dcache_state` 60 s, `flg_dcache_probe` 43 s, `flg_dcache_lookup` 25 s |
+| `u_mshr` | 290880a | 6 min 39 s | 0.53 GB | 203 s | `flg_mshr_alloc` 78 s, `flg_writeback` 37 s, `flg_fill_buffer` 14 s |
 | `u_uncached` | 66ff5fa | 1 min 25 s | 0.28 GB | 2 s | `flg_uncached` 2 s |
 | top with stubs | 66ff5fa | 0 min 27 s | 0.31 GB | 0 s | |
 
-The units marked 66ff5fa have had no RTL change since. In the whole run of
-66ff5fa three units took more than 20 minutes in ABC: the LQ (2,020 s, led by
-`flg_lq_mark` with 586 s), the SQ (3,792 s, led by the store buffer with
-1,692 s and the two forwarding units with 922 s and 788 s) and the L1 data
-cache (1,314 s). With the present RTL the LQ and the L1 map well inside the
-limit, but the SQ still takes 1,505 s, with its own logic (`flg_sq`, 158 s to
-192 s in earlier runs) now the slowest module at 592 s. `make synth` lists
-the SQ for restructuring.
+The RTL column gives the commit each netlist was made from. No unit's RTL has
+changed since, except load pipe 0 and 1, whose TLB-stage wakeup lost one term
+afterwards (a load whose store data arrives in its TLB stage is now woken, see
+the interface specification's load timing), and that change was not
+synthesized. In the whole run of 66ff5fa three units took more than 20
+minutes in ABC: the LQ (2,020 s), the SQ (3,792 s) and the L1 data cache
+(1,314 s). Now every unit maps inside the limit, the DTLB and the SQ taking
+the longest with 780 s each. The SQ's own logic, which took 592 s alone
+before, is split into five children, the slowest of which takes 182 s.
 
-The present RTL joined and timed (`make synth SYNTH_JOIN_ONLY=1`, exit 0,
-every pin of all eleven units linked) misses 2.78 ns at the slow corner by
-94.1 ps, with a TNS of -27,172.0 ps. The whole run of 66ff5fa gave -1,362.3 ps
-and -135,507.7 ps. The worst hold slack at the slow corner with ideal clocks
-is +63.5 ps. The worst setup paths of the present RTL:
-
-| Start point | End point | Slack |
-|---|---|---|
-| `ld_issue_lq_index[0]` (input) | `u_dcache/u_tags/g_bank[1].g_copy[0].g_way[0]` tag macro, `addr_in[4]` | -94.1 ps |
-| `ld_issue_lq_index[0]` (input) | the other 7 ways of the same tag bank copy, `addr_in[4]` | -94.1 ps |
-| `ld_issue_lq_index[0]` (input) | `u_dcache/u_tags/g_bank[2].g_copy[1]` tag macros, `addr_in[0]` | -93.2 ps |
-| `ld_issue_lq_index[0]` (input) | the same macros, `addr_in[1]` | -93.0 ps |
-
-Every one of the 721 failing endpoints (the tag macros' address pins, and the
-way predictors' entry flops down to -31.7 ps) is reached from the load issue
-port. The issued LQ index
-reads a replayed load's fields out of the LQ (a 72-to-1 read behind six levels
-of fan-out buffers), load pipe 0 computes its AG-stage tag request from them,
-and the L1's tag port arbitration drives the tag macros' address pins, whose
-last gate drives 8 macro pins without placement buffering (276.5 ps). The
-flush paths of the earlier run are gone: the LQ picks its flush-request loads
-from registered state, the forwarding ports take the resolving store before
-its flush check, the MSHR registers the L1's take of a tag probe, and the
-store buffer's GetM request and used notice leave from registers.
+The join (`make synth SYNTH_JOIN_ONLY=1`, exit 0, every pin of all eleven
+units linked, 1,060,091 cells) meets 2.78 ns at the slow corner with a worst
+setup slack of +140.1 ps and a TNS of 0. The worst hold slack at the slow
+corner with ideal clocks is +63.5 ps. The worst setup paths start at the
+`ld_issue_lq_index` input and end at the tag macros' address pins
+(`u_dcache/u_tags/g_bank[1].g_copy[0]`, `addr_in[4]`), through load pipe 1.
+Earlier joins missed. The join before the LQ's AG read was changed missed by
+94.1 ps (TNS -27,172.0 ps) on the same start and end points through load pipe
+0, where the issue index passed the pipe's replay and retry select and the
+LQ's 72-to-1 read of the AG entry. The pipe now sends the issue index to the
+LQ without the select, the LQ reads a presented replay's fields by its
+registered replay index, and a load that crosses a word under a replay claim
+no longer requests the bank, which took the 64-bit add's fault check off the
+tag request. The whole run of 66ff5fa missed by 1,362.3 ps (TNS
+-135,507.7 ps) on flush paths that are registered now.
 
 The area table of the present join (`make area`), in the slow-corner Liberty
 areas:
 
 | Instance | Module | Std cells | Flops | Std-cell area | Macros | Macro area |
 |---|---|---|---|---|---|---|
-| `u_load_pipe0` | `flg_load_pipe` | 16,596 | 1,211 | 2,010.4 um2 | 0 | 0 |
-| `u_load_pipe1` | `flg_load_pipe` | 16,596 | 1,211 | 2,010.4 um2 | 0 | 0 |
-| `u_lq` | `flg_lq` | 360,128 | 21,237 | 42,469.1 um2 | 0 | 0 |
-| `u_sq` | `flg_sq` | 281,609 | 25,252 | 34,589.4 um2 | 0 | 0 |
+| `u_load_pipe0` | `flg_load_pipe` | 16,701 | 1,211 | 2,016.1 um2 | 0 | 0 |
+| `u_load_pipe1` | `flg_load_pipe` | 16,701 | 1,211 | 2,016.1 um2 | 0 | 0 |
+| `u_lq` | `flg_lq` | 377,305 | 21,239 | 44,539.4 um2 | 0 | 0 |
+| `u_sq` | `flg_sq` | 271,178 | 25,252 | 33,830.2 um2 | 0 | 0 |
 | `u_amo` | `flg_amo` | 5,841 | 606 | 737.1 um2 | 0 | 0 |
 | `u_dtlb` | `flg_dtlb` | 47,579 | 5,619 | 6,853.8 um2 | 0 | 0 |
 | `u_mdp` | `flg_mdp` | 50,027 | 4,989 | 6,159.5 um2 | 3 | 2,063.9 um2 |
 | `u_csr` | `flg_lsu_csr` | 25,411 | 2,851 | 3,189.5 um2 | 0 | 0 |
 | `u_dcache` | `flg_dcache` | 148,464 | 7,710 | 16,042.0 um2 | 130 | 28,722.8 um2 |
-| `u_mshr` | `flg_mshr` | 99,214 | 10,629 | 12,771.4 um2 | 0 | 0 |
+| `u_mshr` | `flg_mshr` | 98,804 | 10,629 | 12,822.1 um2 | 0 | 0 |
 | `u_uncached` | `flg_uncached` | 2,052 | 434 | 306.4 um2 | 0 | 0 |
 | top level | `flg_lsu` | 28 | 5 | 4.2 um2 | 0 | 0 |
-| Total | | 1,053,545 | 81,754 | 127,143.2 um2 | 133 | 30,786.7 um2 |
+| Total | | 1,060,091 | 81,756 | 128,516.3 um2 | 133 | 30,786.7 um2 |
 
 The children of the L1 data cache (`flg_dcache`) in the same table. The flow
 flattened `flg_dcache_data` below its size limit, so its row holds only its
@@ -539,6 +531,20 @@ is not synthesized again. The flow merges the L1 data array
 config (`syn/dcache_data.mk`) synthesizes the module alone and places the
 macros in a fixed grid (`syn/dcache_data_place.tcl`).
 
+Four units are too large even at their smallest build: the L1 data cache, the
+LQ, the SQ and the miss handling unit. Each of their top modules holds only
+the wiring between its children (the MSHR also holds a two-cell compare), and
+every child that is laid out alone has a config. The LQ's entry update
+(`flg_lq_update`), its ordering and mark modules and the SQ's store buffer
+(`flg_sb`) hold only wiring too, and the flow merges them into their unit, so
+their children are laid out from their own configs. Where a module has
+several instances (the LQ's line and exposure matches, its two pipe reads,
+the MSHR entries and the forwarding units), one config lays out the first
+instance, and the way predictors have one config each. Children with many
+port pins take a low core utilization, set in their configs from the pin
+count, because the pin placer finds about 10 pin positions per um of core
+edge.
+
 ### Port budgets
 
 Every unit SDC is generated by `scripts/unit_sdc.py` from the joined block
@@ -585,7 +591,9 @@ The layouts below were run through `make pnr UNIT=<config>` with
 `PNR_NETLIST` set to the unit netlist of one `make synth` run on the RTL of
 66ff5fa (`NUM_CORES=2`, at `nice -n 5`, beside other work at a load of 15 to
 25 on 8 cores). The atomics unit and the uncached path come from earlier runs
-with the interim budget on the netlists of `make unit-synth`. Cells are
+with the interim budget on the netlists of `make unit-synth`. Every layout in
+this table used the interim budget, before the SDCs were written from the
+joined block, and none has been run again with the SDC that `syn/` now holds. Cells are
 counted after synthesis and after layout (the layout adds buffers, clock-tree
 cells and tap cells). Utilization counts standard cells and macros against
 the core.
@@ -597,7 +605,7 @@ the core.
 | L1 bank arbiter (`make pnr UNIT=dcache_bank_arb`) | default, taken from the `make synth` netlist of `flg_dcache`, interim budget | 66ff5fa (last change to `rtl/` in 9f284d3) | 5,533 / 5,819 | 1,092 um2, 52.6% | 575 um2 | none | +1.6 ps, 0 ps | +584.5 ps, 0 ps | +172.6 ps, +135.3 ps | 0 | 0.15 mW | 1.6 GB | 32 min 28 s |
 | L1 way predictor of load pipe 0 (`make pnr UNIT=dcache_way_pred`) | default, taken from the `make synth` netlist of `flg_dcache`, interim budget, 40% utilization, aspect ratio 2 | 66ff5fa (last change to `rtl/` in 9f284d3) | 7,971 and 1 macro / 7,921 and 1 macro | 5,923 um2, 40.4% | 989 um2 | 1,404 um2 | +55.8 ps, 0 ps | +632.4 ps, 0 ps | +3.1 ps, +14.7 ps | 0 | 2.51 mW | 4.1 GB | 65 min 29 s |
 | L1 store write gate (`make pnr UNIT=dcache_write_gate`) | default, taken from the `make synth` netlist of `flg_dcache`, interim budget, utilization set from its 3,237 port pins | 66ff5fa (last change to `rtl/` in 9f284d3) | 9,118 / 10,909 | 9,307 um2, 10.6% | 984 um2 | none | +573.5 ps, 0 ps | +825.9 ps, 0 ps | +49.0 ps, +50.8 ps | 0 | 0.43 mW | 6.1 GB | 34 min 7 s |
-| MSHR coherence arbiter (`make pnr UNIT=mshr_coh_arb`) | default, taken from the `make synth` netlist of `flg_mshr`, interim budget, utilization set from its 1,792 port pins | 66ff5fa (last change to `rtl/` in 9f284d3) | 3,013 / 5,247 | 4,951 um2, 13.9% | 687 um2 | none | +762.6 ps, 0 ps | +953.3 ps, 0 ps | +27.7 ps, +47.7 ps | 0 | 0.81 mW | 3.7 GB | 18 min 57 s |
+| MSHR coherence arbiter (`make pnr UNIT=mshr_coh_arb`, a config since merged into `mshr_coh_port`) | default, taken from the `make synth` netlist of `flg_mshr`, interim budget, utilization set from its 1,792 port pins | 66ff5fa (last change to `rtl/` in 9f284d3) | 3,013 / 5,247 | 4,951 um2, 13.9% | 687 um2 | none | +762.6 ps, 0 ps | +953.3 ps, 0 ps | +27.7 ps, +47.7 ps | 0 | 0.81 mW | 3.7 GB | 18 min 57 s |
 | One MSHR entry (`make pnr UNIT=mshr_entry`) | default, `g_entry[0]` taken from the `make synth` netlist of `flg_mshr`, interim budget | 66ff5fa (last change to `rtl/` in 9f284d3) | 1,384 / 2,070 | 763 um2, 32.5% | 248 um2 | none | +668.9 ps, 0 ps | +912.9 ps, 0 ps | +5.7 ps, +51.6 ps | 0 | 0.45 mW | 1.6 GB | 13 min 30 s |
 | MSHR snoop handler (`make pnr UNIT=mshr_snoop`) | default, taken from the `make synth` netlist of `flg_mshr`, interim budget, utilization set from its port pins | 66ff5fa (last change to `rtl/` in 9f284d3) | 5,567 / 7,201 | 3,632 um2, 24.0% | 873 um2 | none | +846.2 ps, 0 ps | +987.9 ps, 0 ps | +21.1 ps, +46.6 ps | 0 | 1.10 mW | 3.3 GB | 20 min 31 s |
 
@@ -622,27 +630,90 @@ Units and children not laid out:
 | Store queue (`UNIT=sq`) | 286,412 | Too large. Its children are the SQ's own logic, the store buffer, two forwarding units and the store-address pipe. The SQ's own logic and the store buffer exceed 50,000 cells alone, and the smallest build of the SQ was not synthesized |
 | Load queue (`UNIT=lq`) | 356,927 | Too large, and its children have no layout config |
 
-### L1 data cache children
+### Children of the large units
 
-Every child of `flg_dcache` is small enough by that figure to be laid out alone, and
-`flg_dcache` itself holds only the wiring between them. The flow's synthesis
-keeps each child as its own module, and the table gives its cell count at 8
-ways from `make synth`. The flow merges `flg_dcache_data`, which only wires
-the data macros, into `flg_dcache`.
+The tables give each child's cells at the default size in the unit netlists
+of the `make synth` runs under Synthesis (RTL 359aa30 for the L1, 28178d0 for
+the LQ, 290880a for the SQ and the miss handling unit). The flow keeps each
+listed child as its own module.
+
+L1 data cache (`flg_dcache`, 148,464 cells with 130 macros):
 
 | Module | Instance | Cells | Macros | Contents |
 |---|---|---|---|---|
+| `flg_dcache_state` | `u_state` | 36,082 with its `flg_plru` (10,761) | none | Line state and lock flops, the victim set's registered row, pseudo-LRU trees |
 | `flg_dcache_probe` | `u_probe` | 33,000 | none | Probe answers and the victim choice |
-| `flg_dcache_state` | `u_state` | 28,616, or 42,397 with its `flg_plru` | none | Line state and lock flops, the victim set's registered row |
-| `flg_plru` | `u_state.u_plru` | 13,781 | none | Pseudo-LRU trees |
 | `flg_dcache_lookup` | `u_lookup` | 25,375 | none | TLB and DATA stages of both load pipes, tag compare |
 | `flg_dcache_return` | `u_return` | 23,252 | none | Re-read and WB stages, merge and line read answers, way-read count |
 | `flg_dcache_write_gate` | `u_write_gate` | 9,118 | none | Store write gate, merge write reservations, victim guards |
-| `flg_way_pred` | `g_pipe[0].u_way_pred`, `g_pipe[1].u_way_pred` | 7,971 and 7,618 | 1 each | Way predictors |
+| `flg_way_pred` | `g_pipe[0].u_way_pred`, `g_pipe[1].u_way_pred` | 7,618 and 7,890 | 1 each | Way predictors |
 | `flg_bank_arb` | `u_bank_arb` | 5,533 | none | Data bank arbitration |
 | `flg_dcache_tags` | `u_tags` | 582 | 64 | Dual-read tag arrays |
-| `flg_dcache_data` | `u_data` | none | 64 | Data arrays |
+| `flg_dcache_data` | `u_data` | none | 64 | Data arrays, merged into `flg_dcache` by the flow |
 | `flg_dcache` | | 14 | none | Wiring |
+
+Load queue (`flg_lq`, 377,305 cells):
+
+| Module | Config | Instance | Cells | Contents |
+|---|---|---|---|---|
+| `flg_lq_update_result` | `lq_update_result` | `u_update.u_result` | 34,625 | Next physical word, byte masks, forwarding record and split second part of every entry |
+| `flg_lq_results` | `lq_results` | `u_results` | 34,128 | Pass results of every entry |
+| `flg_lq_head` | `lq_head` | `u_head` | 26,925 | Offers of the head entries at commit |
+| `flg_lq_update_step` | `lq_update_step` | `u_update.u_step` | 23,392 | Control step of every entry and its write enables |
+| `flg_lq_update_va` | `lq_update_va` | `u_update.u_va` | 21,858 | Next virtual address of every entry |
+| `flg_lq_pipe_read` | `lq_pipe_read` | `u_read0`, `u_read1` | 19,246 each | Entry fields read for a load pipe's AG stage |
+| `flg_lq_handover` | `lq_handover` | `u_handover` | 18,520 with its pick | MSHR hand-over offer |
+| `flg_lq_alloc` | `lq_alloc` | `u_alloc` | 16,573 | Allocation and pointers |
+| `flg_lq_va` | `lq_va` | `u_va` | 14,832 | Virtual addresses |
+| `flg_lq_control` | `lq_control` | `u_control` | 14,144 | Entry control state |
+| `flg_lq_dependence` | `lq_dependence` | `u_dependence` | 13,778 | Store dependence |
+| `flg_lq_expose_match` | `lq_expose_match` | four under `u_ordering.u_mark` | 11,999 each | Exposure compare of a load against a marked line |
+| `flg_lq_status` | `lq_status` | `u_status` | 11,665 | Entry status |
+| `flg_lq_line_match` | `lq_line_match` | two under `u_ordering` | 10,160 each | Line compare of every entry for a snoop or store |
+| `flg_lq_expose` | `lq_expose` | `u_ordering.u_mark.u_expose` | 9,163 with its picks | Read-read exposure pick |
+| `flg_lq_update_wake` | `lq_update_wake` | `u_update.u_wake` | 8,689 | Wake match of waiting entries |
+| `flg_lq_search` | `lq_search` | `u_ordering.u_search` | 8,091 with its pick | Store-address ordering search |
+| `flg_line_tag_filter` | `lq_filter` | `u_ordering.u_filter` | 6,811 | Line filter ahead of the search |
+| `flg_replay` | `lq_replay` | `u_replay` | 3,847 with its picks | Replay selector |
+| `flg_lq_order_status` | `lq_order_status` | `u_ordering.u_status` | 1,260 | Ordering status |
+| `flg_lq_update_pass` | `lq_update_pass` | `u_update.u_pass` | 1,122 | Pass and hand-over outcomes |
+| `flg_lq_loss` | `lq_loss` | `u_ordering.u_mark.u_loss` | 1,072 | Invalidation marks |
+| `flg_lq` | | | 2 | Wiring |
+
+Store queue (`flg_sq`, 271,178 cells):
+
+| Module | Config | Instance | Cells | Contents |
+|---|---|---|---|---|
+| `flg_stlf` | `sq_stlf` | `u_stlf0`, `u_stlf1` | 44,278 and 45,033 with `flg_stlf_match` | Forwarding units |
+| `flg_sq_address` | `sq_address` | `u_address` | 37,856 | Word address, byte mask, offset and VA bit of both parts of every entry |
+| `flg_sq_data` | `sq_data` | `u_data` | 33,844 | Store data, aligned once the address is known |
+| `flg_sb_data` | `sq_sb_data` | `u_sb.u_data` | 32,689 | Store buffer byte masks and line data, push write |
+| `flg_sb_entries` | `sq_sb_entries` | `u_sb.u_entries` | 14,778 | Store buffer entry state, age and same-line order, retire |
+| `flg_sq_entries` | `sq_entries` | `u_entries` | 14,427 | Entry kind, ROB id, flags and lifetime, their read ports |
+| `flg_sb_read` | `sq_sb_read` | `u_sb.u_read` | 13,542 | Store buffer lane words, drain and uncached words |
+| `flg_sta_pipe` | `sq_sta_pipe` | `u_sta_pipe` | 10,535 with `flg_pmp` | Store-address pipe |
+| `flg_line_filter` | `sq_sb_filter` | `u_sb.u_filter` | 5,988 | Store buffer line filter |
+| `flg_sb_probe` | `sq_sb_probe` | `u_sb.u_probe` | 5,857 | Tag probe offer |
+| `flg_sq_head` | `sq_head` | `u_head` | 4,345 | Fences, SFENCE.VMA, store buffer push, completions, flush requests |
+| `flg_sb_getm` | `sq_sb_getm` | `u_sb.u_getm` | 3,132 | GetM offer |
+| `flg_sb_drain` | `sq_sb_drain` | `u_sb.u_drain` | 2,223 | Drain pick and the L1 write and merge ports |
+| `flg_sb_uncached` | `sq_sb_uncached` | `u_sb.u_uncached` | 2,037 | Uncached offer |
+| `flg_sq_alloc` | `sq_alloc` | `u_alloc` | 614 | Dispatch slots, pointers, free count |
+| `flg_sq` | | | 0 | Wiring |
+
+Miss handling (`flg_mshr`, 98,804 cells):
+
+| Module | Config | Instance | Cells | Contents |
+|---|---|---|---|---|
+| `flg_writeback` | `mshr_writeback` | `u_writeback` | 31,304 | Writeback entries, their line data and PutM beats |
+| `flg_mshr_alloc` | `mshr_alloc` | `u_alloc` | 13,050 | Allocation from the load pipes, the hand-over and store-buffer GetMs |
+| `flg_fill_buffer` | `mshr_fill_buffer` | `u_fill_buffer` | 10,637 | Fill beats from the L2 |
+| `flg_mshr_dc_arb` | `mshr_dc_arb` | `u_dc_arb` | 6,729 | Entry and snoop access to the L1 ports |
+| `flg_mshr_coh_port` | `mshr_coh_port` | `u_coh_port` | 6,309 with `flg_coh_arb` | Get and acknowledgement picks, response routing, coherence arbiter |
+| `flg_snoop` | `mshr_snoop` | `u_snoop` | 6,146 | Snoop processing |
+| `flg_mshr_notify` | `mshr_notify` | `u_notify` | 2,597 | LQ wakeups and announcements, store-buffer grants, events |
+| `flg_mshr_entry` | `mshr_entry` | `g_entry[0]` to `g_entry[15]` | about 1,383 each | One MSHR each |
+| `flg_mshr` | | | 2 | Wiring and the dirty-victim compare |
 
 ## Formal proofs
 
