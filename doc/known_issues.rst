@@ -81,12 +81,14 @@ Targets that are missed or not measured
   pass. That left the address fault of the 64-bit add as the worst input to
   the tag request (-79.5 ps from ``ld_issue_base``), so a load that crosses a
   word under a replay claim no longer requests the bank, faulting or not. A
-  full ``make synth`` has not been run on this RTL. A join
-  (``SYNTH_JOIN_ONLY=1 syn/run_synth.sh``) of the ``make unit-synth``
-  netlists of the LQ and both load pipes on this RTL with the other unit
-  netlists and the top netlist of the earlier run meets 2.78 ns with a worst
-  slack of +140.1 ps (TNS 0), on the path from ``ld_issue_lq_index`` through
-  load pipe 1 to the tag macros. A one-hot read of the issued entry was tried
+  full ``make synth`` has not been run on this RTL. Unit runs of
+  ``make synth`` (``SYNTH_UNITS``) on the LQ and both load pipes of 28178d0
+  and on the split SQ and miss handling unit of 290880a, joined
+  (``SYNTH_JOIN_ONLY=1``) with the L1 netlist of 359aa30 and the other unit
+  netlists and the top netlist of 66ff5fa, meet 2.78 ns with a worst slack of
+  +140.1 ps (TNS 0), on the path from ``ld_issue_lq_index`` through load pipe
+  1 to the tag macros. The later one-term change of the load pipes'
+  TLB-stage wakeup was not synthesized. A one-hot read of the issued entry was tried
   and was slower (506 ps against 443 ps from the index to the AG size in the
   LQ netlist).
   This was the fourth attempt at the clock. The whole run of 66ff5fa missed
@@ -119,7 +121,7 @@ Targets that are missed or not measured
   budget.
 - The LQ's line filter (6,811 cells) is below the LQ line comparators that
   it gates (20,320 cells) in the area table of ``make area``, and neither
-  holds a flop. The LQ has 356,927 cells and the SQ 286,412.
+  holds a flop. The LQ has 377,305 cells and the SQ 271,178 in the present join.
 - The LQ is laid out child by child, and none of its child configs
   (``syn/lq_*.mk``) has been run. ``flg_lq`` and the ordering and mark
   modules above the children hold only wiring. The children that take whole
@@ -132,30 +134,32 @@ Targets that are missed or not measured
   long wires to the pins.
 - Only the atomics unit, the uncached path, three children of the L1 (the way
   predictor of load pipe 0, the bank arbiter and the store write gate) and
-  three of the miss handling unit (its coherence arbiter, its snoop handler
-  and one entry) have been laid out (``make pnr UNIT=amo``, ``uncached``,
-  ``dcache_way_pred``, ``dcache_bank_arb``, ``dcache_write_gate``,
-  ``mshr_coh_arb``, ``mshr_snoop``, ``mshr_entry``). The bank arbiter meets 2.78 ns at WC with 1.6 ps to spare.
-  The MSHR's L1 port arbiter (``mshr_dc_arb``) stopped in its first attempt
-  in clock tree synthesis, where hold repair reached its buffer limit
-  (RSZ-0060). The README lists the units and
-  children not laid out. The DTLB, the dependence predictor, the CSR unit and
-  most L1 and MSHR children have configs but were not run, because the way
-  predictor alone took 65 minutes on the shared machine. A unit past about
-  50,000 cells even at its smallest build must be laid out one child at a
-  time. The miss handling unit has 63,172 cells at its smallest build
-  (4 MSHRs, LQ 32, 4 L1 ways), half of them in its writeback entries
-  (31,422). The L1 data cache has 80,780 cells at 4 ways, and the store queue
-  310,656 at the default size.
-- The store buffer must be laid out as its children, and none of them has
-  been. In the SQ's netlist of ``make unit-synth UNIT=sq`` its children have
-  79,532 cells in all, against 73,582 for the store buffer before it was
-  split, and its own module holds only their wiring, which the flow merges
-  into ``flg_sq``. The largest child is the line data (32,789 cells). Their
-  configs (``syn/sq_sb_*.mk``) have no SDCs yet. The line data and the word
-  reads of the drain and the uncached offer carry the forwarding view and
-  have about 9,500 port pins each, so their cores are spread to 6% and 1.5%
-  utilization, and the word reads hold no flops.
+  three of the miss handling unit (its coherence arbiter, since moved into
+  ``mshr_coh_port``, its snoop handler and one entry) have been laid out
+  (``make pnr UNIT=amo``, ``uncached``, ``dcache_way_pred``,
+  ``dcache_bank_arb``, ``dcache_write_gate``, ``mshr_snoop``,
+  ``mshr_entry``), all with the interim port budget. The bank arbiter meets
+  2.78 ns at WC with 1.6 ps to spare. The README lists the units and children
+  not laid out, with the state of each. Layouts of the DTLB, the L1 lookup
+  stages and the L1 return stages were stopped once each when memory ran
+  out with four layouts and several builds on the machine (the kernel stopped
+  the DTLB's detailed route at 10.8 GB), and were running again when the
+  README was last written. The CSR unit missed in two attempts (detailed
+  route left 1,711 violations after two hours at 50% utilization, and 8,733
+  after its first iteration at 35%, when the run was stopped for memory). The
+  dependence predictor, the load pipes, the L1 state and probe, the second
+  way predictor, the other MSHR children and every LQ and SQ child have not
+  been run. A unit past about 50,000 cells even at its smallest build is laid
+  out one child at a time. The miss handling unit has 63,172 cells at its
+  smallest build (4 MSHRs, LQ 32, 4 L1 ways), half of them in its writeback
+  entries, and the L1 data cache has 80,780 cells at 4 ways.
+- The store buffer is laid out as its children, and none of them has been.
+  Its own module holds only their wiring, which the flow merges into
+  ``flg_sq``. The largest child is the line data (32,689 cells in the
+  present join). The line data and the word reads of the drain and the
+  uncached offer carry the forwarding view and have about 9,500 port pins
+  each, so their cores are spread to 6% and 1.5% utilization, and the word
+  reads hold no flops.
 - The L1 data array (``make pnr UNIT=dcache_data``, 64 macros) was not laid
   out in two attempts. The flow's macro placer stopped on an assertion in a
   design without standard cells, and with the macros placed in a grid
@@ -163,10 +167,12 @@ Targets that are missed or not measured
   stopped at its buffer limit with a hold WNS of -517.1 ps. The child's
   interim minimum input delay of 100 ps includes no clock insertion delay
   before the launching flop.
-- With the port budget from the joined block of 66ff5fa, load pipe 0 misses
-  setup by 333.9 ps before placement (``make unit-synth UNIT=load_pipe0
-  PNR_NETLIST=...``), on the block's path from ``flush_sq_tail`` to
-  ``cancel_valid`` that the SQ no longer has.
+- With the port budget from the join of the RTL before the LQ's AG read was
+  changed, the load pipe netlists of 66ff5fa missed setup by 92.2 ps and
+  87.7 ps before placement (``make unit-synth UNIT=load_pipe0
+  PNR_NETLIST=...``). The present load pipe netlists meet 2.78 ns in the
+  present join, and their SDCs now come from it, but they have not been
+  timed alone against those SDCs.
 - The L1 store write gate (``make pnr UNIT=dcache_write_gate``) failed its
   first attempt, because its 3,237 port pins did not fit on the edges of a
   core at 50% utilization (PPL-0024). The children with many pins now set
@@ -180,14 +186,16 @@ Targets that are missed or not measured
   slack of -210 ps. It inserted 668 hold buffers and reached +0.4 ps, but
   detailed placement could not place 25 of the new buffers and output buffers
   (DPL-0036), so the run stopped.
-- Every unit SDC takes its delays from the joined block netlist of 66ff5fa
-  (``syn/run_pnr.sh --budget``). The minimum delays come from the slow
-  corner, so the hold checks at BC are optimistic where logic precedes a unit
-  pin. A child of a unit keeps the interim budget (30% of the period as the
-  maximum delay, 100 ps as the minimum input delay, 0 as the minimum output
-  delay), because only the pins of a unit instance are timed in the block.
-  The atomics unit and the uncached path were laid out with the interim
-  budget and have not been laid out again with their new SDCs.
+- Every unit and child SDC takes its delays from the present join
+  (``syn/run_pnr.sh --budget``, on the join described under timing above).
+  A child is timed at its own pins, which the flow keeps because it keeps
+  the child as a module. The L1 data array, which the flow merges into
+  ``flg_dcache``, keeps the interim budget. An output that drives nothing in
+  the block gets 0 as its maximum and minimum delay, and an input that no
+  timed path reaches 30% of the period and 100 ps. The minimum delays come
+  from the slow corner, so the hold checks at BC are optimistic where logic
+  precedes a unit pin. The layouts in the README's results table used the
+  interim budget and have not been run again with these SDCs.
 - The layout report counts a macro pin as reached when a routed wire on one
   of the pin's layers, or a via, overlaps the pin's bounding box. It is not a
   full connectivity check.

@@ -474,9 +474,10 @@ two jobs, except where a row names the present RTL.
 |---|---|---|
 | Test `latency` in Verilator on the joined netlist | passed, 519 cycles, with 4 cycles load-to-use on a way-predicted hit and on a forwarded load and 5 on a way mispredict. Yosys made 2,699,524 gates and flops (81,528 flops) in 251 s, at most 1.25 GB a run. The units took 1,591 s to build into libraries, the LQ 325 s to verilate at 5.21 GB and 275 s to compile, the SQ 299 s at 3.90 GB and 156 s. The testbench build and the run took 38 s. 31 min 24 s in all | `make netlist-sim NETLIST_SIM_ARGS="--only verilator"` |
 | Test `latency` in Verilator on the RTL with one unit netlist in place of its unit | passed for each of the 11 units alone, each unit built as a library as above, in five runs of `--substitute` with the units named. The LQ took 351 s to verilate at 5.19 GB, the SQ 256 s at 3.90 GB and the L1 data cache 129 s at 2.26 GB | `make netlist-sim NETLIST_SIM_ARGS="--substitute all"` |
-| Reset from X in Icarus, joined netlist of the present RTL (1,053,545 cells) | passed: 26 of 41 control outputs of `flg_lsu` unknown before the first clock edge, all known after reset. `iverilog` took 117 s at 10.35 GB and the simulation 66 s at 3.67 GB. The default limit of 8 GB a run stops the compile, so the run raised it. With that limit, a run on the netlist of 66ff5fa was stopped after 110 s | `make netlist-sim NETLIST_SIM_ARGS="--only icarus --memory-limit 15"` |
+| Reset from X in Icarus, joined netlist of the RTL before the LQ, SQ and MSHR were split (1,053,545 cells) | passed: 26 of 41 control outputs of `flg_lsu` unknown before the first clock edge, all known after reset. `iverilog` took 117 s at 10.35 GB and the simulation 66 s at 3.67 GB. The default limit of 8 GB a run stops the compile, so the run raised it. With that limit, a run on the netlist of 66ff5fa was stopped after 110 s | `make netlist-sim NETLIST_SIM_ARGS="--only icarus --memory-limit 15"` |
 | Reset from X in Icarus, each unit netlist alone | passed for all 11 unit netlists of 66ff5fa, in two runs as the netlists appeared, the SQ's among them (13 of its 28 control outputs unknown before the first clock edge, all known after reset). The largest compiles were the LQ's (54 s, 3.48 GB) and the SQ's (38 s, 2.83 GB) | `make netlist-sim NETLIST_SIM_ARGS=--units` |
-| Reset from X in Icarus, the unit netlists of the present RTL that changed after 66ff5fa | passed for the LQ, the SQ, the L1 data cache and the miss handling unit (4 of 4), the LQ compiled in 49 s at 3.52 GB and the SQ in 43 s at 2.78 GB | `make netlist-sim NETLIST_SIM_ARGS="--units u_lq u_sq u_dcache u_mshr"` |
+| Reset from X in Icarus, the unit netlists of the RTL before the split that changed after 66ff5fa | passed for the LQ, the SQ, the L1 data cache and the miss handling unit (4 of 4), the LQ compiled in 49 s at 3.52 GB and the SQ in 43 s at 2.78 GB | `make netlist-sim NETLIST_SIM_ARGS="--units u_lq u_sq u_dcache u_mshr"` |
+| Reset from X in Icarus, the unit netlists of the present join that changed since (the split LQ and SQ of 28178d0 and 290880a, the split miss handling unit of 290880a and both load pipes of 28178d0) | passed, 5 of 5. The LQ compiled in 60 s at 3.83 GB, the SQ in 53 s at 2.78 GB | `make netlist-sim NETLIST_SIM_ARGS="--units u_lq u_sq u_mshr u_load_pipe0 u_load_pipe1"` |
 
 ## Layout
 
@@ -620,15 +621,16 @@ Units and children not laid out:
 |---|---|---|
 | L1 data array (`UNIT=dcache_data`) | no standard cells, 64 macros | Not laid out in two attempts. At 35% utilization (a core of 64,086 um2) the flow's macro placer stopped on an assertion in a design without standard cells. With the macros placed in a grid by `syn/dcache_data_place.tcl`, clock tree synthesis found 2,688 macro input pins with hold violations under the interim budget, because the 100 ps minimum input delay leaves out the insertion delay of the child's own clock tree. Hold repair inserted 5,952 buffers, reached a hold WNS of -517.1 ps and stopped at its buffer limit (RSZ-0060). No setup violation was found. 12 min 42 s, 0.8 GB |
 | L1 tag array (`UNIT=dcache_tags`) | 582 and 64 macros | Not laid out in two attempts. At 50% utilization macro placement stopped (MPL-0065), because the 64 macros with their 2 um halos take about 9,800 um2 of a core of 8,803 um2. At 25% utilization hold repair at the macros' write data and enable pins reached +0.4 ps with 668 buffers, but detailed placement could not place 25 of them (DPL-0036) |
-| DTLB (`UNIT=dtlb`) | 47,579 | Not run. On the shared machine the way predictor (7,971 cells) took 65 minutes, so a layout of 47,579 cells could not finish in the time left before the machine was needed for other work. With its SDC from the joined block, its `make synth` netlist has +192.2 ps of setup slack at the slow corner before placement (`make unit-synth UNIT=dtlb PNR_NETLIST=<unit netlist>`, which times the given netlist without synthesizing it again) |
-| Dependence predictor (`UNIT=mdp`) | 50,027 and 3 SSIT macros | Not run, for the same reason. Its netlist has +718.1 ps before placement (`make unit-synth` in the same way). An earlier run with the interim budget was stopped after global route, where timing repair found no setup or hold violation |
-| CSR unit (`UNIT=csr`) | 25,411 | Not run again. Its detailed route at 50% utilization and a density of 0.60 stalled at 1,711 violations after two hours, so its config now sets 35% and 0.50 to spread the cells and its 1,979 port pins. Its netlist has +1,583.0 ps before placement (`make unit-synth` in the same way) |
-| Load pipes (`UNIT=load_pipe0`, `UNIT=load_pipe1`) | 16,596 each | Not run. With the SDC from the joined block, the netlist of load pipe 0 misses setup by 333.9 ps before placement (TNS -1,532.8 ps, `make unit-synth` in the same way), on the block's failing path from `flush_sq_tail` through the SQ and the load pipe to `cancel_valid` |
-| L1 line state (`UNIT=dcache_state`), probe (`UNIT=dcache_probe`), lookup (`UNIT=dcache_lookup`) and return stages (`UNIT=dcache_return`) | 42,397 (with its PLRU), 33,000, 25,375 and 23,252 | Not run for lack of time |
-| Miss handling (`UNIT=mshr`) | 99,254, and 63,172 at the smallest build | Too large even at the smallest build, so its children are laid out one at a time from the unit's default netlist: the writeback entries (32,022 cells, `UNIT=mshr_writeback`), the allocator (13,050, `UNIT=mshr_alloc`), the fill buffer (10,292, `UNIT=mshr_fill_buffer`), the L1 port arbiter (6,639, `UNIT=mshr_dc_arb`), the snoop handler (5,567, `UNIT=mshr_snoop`), the coherence arbiter (3,013, `UNIT=mshr_coh_arb`) and one of the 16 entries (1,384, `UNIT=mshr_entry`). The unit's own logic, with the small round-robin arbiters that the flow merges into it, has no config. The children with many ports (up to 2,960) have cores of 8% to 25% utilization, so that their pins fit on the core edges. The coherence arbiter and the entry are laid out (see above). The L1 port arbiter's first attempt stopped in clock tree synthesis, where hold repair reached its buffer limit (RSZ-0060), and its RTL has changed since that netlist was made. The snoop handler is laid out too (see above), and the others were not run |
-| L1 data cache (`UNIT=dcache`) | 154,860 and 130 macros, and 80,780 at 4 ways | Too large even at 4 ways, so it is laid out child by child (see below) |
-| Store queue (`UNIT=sq`) | 286,412 | Too large. Its children are the SQ's own logic, the store buffer, two forwarding units and the store-address pipe. The SQ's own logic and the store buffer exceed 50,000 cells alone, and the smallest build of the SQ was not synthesized |
-| Load queue (`UNIT=lq`) | 356,927 | Too large, and its children have no layout config |
+| DTLB (`UNIT=dtlb`) | 47,579 | Not finished. The first run, with its SDC from the join of 66ff5fa, reached detailed route with no violation at 20% of the first iteration, and the kernel stopped it for lack of memory at 10.8 GB, when four layouts and several builds shared the machine. The second run of the same netlist and SDC was still running when this was written (@DTLB@) |
+| Dependence predictor (`UNIT=mdp`) | 50,027 and 3 SSIT macros | Not run. Its netlist has +718.1 ps before placement with the SDC from the join of 66ff5fa (`make unit-synth UNIT=mdp PNR_NETLIST=<unit netlist>`, which times the given netlist without synthesizing it again). An earlier run with the interim budget was stopped after global route, where timing repair found no setup or hold violation |
+| CSR unit (`UNIT=csr`) | 25,411 | Not laid out in two attempts. The first, at 50% utilization and a density of 0.60, stalled in detailed route at 1,711 violations after two hours. The second, at 35% and 0.50 with its SDC from the join of 66ff5fa, had no global-route overflow (18.5% of the routing resources used), but the first detailed-route iteration ended with 8,733 violations after about 65 minutes on the shared machine, and the run was stopped in the second iteration to free memory for the DTLB. Its netlist has +1,583.0 ps before placement |
+| Load pipes (`UNIT=load_pipe0`, `UNIT=load_pipe1`) | 16,701 each | Not run. The netlists of 66ff5fa missed setup before placement by 92.2 ps and 87.7 ps against the SDCs from the join of the RTL before the LQ's AG read was changed. The present netlists meet 2.78 ns in the present join, and their SDCs now come from that join |
+| L1 lookup stages (`UNIT=dcache_lookup`) | 25,375 | Not finished. The first run stopped at pin placement (PPL-0024), because 6,718 port pins need a die perimeter of about 645 um, so its config now sets 7% utilization from the pin count. The second run was stopped in global placement to free memory, and a third was still running when this was written (@LOOKUP@). Its netlist has +428.1 ps before placement with the SDC of the first runs |
+| L1 return stages (`UNIT=dcache_return`) | 23,252 | Not finished. The first run was stopped in detailed route to free memory, and the second was still running when this was written (@RETURN@). Its netlist has +763.6 ps before placement with the SDC of the first run |
+| L1 line state (`UNIT=dcache_state`), probe (`UNIT=dcache_probe`) and the way predictor of load pipe 1 (`UNIT=dcache_way_pred1`) | 36,082 (with its PLRU), 33,000 and 7,890 | Not run. Their netlists have +793.4 ps, +145.6 ps and -2.5 ps before placement with the SDCs from the join of the RTL before the LQ's AG read was changed. The state and probe configs now set their utilization from their 4,221 and 7,234 port pins |
+| Miss handling children (`UNIT=mshr_writeback`, `mshr_alloc`, `mshr_fill_buffer`, `mshr_dc_arb`, `mshr_coh_port`, `mshr_notify`) | 31,304, 13,050, 10,637, 6,729, 6,309 and 2,597 | Not run. The first four have +672.6 ps, +200.5 ps, +1,120.1 ps and +285.6 ps before placement with the SDCs from the join of the RTL before the LQ's AG read was changed. The L1 port arbiter's earlier first attempt stopped in clock tree synthesis at the buffer limit of hold repair (RSZ-0060), on RTL that has changed since |
+| LQ children (22 configs `syn/lq_*.mk`) and SQ children (15 configs `syn/sq_*.mk`) | see the tables below | Not run. Their SDCs were written from the present join. Many of them carry whole entry arrays on their ports, so their configs set core utilizations of 0.3% to 9% from their pin counts (`flg_lq_pipe_read` has 19,987 port pins, `flg_lq_results` 21,241, `flg_stlf` 19,830), and whether such cores route is not known |
+| L1 data cache, LQ, SQ and miss handling as units (`UNIT=dcache`, `lq`, `sq`, `mshr`) | 148,464 and 130 macros, 377,305, 271,178 and 98,804 | Too large even at their smallest builds (80,780 cells for the L1 at 4 ways, 63,172 for the miss handling unit at 4 MSHRs; the LQ at 32 entries and the SQ at 24 were not synthesized), so they are laid out child by child (see below) |
 
 ### Children of the large units
 
@@ -772,33 +774,37 @@ kind, after their wrappers took the shared environment modules. The proofs of
 Every missed target, failing test, unproved property and measured weakness is
 listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 
-- Timing at 2.78 ns is missed by 94.1 ps (TNS -27,172.0 ps) in the joined
-  block of `make synth`, on paths from `ld_issue_lq_index` through the LQ's
-  entry read and load pipe 0's AG stage to the L1's tag macros. The flush
-  paths of the earlier run (-1,362.3 ps) are gone. The SQ took 1,505 s in ABC,
-  over the limit of 20 minutes, led by its own logic `flg_sq` (592 s).
+- Timing at 2.78 ns is met (+140.1 ps, TNS 0) only in a join of unit runs of
+  `make synth` on the LQ, the load pipes, the SQ and the miss handling unit
+  with the earlier netlists of the other units. A whole `make synth` has not
+  been run on the present RTL, and load pipe 0 and 1's last one-term change
+  of the TLB-stage wakeup was not synthesized.
+- Two new sweep tests fail and are listed (`make test`). In
+  `lq_sweep_oldest_flush`, flushes from the oldest live load with the LQ full
+  of loads that wait for misses starve the MSHRs' single fill port, so a
+  grant is acknowledged more than 128 cycles after its last beat, against the
+  coherence protocol's 64 cycles. The cause is known and a one-line change to
+  the fill urgency count removes it, but it is not in the design yet.
+  `lq_sweep_late_data` fails two of its own coverage checks that its stimulus
+  cannot meet.
 - The joined netlist of 66ff5fa passes the test `latency` in Verilator, but as plain
   logic that yosys made from the Liberty functions, in two-state simulation and
   without the bound checkers. Every unit netlist leaves reset from X with its
-  control outputs known in Icarus, and so does the joined netlist of the
-  present RTL, with the memory limit of a run raised to 15 GB (its compile
-  took 10.35 GB). Only `latency` has run on a netlist, the one of 66ff5fa.
+  control outputs known in Icarus (the split LQ, SQ and miss handling unit
+  and the present load pipes included), and so does the joined netlist of the
+  RTL before the split, with the memory limit of a run raised to 15 GB (its
+  compile took 10.35 GB). Only `latency` has run on a netlist, the one of
+  66ff5fa.
 - Full LQ searches per snoop summed over every single-hart test with snoops
   are 22.8% (`make test`, check `figure_snoop_sum`), against at most 25%, so
   the margin is small.
 - Only the atomics unit, the uncached path and six children of the L1 and
   the miss handling unit have been laid out, all with the interim port
-  budget. The L1 data and tag arrays miss after two attempts each. The DTLB,
-  the dependence predictor, the CSR unit, the load pipes, the LQ, the SQ and
-  most children were not run. Unit SDCs now come from the joined block of
-  66ff5fa (`syn/run_pnr.sh --budget`).
-- The L1's tag-port grant reaches the atomics unit and the store buffer late,
-  from `ld_issue_lq_index` through the LQ, load pipe 0 and the L1's tag
-  arbitration. With the store buffer's module netlist in the join of 66ff5fa
-  it had 152.1 ps of slack into the buffer and missed by 25.5 ps into the
-  atomics unit's `ports_owned` register. In the join of the present RTL no
-  path into either unit fails, and the atomics unit's port mux still has no
-  register of its own.
+  budget. The L1 data and tag arrays and the CSR unit miss after two attempts
+  each. The DTLB, the dependence predictor, the load pipes, the other L1 and
+  MSHR children and every LQ and SQ child have not been laid out. Every SDC
+  in `syn/` now comes from the present join (`syn/run_pnr.sh --budget`),
+  children included.
 - Committed-store delivery is proved in two unbounded parts joined at the
   store buffer's push port. `sq_push_once` asserts every push rule that the
   store-buffer proofs assume, from the one module `flg_sb_push_rules` that the
