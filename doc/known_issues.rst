@@ -217,20 +217,21 @@ Targets that are missed or not measured
   the line. The share of snoops that meet a line a load holds sets the figure.
 - Full LQ searches per snoop summed over every single-hart test of
   ``make test`` that sends snoops (check ``figure_snoop_sum``) are 1,502 for
-  6,591 snoops (0.228) over 47 tests in the last ``.ci/run`` on a fresh
-  clone (0.247 over 45 tests before the race tests were added), against at
+  6,591 snoops (0.228) over 47 tests in a ``.ci/run`` on a fresh clone
+  (0.247 over 45 tests before the race tests were added, and 0.221 over 51
+  tests in the last run, with the sweep tests), against at
   most 0.25, so the margin is small. Tests that aim their snoops at lines
   that loads hold search on most of them (``sb_snoop_upgrade_min`` 0.936),
   and ``figure_sb_filter`` gives 0.287, which no per-test target checks. An earlier sum over 20 of those tests without the program tests
   gave 0.467. The multi-hart tops do not count the LQ's searches, so their
   snoops are not in the sum.
-- ``.ci/run`` misses the aim of at most 200 CPU minutes (so that it ends
-  within 120 minutes on 2 cores). The last run, on a fresh clone with an
-  empty HOME on a quiet 8-core machine, took 225.4 CPU minutes and 28 min
-  56 s, so the aim of 30 minutes was met in that run. At 225 CPU minutes the
-  run would take about 113 minutes on 2 cores, within the limit of 120 but
-  with little margin. A run of the commit before, beside a unit synthesis run
-  and layouts, took 47 min 17 s and 230.4 CPU minutes.
+- ``.ci/run`` misses the aims of at most 30 minutes and 200 CPU minutes (so
+  that it ends within 120 minutes on 2 cores). The last run, on a fresh clone
+  with an empty HOME on an 8-core machine beside two layouts, took 308.0 CPU
+  minutes and 51 min 19 s. At 308 CPU minutes the run would take about 154
+  minutes on 2 cores, past the limit of 120. No quiet run of the present
+  design was made. The last quiet run, before the LQ, SQ and MSHR were split,
+  took 225.4 CPU minutes and 28 min 56 s.
 - The mutant rows take 107.3 of the 225.4 CPU minutes of the last run (61
   rows on the default build 78.6, 5 on the two-hart build 15.9, 10 on the
   minimum build 12.8).

@@ -125,14 +125,16 @@ summed CPU time. The test runner's line `N passed, N failed` stays the last
 line.
 
 A `.ci/run` of the present design on a fresh clone (`CI=true`, an empty
-HOME, no standard input, 8 cores, nothing else running) took 28 min 56 s and
-225.4 CPU minutes, so the aim of 30 minutes is met and the aim of 200 CPU
-minutes is missed. It passed every check: 264 tests, 64 mutant rows killed
-with 12 known survivors (10 proved equivalent, 2 waived), 31 of 31 proofs,
-99.2% of lines (4,430 of 4,467) and 97.9% of branch arms (1,751 of 1,788). A
-run of the commit before, beside a unit synthesis run and layouts, took
-47 min 17 s and 230.4 CPU minutes. At 225 CPU minutes a run would take about
-113 minutes on 2 cores, within the limit of 120 but with little margin.
+HOME, no standard input, 8 cores), beside two layouts of the OpenROAD flow at
+a load of 14 to 17, took 51 min 19 s and 308.0 CPU minutes, so both aims are
+missed in that run. It passed every check: 271 tests (the 2 listed known
+failures are not counted), 64 mutant rows killed with 12 known survivors (10
+proved equivalent, 2 waived), 31 of 31 proofs, 99.2% of lines (4,589 of
+4,627) and 97.9% of branch arms (1,800 of 1,838). No run of the present
+design was made on a quiet machine. The last quiet run, of the design before
+the LQ, SQ and MSHR were split, took 28 min 56 s and 225.4 CPU minutes. At
+308 CPU minutes a run would take about 154 minutes on 2 cores, past the limit
+of 120, and at 225 about 113. The table below is from the quiet run.
 
 | Target | Wall time | CPU minutes |
 |---|---|---|
@@ -219,7 +221,7 @@ because Spike in this package traps on misaligned accesses.
 | Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.41 | `make test` (test `figure_store_streaming`) |
 | Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 20.5% (63 of 307 snoops) | `make test` (test `figure_snoop_filter`) |
 | Full LQ searches per snoop, snoops to lines no load reads | at most 25% | 2.0% (6 of 304 snoops) | `make test` (test `figure_snoop_filter_dropped`) |
-| Full LQ searches per snoop, summed over every single-hart test with snoops | at most 25% | 22.8% (1,502 of 6,591 snoops over 47 tests). Tests that aim snoops at lines that loads hold give up to 93.6% each (`sb_snoop_upgrade_min`), `figure_sb_filter` 28.7% | `make test` (check `figure_snoop_sum`, in a `.ci/run` on a fresh clone) |
+| Full LQ searches per snoop, summed over every single-hart test with snoops | at most 25% | 22.1% (1,519 of 6,866 snoops over 51 tests, the 2 failing known failures left out). Tests that aim snoops at lines that loads hold give up to 93.6% each (`sb_snoop_upgrade_min`), `figure_sb_filter` 28.7% | `make test` (check `figure_snoop_sum`, in a `.ci/run` on a fresh clone) |
 | LQ line filter against the LQ line comparators that it gates, 144 line slots and 2 lookups | filter below the comparators | 0 flops, 7,053 cells, 982.3 um2 against 0 flops, 20,191 cells, 2,752.3 um2 (the comparators read 7,200 line-address bits held in the LQ entries). Yosys and ABC took 29 s on the filter and 53 s on the comparators, on a loaded machine | `make filter-area` |
 | Full store buffer searches per snoop, stores to 12 lines and snoops to other lines | none (the test's bound from the filter's buckets is 0.014) | 0.000 | `make test` (test `figure_sb_filter`) |
 | Full store buffer searches per snoop, 30% of snoops to the 12 stored lines | none (bound 0.280) | 0.041 | `make test` (test `sb_filter_held`) |
@@ -234,8 +236,8 @@ because Spike in this package traps on misaligned accesses.
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
 | Line coverage of `rtl/`, default, minimum and two-hart builds and the atomics unit bench | at least 90% | 99.2% (4,430 of 4,467), 21 of 21 cover points, in a `.ci/run` | `make coverage` |
 | Branch coverage of `rtl/`, same run | at least 90% | 97.9% (1,751 of 1,788) | `make coverage` |
-| Mutants killed by their test | all but at most two waived | 64 of 76 rows killed, 10 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77, 83), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 22.0 minutes of a `.ci/run`. Rows 7, 17 and 69 left the table because their lines are gone | `make mutants` |
-| Formal proofs of the CI list | all pass | 31 of 31 passed in a `.ci/run` (14.4 min, 10.0 CPU minutes) | `make formal` |
+| Mutants killed by their test | all but at most two waived | 64 of 76 rows killed, 10 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77, 83), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 38.6 minutes of a `.ci/run` beside two layouts. Rows 7, 17 and 69 left the table because their lines are gone | `make mutants` |
+| Formal proofs of the CI list | all pass | 31 of 31 passed in a `.ci/run` beside two layouts (23.9 min, 12.2 CPU minutes) | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | +140.1 ps, TNS 0, on the path from `ld_issue_lq_index` through load pipe 1 to the tag macros' address pins, in the join of unit runs of `make synth` described under Synthesis. -94.1 ps before the LQ's AG read was changed, and -1,362.3 ps in the whole run of 66ff5fa | `make synth` |
 | Worst setup slack of the L1 data cache synthesized alone (154,990 cells with 130 macros, 45,288 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | +169.6 ps, TNS 0. The closest endpoints are the outputs `fill.read_ready` (+169.6 ps), `load1.tlb_cancel` (+222.5 ps) and `load1.ag_grant` (+254.7 ps). 12 min, 0.7 GB | `make unit-synth UNIT=dcache` |
 | Worst setup slack of the DTLB synthesized alone (47,579 cells, 6,854 um2), same conditions | 0 or more | +74.5 ps, TNS 0. The worst endpoints are `wake.tlb_refill_id[0]` (+74.5 ps) and `lookup0.miss` (+82.5 ps). The miss ids that a lookup returns, which missed by up to 100.7 ps before they were chosen late from every miss pattern, have +136.0 ps or more. 41 min on a loaded machine with 2 cores (ABC 397 s of CPU), 0.4 GB | `make unit-synth UNIT=dtlb` |
@@ -622,12 +624,12 @@ Units and children not laid out:
 |---|---|---|
 | L1 data array (`UNIT=dcache_data`) | no standard cells, 64 macros | Not laid out in two attempts. At 35% utilization (a core of 64,086 um2) the flow's macro placer stopped on an assertion in a design without standard cells. With the macros placed in a grid by `syn/dcache_data_place.tcl`, clock tree synthesis found 2,688 macro input pins with hold violations under the interim budget, because the 100 ps minimum input delay leaves out the insertion delay of the child's own clock tree. Hold repair inserted 5,952 buffers, reached a hold WNS of -517.1 ps and stopped at its buffer limit (RSZ-0060). No setup violation was found. 12 min 42 s, 0.8 GB |
 | L1 tag array (`UNIT=dcache_tags`) | 582 and 64 macros | Not laid out in two attempts. At 50% utilization macro placement stopped (MPL-0065), because the 64 macros with their 2 um halos take about 9,800 um2 of a core of 8,803 um2. At 25% utilization hold repair at the macros' write data and enable pins reached +0.4 ps with 668 buffers, but detailed placement could not place 25 of them (DPL-0036) |
-| DTLB (`UNIT=dtlb`) | 47,579 | Not finished. The first run, with its SDC from the join of 66ff5fa, reached detailed route with no violation at 20% of the first iteration, and the kernel stopped it for lack of memory at 10.8 GB, when four layouts and several builds shared the machine. The second run of the same netlist and SDC was still running when this was written (@DTLB@) |
+| DTLB (`UNIT=dtlb`) | 47,579 | Not finished. The first run, with its SDC from the join of 66ff5fa, reached detailed route with no violation at 20% of the first iteration, and the kernel stopped it for lack of memory at 10.8 GB, when four layouts and several builds shared the machine. The second run of the same netlist and SDC was still running when this was written (in detailed route, its first iteration at 30% with 6,575 violations after about 40 minutes of routing at 4 threads, beside the last `.ci/run`) |
 | Dependence predictor (`UNIT=mdp`) | 50,027 and 3 SSIT macros | Not run. Its netlist has +718.1 ps before placement with the SDC from the join of 66ff5fa (`make unit-synth UNIT=mdp PNR_NETLIST=<unit netlist>`, which times the given netlist without synthesizing it again). An earlier run with the interim budget was stopped after global route, where timing repair found no setup or hold violation |
 | CSR unit (`UNIT=csr`) | 25,411 | Not laid out in two attempts. The first, at 50% utilization and a density of 0.60, stalled in detailed route at 1,711 violations after two hours. The second, at 35% and 0.50 with its SDC from the join of 66ff5fa, had no global-route overflow (18.5% of the routing resources used), but the first detailed-route iteration ended with 8,733 violations after about 65 minutes on the shared machine, and the run was stopped in the second iteration to free memory for the DTLB. Its netlist has +1,583.0 ps before placement |
 | Load pipes (`UNIT=load_pipe0`, `UNIT=load_pipe1`) | 16,701 each | Not run. The netlists of 66ff5fa missed setup before placement by 92.2 ps and 87.7 ps against the SDCs from the join of the RTL before the LQ's AG read was changed. The present netlists meet 2.78 ns in the present join, and their SDCs now come from that join |
-| L1 lookup stages (`UNIT=dcache_lookup`) | 25,375 | Not finished. The first run stopped at pin placement (PPL-0024), because 6,718 port pins need a die perimeter of about 645 um, so its config now sets 7% utilization from the pin count. The second run was stopped in global placement to free memory, and a third was still running when this was written (@LOOKUP@). Its netlist has +428.1 ps before placement with the SDC of the first runs |
-| L1 return stages (`UNIT=dcache_return`) | 23,252 | Not finished. The first run was stopped in detailed route to free memory, and the second was still running when this was written (@RETURN@). Its netlist has +763.6 ps before placement with the SDC of the first run |
+| L1 lookup stages (`UNIT=dcache_lookup`) | 25,375 | Not finished. The first run stopped at pin placement (PPL-0024), because 6,718 port pins need a die perimeter of about 645 um, so its config now sets 7% utilization from the pin count. The second run was stopped in global placement to free memory, and the third was stopped in detailed placement so that the last `.ci/run` had the cores, because it could not have finished before this was written. Its netlist has +428.1 ps before placement with the SDC of the first runs |
+| L1 return stages (`UNIT=dcache_return`) | 23,252 | Not finished. The first run was stopped in detailed route to free memory, and the second was still running when this was written (its first detailed-route iteration ended with 10,237 violations, and the second stood at 7,934 at 30%). Its 2,611 port pins take about 97% of the pin positions of a core at 50% utilization, which is the likely cause. Its netlist has +763.6 ps before placement with the SDC of the first run |
 | L1 line state (`UNIT=dcache_state`), probe (`UNIT=dcache_probe`) and the way predictor of load pipe 1 (`UNIT=dcache_way_pred1`) | 36,082 (with its PLRU), 33,000 and 7,890 | Not run. Their netlists have +793.4 ps, +145.6 ps and -2.5 ps before placement with the SDCs from the join of the RTL before the LQ's AG read was changed. The state and probe configs now set their utilization from their 4,221 and 7,234 port pins |
 | Miss handling children (`UNIT=mshr_writeback`, `mshr_alloc`, `mshr_fill_buffer`, `mshr_dc_arb`, `mshr_coh_port`, `mshr_notify`) | 31,304, 13,050, 10,637, 6,729, 6,309 and 2,597 | Not run. The first four have +672.6 ps, +200.5 ps, +1,120.1 ps and +285.6 ps before placement with the SDCs from the join of the RTL before the LQ's AG read was changed. The L1 port arbiter's earlier first attempt stopped in clock tree synthesis at the buffer limit of hold repair (RSZ-0060), on RTL that has changed since |
 | LQ children (22 configs `syn/lq_*.mk`) and SQ children (15 configs `syn/sq_*.mk`) | see the tables below | Not run. Their SDCs were written from the present join. Many of them carry whole entry arrays on their ports, so their configs set core utilizations of 0.3% to 9% from their pin counts (`flg_lq_pipe_read` has 19,987 port pins, `flg_lq_results` 21,241, `flg_stlf` 19,830), and whether such cores route is not known |
@@ -797,7 +799,7 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   compile took 10.35 GB). Only `latency` has run on a netlist, the one of
   66ff5fa.
 - Full LQ searches per snoop summed over every single-hart test with snoops
-  are 22.8% (`make test`, check `figure_snoop_sum`), against at most 25%, so
+  are 22.1% (`make test`, check `figure_snoop_sum`), against at most 25%, so
   the margin is small.
 - Only the atomics unit, the uncached path and six children of the L1 and
   the miss handling unit have been laid out, all with the interim port
@@ -820,6 +822,8 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   it from the hold.
 - Mutant rows 28 and 71 are proved only in part and are the two waivers that
   the table allows.
-- `.ci/run` misses the aim of 200 CPU minutes: its last run took 225.4 CPU
-  minutes (28 min 56 s on a quiet 8-core machine, within the aim of 30
-  minutes). The mutant rows take half of the CPU time.
+- `.ci/run` misses its aims of 30 minutes and 200 CPU minutes: its last run,
+  beside two layouts, took 51 min 19 s and 308.0 CPU minutes, which would be
+  about 154 minutes on 2 cores, past the limit of 120. The last quiet run,
+  before the units were split, took 28 min 56 s and 225.4 CPU minutes. The
+  mutant rows take half of the CPU time.
