@@ -536,7 +536,7 @@ module flg_load_pipe
 
   // Wake only a load that can still write back in t+4, or a split load's
   // second part for t+5. The first part never wakes.
-  // A load whose data read the forwarding port suppresses wakes as well, because its store's
+  // Wake a load even when the forwarding port holds back its data read, because its store's
   // data can be issued in this cycle and be forwarded in DATA. If it waits instead, the WB
   // stage cancels the wakeup.
   assign tlb_wake = tlb_translated && !tlb_kill &&
