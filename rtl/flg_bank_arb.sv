@@ -103,6 +103,7 @@ module flg_bank_arb
   logic [DATA_BANKS-1:0] blocked;
 
   logic write_reserved;
+  logic fill_draining;
   logic snoop_go;
   logic urgent_fill_go;
   logic urgent_write_go;
@@ -141,6 +142,10 @@ module flg_bank_arb
 
   assign write_reserved = write_valid && reserve_now_valid && write_bank == reserve_now_bank;
 
+  // An urgent fill port holds off merge reads and every new load until it empties, because a
+  // merge write or a re-read two cycles on could take the bank of the next queued beat
+  assign fill_draining  = fill_valid && fill_urgent;
+
   // Grant snoop reads and urgent requests ahead of the load pipes
   always_comb begin
     taken           = reread_mask | reserve_mask;
@@ -162,7 +167,7 @@ module flg_bank_arb
       urgent_write_go = 1'b1;
       taken |= write_mask;
     end
-    if (merge_valid && merge_urgent && (merge_mask & taken) == '0) begin
+    if (merge_valid && merge_urgent && !fill_draining && (merge_mask & taken) == '0) begin
       urgent_merge_go = 1'b1;
       taken |= merge_mask;
     end
@@ -224,7 +229,7 @@ module flg_bank_arb
       write_go = 1'b1;
       busy |= write_mask;
     end
-    if (merge_valid && !merge_urgent && (merge_mask & busy) == '0) begin
+    if (merge_valid && !merge_urgent && !fill_draining && (merge_mask & busy) == '0) begin
       merge_go = 1'b1;
       busy |= merge_mask;
     end
@@ -248,7 +253,7 @@ module flg_bank_arb
     blocked = '0;
     if (reserve_next_valid) blocked |= bank_bit(reserve_next_bank);
     if (read_valid && (read_snoop || read_urgent) && !read_ready) blocked |= read_banks;
-    if (fill_valid && fill_urgent && !fill_ready) blocked |= fill_banks;
+    if (fill_draining) blocked = '1;
     if (write_valid && write_urgent && !write_reserved && !urgent_write_go) blocked |= write_mask;
     if (merge_valid && merge_urgent && !urgent_merge_go) blocked |= merge_mask;
 

@@ -408,6 +408,12 @@ module flg_dcache
       .data_mispredict (data_mispredict)
   );
 
+  // Skip predictor reads while the urgent fill port keeps every load off the banks, so that
+  // the fills' partial tags find free cycles to be written
+  logic pred_read_held;
+
+  assign pred_read_held = fill.fill_valid && fill.fill_urgent;
+
   // Way predictors, one a pipe
   for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_pipe
     flg_way_pred #(
@@ -416,7 +422,7 @@ module flg_dcache
         .clk           (clk),
         .rst           (rst),
         .enable        (waypred_enable),
-        .read_valid    (ag_valid[pipe]),
+        .read_valid    (ag_valid[pipe] && !pred_read_held),
         .read_set      (ag_set[pipe]),
         .lookup_set    (tlb_set_q[pipe]),
         .lookup_hash   (tlb_hash[pipe]),

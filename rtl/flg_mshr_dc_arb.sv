@@ -97,9 +97,11 @@ module flg_mshr_dc_arb
   localparam int OwnerIndexWidth = $clog2(OwnerDepth);
   localparam int OwnerCountWidth = $clog2(OwnerDepth + 1);
 
-  // A fill beat that has waited this many cycles for its banks takes them from the loads
-  localparam int UrgentWidth = 5;
-  localparam logic [UrgentWidth-1:0] FillUrgentCycles = 5'd16;
+  // Once the offered fill beats have lost this many cycles to other bank users since the port
+  // last stood empty, the port turns urgent and stays urgent until it empties, so every fill
+  // queued behind the first loser is written at close to one beat a cycle
+  localparam int UrgentWidth = 4;
+  localparam logic [UrgentWidth-1:0] FillUrgentCycles = 4'd8;
 
   logic [       MSHR_COUNT-1:0] state_eligible;
   logic                         upgrade_mark_request;
@@ -442,7 +444,7 @@ module flg_mshr_dc_arb
     dc.fill_set = fill_offer_set;
     dc.fill_way = fill_offer_way;
     dc.fill_beat = fill_offer_beat;
-    dc.fill_urgent = (fill_wait >= FillUrgentCycles);
+    dc.fill_urgent = (fill_wait == FillUrgentCycles);
     fill_issue = dc.fill_valid && dc.fill_ready;
     fill_offer_load = !fill_offer_valid || fill_issue;
     fill_offer_second = fill_issue && !fill_offer_beat && fill_second_ready[fill_offer_entry];
@@ -468,10 +470,11 @@ module flg_mshr_dc_arb
     end
   end
 
+  // Count lost cycles across queued fills
   always_ff @(posedge clk) begin
-    if (rst || fill_issue || !dc.fill_valid) begin
+    if (rst || !dc.fill_valid) begin
       fill_wait <= '0;
-    end else if (fill_wait != '1) begin
+    end else if (!fill_issue && !dc.fill_urgent) begin
       fill_wait <= fill_wait + 1'b1;
     end
   end

@@ -453,11 +453,12 @@ module flg_mshr_entry
   assign fill_beat = second_beat;
   assign fill_second_ready = second_arrived;
 
-  // Count the hold and note store-buffer use
+  // Count the hold from the fill's write and note store-buffer use
   always_ff @(posedge clk) begin
-    if (rst || (step == STEP_INSTALL)) begin
+    if (rst || (step == STEP_RESPONSE) || (step == STEP_FILL)) begin
       hold_count <= '0;
-    end else if ((step == STEP_COMPLETE) && (hold_count != AckHoldLimit)) begin
+    end else if (((step == STEP_INSTALL) || (step == STEP_COMPLETE)) &&
+                 (hold_count != AckHoldLimit)) begin
       hold_count <= hold_count + 1'b1;
     end
   end
