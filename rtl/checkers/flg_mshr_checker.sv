@@ -3,7 +3,8 @@
 module flg_mshr_checker
   import flg_pkg::*;
 #(
-    parameter int MSHR_COUNT = 16
+    parameter  int MSHR_COUNT   = 16,
+    localparam int EntryIdWidth = $clog2(MSHR_COUNT)
 ) (
     input logic clk,
     input logic rst,
@@ -39,23 +40,36 @@ module flg_mshr_checker
     input logic [MSHR_COUNT-1:0]                      ack_pending,
     input logic [MSHR_COUNT-1:0]                      ack_request,
 
+    input logic                    fill_valid,
+    input logic                    fill_ready,
+    input logic                    fill_urgent,
+    input logic                    fill_release,
+    input logic [EntryIdWidth-1:0] fill_pick,
+    input logic                    snoop_read_taken,
+
     input logic                       alloc_valid,
     input logic [  MSHR_ID_WIDTH-1:0] alloc_mshr_id,
     input logic [LINE_ADDR_WIDTH-1:0] alloc_line
 );
 
   localparam int Ids = 32;
-  localparam int EntryIdWidth = $clog2(MSHR_COUNT);
   localparam int SnoopTrack = 8;
   localparam int TrackIndexWidth = $clog2(SnoopTrack);
   localparam int HoldWidth = 8;
   localparam logic [HoldWidth-1:0] AckHoldBound = 8'd64;
   localparam logic [HoldWidth-1:0] GrantAckBound = 8'd128;
+  localparam logic [HoldWidth-1:0] FillAckBound = 8'd64;
+  localparam logic [HoldWidth-1:0] FillBeatBound = 8'd11;
+  localparam logic [HoldWidth-1:0] UrgentLossBound = 8'd3;
 
   logic [            Ids-1:0]                      outstanding;
   logic [            Ids-1:0]                      grant_open;
   logic [     MSHR_COUNT-1:0][      HoldWidth-1:0] held_cycles;
   logic [     MSHR_COUNT-1:0][      HoldWidth-1:0] grant_cycles;
+  logic [     MSHR_COUNT-1:0]                      fill_open;
+  logic [     MSHR_COUNT-1:0][      HoldWidth-1:0] fill_cycles;
+  logic [      HoldWidth-1:0]                      beat_wait;
+  logic [      HoldWidth-1:0]                      urgent_lost;
   logic [     SnoopTrack-1:0][LINE_ADDR_WIDTH-1:0] snoop_line;
   logic [TrackIndexWidth-1:0]                      snoop_head;
   logic [TrackIndexWidth-1:0]                      snoop_tail;
@@ -133,6 +147,36 @@ module flg_mshr_checker
       end else if (grant_cycles[m] != '1) begin
         grant_cycles[m] <= grant_cycles[m] + 1'b1;
       end
+    end
+  end
+
+  // Count cycles from a fill's write to the release of its acknowledgement
+  always_ff @(posedge clk) begin
+    for (int m = 0; m < MSHR_COUNT; m++) begin
+      if (rst || ack_request[m]) begin
+        fill_open[m]   <= 1'b0;
+        fill_cycles[m] <= '0;
+      end else if (fill_release && (fill_pick == EntryIdWidth'(m))) begin
+        fill_open[m]   <= 1'b1;
+        fill_cycles[m] <= HoldWidth'(1);
+      end else if (fill_open[m] && (fill_cycles[m] != '1)) begin
+        fill_cycles[m] <= fill_cycles[m] + 1'b1;
+      end
+    end
+  end
+
+  // Count a fill beat's wait for its banks, and the port's losses while urgent, leaving out
+  // cycles in which a snoop read takes a bank
+  always_ff @(posedge clk) begin
+    if (rst || !fill_valid || fill_ready) begin
+      beat_wait <= '0;
+    end else if (!snoop_read_taken && (beat_wait != '1)) begin
+      beat_wait <= beat_wait + 1'b1;
+    end
+    if (rst || !fill_valid) begin
+      urgent_lost <= '0;
+    end else if (fill_urgent && !fill_ready && !snoop_read_taken && (urgent_lost != '1)) begin
+      urgent_lost <= urgent_lost + 1'b1;
     end
   end
 
@@ -235,6 +279,22 @@ module flg_mshr_checker
       $error("flg_mshr: grant for MSHR %0d not acknowledged within 128 cycles of its last beat", m);
   end
 
+  for (genvar m = 0; m < MSHR_COUNT; m++) begin : g_fill_ack
+    a_fill_ack_bound :
+    assert property (@(posedge clk) disable iff (rst)
+        !fill_open[m] || ack_request[m] || (fill_cycles[m] < FillAckBound))
+    else $error("flg_mshr: MSHR %0d releases its acknowledgement past 64 cycles after its fill", m);
+  end
+
+  // Check the fill port's bound
+  a_fill_beat_wait :
+  assert property (@(posedge clk) disable iff (rst) beat_wait <= FillBeatBound)
+  else $error("flg_mshr: fill beat waits more than 11 cycles for its banks");
+
+  a_fill_urgent_losses :
+  assert property (@(posedge clk) disable iff (rst) urgent_lost <= UrgentLossBound)
+  else $error("flg_mshr: urgent fill port loses more than 3 cycles before it empties");
+
   // Check snoop responses
   a_snoop_response_expected :
   assert property (@(posedge clk) disable iff (rst)
@@ -297,37 +357,43 @@ endmodule
 bind flg_mshr flg_mshr_checker #(
     .MSHR_COUNT(MSHR_COUNT)
 ) u_flg_mshr_checker (
-    .clk          (clk),
-    .rst          (rst),
-    .creq_valid   (creq_valid),
-    .creq_ready   (creq_ready),
-    .creq_opcode  (creq_opcode),
-    .creq_id      (creq_id),
-    .creq_addr    (creq_addr),
-    .creq_beat    (creq_beat),
-    .creq_data    (creq_data),
-    .cresp_valid  (cresp_valid),
-    .cresp_ready  (cresp_ready),
-    .cresp_opcode (cresp_opcode),
-    .cresp_id     (cresp_id),
-    .cresp_beat   (cresp_beat),
-    .snp_valid    (snp_valid),
-    .snp_ready    (snp_ready),
-    .snp_line     (snp_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH]),
-    .srsp_valid   (srsp_valid),
-    .srsp_ready   (srsp_ready),
-    .srsp_opcode  (srsp_opcode),
-    .srsp_id      (srsp_id),
-    .srsp_addr    (srsp_addr),
-    .srsp_beat    (srsp_beat),
-    .srsp_data    (srsp_data),
-    .entry_busy   (entry_busy),
-    .entry_line   (entry_line),
-    .ack_pending  (ack_pending),
-    .ack_request  (ack_request),
-    .alloc_valid  (wake.alloc_valid),
-    .alloc_mshr_id(wake.alloc_mshr_id),
-    .alloc_line   (wake.alloc_line)
+    .clk             (clk),
+    .rst             (rst),
+    .creq_valid      (creq_valid),
+    .creq_ready      (creq_ready),
+    .creq_opcode     (creq_opcode),
+    .creq_id         (creq_id),
+    .creq_addr       (creq_addr),
+    .creq_beat       (creq_beat),
+    .creq_data       (creq_data),
+    .cresp_valid     (cresp_valid),
+    .cresp_ready     (cresp_ready),
+    .cresp_opcode    (cresp_opcode),
+    .cresp_id        (cresp_id),
+    .cresp_beat      (cresp_beat),
+    .snp_valid       (snp_valid),
+    .snp_ready       (snp_ready),
+    .snp_line        (snp_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH]),
+    .srsp_valid      (srsp_valid),
+    .srsp_ready      (srsp_ready),
+    .srsp_opcode     (srsp_opcode),
+    .srsp_id         (srsp_id),
+    .srsp_addr       (srsp_addr),
+    .srsp_beat       (srsp_beat),
+    .srsp_data       (srsp_data),
+    .entry_busy      (entry_busy),
+    .entry_line      (entry_line),
+    .ack_pending     (ack_pending),
+    .ack_request     (ack_request),
+    .fill_valid      (dc.fill_valid),
+    .fill_ready      (dc.fill_ready),
+    .fill_urgent     (dc.fill_urgent),
+    .fill_release    (fill_release),
+    .fill_pick       (fill_pick),
+    .snoop_read_taken(snoop_read_grant),
+    .alloc_valid     (wake.alloc_valid),
+    .alloc_mshr_id   (wake.alloc_mshr_id),
+    .alloc_line      (wake.alloc_line)
 );
 
 bind flg_mshr_entry flg_hold_checker #(
