@@ -4,8 +4,9 @@ module flg_bank_arb_formal
   import flg_pkg::*;
 #(
     parameter  int L1_WAYS       = 4,
-    parameter  int URGENT_CYCLES = 16,
-    parameter  int FILL_BOUND    = 21,
+    parameter  int URGENT_CYCLES = 8,
+    parameter  int FILL_BOUND    = 12,
+    parameter  int URGENT_LOSSES = 3,
     localparam int MacrosPerLane = L1_WAYS / 2,
     localparam int RowWidth      = SET_WIDTH + 1
 ) (
@@ -107,15 +108,22 @@ module flg_bank_arb_formal
     reserve_now_bank_q  <= reserve_next_bank_q;
   end
 
-  // Raise a fill's urgency after URGENT_CYCLES cycles of waiting, as the MSHR port arbiter does
+  // Raise the fill port's urgency after URGENT_CYCLES lost cycles since it last stood empty, and
+  // hold it until the port empties, as the MSHR port arbiter does
+  logic [4:0] fill_lost;
   logic [4:0] fill_wait;
+  logic [4:0] urgent_lost;
 
   always_ff @(posedge clk) begin
+    if (rst || !fill_valid) fill_lost <= '0;
+    else if (!fill_ready && !fill_urgent) fill_lost <= fill_lost + 1'b1;
     if (rst || !fill_valid || fill_ready) fill_wait <= '0;
     else if (fill_wait != 5'h1f) fill_wait <= fill_wait + 1'b1;
+    if (rst || !fill_valid) urgent_lost <= '0;
+    else if (fill_urgent && !fill_ready && urgent_lost != 5'h1f) urgent_lost <= urgent_lost + 1'b1;
   end
 
-  assign fill_urgent = fill_wait >= 5'(URGENT_CYCLES);
+  assign fill_urgent = fill_lost == 5'(URGENT_CYCLES);
 
   flg_bank_arb #(
       .L1_WAYS(L1_WAYS)
@@ -212,9 +220,13 @@ module flg_bank_arb_formal
     end
   end
 
-  // Take a fill beat within FILL_BOUND cycles
+  // Take a fill beat within FILL_BOUND cycles, and lose at most URGENT_LOSSES cycles while the
+  // port is urgent, however many beats follow
   always_comb begin
-    if (!rst) a_fill_wait : assert (fill_wait < 5'(FILL_BOUND));
+    if (!rst) begin
+      a_fill_wait : assert (fill_wait < 5'(FILL_BOUND));
+      a_urgent_losses : assert (urgent_lost <= 5'(URGENT_LOSSES));
+    end
   end
 
 endmodule

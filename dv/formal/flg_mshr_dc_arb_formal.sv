@@ -6,12 +6,13 @@ module flg_mshr_dc_arb_formal
     parameter  int MSHR_COUNT   = 2,
     parameter  int LINE_BITS    = 4,
     parameter  int PORT_WAIT    = 2,
-    parameter  int FILL_WAIT    = 21,
+    parameter  int FILL_WAIT    = 12,
+    parameter  int URGENT_LOSSES = 3,
     parameter  int PROBE_BOUND  = 4,
     parameter  int ANSWER_BOUND = 2,
     parameter  int VICTIM_BOUND = 7,
     parameter  int STATE_BOUND  = 5,
-    parameter  int FILL_BOUND   = 63,
+    parameter  int FILL_BOUND   = 14,
     localparam int EntryIdWidth = $clog2(MSHR_COUNT),
     localparam int WbIdWidth    = $clog2(WRITEBACK_ENTRIES)
 ) (
@@ -300,12 +301,14 @@ module flg_mshr_dc_arb_formal
     if (!started) assume (rst);
   end
 
-  // Take each L1 port request within PORT_WAIT cycles, a fill beat within FILL_WAIT, and answer
-  // a tag probe and a line read in the cycle after the L1 takes it
+  // Take each L1 port request within PORT_WAIT cycles, a fill beat within FILL_WAIT with at most
+  // URGENT_LOSSES lost cycles while the fill port is urgent, and answer a tag probe and a line
+  // read in the cycle after the L1 takes it
   localparam int Ports = 5;
   logic [Ports-1:0]      port_valid;
   logic [Ports-1:0]      port_ready;
   logic [Ports-1:0][4:0] port_wait;
+  logic [      4:0]      urgent_lost;
 
   assign port_valid = {
     dc.probe_valid, dc.victim_valid, dc.state_valid, dc.fill_valid, dc.read_valid
@@ -317,6 +320,9 @@ module flg_mshr_dc_arb_formal
       if (rst || !port_valid[port] || port_ready[port]) port_wait[port] <= '0;
       else if (port_wait[port] != 5'h1f) port_wait[port] <= port_wait[port] + 1'b1;
     end
+    if (rst || !dc.fill_valid) urgent_lost <= '0;
+    else if (dc.fill_urgent && !fill_ready && urgent_lost != 5'h1f)
+      urgent_lost <= urgent_lost + 1'b1;
     if (rst) begin
       probe_taken_q <= 1'b0;
       read_taken_q  <= 1'b0;
@@ -332,6 +338,7 @@ module flg_mshr_dc_arb_formal
     if (!rst) begin
       for (int port = 0; port < Ports; port++)
       assume (port_wait[port] < 5'(port == 1 ? FILL_WAIT : PORT_WAIT));
+      assume (urgent_lost <= 5'(URGENT_LOSSES));
     end
   end
 

@@ -389,7 +389,7 @@ module flg_mshr_entry_formal
   end
 
   // Hold the acknowledgement of a store grant for an entry that may drain until the store
-  // buffer has used the line, or 63 cycles after the install
+  // buffer has used the line, or 64 cycles after the fill is written
   always_comb begin
     if (!rst && step_now == StepComplete && store && u_entry.oldest && !u_entry.used_seen &&
         !u_entry.error && u_entry.hold_count < 7'd63)

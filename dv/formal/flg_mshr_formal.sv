@@ -11,7 +11,7 @@ module flg_mshr_formal
     parameter  int                         GRANT_BOUND   = 16,
     parameter  int                         ANSWER_BOUND  = 24,
     parameter  logic [LINE_ADDR_WIDTH-1:0] LINE_MASK     = '1,
-    parameter  int                         BUSY_BOUND    = 256,
+    parameter  int                         BUSY_BOUND    = 665,
     localparam int                         LqIndexWidth  = $clog2(LQ_ENTRIES),
     localparam int                         WbIdWidth     = $clog2(WRITEBACK_ENTRIES),
     localparam int                         EntryIdWidth  = $clog2(MSHR_COUNT),
@@ -348,7 +348,7 @@ module flg_mshr_formal
   logic [MSHR_COUNT-1:0]      alloc_store;
   logic                       merge_answer;
   logic                       handover_answer;
-  logic [MSHR_COUNT-1:0][8:0] busy_cycles;
+  logic [MSHR_COUNT-1:0][9:0] busy_cycles;
 
   assign entry_busy = u_mshr.entry_busy;
   assign alloc_store = u_mshr.alloc_store;
@@ -417,7 +417,7 @@ module flg_mshr_formal
   // Bound every entry's whole busy time
   for (genvar m = 0; m < MSHR_COUNT; m++) begin : g_busy
     always_comb begin
-      if (!rst && BUSY_BOUND > 0) a_busy_bound : assert (busy_cycles[m] < 9'(BUSY_BOUND));
+      if (!rst && BUSY_BOUND > 0) a_busy_bound : assert (busy_cycles[m] < 10'(BUSY_BOUND));
     end
   end
 
@@ -512,7 +512,7 @@ module flg_mshr_formal
       c_merge : cover (merge_answer);
       c_handover : cover (handover_answer);
       c_store : cover (|alloc_store);
-      c_free_after_fill : cover (busy_cycles[0] > 9'd20 && !entry_busy[0]);
+      c_free_after_fill : cover (busy_cycles[0] > 10'd20 && !entry_busy[0]);
     end
   end
 

@@ -7,7 +7,7 @@ module flg_sb_drain_formal
     parameter  int LINE_BITS    = 3,
     parameter  int PORT_WAIT    = 2,
     parameter  int GRANT_WAIT   = 8,
-    parameter  int HOLD_WINDOW  = 48,
+    parameter  int HOLD_WINDOW  = 41,
     parameter  int DRAIN_BOUND  = 144,
     parameter  int STEP_BOUND   = 16,
     parameter  int LOSS_BOUND   = 4,
