@@ -238,14 +238,76 @@ the line before that. Otherwise two harts that each have a store waiting in the
 store buffer and then an LR to the line of the other hart's store could each
 hold the line that the other needs.
 
-The L1 sends the acknowledgement once that operation has used the line, and at
-the latest 64 cycles after the fill is written. Every other grant is
-acknowledged as soon as the fill is written. This includes a grant whose
-waiting loads were all flushed and a grant with an error. Until the
-acknowledgement is sent, the line is kept out of victim selection. Every grant
-must be acknowledged within 128 cycles of its last beat, the limit that the L2
-model checks (``grant_ack_limit``), so the fill must be written promptly as
-well.
+The L1 releases the acknowledgement once that operation has used the line, and
+at the latest 64 cycles after the fill is written (for an upgrade grant, after
+the grant). Every other grant is acknowledged as soon as the fill is written.
+This includes a grant whose waiting loads were all flushed and a grant with an
+error. A released acknowledgement then waits only for the snoop response
+channel. Until the acknowledgement is sent, the line is kept out of victim
+selection. Every grant must be acknowledged within 128 cycles of its last beat,
+the limit that the L2 model checks (``grant_ack_limit``), so the fill must be
+written promptly as well.
+
+Fill writes
+~~~~~~~~~~~
+
+The fill buffer offers one fill beat at a time to the L1 data banks, and the
+MSHRs take turns in round-robin order. A beat needs the four banks of its half
+of the line for one cycle, and the second beat of a line follows the first
+directly when it has arrived. A fill beat normally gives way to the load pipes.
+The fill port counts the cycles in which its offered beat is not written, from
+the cycle it last stood empty, and after 8 such cycles it turns urgent. It
+stays urgent until it has no beat to offer. While it is urgent, its beats go
+ahead of the load pipes, no new load is granted a data bank, and no merge read
+is taken, so a merge write or a re-read after a way mispredict cannot take the
+banks of the next queued beat two cycles later.
+
+With these rules the fill port loses at most 3 cycles while it is urgent,
+however many beats are queued, so it loses at most 11 cycles in one busy spell
+and every fill beat is written at most 11 cycles after it is offered. Snoop
+data reads are left out of these figures. Each snoop read beat that takes a
+bank of a waiting fill beat adds one cycle, and the snoop unit reads at most
+two beats for each snoop, at least 7 cycles apart from the next snoop's.
+
+A grant's last beat therefore reaches its data banks within 2M + 13 cycles,
+where M is the number of MSHRs: a cycle to raise the MSHR's fill request, a
+cycle to load the offer, at most 2(M - 1) beats of the other MSHRs, the two
+beats of its own and the 11 lost cycles. With the 64 cycles to the release of
+the acknowledgement, the sum stays under the 128-cycle limit at every MSHR
+count, and the rest is left for the snoop response channel.
+
+.. list-table:: Grant acknowledgement budget without snoops
+   :header-rows: 1
+
+   * - MSHRs
+     - Last beat to fill written
+     - Fill written to release
+     - Sum
+     - Left for the channel
+   * - 4
+     - 21
+     - 64
+     - 85
+     - 43
+   * - 8
+     - 29
+     - 64
+     - 93
+     - 35
+   * - 12
+     - 37
+     - 64
+     - 101
+     - 27
+   * - 16
+     - 45
+     - 64
+     - 109
+     - 19
+
+Snoops lengthen the first column by their read beats. At 16 MSHRs at most 14
+snoop read beats fit into the 59 cycles that result, so the sum with snoops
+stays at or under 123 cycles.
 
 Writebacks
 ~~~~~~~~~~

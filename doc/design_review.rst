@@ -67,7 +67,7 @@ The status column gives the reason.
      - Passes: loads flushed with misses in flight at 4 and 16 MSHRs, the
        smallest and largest builds (``miss_flush_min``, ``miss_flush_default``),
        and the Murphi message model with a flushed requester (``make model``).
-       The MSHR bound of 763 cycles at 2 MSHRs is split into parts, each a
+       The MSHR bound of 665 cycles at 2 MSHRs is split into parts, each a
        proof of its own unit (``make formal``): ``mshr_entry_join`` bounds an
        entry's own
        cycles per step and its steps under the waits that
@@ -79,7 +79,7 @@ The status column gives the reason.
        the L1 arrays' answer times, a free writeback entry, the hand-over
        grant and one change of the line per allocation are assumed, not
        proved (test plan, Assumptions at unit ports). ``mshr_busy_bound``,
-       one property over the whole unit, stays undecided after 12 minutes
+       one property over the whole unit, stays undecided after 30 minutes
    * - 4
      - Hart 0 runs sd A; fence w,w; sd B and hart 1 runs sd B; fence w,w; sd A.
        Each hart holds back the acknowledgement of a younger-epoch grant behind

@@ -1015,9 +1015,9 @@ for 2 MSHRs and 4 L1 ways, and they hold when:
   read in the next cycle, and
 - no snoop and no uncached access arrives.
 
-A fill beat is not in that list, because the bank arbiter itself bounds it: a
-fill beat that has waited 16 cycles turns urgent and goes ahead of the load
-pipes, and is taken at most 20 cycles after it is offered.
+A fill beat is not in that list, because the bank arbiter itself bounds it
+(see the Flagler-LSU coherence protocol, Fill writes). A merge read also waits
+while the fill port is urgent, which that rule bounds too.
 
 An MSHR's busy time is the sum of the waits in the table, taken along its
 longest path: two tag probes and two victim choices (the line can change under
@@ -1046,7 +1046,7 @@ both fill beats, the install, the completion and the unlock.
    * - Get answer, each beat, from the grant
      - 8
    * - Fill beat write, each
-     - 62
+     - 13
    * - Install and unlock state writes, each
      - 4
    * - Announcement and wake, each
@@ -1060,7 +1060,7 @@ both fill beats, the install, the completion and the unlock.
    * - Own cycles of the completion, which include the acknowledgement hold
      - 63
 
-The sum is 763 cycles, so every MSHR frees within 763 cycles of its
+The sum is 665 cycles, so every MSHR frees within 665 cycles of its
 allocation. A writeback entry stays at most 142 cycles: 38 for its victim read,
 96 for its PutM behind the other 7 entries, and 8 for the acknowledgement. At
 other MSHR counts the arbitration waits grow with the count and no figure is
@@ -1564,7 +1564,7 @@ Where requests meet
    * - A load and a snoop to one tag set-bank
      - The snoop wins (it claims the ports a cycle ahead). The load replays
    * - A load and a fill or store-buffer write to one bank
-     - The load wins, unless the write has waited past its bound
+     - The load wins, unless the write has waited past its bound. While the fill port is urgent, no load is granted a bank, so a load retries once in the next cycle and then replays (see the Flagler-LSU coherence protocol, Fill writes)
    * - A store address resolving while a younger overlapping load is in the TLB stage of a load pipe
      - The load forwards from the store or waits for its data, as if the address had been known a cycle earlier. A load that meets an uncached or faulting store this way waits for it or replays. No flush request
    * - A store address resolving while a younger overlapping load is in the DATA or WB stage, or is the first part of a split load waiting for its second part

@@ -259,29 +259,18 @@ Targets that are missed or not measured
 Failing tests
 -------------
 
-- ``lq_sweep_oldest_flush`` fails. When the core flushes from the oldest
-  live load while the LQ is full of loads that wait for misses (128 loads to
-  new lines, an L2 latency of 30 cycles), the L2 model stops on a grant that
-  the block has not acknowledged within 128 cycles, about 1,000 cycles into
-  the run. The coherence protocol sends an acknowledgement at the latest 64
-  cycles after the fill, and at the fill for a grant whose loads were all
-  flushed. ``lq_sweep``, which flushes only from the youngest live load,
-  passes, and ``miss_flush_*`` never flush the oldest load. The
-  acknowledgement itself is not held. The grant's MSHR waits in its fill step
-  for the single fill port of ``flg_mshr_dc_arb``. Each flush sends every live
-  load through a load pipe again, so a load holds a bank of the fill's first
-  half in nearly every cycle. Each fill then waits the 16 cycles to urgency,
-  counted afresh for every offer, and the port serves the MSHRs in turn, so the
-  last of 15 queued fills is written about 270 cycles after its grant. Keeping
-  the wait count across queued fills removes the failure (grants acknowledged
-  within 27 cycles). That change is not yet in the design, because with each
-  form tried so far ``lq_sweep`` or ``lq_sweep_snoops`` misses one LQ index
-  of its replay coverage on its fixed seed, and those sweeps need more rounds
-  before the change can land without a failing test. With the fault removed this test still fails the replay coverage
-  that every ``lq_sweep`` run checks (24 LQ indices without a replayed load
-  and no re-execute request at index 0 in 100 rounds), and the same knobs with
-  flushes from the youngest load fail it too. ``flg_mshr_checker`` asserts
-  that every grant is acknowledged within 128 cycles of its last beat.
+- ``lq_sweep_oldest_flush`` fails on the replay coverage that every
+  ``lq_sweep`` run checks, not on its timing or protocol checks. The core
+  flushes from the oldest live load while the LQ is full of loads that wait
+  for misses (128 loads to new lines, an L2 latency of 30 cycles), so every
+  live load goes through a load pipe again and the flushes take the place of
+  the rounds that the coverage needs. In its 100 rounds 26 LQ indices see no
+  replayed load, 39 none issued in the cycle after dispatch and 51 none issued
+  later, and no re-execute request names a load at an end of the LQ or past
+  its wrap. The same knobs with flushes from the youngest load fail the
+  coverage too. Every grant in it is acknowledged within the coherence
+  protocol's 128 cycles, and its fills keep the fill port's bounds, both of
+  which ``flg_mshr_checker`` asserts.
 - ``lq_sweep_late_data`` fails on two of the sweep's coverage checks, not on
   its timing checks. Every load in it that writes back forwarded bytes in t+4
   has its wakeup in t+2. Its late-data rounds take the place of the
@@ -313,7 +302,7 @@ Formal proofs
   on the buffer handling every byte place alike, which is read from the RTL
   and not proved. ``sb_cover`` reaches its covers only with the narrowed
   environment of its cover run.
-- The MSHR bound (763 cycles at 2 MSHRs) is proved in parts that join,
+- The MSHR bound (665 cycles at 2 MSHRs) is proved in parts that join,
   except that the writeback entry's stay is undecided (``writeback_bound``,
   abc pdr, stopped after 7 and 10 minutes, ``make formal-long``), and these
   waits are assumed without a proof: the L1 arrays take a request other than a
@@ -326,11 +315,28 @@ Formal proofs
 - A grant acknowledgement waits behind every snoop response, so its wait, and
   with it the MSHR bound, is bounded only while the L2's snoops to the block
   are.
-- ``mshr_busy_bound`` states the whole busy time (at most 255 cycles at 2
-  MSHRs) as one property on a model cut to 491 latches, and abc pdr left it
-  undecided after 12 minutes. Its bound was not derived from a worst case and
-  is below the 763 cycles of the parts, so it may be false. It runs only in
-  ``make formal-long``.
+- The fill port's bounds (``bank_arb_fill``) leave snoop data reads out. The
+  coherence protocol's cycle for each snoop read beat, and its count of read
+  beats per snoop, are read from the bank arbiter's priority and the snoop
+  unit's steps, not proved. ``flg_mshr_checker`` asserts the bounds in every
+  test, without the cycles in which a snoop read takes a bank.
+- The fill write bound of 2M + 13 cycles from a grant's last beat rests on the
+  round-robin fill arbiter letting at most 2(M - 1) beats of other MSHRs go
+  first, which ``mshr_arb_fair_8`` and ``mshr_dc_arb_bound`` show at 8
+  requesters and at 2 MSHRs only. The cycles that the coherence protocol's
+  budget leaves for the snoop response channel (19 at 16 MSHRs, 5 with snoops
+  at their highest rate) are not proved at any MSHR count above 2, where the
+  MSHR bound gives 16 cycles for the acknowledgement's grant and transfer.
+  Simulation checks the 128-cycle limit and the 64-cycle release at 4 and 16
+  MSHRs (``flg_mshr_checker``).
+- The store-buffer drain proofs (``sb_drain_*``) assume that the L1 takes a
+  merge read within 2 cycles. A merge read also waits while the fill port is
+  urgent, for at most one busy spell of the port, and those wrappers do not
+  model that wait.
+- ``mshr_busy_bound`` states the whole busy time as one property on a model
+  cut to 481 latches, with the MSHR bound of the parts (665 cycles
+  at 2 MSHRs) as its bound. abc pdr left it undecided after 30 minutes, run
+  beside test builds (frame 25). It runs only in ``make formal-long``.
 - The store buffer drains under contention because of the held grant
   acknowledgement, and ``sb_drain_step`` and ``sb_drain_losses`` state the
   oldest entry's progress and losses with any number of losses of its line
@@ -486,6 +492,10 @@ Timing paths known from reading
   same cycle. This path has not been timed. The WB-stage outcome, its cancel
   output and the LQ update no longer see the resolving address, because the
   match for a load in WB or a held first part is registered a cycle ahead.
+- The fill port's urgent flag now blocks every load's bank grant and the way
+  predictors' reads. It comes from the fill offer and the lost-cycle count,
+  both registers of the miss handling unit, and no longer from the fill's bank
+  grant, but the new paths to the macro enables have not been synthesized.
 - The store buffer's ahead register and the WB-stage match a cycle ahead have
   not been through the design review that the plan's other changes had.
 - The line filters of the store buffer recompute their bucket maps from every
@@ -541,6 +551,17 @@ Limits of the split path and forwarding
 Measured weaknesses
 -------------------
 
+- While the fill port is urgent, no load is granted a data bank and no merge
+  read is taken, until the port has no fill beat to offer, and the way
+  predictors skip their reads so that the fills' partial tags can be written.
+  It leaves ``figure_resident`` at 1.846 loads per cycle with no way
+  mispredicts, and moves ``figure_way_reads`` from 1.106 to 1.118 reads per
+  load, ``figure_streaming`` from 14.90 to 14.84 misses outstanding and
+  ``figure_store_streaming`` from 13.41 to 13.23. Without the skipped
+  predictor reads, the loads that retry in every cycle of an urgent spell kept
+  the predictors' update buffers from draining, and the resident trace fell to
+  1.41 loads per cycle with 0.30 way mispredicts per load. This rule has not
+  been through the design review that the plan's other changes had.
 - The store streaming figure counts busy MSHRs, and a store's MSHR stays busy
   while it holds the grant acknowledgement for the entry that drains first.
 - The resident-trace figure of 1.845 loads per cycle is measured with the core
@@ -578,7 +599,7 @@ Measured weaknesses
 - The way predictor's update buffer drops updates when both pipes leave it few
   free cycles. Predictions stay correct, only their accuracy falls.
 - ``figure_way_reads`` rose from 1.083 to 1.098 reads per load with the in-pipe
-  replays, and gives 1.117 on the current design (target at most 1.15).
+  replays, and gives 1.118 on the current design (target at most 1.15).
 
 Corner cases found by reading
 -----------------------------

@@ -198,7 +198,7 @@ Top-level tests
        within 800 cycles for each line and for each snoop to one of them before
        the round closes. The 800 cycles are one round of the drain in the Miss
        and drain bounds section of the interface specification: a tag probe and
-       its answer (5 cycles), the MSHR bound of 763 cycles and 16 lane writes
+       its answer (5 cycles), the MSHR bound of 665 cycles and 16 lane writes
        of 2 cycles. That section gives figures only at 2 MSHRs and without
        snoops, so the bound only catches a hang or a livelock, and the test
        prints the longest drain and its share of the bound. At least as many
@@ -1020,7 +1020,9 @@ channels or the L1 fill port hold a request back, or a snoop is in progress,
 because the full-size L2 model answers in 40 cycles and 16 MSHRs share the
 ports. ``flg_mshr_checker`` counts those waits as well, because it asserts
 that every grant is acknowledged within 128 cycles of its last beat, the limit
-of the L2 model. No checker states the per-port waits of ``mshr_surround``, which checks
+of the L2 model. It also asserts that every acknowledgement is released within
+64 cycles of its fill's write, and the fill port's bounds of ``bank_arb_fill``
+at every MSHR count, without the cycles in which a snoop read takes a bank. No checker states the per-port waits of ``mshr_surround``, which checks
 both of its MSHRs rather than a tracked one. ``flg_mshr_entry_checker`` states
 the parts of the MSHR bound that do not depend on the MSHR count: at most 3
 cycles of an entry's own in each step, 63 in the completion, and 11 steps
@@ -1200,8 +1202,8 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
    * - ``mshr_entry_join``
      - The same, with every wait as long as the other parts of the MSHR bound
        prove it, and the acknowledgement of a store grant for an entry that may
-       drain held until the store buffer reports the line used or 63 cycles
-       after the install.
+       drain held until the store buffer reports the line used or 64 cycles
+       after the fill is written.
      - As above
      - Unbounded, abc pdr
      - ``flg_mshr_entry_checker``, and the hold bound of ``flg_mshr_checker``
@@ -1221,23 +1223,25 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
    * - ``mshr_dc_arb_bound``
      - At 2 MSHRs an entry's tag probe is granted within 3 cycles and
        answered within 2 cycles of the grant, its victim choice is taken
-       within 6, its state write within 4 and its fill beat within 62, only
+       within 6, its state write within 4 and its fill beat within 13, only
        when it asks. A probe answer goes to the entry that sent the probe,
        and a writeback read is granted within 1 cycle and answered to its
        writeback entry.
      - ``flg_mshr_dc_arb`` with two ``flg_mshr_entry``
-     - Unbounded, abc pdr, tight except the fill bound
+     - Unbounded, abc pdr, tight
      - ``flg_mshr_entry_checker`` (the waits are outside its own cycles),
        ``flg_mshr_dc_arb_checker`` (a probe answer comes in the cycle after
        the L1's take and goes to one owner, and a probe that is not taken
        stays on the port unchanged)
    * - ``bank_arb_fill``
-     - A fill beat is taken at most 20 cycles after it is offered, 16 of them
-       before it turns urgent.
+     - A fill beat is taken at most 11 cycles after it is offered, and the
+       fill port loses at most 3 cycles while it is urgent, however long it
+       stays urgent.
      - ``flg_bank_arb``, 4 ways, with the load pipe stages and merge
        reservations registered as in ``flg_dcache``
      - Unbounded, abc pdr, tight
-     - none
+     - ``flg_mshr_checker`` (``a_fill_beat_wait``, ``a_fill_urgent_losses``,
+       leaving out cycles in which a snoop read takes a bank)
    * - ``writeback_bound``
      - A line read offer lasts at most 4 cycles and a PutM at most 12, at most
        7 other entries' reads or PutMs go ahead of the tracked entry's, and a
@@ -1265,8 +1269,9 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
      - Cover, depth 26, smtbmc with yices
      - ``flg_mshr_bound_checker``
    * - ``mshr_busy_bound``
-     - At 2 MSHRs every MSHR frees within 255 cycles of its allocation, with
-       the waits of ``mshr_surround`` asserted beside it.
+     - At 2 MSHRs every MSHR frees within 665 cycles of its allocation, the
+       MSHR bound of the specification, with the waits of ``mshr_surround``
+       asserted beside it.
      - ``flg_mshr`` with all its children, 2 MSHRs
      - Unbounded, abc pdr (``make formal-long``), undecided
      - ``flg_mshr_bound_checker``
@@ -1444,8 +1449,8 @@ push port.
   uncached accesses are not driven. ``mshr_bound_cover`` runs in the same
   wrapper.
 - ``mshr_entry_join``: the rules of ``mshr_entry_bound`` with every shared
-  port granting within 62 cycles, a tag probe answered and an acknowledgement
-  sent within 62 cycles, each L2 beat within 8 cycles of the grant, and a
+  port granting within 15 cycles, a tag probe answered and an acknowledgement
+  sent within 15 cycles, each L2 beat within 8 cycles of the grant, and a
   writeback entry holding the line or the victim read for at most 154 cycles.
 - ``mshr_arb_fair_2`` and ``mshr_arb_fair_8``: requests and advances are free.
 - ``coh_arb_bound``: the L2 takes a request and a snoop response within 2
@@ -1458,13 +1463,16 @@ push port.
   idle, on lines of 4 bits whose set is their low bits. The Get, wake,
   announce and acknowledgement ports grant only requests, at any time, and the
   L2 answers a granted Get with two data beats or one upgrade grant, one entry
-  a cycle. The L1 takes a fill beat within 21 cycles, the bound of
-  ``bank_arb_fill``, and each other request within 2 cycles, answers a probe
+  a cycle. The L1 takes a fill beat within 11 cycles and loses at most 3
+  cycles while the fill port is urgent, the bounds of ``bank_arb_fill``, and
+  takes each other request within 2 cycles, answers a probe
   and a line read in the next cycle, and names victims in the victim set. Snoops are not
   driven and a writeback entry is always free, because the wait for one is its
   own term of the bound.
-- ``bank_arb_fill``: a fill beat is held until taken and turns urgent after
-  16 cycles of waiting, as the MSHR port arbiter makes it. A load in the TLB
+- ``bank_arb_fill``: a fill beat is held until taken. The fill port turns
+  urgent after 8 lost cycles since it last stood empty and stays urgent until
+  it empties, as the MSHR port arbiter makes it, and a new beat may follow
+  every take. A load in the TLB
   stage follows a grant of its pipe in the cycle before, and a re-read follows
   a load in the DATA stage of the cycle before, on the same bank. A merge
   reservation follows a merge read taken one and two cycles before, and the
@@ -1490,7 +1498,8 @@ push port.
   GetM within seven cycles and grants only a line with a GetM out. A line is
   lost only while it is held, at any time, except from a grant that answers a
   GetM sent for an entry that may drain until the buffer reports that entry
-  used, or 48 cycles (the MSHR's hold of 63 cycles less its wake), so the
+  used, or 41 cycles (the MSHR's hold of 64 cycles from the fill's write
+  less its install and its wake), so the
   number of losses is not limited by the environment. Pushes name 8 lines
   (three line bits), and registers without a reset start at zero, as in
   ``mshr_busy_bound``. Uncached stores and grant errors are not driven, and
@@ -1535,7 +1544,7 @@ The MSHR bound of the interface specification (Miss and drain bounds) is
 proved in parts, one for each unit that an MSHR waits on, at 2 MSHRs. The
 table below names, for each assumption that a part makes at a port between
 units, the proof that asserts it, or why none does. ``mshr_entry_join`` runs the
-one-entry proof with every port wait allowed up to 62 cycles, each L2 beat up
+one-entry proof with every port wait allowed up to 15 cycles, each L2 beat up
 to 8 cycles after the grant and the writeback waits up to 154 cycles, which
 covers every wait that the other parts prove. Under these it shows that an
 entry spends at most 3 cycles of its own in a step other than the completion,
@@ -1544,7 +1553,7 @@ the acknowledgement of a store grant for an entry that may drain is held until
 the store buffer reports the line used or the hold ends. ``mshr_dc_arb_bound``
 runs the two real entries on the L1 port arbiter, so their requests behave as
 the entries make them, with the lines narrowed to 4 bits. The sum of the
-waits along the longest path is 763 cycles, as the specification gives.
+waits along the longest path is 665 cycles, as the specification gives.
 
 .. list-table:: Assumptions at unit ports and the proofs that assert them
    :header-rows: 1
@@ -1562,12 +1571,12 @@ waits along the longest path is 763 cycles, as the specification gives.
      - Proved
    * - A tag probe is granted within 3 cycles and answered within 2 cycles of
        the grant
-     - ``mshr_entry_join`` (62 and 62)
+     - ``mshr_entry_join`` (15 and 15)
      - ``mshr_dc_arb_bound`` (``a_probe_wait``, ``a_answer_wait``,
        ``a_probe_answer``)
      - Proved
    * - A victim choice is taken within 6 cycles once a writeback entry is free
-     - ``mshr_entry_join`` (62)
+     - ``mshr_entry_join`` (15)
      - ``mshr_dc_arb_bound`` (``a_victim_wait``)
      - Proved
    * - A free writeback entry is found within 142 cycles
@@ -1575,22 +1584,22 @@ waits along the longest path is 763 cycles, as the specification gives.
      - Argued from the writeback stay: at 2 MSHRs a freed entry goes to one of
        the two victim choices
      - Not proved
-   * - A state write is granted within 4 cycles, a fill beat within 62
-     - ``mshr_entry_join`` (62)
+   * - A state write is granted within 4 cycles, a fill beat within 13
+     - ``mshr_entry_join`` (15)
      - ``mshr_dc_arb_bound`` (``a_state_wait``, ``a_fill_wait``)
      - Proved
    * - A Get and an acknowledgement are granted within 15 cycles
-     - ``mshr_entry_join`` (62)
+     - ``mshr_entry_join`` (15)
      - ``mshr_arb_fair_2`` (``a_passed_over``: passed over at most once) with
        ``coh_arb_bound`` (``a_get_wait``, ``a_ack_wait``: at most 7 cycles a
        grant)
      - Proved
    * - A wake and an announcement are granted within 1 cycle
-     - ``mshr_entry_join`` (62)
+     - ``mshr_entry_join`` (15)
      - ``mshr_arb_fair_2``, because both arbiters advance in every cycle in
        which they grant
      - Proved
-   * - A hand-over answer is granted within 62 cycles
+   * - A hand-over answer is granted within 15 cycles
      - ``mshr_entry_join``
      - ``flg_mshr_alloc`` has no proof of its own
      - Not proved
@@ -1613,9 +1622,10 @@ waits along the longest path is 763 cycles, as the specification gives.
      - Argued: without snoops only a victim take of the line touches it, and
        the line stays out of the L1 until the entry installs it
      - Not proved
-   * - The L1 takes a fill beat within 20 cycles
-     - ``mshr_dc_arb_bound`` (21)
-     - ``bank_arb_fill`` (``a_fill_wait``), without snoops, with the load pipe
+   * - The L1 takes a fill beat within 11 cycles and loses at most 3 cycles
+       while the fill port is urgent
+     - ``mshr_dc_arb_bound`` (11 and 3)
+     - ``bank_arb_fill`` (``a_fill_wait``, ``a_urgent_losses``), without snoops, with the load pipe
        stages and merge reservations as the L1 registers them
      - Proved
    * - The L1 arrays take any other request within 2 cycles and answer in the
@@ -1645,7 +1655,7 @@ waits along the longest path is 763 cycles, as the specification gives.
        neither is driven
      - Not proved
    * - No buffered line is lost between a grant for an entry that may drain
-       and its use, for 48 cycles
+       and its use, for 41 cycles
      - ``sb_drain_step``, ``sb_drain_losses``, ``sb_drain_bound``
      - ``mshr_entry_join`` (``a_store_ack_held``) for the MSHR's hold, with
        the L2's rule of no snoop before the acknowledgement and the L1's lock
@@ -1657,11 +1667,10 @@ waits along the longest path is 763 cycles, as the specification gives.
      - Not proved
 
 Two earlier attempts at one property over the whole unit stay undecided:
-``mshr_busy_bound`` states the whole busy time of both MSHRs (at most 255
-cycles) beside the waits of ``mshr_surround``, with lines narrowed to 4 bits
-and registers without a reset starting at zero, and abc pdr ran it alone for
-12 minutes (frame 34) without a result. Its bound was not derived from a worst
-case and is below the 763 cycles derived above, so it may also be false. A
+``mshr_busy_bound`` states the whole busy time of both MSHRs (at most 665
+cycles, the sum derived above) beside the waits of ``mshr_surround``, with
+lines narrowed to 4 bits and registers without a reset starting at zero, and
+abc pdr ran it for 30 minutes beside test builds (frame 25) without a result. A
 single property of a writeback entry's whole stay (at most 127 cycles) ran with
 abc pdr for 10 and 15 minutes, with and without a tracked entry, without a
 result, and ``writeback_bound``, which states the stay in parts, ran for 7 and
@@ -1759,7 +1768,7 @@ bank at least every 16 cycles, and ``sb_drain_losses`` that it loses its line
 at most 3 times while it is the oldest, with the losses free outside the held
 acknowledgement of a grant for an entry that may drain. The hold is the MSHR's
 (``a_store_ack_held`` of ``mshr_entry_join``), and the wrapper assumes it for
-48 cycles after the grant. With these, the oldest entry would leave within
+41 cycles after the grant. With these, the oldest entry would leave within
 4 rounds of a tag probe, a GetM and its bank writes. abc pdr ran the two
 properties together for 10 minutes (frame 17), ``sb_drain_losses`` alone for
 15 minutes (frame 11) and ``sb_drain_step`` alone for 10 minutes (frame 10)

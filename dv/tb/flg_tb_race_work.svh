@@ -16,7 +16,7 @@
       drain_lines = 24;
       // One drain round at 2 MSHRs: a tag probe grant and answer, the MSHR bound and a line of 16
       // lane writes, each taken within 2 cycles
-      drain_bound_round = 5 + 763 + 16 * 2;
+      drain_bound_round = 5 + 665 + 16 * 2;
       void'($value$plusargs("race_case=%s", race_case));
       void'($value$plusargs("rob_skip=%d", rob_skip));
       void'($value$plusargs("race_min=%d", race_min));
