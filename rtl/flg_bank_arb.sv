@@ -8,6 +8,7 @@ module flg_bank_arb
     localparam int RowWidth = SET_WIDTH + 1,
     localparam int MacroSelWidth = WAY_WIDTH - 1
 ) (
+    input logic clk,
     input logic rst,
 
     // AG stage requests for the next cycle
@@ -49,6 +50,7 @@ module flg_bank_arb
     input  logic [BEAT_WIDTH-1:0] fill_data,
     input  logic                  fill_urgent,
     output logic                  fill_ready,
+    output logic                  fill_holds_loads,
 
     // Line read
     input  logic                 read_valid,
@@ -104,6 +106,7 @@ module flg_bank_arb
 
   logic write_reserved;
   logic fill_draining;
+  logic urgent_lost_q;
   logic snoop_go;
   logic urgent_fill_go;
   logic urgent_write_go;
@@ -142,9 +145,17 @@ module flg_bank_arb
 
   assign write_reserved = write_valid && reserve_now_valid && write_bank == reserve_now_bank;
 
-  // An urgent fill port holds off merge reads and every new load until it empties, because a
-  // merge write or a re-read two cycles on could take the bank of the next queued beat
+  // An urgent fill port holds off merge reads until it empties, and every new load from its
+  // first lost cycle on, because a merge write or a re-read two cycles on could take the bank
+  // of the next queued beat
   assign fill_draining  = fill_valid && fill_urgent;
+
+  always_ff @(posedge clk) begin
+    if (rst || !fill_valid) urgent_lost_q <= 1'b0;
+    else if (fill_urgent && !fill_ready) urgent_lost_q <= 1'b1;
+  end
+
+  assign fill_holds_loads = fill_draining && urgent_lost_q;
 
   // Grant snoop reads and urgent requests ahead of the load pipes
   always_comb begin
@@ -253,7 +264,7 @@ module flg_bank_arb
     blocked = '0;
     if (reserve_next_valid) blocked |= bank_bit(reserve_next_bank);
     if (read_valid && (read_snoop || read_urgent) && !read_ready) blocked |= read_banks;
-    if (fill_draining) blocked = '1;
+    if (fill_draining && (urgent_lost_q || !fill_ready)) blocked = '1;
     if (write_valid && write_urgent && !write_reserved && !urgent_write_go) blocked |= write_mask;
     if (merge_valid && merge_urgent && !urgent_merge_go) blocked |= merge_mask;
 

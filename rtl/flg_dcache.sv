@@ -134,6 +134,7 @@ module flg_dcache
   logic                                                                 victim_read_grant;
 
   // Way predictor updates
+  logic                                                                 pred_read_held;
   logic [            1:0]                                               pred_insert_valid;
   logic [            1:0][        SET_WIDTH-1:0]                        pred_insert_set;
   logic [            1:0][        WAY_WIDTH-1:0]                        pred_insert_way;
@@ -229,6 +230,7 @@ module flg_dcache
   flg_bank_arb #(
       .L1_WAYS(L1_WAYS)
   ) u_bank_arb (
+      .clk               (clk),
       .rst               (rst),
       .ag_valid          (ag_valid),
       .ag_set            (ag_set),
@@ -260,6 +262,7 @@ module flg_dcache
       .fill_data         (fill.fill_data),
       .fill_urgent       (fill.fill_urgent),
       .fill_ready        (fill.fill_ready),
+      .fill_holds_loads  (pred_read_held),
       .read_valid        (fill.read_valid),
       .read_snoop        (fill.read_snoop),
       .read_urgent       (read_urgent),
@@ -408,13 +411,9 @@ module flg_dcache
       .data_mispredict (data_mispredict)
   );
 
-  // Skip predictor reads while the urgent fill port keeps every load off the banks, so that
-  // the fills' partial tags find free cycles to be written
-  logic pred_read_held;
-
-  assign pred_read_held = fill.fill_valid && fill.fill_urgent;
-
   // Way predictors, one a pipe
+  // A predictor skips its read while the urgent fill port keeps every load off the banks, so
+  // that the fills' partial tags find free cycles to be written
   for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_pipe
     flg_way_pred #(
         .L1_WAYS(L1_WAYS)

@@ -128,6 +128,7 @@ module flg_bank_arb_formal
   flg_bank_arb #(
       .L1_WAYS(L1_WAYS)
   ) u_bank_arb (
+      .clk               (clk),
       .rst               (rst),
       .ag_valid          (ag_valid),
       .ag_set            (ag_set),
@@ -159,6 +160,7 @@ module flg_bank_arb_formal
       .fill_data         (fill_data),
       .fill_urgent       (fill_urgent),
       .fill_ready        (fill_ready),
+      .fill_holds_loads  (),
       .read_valid        (read_valid),
       .read_snoop        (1'b0),
       .read_urgent       (read_urgent),
