@@ -50,7 +50,6 @@ module flg_bank_arb
     input  logic [BEAT_WIDTH-1:0] fill_data,
     input  logic                  fill_urgent,
     output logic                  fill_ready,
-    output logic                  fill_holds_loads,
 
     // Line read
     input  logic                 read_valid,
@@ -154,8 +153,6 @@ module flg_bank_arb
     if (rst || !fill_valid) urgent_lost_q <= 1'b0;
     else if (fill_urgent && !fill_ready) urgent_lost_q <= 1'b1;
   end
-
-  assign fill_holds_loads = fill_draining && urgent_lost_q;
 
   // Grant snoop reads and urgent requests ahead of the load pipes
   always_comb begin

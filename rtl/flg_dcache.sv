@@ -262,7 +262,6 @@ module flg_dcache
       .fill_data         (fill.fill_data),
       .fill_urgent       (fill.fill_urgent),
       .fill_ready        (fill.fill_ready),
-      .fill_holds_loads  (pred_read_held),
       .read_valid        (fill.read_valid),
       .read_snoop        (fill.read_snoop),
       .read_urgent       (read_urgent),
@@ -411,9 +410,12 @@ module flg_dcache
       .data_mispredict (data_mispredict)
   );
 
+  // Skip predictor reads while the fill port is urgent, so that the fills' partial tags find
+  // free cycles to be written. Loads that retry against urgent fill beats would read in every
+  // cycle.
+  assign pred_read_held = fill.fill_valid && fill.fill_urgent;
+
   // Way predictors, one a pipe
-  // A predictor skips its read while the urgent fill port keeps every load off the banks, so
-  // that the fills' partial tags find free cycles to be written
   for (genvar pipe = 0; pipe < LOAD_PIPES; pipe++) begin : g_pipe
     flg_way_pred #(
         .L1_WAYS(L1_WAYS)

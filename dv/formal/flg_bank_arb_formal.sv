@@ -160,7 +160,6 @@ module flg_bank_arb_formal
       .fill_data         (fill_data),
       .fill_urgent       (fill_urgent),
       .fill_ready        (fill_ready),
-      .fill_holds_loads  (),
       .read_valid        (read_valid),
       .read_snoop        (1'b0),
       .read_urgent       (read_urgent),
