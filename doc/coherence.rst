@@ -258,9 +258,10 @@ directly when it has arrived. A fill beat normally gives way to the load pipes.
 The fill port counts the cycles in which its offered beat is not written, from
 the cycle it last stood empty, and after 8 such cycles it turns urgent. It
 stays urgent until it has no beat to offer. While it is urgent, its beats go
-ahead of the load pipes, no new load is granted a data bank, and no merge read
-is taken, so a merge write or a re-read after a way mispredict cannot take the
-banks of the next queued beat two cycles later.
+ahead of the load pipes and no merge read is taken. From the first cycle in
+which an urgent beat is not written until the port empties, no new load is
+granted a data bank either, so that no merge write or re-read after a way
+mispredict can take the banks of a queued beat two cycles later.
 
 With these rules the fill port loses at most 3 cycles while it is urgent,
 however many beats are queued, so it loses at most 11 cycles in one busy spell

@@ -1564,7 +1564,7 @@ Where requests meet
    * - A load and a snoop to one tag set-bank
      - The snoop wins (it claims the ports a cycle ahead). The load replays
    * - A load and a fill or store-buffer write to one bank
-     - The load wins, unless the write has waited past its bound. While the fill port is urgent, no load is granted a bank, so a load retries once in the next cycle and then replays (see the Flagler-LSU coherence protocol, Fill writes)
+     - The load wins, unless the write has waited past its bound. While the urgent fill port holds the loads off, no load is granted a bank, so a load retries once in the next cycle and then replays (see the Flagler-LSU coherence protocol, Fill writes)
    * - A store address resolving while a younger overlapping load is in the TLB stage of a load pipe
      - The load forwards from the store or waits for its data, as if the address had been known a cycle earlier. A load that meets an uncached or faulting store this way waits for it or replays. No flush request
    * - A store address resolving while a younger overlapping load is in the DATA or WB stage, or is the first part of a split load waiting for its second part

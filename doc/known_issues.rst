@@ -264,8 +264,8 @@ Failing tests
   flushes from the oldest live load while the LQ is full of loads that wait
   for misses (128 loads to new lines, an L2 latency of 30 cycles), so every
   live load goes through a load pipe again and the flushes take the place of
-  the rounds that the coverage needs. In its 100 rounds 26 LQ indices see no
-  replayed load, 39 none issued in the cycle after dispatch and 51 none issued
+  the rounds that the coverage needs. In its 100 rounds 28 LQ indices see no
+  replayed load, 42 none issued in the cycle after dispatch and 41 none issued
   later, and no re-execute request names a load at an end of the LQ or past
   its wrap. The same knobs with flushes from the youngest load fail the
   coverage too. Every grant in it is acknowledged within the coherence
@@ -492,10 +492,11 @@ Timing paths known from reading
   same cycle. This path has not been timed. The WB-stage outcome, its cancel
   output and the LQ update no longer see the resolving address, because the
   match for a load in WB or a held first part is registered a cycle ahead.
-- The fill port's urgent flag now blocks every load's bank grant and the way
-  predictors' reads. It comes from the fill offer and the lost-cycle count,
-  both registers of the miss handling unit, and no longer from the fill's bank
-  grant, but the new paths to the macro enables have not been synthesized.
+- The urgent fill port now holds every load off the banks, not only those of
+  its beat. The hold follows a register of the bank arbiter once an urgent
+  beat has lost a cycle, and in that first cycle the fill's own bank grant, as
+  the hold of the fill's banks did before. The way predictors' read gate comes
+  from registers alone. Neither path has been synthesized.
 - The store buffer's ahead register and the WB-stage match a cycle ahead have
   not been through the design review that the plan's other changes had.
 - The line filters of the store buffer recompute their bucket maps from every
@@ -551,17 +552,21 @@ Limits of the split path and forwarding
 Measured weaknesses
 -------------------
 
-- While the fill port is urgent, no load is granted a data bank and no merge
-  read is taken, until the port has no fill beat to offer, and the way
-  predictors skip their reads so that the fills' partial tags can be written.
-  It leaves ``figure_resident`` at 1.846 loads per cycle with no way
-  mispredicts, and moves ``figure_way_reads`` from 1.106 to 1.118 reads per
-  load, ``figure_streaming`` from 14.90 to 14.84 misses outstanding and
-  ``figure_store_streaming`` from 13.41 to 13.23. Without the skipped
-  predictor reads, the loads that retry in every cycle of an urgent spell kept
-  the predictors' update buffers from draining, and the resident trace fell to
-  1.41 loads per cycle with 0.30 way mispredicts per load. This rule has not
-  been through the design review that the plan's other changes had.
+- While the fill port is urgent, no merge read is taken and the way
+  predictors skip their reads, so that the fills' partial tags can be
+  written, and once an urgent beat has lost a cycle no load is granted a data
+  bank until the port empties. A load that passes the AG stage in an urgent
+  spell has no prediction, so it re-reads if it hits. Against the design
+  before this rule, ``figure_resident`` moves from 1.846 to 1.843 loads per
+  cycle (0.001 way mispredicts per load), ``figure_way_reads`` from 1.106 to
+  1.124 reads per load, ``figure_streaming`` from 14.90 to 14.79 misses
+  outstanding, ``figure_store_streaming`` from 13.41 to 13.23, and the
+  streaming phase of ``unit_l1`` from 15.86 to 14.56, which is also 1.21
+  data-way reads per load there. The last figure fell to 13.92, below the
+  target, while the loads were held off for the whole spell, and the resident
+  trace fell to 1.41 loads per cycle with 0.30 way mispredicts per load while
+  the predictors read in every cycle of a spell. This rule has not been
+  through the design review that the plan's other changes had.
 - The store streaming figure counts busy MSHRs, and a store's MSHR stays busy
   while it holds the grant acknowledgement for the entry that drains first.
 - The resident-trace figure of 1.845 loads per cycle is measured with the core
@@ -599,7 +604,7 @@ Measured weaknesses
 - The way predictor's update buffer drops updates when both pipes leave it few
   free cycles. Predictions stay correct, only their accuracy falls.
 - ``figure_way_reads`` rose from 1.083 to 1.098 reads per load with the in-pipe
-  replays, and gives 1.118 on the current design (target at most 1.15).
+  replays, and gives 1.124 on the current design (target at most 1.15).
 
 Corner cases found by reading
 -----------------------------

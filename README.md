@@ -214,10 +214,10 @@ because Spike in this package traps on misaligned accesses.
 | Load-to-use latency, way mispredict | 5 cycles | 5 | `make test` (test `latency`) |
 | Load-to-use latency, forwarded load | 4 cycles | 4 | `make test` (test `latency`) |
 | Load-to-use latency, pipe 1 of a bank conflict | none | 5 | `make test` (test `bank_pairs`) |
-| Loads per cycle, L1-resident trace (one store per four loads, random banks) | at least 1.8 | 1.846 | `make test` (test `figure_resident`) |
-| Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.118 | `make test` (test `figure_way_reads`) |
-| Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.84 | `make test` (test `figure_streaming`) |
-| Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 15.86 | `make test` (unit suite `unit_l1`) |
+| Loads per cycle, L1-resident trace (one store per four loads, random banks) | at least 1.8 | 1.843 | `make test` (test `figure_resident`) |
+| Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.124 | `make test` (test `figure_way_reads`) |
+| Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.79 | `make test` (test `figure_streaming`) |
+| Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 14.56 | `make test` (unit suite `unit_l1`) |
 | Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.23 | `make test` (test `figure_store_streaming`) |
 | Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 20.5% (63 of 307 snoops) | `make test` (test `figure_snoop_filter`) |
 | Full LQ searches per snoop, snoops to lines no load reads | at most 25% | 2.0% (6 of 304 snoops) | `make test` (test `figure_snoop_filter_dropped`) |
