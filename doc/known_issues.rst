@@ -282,13 +282,6 @@ Failing tests
   and no re-execute request at index 0 in 100 rounds), and the same knobs with
   flushes from the youngest load fail it too. ``flg_mshr_checker`` asserts
   that every grant is acknowledged within 128 cycles of its last beat.
-- ``lq_sweep_late_data`` fails on two of the sweep's coverage checks, not on
-  its timing checks. Every load in it that writes back forwarded bytes in t+4
-  has its wakeup in t+2. Its late-data rounds take the place of the
-  ordering-violation rounds, so no re-execute request is raised and the check
-  for one at index 0, at the last LQ index and past the wrap always fails. On
-  its seed, LQ index 33 also sees no replayed load issued in the cycle after
-  dispatch.
 
 Formal proofs
 -------------

@@ -511,16 +511,18 @@ against the ROB and the committed stores.
      - As ``lq_sweep``. The L2 model fails a grant that is not acknowledged
        within 128 cycles. Listed as a known failure.
    * - ``lq_sweep_late_data``
-     - ``lq_sweep`` without flushes, with half of the store rounds issuing the
-       store's data in the load's TLB stage and the other half resolving the
-       store's address in the load's AG stage.
+     - ``lq_sweep`` without flushes. Its store rounds away from the ends of
+       the LQ take turns at store data issued 10 to 16 cycles late, store
+       data issued in the load's TLB stage and a store address resolving in
+       the load's AG stage. The ordering-violation rounds are kept at the ends
+       of the LQ. Near the end of the LQ the rounds are padded with misses to
+       one new line, so that the violation's first load takes the last index
+       after one wrap and index 0 after the next.
      - As ``lq_sweep``, failing each writeback without a wakeup. The other
        sweeps count, and do not fail, a writeback without a wakeup when an
        older store to the load's bytes had its address issued one to three
        cycles before the load's last pass or its data issued from one cycle
-       before to one cycle after it. Listed as a known failure, because its
-       late-data rounds take the place of the ordering-violation rounds, so
-       two of the sweep's coverage checks cannot be met.
+       before to one cycle after it.
    * - ``sq_sweep``, ``sq_sweep_min``, ``sq_sweep_max``
      - 16 rounds on the default, minimum and maximum builds. In each round a
        load that issues late keeps the round's stores from committing while

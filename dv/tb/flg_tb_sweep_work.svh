@@ -97,7 +97,11 @@
       prog_op_t op;
       int fresh;
       int kind;
+      int store_round;
+      int position;
       bit first;
+      bit at_end;
+      bit last_turn;
       pick_sweep_pages(3, 1);
       foreach (sweep_warm_pages[i]) begin
         for (int line = 0; line < 64; line++) begin
@@ -114,10 +118,38 @@
         first = chance(first_pct);
         warm = sweep_warm_lines[urange(0, sweep_warm_lines.size() - 1)] + VA_WIDTH'(8 * urange(0, 7));
 
+        // Pad the late-data variant with misses to one new line near the end of the LQ, so that
+        // its violation's first load takes the last index after one wrap and index 0 after the
+        // next, and the last entries still see loads that replay
+        if (late_rounds != 0 && knobs.lq_entries > 0) begin
+          position = lq_count(ops) % knobs.lq_entries;
+          if (position == 0 || position + 4 >= knobs.lq_entries) begin
+            cold = warm;
+            if (position != 0 && fresh < 6 * 64) begin
+              cold = sweep_line(sweep_fresh_pages[fresh / 64], fresh % 64);
+              fresh++;
+            end
+            while (position != 0 && !(last_turn && position == knobs.lq_entries - 1)) begin
+              ops.push_back(sweep_load(cold + VA_WIDTH'(8 * urange(0, 7)), 1'b1, CHECK_SWEEP_MISS));
+              position = (position + 1) % knobs.lq_entries;
+            end
+            last_turn = !last_turn;
+          end
+        end
+
         // Every load takes the next LQ entry and a flush gives it back, so the loads of a round
         // sit at known indices. Put a violation on the last two entries and the first.
-        kind = round % 4;
-        if (knobs.lq_entries > 0 && (lq_count(ops) + 2) % knobs.lq_entries < 3) kind = 3;
+        at_end = knobs.lq_entries > 0 && (lq_count(ops) + 2) % knobs.lq_entries < 3;
+        kind = at_end ? 3 : round % 4;
+
+        // Choose the store round. The late-data variant gives its regular store rounds to late
+        // data, data in the load's TLB stage and an address in its AG stage in turn, and keeps the
+        // violations at the ends of the LQ, where the re-execute requests are counted.
+        if (late_rounds != 0 && at_end) store_round = 3;
+        else if (round % 12 == 3) store_round = 0;
+        else if (round % 12 == 7) store_round = 1;
+        else if (late_rounds != 0 && round % 12 == 11) store_round = 2;
+        else store_round = 3;
         case (kind)
           0, 2: begin
             if (fresh < 6 * 64) begin
@@ -143,26 +175,31 @@
             ops.push_back(sweep_load(warm ^ 64'h80, first, CHECK_SWEEP_HIT));
           end
           default: begin
-            if (round % 12 == 3) begin
-              // Store data arrives late, so the load waits for it
-              ops.push_back(sweep_store(warm, 0, 10 + urange(0, 6)));
-              ops.push_back(sweep_load(warm, first, CHECK_SWEEP_FORWARD));
-            end else if (round % 12 == 7 || (late_rounds != 0 && round % 2 == 1)) begin
-              // Store data issued in the load's TLB stage
-              ops.push_back(sweep_store(warm, 0, 1));
-              ops.push_back(sweep_load(warm, 1'b1, CHECK_SWEEP_FORWARD));
-            end else if (late_rounds != 0) begin
-              // Store address resolving in the load's AG stage
-              ops.push_back(sweep_store(warm, 0, 0));
-              op = sweep_load(warm, 1'b1, CHECK_SWEEP_FORWARD);
-              op.operand_delay = 2;
-              ops.push_back(op);
-            end else begin
-              // Store address resolves after the younger loads of its bytes have completed
-              ops.push_back(sweep_store(warm, 16 + urange(0, 8), 0));
-              ops.push_back(sweep_load(warm, 1'b1, CHECK_SWEEP_VIOLATION));
-              ops.push_back(sweep_load(warm, first, CHECK_SWEEP_VIOLATION));
-            end
+            case (store_round)
+              0: begin
+                // Store data arrives late, so the load waits for it
+                ops.push_back(sweep_store(warm, 0, 10 + urange(0, 6)));
+                ops.push_back(sweep_load(warm, first, CHECK_SWEEP_FORWARD));
+              end
+              1: begin
+                // Store data issued in the load's TLB stage
+                ops.push_back(sweep_store(warm, 0, 1));
+                ops.push_back(sweep_load(warm, 1'b1, CHECK_SWEEP_FORWARD));
+              end
+              2: begin
+                // Store address resolving in the load's AG stage
+                ops.push_back(sweep_store(warm, 0, 0));
+                op = sweep_load(warm, 1'b1, CHECK_SWEEP_FORWARD);
+                op.operand_delay = 2;
+                ops.push_back(op);
+              end
+              default: begin
+                // Store address resolves after the younger loads of its bytes have completed
+                ops.push_back(sweep_store(warm, 16 + urange(0, 8), 0));
+                ops.push_back(sweep_load(warm, 1'b1, CHECK_SWEEP_VIOLATION));
+                ops.push_back(sweep_load(warm, first, CHECK_SWEEP_VIOLATION));
+              end
+            endcase
             ops.push_back(sweep_load(warm ^ 64'h100, first, CHECK_SWEEP_HIT));
           end
         endcase

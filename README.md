@@ -782,14 +782,12 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   with the earlier netlists of the other units. A whole `make synth` has not
   been run on the present RTL, and load pipe 0 and 1's last one-term change
   of the TLB-stage wakeup was not synthesized.
-- Two new sweep tests fail and are listed (`make test`). In
+- A sweep test fails and is listed (`make test`). In
   `lq_sweep_oldest_flush`, flushes from the oldest live load with the LQ full
   of loads that wait for misses starve the MSHRs' single fill port, so a
   grant is acknowledged more than 128 cycles after its last beat, against the
   coherence protocol's 64 cycles. The cause is known and a one-line change to
   the fill urgency count removes it, but it is not in the design yet.
-  `lq_sweep_late_data` fails two of its own coverage checks that its stimulus
-  cannot meet.
 - The joined netlist of 66ff5fa passes the test `latency` in Verilator, but as plain
   logic that yosys made from the Liberty functions, in two-state simulation and
   without the bound checkers. Every unit netlist leaves reset from X with its
