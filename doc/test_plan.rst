@@ -547,6 +547,26 @@ against the ROB and the committed stores.
        and first SQ entries together, and at least 8 committed stores must wait
        in the SQ at once for room in the store buffer, as measured from
        ``sq_free_count`` and the stores in flight.
+   * - ``lq_flush_full``, ``lq_flush_full_min``
+     - Loads on the default and minimum builds along a walk over the lines of
+       20 data pages, more than the L1 holds, with one to three loads to each
+       line (the L2 answers in 40 cycles). After 15% of the loads comes a
+       store of random size to the load's line or to one of the eight lines
+       before it. The core model dispatches up to three operations a cycle, so
+       the LQ and every MSHR fill with misses. In each cycle in which
+       ``lq_free_count`` is 0 and ``evt_mshr_busy`` equals the MSHR count, the
+       core model flushes with a chance of 60 in a thousand from the oldest
+       live load, the youngest or one between them, chosen at random. Another
+       agent reads or takes one of the walk's lines about once every 17
+       cycles.
+     - Every load value and the final memory of every stored line match the
+       reference model, and the L2 model fails a grant that is not
+       acknowledged within 128 cycles of its last beat. Each of the three
+       flush kinds must come at least 5 times with the LQ and the MSHRs full,
+       at least 20 issued loads must be discarded before their writeback, a
+       flush must come within 32 cycles of a store's commit, so that
+       committed stores are still draining, and a snoop must be accepted
+       while the LQ and the MSHRs are full.
 
 Program traces
 --------------

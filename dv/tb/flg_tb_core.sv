@@ -101,6 +101,7 @@ module flg_tb_core
     input logic [LOAD_PIPES-1:0] evt_way_mispredict,
     input logic [LOAD_PIPES-1:0] evt_load_issue,
     input logic [LOAD_PIPES-1:0] evt_bank_conflict,
+    input logic [$clog2(MAX_MSHRS + 1)-1:0] evt_mshr_busy,
 
     output logic finished
 );
@@ -262,6 +263,7 @@ module flg_tb_core
   `include "flg_tb_core_sh.svh"
   `include "flg_tb_race_core.svh"
   `include "flg_tb_sweep_core.svh"
+  `include "flg_tb_flush_core.svh"
 
   // Reset state
   function automatic void clear_state();
@@ -681,6 +683,8 @@ module flg_tb_core
 
     if (sweep_flush()) return 1'b1;
 
+    if (flush_when_full()) return 1'b1;
+
     if (flush_after_miss()) return 1'b1;
 
     if (flush_after_fault()) return 1'b1;
@@ -790,6 +794,7 @@ module flg_tb_core
         store_commit_cycle[{
           stored.pa[PA_WIDTH-1:LINE_OFFSET_WIDTH], {LINE_OFFSET_WIDTH{1'b0}}
         }] = cycle;
+        last_store_commit = cycle;
       end
       note_written(rob[0].op);
       note_committed_singlehart(rob[0]);
@@ -1251,6 +1256,7 @@ module flg_tb_core
 
     oldest_rob_id = rob.size() > 0 ? rob[0].rob_id : next_rob_id;
     sweep_cycle_start();
+    flush_cycle_start();
     drive_csr();
     flushing = decide_flush();
     if (!flushing) begin
@@ -1442,6 +1448,7 @@ module flg_tb_core
     summarize_singlehart();
     summarize_race();
     summarize_sweep();
+    summarize_flush();
   endfunction
 
 endmodule

@@ -590,6 +590,7 @@ package flg_tb_pkg;
       read_singlehart_knobs();
       read_race_knobs();
       read_sweep_knobs();
+      read_flush_knobs();
       tables = new(knobs.mode == 2 ? 4 : 3);
     endfunction
 
@@ -628,6 +629,7 @@ package flg_tb_pkg;
         "sb_drain_race": build_sb_drain_race();
         "lq_sweep": build_lq_sweep();
         "sq_sweep": build_sq_sweep();
+        "flush_full": build_flush_full();
         default: begin
           if (singlehart_scenario()) build_singlehart();
           else build_random(knobs.ops);
@@ -1633,6 +1635,7 @@ package flg_tb_pkg;
     `include "flg_tb_workload_sh.svh"
     `include "flg_tb_race_work.svh"
     `include "flg_tb_sweep_work.svh"
+    `include "flg_tb_flush_work.svh"
 
     // Read back every stored doubleword at the end
     function void build_readback();

@@ -957,6 +957,7 @@ module flg_tb_top
   `include "flg_tb_top_sh.svh"
   `include "flg_tb_race_top.svh"
   `include "flg_tb_sweep_top.svh"
+  `include "flg_tb_flush_top.svh"
 
   function automatic void finish_run(string reason);
     longint clean_evictions;
