@@ -663,6 +663,13 @@ Verification gaps
   other agent snoops the lines, so only a hang or a livelock reaches the
   bound. The longest drain measured on the present design was 179 cycles on
   the minimum build and 112 on the default build, about 1% of its bound.
+- ``lq_flush_full`` and ``lq_flush_full_min`` count a flush as one made
+  while committed stores drain when a store committed in the 32 cycles
+  before it, because the ports do not show what the store buffer holds. On
+  the design that fails ``lq_sweep_oldest_flush`` both pass on their seeds,
+  so their stimulus does not reach the late grant acknowledgement there. The
+  default build with ``store_pct=0 full_flush=600 issue_delay=0
+  l2_latency=30`` does reach it.
 - ``flush_race_exposed`` sends 60 snoops to lines that completed loads hold,
   each of which needs a full LQ search, and the two ``sb_drain_race_*`` tests
   send 832 snoops with one full search on the present design. All three
