@@ -274,14 +274,12 @@ Failing tests
   counted afresh for every offer, and the port serves the MSHRs in turn, so the
   last of 15 queued fills is written about 270 cycles after its grant. Keeping
   the wait count across queued fills removes the failure (grants acknowledged
-  within 27 cycles). That change is not yet in the design, because with each
-  form tried so far ``lq_sweep`` or ``lq_sweep_snoops`` misses one LQ index
-  of its replay coverage on its fixed seed, and those sweeps need more rounds
-  before the change can land without a failing test. With the fault removed this test still fails the replay coverage
-  that every ``lq_sweep`` run checks (24 LQ indices without a replayed load
-  and no re-execute request at index 0 in 100 rounds), and the same knobs with
-  flushes from the youngest load fail it too. ``flg_mshr_checker`` asserts
-  that every grant is acknowledged within 128 cycles of its last beat.
+  within 27 cycles). That change is not yet in the design. With a fill port
+  that stays urgent across queued fills, this test, ``lq_sweep_snoops`` and
+  ``lq_sweep_late_data`` meet their replay coverage on their seeds only since
+  they close with wraps of the LQ in which every load misses, and this test
+  also needed 300 rounds instead of 100. ``flg_mshr_checker`` asserts that
+  every grant is acknowledged within 128 cycles of its last beat.
 
 Formal proofs
 -------------

@@ -6,6 +6,8 @@
     int wake_strict;
     int edge_kind;
     int late_rounds;
+    int fresh_pages;
+    int close_wraps;
     int sweep_fresh_pages[$];
     int sweep_warm_pages[$];
     logic [VA_WIDTH-1:0] sweep_warm_lines[$];
@@ -13,12 +15,15 @@
 
     function void read_sweep_knobs();
       first_pct = 50;
+      fresh_pages = 3;
       void'($value$plusargs("first_pct=%d", first_pct));
       void'($value$plusargs("edge_flush=%d", edge_flush));
       void'($value$plusargs("sweep_snoop=%d", sweep_snoop));
       void'($value$plusargs("wake_strict=%d", wake_strict));
       void'($value$plusargs("edge_kind=%d", edge_kind));
       void'($value$plusargs("late_rounds=%d", late_rounds));
+      void'($value$plusargs("fresh_pages=%d", fresh_pages));
+      void'($value$plusargs("close_wraps=%d", close_wraps));
     endfunction
 
     // Line n of data page p, by the address the hart uses
@@ -102,7 +107,7 @@
       bit first;
       bit at_end;
       bit last_turn;
-      pick_sweep_pages(3, 1);
+      pick_sweep_pages(fresh_pages, 1);
       foreach (sweep_warm_pages[i]) begin
         for (int line = 0; line < 64; line++) begin
           sweep_warm_lines.push_back(sweep_line(sweep_warm_pages[i], line));
@@ -125,7 +130,7 @@
           position = lq_count(ops) % knobs.lq_entries;
           if (position == 0 || position + 4 >= knobs.lq_entries) begin
             cold = warm;
-            if (position != 0 && fresh < 6 * 64) begin
+            if (position != 0 && fresh < sweep_fresh_pages.size() * 64) begin
               cold = sweep_line(sweep_fresh_pages[fresh / 64], fresh % 64);
               fresh++;
             end
@@ -152,7 +157,7 @@
         else store_round = 3;
         case (kind)
           0, 2: begin
-            if (fresh < 6 * 64) begin
+            if (fresh < sweep_fresh_pages.size() * 64) begin
               cold = sweep_line(sweep_fresh_pages[fresh / 64], fresh % 64);
               fresh++;
             end else cold = warm;
@@ -203,6 +208,25 @@
             ops.push_back(sweep_load(warm ^ 64'h100, first, CHECK_SWEEP_HIT));
           end
         endcase
+      end
+
+      // Close with whole wraps of the LQ in which every load misses, two to each new line. The
+      // loads issue in the cycle after dispatch in even wraps and one to three cycles later in odd
+      // ones, so that every index meets both kinds of replay whatever the rounds left. Each pair
+      // of loads of an even wrap, and every eighth load of an odd one, waits for an empty ROB.
+      // Replays of earlier misses would otherwise hold the pipes, and the third load of a
+      // dispatch cycle finds no free pipe in the next.
+      for (int i = 0; i < close_wraps * knobs.lq_entries; i++) begin
+        if (i % 2 == 0) begin
+          if (fresh >= sweep_fresh_pages.size() * 64)
+            $fatal(1, "%s: too few fresh lines for %0d closing wraps", knobs.test, close_wraps);
+          cold = sweep_line(sweep_fresh_pages[fresh / 64], fresh % 64);
+          fresh++;
+        end
+        first = (i / knobs.lq_entries) % 2 == 0;
+        op = sweep_load(cold + VA_WIDTH'(8 * urange(0, 7)), first, CHECK_SWEEP_MISS);
+        op.barrier = i % (first ? 2 : 8) == 0;
+        ops.push_back(op);
       end
     endfunction
 
