@@ -276,10 +276,12 @@ Failing tests
   the wait count across queued fills removes the failure (grants acknowledged
   within 27 cycles). That change is not yet in the design. With a fill port
   that stays urgent across queued fills, this test, ``lq_sweep_snoops`` and
-  ``lq_sweep_late_data`` meet their replay coverage on their seeds only since
-  they close with wraps of the LQ in which every load misses, and this test
-  also needed 300 rounds instead of 100. ``flg_mshr_checker`` asserts that
-  every grant is acknowledged within 128 cycles of its last beat.
+  ``lq_sweep_late_data`` meet their replay and re-execute coverage on their
+  seeds only since they close with two violations at the ends of the LQ and
+  wraps in which every load misses. The closing part draws no random
+  numbers, so this test still stops on the late acknowledgement in the same
+  cycle. ``flg_mshr_checker`` asserts that every grant is acknowledged
+  within 128 cycles of its last beat.
 
 Formal proofs
 -------------

@@ -487,11 +487,15 @@ against the ROB and the committed stores.
        ``lq_sweep_snoops`` another agent reads or takes a line that the loads
        use about once every 70 cycles. It takes its new lines from 14 pages
        instead of 6, which still fits the default build's ways, and closes
-       with four wraps of the LQ in which every load misses, two to each new
-       line. The loads of the first and third closing wraps issue in the cycle
-       after dispatch, each pair once the ROB has emptied, and those of the
-       second and fourth one to three cycles after dispatch, in groups of
-       eight.
+       with two ordering violations, the first with its first load on the
+       last LQ index and the second on index 0 behind an older live load,
+       and then with four wraps of the LQ in which every load misses, two to
+       each new line. The loads of the first and third closing wraps issue in
+       the cycle after dispatch, each pair once the ROB has emptied, and those
+       of the second and fourth one to three cycles after dispatch, in groups
+       of eight. The closing part draws no random numbers, so the stimulus
+       before it is the same as without it, and the core model does not flush
+       from its loads.
      - Values match the reference model. Each non-faulting writeback has an
        uncancelled wakeup on its pipe two cycles before, and each wakeup
        follows a pass of that load on its pipe two cycles before (the core's
@@ -508,14 +512,13 @@ against the ROB and the committed stores.
        and first LQ entries together, and a flush from the youngest load must
        meet an end of the LQ.
    * - ``lq_sweep_oldest_flush``
-     - 300 rounds of ``lq_sweep`` at full dispatch width, on a fixed seed, with
+     - 100 rounds of ``lq_sweep`` at full dispatch width, on a fixed seed, with
        the flushes taken from the oldest live load instead. The core model
        flushes whenever the live entries wrap past the end of the LQ or the
        oldest sits at an end, once for each load, and in 20 cycles in a
        thousand otherwise, so the warm-up loads are flushed while their
-       misses are in flight. It closes with six wraps of missing loads as
-       ``lq_sweep_snoops`` does, because each flush discards the loads that
-       were waiting to replay.
+       misses are in flight. It closes as ``lq_sweep_snoops`` does, because
+       each flush discards the loads that were waiting to replay.
      - As ``lq_sweep``. The L2 model fails a grant that is not acknowledged
        within 128 cycles. Listed as a known failure.
    * - ``lq_sweep_late_data``
@@ -525,8 +528,8 @@ against the ROB and the committed stores.
        the load's AG stage. The ordering-violation rounds are kept at the ends
        of the LQ. Near the end of the LQ the rounds are padded with misses to
        one new line, so that the violation's first load takes the last index
-       after one wrap and index 0 after the next. It closes with four wraps of
-       missing loads as ``lq_sweep_snoops`` does.
+       after one wrap and index 0 after the next. It closes as
+       ``lq_sweep_snoops`` does.
      - As ``lq_sweep``, failing each writeback without a wakeup. The other
        sweeps count, and do not fail, a writeback without a wakeup when an
        older store to the load's bytes had its address issued one to three

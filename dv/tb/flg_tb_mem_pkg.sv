@@ -41,6 +41,7 @@ package flg_tb_mem_pkg;
   localparam int CHECK_SWEEP_VIOLATION = 22;
   localparam int CHECK_SWEEP_HOLD = 23;
   localparam int CHECK_SWEEP_STORE = 24;
+  localparam int CHECK_SWEEP_CLOSE = 25;
 
   // One CSR access of a setup or of a CSR instruction in the program
   typedef struct {

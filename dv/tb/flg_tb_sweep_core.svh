@@ -417,7 +417,7 @@
       chosen = youngest;
     else if (int'($urandom_range(999)) < env.workload.edge_flush)
       chosen = oldest < 0 || (youngest >= 0 && chance(50)) ? youngest : oldest;
-    if (chosen < 0) return 1'b0;
+    if (chosen < 0 || rob[chosen].op.check_kind == CHECK_SWEEP_CLOSE) return 1'b0;
     edge_flushed[rob[chosen].prog_index] = 1;
     if (chosen == oldest) begin
       oldest_flushes++;

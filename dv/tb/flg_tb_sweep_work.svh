@@ -34,14 +34,16 @@
 
     // Pick data pages by the set half they fill (PA bit 12), so that at 4 ways no set holds
     // more lines of the scenario than it has ways and nothing is evicted
-    function void pick_sweep_pages(int fresh_per_half, int warm_per_half);
+    function void pick_sweep_pages(int fresh_per_half, int warm_per_half, int extra_per_half = 0);
       int even[$];
       int odd[$];
+      int total;
       for (int i = 0; i < DATA_PAGES; i++) begin
         if (data_page[i][12]) odd.push_back(i);
         else even.push_back(i);
       end
-      if (even.size() < fresh_per_half + warm_per_half || odd.size() < fresh_per_half + warm_per_half)
+      total = fresh_per_half + warm_per_half + extra_per_half;
+      if (even.size() < total || odd.size() < total)
         $fatal(1, "%s: too few data pages in one set half", knobs.test);
       for (int i = 0; i < fresh_per_half; i++) begin
         sweep_fresh_pages.push_back(even[i]);
@@ -51,6 +53,47 @@
         sweep_warm_pages.push_back(even[i]);
         sweep_warm_pages.push_back(odd[i]);
       end
+
+      // Add further new pages after the warm ones, so that the first pages keep their roles
+      for (int i = fresh_per_half + warm_per_half; i < total; i++) begin
+        sweep_fresh_pages.push_back(even[i]);
+        sweep_fresh_pages.push_back(odd[i]);
+      end
+    endfunction
+
+    // The next new line of the sweep
+    function logic [VA_WIDTH-1:0] fresh_line(ref int fresh);
+      if (fresh >= sweep_fresh_pages.size() * 64)
+        $fatal(1, "%s: too few new lines for the closing wraps", knobs.test);
+      fresh++;
+      return sweep_line(sweep_fresh_pages[(fresh-1)/64], (fresh - 1) % 64);
+    endfunction
+
+    // A doubleword load and store built without random draws. The closing part of a sweep uses
+    // them, so that it leaves the random stream, and with it the stimulus before it, unchanged.
+    function prog_op_t fixed_load(logic [VA_WIDTH-1:0] va, int delay, int role);
+      prog_op_t op;
+      op = '{kind: KIND_LOAD, size: SIZE_DOUBLE, default: '0};
+      op.pipe = -1;
+      op.issue_gap = -1;
+      op.va = va;
+      op.base = va;
+      op.operand_delay = delay;
+      op.eager = delay == 0;
+      op.check_kind = role;
+      return op;
+    endfunction
+
+    function prog_op_t fixed_store(logic [VA_WIDTH-1:0] va, int address_delay, logic [XLEN-1:0] data);
+      prog_op_t op;
+      op = '{kind: KIND_STORE, size: SIZE_DOUBLE, default: '0};
+      op.pipe = -1;
+      op.issue_gap = -1;
+      op.va = va;
+      op.base = va;
+      op.data = data;
+      op.operand_delay = address_delay;
+      return op;
     endfunction
 
     function prog_op_t sweep_load(logic [VA_WIDTH-1:0] va, bit first, int role);
@@ -104,10 +147,11 @@
       int kind;
       int store_round;
       int position;
+      int pads;
       bit first;
       bit at_end;
       bit last_turn;
-      pick_sweep_pages(fresh_pages, 1);
+      pick_sweep_pages(3, 1, fresh_pages > 3 ? fresh_pages - 3 : 0);
       foreach (sweep_warm_pages[i]) begin
         for (int line = 0; line < 64; line++) begin
           sweep_warm_lines.push_back(sweep_line(sweep_warm_pages[i], line));
@@ -210,21 +254,39 @@
         endcase
       end
 
-      // Close with whole wraps of the LQ in which every load misses, two to each new line. The
-      // loads issue in the cycle after dispatch in even wraps and one to three cycles later in odd
-      // ones, so that every index meets both kinds of replay whatever the rounds left. Each pair
-      // of loads of an even wrap, and every eighth load of an odd one, waits for an empty ROB.
-      // Replays of earlier misses would otherwise hold the pipes, and the third load of a
-      // dispatch cycle finds no free pipe in the next.
-      for (int i = 0; i < close_wraps * knobs.lq_entries; i++) begin
-        if (i % 2 == 0) begin
-          if (fresh >= sweep_fresh_pages.size() * 64)
-            $fatal(1, "%s: too few fresh lines for %0d closing wraps", knobs.test, close_wraps);
-          cold = sweep_line(sweep_fresh_pages[fresh / 64], fresh % 64);
-          fresh++;
+      // Close with two violations, the first with its first load on the last index and the
+      // second on index 0. Hits fill the LQ up to the violation, and the store's address waits a
+      // cycle for each of them, because they issue ahead of the violation's loads. The first hit
+      // issues only after the store has resolved, so that a live load is older than the one that
+      // the re-execute request names.
+      for (int turn = 0; turn < 2 && close_wraps > 0; turn++) begin
+        position = lq_count(ops) % knobs.lq_entries;
+        pads = ((turn == 0 ? knobs.lq_entries - 1 : 0) - position + knobs.lq_entries) % knobs.lq_entries;
+        if (pads < 3) pads += knobs.lq_entries;
+        for (int pad = 0; pad < pads; pad++) begin
+          op = fixed_load(sweep_warm_lines[2+pad%64] + VA_WIDTH'(8 * (pad % 8)), 0, CHECK_SWEEP_CLOSE);
+          if (pad == 0) begin
+            op.operand_delay = 40 + 2 * pads;
+            op.eager = 1'b0;
+          end
+          ops.push_back(op);
         end
+        ops.push_back(fixed_store(sweep_warm_lines[turn], 20 + pads, 64'hc105_e000_0000_0000 + XLEN'(turn)));
+        ops.push_back(fixed_load(sweep_warm_lines[turn], 0, CHECK_SWEEP_CLOSE));
+        ops.push_back(fixed_load(sweep_warm_lines[turn], 0, CHECK_SWEEP_CLOSE));
+      end
+
+      // Then close with whole wraps of the LQ in which every load misses, two to each new line.
+      // The loads issue in the cycle after dispatch in even wraps and one to three cycles later in
+      // odd ones, so that every index meets both kinds of replay whatever the rounds left. Each
+      // pair of loads of an even wrap, and every eighth load of an odd one, waits for an empty
+      // ROB. Replays of earlier misses would otherwise hold the pipes, and the third load of a
+      // dispatch cycle finds no free pipe in the next. The core model does not flush from these
+      // loads, so that their replays are not discarded.
+      for (int i = 0; i < close_wraps * knobs.lq_entries; i++) begin
+        if (i % 2 == 0) cold = fresh_line(fresh);
         first = (i / knobs.lq_entries) % 2 == 0;
-        op = sweep_load(cold + VA_WIDTH'(8 * urange(0, 7)), first, CHECK_SWEEP_MISS);
+        op = fixed_load(cold + VA_WIDTH'(8 * (i % 8)), first ? 0 : 1 + i % 3, CHECK_SWEEP_CLOSE);
         op.barrier = i % (first ? 2 : 8) == 0;
         ops.push_back(op);
       end
