@@ -485,8 +485,9 @@ against the ROB and the committed stores.
        first or last LQ index, the core model flushes from the youngest live
        load. In
        ``lq_sweep_snoops`` another agent reads or takes a line that the loads
-       use about once every 70 cycles. It takes its new lines from 14 pages
-       instead of 6, which still fits the default build's ways, and closes
+       use about once every 70 cycles. ``lq_sweep`` and ``lq_sweep_snoops``
+       take their new lines from 14 pages instead of 6, which still fits the
+       default build's ways, and close
        with two ordering violations, the first with its first load on the
        last LQ index and the second on index 0 behind an older live load,
        and then with four wraps of the LQ in which every load misses, two to
