@@ -259,25 +259,11 @@ Targets that are missed or not measured
 Failing tests
 -------------
 
-- ``lq_sweep_oldest_flush`` fails on the replay coverage that every
-  ``lq_sweep`` run checks, not on its timing or protocol checks. The core
-  flushes from the oldest live load while the LQ is full of loads that wait
-  for misses (128 loads to new lines, an L2 latency of 30 cycles), so every
-  live load goes through a load pipe again and the flushes take the place of
-  the rounds that the coverage needs. In its 100 rounds 28 LQ indices see no
-  replayed load, 42 none issued in the cycle after dispatch and 41 none issued
-  later, and no re-execute request names a load at an end of the LQ or past
-  its wrap. The same knobs with flushes from the youngest load fail the
-  coverage too. Every grant in it is acknowledged within the coherence
-  protocol's 128 cycles, and its fills keep the fill port's bounds, both of
-  which ``flg_mshr_checker`` asserts.
-- ``lq_sweep_late_data`` fails on two of the sweep's coverage checks, not on
-  its timing checks. Every load in it that writes back forwarded bytes in t+4
-  has its wakeup in t+2. Its late-data rounds take the place of the
-  ordering-violation rounds, so no re-execute request is raised and the check
-  for one at index 0, at the last LQ index and past the wrap always fails. On
-  its seed, LQ index 33 also sees no replayed load issued in the cycle after
-  dispatch.
+- The LQ sweeps (``lq_sweep``, ``lq_sweep_snoops``, ``lq_sweep_late_data``
+  and ``lq_sweep_oldest_flush``) meet their replay and re-execute coverage on
+  their seeds only since they close with two violations at the ends of the LQ
+  and wraps in which every load misses. Without that closing stimulus their
+  coverage on a fixed seed depends heavily on the design's timing.
 
 Formal proofs
 -------------
@@ -696,6 +682,13 @@ Verification gaps
   other agent snoops the lines, so only a hang or a livelock reaches the
   bound. The longest drain measured on the present design was 179 cycles on
   the minimum build and 112 on the default build, about 1% of its bound.
+- ``lq_flush_full`` and ``lq_flush_full_min`` count a flush as one made
+  while committed stores drain when a store committed in the 32 cycles
+  before it, because the ports do not show what the store buffer holds. On
+  the design that fails ``lq_sweep_oldest_flush`` both pass on their seeds,
+  so their stimulus does not reach the late grant acknowledgement there. The
+  default build with ``store_pct=0 full_flush=600 issue_delay=0
+  l2_latency=30`` does reach it.
 - ``flush_race_exposed`` sends 60 snoops to lines that completed loads hold,
   each of which needs a full LQ search, and the two ``sb_drain_race_*`` tests
   send 832 snoops with one full search on the present design. All three

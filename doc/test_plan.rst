@@ -485,7 +485,18 @@ against the ROB and the committed stores.
        first or last LQ index, the core model flushes from the youngest live
        load. In
        ``lq_sweep_snoops`` another agent reads or takes a line that the loads
-       use about once every 70 cycles.
+       use about once every 70 cycles. ``lq_sweep`` and ``lq_sweep_snoops``
+       take their new lines from 14 pages instead of 6, which still fits the
+       default build's ways, and close
+       with two ordering violations, the first with its first load on the
+       last LQ index and the second on index 0 behind an older live load,
+       and then with four wraps of the LQ in which every load misses, two to
+       each new line. The loads of the first and third closing wraps issue in
+       the cycle after dispatch, each pair once the ROB has emptied, and those
+       of the second and fourth one to three cycles after dispatch, in groups
+       of eight. The closing part draws no random numbers, so the stimulus
+       before it is the same as without it, and the core model does not flush
+       from its loads.
      - Values match the reference model. Each non-faulting writeback has an
        uncancelled wakeup on its pipe two cycles before, and each wakeup
        follows a pass of that load on its pipe two cycles before (the core's
@@ -507,20 +518,24 @@ against the ROB and the committed stores.
        flushes whenever the live entries wrap past the end of the LQ or the
        oldest sits at an end, once for each load, and in 20 cycles in a
        thousand otherwise, so the warm-up loads are flushed while their
-       misses are in flight.
+       misses are in flight. It closes as ``lq_sweep_snoops`` does, because
+       each flush discards the loads that were waiting to replay.
      - As ``lq_sweep``. The L2 model fails a grant that is not acknowledged
        within 128 cycles. Listed as a known failure.
    * - ``lq_sweep_late_data``
-     - ``lq_sweep`` without flushes, with half of the store rounds issuing the
-       store's data in the load's TLB stage and the other half resolving the
-       store's address in the load's AG stage.
+     - ``lq_sweep`` without flushes. Its store rounds away from the ends of
+       the LQ take turns at store data issued 10 to 16 cycles late, store
+       data issued in the load's TLB stage and a store address resolving in
+       the load's AG stage. The ordering-violation rounds are kept at the ends
+       of the LQ. Near the end of the LQ the rounds are padded with misses to
+       one new line, so that the violation's first load takes the last index
+       after one wrap and index 0 after the next. It closes as
+       ``lq_sweep_snoops`` does.
      - As ``lq_sweep``, failing each writeback without a wakeup. The other
        sweeps count, and do not fail, a writeback without a wakeup when an
        older store to the load's bytes had its address issued one to three
        cycles before the load's last pass or its data issued from one cycle
-       before to one cycle after it. Listed as a known failure, because its
-       late-data rounds take the place of the ordering-violation rounds, so
-       two of the sweep's coverage checks cannot be met.
+       before to one cycle after it.
    * - ``sq_sweep``, ``sq_sweep_min``, ``sq_sweep_max``
      - 16 rounds on the default, minimum and maximum builds. In each round a
        load that issues late keeps the round's stores from committing while
@@ -545,6 +560,26 @@ against the ROB and the committed stores.
        and first SQ entries together, and at least 8 committed stores must wait
        in the SQ at once for room in the store buffer, as measured from
        ``sq_free_count`` and the stores in flight.
+   * - ``lq_flush_full``, ``lq_flush_full_min``
+     - Loads on the default and minimum builds along a walk over the lines of
+       20 data pages, more than the L1 holds, with one to three loads to each
+       line (the L2 answers in 40 cycles). After 15% of the loads comes a
+       store of random size to the load's line or to one of the eight lines
+       before it. The core model dispatches up to three operations a cycle, so
+       the LQ and every MSHR fill with misses. In each cycle in which
+       ``lq_free_count`` is 0 and ``evt_mshr_busy`` equals the MSHR count, the
+       core model flushes with a chance of 60 in a thousand from the oldest
+       live load, the youngest or one between them, chosen at random. Another
+       agent reads or takes one of the walk's lines about once every 17
+       cycles.
+     - Every load value and the final memory of every stored line match the
+       reference model, and the L2 model fails a grant that is not
+       acknowledged within 128 cycles of its last beat. Each of the three
+       flush kinds must come at least 5 times with the LQ and the MSHRs full,
+       at least 20 issued loads must be discarded before their writeback, a
+       flush must come within 32 cycles of a store's commit, so that
+       committed stores are still draining, and a snoop must be accepted
+       while the LQ and the MSHRs are full.
 
 Program traces
 --------------

@@ -782,10 +782,6 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   with the earlier netlists of the other units. A whole `make synth` has not
   been run on the present RTL, and load pipe 0 and 1's last one-term change
   of the TLB-stage wakeup was not synthesized.
-- Two new sweep tests fail and are listed (`make test`). `lq_sweep_oldest_flush`
-  and `lq_sweep_late_data` fail coverage checks of their own that their
-  stimulus cannot meet. Every grant in `lq_sweep_oldest_flush` is
-  acknowledged within the coherence protocol's 128 cycles.
 - The joined netlist of 66ff5fa passes the test `latency` in Verilator, but as plain
   logic that yosys made from the Liberty functions, in two-state simulation and
   without the bound checkers. Every unit netlist leaves reset from X with its
