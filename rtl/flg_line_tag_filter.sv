@@ -9,6 +9,8 @@ module flg_line_tag_filter
     parameter int HASH_BITS = 24,
     parameter int LINE_WIDTH = LINE_ADDR_WIDTH
 ) (
+    input logic clk,
+
     // Entries that hold their line
     input logic [ENTRIES-1:0] entry_valid,
     // Only the hashed low bits of a line are read
@@ -16,12 +18,11 @@ module flg_line_tag_filter
     input logic [ENTRIES-1:0][LINE_WIDTH-1:0] entry_line,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Lines to look up, and whether the full search must run
-    input logic [QUERIES-1:0] query_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input logic [QUERIES-1:0][LINE_WIDTH-1:0] query_line,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output logic [QUERIES-1:0] query_search
+    // Lines to look up, whether the full search must run, and the comparators' operands
+    input  logic [QUERIES-1:0]                 query_valid,
+    input  logic [QUERIES-1:0][LINE_WIDTH-1:0] query_line,
+    output logic [QUERIES-1:0]                 query_search,
+    output logic [QUERIES-1:0][LINE_WIDTH-1:0] query_operand
 );
 
   localparam int HashWidth = HASH_BITS < LINE_WIDTH ? HASH_BITS : LINE_WIDTH;
@@ -57,6 +58,23 @@ module flg_line_tag_filter
         if (entry_valid[e] && entry_tag[e] == query_tag[q]) tag_hit = 1'b1;
       end
       query_search[q] = query_valid[q] && tag_hit;
+    end
+  end
+
+  // Hold each lookup's comparator operand unless the filter passes the lookup
+  // The operand is muxed after the decision so that a skipped lookup leaves the full compare
+  // still. The held line needs no reset, because no search reads it before a pass loads it.
+  logic [QUERIES-1:0][LINE_WIDTH-1:0] held_line_q;
+
+  always_ff @(posedge clk) begin
+    for (int q = 0; q < QUERIES; q++) begin
+      if (query_search[q]) held_line_q[q] <= query_line[q];
+    end
+  end
+
+  always_comb begin
+    for (int q = 0; q < QUERIES; q++) begin
+      query_operand[q] = query_search[q] ? query_line[q] : held_line_q[q];
     end
   end
 

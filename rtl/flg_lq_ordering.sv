@@ -102,6 +102,7 @@ module flg_lq_ordering
   logic [FilterQueries-1:0] filter_query;
   logic [FilterQueries-1:0][LINE_ADDR_WIDTH-1:0] filter_query_line;
   logic [FilterQueries-1:0] filter_search;
+  logic [FilterQueries-1:0][LINE_ADDR_WIDTH-1:0] filter_operand;
   logic loss_valid;
   logic loss_snoop;
   logic [LINE_ADDR_WIDTH-1:0] loss_line;
@@ -161,16 +162,19 @@ module flg_lq_ordering
       .LINE_TAG_WIDTH(12),
       .HASH_BITS(24)
   ) u_filter (
-      .entry_valid ({filter_split, filter_entry}),
-      .entry_line  (filter_slot_line),
-      .query_valid (filter_query),
-      .query_line  (filter_query_line),
-      .query_search(filter_search)
+      .clk          (clk),
+      .entry_valid  ({filter_split, filter_entry}),
+      .entry_line   (filter_slot_line),
+      .query_valid  (filter_query),
+      .query_line   (filter_query_line),
+      .query_search (filter_search),
+      .query_operand(filter_operand)
   );
 
   // Compare the lines of both parts of every entry with each lookup
   // Each lookup has its own comparator module, because ABC maps two small modules in less
-  // time than one large one.
+  // time than one large one. The comparators see the filter's held operand, which changes only
+  // when the filter passes that lookup, so a skipped lookup does not toggle them.
   logic [FilterQueries-1:0][1:0][LQ_ENTRIES-1:0] line_match;
 
   for (genvar q = 0; q < FilterQueries; q++) begin : g_line_match
@@ -179,7 +183,7 @@ module flg_lq_ordering
         .QUERIES(1)
     ) u_line_match (
         .slot_line (filter_slot_line),
-        .query_line(filter_query_line[q]),
+        .query_line(filter_operand[q]),
         .match     (line_match[q])
     );
   end
@@ -193,10 +197,6 @@ module flg_lq_ordering
       entry_split2[i] = result_q[i].split;
       entry_word2[i] = result_q[i].word2;
       entry_offset2[i] = result_q[i].word2[SearchOffsetWidth-1:0];
-      store_line_match[i] = line_match[FilterStore][0][i];
-      store_line_match2[i] = line_match[FilterStore][1][i];
-      loss_line_match[i] = line_match[FilterLoss][0][i];
-      loss_line_match2[i] = line_match[FilterLoss][1][i];
       entry_byte_mask2[i] = result_q[i].byte_mask2;
       entry_sq_tail[i] = static_q[i].sq_tail;
       entry_fwd_any[i] = result_q[i].fwd_any;
@@ -204,6 +204,18 @@ module flg_lq_ordering
       entry_fwd_mask[i] = result_q[i].fwd_mask;
       entry_fwd_mask2[i] = result_q[i].fwd_mask2;
       entry_rob_id[i] = static_q[i].rob_id;
+    end
+  end
+
+  // Split out each lookup's matches
+  // They stay out of the block of entry fields above, which feed the filter, because Verilator
+  // would otherwise see a loop through the filter's operand mux.
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      store_line_match[i]  = line_match[FilterStore][0][i];
+      store_line_match2[i] = line_match[FilterStore][1][i];
+      loss_line_match[i]   = line_match[FilterLoss][0][i];
+      loss_line_match2[i]  = line_match[FilterLoss][1][i];
     end
   end
 

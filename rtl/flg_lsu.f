@@ -21,7 +21,6 @@ rtl/flg_load_pipe.sv
 rtl/flg_load_pipe_writeback.sv
 rtl/flg_load_pipe_align.sv
 rtl/flg_mdp.sv
-rtl/flg_line_filter.sv
 rtl/flg_line_tag_filter.sv
 rtl/flg_lq.sv
 rtl/flg_lq_alloc.sv

@@ -58,11 +58,16 @@ module flg_sb
   logic      [     SB_ENTRIES-1:0]                      grant_hit;
   logic      [     SB_ENTRIES-1:0]                      lost_hit;
   logic                                                 lost_search;
+  logic      [LINE_ADDR_WIDTH-1:0]                      lost_lookup;
+  logic      [     SB_ENTRIES-1:0]                      filter_entry;
 
   logic      [LINE_ADDR_WIDTH-1:0]                      push_line;
   logic      [     BANK_WIDTH-1:0]                      push_bank;
   logic                                                 push_fire;
+  // Only the bound checkers read the allocation strobe here
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                                 push_alloc;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic      [     SB_ENTRIES-1:0]                      line_enable;
   logic      [     SB_ENTRIES-1:0]                      data_enable;
 
@@ -141,6 +146,7 @@ module flg_sb
       .lost_snoop          (coh.lost_snoop),
       .lost_line           (coh.lost_line),
       .lost_search         (lost_search),
+      .lost_lookup         (lost_lookup),
       .put_error           (coh.put_error),
       .grant_hit           (grant_hit),
       .lost_hit            (lost_hit),
@@ -347,22 +353,23 @@ module flg_sb
       .quiet             (uncached.quiet)
   );
 
-  // Skip the line compare when no entry can hold the lost line
-  flg_line_filter #(
-      .ENTRIES(SB_ENTRIES),
-      .FILLS  (1),
-      .QUERIES(1),
-      .BUCKETS(64)
+  // Skip the line compare when no cached entry has the lost line's tag
+  // The compare sees the filter's held operand, so a skipped loss does not toggle it.
+  assign filter_entry = entry_valid & ~entry_uncached;
+
+  flg_line_tag_filter #(
+      .ENTRIES       (SB_ENTRIES),
+      .QUERIES       (1),
+      .LINE_TAG_WIDTH(12),
+      .HASH_BITS     (24)
   ) u_filter (
-      .clk         (clk),
-      .rst         (rst),
-      .entry_valid (entry_valid),
-      .entry_line  (entry_line),
-      .fill_valid  (push_alloc),
-      .fill_line   (push_line),
-      .query_valid (coh.lost_valid),
-      .query_line  (coh.lost_line),
-      .query_search(lost_search)
+      .clk          (clk),
+      .entry_valid  (filter_entry),
+      .entry_line   (entry_line),
+      .query_valid  (coh.lost_valid),
+      .query_line   (coh.lost_line),
+      .query_search (lost_search),
+      .query_operand(lost_lookup)
   );
 
   assign coh.sb_empty  = empty;

@@ -47,6 +47,7 @@ module flg_sb_entries
     input  logic                       lost_snoop,
     input  logic [LINE_ADDR_WIDTH-1:0] lost_line,
     input  logic                       lost_search,
+    input  logic [LINE_ADDR_WIDTH-1:0] lost_lookup,
     input  logic                       put_error,
     output logic [     SB_ENTRIES-1:0] grant_hit,
     output logic [     SB_ENTRIES-1:0] lost_hit,
@@ -157,7 +158,7 @@ module flg_sb_entries
       grant_hit[entry] = grant_valid && entry_valid[entry] && !entry_uncached[entry] &&
           entry_line[entry] == grant_line;
       lost_hit[entry] = lost_search && entry_valid[entry] && !entry_uncached[entry] &&
-          entry_line[entry] == lost_line;
+          entry_line[entry] == lost_lookup;
     end
   end
 

@@ -405,17 +405,11 @@ module flg_sb_formal
   end
 
   // Check that the loss filter searches for every line the buffer holds
-  logic [SB_ENTRIES-1:0] filter_finds;
-
   always_comb begin
     for (int entry = 0; entry < SB_ENTRIES; entry++) begin
-      filter_finds[entry] = u_sb.u_filter.fill_valid_q[0] &&
-          u_sb.u_filter.fill_line_q[0] == u_sb.entry_line[entry];
-      if (&{u_sb.u_filter.occupied_q[0][u_sb.u_filter.entry_bucket[0][entry]],
-            u_sb.u_filter.occupied_q[1][u_sb.u_filter.entry_bucket[1][entry]],
-            u_sb.u_filter.occupied_q[2][u_sb.u_filter.entry_bucket[2][entry]]})
-        filter_finds[entry] = 1'b1;
-      if (CHECK <= 2 && !rst && u_sb.entry_valid[entry]) assert (filter_finds[entry]);
+      if (CHECK <= 2 && !rst && lost_valid && u_sb.entry_valid[entry] &&
+          !u_sb.entry_uncached[entry] && u_sb.entry_line[entry] == lost_line)
+        assert (u_sb.lost_search);
     end
   end
 

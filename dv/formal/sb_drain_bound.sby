@@ -6,7 +6,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang --top flg_sb_drain_formal flg_pkg.sv flg_lsu_if.sv flg_line_filter.sv flg_sb.sv flg_sb_data.sv flg_sb_drain.sv flg_sb_entries.sv flg_sb_getm.sv flg_sb_probe.sv flg_sb_read.sv flg_sb_uncached.sv flg_sb_drain_formal.sv
+read_slang --top flg_sb_drain_formal flg_pkg.sv flg_lsu_if.sv flg_line_tag_filter.sv flg_sb.sv flg_sb_data.sv flg_sb_drain.sv flg_sb_entries.sv flg_sb_getm.sv flg_sb_probe.sv flg_sb_read.sv flg_sb_uncached.sv flg_sb_drain_formal.sv
 prep -top flg_sb_drain_formal
 setundef -init -zero
 flatten
@@ -17,7 +17,7 @@ opt_clean
 [files]
 ../../rtl/flg_pkg.sv
 ../../rtl/flg_lsu_if.sv
-../../rtl/flg_line_filter.sv
+../../rtl/flg_line_tag_filter.sv
 ../../rtl/flg_sb.sv
 ../../rtl/flg_sb_data.sv
 ../../rtl/flg_sb_drain.sv
