@@ -50,10 +50,18 @@ module flg_netlist_mshr_view #(
   end
 endmodule
 
+module flg_netlist_coh_view;
+  import flg_pkg::*;
+  logic [LINE_ADDR_WIDTH-1:0] lost_line = '0;
+endmodule
+
 module flg_netlist_sb_view #(
     parameter int SB_ENTRIES = 16
 );
   import flg_pkg::*;
+  flg_netlist_coh_view coh ();
+  logic lost_search = 1'b0;
+  logic [LINE_ADDR_WIDTH-1:0] lost_lookup = '0;
   logic write_fire = 1'b0;
   logic merge_fire = 1'b0;
   logic [SB_ENTRIES-1:0] entry_granted = '0;
@@ -76,10 +84,18 @@ module flg_netlist_handover_view #(
   logic [$clog2(LQ_ENTRIES)-1:0] offer_index = '0;
 endmodule
 
+module flg_netlist_ordering_view;
+  import flg_pkg::*;
+  logic [1:0] filter_search = '0;
+  logic [1:0][LINE_ADDR_WIDTH-1:0] filter_operand = '0;
+  logic [1:0][LINE_ADDR_WIDTH-1:0] filter_query_line = '0;
+endmodule
+
 module flg_netlist_lq_view #(
     parameter int LQ_ENTRIES = 72
 );
   flg_netlist_handover_view #(.LQ_ENTRIES(LQ_ENTRIES)) u_handover ();
+  flg_netlist_ordering_view u_ordering ();
 endmodule
 """
 
@@ -95,6 +111,7 @@ UNIT_VIEWS = {
 """,
     "flg_lq": """
   flg_netlist_handover_view #(.LQ_ENTRIES(LQ_ENTRIES)) u_handover ();
+  flg_netlist_ordering_view u_ordering ();
 """,
 }
 

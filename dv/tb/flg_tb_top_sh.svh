@@ -30,8 +30,13 @@
   longint sb_snoops_held;
   longint sb_snoops_other;
   longint sb_snoops_covered;
-  bit sb_bucket_taken[3][64];
-  bit sb_buckets_ready;
+  longint bank_searches[3];
+  longint bank_changes[3];
+  longint bank_lookup_changes[3];
+  longint bank_skipped_changes[3];
+  logic [2:0][LINE_ADDR_WIDTH-1:0] bank_operand_q;
+  logic [2:0][LINE_ADDR_WIDTH-1:0] bank_lookup_q;
+  bit bank_operand_known;
 
   function automatic logic [PA_WIDTH-1:0] line_of(logic [PA_WIDTH-1:0] pa);
     return {pa[PA_WIDTH-1:LINE_OFFSET_WIDTH], {LINE_OFFSET_WIDTH{1'b0}}};
@@ -125,27 +130,21 @@
     return 1'b0;
   endfunction
 
-  // Bucket of a line in one of the three maps of the store buffer's filter
-  function automatic int sb_filter_bucket(logic [PA_WIDTH-1:0] pa, int map);
-    logic [PA_WIDTH-LINE_OFFSET_WIDTH-1:0] line;
-    logic [5:0] folded;
-    line   = pa[PA_WIDTH-1:LINE_OFFSET_WIDTH];
+  // Tag of a line in the store buffer's filter: line-address bit i folds onto tag bit i mod 12,
+  // for i below 24
+  function automatic logic [11:0] sb_filter_tag(logic [PA_WIDTH-1:0] pa);
+    logic [11:0] folded;
     folded = '0;
-    for (int i = 0; i < PA_WIDTH - LINE_OFFSET_WIDTH; i++) folded[(i+map*(i/6))%6] ^= line[i];
-    return int'(folded);
+    for (int i = 0; i < 24; i++) folded[i%12] ^= pa[LINE_OFFSET_WIDTH+i];
+    return folded;
   endfunction
 
-  // Can the filter search for a line that no store writes: only when every map has a stored
-  // line in its bucket, because the store buffer holds no other line
+  // Can the filter search for a line that no store writes: only when a stored line has its tag,
+  // because the store buffer holds no other line
   function automatic bit sb_filter_covers(logic [PA_WIDTH-1:0] pa);
-    if (!sb_buckets_ready) begin
-      foreach (env.workload.held_lines[i])
-      for (int map = 0; map < 3; map++)
-      sb_bucket_taken[map][sb_filter_bucket(env.workload.held_lines[i], map)] = 1'b1;
-      sb_buckets_ready = 1'b1;
-    end
-    for (int map = 0; map < 3; map++) if (!sb_bucket_taken[map][sb_filter_bucket(pa, map)]) return 1'b0;
-    return 1'b1;
+    foreach (env.workload.held_lines[i])
+    if (sb_filter_tag(env.workload.held_lines[i]) == sb_filter_tag(pa)) return 1'b1;
+    return 1'b0;
   endfunction
 
   function automatic bit held_line(logic [PA_WIDTH-1:0] pa);
@@ -387,11 +386,44 @@
     if (!reset_before) split_events += longint'(evt_split);
   end
 
+  // Count each comparator bank's full searches and the cycles in which its lookup operand changes
+  // Banks 0 and 1 are the LQ's loss and store-address lookups, bank 2 the store buffer's loss
+  // lookup. The lookup line is what the comparators would see without the filter's hold.
+  always @(posedge clk) begin
+    logic [2:0] bank_pass;
+    logic [2:0][LINE_ADDR_WIDTH-1:0] bank_operand;
+    logic [2:0][LINE_ADDR_WIDTH-1:0] bank_lookup;
+    bank_pass = {dut.u_sq.u_sb.lost_search, dut.u_lq.u_ordering.filter_search};
+    bank_operand = {dut.u_sq.u_sb.lost_lookup, dut.u_lq.u_ordering.filter_operand};
+    bank_lookup = {dut.u_sq.u_sb.coh.lost_line, dut.u_lq.u_ordering.filter_query_line};
+    if (rst) bank_operand_known = 1'b0;
+    else begin
+      for (int bank = 0; bank < 3; bank++) begin
+        bank_searches[bank] += longint'(bank_pass[bank]);
+        if (bank_operand_known && bank_lookup[bank] != bank_lookup_q[bank])
+          bank_lookup_changes[bank]++;
+        if (bank_operand_known && bank_operand[bank] != bank_operand_q[bank]) begin
+          bank_changes[bank]++;
+          if (!bank_pass[bank]) begin
+            bank_skipped_changes[bank]++;
+            if (env != null && bank_skipped_changes[bank] <= 4)
+              env.error($sformatf("comparator bank %0d changed its lookup operand in a cycle whose lookup the filter skipped",
+                                  bank));
+          end
+        end
+      end
+      bank_operand_known = 1'b1;
+    end
+    bank_operand_q = bank_operand;
+    bank_lookup_q  = bank_lookup;
+  end
+
   function automatic string per_thousand(longint count, longint loads);
     return loads > 0 ? $sformatf("%0.1f", 1000.0 * real'(count) / real'(loads)) : "not measured";
   endfunction
 
   function automatic void print_singlehart_figures();
+    string bank_prefix;
     string test;
     string predictor;
     longint end_cycle;
@@ -523,24 +555,34 @@
                             full_searches, snoops));
     end
 
-    // The store buffer searches for a snoop to a line that no store writes only when the
-    // filter's buckets of that line are all taken by stored lines
+    // The store buffer searches for a snoop to a line that no store writes only when a stored
+    // line has the same tag
     if (env.workload.filter_agent != 0 && env.workload.held_lines.size() > 0) begin
       $display(
-          "TARGET full SB searches per snoop, stores to %0d lines: %s, bound %s from the filter's buckets (no target)",
+          "TARGET full SB searches per snoop, stores to %0d lines: %s, bound %s from the filter's tags (no target)",
           env.workload.held_lines.size(), per_load(sb_full_searches, snoops_seen),
           per_load(sb_snoops_held + sb_snoops_covered, snoops_seen));
-      $display("sb filter: %0d full searches, %0d snoops to stored lines, %0d to other lines of which %0d fall in taken buckets of every map",
+      $display("sb filter: %0d full searches, %0d snoops to stored lines, %0d to other lines of which %0d share a stored line's tag",
                sb_full_searches, sb_snoops_held, sb_snoops_other, sb_snoops_covered);
       if (sb_snoops_other < 100)
         env.error("fewer than 100 snoops to lines that no store writes, so the scenario was not exercised");
       if (sb_full_searches > sb_snoops_held + sb_snoops_covered)
-        env.error($sformatf("%0d full SB searches, more than the %0d snoops to stored lines and %0d to lines in taken buckets",
+        env.error($sformatf("%0d full SB searches, more than the %0d snoops to stored lines and %0d to lines with a stored tag",
                             sb_full_searches, sb_snoops_held, sb_snoops_covered));
       if (env.workload.sb_held_pct > 0 && sb_full_searches == 0)
         env.error($sformatf("%0d snoops to stored lines and no full SB search, so the scenario was not exercised",
                             sb_snoops_held));
     end
+    // Comparator activity beside the full searches, as a figure of the filter tests
+    bank_prefix = env.workload.filter_agent != 0 ? "TARGET " : "";
+    $display("%scomparator operand changes (no target): LQ loss bank %0d for %0d full searches (%0d lookup changes), LQ store-address bank %0d for %0d (%0d), SB loss bank %0d for %0d (%0d), %0d in skipped cycles",
+             bank_prefix, bank_changes[0], bank_searches[0],
+             bank_lookup_changes[0], bank_changes[1], bank_searches[1], bank_lookup_changes[1],
+             bank_changes[2], bank_searches[2], bank_lookup_changes[2],
+             bank_skipped_changes[0] + bank_skipped_changes[1] + bank_skipped_changes[2]);
+    if (bank_skipped_changes[0] + bank_skipped_changes[1] + bank_skipped_changes[2] != 0)
+      env.error("a comparator bank's lookup operand changed in a cycle whose lookup the filter skipped");
+
     if (env.workload.filter_race != 0) begin
       $display(
           "filter races: %0d snoops to lines of loads in flight, %0d with an LQ write, %0d with an LQ free, %0d with a flush",
