@@ -28,6 +28,12 @@ case "$set_name" in
 esac
 [ "${#proofs[@]}" -gt 0 ] || { echo "formal: the $set_name list is empty"; exit 1; }
 
+# Keep only the proofs whose name matches FORMAL_ONLY, when it is set
+if [ -n "${FORMAL_ONLY:-}" ]; then
+  mapfile -t proofs < <(printf '%s\n' "${proofs[@]}" | grep -E -- "$FORMAL_ONLY")
+  [ "${#proofs[@]}" -gt 0 ] || { echo "formal: no proof of the $set_name list matches $FORMAL_ONLY"; exit 1; }
+fi
+
 # Fail on a proof file that neither list names, or a listed proof with no file
 listed=" $(read_list ci | tr '\n' ' ') $(read_list long | tr '\n' ' ') "
 unlisted=0

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Synthesize the line filters and the LQ line comparators alone
+# Synthesize the line filters and the line comparators that they gate alone
 set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
@@ -43,25 +43,36 @@ fi
 line_width=$((pa_width - line_offset_width))
 lq_slots=$((2 * lq_entries))
 
-# Take the LQ filter's parameters from its instance in the LQ
-lq_filter_params=""
-for name in LINE_TAG_WIDTH HASH_BITS; do
-  value=$(sed -n "/u_filter/q; s/^ *\.$name *(\([0-9]*\)),*$/\1/p" rtl/flg_lq_ordering.sv)
-  if [ -z "$value" ]; then
-    echo "filter_area: FAILED, cannot read $name of the LQ filter instance"
-    exit 1
-  fi
-  lq_filter_params="$lq_filter_params -G $name=$value"
-done
+# Take each filter's parameters from its instance
+instance_params() {
+  local file=$1 name value params=""
+  for name in LINE_TAG_WIDTH HASH_BITS; do
+    value=$(sed -n "/u_filter/q; s/^ *\.$name *(\([0-9]*\)),*$/\1/p" "$file")
+    if [ -z "$value" ]; then
+      echo "filter_area: FAILED, cannot read $name of the filter instance in $file" >&2
+      return 1
+    fi
+    params="$params -G $name=$value"
+  done
+  echo "$params"
+}
+lq_filter_params=$(instance_params rtl/flg_lq_ordering.sv) || exit 1
+sb_filter_params=$(instance_params rtl/flg_sb.sv) || exit 1
 
-# Name each build with its module and parameters: the LQ filter as the LQ instantiates it,
-# the LQ line comparators whose search it gates, both over the two line slots of every
-# entry, and the store buffer's bucket-map filter against a tag filter of its size
+# Name each build with its module and parameters: the LQ filter as the LQ instantiates it and
+# the LQ line comparators whose search it gates, both over the two line slots of every entry,
+# then the store buffer's filter and the same comparators at the store buffer's size. Each
+# filter build holds the comparators' lookup operands as well.
+sb_entries=$(sed -n 's/^ *parameter int SB_ENTRIES = \([0-9]*\),.*/\1/p' rtl/flg_sb.sv)
+if [ -z "$sb_entries" ]; then
+  echo "filter_area: FAILED, cannot read SB_ENTRIES"
+  exit 1
+fi
 builds=(
   "lq_filter flg_line_tag_filter -G ENTRIES=$lq_slots -G QUERIES=2$lq_filter_params"
   "lq_line_match flg_lq_line_match -G SLOTS=$lq_slots -G QUERIES=2"
-  "sb_map flg_line_filter -G ENTRIES=16 -G FILLS=1 -G QUERIES=1 -G HASHES=3 -G BUCKETS=64"
-  "sb_tag flg_line_tag_filter -G ENTRIES=16 -G QUERIES=1$lq_filter_params"
+  "sb_filter flg_line_tag_filter -G ENTRIES=$sb_entries -G QUERIES=1$sb_filter_params"
+  "sb_line_match flg_lq_line_match -G SLOTS=$sb_entries -G QUERIES=1"
 )
 only=${FILTER_AREA_ONLY:-.}
 
@@ -107,27 +118,32 @@ YS
   echo "filter_area: $name cells $cells, flops $flops, area $area um2, ${elapsed}s"
 done
 
-# Hold the LQ filter below the comparators whose search it gates
-# The comparators hold no flops of their own, so the filter's flops are held below the line
-# address bits that the comparators read from the LQ entries.
-if [[ lq_filter =~ $only ]] || [[ lq_line_match =~ $only ]]; then
-  if [ -z "${cells_of[lq_filter]:-}" ] || [ -z "${cells_of[lq_line_match]:-}" ]; then
-    echo "filter_area: FAILED, the LQ filter and its comparators were not both synthesized"
-    exit 1
+# Hold each filter below the comparators whose search it gates
+# The comparators hold no flops of their own, so a filter's flops are held below the line
+# address bits that the comparators read from the entries.
+check_below() {
+  local filter=$1 match=$2 slots=$3 label=$4
+  if [[ ! $filter =~ $only ]] && [[ ! $match =~ $only ]]; then
+    return 0
   fi
-  line_bits=$((lq_slots * line_width))
-  echo "filter_area: LQ filter against its comparators: flops ${flops_of[lq_filter]} against" \
-    "${flops_of[lq_line_match]} (and $line_bits line-address bits read from $lq_slots slots)," \
-    "cells ${cells_of[lq_filter]} against ${cells_of[lq_line_match]}," \
-    "area ${area_of[lq_filter]} against ${area_of[lq_line_match]} um2"
-  below=$(awk -v fa="${area_of[lq_filter]}" -v ma="${area_of[lq_line_match]}" \
-    'BEGIN {print (fa < ma) ? 1 : 0}')
-  if [ "${flops_of[lq_filter]}" -ge "$line_bits" ] ||
-    [ "${cells_of[lq_filter]}" -ge "${cells_of[lq_line_match]}" ] || [ "$below" -ne 1 ]; then
-    echo "filter_area: FAILED, the LQ filter is not below the comparators that it gates"
-    status=1
-  else
-    echo "filter_area: the LQ filter is below its comparators in flops, cells and area"
+  if [ -z "${cells_of[$filter]:-}" ] || [ -z "${cells_of[$match]:-}" ]; then
+    echo "filter_area: FAILED, the $label filter and its comparators were not both synthesized"
+    return 1
   fi
-fi
+  local line_bits=$((slots * line_width))
+  echo "filter_area: $label filter against its comparators: flops ${flops_of[$filter]} against" \
+    "${flops_of[$match]} (and $line_bits line-address bits read from $slots slots)," \
+    "cells ${cells_of[$filter]} against ${cells_of[$match]}," \
+    "area ${area_of[$filter]} against ${area_of[$match]} um2"
+  local below
+  below=$(awk -v fa="${area_of[$filter]}" -v ma="${area_of[$match]}" 'BEGIN {print (fa < ma) ? 1 : 0}')
+  if [ "${flops_of[$filter]}" -ge "$line_bits" ] ||
+    [ "${cells_of[$filter]}" -ge "${cells_of[$match]}" ] || [ "$below" -ne 1 ]; then
+    echo "filter_area: FAILED, the $label filter is not below the comparators that it gates"
+    return 1
+  fi
+  echo "filter_area: the $label filter is below its comparators in flops, cells and area"
+}
+check_below lq_filter lq_line_match "$lq_slots" LQ || status=1
+check_below sb_filter sb_line_match "$sb_entries" "store buffer" || status=1
 exit $status

@@ -6,7 +6,7 @@ UNIT_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
 # cells and its store buffer 79,532. The config names no UNIT_INSTANCE, so
 # make synth skips it. Take the module from the SQ's netlist with PNR_NETLIST,
 # because its parameter defaults are not the store buffer's sizes.
-export DESIGN_NAME     = flg_line_filter
+export DESIGN_NAME     = flg_line_tag_filter
 export DESIGN_NICKNAME = sq_sb_filter
 export UNIT_PARENT     = u_sq
 export UNIT_CHILD      = u_sb.u_filter
