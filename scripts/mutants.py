@@ -141,7 +141,6 @@ UNIT_FILES = {
         "rtl/flg_mdp.sv": "mdp_clear",
     },
     "filters": {
-        "rtl/flg_line_filter.sv": "figure_sb_filter",
         "rtl/flg_line_tag_filter.sv": "figure_snoop_filter",
     },
     "top": {
