@@ -219,6 +219,36 @@ module flg_lq_ordering
     end
   end
 
+  // Hold the store's word offset, byte mask and SQ position while the filter skips the store
+  // The per-entry word, overlap and age compares of the search then stay still with the line
+  // comparators.
+  logic [SearchOffsetWidth-1:0] store_offset;
+  logic [SearchOffsetWidth-1:0] store_offset_q;
+  logic [BYTES_PER_WORD-1:0] store_byte_mask;
+  logic [BYTES_PER_WORD-1:0] store_byte_mask_q;
+  logic [SqPosWidth-1:0] store_sq_pos;
+  logic [SqPosWidth-1:0] store_sq_pos_q;
+
+  always_ff @(posedge clk) begin
+    if (filter_search[FilterStore]) begin
+      store_offset_q <= order_search_word[SearchOffsetWidth-1:0];
+      store_byte_mask_q <= order_search_byte_mask;
+      store_sq_pos_q <= order_search_sq_pos;
+    end
+  end
+
+  always_comb begin
+    if (filter_search[FilterStore]) begin
+      store_offset = order_search_word[SearchOffsetWidth-1:0];
+      store_byte_mask = order_search_byte_mask;
+      store_sq_pos = order_search_sq_pos;
+    end else begin
+      store_offset = store_offset_q;
+      store_byte_mask = store_byte_mask_q;
+      store_sq_pos = store_sq_pos_q;
+    end
+  end
+
   flg_lq_search #(
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES)
@@ -226,9 +256,9 @@ module flg_lq_ordering
       .clk               (clk),
       .rst               (rst),
       .search_valid      (order_search_valid),
-      .search_offset     (order_search_word[SearchOffsetWidth-1:0]),
-      .search_byte_mask  (order_search_byte_mask),
-      .search_sq_pos     (order_search_sq_pos),
+      .search_offset     (store_offset),
+      .search_byte_mask  (store_byte_mask),
+      .search_sq_pos     (store_sq_pos),
       .completed         (search_completed),
       .entry_line_match  (store_line_match),
       .entry_offset      (entry_offset),

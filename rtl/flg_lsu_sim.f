@@ -11,6 +11,7 @@ rtl/checkers/flg_load_pipe_checker.sv
 rtl/checkers/flg_load_value_checker.sv
 rtl/checkers/flg_hold_checker.sv
 rtl/checkers/flg_line_filter_checker.sv
+rtl/checkers/flg_operand_hold_checker.sv
 rtl/checkers/flg_loss_checker.sv
 rtl/checkers/flg_lq_checker.sv
 rtl/checkers/flg_lq_wake_checker.sv
