@@ -878,25 +878,32 @@ never skips a search that would find an entry. The LQ filter also screens the
 store-address ordering check against completed loads. A completed split load
 enters the LQ filter with both of its lines.
 
-The store buffer's filter keeps three maps of 64 buckets, registered each cycle
-from the lines of its valid entries, and the line of the entry allocated in the
-previous cycle. A snoop searches the store buffer when the bucket of its line is
-taken in all three maps, or when its line is that newly allocated one. Bit b of
-the bucket of a line in map m (m from 0 to 2) is the XOR of the line-address bits
-i (PA bit i+6) for which (i + m * floor(i / 6)) mod 6 equals b. A snoop to a line
-that no entry holds is therefore searched only when, in every map, the line of
-some entry falls in its bucket.
+Both filters are partial line tag filters with no state of their own beyond
+the held lookup lines described below. A lookup searches when a valid slot has
+the same 12-bit tag as the lookup's line. Bit b of the tag of a line is the XOR
+of the line-address bits i (PA bit i+6), i from 0 to 23, for which i mod 12
+equals b. Lines that differ only in line-address bits 0 to 11 (one aligned
+256 KiB block) never share a tag, and line-address bits 24 and up are not read.
 
-The LQ filter keeps no state of its own. Each entry has two line slots, the
-line of its load and, for a split load only, the line of its second part. A
-slot is valid while its load is completed or waits for a miss to be handed
-over to it, because such a load can complete without another pass. A lookup
-searches when a valid slot has the same 12-bit tag as the lookup's line. Bit b
-of the tag of a line is the XOR of the line-address bits i (PA bit i+6), i from
-0 to 23, for which i mod 12 equals b. Lines that differ only in line-address
-bits 0 to 11 (one aligned 256 KiB block) never share a tag, and line-address bits 24 and
-up are not read. A load enters and leaves the filter in the cycle its entry
-enters and leaves those states, so no search follows a load that has gone.
+The LQ filter has two slots per entry, the line of its load and, for a split
+load only, the line of its second part. A slot is valid while its load is
+completed or waits for a miss to be handed over to it, because such a load can
+complete without another pass. The store buffer's filter has one slot per
+entry, valid while the entry holds a cached store. A slot enters and leaves
+the filter in the cycle its entry enters and leaves those states, so no search
+follows an entry that has gone, and a search in the cycle an entry is written
+or freed sees the entry as the full search does.
+
+Each lookup has its own bank of line comparators (the LQ's loss lookup, the
+LQ's store-address lookup and the store buffer's loss lookup), and the filter
+holds that bank's lookup operand. In a cycle in which the filter passes a
+lookup, the operand is the lookup's line. In every other cycle, including a
+cycle with no lookup, the operand keeps the line of the last lookup that the
+filter passed, so a skipped lookup does not toggle the comparators. A
+resolving store's word offset, byte mask and SQ position are held in the same
+way ahead of the LQ's per-entry word, overlap and age compares. The filter
+and the full search decide in the lookup's own cycle, so the hold moves no
+mark, violation or flush request.
 
 Load timing
 -----------

@@ -121,7 +121,10 @@ Targets that are missed or not measured
   budget.
 - The LQ's line filter (6,811 cells) is below the LQ line comparators that
   it gates (20,320 cells) in the area table of ``make area``, and neither
-  holds a flop. The LQ has 377,305 cells and the SQ 271,178 in the present join.
+  holds a flop. The LQ has 377,305 cells and the SQ 271,178 in that join,
+  which came before the filters held their comparators' operands (100 flops
+  in the LQ's filter and 50 in the store buffer's), so no join of the present
+  RTL has been measured.
 - The LQ is laid out child by child, and none of its child configs
   (``syn/lq_*.mk``) has been run. ``flg_lq`` and the ordering and mark
   modules above the children hold only wiring. The children that take whole
@@ -379,10 +382,10 @@ Formal proofs
   not finish in 10 minutes with smtbmc and yices, or in 3 minutes with abc
   pdr. The end-to-end rule at the LQ's size, that the filter never skips a
   search for a line that a valid slot holds, is asserted by
-  ``flg_line_filter_checker`` in every simulation. The store buffer's
-  bucket-map filter is proved only at 4 entries, as an
-  invariant of the store-buffer proofs that it searches for every line the
-  buffer holds, and only for losses.
+  ``flg_line_filter_checker`` in every simulation. The same filter is proved
+  at the store buffer's size (``line_tag_filter_sb``), and the store-buffer
+  proofs assert at 4 entries that the filter searches for every line the
+  buffer holds.
 - A signal marked ``anyseq``, or an undriven interface signal, that a wrapper
   reads in several places gets an independent value at each read in the
   solver's front end, so assumptions on it do nothing. The wrappers drive
@@ -425,13 +428,16 @@ Mutants
 - Row 28 is proved only up to the load queue, and the last step, from the
   load queue's inputs to its use of the forwarding flag, was checked by reading
   only. It is the first waiver of ``make mutants``.
-- Rows 50 and 51 are proved equivalent at the store buffer's filter sizes only,
-  because the store buffer is the filter's only user. Row 51's mutated file
-  does not elaborate in slang unless its index-oob check is turned off, as the
-  proof does.
-- Row 83 is proved equivalent only with undefined bits set to zero, which is
-  how the language and Verilator treat its out-of-range read. Rows 82 to 85
-  have been run alone, not yet in a full ``make mutants``.
+- Rows 49, 50 and 51 left the table with their file, the store buffer's
+  bucket-map filter, when the store buffer moved to the tag filter.
+- Rows 83 and 87 are proved equivalent only with undefined bits set to zero,
+  which is how the language and Verilator treat their out-of-range reads, and
+  only at the LQ's size. Rows 82 to 87 have been run alone, not yet in a full
+  ``make mutants``.
+- Rows 86 and 87 were drawn from ``flg_line_tag_filter`` when it took the
+  held operands, but both landed on older lines of the file. The new lines
+  (the held line's load and the operand select) carry no operator of the
+  draw's fixed list, so the draw cannot pick them.
 
 Timing paths known from reading
 -------------------------------
@@ -488,11 +494,21 @@ Timing paths known from reading
   match for a load in WB or a held first part is registered a cycle ahead.
 - The store buffer's ahead register and the WB-stage match a cycle ahead have
   not been through the design review that the plan's other changes had.
-- The line filters of the store buffer recompute their bucket maps from every
-  entry each cycle.
 - The LQ filter's decision (a fold of 24 line bits into 12, 144 tag compares
-  and their OR) feeds the mark and ordering-violation registers in the
-  lookup's cycle, beside the full line compare. It has not been timed.
+  and their OR) selects the lookup operand of the LQ line comparators, so it
+  now lies in series with the 144 compares of 50 bits on the paths from the
+  loss register and from the store-address search inputs
+  (``order.search_word``) to the mark and ordering-violation registers, and
+  it also selects the held word offset, byte mask and SQ position of the
+  store ahead of the search's per-entry compares. The
+  same holds in the store buffer, where the filter's 16 tag compares select
+  the operand of the entry compares on the path from ``coh.lost_line`` to
+  the entry states. Neither path has been timed.
+- The layout constraints of the two filters are out of date. The filter now
+  has a clock and the held operand outputs, but ``syn/lq_filter.sdc`` still
+  holds the pin times of the filter without them, and ``syn/sq_sb_filter.sdc``
+  holds only the interim port budget of ``scripts/unit_sdc.py``. Both wait for
+  a budget run (``syn/run_pnr.sh --budget``) on a join of the present RTL.
 - ``evt_data_way_reads`` is counted from the L1's bank grants of the same
   cycle, merge reads included. The count is registered, but its path still
   starts at the store buffer's request register and passes the port mux, the
@@ -561,20 +577,15 @@ Measured weaknesses
   further apart can (line addresses that differ in bits 0 and 12 only, or only
   in bits 24 and up, always do), so a working set spread over many such blocks
   passes more false searches than the workloads of the test list show.
-- The LQ filter gates the outcome of a search, not the comparators' inputs.
-  ``flg_lq_line_match`` still sees the line of every lookup, so its gates
-  toggle whether or not the filter asks for the search, and the filter (35%
-  of the comparators' cells in ``make filter-area``) adds its own toggling.
-  Saving the comparators' power needs their lookup line held when the filter
-  says no, which puts the filter ahead of the comparators in the same cycle.
-  This has not been done or timed.
-- The store buffer keeps its bucket-map filter, which ``make filter-area``
-  gives as 820.8 um2 (5,811 cells, 243 flops), against 71.1 um2 (500 cells)
-  for the LQ's tag filter at the store buffer's 16 entries. The store buffer
-  has not been moved to the tag filter.
-- ``make filter-area`` compares flops against the 7,200 line-address bits
-  that the comparators read from the LQ entries, because neither the filter
-  nor the comparators hold a flop of their own.
+- At the store buffer's 16 entries the filter with its held operand is 78% of
+  the comparators that it gates in ``make filter-area`` (120.6 um2 against
+  155.3 um2), so its margin is small. Holding the operand (50 flops and their
+  select) took the filter from 71.1 um2 in the earlier run to 120.6 um2.
+- ``make filter-area`` compares a filter's flops (its held operands) against
+  the line-address bits that the comparators read from the entries, because
+  the comparators hold no flop of their own. The 18 flops that hold a
+  resolving store's word offset, byte mask and SQ position sit in
+  ``flg_lq_ordering`` and are not counted there.
 - The way predictor's update buffer drops updates when both pipes leave it few
   free cycles. Predictions stay correct, only their accuracy falls.
 - ``figure_way_reads`` rose from 1.083 to 1.098 reads per load with the in-pipe

@@ -12,13 +12,20 @@ with its reason in ``dv/tests/known_failures.txt`` and in the known issues (``do
 
 The bound checkers in ``rtl/checkers/`` run in every test. Among their
 assertions, a line filter of the load queue or the store buffer must never skip
-a search that the full compare would match, and a queue entry's payload must
+a search that the full compare would match, and must hold the lookup operand
+of its comparators in every cycle whose lookup it skips (for a resolving
+store, its word offset, byte mask and SQ position too), and a queue entry's payload must
 hold in every cycle after one without its write enable, and an MSHR allocation
 announced to the load queue must name a busy MSHR that holds the announced line,
 and the L1 reserves a bank for a merge write only two cycles after taking its
 merge read.
-At the end of a run each line filter prints its lookups, full searches and true
-matches, and a single-hart test fails if it counted more full LQ searches
+At the end of a run each line filter prints its lookups, full searches, true
+matches and the cycles in which its comparators' lookup operand changed. The
+single-hart testbench counts the same operand changes for each of the three
+comparator banks (the LQ's loss and store-address lookups and the store
+buffer's loss lookup) beside their full searches and the changes of the lookup
+line itself, prints them, and fails the test when an operand changes in a
+cycle whose lookup the filter skipped. A single-hart test also fails if it counted more full LQ searches
 (``evt_lq_full_search``) than accepted snoops (``evt_snoop``). After a run of
 the whole list, the test runner adds the full LQ searches and the snoops of
 every single-hart test that saw a snoop, prints each test's share and the sum,
@@ -426,7 +433,9 @@ against the ROB and the committed stores.
        about once every 10 cycles.
      - Values match, at least 100 snoops arrive, and full LQ searches per
        snoop stay at or under the target of 0.25. The share of snoops to a line
-       that a load in flight reads is printed beside the figure.
+       that a load in flight reads is printed beside the figure, and so are the
+       operand changes of each comparator bank beside its full searches. No
+       operand changes in a cycle whose lookup the filter skipped.
    * - ``figure_snoop_filter_dropped``
      - Loads over 300 lines at one line offset of the data pages (two L1 sets),
        so nearly every line has been dropped when the other agent takes it,
@@ -444,9 +453,10 @@ against the ROB and the committed stores.
        about once every 7 cycles.
      - Values match, at least 100 snoops go to lines that no store writes, and
        the full store buffer searches (``evt_sb_full_search``) are no more than
-       the snoops to stored lines plus the snoops to lines whose bucket is taken
-       by a stored line in all three maps of the filter. The ratio of the two
-       to all snoops is printed as the figure and its bound.
+       the snoops to stored lines plus the snoops to lines that share the
+       12-bit tag of a stored line. The ratio of the two to all snoops is
+       printed as the figure and its bound, and the operand changes of each
+       comparator bank are printed beside their full searches.
    * - ``sb_filter_held``
      - As ``figure_sb_filter``, with 30% of the agent's requests to the stored
        lines, so that snoops meet lines that store buffer entries hold.
@@ -461,7 +471,10 @@ against the ROB and the committed stores.
      - Every load value and the final memory match the model, and at least 20
        snoops and 20 store addresses to a line that an issued load reads fall
        in a cycle with a dispatch and 20 in a cycle with a load commit. The
-       bound checkers assert that no filter skips a matching search.
+       bound checkers assert that no filter skips a matching search. The
+       comparator banks' operand changes are printed beside their full
+       searches, the store-address bank's among them, and none falls in a
+       cycle whose lookup the filter skipped.
    * - ``split_alias_first*``
      - Split loads that cross from line k to line k+1 of a page mapped at two
        names that differ in VA bit 12. Line k was loaded through the other
@@ -1322,12 +1335,20 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
      - ``flg_lq_wake_checker``
    * - ``line_tag_filter_search``
      - A lookup of a line that a valid slot holds always gets the full
-       search, and the filter asks for a search only on a lookup.
+       search, the filter asks for a search only on a lookup, and the
+       comparators' operand is the lookup's line in a cycle that searches and
+       last cycle's operand in any other.
      - ``flg_line_tag_filter``, 4 slots, 9-bit lines of which 7 bits fold
        into 3-bit tags
      - Unbounded, abc pdr
      - ``flg_line_filter_checker`` (``a_never_skips_match``,
-       ``a_search_only_on_query``)
+       ``a_search_only_on_query``, ``a_operand_held``)
+   * - ``line_tag_filter_sb``
+     - The same properties at the store buffer's size.
+     - ``flg_line_tag_filter``, 16 slots, 50-bit lines folded into 12-bit
+       tags over 24 bits, one lookup
+     - Unbounded, k-induction at depth 2, smtbmc with bitwuzla
+     - As above
 
 The wrappers assume these rules of the environment. A rule that several
 wrappers share is written once, in an environment module of ``dv/formal/``
@@ -1501,11 +1522,13 @@ push port.
   and never past a ready load, a picked load is not ready for the next four
   cycles (its pass through the pipe), a starved load stays starved while it is
   ready, and the head stays ROB-oldest until it moves.
-- ``line_tag_filter_search``: none. The slots, their lines and the lookup are
-  free in every cycle, because the filter has no state.
+- ``line_tag_filter_search`` and ``line_tag_filter_sb``: none. The slots,
+  their lines and the lookup are free in every cycle, and the held operands
+  power up free.
 
 ``stlf_select``, ``dcache_state_m``, ``mshr_entry_bound``, ``replay_bound``,
-``load_value``, ``lq_replay``, ``line_tag_filter_search``, ``sq_push_once``,
+``load_value``, ``lq_replay``, ``line_tag_filter_search``,
+``line_tag_filter_sb``, ``sq_push_once``,
 ``sq_push_reaches``, ``sb_store_once``, ``sb_store_reaches`` and
 ``sb_write_owned`` are unbounded. The bounds of the first four are
 tight: the proof fails with the bound one lower. The induction of
@@ -1808,9 +1831,16 @@ so that depth checks the first write of the tracked byte only.
 on an unequal tag fails it. At the LQ's size (144 slots, 50-bit lines, 12-bit
 tags over 24 bits) it did not finish in 10 minutes with smtbmc and yices, so
 it runs at the small size, where the fold still has a partial top chunk and
-unread line bits. The store buffer's filter, which rebuilds its bucket maps
-from the entries every cycle, is proved at 4 entries only as an invariant of
-the store-buffer proofs.
+unread line bits. ``line_tag_filter_sb`` proves the same filter at the store
+buffer's size (16 slots, 50-bit lines, 12-bit tags) in 2 s with smtbmc and
+bitwuzla, whose word-level reasoning sees that equal lines fold to equal tags.
+A copy of the filter that shows the comparators every lookup line fails its
+operand property, and the same copy built into the testbench stops
+``figure_snoop_filter`` at cycle 405 on ``a_operand_held`` of the LQ's
+store-address lookup. A copy of the LQ that passes a skipped store's word
+offset to the search stops ``filter_races`` on the operand hold checker of
+the store-address search. The store-buffer proofs also assert, at 4 entries, that the
+loss filter searches for every line the buffer holds.
 
 Planned tests for parts not built
 ---------------------------------

@@ -81,9 +81,11 @@ in the C header [sw/flg_lsu_regs.h](sw/flg_lsu_regs.h).
   periodic and write-triggered clears and the enable of `lsuctrl`.
 - Line-address filters that let the load queue skip its search for snoops and
   for store-address checks (a 12-bit partial line tag per load and split part),
-  and the store buffer its search for snoops (a bucket-map filter), when no
-  entry can hold the line. The LQ's line comparators are a module of their own
-  (`flg_lq_line_match`), beside the filter (`flg_line_tag_filter`). Queue
+  and the store buffer its search for snoops (a 12-bit tag per entry), when no
+  entry can hold the line. Both use one filter module (`flg_line_tag_filter`),
+  which also holds each comparator bank's lookup line, so a skipped search
+  does not toggle the comparators. The LQ's line comparators are a module of
+  their own (`flg_lq_line_match`). Queue
   entries load their payload registers only under a named write enable, and
   bound checkers assert that a payload holds without it.
 - The CSRs pmpcfg0, pmpcfg2, pmpaddr0 to 15 and the block's control register,
@@ -177,7 +179,7 @@ not get past the partition step in 40 minutes.
 | `make builds` | The default, minimum and maximum single-hart tops and the two- and four-hart tops, Verilated without grouping and compiled at `-O0` (the Verilator runtime of the multi-hart tops at `-O1`) through ccache. The default, minimum and two-hart builds carry line and user coverage. Each build prints its wall and CPU time and how many of its objects came from ccache |
 | `make mutants` | The one-line RTL mutants of `dv/mutants/table.tsv` for the units of `dv/mutants/ci_units.txt`, except the rows of `dv/mutants/pending_rows.txt`, each applied to a copy of `rtl/` and run against its test, up to one row per core and per 4 GB of memory at once (3 GB under `make ci`, where every build and test waits for a jobserver slot), the multi-hart rows first, each row once the unmutated build of its configuration is done, with the equivalence proofs of `dv/mutants/proofs.txt` beside them once the unmutated builds are done. An eqy proof tries Yosys's SAT induction on each partition before SymbiYosys. Each row's line gives its build time and how many objects ccache served from that unmutated build. A row is killed only when its test fails. It fails on a survivor that `dv/mutants/known_survivors.txt` does not list, on a row whose line is gone, on a build failure, wall-clock limit or runner error, on a proof that does not pass, and on more than two waived survivors |
 | `make test` | The top-level testbench on the default, minimum and maximum builds, the compiled programs checked against Spike's commit log, the two-hart top with the one- and two-hart litmus, coherence and atomics tests, the four-hart top with the three- and four-hart tests, the unit testbenches of the L1 and miss handling, the atomics and the PMP, and the L2 model's self-test. Every test on a coverage build and the atomics bench write a coverage file. `dv/run_tests.py --only` with a pattern that matches no test fails |
-| `make formal` | The SymbiYosys proofs of `dv/formal/proofs_ci.txt` at the formal size (4 LQ and 4 SQ entries, 4 store-buffer entries, 2 MSHRs, the L1 at 4 ways), at most four at a time. It prints one line per proof with its wall and CPU seconds and `N passed, N failed`, and fails on any proof that fails, errors, runs past 600 s or is undecided, on an unreached cover, and on a proof file that no list names |
+| `make formal` | The SymbiYosys proofs of `dv/formal/proofs_ci.txt` at the formal size (4 LQ and 4 SQ entries, 4 store-buffer entries, 2 MSHRs, the L1 at 4 ways), at most four at a time. It prints one line per proof with its wall and CPU seconds and `N passed, N failed`, and fails on any proof that fails, errors, runs past 600 s or is undecided, on an unreached cover, and on a proof file that no list names. `FORMAL_JOBS` sets the proofs run at once, and `FORMAL_ONLY` (a regular expression of proof names) runs part of the list |
 | `make coverage` | The default, minimum and two-hart builds, which carry Verilator's line and user coverage, run the tests of `dv/coverage/tests.txt`, and the atomics unit bench runs beside them. Under `make ci` the target runs `make coverage-from-test` instead, which waits for `make test`, checks in its log that those tests and the bench passed, and takes the files that run wrote. `scripts/coverage.py` merges the files, prints line and branch coverage for every file in `rtl/` (not the checkers or the macro models), removes the lines of `dv/coverage/exclusions.txt` with their reasons, and counts the cover points of `dv/coverage/cover_points.txt`. It fails under 90% of lines or branches, on a missed cover point that `dv/coverage/known_misses.txt` does not list, on an exclusion that matches nothing, or on a failed test |
 
 Targets outside CI:
@@ -193,7 +195,7 @@ Targets outside CI:
 | `make pnr` | The stock flow through detailed route on one unit or child (`UNIT=amo` by default, or any config of `syn/` but `config.mk` and `unit.mk`), from `syn/<unit>.mk` and `syn/<unit>.sdc`, with a report of slack at both corners, area, routing, DRC count, power, run time and peak memory |
 | `make unit-synth` | The flow's synthesis of one unit alone (`UNIT=amo` by default, or any config of `syn/` that has its SDC) and a setup-timing report of its netlist at the slow corner without placement |
 | `make module-synth` | Yosys synthesis of one module alone (`MODULE=flg_sb` by default), mapped by ABC on the slow-corner RVT cells with yosys's own script or, with `ABC=speed`, the flow's speed script, under a wall-clock limit, with its time, cell counts and logic depth |
-| `make filter-area` | Yosys and ABC on the ASAP7 slow-corner libraries synthesize the LQ's line filter and the LQ line comparators that it gates, each alone at the LQ's size, and the store buffer's bucket-map filter beside a tag filter of its size. It prints the flops, cells and area of each and fails unless the LQ filter is below the comparators |
+| `make filter-area` | Yosys and ABC on the ASAP7 slow-corner libraries synthesize each line filter and the line comparators that it gates, each alone, at the LQ's size and at the store buffer's. It prints the flops, cells and area of each and fails unless each filter is below its comparators |
 
 The tools are those of the machine image: Verilator 5.052, slang, Yosys with
 `read_slang`, SymbiYosys, and the OpenROAD flow scripts in `$FLOW_HOME`.
@@ -222,13 +224,14 @@ because Spike in this package traps on misaligned accesses.
 | Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 20.5% (63 of 307 snoops) | `make test` (test `figure_snoop_filter`) |
 | Full LQ searches per snoop, snoops to lines no load reads | at most 25% | 2.0% (6 of 304 snoops) | `make test` (test `figure_snoop_filter_dropped`) |
 | Full LQ searches per snoop, summed over every single-hart test with snoops | at most 25% | 22.1% (1,519 of 6,866 snoops over 51 tests, the 2 failing known failures left out). Tests that aim snoops at lines that loads hold give up to 93.6% each (`sb_snoop_upgrade_min`), `figure_sb_filter` 28.7% | `make test` (check `figure_snoop_sum`, in a `.ci/run` on a fresh clone) |
-| LQ line filter against the LQ line comparators that it gates, 144 line slots and 2 lookups | filter below the comparators | 0 flops, 7,053 cells, 982.3 um2 against 0 flops, 20,191 cells, 2,752.3 um2 (the comparators read 7,200 line-address bits held in the LQ entries). Yosys and ABC took 29 s on the filter and 53 s on the comparators, on a loaded machine | `make filter-area` |
-| Full store buffer searches per snoop, stores to 12 lines and snoops to other lines | none (the test's bound from the filter's buckets is 0.014) | 0.000 | `make test` (test `figure_sb_filter`) |
-| Full store buffer searches per snoop, 30% of snoops to the 12 stored lines | none (bound 0.280) | 0.041 | `make test` (test `sb_filter_held`) |
+| LQ line filter, with its held comparator operands, against the LQ line comparators that it gates, 144 line slots and 2 lookups | filter below the comparators | 100 flops, 7,441 cells, 1,045.6 um2 against 0 flops, 20,191 cells, 2,752.3 um2 (the comparators read 7,200 line-address bits held in the LQ entries). Yosys and ABC took 12 s on the filter and 29 s on the comparators, on a loaded machine | `make filter-area` |
+| Store buffer line filter, with its held comparator operand, against the same comparators at 16 line slots and 1 lookup | filter below the comparators | 50 flops, 887 cells, 120.6 um2 against 0 flops, 1,169 cells, 155.3 um2 (820.8 um2, 5,811 cells and 243 flops for the earlier bucket-map filter) | `make filter-area` |
+| Full store buffer searches per snoop, stores to 12 lines and snoops to other lines | none (the test's bound from the filter's tags is 0.005) | 0.002 (1 search for 411 snoops, 0.002 with the earlier bucket-map filter) | `make test` (test `figure_sb_filter`) |
+| Full store buffer searches per snoop, 30% of snoops to the 12 stored lines | none (bound 0.309) | 0.039 | `make test` (test `sb_filter_held`) |
+| Cycles in which a comparator bank's lookup operand changed, against its full searches and against the changes of the lookup line itself (what the comparators saw before the filters held their operand) | none, and no change in a cycle whose lookup the filter skipped | `figure_snoop_filter`: LQ loss bank 71 changes for 72 searches (541 line changes), LQ store-address bank 61 for 62 (354), store buffer 1 for 1 (1,764). `figure_sb_filter`: 118 for 118 (436), 212 for 276 (817), 1 for 1 (1,715). `filter_races`: 166 for 182 (184), 1,154 for 1,452 (1,498), 86 for 106 (636) | `make test` (tests `figure_snoop_filter`, `figure_sb_filter`, `filter_races`) |
 | Ordering flushes per 1,000 loads behind a slow store producer, predictor on and off | none | 0 and 0 (175 and 1,375 before loads in the pipe replayed there) | `make test` (tests `figure_slow_producer`, `figure_slow_producer_mdp_off`) |
 | Replays per load behind a slow store producer, predictor on and off | none | 1.125 and 1.175 | `make test` (same tests) |
 | SSIT macro area, three 256x64 macros | none | 2,106.7 um2 (10,160.9 um2 for the earlier three 2048x39 macros), from the LEF sizes | `make synth` (macro list `syn/macros.txt`) |
-| Store buffer line filter, bucket map against a tag filter of its size | none | 820.8 um2 (5,811 cells, 243 flops) against 71.1 um2 (500 cells, no flops) | `make filter-area` |
 | Store buffer (`flg_sb`) synthesized alone, yosys's own ABC script | none | 66,627 cells, ABC 76 s, 120 s of CPU and 5 min 24 s in all on a loaded machine, logic depth 82 generic gates (86 before the GetM offer, used notice and merge write word were registered). With the flow's speed script (`ABC=speed`), 73,887 cells and ABC 820 s of CPU, 41 min 46 s in all on a machine at a load of 18 to 26. Both runs came before the probe offer change, which the known issues give | `make module-synth MODULE=flg_sb`, `make module-synth MODULE=flg_sb ABC=speed` |
 | L1 line state with its pseudo-LRU (`flg_dcache_state` and `flg_plru`) synthesized alone, the flow's speed script | none | 35,709 cells, ABC 80 s, 4 min 26 s in all (42,915 cells, ABC 181 s and 7 min 54 s before the victim row was read through a one-hot set select and the PLRU touches were decoded per set), on a machine at a load near 20 | `make module-synth MODULE=flg_dcache_state ABC=speed` |
 | Forwarding unit (`flg_stlf`) synthesized alone and flattened, the flow's speed script (`ABC=speed`) | none | 53,003 generic and 46,662 mapped cells, generic logic depth 55, ABC 881 s of CPU, 25 min 46 s in all, measured before the compares moved into `flg_stlf_match`, which the script's flattening undoes (the same 53,003 generic cells). Before its selects and encoders were restructured, 53,551 and 46,103 cells, depth 159, ABC 1,013 s and 32 min 54 s. Both on a machine at a load near 20 | `make module-synth MODULE=flg_stlf ABC=speed` |
@@ -413,7 +416,8 @@ comparator module per lookup, found below `u_lq` by module name
 | `u_lq/u_ordering/g_line_match[1].u_line_match` | `flg_lq_line_match` | 10,160 | 0 | 1,485.8 um2 |
 
 The filter has fewer cells than the two comparators together (20,320), and
-none of them holds a flop.
+none of them holds a flop. This join came before the filter held its
+comparators' operands, which adds 100 flops to it, and has not been rerun.
 
 `make netlist-sim` (`syn/netlist_sim.py`) simulates the netlists of
 `make synth`. In Verilator it builds the default testbench around the joined
@@ -697,7 +701,7 @@ Store queue (`flg_sq`, 271,178 cells):
 | `flg_sq_entries` | `sq_entries` | `u_entries` | 14,427 | Entry kind, ROB id, flags and lifetime, their read ports |
 | `flg_sb_read` | `sq_sb_read` | `u_sb.u_read` | 13,542 | Store buffer lane words, drain and uncached words |
 | `flg_sta_pipe` | `sq_sta_pipe` | `u_sta_pipe` | 10,535 with `flg_pmp` | Store-address pipe |
-| `flg_line_filter` | `sq_sb_filter` | `u_sb.u_filter` | 5,988 | Store buffer line filter |
+| `flg_line_tag_filter` | `sq_sb_filter` | `u_sb.u_filter` | not measured | Store buffer line filter |
 | `flg_sb_probe` | `sq_sb_probe` | `u_sb.u_probe` | 5,857 | Tag probe offer |
 | `flg_sq_head` | `sq_head` | `u_head` | 4,345 | Fences, SFENCE.VMA, store buffer push, completions, flush requests |
 | `flg_sb_getm` | `sq_sb_getm` | `u_sb.u_getm` | 3,132 | GetM offer |
@@ -763,7 +767,8 @@ kind, after their wrappers took the shared environment modules. The proofs of
 | `replay_bound` | The oldest ready load is picked within three cycles | abc pdr | unbounded | 2 s |
 | `lq_replay` | A replayed load is ready within a bound of its wake, and one replayed past the starvation limit is starved and picked first | smtbmc yices, k-induction | unbounded (k = 4) | 64 s |
 | `lq_replay_cover` | Reaches a fill, a DTLB and a store wake, a wake caught by the window, and a load replayed twice | smtbmc yices, cover | 16 | 93 s |
-| `line_tag_filter_search` | The LQ's line filter searches for every line a valid slot holds, at 4 slots with 9-bit lines folded into 3-bit tags | abc pdr | unbounded | 1 s, run alone |
+| `line_tag_filter_search` | The line filter searches for every line a valid slot holds and holds its comparators' operand when it skips, at 4 slots with 9-bit lines folded into 3-bit tags | abc pdr | unbounded | 1 s, run alone |
+| `line_tag_filter_sb` | The same at the store buffer's size, 16 slots with 50-bit lines folded into 12-bit tags | smtbmc bitwuzla, k-induction | unbounded (depth 2) | 2 s, run alone |
 | `sq_sb_store_once` | The L1 receives each committed store once and in order, from the commit port (`make formal-long`) | smtbmc yices | 14 | not run |
 | `sq_sb_store_reaches` | An empty SQ and store buffer have written the youngest committed store (`make formal-long`) | smtbmc yices | 14 | not run |
 | `mshr_busy_bound` | At 2 MSHRs every MSHR frees within 255 cycles of its allocation, one property over the whole unit (`make formal-long`) | abc pdr | unbounded | stopped undecided after 720 s, run alone |
