@@ -141,7 +141,6 @@ UNIT_FILES = {
         "rtl/flg_mdp.sv": "mdp_clear",
     },
     "filters": {
-        "rtl/flg_line_filter.sv": "figure_sb_filter",
         "rtl/flg_line_tag_filter.sv": "figure_snoop_filter",
     },
     "top": {
@@ -237,7 +236,7 @@ def new_row(next_id, unit, path, number, kind, test):
 def write_table(rows):
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
     print(f"draw: table has {len(rows)} rows")
