@@ -194,13 +194,15 @@ The status column gives the reason.
      - Medium
      - Predicted loads wait for address and data, and a page-offset match with
        missing data suppresses the data read. The specification trains the
-       predictor on ordering violations only, so forwarding-data waits do not
-       train it.
+       predictor on ordering violations and on in-pipe replays for an older
+       store's address. Forwarding-data waits do not train it.
      - Passes: ``mdp_model_slow_producer`` compares the predictor's waits with a model
-       of the store sets cycle by cycle. ``figure_slow_producer`` measures 1.125
-       replays and 0.850 data-way reads per load with the predictor, against
-       2.27 and 1.02 before it was built, and fails above 1.15 reads
-     - Done
+       of the store sets cycle by cycle. ``figure_slow_producer`` measures 1.150
+       replays and 0.800 data-way reads per load with the predictor, against
+       2.27 and 1.02 before it was built, and fails above 1.15 reads. Fails:
+       ``figure_slow_producer_ratio`` asks for a tenth of the replays with the
+       predictor off (1.175), which a held pass, counted as a replay, rules out
+     - Not done: ``figure_slow_producer_ratio`` fails
    * - 13
      - A unit-stride stream puts eight loads on each line, so the 72-entry LQ
        covers only nine lines, and dirty victims are limited by the eight

@@ -1516,8 +1516,21 @@ leaves the SQ.
 
 The predictor trains on every ordering violation: the store that raised the
 flush request and the flushed load are put in one set. The violation of a split
-store's first part trains as well. If neither has a set, a
-new set is allocated (set numbers are handed out in turn, so a new set can take
+store's first part trains as well. It trains in the same way on an in-pipe
+replay, when a store's address resolves over a younger load that is in the DATA
+stage of a load pipe and overlaps the store's bytes on the physical word, or is
+in the WB stage and overlaps them on the word within the page (see `Where
+requests meet`_). That load and the store are put in one set, so that the load
+waits for the store when it next runs. A pass that has no translation (a held
+pass or a DTLB miss) does not train, nor does a pass in WB that failed its PMP
+check, nor a load that meets the store in its TLB stage, because it forwards
+or waits for the data there. Each training is presented in the store's fourth
+cycle, and one is taken per cycle: an ordering violation first, then load pipe
+0, then load pipe 1, and in one pipe the WB-stage load before the DATA-stage
+load. The others of that cycle are not trained.
+
+For each training, if neither the store nor the load has a set, a new set is
+allocated (set numbers are handed out in turn, so a new set can take
 the number of an old one). If one has a set, the other joins it. If both have
 sets, both take the smaller set number. The sets of the store and the load are
 those their SSIT entries held at their dispatch.
@@ -1526,9 +1539,9 @@ The SSIT keeps eight sets in each 64-bit row of a single-port macro (bits 10:3
 of the index select the row and bits 2:0 the set in it), in three copies, one
 per dispatch slot. The macros have no write mask, so each training write is a
 read of its row in one cycle and a write of the merged row to all three copies
-in the next. Up to four writes wait, and a violation whose writes do not fit is
-not trained. A training takes effect for loads and stores dispatched from the
-cycle after the violation's writes are queued, because a lookup whose entry has
+in the next. Up to four writes wait, and a training whose writes do not fit is
+dropped. A training takes effect for loads and stores dispatched from the
+cycle after its writes are queued, because a lookup whose entry has
 a queued write takes the set of the youngest such write. Any other load or store
 dispatched in a write cycle finds no set. In a read cycle the row is read from
 the copy of the highest slot that dispatches no load or store, so no lookup is
@@ -1568,7 +1581,7 @@ Where requests meet
    * - A store address resolving while a younger overlapping load is in the TLB stage of a load pipe
      - The load forwards from the store or waits for its data, as if the address had been known a cycle earlier. A load that meets an uncached or faulting store this way waits for it or replays. No flush request
    * - A store address resolving while a younger overlapping load is in the DATA or WB stage, or is the first part of a split load waiting for its second part
-     - The load does not write back. Its wakeup is cancelled in the WB stage, and it replays. No flush request. A load in the WB stage, or a held first part, is matched against the store one cycle before the store resolves, on the word within the page only, so it also replays for an older store that resolves to an overlapping byte at the same page offset in another page
+     - The load does not write back. Its wakeup is cancelled in the WB stage, and it replays. No flush request. The load and the store train the dependence predictor (see `Dependence predictor`_). A load in the WB stage, or a held first part, is matched against the store one cycle before the store resolves, on the word within the page only, so it also replays for an older store that resolves to an overlapping byte at the same page offset in another page
    * - A store address resolving while a younger overlapping load has completed
      - The load is flushed and re-executes (flush request), unless every overlapping byte came from this store or a younger one in the SQ. A split load is judged on each of its words
    * - A load and an older store with the same address whose data is missing

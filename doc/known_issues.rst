@@ -290,6 +290,17 @@ Failing tests
   its seed, LQ index 33 also sees no replayed load issued in the cycle after
   dispatch.
 
+- ``figure_slow_producer_ratio`` fails. Loads that meet their store's address
+  in the pipe train the dependence predictor, but replays per load in
+  ``figure_slow_producer`` hardly move (1.150 with the predictor on, 1.125
+  before the in-pipe training, 1.175 with it off), against the tenth of the
+  figure with the predictor off that the check asks for. A tied load issued
+  before its store's data is held in its TLB stage, and a held pass counts as
+  a replay, so a tied load of this loop still replays once. The loop is also
+  dispatched in about 27 cycles, before the first training takes effect, so
+  15 of its 40 loads are not tied at all. Data-way reads per load fell from
+  0.850 to 0.800.
+
 Formal proofs
 -------------
 
@@ -488,6 +499,10 @@ Timing paths known from reading
   match for a load in WB or a held first part is registered a cycle ahead.
 - The store buffer's ahead register and the WB-stage match a cycle ahead have
   not been through the design review that the plan's other changes had.
+- The predictor's in-pipe training is registered in each load pipe from the
+  resolving store's position and the DATA and WB stage matches, and the
+  predictor picks among the violation and the two pipes before its own
+  training register. Neither path has been synthesized.
 - The line filters of the store buffer recompute their bucket maps from every
   entry each cycle.
 - The LQ filter's decision (a fold of 24 line bits into 12, 144 tag compares
@@ -534,9 +549,6 @@ Limits of the split path and forwarding
   younger store, a load that meets an uncached or faulting store in the TLB
   stage waits or replays, and a completed split load uses the older of its two
   parts' oldest suppliers, which can cause a flush that was not needed.
-- Loads that meet their store's address in the pipe replay and never train the
-  dependence predictor, so a loop of them replays every round (1.125 replays
-  per load in ``figure_slow_producer``).
 
 Measured weaknesses
 -------------------

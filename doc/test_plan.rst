@@ -374,8 +374,9 @@ against the ROB and the committed stores.
        ``MDP_CLEAR`` to 1. The ``mdp_model_*`` tests run the predictor model
        on the two figure loops.
      - A predictor model follows the specification: the SSIT indexed by the PC
-       hash, the LFST of pending stores, training on every ordering flush
-       (new set, join, smaller number), and clears at reset, at an ``lsuctrl``
+       hash, the LFST of pending stores, training on every ordering flush and
+       on every in-pipe replay that the core's issue cycles of the load and the
+       store predict (new set, join, smaller number), and clears at reset, at an ``lsuctrl``
        write and every ``MDP_CLEAR`` times 1,024 cycles. ``evt_mdp_wait`` must
        equal the model's ties in every cycle whose dispatches are not within a
        few cycles of a clear, a training or a flush (the specification does not
@@ -383,7 +384,11 @@ against the ROB and the committed stores.
        whose PC has a set or is being trained are left undecided, because any
        other finds no set either way. A training whose store or load has an
        undecided set, or one near a clear, leaves its PCs undecided and the set
-       numbers unknown until the next clear. A tied load must never be flushed by its
+       numbers unknown until the next clear. An in-pipe training is undecided
+       when one of its loads has an undecided tie, because a held load does
+       not train. An undecided training of a load and a store that already
+       share a set keeps them in one set under an unknown number, and a load
+       tied to a store dispatched before that renumbering is left undecided. A tied load must never be flushed by its
        own store, and one issued early must not write back before the fifth
        cycle after its store's third address cycle and data issue. An untied
        round load that wrote back before its store's address issued must get an

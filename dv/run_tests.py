@@ -488,6 +488,33 @@ def report_snoop_searches(tests, left_out=()):
     return met
 
 
+# Replays per load behind a slow store producer: the predictor on must bring them to a tenth
+SLOW_PRODUCER_TESTS = ("figure_slow_producer", "figure_slow_producer_mdp_off")
+SLOW_PRODUCER_REPLAYS = re.compile(r"^TARGET replays per load behind a slow store producer, predictor (on|off): ([0-9.]+)", re.M)
+SLOW_PRODUCER_RATIO = 0.1
+
+
+def report_slow_producer_ratio():
+    """Print replays per load with the predictor on against off, and return whether on is at most a
+    tenth of off. A log without its figure fails."""
+    figures = {}
+    for name in SLOW_PRODUCER_TESTS:
+        log = BUILD_ROOT / "logs" / f"{name}.log"
+        match = SLOW_PRODUCER_REPLAYS.search(log.read_text(errors="replace")) if log.exists() else None
+        if match is None:
+            print(f"  {name}: no replays-per-load figure in {log}")
+            return False
+        figures[match.group(1)] = float(match.group(2))
+    if set(figures) != {"on", "off"}:
+        print(f"  the two tests did not give one figure with the predictor on and one with it off: {figures}")
+        return False
+    met = figures["on"] <= SLOW_PRODUCER_RATIO * figures["off"]
+    print(f"replays per load behind a slow store producer: {figures['on']:.3f} with the predictor on, "
+          f"{figures['off']:.3f} off (on must be at most {SLOW_PRODUCER_RATIO} of off){'' if met else ', FAILED'}",
+          flush=True)
+    return met
+
+
 def main():
     global BUILD_ROOT
     parser = argparse.ArgumentParser(description=__doc__)
@@ -679,6 +706,10 @@ def run_all(args, tests, known, slots):
             print("  the summed figure of a run with --only is printed, not held to the target")
         else:
             results["figure_snoop_sum"] = met
+
+    # Hold the predictor's replay figure against the figure with it off, as a result of its own
+    if all(name in results for name in SLOW_PRODUCER_TESTS):
+        results["figure_slow_producer_ratio"] = report_slow_producer_ratio()
 
     # Collect the unit suites, each with its own closing count
     unit_passed = unit_failed = 0

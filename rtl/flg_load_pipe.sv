@@ -9,7 +9,8 @@ module flg_load_pipe
     parameter  logic [PMA_REGIONS-1:0][       PA_WIDTH-1:0] PMA_BASE     = PMA_BASE_DEFAULT,
     parameter  logic [PMA_REGIONS-1:0][       PA_WIDTH-1:0] PMA_LIMIT    = PMA_LIMIT_DEFAULT,
     parameter  logic [PMA_REGIONS-1:0][PMA_CLASS_WIDTH-1:0] PMA_CLASS    = PMA_CLASS_DEFAULT,
-    localparam int                                          LqIndexWidth = $clog2(LQ_ENTRIES)
+    localparam int                                          LqIndexWidth = $clog2(LQ_ENTRIES),
+    localparam int                                          SqIndexWidth = $clog2(SQ_ENTRIES)
 ) (
     input logic clk,
     input logic rst,
@@ -62,11 +63,15 @@ module flg_load_pipe
     output logic evt_way_mispredict,
     output logic evt_dtlb_miss,
     output logic evt_l1_miss,
-    output logic evt_split
+    output logic evt_split,
+
+    // Dependence predictor training by an in-pipe replay
+    output logic                    train_valid,
+    output logic [LqIndexWidth-1:0] train_lq_index,
+    output logic [SqIndexWidth-1:0] train_sq_index
 );
 
   localparam int LqPosWidth = LqIndexWidth + 1;
-  localparam int SqIndexWidth = $clog2(SQ_ENTRIES);
   localparam int SqPosWidth = SqIndexWidth + 1;
   localparam int ByteOffsetWidth = $clog2(BYTES_PER_WORD);
 
@@ -740,6 +745,9 @@ module flg_load_pipe
       .ahead_sq_pos         (stlf.ahead_sq_pos),
       .uncached_data_word   (uncached.data_word),
       .atomic_wb            (atomic_wb),
+      .train_valid          (train_valid),
+      .train_lq_index       (train_lq_index),
+      .train_sq_index       (train_sq_index),
       .wb_valid             (wb_valid),
       .wb_lq_index          (wb_lq_index),
       .wb_rob_id            (wb_rob_id),

@@ -87,6 +87,11 @@ module flg_load_pipe_writeback
     input  logic                 [        WORD_WIDTH-1:0] uncached_data_word,
            flg_atomic_wb_if.pipe                          atomic_wb,
 
+    // Dependence predictor training by an in-pipe replay, in the store's fourth cycle
+    output logic                    train_valid,
+    output logic [LqIndexWidth-1:0] train_lq_index,
+    output logic [SqIndexWidth-1:0] train_sq_index,
+
     // Writeback
     output logic                    wb_valid,
     output logic [LqIndexWidth-1:0] wb_lq_index,
@@ -390,6 +395,32 @@ module flg_load_pipe_writeback
   end
 
   assign held_conflict = resolve_valid && held_ahead_q;
+
+  // Train the predictor on a load that a resolving older store makes replay in DATA or WB
+  // The WB-stage pass goes first. A pass without a translation is left out, because its DATA
+  // compare used no physical page.
+  logic train_wb;
+  logic train_data;
+
+  assign train_wb = resolve_valid && wb_ahead_q && wb_report && wb_checked_q;
+  assign train_data = meets_resolve(
+      data_sq_tail,
+      {data_ppn_q, data_info_q.va[PAGE_OFFSET_WIDTH-1:ByteOffsetWidth]},
+      data_info_q.byte_mask
+  ) && data_live && !data_kill && data_translated_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) train_valid <= 1'b0;
+    else train_valid <= train_wb || train_data;
+  end
+
+  always_ff @(posedge clk) begin
+    if (train_wb || train_data) begin
+      train_lq_index <= train_wb ? wb_info_q.pos[LqIndexWidth-1:0] :
+          data_info_q.pos[LqIndexWidth-1:0];
+      train_sq_index <= resolve_sq_pos[SqIndexWidth-1:0];
+    end
+  end
 
   // A PMP fault found beside a mispredict writes back at once, and the
   // re-read of the next cycle is left unused.

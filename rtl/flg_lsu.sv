@@ -290,7 +290,11 @@ module flg_lsu
     else evt_split <= 2'(split_started[0]) + 2'(split_started[1]) + 2'(split_started[2]);
   end
 
-  // Load pipes
+  // Load pipes and their predictor trainings
+  logic [LOAD_PIPES-1:0]                   replay_train_valid;
+  logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] replay_train_lq_index;
+  logic [LOAD_PIPES-1:0][SqIndexWidth-1:0] replay_train_sq_index;
+
   flg_load_pipe #(
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES),
@@ -336,7 +340,10 @@ module flg_lsu
       .evt_way_mispredict(evt_way_mispredict[0]),
       .evt_dtlb_miss     (evt_dtlb_miss[0]),
       .evt_l1_miss       (evt_l1_miss[0]),
-      .evt_split         (split_started[0])
+      .evt_split         (split_started[0]),
+      .train_valid       (replay_train_valid[0]),
+      .train_lq_index    (replay_train_lq_index[0]),
+      .train_sq_index    (replay_train_sq_index[0])
   );
 
   flg_load_pipe #(
@@ -384,7 +391,10 @@ module flg_lsu
       .evt_way_mispredict(evt_way_mispredict[1]),
       .evt_dtlb_miss     (evt_dtlb_miss[1]),
       .evt_l1_miss       (evt_l1_miss[1]),
-      .evt_split         (split_started[1])
+      .evt_split         (split_started[1]),
+      .train_valid       (replay_train_valid[1]),
+      .train_lq_index    (replay_train_lq_index[1]),
+      .train_sq_index    (replay_train_sq_index[1])
   );
 
   // Atomic results use load pipe 0 only
@@ -565,22 +575,25 @@ module flg_lsu
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES)
   ) u_mdp (
-      .clk                (clk),
-      .rst                (rst),
-      .dispatch_valid     (dispatch_valid),
-      .dispatch_kind      (dispatch_kind),
-      .dispatch_pc        (dispatch_pc),
-      .lq_tail            (lq_tail),
-      .sq_tail            (sq_tail),
-      .flush_valid        (flush_valid),
-      .flush_lq_tail      (flush_lq_tail),
-      .flush_sq_tail      (flush_sq_tail),
-      .ctrl_write         (ctrl_write),
-      .ctrl_clear_interval(ctrl_mdp_clear_interval),
-      .ctrl_enable        (ctrl_mdp_enable),
-      .port               (mdp),
-      .order              (order),
-      .evt_wait           (evt_mdp_wait)
+      .clk                  (clk),
+      .rst                  (rst),
+      .dispatch_valid       (dispatch_valid),
+      .dispatch_kind        (dispatch_kind),
+      .dispatch_pc          (dispatch_pc),
+      .lq_tail              (lq_tail),
+      .sq_tail              (sq_tail),
+      .flush_valid          (flush_valid),
+      .flush_lq_tail        (flush_lq_tail),
+      .flush_sq_tail        (flush_sq_tail),
+      .ctrl_write           (ctrl_write),
+      .ctrl_clear_interval  (ctrl_mdp_clear_interval),
+      .ctrl_enable          (ctrl_mdp_enable),
+      .port                 (mdp),
+      .order                (order),
+      .replay_train_valid   (replay_train_valid),
+      .replay_train_lq_index(replay_train_lq_index),
+      .replay_train_sq_index(replay_train_sq_index),
+      .evt_wait             (evt_mdp_wait)
   );
 
   // CSRs

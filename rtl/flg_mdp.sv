@@ -33,6 +33,11 @@ module flg_mdp
     flg_mdp_if.mdp   port,
     flg_order_if.mdp order,
 
+    // In-pipe replays for an older store's address, one per load pipe
+    input logic [LOAD_PIPES-1:0]                   replay_train_valid,
+    input logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] replay_train_lq_index,
+    input logic [LOAD_PIPES-1:0][SqIndexWidth-1:0] replay_train_sq_index,
+
     output logic [1:0] evt_wait
 );
 
@@ -400,15 +405,33 @@ module flg_mdp
   ssit_write_t [             1:0] train_write;
   logic        [             1:0] train_write_valid;
 
-  always_ff @(posedge clk) begin
-    if (rst) train_q <= 1'b0;
-    else train_q <= port.train_valid && ctrl_enable;
+  // Take one training a cycle, the ordering violation ahead of the pipes in order
+  logic                           train_take;
+  logic        [LqIndexWidth-1:0] train_lq_index;
+  logic        [SqIndexWidth-1:0] train_sq_index;
+
+  always_comb begin
+    train_take = port.train_valid;
+    train_lq_index = port.train_lq_index;
+    train_sq_index = port.train_sq_index;
+    for (int pipe = LOAD_PIPES - 1; pipe >= 0; pipe--) begin
+      if (!port.train_valid && replay_train_valid[pipe]) begin
+        train_take = 1'b1;
+        train_lq_index = replay_train_lq_index[pipe];
+        train_sq_index = replay_train_sq_index[pipe];
+      end
+    end
   end
 
   always_ff @(posedge clk) begin
-    if (port.train_valid) begin
-      train_lq_index_q <= port.train_lq_index;
-      train_sq_index_q <= port.train_sq_index;
+    if (rst) train_q <= 1'b0;
+    else train_q <= train_take && ctrl_enable;
+  end
+
+  always_ff @(posedge clk) begin
+    if (train_take) begin
+      train_lq_index_q <= train_lq_index;
+      train_sq_index_q <= train_sq_index;
     end
   end
 

@@ -234,7 +234,10 @@ module flg_load_value_formal
       .evt_way_mispredict(events[4]),
       .evt_dtlb_miss     (events[5]),
       .evt_l1_miss       (events[6]),
-      .evt_split         (events[7])
+      .evt_split         (events[7]),
+      .train_valid       (),
+      .train_lq_index    (),
+      .train_sq_index    ()
   );
 
   // Use the first SB_USED store-buffer entries, as many as the SQ holds

@@ -43,6 +43,7 @@
   int mdp_tied_loads;
   int mdp_untied_pairs;
   int mdp_expected_flushes;
+  int mdp_pipe_trainings;
   int mdp_seen_flushes;
   int mdp_clears;
   int mdp_periodic_clears;
@@ -53,6 +54,7 @@
   int mdp_stale_ties;
   bit mdp_numbers_unknown;
   bit mdp_stale_pc[int];
+  longint mdp_renumbered[int];
 
   // SSIT index: the 11-bit fields of the PC above bit 0, folded with XOR
   function automatic int mdp_index(logic [XLEN-1:0] pc);
@@ -71,6 +73,7 @@
     mdp_lfst.delete();
     mdp_fuzzy_pc.delete();
     mdp_stale_pc.delete();
+    mdp_renumbered.delete();
     mdp_next_set = 0;
     mdp_numbers_unknown = 1'b0;
     mdp_clears++;
@@ -182,6 +185,13 @@
       if (!mdp_records.exists(mdp_records[serial].tied_store)) continue;
       ready = mdp_store_ready_cycle(mdp_records[serial].tied_store);
       if (mdp_records[mdp_records[serial].tied_store].fuzzy) fuzzy = 1'b1;
+
+      // A set that may have taken a new number between the store's dispatch and the load's
+      // leaves the store in the entry of the old number
+      if (mdp_renumbered.exists(mdp_records[serial].pc_index) &&
+          mdp_records[mdp_records[serial].tied_store].dispatch_cycle <=
+          mdp_renumbered[mdp_records[serial].pc_index] + 6)
+        fuzzy = 1'b1;
       if (ready >= 0 && ready < now - 2) continue;
       if (ready >= now - 2) fuzzy = 1'b1;
       mdp_records[serial].tied = 1'b1;
@@ -234,10 +244,6 @@
     int load_slot;
     int load_serial;
     int store_serial;
-    int store_set;
-    int load_set;
-    int joined;
-    bit stale;
     load_slot = core.find_rob(flush_req_rob_id);
     load_serial = mdp_find(flush_req_rob_id);
     mdp_seen_flushes++;
@@ -260,24 +266,37 @@
           store_serial = mdp_find(core.rob[older].rob_id);
       end
     end
+    if (load_serial >= 0) begin
+      mdp_records[load_serial].named = 1'b1;
+
+      // A load tied to its store must never be flushed by that store
+      if (store_serial >= 0 && mdp_records[load_serial].tied && !mdp_records[load_serial].fuzzy &&
+          mdp_records[load_serial].tied_store == store_serial) begin
+        mdp_records[load_serial].flushed_by_producer = 1'b1;
+        env.error($sformatf(
+                  "load rob %0d was tied to the store that raised its ordering flush in cycle %0d",
+                  flush_req_rob_id,
+                  now
+                  ));
+      end
+    end
+
+    mdp_join(now, load_serial, store_serial, 1'b1);
+  endfunction
+
+  // Put a load and a store in one set, as a training presented in cycle now does. A training
+  // that may or may not happen is not certain.
+  function automatic void mdp_join(longint now, int load_serial, int store_serial, bit certain);
+    int store_set;
+    int load_set;
+    int joined;
+    bit stale;
 
     // Note the PCs this training writes
     mdp_recent_trainings.push_back(now);
     mdp_recent_training_pcs.push_back(load_serial < 0 ? -1 : mdp_records[load_serial].pc_index);
     mdp_recent_training_pcs.push_back(store_serial < 0 ? -1 : mdp_records[store_serial].pc_index);
     if (load_serial < 0) return;
-    mdp_records[load_serial].named = 1'b1;
-
-    // A load tied to its store must never be flushed by that store
-    if (store_serial >= 0 && mdp_records[load_serial].tied && !mdp_records[load_serial].fuzzy &&
-        mdp_records[load_serial].tied_store == store_serial) begin
-      mdp_records[load_serial].flushed_by_producer = 1'b1;
-      env.error($sformatf(
-                "load rob %0d was tied to the store that raised its ordering flush in cycle %0d",
-                flush_req_rob_id,
-                now
-                ));
-    end
 
     // Give both the smaller set, or a new one. A training whose sets are not known, or one near a
     // clear, may or may not take a new set number, so the numbers are unknown until the next clear.
@@ -289,12 +308,26 @@
       stale = (store_set >= 0 && store_serial < mdp_clear_serial) ||
           (load_set >= 0 && load_serial < mdp_clear_serial) || mdp_stale_pc.size() > 0;
     end
-    if (store_serial < 0 || mdp_records[store_serial].set_unknown ||
+    if (!certain || store_serial < 0 || mdp_records[store_serial].set_unknown ||
         mdp_records[load_serial].set_unknown || mdp_recent_trainings.size() > 2 ||
         mdp_near_clear(now) || mdp_fuzzy_pc.exists(mdp_records[store_serial].pc_index) ||
         mdp_fuzzy_pc.exists(mdp_records[load_serial].pc_index) ||
         (mdp_numbers_unknown && (stale || (store_set >= 0 && load_set >= 0)))) begin
       mdp_numbers_unknown = 1'b1;
+
+      // Both writes of a training are queued or dropped together, so a pair that already
+      // shares a set keeps sharing one, whatever its number
+      if (store_serial >= 0 && mdp_ssit.exists(mdp_records[store_serial].pc_index) &&
+          mdp_ssit.exists(mdp_records[load_serial].pc_index) &&
+          mdp_ssit[mdp_records[store_serial].pc_index] ==
+          mdp_ssit[mdp_records[load_serial].pc_index] &&
+          !mdp_fuzzy_pc.exists(mdp_records[store_serial].pc_index) &&
+          !mdp_fuzzy_pc.exists(mdp_records[load_serial].pc_index) && !mdp_near_clear(now)) begin
+        mdp_renumbered[mdp_records[store_serial].pc_index] = now;
+        mdp_renumbered[mdp_records[load_serial].pc_index] = now;
+        if (core.trace) $display("[%0d] mdp model: training of a joined pair, number unknown", now);
+        return;
+      end
       mdp_fuzzy_pc[mdp_records[load_serial].pc_index] = 1'b1;
       if (store_serial >= 0) mdp_fuzzy_pc[mdp_records[store_serial].pc_index] = 1'b1;
       if (core.trace) $display("[%0d] mdp model: training undecided", now);
@@ -318,6 +351,70 @@
     // number that a training after the clear may also have handed out
     if (store_set >= 0 && store_serial < mdp_clear_serial && mdp_periodic_clears > 0)
       mdp_stale_pc[mdp_records[load_serial].pc_index] = 1'b1;
+  endfunction
+
+  // Bytes of two accesses that meet at the same page offset
+  function automatic bit mdp_offset_overlap(prog_op_t first, prog_op_t second);
+    logic [11:0] first_offset;
+    logic [11:0] second_offset;
+    first_offset  = first.va[11:0];
+    second_offset = second.va[11:0];
+    return {1'b0, first_offset} < {1'b0, second_offset} + 13'(size_bytes(second.size)) &&
+        {1'b0, second_offset} < {1'b0, first_offset} + 13'(size_bytes(first.size));
+  endfunction
+
+  // Train on the in-pipe replay of a store whose address issued three cycles ago. A younger
+  // load that the core issued in that cycle is in DATA when the store resolves and meets it on
+  // its bytes. One issued a cycle earlier is in WB and meets it on the page offset. Pipe 0 goes
+  // before pipe 1 and WB before DATA, and an ordering violation, which the model takes in the
+  // cycle of its flush request, goes before both. A load whose tie is not known may have been
+  // held, so its training is not certain, and neither is any other training of that store.
+  function automatic void mdp_pipe_train(longint now);
+    int store_serial;
+    int best_rank;
+    int rank;
+    int serial;
+    int candidates[$];
+    int ranks[$];
+    bit certain;
+    if (flush_req_valid && !flush_req_younger_only) return;
+    for (int store = 0; store < core.rob.size(); store++) begin
+      if (core.rob[store].op.kind != KIND_STORE || !core.rob[store].issued ||
+          core.rob[store].issue_cycle != now - 3)
+        continue;
+      store_serial = mdp_find(core.rob[store].rob_id);
+      if (store_serial < 0) continue;
+      candidates.delete();
+      ranks.delete();
+      certain = 1'b1;
+      for (int load = store + 1; load < core.rob.size(); load++) begin
+        if (core.rob[load].op.kind != KIND_LOAD || !core.rob[load].issued) continue;
+        if (core.rob[load].issue_cycle == now - 4 &&
+            mdp_offset_overlap(core.rob[store].op, core.rob[load].op))
+          rank = 2 * core.rob[load].issue_pipe;
+        else if (core.rob[load].issue_cycle == now - 3 &&
+                 core.overlapping(core.rob[store].op, core.rob[load].op))
+          rank = 2 * core.rob[load].issue_pipe + 1;
+        else continue;
+        serial = mdp_find(core.rob[load].rob_id);
+        if (serial < 0) continue;
+
+        // A tied load is held in its TLB stage, so it has no translation and does not train
+        if (mdp_records[serial].tied && !mdp_records[serial].fuzzy) continue;
+        if (mdp_records[serial].fuzzy || !mdp_records[serial].tie_known) certain = 1'b0;
+        candidates.push_back(serial);
+        ranks.push_back(rank);
+      end
+      if (candidates.size() == 0) continue;
+      mdp_pipe_trainings++;
+      if (!certain) begin
+        foreach (candidates[i]) mdp_join(now, candidates[i], store_serial, 1'b0);
+        continue;
+      end
+      best_rank = 0;
+      foreach (ranks[i]) if (ranks[i] < ranks[best_rank]) best_rank = i;
+      mdp_join(now, candidates[best_rank], store_serial, 1'b1);
+    end
   endfunction
 
   // Check a directed load leaving the window, committed or discarded by a flush
@@ -421,6 +518,7 @@
         if (flush_valid) mdp_last_flush = now;
         mdp_decide_ties(now);
         if (flush_req_valid && !flush_req_younger_only) mdp_train(now);
+        mdp_pipe_train(now);
 
         // A store completes in its fourth cycle whatever the predictor holds
         if (st_done_valid) begin
@@ -457,9 +555,9 @@
         "mdp model: %0d cycles compared, %0d skipped near clears, trainings or flushes; %0d tied loads, %0d waits counted",
         mdp_cycles_compared, mdp_cycles_skipped, mdp_tied_loads, mdp_waits_matched);
     $display(
-        "mdp model: %0d untied directed loads, %0d of them ran ahead of their store, %0d ordering flushes, %0d clears (%0d periodic), %0d store completions timed",
-        mdp_untied_pairs, mdp_expected_flushes, mdp_seen_flushes, mdp_clears, mdp_periodic_clears,
-        mdp_store_checks);
+        "mdp model: %0d untied directed loads, %0d of them ran ahead of their store, %0d ordering flushes, %0d in-pipe trainings, %0d clears (%0d periodic), %0d store completions timed",
+        mdp_untied_pairs, mdp_expected_flushes, mdp_seen_flushes, mdp_pipe_trainings, mdp_clears,
+        mdp_periodic_clears, mdp_store_checks);
     if (mdp_cycles_compared < 20)
       env.error("fewer than 20 dispatch cycles compared with the predictor model");
     if (env.knobs.test != "mdp_directed") return;

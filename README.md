@@ -77,7 +77,8 @@ in the C header [sw/flg_lsu_regs.h](sw/flg_lsu_regs.h).
 - A store-set dependence predictor (2,048-entry SSIT packed eight sets to a row
   in three single-port 256x64 macros, one per dispatch slot, trained by
   read-modify-write, and a 64-entry LFST) that holds a load trained by an
-  ordering violation until its store's address and data have arrived, with the
+  ordering violation or an in-pipe replay until its store's address and data
+  have arrived, with the
   periodic and write-triggered clears and the enable of `lsuctrl`.
 - Line-address filters that let the load queue skip its search for snoops and
   for store-address checks (a 12-bit partial line tag per load and split part),
