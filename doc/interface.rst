@@ -793,12 +793,13 @@ of the last cycle before a reset is therefore seen in the first cycle of the
 reset, and every event output is zero from the second reset cycle on.
 
 ``evt_store_error`` is registered twice. The store buffer and the uncached path
-each count their errors in a register, and the block merges the two counts in
-one more register, so an error is seen at least two cycles after the response
-that carries it. Errors that arrive together are reported one a cycle, in
-consecutive cycles. At most three errors wait at a time, which only an error in
-every cycle could exceed. A test must therefore count the pulses of
-``evt_store_error`` after the traffic has ended, not compare them cycle by
+each count their errors of a cycle in a register, and the block adds the two
+counts in one more register, so an error is seen at least two cycles after the
+response that carries it. The port is a count from 0 to 3, wide enough for every
+source in one cycle: a grant error and a PutM error in the store buffer and an
+uncached write error. No error waits for a later cycle and none is dropped.
+The delay from a response to its unit's count is not specified, so a test must
+add up ``evt_store_error`` after the traffic has ended, not compare it cycle by
 cycle.
 
 .. list-table::
@@ -841,8 +842,8 @@ cycle.
      - 1
      - The LQ made a full search for a snoop (a snoop that its filter let skip the search is not counted)
    * - ``evt_store_error``
-     - 1
-     - A committed store, uncached store or writeback met an error response
+     - 2
+     - Committed stores, uncached stores and writebacks that met an error response
    * - ``evt_sb_full_search``
      - 1
      - The store buffer made a full search for a snoop (a snoop that its filter let skip the search is not counted)
@@ -1169,7 +1170,7 @@ store needs W; a U page is accessible from U, and from S only with SUM; a page
 without U is not accessible from U. A and D are never set by hardware (Svade).
 
 An error response to a committed store cannot be reported precisely. The store
-is dropped and ``evt_store_error`` pulses.
+is dropped and ``evt_store_error`` counts it.
 
 Translation
 -----------
@@ -1447,7 +1448,7 @@ waits until that store has been acknowledged.
 
 An error response to an uncached load is a precise access fault on the load. An
 error response to an uncached store arrives after the store has committed. The
-store is dropped and ``evt_store_error`` pulses.
+store is dropped and ``evt_store_error`` counts it.
 
 Physical memory protection
 --------------------------

@@ -621,6 +621,17 @@ Verification gaps
   or AMO, or I/O access in that cycle in bare M mode only.
 - The dependence predictor model of ``mdp_*`` compares ``evt_mdp_wait`` only in
   cycles whose dispatches are not near a clear, a training or a flush.
+  ``mdp_model_slow_producer`` dispatches its whole loop while in-pipe
+  trainings go on, so every load that the block ties falls in a skipped cycle
+  and none is compared. ``mdp_model_producer`` compares 60 tied loads with 3
+  in-pipe trainings. The model predicts an in-pipe training from the core's
+  issue cycles, so a training by a replayed or retried pass is not seen.
+- ``store_errors_both`` reaches 203 cycles in which an error follows one of
+  the cycle before, 62 of them after the other source's error, but never two
+  errors in one cycle, because the response channel carries one response a
+  cycle and the store buffer and the uncached path take the same time to
+  count one. The earlier three-deep backlog would have passed this test too.
+  No GetM error is sent in it, since the error page is not cacheable.
 - Spike in the ``spike`` package traps on misaligned accesses, so
   ``program_misaligned`` is traced in QEMU's user-mode emulator. Spike keeps an
   LR reservation across the same hart's own plain store.

@@ -129,8 +129,8 @@ Top-level tests
      - Store and load misses that compete for every MSHR, under a bound on how
        long a GetM may wait. Upgrades from S answered without data
        (``upgrade_pct``), and PutM acknowledgements with an error
-       (``put_error_pct``). Every test checks that ``evt_store_error`` pulses
-       once for each PutM or store GetM that met an error.
+       (``put_error_pct``). Every test checks that ``evt_store_error`` counts
+       each PutM or store GetM that met an error once.
    * - ``race_*``
      - The races that the Murphi models found, each reached a stated number of
        times: an upgrade overtaken by an invalidation, a second snoop answered
@@ -332,6 +332,15 @@ against the ROB and the committed stores.
        their data. ``nonspec_busy`` is high while an I/O load waits. The L2
        model's count of I/O accesses agrees. ``evt_store_error`` counts the
        stores that met an error.
+   * - ``store_errors_both``
+     - Uncached stores to the error page beside dirty evictions whose PutM
+       acknowledgements all carry an error, so that both the store buffer and
+       the uncached path report errors. The L2 model holds its responses until
+       six have gathered or the oldest has waited 64 cycles, then sends them
+       back to back (``resp_batch``).
+     - The sum of ``evt_store_error`` equals the uncached stores that met an
+       error plus the PutM and GetM errors the L2 model sent. At least 20 error
+       acknowledgements follow one of the other kind in the next cycle.
    * - ``pma_map_*``, ``pma_split_bare``
      - Accesses to holes of the map and above it, and in ``pma_split_bare``
        splits across every region boundary.

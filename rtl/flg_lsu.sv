@@ -184,7 +184,7 @@ module flg_lsu
     output logic [MshrCountWidth-1:0] evt_mshr_busy,
     output logic                      evt_snoop,
     output logic                      evt_lq_full_search,
-    output logic                      evt_store_error,
+    output logic [               1:0] evt_store_error,
     output logic                      evt_sb_full_search,
     output logic                      evt_lq_mark,
     output logic                      evt_atomic,
@@ -248,7 +248,7 @@ module flg_lsu
   logic                            sq_nonspec_busy;
   logic                            amo_nonspec_busy;
   logic                            uncached_nonspec_busy;
-  logic                            sb_store_error;
+  logic [                     1:0] sb_store_error;
   logic                            uncached_store_error;
   logic [  CTRL_LOCKOUT_WIDTH-1:0] ctrl_lockout_window;
   logic [CTRL_MDP_CLEAR_WIDTH-1:0] ctrl_mdp_clear_interval;
@@ -261,25 +261,10 @@ module flg_lsu
   assign nonspec_busy = lq_nonspec_busy | sq_nonspec_busy | uncached_nonspec_busy | amo_nonspec_busy;
   assign ld_issue_ready = pipe_issue_ready;
 
-  // Count store errors, one event a cycle
-  // The store buffer and the uncached unit can report an error in the same cycle, so the second
-  // waits in a backlog. The backlog saturates at three, as the store buffer's own does.
-  logic [1:0] store_error_backlog;
-  logic [2:0] store_error_count;
-
-  assign store_error_count = 3'(store_error_backlog) + 3'(sb_store_error) +
-      3'(uncached_store_error);
-
+  // Add the store buffer's and the uncached path's store errors
   always_ff @(posedge clk) begin
-    if (rst) begin
-      evt_store_error     <= 1'b0;
-      store_error_backlog <= '0;
-    end else begin
-      evt_store_error <= store_error_count != '0;
-      if (store_error_count == '0) store_error_backlog <= '0;
-      else if (store_error_count > 3'd4) store_error_backlog <= 2'd3;
-      else store_error_backlog <= 2'(store_error_count - 3'd1);
-    end
+    if (rst) evt_store_error <= '0;
+    else evt_store_error <= sb_store_error + 2'(uncached_store_error);
   end
 
   // Count the accesses split in each cycle

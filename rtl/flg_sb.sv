@@ -37,7 +37,7 @@ module flg_sb
           flg_uncached_store_if.sb uncached,
     input logic                    sq_drained,
 
-    output logic evt_store_error,
+    output logic [1:0] evt_store_error,
     output logic evt_full_search
 );
 

@@ -93,7 +93,7 @@ module flg_sb_entries
     // Granted line used, and events
     output logic                       used_valid,
     output logic [LINE_ADDR_WIDTH-1:0] used_line,
-    output logic                       evt_store_error,
+    output logic [                1:0] evt_store_error,
     output logic                       evt_full_search
 );
 
@@ -233,13 +233,10 @@ module flg_sb_entries
   assign line_enable = alloc_onehot & {SB_ENTRIES{push_alloc}};
   assign data_enable = line_enable | (coalesce_hit & {SB_ENTRIES{push_coalesce}});
 
-  // Count store errors, one event a cycle
-  // A grant error and a writeback error can arrive together, so the second waits a cycle. The
-  // backlog saturates at three, which only an error in every cycle could reach.
-  logic [1:0] error_backlog;
-  logic [2:0] error_count;
+  // Count grant and writeback errors together
+  logic [1:0] error_count;
 
-  assign error_count = 3'(error_backlog) + 3'(grant_valid && grant_error) + 3'(put_error);
+  assign error_count = 2'(grant_valid && grant_error) + 2'(put_error);
 
   // Drop waiting entries on a grant error
   logic [SB_ENTRIES-1:0] entry_drop;
@@ -258,13 +255,9 @@ module flg_sb_entries
     if (rst) begin
       entry_valid     <= '0;
       barrier_pending <= 1'b0;
-      evt_store_error <= 1'b0;
-      error_backlog   <= '0;
+      evt_store_error <= '0;
     end else begin
-      evt_store_error <= error_count != '0;
-      if (error_count == '0) error_backlog <= '0;
-      else if (error_count > 3'd4) error_backlog <= 2'd3;
-      else error_backlog <= 2'(error_count - 3'd1);
+      evt_store_error <= error_count;
       if (epoch_start) barrier_pending <= 1'b1;
       else if (push_alloc) barrier_pending <= 1'b0;
       for (int entry = 0; entry < SB_ENTRIES; entry++) begin

@@ -78,7 +78,7 @@ module flg_sq
     flg_mdp_if.sq               mdp,
     flg_uncached_store_if.sb    uncached,
 
-    output logic evt_store_error,
+    output logic [1:0] evt_store_error,
     output logic evt_sb_full_search,
     output logic evt_split
 );

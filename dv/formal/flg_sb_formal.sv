@@ -53,7 +53,7 @@ module flg_sb_formal
   logic [SB_ENTRIES-1:0][     LINE_BYTES-1:0] fwd_byte_mask;
   logic [SB_ENTRIES-1:0][       LineBits-1:0] fwd_data;
   logic [SB_ENTRIES-1:0][     SB_ENTRIES-1:0] fwd_older;
-  logic                                       evt_store_error;
+  logic [           1:0]                      evt_store_error;
   logic                                       evt_full_search;
 
   // Abstract L1 and L2 answers for the store buffer

@@ -40,7 +40,7 @@ module flg_sb
     input logic                    sq_drained,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    output logic evt_store_error,
+    output logic [1:0] evt_store_error,
     output logic evt_full_search
 );
 

@@ -145,6 +145,7 @@ module flg_l2_model
   int                                 latency = LATENCY;
   int                                 creq_stall_percent = 0;
   int                                 resp_gap_percent = 0;
+  int                                 resp_batch = 0;
   int                                 snoop_gap_percent = 0;
   int                                 agent_per_mille = 0;
   int                                 agent_write_percent = 50;
@@ -194,6 +195,9 @@ module flg_l2_model
   snoop_t                             snoops                            [  NUM_HARTS] [     $];
   snoop_t                             snooped                           [  NUM_HARTS] [     $];
   logic                               response_second                   [  NUM_HARTS];
+  bit                                 batch_open                        [  NUM_HARTS];
+  longint                             batch_wait                        [  NUM_HARTS];
+  bit                                 held_first                        [  NUM_HARTS];
   logic                               put_half                          [  NUM_HARTS];
   request_t                           put_first                         [  NUM_HARTS];
   logic                               srsp_half                         [  NUM_HARTS];
@@ -486,6 +490,32 @@ module flg_l2_model
     responses[int'(txn.requester)].push_back(response);
     transactions[number].granted = 1'b1;
     gets_served++;
+  endfunction
+
+  // Put the first response that may go now at the head of a hart's queue
+  function automatic void hold_acknowledgements(input int hart);
+    int acknowledgements;
+    response_t chosen;
+    acknowledgements = 0;
+    foreach (responses[hart][i])
+    acknowledgements += responses[hart][i].opcode inside {RESP_PUT_ACK, RESP_UNCACHED_ACK};
+    if (acknowledgements == 0) begin
+      batch_open[hart] = 1'b0;
+      batch_wait[hart] = 0;
+    end else if (!batch_open[hart]) begin
+      batch_wait[hart]++;
+      batch_open[hart] = acknowledgements >= resp_batch || batch_wait[hart] >= 64;
+    end
+    held_first[hart] = 1'b0;
+    if (batch_open[hart]) return;
+    foreach (responses[hart][i]) begin
+      if (responses[hart][i].opcode inside {RESP_PUT_ACK, RESP_UNCACHED_ACK}) continue;
+      chosen = responses[hart][i];
+      responses[hart].delete(i);
+      responses[hart].push_front(chosen);
+      return;
+    end
+    held_first[hart] = 1'b1;
   endfunction
 
   // Serve one queued request; returns 1 when it was taken
@@ -946,8 +976,11 @@ module flg_l2_model
       creq_ready[hart] <= !chance(creq_stall_percent);
       srsp_ready[hart] <= 1'b1;
 
+      // Hold PutM and uncached write acknowledgements until a batch of them has gathered or the
+      // oldest has waited 64 cycles, then send them back to back. Other responses pass them.
       if (!(cresp_valid[hart] && !cresp_ready[hart])) begin
-        if (responses[hart].size() > 0 && !chance(resp_gap_percent)) begin
+        if (resp_batch > 0 && !response_second[hart]) hold_acknowledgements(hart);
+        if (responses[hart].size() > 0 && !held_first[hart] && !chance(resp_gap_percent)) begin
           response = responses[hart][0];
           cresp_valid[hart] <= 1'b1;
           cresp_opcode[hart] <= response.opcode;

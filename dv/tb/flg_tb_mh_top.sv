@@ -268,7 +268,7 @@ module flg_tb_mh_top
     logic [    MshrCountWidth-1:0]                       evt_mshr_busy;
     logic                                                evt_snoop;
     logic                                                evt_lq_full_search;
-    logic                                                evt_store_error;
+    logic [                   1:0]                       evt_store_error;
     logic                                                evt_sb_full_search;
     logic                                                evt_lq_mark;
     logic                                                evt_atomic;

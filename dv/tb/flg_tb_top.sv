@@ -174,7 +174,7 @@ module flg_tb_top
   logic [    MshrCountWidth-1:0]                       evt_mshr_busy;
   logic                                                evt_snoop;
   logic                                                evt_lq_full_search;
-  logic                                                evt_store_error;
+  logic [                   1:0]                       evt_store_error;
   logic                                                evt_sb_full_search;
   logic                                                evt_lq_mark;
   logic                                                evt_atomic;
@@ -270,6 +270,15 @@ module flg_tb_top
   longint snoops;
   longint full_searches;
   longint store_errors;
+  longint store_error_cycles;
+  longint store_error_runs;
+  int store_error_peak;
+  bit store_error_before;
+  longint error_responses;
+  longint error_response_pairs;
+  longint mixed_error_pairs;
+  logic [RESP_OPCODE_WIDTH-1:0] error_opcode_before;
+  bit error_response_before;
   longint busy_mshr_cycles;
   longint full_mshr_cycles;
   longint misses_while_full;
@@ -298,6 +307,22 @@ module flg_tb_top
     if (!rst) begin
       full_searches <= full_searches + longint'(evt_lq_full_search);
       store_errors <= store_errors + longint'(evt_store_error);
+
+      // Error cycles back to back, on the event and on the response channel
+      store_error_before <= evt_store_error != 0;
+      if (evt_store_error != 0) store_error_cycles <= store_error_cycles + 1;
+      if (evt_store_error != 0 && store_error_before) store_error_runs <= store_error_runs + 1;
+      if (int'(evt_store_error) > store_error_peak) store_error_peak <= int'(evt_store_error);
+      error_response_before <= cresp_valid && cresp_ready && cresp_error && !cresp_beat &&
+          cresp_opcode inside {RESP_PUT_ACK, RESP_UNCACHED_ACK};
+      error_opcode_before <= cresp_opcode;
+      if (cresp_valid && cresp_ready && cresp_error && !cresp_beat &&
+          cresp_opcode inside {RESP_PUT_ACK, RESP_UNCACHED_ACK}) begin
+        error_responses <= error_responses + 1;
+        if (error_response_before) error_response_pairs <= error_response_pairs + 1;
+        if (error_response_before && error_opcode_before != cresp_opcode)
+          mixed_error_pairs <= mixed_error_pairs + 1;
+      end
       busy_mshr_cycles <= busy_mshr_cycles + longint'(evt_mshr_busy);
       if (int'(evt_mshr_busy) >= MSHR_COUNT - 1) full_mshr_cycles <= full_mshr_cycles + 1;
       if (core.window_open) begin
@@ -591,6 +616,7 @@ module flg_tb_top
     void'($value$plusargs("sfence_delay_max=%d", knobs.sfence_delay_max));
     void'($value$plusargs("creq_ready_pct=%d", knobs.creq_ready_pct));
     void'($value$plusargs("resp_gap_pct=%d", knobs.resp_gap_pct));
+    void'($value$plusargs("resp_batch=%d", knobs.resp_batch));
     void'($value$plusargs("srsp_stall_pct=%d", knobs.srsp_stall_pct));
     void'($value$plusargs("snoop_gap_pct=%d", knobs.snoop_gap_pct));
     void'($value$plusargs("agent_rate=%d", knobs.agent_rate));
@@ -615,6 +641,7 @@ module flg_tb_top
     void'($value$plusargs("min_wb_repeat=%d", knobs.min_wb_repeat));
     void'($value$plusargs("min_held_store=%d", knobs.min_held_store));
     void'($value$plusargs("min_id_reuse=%d", knobs.min_id_reuse));
+    void'($value$plusargs("min_error_pairs=%d", knobs.min_error_pairs));
     void'($value$plusargs("fault_flush=%d", knobs.fault_flush));
     knobs.mshrs = MSHR_COUNT;
     knobs.lq_entries = LQ_ENTRIES;
@@ -1024,6 +1051,24 @@ module flg_tb_top
                 env.knobs.min_id_reuse
                 ));
 
+    if (store_errors > 0 || env.knobs.min_error_pairs > 0)
+      $display(
+          "store errors: %0d counted in %0d cycles, %0d of them right after another, at most %0d in one cycle; %0d PutM and uncached write errors answered, %0d right after another, %0d of those after the other kind",
+          store_errors,
+          store_error_cycles,
+          store_error_runs,
+          store_error_peak,
+          error_responses,
+          error_response_pairs,
+          mixed_error_pairs
+      );
+    if (mixed_error_pairs < longint'(env.knobs.min_error_pairs))
+      env.error($sformatf(
+                "only %0d PutM and uncached write errors came right after one of the other kind, %0d asked for",
+                mixed_error_pairs,
+                env.knobs.min_error_pairs
+                ));
+
     // Every PutM, store GetM or uncached write that met an error is reported once, unless a
     // reset dropped it
     if (env.knobs.reset_count == 0 && store_errors != longint'(
@@ -1086,6 +1131,7 @@ module flg_tb_top
     l2.latency = knobs.l2_latency;
     l2.creq_stall_percent = 100 - knobs.creq_ready_pct;
     l2.resp_gap_percent = knobs.resp_gap_pct;
+    l2.resp_batch = knobs.resp_batch;
     l2.snoop_gap_percent = knobs.snoop_gap_pct;
 
     // Other-agent traffic changes no byte, so memory stays what the reference model holds

@@ -515,7 +515,7 @@
         nc_lines.push_back(uncached_line(NC_PAGE, i));
       end
       if (io_errors != 0) begin
-        for (int i = 0; i < 2; i++) io_lines.push_back(uncached_line(IO_ERROR_PAGE, i));
+        for (int i = 0; i < 2 * io_errors; i++) io_lines.push_back(uncached_line(IO_ERROR_PAGE, i));
         error_base_override  = IO_ERROR_PAGE;
         error_limit_override = IO_ERROR_PAGE + 56'h1000;
       end

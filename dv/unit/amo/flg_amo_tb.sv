@@ -148,7 +148,7 @@ module flg_amo_tb;
   logic [ $clog2(MAX_MSHRS+1)-1:0]                       evt_mshr_busy;
   logic                                                  evt_snoop;
   logic                                                  evt_lq_full_search;
-  logic                                                  evt_store_error;
+  logic [                     1:0]                       evt_store_error;
   logic                                                  evt_sb_full_search;
   logic                                                  evt_lq_mark;
   logic                                                  evt_atomic;
