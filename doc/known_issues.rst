@@ -537,7 +537,14 @@ Limits of the split path and forwarding
   that resolves over it one cycle early, from the store's TLB stage, on the
   word within the page only. A load therefore also replays for an older store
   that resolves to an overlapping byte at the same page offset in another
-  page. No test counts these replays.
+  page. ``figure_page_offsets`` (page-aligned copies and a stack frame copied
+  to a page-aligned heap buffer and restored) counts 10 such loads of 1,344
+  (0.7%) that did not write back in t+4, an upper bound because a load that
+  replayed for another reason in the same pass is counted too. The figure is
+  below the 2% at which the match would be made exact for stores whose
+  physical page is known in time, so it was left on the page offset. The same
+  match trains the dependence predictor, so such a load can also be tied to an
+  unrelated store until the next clear.
 
 - A split load that misses in the L1 replays once before its miss is sent,
   because an MSHR is taken only after both parts have passed their checks.

@@ -368,11 +368,27 @@ against the ROB and the committed stores.
        loop, with the predictor on and off (``lsuctrl.MDP_EN``).
      - Values match. Replays per load and ordering flushes per 1,000 loads are
        printed. With the predictor off no load may be tied (``evt_mdp_wait``
-       stays 0). With it on some load of the loop must be tied in
-       ``figure_mdp_on``, and in ``figure_slow_producer`` whenever an ordering
-       flush trained the predictor. The loads of ``figure_slow_producer`` issue
-       beside their store's address and replay in their pipe, so they
-       normally cause no flush.
+       stays 0). With it on some load of the loop must be tied. The loads of
+       ``figure_slow_producer`` issue beside their store's address and replay
+       in their pipe, so they normally cause no flush, and their in-pipe
+       replays train the predictor.
+   * - ``figure_page_offsets``
+     - Copies of 8 to 16 doublewords between page-aligned buffers in six
+       pages, alternating with a stack frame of eight doublewords saved,
+       copied to a page-aligned heap buffer and restored, so that loads follow
+       older stores at their page offsets in other pages. Random issue delays
+       up to 3 cycles.
+     - Values match. A load that the core issued in the cycle before an older
+       store's address, and whose bytes meet the store's at the page offset
+       in another page, is in its WB stage when the store resolves and must
+       not write back in t+4. The test prints those loads per completed load,
+       and fails when no load came within two cycles of such a meeting.
+   * - ``figure_slow_producer_ratio``
+     - Not a simulation of its own. The test runner reads the replays per load
+       of ``figure_slow_producer`` and ``figure_slow_producer_mdp_off`` when
+       both have run.
+     - Replays per load with the predictor on must be at most a tenth of the
+       figure with it off.
    * - ``mdp_train*``, ``mdp_merge``, ``mdp_write_clear``, ``mdp_periodic_clear``, ``mdp_model_*``
      - Rounds of a slow store and a load of its bytes with fixed PCs, one round
        at a time, with two independent loads after each. ``mdp_merge`` cycles

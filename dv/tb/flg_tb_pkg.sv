@@ -624,6 +624,7 @@ package flg_tb_pkg;
         "streaming": build_streaming();
         "store_streaming": build_store_streaming();
         "slow_producer": build_slow_producer();
+        "page_copy": build_page_copy();
         "fault_flush": build_fault_flush();
         "alias_handover": build_alias_handover();
         "flush_race": build_flush_race();
@@ -1630,6 +1631,90 @@ package flg_tb_pkg;
         ops.push_back(op);
       end
       stored_words.push_back(target);
+    endfunction
+
+    // Copy a run of doublewords between two page-aligned buffers
+    function void copy_words(logic [VA_WIDTH-1:0] source, logic [VA_WIDTH-1:0] target, int words,
+                             logic [VA_WIDTH-1:0] pc);
+      prog_op_t op;
+      for (int word = 0; word < words; word++) begin
+        op = blank_op(KIND_LOAD);
+        set_address(op, source + VA_WIDTH'(8 * word));
+        op.timed = 1'b1;
+        op.pc = pc;
+        ops.push_back(op);
+        op = blank_op(KIND_STORE);
+        set_address(op, target + VA_WIDTH'(8 * word));
+        op.data = {$urandom, $urandom};
+        op.timed = 1'b1;
+        op.pc = pc + 64'h4;
+        ops.push_back(op);
+        stored_words.push_back(target + VA_WIDTH'(8 * word));
+      end
+    endfunction
+
+    // Copies between page-aligned buffers, and a stack frame saved, copied to a page-aligned
+    // heap buffer and restored, so that loads follow older stores at their page offsets in
+    // other pages
+    localparam int CopyPages = 6;
+
+    function void build_page_copy();
+      logic [VA_WIDTH-1:0] frame;
+      logic [VA_WIDTH-1:0] heap;
+      logic [VA_WIDTH-1:0] source;
+      logic [VA_WIDTH-1:0] target;
+      prog_op_t op;
+      int words;
+      int first;
+      int second;
+      int timed_start;
+      frame = DATA_VA + VA_WIDTH'(CopyPages * 4096);
+
+      // Bring the first two lines of every buffer into the L1
+      for (int page = 0; page <= CopyPages; page++) begin
+        for (int line = 0; line < 2; line++) begin
+          op = blank_op(KIND_LOAD);
+          op.operand_delay = 0;
+          set_address(op, DATA_VA + VA_WIDTH'(page * 4096 + line * 64));
+          ops.push_back(op);
+        end
+      end
+      timed_start = ops.size();
+      for (int round = 0; round < knobs.rounds; round++) begin
+        first  = urange(0, CopyPages - 1);
+        second = urange(0, CopyPages - 2);
+        if (second >= first) second++;
+        source = DATA_VA + VA_WIDTH'(first * 4096);
+        target = DATA_VA + VA_WIDTH'(second * 4096);
+        words  = urange(8, 16);
+        if (round % 2 == 0) begin
+          copy_words(source, target, words, CODE_BASE + 64'h400);
+          continue;
+        end
+
+        // Save the frame, copy it to the heap buffer, then restore it
+        heap = target;
+        for (int word = 0; word < 8; word++) begin
+          op = blank_op(KIND_STORE);
+          set_address(op, frame + VA_WIDTH'(8 * word));
+          op.data = {$urandom, $urandom};
+          op.timed = 1'b1;
+          op.pc = CODE_BASE + 64'h440 + VA_WIDTH'(4 * word);
+          ops.push_back(op);
+          stored_words.push_back(frame + VA_WIDTH'(8 * word));
+        end
+        copy_words(frame, heap, 8, CODE_BASE + 64'h480);
+        for (int word = 0; word < 8; word++) begin
+          op = blank_op(KIND_LOAD);
+          set_address(op, frame + VA_WIDTH'(8 * word));
+          op.timed = 1'b1;
+          op.pc = CODE_BASE + 64'h4c0 + VA_WIDTH'(4 * word);
+          ops.push_back(op);
+        end
+      end
+
+      // Time the rounds only, after the lines are in
+      ops[timed_start].barrier = 1'b1;
     endfunction
 
     `include "flg_tb_workload_sh.svh"

@@ -33,6 +33,74 @@
   bit sb_bucket_taken[3][64];
   bit sb_buckets_ready;
 
+  // Loads that an older store resolving at the same page offset in another page meets in WB
+  typedef struct {
+    logic [ROB_ID_WIDTH-1:0] rob_id;
+    int prog_index;
+    longint issue_cycle;
+  } offset_meet_t;
+
+  offset_meet_t offset_meets[$];
+  longint offset_wb_meets;
+  longint offset_replays;
+  longint offset_near_meets;
+
+  // Page offsets of two accesses share a byte
+  function automatic bit same_offset_bytes(prog_op_t first, prog_op_t second);
+    logic [12:0] first_offset;
+    logic [12:0] second_offset;
+    first_offset  = {1'b0, first.va[11:0]};
+    second_offset = {1'b0, second.va[11:0]};
+    return first_offset < second_offset + 13'(size_bytes(second.size)) &&
+        second_offset < first_offset + 13'(size_bytes(first.size));
+  endfunction
+
+  // A store address issued in cycle s resolves in s+2, when a load the core issued in s-1 is in
+  // its WB stage. Note each such younger load whose bytes meet the store's at the page offset
+  // only, and loads one or two cycles either side of that.
+  function automatic void follow_page_offsets(longint now);
+    access_result_t store_pa;
+    access_result_t load_pa;
+    longint distance;
+    for (int store = 0; store < core.rob.size(); store++) begin
+      if (core.rob[store].op.kind != KIND_STORE || !core.rob[store].issued ||
+          core.rob[store].issue_cycle != now - 2)
+        continue;
+      store_pa = env.reference.check(core.rob[store].op.va, core.rob[store].op.size, 1'b1);
+      for (int load = store + 1; load < core.rob.size(); load++) begin
+        if (core.rob[load].op.kind != KIND_LOAD || !core.rob[load].issued) continue;
+        if (!same_offset_bytes(core.rob[store].op, core.rob[load].op)) continue;
+        load_pa = env.reference.check(core.rob[load].op.va, core.rob[load].op.size, 1'b0);
+        if (load_pa.pa[PA_WIDTH-1:12] == store_pa.pa[PA_WIDTH-1:12]) continue;
+        distance = core.rob[load].issue_cycle - (now - 3);
+        if (distance >= -2 && distance <= 2) offset_near_meets++;
+        if (distance != 0) continue;
+        offset_wb_meets++;
+        offset_meets.push_back('{
+            rob_id: core.rob[load].rob_id,
+            prog_index: core.rob[load].prog_index,
+            issue_cycle: core.rob[load].issue_cycle
+        });
+      end
+    end
+
+    // A met load replays, so it never writes back in t+4
+    for (int i = offset_meets.size() - 1; i >= 0; i--) begin
+      int slot;
+      slot = core.find_rob(offset_meets[i].rob_id);
+      if (slot < 0 || core.rob[slot].prog_index != offset_meets[i].prog_index) begin
+        offset_meets.delete(i);
+        continue;
+      end
+      if (!core.rob[slot].done) continue;
+      if (core.rob[slot].done_cycle == offset_meets[i].issue_cycle + 4)
+        env.error($sformatf("%s wrote back in t+4, though an older store resolved at its page offset in its WB stage",
+                            core.describe(slot)));
+      else offset_replays++;
+      offset_meets.delete(i);
+    end
+  endfunction
+
   function automatic logic [PA_WIDTH-1:0] line_of(logic [PA_WIDTH-1:0] pa);
     return {pa[PA_WIDTH-1:LINE_OFFSET_WIDTH], {LINE_OFFSET_WIDTH{1'b0}}};
   endfunction
@@ -321,6 +389,7 @@
       end
       if (core.window_open) window_mdp_waits += longint'(evt_mdp_wait);
       if (env.knobs.test == "inval_window") follow_inval_window();
+      if (env.knobs.test == "page_copy") follow_page_offsets(cycle);
       uncached_events += longint'(evt_uncached);
 
       // Device accesses and lines that must see no request
@@ -449,13 +518,23 @@
       $display("mdp: %0d loads tied to a store in the timed part", window_mdp_waits);
 
       // No load is tied with the predictor off, and a trained loop ties its loads. The loads of
-      // slow_producer meet their store's address in the pipe and replay there, so they train the
-      // predictor only if an ordering flush happened.
+      // slow_producer meet their store's address in the pipe and replay there, which trains the
+      // predictor as an ordering flush does.
       if (!core.ctrl_value[CTRL_MDP_ENABLE_BIT] && mdp_waits != 0)
         env.error($sformatf("%0d loads tied with MDP_EN clear", mdp_waits));
-      if (core.ctrl_value[CTRL_MDP_ENABLE_BIT] && window_mdp_waits == 0 &&
-          (test == "mdp_producer" || core.ordering_requests != 0))
+      if (core.ctrl_value[CTRL_MDP_ENABLE_BIT] && window_mdp_waits == 0)
         env.error("no load of the trained loop was tied to its store");
+    end
+
+    // Replays of loads that the WB-stage match meets at a page offset in another page
+    if (test == "page_copy") begin
+      $display(
+          "TARGET replays per load from the early store match at equal page offsets in other pages: %s (%0d of %0d loads, no target)",
+          per_load(offset_replays, loads_completed), offset_replays, loads_completed);
+      $display("page offsets: %0d loads met in WB, %0d within two cycles of it",
+               offset_wb_meets, offset_near_meets);
+      if (offset_near_meets == 0)
+        env.error("no load met an older store at its page offset in another page, so the scenario was not exercised");
     end
 
     // Predictor clears: by a write to lsuctrl, then every 1,024 cycles

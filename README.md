@@ -227,7 +227,8 @@ because Spike in this package traps on misaligned accesses.
 | Full store buffer searches per snoop, stores to 12 lines and snoops to other lines | none (the test's bound from the filter's buckets is 0.014) | 0.000 | `make test` (test `figure_sb_filter`) |
 | Full store buffer searches per snoop, 30% of snoops to the 12 stored lines | none (bound 0.280) | 0.041 | `make test` (test `sb_filter_held`) |
 | Ordering flushes per 1,000 loads behind a slow store producer, predictor on and off | none | 0 and 0 (175 and 1,375 before loads in the pipe replayed there) | `make test` (tests `figure_slow_producer`, `figure_slow_producer_mdp_off`) |
-| Replays per load behind a slow store producer, predictor on and off | none | 1.125 and 1.175 | `make test` (same tests) |
+| Replays per load behind a slow store producer, predictor on and off | none (the check `figure_slow_producer_ratio` asks for on at most a tenth of off and is a known failure) | 1.150 and 1.175 (1.125 and 1.175 before in-pipe replays trained the predictor) | `make test` (same tests) |
+| Replays per load from the early store match at equal page offsets in other pages, page-aligned copies and a stack frame copied to the heap | none (the match stays on the page offset while this is at most 2%) | 0.7% (10 of 1,344 loads) | `make test` (test `figure_page_offsets`) |
 | SSIT macro area, three 256x64 macros | none | 2,106.7 um2 (10,160.9 um2 for the earlier three 2048x39 macros), from the LEF sizes | `make synth` (macro list `syn/macros.txt`) |
 | Store buffer line filter, bucket map against a tag filter of its size | none | 820.8 um2 (5,811 cells, 243 flops) against 71.1 um2 (500 cells, no flops) | `make filter-area` |
 | Store buffer (`flg_sb`) synthesized alone, yosys's own ABC script | none | 66,627 cells, ABC 76 s, 120 s of CPU and 5 min 24 s in all on a loaded machine, logic depth 82 generic gates (86 before the GetM offer, used notice and merge write word were registered). With the flow's speed script (`ABC=speed`), 73,887 cells and ABC 820 s of CPU, 41 min 46 s in all on a machine at a load of 18 to 26. Both runs came before the probe offer change, which the known issues give | `make module-synth MODULE=flg_sb`, `make module-synth MODULE=flg_sb ABC=speed` |
