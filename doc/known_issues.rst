@@ -596,8 +596,15 @@ Measured weaknesses
   nor the comparators hold a flop of their own.
 - The way predictor's update buffer drops updates when both pipes leave it few
   free cycles. Predictions stay correct, only their accuracy falls.
+- In-pipe training ties more loads of page-aligned copies to older stores.
+  ``figure_page_offsets`` ties 570 of its 1,344 loads and replays 0.45 times
+  per load. On a copy of the RTL with the pipes' trainings held off it ties
+  288 of 1,361 and replays 0.30 times per load, and with ``MDP_EN`` clear it
+  replays 0.14 times per load (217 of 1,498). The copies reuse one load PC and
+  one store PC, and once a round's load meets an older store of the same PCs,
+  every later copy load waits for the last copy store.
 - ``figure_way_reads`` rose from 1.083 to 1.098 reads per load with the in-pipe
-  replays, and gives 1.117 on the current design (target at most 1.15).
+  replays, and gives 1.107 on the current design (target at most 1.15).
 
 Corner cases found by reading
 -----------------------------
