@@ -766,10 +766,10 @@ kind, after their wrappers took the shared environment modules. The proofs of
 | `lq_replay` | A replayed load is ready within a bound of its wake, and one replayed past the starvation limit is starved and picked first | smtbmc yices, k-induction | unbounded (k = 4) | 64 s |
 | `lq_replay_cover` | Reaches a fill, a DTLB and a store wake, a wake caught by the window, and a load replayed twice | smtbmc yices, cover | 16 | 93 s |
 | `line_tag_filter_search` | The LQ's line filter searches for every line a valid slot holds, at 4 slots with 9-bit lines folded into 3-bit tags | abc pdr | unbounded | 1 s, run alone |
-| `sq_sb_store_once` | The L1 receives each committed store once and in order, from the commit port (`make formal-long`) | smtbmc yices | 14 | not run |
-| `sq_sb_store_reaches` | An empty SQ and store buffer have written the youngest committed store (`make formal-long`) | smtbmc yices | 14 | not run |
+| `sq_sb_store_once` | The L1 receives each committed store once and in order, from the commit port (`make formal-long`) | smtbmc yices | 14 | passed in 474 s beside one other job |
+| `sq_sb_store_reaches` | An empty SQ and store buffer have written the youngest committed store (`make formal-long`) | smtbmc yices | 14 | passed in 196 s beside one other job |
 | `mshr_busy_bound` | At 2 MSHRs every MSHR frees within 255 cycles of its allocation, one property over the whole unit (`make formal-long`) | abc pdr | unbounded | stopped undecided after 720 s, run alone |
-| `sb_drain_bound` | Every store-buffer entry drains within 143 cycles, with losses outside the held acknowledgement free (`make formal-long`) | abc pdr | unbounded | not run in this environment, undecided after 540 s in the earlier one |
+| `sb_drain_bound` | Every store-buffer entry drains within 143 cycles, with losses outside the held acknowledgement free (`make formal-long`) | abc pdr | unbounded | stopped undecided after 2,400 s, beside one other job, and after 540 s in an earlier environment |
 | `writeback_bound` | A writeback entry's read offer and PutM are bounded and at most 7 others go ahead of it (`make formal-long`) | abc pdr | unbounded | stopped undecided after 600 s, run alone |
 | `sb_drain_step` | The oldest store-buffer entry changes state or writes a bank at least every 16 cycles, with any number of losses outside the held acknowledgement (`make formal-long`) | abc pdr | unbounded | stopped undecided after 600 s, run beside one other job |
 | `sb_drain_losses` | The oldest store-buffer entry loses its line at most 3 times (`make formal-long`) | abc pdr | unbounded | stopped undecided after 900 s, run beside one other job |
