@@ -268,6 +268,17 @@ Failing tests
   and wraps in which every load misses. Without that closing stimulus their
   coverage on a fixed seed depends heavily on the design's timing.
 
+- ``figure_slow_producer_ratio`` fails. Loads that meet their store's address
+  in the pipe train the dependence predictor, but replays per load in
+  ``figure_slow_producer`` hardly move (1.150 with the predictor on, 1.125
+  before the in-pipe training, 1.175 with it off), against the tenth of the
+  figure with the predictor off that the check asks for. A tied load issued
+  before its store's data is held in its TLB stage, and a held pass counts as
+  a replay, so a tied load of this loop still replays once. The loop is also
+  dispatched in about 27 cycles, before the first training takes effect, so
+  15 of its 40 loads are not tied at all. Data-way reads per load fell from
+  0.850 to 0.800.
+
 Formal proofs
 -------------
 
@@ -491,6 +502,10 @@ Timing paths known from reading
   from registers alone. Neither path has been synthesized.
 - The store buffer's ahead register and the WB-stage match a cycle ahead have
   not been through the design review that the plan's other changes had.
+- The predictor's in-pipe training is registered in each load pipe from the
+  resolving store's position and the DATA and WB stage matches, and the
+  predictor picks among the violation and the two pipes before its own
+  training register. Neither path has been synthesized.
 - The LQ filter's decision (a fold of 24 line bits into 12, 144 tag compares
   and their OR) selects the lookup operand of the LQ line comparators, so it
   now lies in series with the 144 compares of 50 bits on the paths from the
@@ -535,7 +550,14 @@ Limits of the split path and forwarding
   that resolves over it one cycle early, from the store's TLB stage, on the
   word within the page only. A load therefore also replays for an older store
   that resolves to an overlapping byte at the same page offset in another
-  page. No test counts these replays.
+  page. ``figure_page_offsets`` (page-aligned copies and a stack frame copied
+  to a page-aligned heap buffer and restored) counts 10 such loads of 1,344
+  (0.7%) that did not write back in t+4, an upper bound because a load that
+  replayed for another reason in the same pass is counted too. The figure is
+  below the 2% at which the match would be made exact for stores whose
+  physical page is known in time, so it was left on the page offset. The same
+  match trains the dependence predictor, so such a load can also be tied to an
+  unrelated store until the next clear.
 
 - A split load that misses in the L1 replays once before its miss is sent,
   because an MSHR is taken only after both parts have passed their checks.
@@ -547,9 +569,6 @@ Limits of the split path and forwarding
   younger store, a load that meets an uncached or faulting store in the TLB
   stage waits or replays, and a completed split load uses the older of its two
   parts' oldest suppliers, which can cause a flush that was not needed.
-- Loads that meet their store's address in the pipe replay and never train the
-  dependence predictor, so a loop of them replays every round (1.125 replays
-  per load in ``figure_slow_producer``).
 
 Measured weaknesses
 -------------------
@@ -600,6 +619,13 @@ Measured weaknesses
   ``flg_lq_ordering`` and are not counted there.
 - The way predictor's update buffer drops updates when both pipes leave it few
   free cycles. Predictions stay correct, only their accuracy falls.
+- In-pipe training ties more loads of page-aligned copies to older stores.
+  ``figure_page_offsets`` ties 570 of its 1,344 loads and replays 0.45 times
+  per load. On a copy of the RTL with the pipes' trainings held off it ties
+  288 of 1,361 and replays 0.30 times per load, and with ``MDP_EN`` clear it
+  replays 0.14 times per load (217 of 1,498). The copies reuse one load PC and
+  one store PC, and once a round's load meets an older store of the same PCs,
+  every later copy load waits for the last copy store.
 - ``figure_way_reads`` rose from 1.083 to 1.098 reads per load with the in-pipe
   replays, and gives 1.124 on the current design (target at most 1.15).
 
@@ -632,6 +658,17 @@ Verification gaps
   or AMO, or I/O access in that cycle in bare M mode only.
 - The dependence predictor model of ``mdp_*`` compares ``evt_mdp_wait`` only in
   cycles whose dispatches are not near a clear, a training or a flush.
+  ``mdp_model_slow_producer`` dispatches its whole loop while in-pipe
+  trainings go on, so every load that the block ties falls in a skipped cycle
+  and none is compared. ``mdp_model_producer`` compares 60 tied loads with 3
+  in-pipe trainings. The model predicts an in-pipe training from the core's
+  issue cycles, so a training by a replayed or retried pass is not seen.
+- ``store_errors_both`` reaches 203 cycles in which an error follows one of
+  the cycle before, 62 of them after the other source's error, but never two
+  errors in one cycle, because the response channel carries one response a
+  cycle and the store buffer and the uncached path take the same time to
+  count one. The earlier three-deep backlog would have passed this test too.
+  No GetM error is sent in it, since the error page is not cacheable.
 - Spike in the ``spike`` package traps on misaligned accesses, so
   ``program_misaligned`` is traced in QEMU's user-mode emulator. Spike keeps an
   LR reservation across the same hart's own plain store.

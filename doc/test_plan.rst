@@ -136,8 +136,8 @@ Top-level tests
      - Store and load misses that compete for every MSHR, under a bound on how
        long a GetM may wait. Upgrades from S answered without data
        (``upgrade_pct``), and PutM acknowledgements with an error
-       (``put_error_pct``). Every test checks that ``evt_store_error`` pulses
-       once for each PutM or store GetM that met an error.
+       (``put_error_pct``). Every test checks that ``evt_store_error`` counts
+       each PutM or store GetM that met an error once.
    * - ``race_*``
      - The races that the Murphi models found, each reached a stated number of
        times: an upgrade overtaken by an invalidation, a second snoop answered
@@ -339,6 +339,15 @@ against the ROB and the committed stores.
        their data. ``nonspec_busy`` is high while an I/O load waits. The L2
        model's count of I/O accesses agrees. ``evt_store_error`` counts the
        stores that met an error.
+   * - ``store_errors_both``
+     - Uncached stores to the error page beside dirty evictions whose PutM
+       acknowledgements all carry an error, so that both the store buffer and
+       the uncached path report errors. The L2 model holds its responses until
+       six have gathered or the oldest has waited 64 cycles, then sends them
+       back to back (``resp_batch``).
+     - The sum of ``evt_store_error`` equals the uncached stores that met an
+       error plus the PutM and GetM errors the L2 model sent. At least 20 error
+       acknowledgements follow one of the other kind in the next cycle.
    * - ``pma_map_*``, ``pma_split_bare``
      - Accesses to holes of the map and above it, and in ``pma_split_bare``
        splits across every region boundary.
@@ -366,11 +375,27 @@ against the ROB and the committed stores.
        loop, with the predictor on and off (``lsuctrl.MDP_EN``).
      - Values match. Replays per load and ordering flushes per 1,000 loads are
        printed. With the predictor off no load may be tied (``evt_mdp_wait``
-       stays 0). With it on some load of the loop must be tied in
-       ``figure_mdp_on``, and in ``figure_slow_producer`` whenever an ordering
-       flush trained the predictor. The loads of ``figure_slow_producer`` issue
-       beside their store's address and replay in their pipe, so they
-       normally cause no flush.
+       stays 0). With it on some load of the loop must be tied. The loads of
+       ``figure_slow_producer`` issue beside their store's address and replay
+       in their pipe, so they normally cause no flush, and their in-pipe
+       replays train the predictor.
+   * - ``figure_page_offsets``
+     - Copies of 8 to 16 doublewords between page-aligned buffers in six
+       pages, alternating with a stack frame of eight doublewords saved,
+       copied to a page-aligned heap buffer and restored, so that loads follow
+       older stores at their page offsets in other pages. Random issue delays
+       up to 3 cycles.
+     - Values match. A load that the core issued in the cycle before an older
+       store's address, and whose bytes meet the store's at the page offset
+       in another page, is in its WB stage when the store resolves and must
+       not write back in t+4. The test prints those loads per completed load,
+       and fails when no load came within two cycles of such a meeting.
+   * - ``figure_slow_producer_ratio``
+     - Not a simulation of its own. The test runner reads the replays per load
+       of ``figure_slow_producer`` and ``figure_slow_producer_mdp_off`` when
+       both have run.
+     - Replays per load with the predictor on must be at most a tenth of the
+       figure with it off.
    * - ``mdp_train*``, ``mdp_merge``, ``mdp_write_clear``, ``mdp_periodic_clear``, ``mdp_model_*``
      - Rounds of a slow store and a load of its bytes with fixed PCs, one round
        at a time, with two independent loads after each. ``mdp_merge`` cycles
@@ -381,8 +406,9 @@ against the ROB and the committed stores.
        ``MDP_CLEAR`` to 1. The ``mdp_model_*`` tests run the predictor model
        on the two figure loops.
      - A predictor model follows the specification: the SSIT indexed by the PC
-       hash, the LFST of pending stores, training on every ordering flush
-       (new set, join, smaller number), and clears at reset, at an ``lsuctrl``
+       hash, the LFST of pending stores, training on every ordering flush and
+       on every in-pipe replay that the core's issue cycles of the load and the
+       store predict (new set, join, smaller number), and clears at reset, at an ``lsuctrl``
        write and every ``MDP_CLEAR`` times 1,024 cycles. ``evt_mdp_wait`` must
        equal the model's ties in every cycle whose dispatches are not within a
        few cycles of a clear, a training or a flush (the specification does not
@@ -390,7 +416,11 @@ against the ROB and the committed stores.
        whose PC has a set or is being trained are left undecided, because any
        other finds no set either way. A training whose store or load has an
        undecided set, or one near a clear, leaves its PCs undecided and the set
-       numbers unknown until the next clear. A tied load must never be flushed by its
+       numbers unknown until the next clear. An in-pipe training is undecided
+       when one of its loads has an undecided tie, because a held load does
+       not train. An undecided training of a load and a store that already
+       share a set keeps them in one set under an unknown number, and a load
+       tied to a store dispatched before that renumbering is left undecided. A tied load must never be flushed by its
        own store, and one issued early must not write back before the fifth
        cycle after its store's third address cycle and data issue. An untied
        round load that wrote back before its store's address issued must get an

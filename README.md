@@ -77,7 +77,8 @@ in the C header [sw/flg_lsu_regs.h](sw/flg_lsu_regs.h).
 - A store-set dependence predictor (2,048-entry SSIT packed eight sets to a row
   in three single-port 256x64 macros, one per dispatch slot, trained by
   read-modify-write, and a 64-entry LFST) that holds a load trained by an
-  ordering violation until its store's address and data have arrived, with the
+  ordering violation or an in-pipe replay until its store's address and data
+  have arrived, with the
   periodic and write-triggered clears and the enable of `lsuctrl`.
 - Line-address filters that let the load queue skip its search for snoops and
   for store-address checks (a 12-bit partial line tag per load and split part),
@@ -230,7 +231,8 @@ because Spike in this package traps on misaligned accesses.
 | Full store buffer searches per snoop, 30% of snoops to the 12 stored lines | none (bound 0.309) | 0.039 | `make test` (test `sb_filter_held`) |
 | Cycles in which a comparator bank's lookup operand changed, against its full searches and against the changes of the lookup line itself (what the comparators saw before the filters held their operand) | none, and no change in a cycle whose lookup the filter skipped | `figure_snoop_filter`: LQ loss bank 71 changes for 72 searches (541 line changes), LQ store-address bank 61 for 62 (354), store buffer 1 for 1 (1,764). `figure_sb_filter`: 118 for 118 (436), 212 for 276 (817), 1 for 1 (1,715). `filter_races`: 166 for 182 (184), 1,154 for 1,452 (1,498), 86 for 106 (636) | `make test` (tests `figure_snoop_filter`, `figure_sb_filter`, `filter_races`) |
 | Ordering flushes per 1,000 loads behind a slow store producer, predictor on and off | none | 0 and 0 (175 and 1,375 before loads in the pipe replayed there) | `make test` (tests `figure_slow_producer`, `figure_slow_producer_mdp_off`) |
-| Replays per load behind a slow store producer, predictor on and off | none | 1.125 and 1.175 | `make test` (same tests) |
+| Replays per load behind a slow store producer, predictor on and off | none (the check `figure_slow_producer_ratio` asks for on at most a tenth of off and is a known failure) | 1.150 and 1.175 (1.125 and 1.175 before in-pipe replays trained the predictor) | `make test` (same tests) |
+| Replays per load from the early store match at equal page offsets in other pages, page-aligned copies and a stack frame copied to the heap | none (the match stays on the page offset while this is at most 2%) | 0.7% (10 of 1,344 loads) | `make test` (test `figure_page_offsets`) |
 | SSIT macro area, three 256x64 macros | none | 2,106.7 um2 (10,160.9 um2 for the earlier three 2048x39 macros), from the LEF sizes | `make synth` (macro list `syn/macros.txt`) |
 | Store buffer (`flg_sb`) synthesized alone, yosys's own ABC script | none | 66,627 cells, ABC 76 s, 120 s of CPU and 5 min 24 s in all on a loaded machine, logic depth 82 generic gates (86 before the GetM offer, used notice and merge write word were registered). With the flow's speed script (`ABC=speed`), 73,887 cells and ABC 820 s of CPU, 41 min 46 s in all on a machine at a load of 18 to 26. Both runs came before the probe offer change, which the known issues give | `make module-synth MODULE=flg_sb`, `make module-synth MODULE=flg_sb ABC=speed` |
 | L1 line state with its pseudo-LRU (`flg_dcache_state` and `flg_plru`) synthesized alone, the flow's speed script | none | 35,709 cells, ABC 80 s, 4 min 26 s in all (42,915 cells, ABC 181 s and 7 min 54 s before the victim row was read through a one-hot set select and the PLRU touches were decoded per set), on a machine at a load near 20 | `make module-synth MODULE=flg_dcache_state ABC=speed` |
