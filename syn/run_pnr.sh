@@ -11,20 +11,22 @@
 # UNIT_SIZE=min builds the unit at the smallest sizes of the parameter ranges, where its config allows it.
 # PNR_NETLIST lays out an existing netlist of the unit instead of synthesizing it again. For a child
 # config (UNIT_CHILD) it may be the netlist of the parent unit, from which the child is taken.
-# --budget takes several configs in UNIT, separated by spaces, and times the block netlist once for all.
+# --budget takes several configs in UNIT, separated by spaces, and times the block netlist once for all,
+# at the slow corner for the maximum delays and at the fast corner for the minimum delays.
 set -euo pipefail
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
 : "${FLOW_HOME:?FLOW_HOME is not set}"
 
 platform=$FLOW_HOME/platforms/asap7/lib/NLDM
-slow_libs() {
-  ls "$platform"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_SS_nldm_*.lib.gz
-  ls "$platform"/asap7sc7p5t_SEQ_RVT_SS_nldm_*.lib | head -1
+corner_libs() {
+  ls "$platform"/asap7sc7p5t_{AO,INVBUF,OA,SIMPLE}_RVT_$1_nldm_*.lib.gz
+  ls "$platform"/asap7sc7p5t_SEQ_RVT_$1_nldm_*.lib | head -1
   for macro in $(cat syn/macros.txt); do
     echo "$platform/$macro.lib"
   done
 }
+slow_libs() { corner_libs SS; }
 config_setting() { sed -n "s/^export $2 *= *//p" "syn/$1.mk"; }
 # A child config names its unit's instance (UNIT_PARENT) and its own path inside the unit (UNIT_CHILD)
 block_instance() {
@@ -40,41 +42,66 @@ block_instance() {
 }
 config_title() { sed -n '1s/^# *//;1s/ layout on ASAP7//p' "syn/$1.mk"; }
 
-# Write the SDCs of several configs from one timing run of the block netlist
+# Note the last commit of the RTL in the tree of a folder
+rtl_commit() {
+  local top
+  top=$(git -C "$1" rev-parse --show-toplevel)
+  echo "$(git -C "$top" log -1 --format=%h -- rtl)$(git -C "$top" status --porcelain -- rtl | grep -q . && echo ', with uncommitted changes')"
+}
+
+# Write the SDCs of several configs from one slow-corner and one fast-corner timing run of the block netlist
 if [ "${1:-}" = "--budget" ]; then
   configs=(${UNIT:-amo})
-  netlist=${BLOCK_NETLIST:-$PWD/build/synth/flg_lsu.v}
+  netlist=$(realpath -m "${BLOCK_NETLIST:-$PWD/build/synth/flg_lsu.v}")
   budget_dir=$PWD/build/pnr/budget
   mkdir -p "$budget_dir"
   instances=()
-  outputs=()
   for unit in "${configs[@]}"; do
     [ -f "syn/$unit.mk" ] || { echo "pnr: no config syn/$unit.mk"; exit 1; }
     instance=$(block_instance "$unit")
     [ -n "$instance" ] || continue
     instances+=("$instance")
-    outputs+=("$budget_dir/$unit.txt")
   done
   if [ ${#instances[@]} -gt 0 ]; then
     [ -f "$netlist" ] || { echo "pnr: no block netlist at $netlist, run make synth first"; exit 1; }
-    echo "pnr: timing ${instances[*]} in $netlist (log in ${budget_dir#$PWD/}/budget.log)"
-    NETLIST=$netlist TOP=flg_lsu BLOCK_SDC=$PWD/syn/constraint.sdc UNIT="${instances[*]}" \
-      LIBS="$(slow_libs | tr '\n' ' ')" OUT="${outputs[*]}" \
-      /usr/bin/time -v -o "$budget_dir/time.txt" sta -no_splash -exit syn/unit_budget.tcl >"$budget_dir/budget.log" 2>&1 || {
-      tail -5 "$budget_dir/budget.log"
+
+    # Time the block at both corners at once, the slow one for maximum and the fast one for minimum delays
+    pids=()
+    for corner in SS FF; do
+      outputs=()
+      for unit in "${configs[@]}"; do
+        [ -n "$(block_instance "$unit")" ] && outputs+=("$budget_dir/$unit.$corner.txt")
+      done
+      echo "pnr: timing ${instances[*]} in $netlist at corner $corner (log in ${budget_dir#$PWD/}/budget_$corner.log)"
+      NETLIST=$netlist TOP=flg_lsu BLOCK_SDC=$PWD/syn/constraint.sdc UNIT="${instances[*]}" \
+        LIBS="$(corner_libs $corner | tr '\n' ' ')" OUT="${outputs[*]}" \
+        /usr/bin/time -v -o "$budget_dir/time_$corner.txt" sta -no_splash -exit syn/unit_budget.tcl \
+        >"$budget_dir/budget_$corner.log" 2>&1 &
+      pids+=($!)
+    done
+    failed=0
+    for pid in "${pids[@]}"; do
+      wait "$pid" || failed=1
+    done
+    for corner in SS FF; do
+      echo "pnr: corner $corner: $(grep -E "Elapsed|Maximum resident" "$budget_dir/time_$corner.txt" | sed 's/^\s*//' | paste -sd ' ')"
+    done
+    if [ $failed -ne 0 ]; then
+      tail -5 "$budget_dir"/budget_*.log
       echo "pnr: FAILED, the block timing stopped"
       exit 1
-    }
-    grep -E "Elapsed|Maximum resident" "$budget_dir/time.txt"
+    fi
   fi
 
   # A config without an instance in the block keeps the interim budget
+  source="RTL $(rtl_commit "$(dirname "$netlist")")"
   for unit in "${configs[@]}"; do
     design=$(config_setting "$unit" DESIGN_NAME)
     instance=$(block_instance "$unit")
     if [ -n "$instance" ]; then
-      python3 scripts/unit_sdc.py "$budget_dir/$unit.txt" --design "$design" --instance "$instance" \
-        --title "$(config_title "$unit") constraints" --source "make synth" --output "syn/$unit.sdc"
+      python3 scripts/unit_sdc.py --max-times "$budget_dir/$unit.SS.txt" --min-times "$budget_dir/$unit.FF.txt" \
+        --design "$design" --instance "$instance" --port-map "$(config_setting "$unit" UNIT_MACRO_PORTS)" \
+        --title "$(config_title "$unit") constraints" --source "$source" --output "syn/$unit.sdc"
     else
       python3 scripts/unit_sdc.py --interim --design "$design" \
         --title "$(config_title "$unit") constraints" --output "syn/$unit.sdc"
@@ -117,11 +144,6 @@ reports=$work/reports/asap7/$design/$variant
 logs=$work/logs/asap7/$design/$variant
 
 # Note where the netlist comes from and the last commit of its RTL
-rtl_commit() {
-  local top
-  top=$(git -C "$1" rev-parse --show-toplevel)
-  echo "$(git -C "$top" log -1 --format=%h -- rtl)$(git -C "$top" status --porcelain -- rtl | grep -q . && echo ', with uncommitted changes')"
-}
 if [ "${1:-}" != "--report-only" ]; then
   if [ -n "${PNR_NETLIST:-}" ]; then
     [ -f "$PNR_NETLIST" ] || { echo "pnr: no netlist at $PNR_NETLIST"; exit 1; }

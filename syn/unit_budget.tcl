@@ -1,7 +1,7 @@
-# Port budgets of one unit from the synthesized block
+# Port budgets of the units from the synthesized block
 
-# Environment: NETLIST, TOP, BLOCK_SDC, UNIT (instance paths), LIBS, OUT (one file of arrival and required
-# times for each instance)
+# Environment: NETLIST, TOP, BLOCK_SDC, UNIT (instance paths), LIBS (one corner's Liberty files), OUT (one
+# file of arrival and required times for each instance)
 foreach name {NETLIST TOP BLOCK_SDC UNIT LIBS OUT} {
   if { ![info exists ::env($name)] } {
     error "unit_budget: $name is not set"
@@ -94,27 +94,13 @@ proc block_instances { path } {
   return $found
 }
 
-if { [llength $::env(UNIT)] != [llength $::env(OUT)] } {
-  error "unit_budget: UNIT and OUT differ in length"
-}
-foreach path $::env(UNIT) file $::env(OUT) {
-  set matches {}
-  foreach candidate [block_instances $path] {
-    if { [get_cells -quiet $candidate] != "" } {
-      lappend matches $candidate
-    }
-  }
-  if { [llength $matches] != 1 } {
-    error "unit_budget: [llength $matches] instances match $path: $matches"
-  }
-  set unit [lindex $matches 0]
+# Write one time line for each pin of a unit instance
+proc write_instance_times { out unit } {
   set unit_pins [get_pins $unit/*]
   if { [llength $unit_pins] == 0 } {
     error "unit_budget: no pins on $unit"
   }
   puts "unit_budget: timing [llength $unit_pins] pins of $unit"
-
-  set out [open $file w]
   foreach pin $unit_pins {
     set name [string range [get_full_name $pin] [expr [string length $unit] + 1] end]
     set direction [get_property $pin direction]
@@ -147,19 +133,79 @@ foreach path $::env(UNIT) file $::env(OUT) {
         }
       }
     }
-    if { $max == "" } {
-      set max none
+    write_times $out $direction $name $max $min
+  }
+}
+
+# Write one time line for each signal pin of the macros of a module that the
+# flow merged into its parent, named by the macro pin. Its ports are wired
+# straight to the macros, so a macro pin's own arrival or required time is
+# that of the port.
+proc write_macro_times { out path } {
+  set parent [file dirname $path]
+  set pattern [expr { $parent == "." ? "*" : "$parent/*" }]
+  set prefix "$path."
+  set macros {}
+  foreach cell [get_cells -quiet $pattern] {
+    if { [string first $prefix [get_full_name $cell]] == 0 && [string match fakeram* [get_property $cell ref_name]] } {
+      lappend macros $cell
     }
-    if { $min == "" } {
-      set min none
+  }
+  if { [llength $macros] == 0 } {
+    error "unit_budget: no instance and no macros match $path"
+  }
+  puts "unit_budget: timing the pins of [llength $macros] macros merged from $path"
+  puts $out "input clk none none"
+  foreach cell $macros {
+    set cell_name [get_full_name $cell]
+    foreach pin [get_pins -of_objects $cell] {
+      if { [get_property $pin is_clock] } {
+        continue
+      }
+      set name [string range [get_full_name $pin] [expr [string length $cell_name] + 1] end]
+      set direction [get_property $pin direction]
+      if { $direction == "input" } {
+        write_times $out input $name [worst_time $pin arrival max] [worst_time $pin arrival min]
+      } else {
+        write_times $out output $name [worst_time $pin required max] [worst_time $pin required min]
+      }
     }
-    if { $max != "none" } {
-      set max [format %.1f $max]
+  }
+}
+
+proc write_times { out direction name max min } {
+  if { $max == "" } {
+    set max none
+  } else {
+    set max [format %.1f $max]
+  }
+  if { $min == "" } {
+    set min none
+  } else {
+    set min [format %.1f $min]
+  }
+  puts $out "$direction $name $max $min"
+}
+
+if { [llength $::env(UNIT)] != [llength $::env(OUT)] } {
+  error "unit_budget: UNIT and OUT differ in length"
+}
+foreach path $::env(UNIT) file $::env(OUT) {
+  set matches {}
+  foreach candidate [block_instances $path] {
+    if { [get_cells -quiet $candidate] != "" } {
+      lappend matches $candidate
     }
-    if { $min != "none" } {
-      set min [format %.1f $min]
-    }
-    puts $out "$direction $name $max $min"
+  }
+  if { [llength $matches] > 1 } {
+    error "unit_budget: [llength $matches] instances match $path: $matches"
+  }
+  set out [open $file w]
+  if { [llength $matches] == 1 } {
+    set unit [lindex $matches 0]
+    write_instance_times $out $unit
+  } else {
+    write_macro_times $out $path
   }
   close $out
   puts "unit_budget: wrote $file"
