@@ -5,6 +5,7 @@ or the interim port budget of a module that has no pins in the block."""
 import argparse
 import re
 import sys
+import textwrap
 from collections import defaultdict
 from pathlib import Path
 
@@ -30,11 +31,9 @@ RESET_NOTE = """\
 """
 
 MACRO_NOTE = """\
-#
-# The flow merges this module into its unit, so it has no pins of its own in
-# the block netlist. Its ports are wired straight to its macros, and each port
-# takes the times at the macro pins it drives or is driven by ({port_map}).
-"""
+The flow merges this module into its unit, so it has no pins of its own in the
+block netlist. Its ports are wired straight to its macros, and each port takes
+the times at the macro pins it drives or is driven by ({port_map})."""
 
 CLOCK_NOTE = """\
 #
@@ -114,6 +113,12 @@ proc unit_reference_sink {} {
 }
 set ref [list -reference_pin [unit_reference_sink]]
 """
+
+
+def comment(text):
+    """Wrap a paragraph into SDC comment lines after an empty one."""
+    lines = textwrap.wrap(" ".join(text.split()), width=78)
+    return "#\n" + "".join(f"# {line}\n" for line in lines)
 
 
 def sdc_port(bus, vector):
@@ -215,7 +220,7 @@ def main():
         where=f"the macro pins of {args.instance}" if port_map else f"the pins of {args.instance}",
         source=args.source,
         reset_note=RESET_NOTE.format(reset_max=reset_max, input_min=args.input_min) if "rst" in buses else "",
-        macro_note=MACRO_NOTE.format(port_map=", ".join(f"{pin} to {port}" for pin, port in port_map.items()))
+        macro_note=comment(MACRO_NOTE.format(port_map=", ".join(f"{pin} to {port}" for pin, port in port_map.items())))
         if port_map
         else "",
         clock_note=CLOCK_NOTE if clocked else NO_CLOCK_NOTE,

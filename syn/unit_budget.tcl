@@ -137,6 +137,19 @@ proc write_instance_times { out unit } {
   }
 }
 
+# Find the macros below a list of instances
+proc leaf_macros { cells } {
+  set macros {}
+  foreach cell $cells {
+    if { [get_property $cell is_hierarchical] } {
+      set macros [concat $macros [leaf_macros [get_cells -quiet [get_full_name $cell]/*]]]
+    } elseif { [string match fakeram* [get_property $cell ref_name]] } {
+      lappend macros $cell
+    }
+  }
+  return $macros
+}
+
 # Write one time line for each signal pin of the macros of a module that the
 # flow merged into its parent, named by the macro pin. Its ports are wired
 # straight to the macros, so a macro pin's own arrival or required time is
@@ -145,12 +158,13 @@ proc write_macro_times { out path } {
   set parent [file dirname $path]
   set pattern [expr { $parent == "." ? "*" : "$parent/*" }]
   set prefix "$path."
-  set macros {}
+  set merged {}
   foreach cell [get_cells -quiet $pattern] {
-    if { [string first $prefix [get_full_name $cell]] == 0 && [string match fakeram* [get_property $cell ref_name]] } {
-      lappend macros $cell
+    if { [string first $prefix [get_full_name $cell]] == 0 } {
+      lappend merged $cell
     }
   }
+  set macros [leaf_macros $merged]
   if { [llength $macros] == 0 } {
     error "unit_budget: no instance and no macros match $path"
   }
