@@ -17,15 +17,22 @@ export SDC_FILE         = $(UNIT_DIR)dcache_data.sdc
 L1_WAYS ?= 8
 export VERILOG_TOP_PARAMS = L1_WAYS $(L1_WAYS)
 
-# Leave room for the halos of the 64 data macros, which with a halo of 2 um
-# take about 36,400 um2, and for the hold buffers at their inputs
+# Size the core for the 64 data macros (8.36 by 42 um), which with their
+# 2 um halos take about 36,400 um2. Every macro has its 74 signal pins on its
+# left edge, so the macros go in a grid of 4 rows and 16 columns, one column
+# pair per bank, with a channel of about 8 um left of each column. A ring of
+# 10 um keeps the macros off the core edges, where the router found no path
+# to the pins of the corner macro when the grid reached the edges (DRT-0255).
+# The grid is placed by a script, because the flow's macro placer stops on an
+# assertion in a design without standard cells.
 export CORE_UTILIZATION  = 35
-export CORE_ASPECT_RATIO = 1
+export CORE_ASPECT_RATIO = 0.8
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
 
-# Place the macros in a grid, because the flow's macro placer stops on an
-# assertion in a design without standard cells
-export MACRO_PLACEMENT_TCL = $(UNIT_DIR)dcache_data_place.tcl
+export MACRO_PLACEMENT_TCL = $(UNIT_DIR)macro_grid.tcl
+export MACRO_GRID_ROWS     = 4
+export MACRO_GRID_COLUMNS  = 16
+export MACRO_GRID_MARGIN   = 10
 
 include $(UNIT_DIR)unit.mk
