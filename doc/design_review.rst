@@ -3,7 +3,11 @@ Design review
 
 Before design work, the microarchitecture was reviewed by reviewers who had no
 part in it and who worked concrete failing cases through it. A second reading of
-the same material found four more cases (rows 14 to 17). Each row below gives
+the same material found four more cases (rows 14 to 17). Rows 18 and 19
+come from a review of the held comparator operands and the store buffer's tag
+filter, rows 20 to 24 from a review of the fill port's bound, and rows 25 and
+26 from a review of the early store match, the store buffer's probe offer and
+the predictor's in-pipe training. Each row below gives
 the failing case, its severity, the fix now in the design, the test, run or
 proof that covers it, and its status. Every test named below is run by
 ``make test``, every proof by ``make formal`` or, where it runs past CI's limit, by
@@ -272,3 +276,102 @@ The status column gives the reason.
        whether or not it wanted a data read. That load replays.
      - Passes: ``mispredict_forward`` and ``mispredict_fault``
      - Done
+   * - 18
+     - The LQ filter's pass signal now selects the 68 held operand bits ahead of the
+       144 line compares of 50 bits. Its worst input comes from
+       ``flush_sq_tail`` through the store-address pipe's discard compare, so
+       the flush path to the search flags runs through the filter and the
+       compares in series.
+     - Low
+     - None in the design. An estimate from the filter and comparators synthesized
+       alone leaves about +460 ps at the slow corner. Loading the held
+       operands on the registered part of the store's valid would take the
+       flush term off the operand select.
+     - Not covered: the path is listed among the paths not timed until a ``make
+       synth`` of the present RTL
+     - Open
+   * - 19
+     - A skipped lookup leaves the held operand at its value from before reset until
+       the first pass. A four-state simulator would see ``a_operand_held``
+       compare unknown values in the first skipped cycle.
+     - Low
+     - None. The held value is never used before a pass, and only Verilator runs the
+       checkers.
+     - Not covered by a four-state run
+     - Open
+   * - 20
+     - The fill port is urgent with 15 fills queued, and an AMO at the head offers an
+       urgent merge read. The bank arbiter holds every merge read while the
+       port is urgent, so the atomic holds its line for about 39 cycles, past
+       the 12-cycle hold bound of the atomics.
+     - High
+     - Not fixed. Letting an urgent merge read through while the port is urgent, when
+       its bank is free and once per reservation interval, costs the fill one
+       more lost cycle, so the proved bounds become 4 and 12 and
+       ``bank_arb_fill`` must be proved again.
+     - Not covered: no test puts an AMO behind an urgent spell, and
+       ``a_hold_bounded`` of the atomics checker would catch it
+     - Open
+   * - 21
+     - A load granted in the first urgent cycle before the port loses one has its
+       predictor read skipped. Its lookup then compares the row of the set
+       read before, and a hitting load trains the whole row of its own set
+       with that stale row.
+     - Medium
+     - Not fixed. Registering the read valid into the TLB stage, clearing the
+       prediction when the row was not read and training without a full insert
+       would keep the rows apart. Data stays correct, because the tag compare
+       decides.
+     - Not covered by a test
+     - Open
+   * - 22
+     - Loads granted while the port is urgent but has not lost a cycle can miss and
+       add fills, so a spell and with it every store merge read that waits for
+       it has no length bound. With snoop reads at their highest rate a merge
+       read can wait about 43 cycles, past the 41-cycle hold window that the
+       store-buffer drain proofs assume.
+     - Medium
+     - Not fixed. The fix of the atomic's merge read above also covers store merges
+       past their drain bound.
+     - Not covered: the drain proofs model a merge read taken within 2 cycles
+     - Open
+   * - 23
+     - At 16 MSHRs with snoops at their highest rate, 123 of the 128 cycles go to the
+       fill and the 64-cycle hold. A snoop response that starts at the release
+       goes ahead of the acknowledgement, and with the L2 taking each transfer
+       within 2 cycles the acknowledgement can land at about 132 cycles.
+     - Medium
+     - Not fixed. An acknowledgement whose hold has expired could go ahead of a snoop
+       response that has not started.
+     - Not covered: no test runs dense snoops with snoop response backpressure at 16
+       MSHRs
+     - Open
+   * - 24
+     - The fill checker's loss counters skip every cycle with a snoop read, also when
+       the snoop reads the other half of the line, so a fourth urgent loss in
+       such a cycle would not be counted.
+     - Low
+     - Not fixed. Skipping only a cycle whose snoop beat reads the fill beat's half
+       would close it.
+     - Not covered
+     - Open
+   * - 25
+     - An SC or AMO takes an SQ entry and resolves its address through the store-
+       address pipe. A younger load in DATA meets it and trains the predictor
+       with the store set of an unrelated store that last used that SQ entry,
+       or with state that reset never wrote.
+     - Medium
+     - Not fixed. A bit per SQ and LQ entry that marks plain loads and stores,
+       written at allocation, would drop such a training. The older violation
+       path has the same gap. Only timing is affected, never a loaded value.
+     - Seen in ``atomic_pma_bare`` with a display-only probe. No test asserts it
+     - Open
+   * - 26
+     - A split load's first part is held in WB while a store resolves over it. The
+       table of requests that meet says the load and the store train the
+       predictor, but the dependence predictor section and the RTL train only
+       DATA and WB stage passes.
+     - Low
+     - Not fixed in the design or the table.
+     - Not covered by a directed test
+     - Open
