@@ -160,13 +160,19 @@ Targets that are missed or not measured
   uncached offer carry the forwarding view and have about 9,500 port pins
   each, so their cores are spread to 6% and 1.5% utilization, and the word
   reads hold no flops.
-- The L1 data array (``make pnr UNIT=dcache_data``, 64 macros) was not laid
-  out in two attempts. The flow's macro placer stopped on an assertion in a
-  design without standard cells, and with the macros placed in a grid
-  (``syn/dcache_data_place.tcl``), hold repair at 2,688 macro input pins
-  stopped at its buffer limit with a hold WNS of -517.1 ps. The child's
-  interim minimum input delay of 100 ps includes no clock insertion delay
-  before the launching flop.
+- The L1 data array (``make pnr UNIT=dcache_data``, 64 macros) is not laid
+  out. With the SDC from the join of bde3607 clock tree synthesis finds no
+  hold and no setup violation, so the hold failure of the interim budget
+  (-517.1 ps at 2,688 macro input pins) is gone. The first run stopped in
+  detailed route (DRT-0255) at off-track macro pins. The second, with the
+  pins snapped to the M4 tracks, reached 192 violations at 50% of the first
+  detailed-route iteration and was stopped by the kernel for lack of memory
+  at 15.6 GB, so it counts as no attempt. Its detailed route needs more
+  memory than a 16 GB share of the machine.
+- Load pipe 0 (``make pnr UNIT=load_pipe0``) meets timing, routing and DRC
+  with the present SDC. The DTLB, the dependence predictor, the CSR unit,
+  load pipe 1 and every other child have not been run with it, and the
+  layouts of earlier tables rest on the interim budget.
 - With the port budget from the join of the RTL before the LQ's AG read was
   changed, the load pipe netlists of 66ff5fa missed setup by 92.2 ps and
   87.7 ps before placement (``make unit-synth UNIT=load_pipe0
@@ -177,25 +183,34 @@ Targets that are missed or not measured
   first attempt, because its 3,237 port pins did not fit on the edges of a
   core at 50% utilization (PPL-0024). The children with many pins now set
   their utilization from the pin count, and its second attempt passed.
-- The L1 tag array (``make pnr UNIT=dcache_tags``, 656 cells and 64 macros
-  after synthesis) was not laid out in two attempts. At 50% utilization macro
-  placement stopped (MPL-0065), because the 64 macros with their 2 um halos
-  take about 9,800 um2 of a core of 8,803 um2. At 25% utilization the flow
-  reached clock tree synthesis with no setup violation, and hold repair found
-  598 endpoints at the macros' write data and enable pins with a worst hold
-  slack of -210 ps. It inserted 668 hold buffers and reached +0.4 ps, but
-  detailed placement could not place 25 of the new buffers and output buffers
-  (DPL-0036), so the run stopped.
-- Every unit and child SDC takes its delays from the present join
-  (``syn/run_pnr.sh --budget``, on the join described under timing above).
-  A child is timed at its own pins, which the flow keeps because it keeps
-  the child as a module. The L1 data array, which the flow merges into
-  ``flg_dcache``, keeps the interim budget. An output that drives nothing in
-  the block gets 0 as its maximum and minimum delay, and an input that no
-  timed path reaches 30% of the period and 100 ps. The minimum delays come
-  from the slow corner, so the hold checks at BC are optimistic where logic
-  precedes a unit pin. The layouts in the README's results table used the
-  interim budget and have not been run again with these SDCs.
+- The L1 tag array (``make pnr UNIT=dcache_tags``, 582 cells and 64 macros
+  after synthesis) was not laid out in two attempts with the SDC from the
+  join of bde3607. In the first, at 25% utilization, the macro placer put
+  macros against the core edges, and detailed placement found no room for 22
+  of the buffers of the 2,816 tag outputs (DPL-0036). In the second, the
+  macros stood in a grid of 8 by 8 inside an 8 um ring, in a core of about
+  22,000 um2 at 20% utilization. Clock tree synthesis found no hold violation,
+  and global route ended with +1.25 ps of setup slack at WC after repair, but
+  the detailed router found no path to some of the macro pins (DRT-0255,
+  13 errors), because 4,912 of the 6,528 macro signal pins were off the M4
+  tracks. The grid script now snaps each macro's pins onto the tracks, which
+  has not been tried on the tag array. Its worst setup path runs from
+  ``load_valid``, which arrives 1,849 ps into the cycle in the block, through
+  the tag address select to the macro address pins, so its setup margin in a
+  layout is small. Earlier runs with the interim budget stopped in macro
+  placement at 50% (MPL-0065) and in detailed placement after hold repair at
+  25% (DPL-0036).
+- Every unit and child SDC takes its delays from the join of bde3607
+  (``syn/run_pnr.sh --budget``), the maximum delays from the slow corner and
+  the minimum delays from the fast corner. The block is timed with an ideal
+  clock, so each SDC refers its delays to a clock sink of the unit's own tree.
+  This stands for a block clock tree that is balanced across the units, which
+  has not been built, so a difference in insertion delay between two units is
+  not covered, only the skew inside the layout. The fast-corner minimum delays
+  also apply at WC, where they are earlier than WC data would arrive, so hold
+  repair at WC is pessimistic. An output that drives nothing in the block gets
+  0 as its maximum and minimum delay, and an input that no timed path reaches
+  30% of the period and 100 ps.
 - The layout report counts a macro pin as reached when a routed wire on one
   of the pin's layers, or a via, overlaps the pin's bounding box. It is not a
   full connectivity check.
