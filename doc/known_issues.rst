@@ -277,12 +277,6 @@ Targets that are missed or not measured
 Failing tests
 -------------
 
-- The LQ sweeps (``lq_sweep``, ``lq_sweep_snoops``, ``lq_sweep_late_data``
-  and ``lq_sweep_oldest_flush``) meet their replay and re-execute coverage on
-  their seeds only since they close with two violations at the ends of the LQ
-  and wraps in which every load misses. Without that closing stimulus their
-  coverage on a fixed seed depends heavily on the design's timing.
-
 - ``figure_slow_producer_ratio`` fails. Loads that meet their store's address
   in the pipe train the dependence predictor, but replays per load in
   ``figure_slow_producer`` hardly move (1.150 with the predictor on, 1.125
@@ -515,8 +509,6 @@ Timing paths known from reading
   beat has lost a cycle, and in that first cycle the fill's own bank grant, as
   the hold of the fill's banks did before. The way predictors' read gate comes
   from registers alone. Neither path has been synthesized.
-- The store buffer's ahead register and the WB-stage match a cycle ahead have
-  not been through the design review that the plan's other changes had.
 - The predictor's in-pipe training is registered in each load pipe from the
   resolving store's position and the DATA and WB stage matches, and the
   predictor picks among the violation and the two pipes before its own
@@ -643,6 +635,42 @@ Measured weaknesses
   every later copy load waits for the last copy store.
 - ``figure_way_reads`` rose from 1.083 to 1.098 reads per load with the in-pipe
   replays, and gives 1.124 on the current design (target at most 1.15).
+
+- The LQ sweeps (``lq_sweep``, ``lq_sweep_snoops``, ``lq_sweep_late_data``
+  and ``lq_sweep_oldest_flush``) meet their replay and re-execute coverage on
+  their seeds only since they close with two violations at the ends of the LQ
+  and wraps in which every load misses. Without that closing stimulus their
+  coverage on a fixed seed depends heavily on the design's timing.
+
+Found by design review
+----------------------
+
+The reviews of the held comparator operands, the fill port's bound and the
+predictor's in-pipe training found these cases, which the design does not fix
+yet. Each is a row of the design review table with its status.
+
+- An AMO behind an urgent fill spell: the bank arbiter holds every merge read
+  while the fill port is urgent, so an atomic can hold its line for about 39
+  cycles at 16 MSHRs, past the atomics' hold bound of 12 cycles. No test puts
+  an AMO behind an urgent spell.
+- A load granted in the first urgent cycle has its way predictor read skipped
+  and is compared with the row read before, so a hitting load can train its
+  set with another set's partial tags. Only the prediction accuracy suffers.
+- An urgent spell has no length bound while the port has not lost a cycle, so
+  a store merge read can wait past the 41-cycle window that the store-buffer
+  drain proofs assume.
+- At 16 MSHRs with snoop reads at their highest rate, a snoop response that
+  starts at an acknowledgement's release can push the acknowledgement past
+  128 cycles under the L2's 2-cycle transfer premise.
+- The fill checker skips every cycle with a snoop read when it counts urgent
+  losses, also when the snoop reads the other half of the line.
+- An SC or AMO resolving over a younger load trains the dependence predictor
+  with the store set of whatever store last used its SQ entry. Only timing is
+  affected.
+- The table of requests that meet says a held first part of a split load
+  trains the predictor, but it only replays.
+- The LQ filter's pass signal now lies in series with the line comparators on
+  the path from ``flush_sq_tail``, which has not been timed.
 
 Corner cases found by reading
 -----------------------------

@@ -810,11 +810,13 @@ kind, after their wrappers took the shared environment modules. The proofs of
 Every missed target, failing test, unproved property and measured weakness is
 listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 
-- Timing at 2.78 ns is met (+140.1 ps, TNS 0) only in a join of unit runs of
-  `make synth` on the LQ, the load pipes, the SQ and the miss handling unit
-  with the earlier netlists of the other units. A whole `make synth` has not
-  been run on the present RTL, and load pipe 0 and 1's last one-term change
-  of the TLB-stage wakeup was not synthesized.
+- A whole `make synth` of bde3607 met 2.78 ns at the slow corner (+136.9 ps,
+  TNS 0, 1,059,961 cells) in 31 min 22 s of flow runs, six at once on a
+  machine at a load of 20 to 30, where the LQ (1,403 s) and the SQ (1,662 s)
+  took more than 20 minutes of ABC. The fill port's bound, the held
+  comparator operands, the store buffer's tag filter, the predictor's in-pipe
+  training and the two-bit store error count came after it and have not been
+  synthesized, so their paths are not timed.
 - The joined netlist of 66ff5fa passes the test `latency` in Verilator, but as plain
   logic that yosys made from the Liberty functions, in two-state simulation and
   without the bound checkers. Every unit netlist leaves reset from X with its
