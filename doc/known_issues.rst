@@ -277,6 +277,13 @@ Targets that are missed or not measured
 Failing tests
 -------------
 
+- ``race_store_ack_held`` fails on its own stimulus check, not on a data or
+  protocol check. Since the acknowledgement hold counts from the fill's write
+  and the fill port drains its queued fills while urgent, its seed puts no
+  store on a line whose acknowledgement is held (0 of the 2 it asks for). It
+  passed before the fill port's bound. A ``.ci/run`` of the merged design
+  showed it.
+
 - ``figure_slow_producer_ratio`` fails. Loads that meet their store's address
   in the pipe train the dependence predictor, but replays per load in
   ``figure_slow_producer`` hardly move (1.150 with the predictor on, 1.125
