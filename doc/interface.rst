@@ -798,6 +798,9 @@ counts in one more register, so an error is seen at least two cycles after the
 response that carries it. The port is a count from 0 to 3, wide enough for every
 source in one cycle: a grant error and a PutM error in the store buffer and an
 uncached write error. No error waits for a later cycle and none is dropped.
+A grant error counts once when it drops committed stores from the store buffer,
+however many entries it drops. An error answer that drops no store, such as the
+answer to the GetM of an LR, SC or AMO, is not counted.
 The delay from a response to its unit's count is not specified, so a test must
 add up ``evt_store_error`` after the traffic has ended, not compare it cycle by
 cycle.

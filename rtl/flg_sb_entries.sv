@@ -100,10 +100,10 @@ module flg_sb_entries
 
   logic [SB_ENTRIES-1:0][DATA_BANKS-1:0] entry_bank_issued;
   logic [SB_ENTRIES-1:0]                 entry_current;
-  logic [SB_ENTRIES-1:0]                 entry_barrier;
   logic [SB_ENTRIES-1:0]                 entry_granted;
   logic [SB_ENTRIES-1:0][SB_ENTRIES-1:0] depends;
-  logic                                  barrier_pending;
+  logic [SB_ENTRIES-1:0][SB_ENTRIES-1:0] earlier_epoch;
+  logic [SB_ENTRIES-1:0]                 closed_epochs;
 
   function automatic logic [SB_ENTRIES-1:0] first_one(input logic [SB_ENTRIES-1:0] value);
     return value & ~(value - 1'b1);
@@ -123,22 +123,12 @@ module flg_sb_entries
   end
 
   // Find the entries that may drain
-  logic [SB_ENTRIES-1:0] has_older;
   logic [SB_ENTRIES-1:0] blocked;
   logic [SB_ENTRIES-1:0] draining;
 
   always_comb begin
     for (int entry = 0; entry < SB_ENTRIES; entry++) begin
-      has_older[entry] = 1'b0;
-      for (int other = 0; other < SB_ENTRIES; other++)
-      if (entry_valid[other] && older[other][entry]) has_older[entry] = 1'b1;
-    end
-    for (int entry = 0; entry < SB_ENTRIES; entry++) begin
-      blocked[entry] = 1'b0;
-      for (int other = 0; other < SB_ENTRIES; other++)
-      if (entry_valid[other] && entry_barrier[other] && has_older[other] &&
-            (older[other][entry] || other == entry))
-        blocked[entry] = 1'b1;
+      blocked[entry] = |(earlier_epoch[entry] & entry_valid);
       eligible[entry] = entry_valid[entry] && !blocked[entry] &&
           (depends[entry] & entry_valid) == '0;
       for (int bank = 0; bank < DATA_BANKS; bank++)
@@ -234,11 +224,6 @@ module flg_sb_entries
   assign line_enable = alloc_onehot & {SB_ENTRIES{push_alloc}};
   assign data_enable = line_enable | (coalesce_hit & {SB_ENTRIES{push_coalesce}});
 
-  // Count grant and writeback errors together
-  logic [1:0] error_count;
-
-  assign error_count = 2'(grant_valid && grant_error) + 2'(put_error);
-
   // Drop waiting entries on a grant error
   logic [SB_ENTRIES-1:0] entry_drop;
   logic [SB_ENTRIES-1:0] first_for_line;
@@ -252,15 +237,26 @@ module flg_sb_entries
     end
   end
 
+  // Count dropped stores and writeback errors together
+  // The grant broadcast also carries the atomics unit's grants, so a grant error is counted only
+  // when it drops an entry here.
+  logic [1:0] error_count;
+
+  assign error_count = 2'(|entry_drop) + 2'(put_error);
+
+  // Mark the entries of closed epochs
+  always_ff @(posedge clk) begin
+    if (rst) closed_epochs <= '0;
+    else if (epoch_start) closed_epochs <= entry_valid;
+    else if (push_alloc) closed_epochs <= closed_epochs & ~alloc_onehot;
+  end
+
   always_ff @(posedge clk) begin
     if (rst) begin
       entry_valid     <= '0;
-      barrier_pending <= 1'b0;
       evt_store_error <= '0;
     end else begin
       evt_store_error <= error_count;
-      if (epoch_start) barrier_pending <= 1'b1;
-      else if (push_alloc) barrier_pending <= 1'b0;
       for (int entry = 0; entry < SB_ENTRIES; entry++) begin
         if (retire[entry] || entry_drop[entry] || uncached_retire[entry])
           entry_valid[entry] <= 1'b0;
@@ -329,7 +325,6 @@ module flg_sb_entries
         entry_line[entry]        <= push_line;
         entry_bank_issued[entry] <= '0;
         entry_current[entry]     <= 1'b1;
-        entry_barrier[entry]     <= barrier_pending;
         entry_uncached[entry]    <= push_uncached;
       end else begin
         if (ahead_load && drain_pick[entry]) entry_bank_issued[entry][drain_bank] <= 1'b1;
@@ -340,12 +335,18 @@ module flg_sb_entries
         if (epoch_start) entry_current[entry] <= 1'b0;
       end
 
-      // Record age and same-line order
+      // Record age, same-line order and older epochs
+      // Each entry lists the older-epoch entries it waits for, so the boundary holds when the
+      // first entry of an epoch is dropped on a grant error while an older epoch still waits.
       if (push_alloc && alloc_onehot[entry]) begin
-        older[entry]   <= '0;
-        depends[entry] <= push_line_hit & ~retire;
+        older[entry]         <= '0;
+        depends[entry]       <= push_line_hit & ~retire;
+        earlier_epoch[entry] <= closed_epochs & entry_valid;
       end else begin
-        if (push_alloc) older[entry] <= older[entry] | alloc_onehot;
+        if (push_alloc) begin
+          older[entry]         <= older[entry] | alloc_onehot;
+          earlier_epoch[entry] <= earlier_epoch[entry] & ~alloc_onehot;
+        end
         if (|retire) depends[entry] <= depends[entry] & ~retire;
       end
     end

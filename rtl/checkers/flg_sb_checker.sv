@@ -17,6 +17,7 @@ module flg_sb_checker
     input logic [        SB_ENTRIES-1:0]                      coalesce_hit,
     input logic [        SB_ENTRIES-1:0]                      drain_pick,
     input logic [        SB_ENTRIES-1:0]                      retire,
+    input logic [        SB_ENTRIES-1:0]                      entry_drop,
     input logic                                               push_alloc,
     input logic                                               push_coalesce,
     input logic                                               push_valid,
@@ -43,6 +44,7 @@ module flg_sb_checker
     input logic                                               getm_reload,
     input logic                                               used_valid,
     input logic [   LINE_ADDR_WIDTH-1:0]                      used_line,
+    input logic [                   1:0]                      evt_store_error,
 
     input logic                       dc_write_valid,
     input logic                       dc_write_ready,
@@ -57,7 +59,8 @@ module flg_sb_checker
     input logic [      SET_WIDTH-1:0] coh_grant_set,
     input logic [      WAY_WIDTH-1:0] coh_grant_way,
     input logic                       coh_lost_valid,
-    input logic [LINE_ADDR_WIDTH-1:0] coh_lost_line
+    input logic [LINE_ADDR_WIDTH-1:0] coh_lost_line,
+    input logic                       coh_put_error
 );
 
   // Shadow epoch, allocation order and E/M state per entry
@@ -201,6 +204,55 @@ module flg_sb_checker
           );
   end
 
+  // Let no entry drain, mark its GetM oldest or go out uncached while an older epoch is present
+  always_ff @(posedge clk) begin
+    if (!rst)
+      for (int entry = 0; entry < SB_ENTRIES; entry++)
+      if (eligible[entry])
+        for (int other = 0; other < SB_ENTRIES; other++)
+        assert (!(entry_valid[other] && entry_epoch[other] < entry_epoch[entry]))
+        else
+          $error(
+              "entry %0d of epoch %0d may drain while entry %0d of epoch %0d is present",
+              entry,
+              entry_epoch[entry],
+              other,
+              entry_epoch[other]
+          );
+  end
+
+  // Count a grant error only when it drops an entry that waits for the granted line
+  logic [SB_ENTRIES-1:0] waiting_for_grant;
+  logic [           1:0] expected_store_error;
+  logic [           1:0] expected_store_error_q;
+
+  always_comb begin
+    for (int entry = 0; entry < SB_ENTRIES; entry++)
+    waiting_for_grant[entry] = waiting_entries[entry] && entry_line[entry] == coh_grant_line;
+    expected_store_error = 2'(coh_grant_valid && coh_grant_error && |waiting_for_grant) +
+        2'(coh_put_error);
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) expected_store_error_q <= '0;
+    else expected_store_error_q <= expected_store_error;
+  end
+
+  a_store_error_count :
+  assert property (@(posedge clk) disable iff (rst) evt_store_error == expected_store_error_q)
+  else
+    $error(
+        "store buffer counted %0d store errors, expected %0d",
+        evt_store_error,
+        expected_store_error_q
+    );
+
+  a_drop_waiting :
+  assert property (@(posedge clk) disable iff (rst) entry_drop == (waiting_for_grant & {
+      SB_ENTRIES{coh_grant_valid && coh_grant_error}
+  }))
+  else $error("grant error dropped entries %b, expected %b", entry_drop, waiting_for_grant);
+
   // Drain only owned lines, never one just lost
   property drain_owned_p;
     @(posedge clk) disable iff (rst) drain_issue |-> (drain_pick & owned) == drain_pick && $onehot(
@@ -313,8 +365,41 @@ module flg_sb_checker
   int unsigned                       after_loss_count;
   int unsigned                       grant_loss_count;
   int unsigned                       expected_races;
+  int unsigned                       boundary_drop_count;
+  int unsigned                       expected_boundary_drops;
 
   initial if (!$value$plusargs("sb_loss_races=%d", expected_races)) expected_races = 0;
+  initial
+    if (!$value$plusargs("sb_boundary_drops=%d", expected_boundary_drops))
+      expected_boundary_drops = 0;
+
+  // Count drops of the oldest entry of an epoch that leave a younger entry of that epoch behind
+  // an older epoch
+  logic boundary_drop;
+
+  always_comb begin
+    boundary_drop = 1'b0;
+    for (int entry = 0; entry < SB_ENTRIES; entry++)
+    if (entry_drop[entry]) begin
+      automatic logic first_of_epoch = 1'b1;
+      automatic logic older_epoch = 1'b0;
+      automatic logic kept_behind = 1'b0;
+      for (int other = 0; other < SB_ENTRIES; other++)
+      if (entry_valid[other]) begin
+        if (entry_epoch[other] == entry_epoch[entry] &&
+            entry_sequence[other] < entry_sequence[entry])
+          first_of_epoch = 1'b0;
+        if (entry_epoch[other] < entry_epoch[entry]) older_epoch = 1'b1;
+        if (entry_epoch[other] == entry_epoch[entry] && !entry_drop[other]) kept_behind = 1'b1;
+      end
+      if (first_of_epoch && older_epoch && kept_behind) boundary_drop = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) boundary_drop_count <= 0;
+    else if (boundary_drop) boundary_drop_count <= boundary_drop_count + 1;
+  end
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -344,6 +429,14 @@ module flg_sb_checker
     $display(
         "sb checker: lines lost at probe take %0d, at answer %0d, after answer %0d, at grant %0d",
         take_loss_count, answer_loss_count, after_loss_count, grant_loss_count);
+    $display("sb checker: %0d grant errors dropped the first entry of an epoch behind an older one",
+             boundary_drop_count);
+    if (boundary_drop_count < expected_boundary_drops)
+      $error(
+          "sb checker: %0d epoch boundary drops reached, %0d asked for",
+          boundary_drop_count,
+          expected_boundary_drops
+      );
     if (take_loss_count + answer_loss_count + after_loss_count < expected_races)
       $error(
           "sb checker: %0d probe and loss races reached, %0d asked for",
@@ -368,6 +461,7 @@ bind flg_sb flg_sb_checker #(
     .coalesce_hit       (u_entries.coalesce_hit),
     .drain_pick         (SB_ENTRIES'(1) << request_index),
     .retire             (u_entries.retire),
+    .entry_drop         (u_entries.entry_drop),
     .push_alloc         (push_alloc),
     .push_coalesce      (u_entries.push_coalesce),
     .push_valid         (push_valid),
@@ -394,6 +488,7 @@ bind flg_sb flg_sb_checker #(
     .getm_reload        (u_getm.getm_offer_load),
     .used_valid         (coh.used_valid),
     .used_line          (coh.used_line),
+    .evt_store_error    (evt_store_error),
     .dc_write_valid     (dc.write_valid),
     .dc_write_ready     (dc.write_ready),
     .dc_merge_resp_valid(dc.merge_resp_valid),
@@ -407,7 +502,8 @@ bind flg_sb flg_sb_checker #(
     .coh_grant_set      (coh.grant_set),
     .coh_grant_way      (coh.grant_way),
     .coh_lost_valid     (coh.lost_valid),
-    .coh_lost_line      (coh.lost_line)
+    .coh_lost_line      (coh.lost_line),
+    .coh_put_error      (coh.put_error)
 );
 
 bind flg_sb flg_hold_checker #(
