@@ -146,6 +146,7 @@ module flg_sq_head
   logic          head_valid;
   logic          head_oldest;
   logic          head_fence_kind;
+  logic          head_flushed;
   logic          head_needs_empty;
   logic          head_operands;
   logic          fence_acquire;
@@ -156,6 +157,8 @@ module flg_sq_head
     head_oldest = head_valid && head_rob_id == oldest_rob_id && !head_done && head == commit_pos;
     head_fence_kind = head_kind == KIND_FENCE || head_kind == KIND_FENCE_I ||
         head_kind == KIND_SFENCE;
+    head_flushed = position_flushed(flush_valid, QUEUE_POS_MAX_WIDTH'(flush_sq_tail),
+                                    QUEUE_POS_MAX_WIDTH'(head), SqIndexWidth);
 
     // Treat I and O like R and W
     head_needs_empty = head_kind != KIND_FENCE ||
@@ -169,16 +172,17 @@ module flg_sq_head
     sta_block = head_oldest && head_fence_kind && head_operands;
     fence_complete = sta_block && !sta_busy && (!head_needs_empty || sb_empty) &&
         (head_kind != KIND_SFENCE || (sfence_state == SFENCE_WAIT && sfence.done)) &&
-        !position_flushed(flush_valid, QUEUE_POS_MAX_WIDTH'(flush_sq_tail),
-                          QUEUE_POS_MAX_WIDTH'(head), SqIndexWidth);
+        !head_flushed;
     fence_acquire = fence_complete && head_kind == KIND_FENCE &&
         (entry_succ[head_index][FENCE_BIT_R] || entry_succ[head_index][FENCE_BIT_I]);
   end
 
   // Request SFENCE.VMA from the DTLB
+  // Only a flush that discards the head ends the request. A flush of younger operations must
+  // neither withdraw an offered request nor forget one that the L2 TLB has taken.
   always_ff @(posedge clk) begin
     if (rst) sfence_state <= SFENCE_IDLE;
-    else if (flush_valid) sfence_state <= SFENCE_IDLE;
+    else if (head_flushed) sfence_state <= SFENCE_IDLE;
     else begin
       case (sfence_state)
         SFENCE_IDLE:

@@ -40,6 +40,7 @@ module flg_sq_checker
     input logic                                          sfence_req_valid,
     input logic                                          sfence_req_ready,
     input logic [         VPN_WIDTH-1:0]                 sfence_req_vpn,
+    input logic                                          sfence_done,
     input logic                                          nonspec_busy
 );
 
@@ -162,6 +163,23 @@ module flg_sq_checker
   assert property (@(posedge clk) disable iff (rst) sfence_req_valid |-> nonspec_busy)
   else $error("SFENCE.VMA request without nonspec_busy");
 
+  // A taken SFENCE.VMA request is not sent again, and the block stays busy until it is done
+  logic sfence_taken;
+
+  always_ff @(posedge clk) begin
+    if (rst) sfence_taken <= 1'b0;
+    else if (sfence_done) sfence_taken <= 1'b0;
+    else if (sfence_req_valid && sfence_req_ready) sfence_taken <= 1'b1;
+  end
+
+  a_sfence_once :
+  assert property (@(posedge clk) disable iff (rst) sfence_taken |-> !sfence_req_valid)
+  else $error("SFENCE.VMA request sent again before the taken one was done");
+
+  a_sfence_busy :
+  assert property (@(posedge clk) disable iff (rst) sfence_taken |-> nonspec_busy)
+  else $error("nonspec_busy fell while a taken SFENCE.VMA request was not done");
+
   // Reset holds every ready low and every valid low
   assert property (@(posedge clk) rst |-> !dispatch_ready && !sta_issue_ready && !std_issue_ready &&
                    !st_done_valid && !flush_req_valid && !sfence_req_valid)
@@ -222,6 +240,7 @@ bind flg_sq flg_sq_checker #(
     .sfence_req_valid    (sfence.req_valid),
     .sfence_req_ready    (sfence.req_ready),
     .sfence_req_vpn      (sfence.req_vpn),
+    .sfence_done         (sfence.done),
     .nonspec_busy        (nonspec_busy)
 );
 
