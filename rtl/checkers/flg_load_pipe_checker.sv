@@ -43,11 +43,12 @@ module flg_load_pipe_checker #(
     input logic [flg_pkg::DEST_WIDTH-1:0] cancel_dest
 );
 
-  logic report_complete;
+  logic report_done;
+  logic report_fault;
   logic past_valid;
 
-  assign report_complete = report_valid &&
-      (report_outcome == flg_pkg::OUTCOME_DONE || report_outcome == flg_pkg::OUTCOME_FAULT);
+  assign report_done  = report_valid && report_outcome == flg_pkg::OUTCOME_DONE;
+  assign report_fault = report_valid && report_outcome == flg_pkg::OUTCOME_FAULT;
 
   always_ff @(posedge clk) begin
     if (rst) past_valid <= 1'b0;
@@ -113,14 +114,16 @@ module flg_load_pipe_checker #(
 
   // One writeback per completed pass
   assert property (@(posedge clk) disable iff (rst)
-                   report_complete && !report_mispredict ##1 !flush_valid |-> wb_valid &&
-                   wb_pos == $past(
+                   (report_done && !report_mispredict || report_fault) ##1 !flush_valid |->
+                   wb_valid && wb_pos == $past(
       report_pos
   ))
   else $error("load pipe: completed pass did not write back in t+4");
 
+  // Delay only a pass that returns data for the re-read. A fault beside a way mispredict
+  // writes back at once.
   assert property (@(posedge clk) disable iff (rst)
-                   report_complete && report_mispredict ##1 !flush_valid ##1 !flush_valid
+                   report_done && report_mispredict ##1 !flush_valid ##1 !flush_valid
                    |-> wb_valid && wb_pos == $past(
       report_pos, 2
   ))
