@@ -57,7 +57,11 @@ module flg_sb_checker
     input logic [      SET_WIDTH-1:0] coh_grant_set,
     input logic [      WAY_WIDTH-1:0] coh_grant_way,
     input logic                       coh_lost_valid,
-    input logic [LINE_ADDR_WIDTH-1:0] coh_lost_line
+    input logic [LINE_ADDR_WIDTH-1:0] coh_lost_line,
+
+    input logic mshr_outside_wait,
+    input logic mshr_busy,
+    input logic mshr_working
 );
 
   // Shadow epoch, allocation order and E/M state per entry
@@ -169,19 +173,25 @@ module flg_sb_checker
   assert property (@(posedge clk) disable iff (rst) used_valid |-> $past(|(retire & entry_granted)))
   else $error("used notice without a granted entry retired");
 
-  // A GetM gets an MSHR within a bound, because loads cannot hold it off
+  // A GetM gets an MSHR within a bound, because loads cannot hold it off. Count only the cycles
+  // in which some busy MSHR works on its own, as the MSHR bound checker counts them, because a
+  // stalled request channel, a snoop or a late answer to a Get can keep every MSHR busy for any
+  // time.
   localparam int GetmWaitBound = 512;
   int unsigned getm_wait;
+  logic mshr_own_cycle;
+
+  assign mshr_own_cycle = !mshr_outside_wait && (!mshr_busy || mshr_working);
 
   always_ff @(posedge clk) begin
     if (rst || !getm_valid || getm_fire) getm_wait <= 0;
-    else getm_wait <= getm_wait + 1;
+    else if (mshr_own_cycle) getm_wait <= getm_wait + 1;
   end
 
   always_ff @(posedge clk) begin
     if (!rst)
       assert (getm_wait < GetmWaitBound)
-      else $error("store buffer GetM waited %0d cycles for an MSHR", getm_wait);
+      else $error("store buffer GetM waited %0d working cycles for an MSHR", getm_wait);
   end
 
   // Drain only from the oldest epoch in the buffer
@@ -407,7 +417,10 @@ bind flg_sb flg_sb_checker #(
     .coh_grant_set      (coh.grant_set),
     .coh_grant_way      (coh.grant_way),
     .coh_lost_valid     (coh.lost_valid),
-    .coh_lost_line      (coh.lost_line)
+    .coh_lost_line      (coh.lost_line),
+    .mshr_outside_wait  (flg_lsu.u_mshr.u_bound_checker.outside_wait),
+    .mshr_busy          (|flg_lsu.u_mshr.entry_busy),
+    .mshr_working       (|(flg_lsu.u_mshr.entry_busy & ~flg_lsu.u_mshr.u_bound_checker.l2_owes))
 );
 
 bind flg_sb flg_hold_checker #(
