@@ -64,8 +64,7 @@ INTERIM = """\
 # pins in the synthesized block, so it keeps the interim port budget:
 # {fraction:.0%} of the period as the maximum delay of every port, {input_min:.0f} ps as the
 # minimum input delay and 0 as the minimum output delay. The minimum input
-# delay covers the clock-to-output time of a fast-corner flop (DFFHQNx1, 33.8 ps)
-# and a few gates.
+# delay is the block's own, the launching flop's clock-to-QN time alone.
 {clock_note}
 current_design {design}
 
@@ -166,7 +165,9 @@ def main():
     parser.add_argument("--period", type=float, default=2780.0)
     parser.add_argument("--fraction", type=float, default=0.3, help="port budget of a pin that no timed path reaches")
     parser.add_argument("--reset-fraction", type=float, default=0.2, help="maximum delay of rst, as in the block SDC")
-    parser.add_argument("--input-min", type=float, default=100.0, help="minimum input delay of rst and untimed inputs")
+    parser.add_argument(
+        "--input-min", type=float, default=32.0, help="minimum input delay of rst and untimed inputs, as in the block SDC"
+    )
     parser.add_argument("--output", type=Path, required=True)
     args = parser.parse_args()
 

@@ -6,44 +6,50 @@ set clock_period 2780
 
 create_clock -name core_clock -period $clock_period [get_ports clk]
 
-# Port groups as {name maximum_fraction minimum_ps patterns}. A maximum input
-# delay is the share of the period spent outside the block before the port, and
-# a maximum output delay the share left to the logic after it.
+# The minimum input delay is the clock-to-QN time of the launching flop alone,
+# with no clock insertion delay, because the capturing flop hangs from the same
+# balanced clock tree. 32 ps is the fastest arc of DFFHQNx1 in the fast-corner
+# (FF, RVT) Liberty, at the smallest clock slew and load of its table. The
+# budget run gives 43.5 to 45 ps for the same launch from a flop inside the
+# block. The 11.5 ps between the two are left for the launching flop's clock
+# slew and load.
+set input_min_delay 32
+
+# Port groups as {name maximum_fraction patterns}. A maximum input delay is the
+# share of the period spent outside the block before the port, and a maximum
+# output delay the share left to the logic after it.
 set input_groups {
-  {issue 0.40 100 {ld_issue_valid ld_issue_lq_index ld_issue_base ld_issue_offset
+  {issue 0.40 {ld_issue_valid ld_issue_lq_index ld_issue_base ld_issue_offset
     sta_issue_valid sta_issue_sq_index sta_issue_base sta_issue_offset
     std_issue_valid std_issue_sq_index std_issue_data}}
-  {dispatch 0.30 100 {dispatch_valid dispatch_kind dispatch_rob_id dispatch_dest dispatch_size
+  {dispatch 0.30 {dispatch_valid dispatch_kind dispatch_rob_id dispatch_dest dispatch_size
     dispatch_unsigned dispatch_amo_op dispatch_aq dispatch_rl dispatch_fence_pred
     dispatch_fence_succ dispatch_fence_tso dispatch_pc}}
-  {commit 0.30 100 {commit_lq_count commit_sq_count oldest_rob_id flush_valid flush_rob_id
+  {commit 0.30 {commit_lq_count commit_sq_count oldest_rob_id flush_valid flush_rob_id
     flush_lq_tail flush_sq_tail}}
-  {state 0.20 100 {priv satp_mode satp_asid status_sum status_mxr status_mprv status_mpp
+  {state 0.20 {priv satp_mode satp_asid status_sum status_mxr status_mprv status_mpp
     csr_valid csr_write csr_addr csr_wdata}}
-  {tlb 0.25 100 {ptw_req_ready ptw_resp_* sfence_req_ready sfence_done}}
-  {coherence 0.30 100 {creq_ready cresp_valid cresp_opcode cresp_id cresp_beat cresp_data
+  {tlb 0.25 {ptw_req_ready ptw_resp_* sfence_req_ready sfence_done}}
+  {coherence 0.30 {creq_ready cresp_valid cresp_opcode cresp_id cresp_beat cresp_data
     cresp_error snp_valid snp_opcode snp_addr srsp_ready}}
-  {reset 0.20 100 {rst}}
+  {reset 0.20 {rst}}
 }
 set output_groups {
-  {wakeup 0.40 0 {wakeup_valid wakeup_dest cancel_valid cancel_dest ld_issue_ready
+  {wakeup 0.40 {wakeup_valid wakeup_dest cancel_valid cancel_dest ld_issue_ready
     sta_issue_ready std_issue_ready}}
-  {writeback 0.30 0 {wb_* st_done_* flush_req_valid flush_req_rob_id flush_req_younger_only
+  {writeback 0.30 {wb_* st_done_* flush_req_valid flush_req_rob_id flush_req_younger_only
     nonspec_busy}}
-  {dispatch 0.30 0 {dispatch_ready lq_tail lq_free_count sq_tail sq_free_count}}
-  {state 0.20 0 {csr_resp_valid csr_resp_rdata csr_resp_error}}
-  {tlb 0.25 0 {ptw_req_valid ptw_req_id ptw_req_vpn ptw_req_asid sfence_req_valid
+  {dispatch 0.30 {dispatch_ready lq_tail lq_free_count sq_tail sq_free_count}}
+  {state 0.20 {csr_resp_valid csr_resp_rdata csr_resp_error}}
+  {tlb 0.25 {ptw_req_valid ptw_req_id ptw_req_vpn ptw_req_asid sfence_req_valid
     sfence_req_has_vaddr sfence_req_vpn sfence_req_has_asid sfence_req_asid}}
-  {coherence 0.30 0 {creq_valid creq_opcode creq_id creq_addr creq_beat creq_data creq_mask
+  {coherence 0.30 {creq_valid creq_opcode creq_id creq_addr creq_beat creq_data creq_mask
     cresp_ready snp_ready srsp_valid srsp_opcode srsp_id srsp_addr srsp_beat srsp_data}}
-  {events 0.20 0 {evt_*}}
+  {events 0.20 {evt_*}}
 }
 
 # Reasons, inputs. Every input is launched by a flop of the core, the L2 TLB
-# or the cluster on the block's clock tree. The minimum of 100 ps is that flop's
-# clock-to-output time (DFFHQNx1, 33.8 ps) after three clock buffers (BUFx16f,
-# about 22 ps each) at the fast corner, so a hold check sees the earliest
-# arrival and never an input delay of 0.
+# or the cluster on the block's clock tree.
 #   issue      the issue queues drive valid and operands after their select logic
 #   dispatch   rename drives dispatch from its own flops across the core
 #   commit     the ROB drives commit counts and flushes from its flops
@@ -63,20 +69,20 @@ set output_groups {
 #   events     the performance counters register every event before they count it
 
 # Apply the delays of every group
-proc flg_apply_groups { groups kind clock_period } {
+proc flg_apply_groups { groups kind clock_period input_min_delay } {
   set placed {}
   foreach group $groups {
-    lassign $group name fraction minimum patterns
+    lassign $group name fraction patterns
     set ports [get_ports $patterns]
     if { [llength $ports] == 0 } {
       error "constraint: port group $kind $name is empty"
     }
     if { $kind == "input" } {
       set_input_delay -max [expr $clock_period * $fraction] -clock core_clock $ports
-      set_input_delay -min $minimum -clock core_clock $ports
+      set_input_delay -min $input_min_delay -clock core_clock $ports
     } else {
       set_output_delay -max [expr $clock_period * $fraction] -clock core_clock $ports
-      set_output_delay -min $minimum -clock core_clock $ports
+      set_output_delay -min 0 -clock core_clock $ports
     }
     foreach port $ports {
       lappend placed [get_full_name $port]
@@ -84,8 +90,8 @@ proc flg_apply_groups { groups kind clock_period } {
   }
   return $placed
 }
-set placed [concat [flg_apply_groups $input_groups input $clock_period] \
-  [flg_apply_groups $output_groups output $clock_period]]
+set placed [concat [flg_apply_groups $input_groups input $clock_period $input_min_delay] \
+  [flg_apply_groups $output_groups output $clock_period $input_min_delay]]
 
 # Stop on a port that has no group or two
 set ports {}
