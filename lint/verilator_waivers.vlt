@@ -9,17 +9,8 @@ lint_off -rule UNUSEDPARAM -file "*rtl/flg_pkg.sv"
 // The way-predictor hash takes the whole address and folds only the bits above the set index
 lint_off -rule UNUSEDSIGNAL -file "*rtl/flg_pkg.sv" -match "*'va'*"
 
-// Top-level inputs and control fields for the atomics and the dependence predictor, which are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/flg_lsu.sv" -match "*'dispatch_amo_op'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/flg_lsu.sv" -match "*'ctrl_lockout_window'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/flg_lsu.sv" -match "*'ctrl_mdp_clear_interval'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/flg_lsu.sv" -match "*'ctrl_mdp_enable'*"
-
 // A flush is defined by the restored tails, so the flushed ROB id is not needed inside the block
 lint_off -rule UNUSEDSIGNAL -file "*rtl/flg_lsu.sv" -match "*'flush_rob_id'*"
-
-// Interface fields for the dependence predictor's training, which is not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/flg_lsu_if.sv" -match "*'violation_lq_index'*"
 
 // Forwarding compares 8-byte words, so the byte offset of the load's address is not used there
 lint_off -rule UNUSEDSIGNAL -file "*rtl/flg_lsu_if.sv" -match "*'data_pa'*"
@@ -33,6 +24,3 @@ lint_off -rule UNOPTFLAT -file "*rtl/flg_sb.sv"
 // Signals read only by the bound checkers
 lint_off -rule UNUSEDSIGNAL -file "*rtl/flg_mshr.sv" -match "*'ack_pending'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/flg_dcache.sv" -match "*'probe_hits'*"
-
-// The store buffer's empty flag is for the atomics and I/O ordering, which are not built yet
-lint_off -rule UNUSEDSIGNAL -file "*rtl/flg_lsu_if.sv" -match "*'sb_empty'*"
