@@ -58,31 +58,37 @@ Requests
    :header-rows: 1
 
    * - ``creq_opcode``
+     - Code
      - ``creq_id``
      - ``creq_addr``
      - Beats
      - Meaning
    * - ``REQ_GET_S``
+     - 0
      - MSHR, 0 to 15
      - Line address
      - 1, no data
      - Read a line. The L2 grants S or E
    * - ``REQ_GET_M``
+     - 1
      - MSHR, 0 to 15
      - Line address
      - 1, no data
      - Obtain a line in M, either as a miss or as an upgrade from S
    * - ``REQ_PUT_M``
+     - 2
      - Writeback entry, 16 to 23
      - Line address
      - 2, data in ``creq_data``
      - Write back a dirty victim
    * - ``REQ_UNCACHED_READ``
+     - 3
      - 24
      - Byte address
      - 1, no data
      - Read the bytes selected by ``creq_mask``
    * - ``REQ_UNCACHED_WRITE``
+     - 4
      - 24
      - Byte address
      - 1, data in ``creq_data``
@@ -107,34 +113,42 @@ Responses
    :header-rows: 1
 
    * - ``cresp_opcode``
+     - Code
      - Beats
      - Answers
      - Meaning
    * - ``RESP_DATA_S``
+     - 0
      - 2
      - GetS
      - Line data, granted in S
    * - ``RESP_DATA_E``
+     - 1
      - 2
      - GetS
      - Line data, granted in E (no other L1 holds the line)
    * - ``RESP_DATA_M``
      - 2
+     - 2
      - GetM
      - Line data, granted in M
    * - ``RESP_UPGRADE``
+     - 3
      - 1
      - GetM
      - Grant of M without data, for an L1 that still holds the line in S
    * - ``RESP_PUT_ACK``
+     - 4
      - 1
      - PutM
      - The writeback is complete and the writeback entry can be freed
    * - ``RESP_UNCACHED_DATA``
+     - 5
      - 1
      - Uncached read
      - The aligned 32-byte block that contains the address
    * - ``RESP_UNCACHED_ACK``
+     - 6
      - 1
      - Uncached write
      - The write is complete
@@ -150,12 +164,15 @@ Snoops and snoop responses
    :header-rows: 1
 
    * - ``snp_opcode``
+     - Code
      - L1 line state after
      - Meaning
    * - ``SNOOP_INVALIDATE``
+     - 0
      - I
      - Give up the line
    * - ``SNOOP_DOWNGRADE``
+     - 1
      - S, or I if absent
      - Give up ownership and keep a shared copy
 
@@ -165,15 +182,19 @@ Snoops and snoop responses
    :header-rows: 1
 
    * - ``srsp_opcode``
+     - Code
      - Beats
      - Sent for
    * - ``SRESP_ACK``
+     - 0
      - 1
      - A snoop to a line held in I, S or E, or absent
    * - ``SRESP_ACK_DATA``
+     - 1
      - 2
      - A snoop to a line held in M, or found in a writeback entry
    * - ``SRESP_GRANT_ACK``
+     - 2
      - 1
      - The grant acknowledgement of MSHR ``srsp_id``
 
