@@ -119,11 +119,11 @@ Operation kinds
      - store completion and a flush request
 
 Sizes are ``SIZE_BYTE`` (0), ``SIZE_HALF`` (1), ``SIZE_WORD`` (2) and
-``SIZE_DOUBLE`` (3). The AMO operation codes are listed in ``flg_pkg``
-(``amo_op_e``). Fence predecessor and successor sets use bit 0 for W, bit 1 for
-R, bit 2 for O and bit 3 for I. For ``KIND_SFENCE`` the predecessor field is
-reused: bit 0 is set when rs1 is not x0 (an address is given) and bit 1 when
-rs2 is not x0 (an ASID is given).
+``SIZE_DOUBLE`` (3). The AMO operations are SWAP (0), ADD (1), XOR (2), AND (3),
+OR (4), MIN (5), MAX (6), MINU (7) and MAXU (8). Fence predecessor and
+successor sets use bit 0 for W, bit 1 for R, bit 2 for O and bit 3 for I. For
+``KIND_SFENCE`` the predecessor field is reused: bit 0 is set when rs1 is not
+x0 (an address is given) and bit 1 when rs2 is not x0 (an ASID is given).
 
 An LR is issued on load pipe 0 like a load. An SC or AMO is issued like a store,
 its address on the store-address port and its data (the rs2 value) on the
@@ -171,7 +171,7 @@ Up to three memory operations a cycle, in program order, slot 0 oldest.
    * - ``dispatch_ready``
      - out
      - 1
-     - Registered. Low in reset. The core dispatches only while it is high
+     - A register, forced low by ``rst`` in the same cycle. The core dispatches only while it is high
    * - ``dispatch_valid``
      - in
      - 3
@@ -259,7 +259,7 @@ One port per load pipe (index p = 0, 1).
    * - ``ld_issue_ready[p]``
      - out
      - 1
-     - Registered. A load is accepted in a cycle with valid and ready high
+     - A register, forced low by ``rst`` in the same cycle. A load is accepted in a cycle with valid and ready high
    * - ``ld_issue_lq_index[p]``
      - in
      - LQI
@@ -275,9 +275,9 @@ One port per load pipe (index p = 0, 1).
 
 A load may be issued on either pipe once it has been dispatched, in any order
 relative to other loads, and exactly once. The block replays it internally as
-often as needed. ``ld_issue_ready[p]`` is low in reset, and low in a cycle in
-which the block uses the pipe for a replay. The replay selector decides this one
-cycle ahead, so the ready output is a register.
+often as needed. ``ld_issue_ready[p]`` is low in a cycle in which the block
+uses the pipe for a replay. The replay selector decides this one cycle ahead,
+so the ready output is a register.
 
 Store-address and store-data issue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -296,7 +296,7 @@ Store-address and store-data issue
    * - ``sta_issue_ready``
      - out
      - 1
-     - Registered
+     - A register, forced low by ``rst`` in the same cycle
    * - ``sta_issue_sq_index``
      - in
      - SQI
@@ -316,7 +316,7 @@ Store-address and store-data issue
    * - ``std_issue_ready``
      - out
      - 1
-     - Registered
+     - A register, forced low by ``rst`` in the same cycle
    * - ``std_issue_sq_index``
      - in
      - SQI
@@ -466,7 +466,7 @@ Commit, flush and status
    * - ``oldest_rob_id``
      - in
      - 8
-     - ROB id of the oldest uncommitted instruction
+     - ROB id of the oldest uncommitted instruction before this cycle's commits, so an instruction that ``commit_lq_count`` or ``commit_sq_count`` commits in this cycle is still named. Named after the commits, an atomic could start in the cycle in which an older store commits, before the store reaches the store buffer
    * - ``flush_valid``
      - in
      - 1
@@ -579,7 +579,8 @@ CSR port
      - 1
      - The address is not implemented by the block
 
-The registers are listed under `Registers`_.
+An access may come in any cycle, also in the cycle of the previous answer. The
+registers are listed under `Registers`_.
 
 L2 TLB port
 ~~~~~~~~~~~
@@ -777,20 +778,22 @@ while valid is high and ready low.
      - 256
      - Data beat
 
-Beat 0 carries bytes 0 to 31 of the line and beat 1 bytes 32 to 63.
+Beat 0 carries bytes 0 to 31 of the line and beat 1 bytes 32 to 63. The
+opcodes and their codes are given in the Flagler-LSU coherence protocol,
+Channels.
 
 Events
 ~~~~~~
 
 Every event output is a count for one cycle, and the core's performance
-counters add them up. The event outputs are driven from flops, and each one
-except ``evt_store_error`` is seen in the cycle after its cause (the pipe
-stage, array read or handshake that it counts). For example, a load that
-enters pipe 0 in cycle t is counted on ``evt_load_issue[0]`` in cycle t+1, a
-snoop accepted in cycle t on ``evt_snoop`` in cycle t+1, and an uncached
-request taken by the L2 in cycle t on ``evt_uncached`` in cycle t+1. An event
-of the last cycle before a reset is therefore seen in the first cycle of the
-reset, and every event output is zero from the second reset cycle on.
+counters add them up. The event outputs are driven from flops. Each one except
+``evt_store_error``, ``evt_atomic``, ``evt_sc_fail`` and ``evt_uncached``, whose
+timing their rows give, is seen in the cycle after its cause (the pipe stage,
+array read or handshake that it counts). For example, a load that enters pipe 0
+in cycle t is counted on ``evt_load_issue[0]`` in cycle t+1, and a snoop
+accepted in cycle t on ``evt_snoop`` in cycle t+1. An event of the last cycle
+before a reset is therefore seen in the first cycle of the reset, and every
+event output is zero from the second reset cycle on.
 
 ``evt_store_error`` is registered twice. The store buffer and the uncached path
 each count their errors of a cycle in a register, and the block adds the two
@@ -852,16 +855,16 @@ cycle.
      - An invalidation or eviction marked at least one completed load
    * - ``evt_atomic``
      - 1
-     - An LR, SC or AMO completed (wrote back without an exception)
+     - An LR, SC or AMO completed (wrote back without an exception), seen in its writeback cycle
    * - ``evt_sc_fail``
      - 1
-     - An SC failed
+     - An SC failed, seen in its writeback cycle
    * - ``evt_snoop_wait``
      - 1
      - An accepted snoop is held, this cycle, by a lock-out window or an atomic in progress
    * - ``evt_uncached``
      - 1
-     - An uncached read or write was sent
+     - An uncached read or write was sent, seen in the first cycle in which it is offered on the request channel, which is before the L2 takes it when the channel is stalled
    * - ``evt_split``
      - 2
      - Accesses split into two parts (load pipes and store-address pipe)
@@ -1202,6 +1205,10 @@ fence, a translation that the L2 TLB gave out before applying it cannot survive
 the fence. A change of ``satp_mode`` or ``satp_asid`` also drops every
 outstanding miss.
 
+A drop also catches a request that waits for ``ptw_req_ready`` or is taken in
+the cycle of the drop. Its answer is ignored, and a later miss to its page sends
+a new request while the L2 TLB may still hold the first. A flush drops no miss.
+
 Memory ordering
 ---------------
 
@@ -1210,9 +1217,9 @@ The block implements RVWMO for one hart.
 - A load returns, for each byte, the value of the youngest older store to that
   byte in program order, or the coherent value from the cache when there is no
   such store.
-- Stores reach the L1 after commit, from the store buffer. Stores to one line
-  reach it in program order. Stores to different lines may reach it in any
-  order, except across a fence.
+- Stores reach the L1 after commit, from the store buffer. Stores to one byte
+  reach it in program order. Stores to different bytes, of one line or of
+  different lines, may reach it in any order, except across a fence.
 - A fence whose predecessor set contains W and successor set contains W starts
   a new store-buffer epoch. No store drains ahead of an older epoch. A fence
   with W in the predecessor set and R in the successor set completes only when
@@ -1396,9 +1403,10 @@ Physical memory attributes
 
 Every physical address is classed by the PMA map, four regions set by the top
 parameters. Region i covers ``PMA_BASE[i]`` up to, but not including,
-``PMA_LIMIT[i]``, with the class ``PMA_CLASS[i]``. Regions must not overlap, and
-every base and limit must be a multiple of 64 bytes, so a line never spans two
-regions. An address in no region, or in a region of class ``PMA_NONE``, is an
+``PMA_LIMIT[i]``, with the class ``PMA_CLASS[i]``: ``PMA_NONE`` (0),
+``PMA_MEMORY`` (1), ``PMA_NONCACHEABLE`` (2) or ``PMA_IO`` (3). Regions must
+not overlap, and every base and limit must be a multiple of 64 bytes, so a line
+never spans two regions. An address in no region, or in a region of class ``PMA_NONE``, is an
 access fault. The map is checked on the physical address in the DATA stage of
 a load pipe and in the third cycle of the store-address pipe, and adds no
 latency.
@@ -1601,7 +1609,7 @@ Where requests meet
    * - A miss to a line whose alias (other value of VA bit 12) is in the L1
      - No request. The load replays with the alias index and hits
    * - A miss while all MSHRs are busy
-     - The oldest waiting load receives the next free MSHR directly
+     - The oldest load that waits in the LQ for an MSHR in the cycle one frees receives it. A load in a pipe pass in that cycle does not wait, so a younger waiting load can take it
    * - A store-buffer GetM and load misses asking for MSHRs in one cycle
      - The GetM takes the first free MSHR, so the next MSHR to free goes to the
        store buffer while it asks. Only a load already accepted for the direct
@@ -1702,4 +1710,6 @@ also listed in the register header ``sw/flg_lsu_regs.h``.
      - 1
      - Dependence predictor enable
 
-The PMP registers are checked as described under `Physical memory protection`_.
+Bits that no field names (``lsuctrl`` bits 63:18, bits 6:5 of each ``pmpcfg``
+byte) read as zero and ignore writes. The PMP registers are checked as described
+under `Physical memory protection`_.
