@@ -3,11 +3,6 @@
 #ifndef FLG_LSU_REGS_H
 #define FLG_LSU_REGS_H
 
-/*
- * The PMP registers hold and return what is written to them (after the WARL
- * rules below), but no access is checked against them yet.
- */
-
 /* CSR addresses */
 #define FLG_CSR_PMPCFG0  0x3A0u
 #define FLG_CSR_PMPCFG2  0x3A2u
