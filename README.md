@@ -127,17 +127,17 @@ time of each target, the run's wall time from the start of `.ci/run` and its
 summed CPU time. The test runner's line `N passed, N failed` stays the last
 line.
 
-A `.ci/run` of the present design on a fresh clone (`CI=true`, an empty
-HOME, no standard input, 8 cores), beside two layouts of the OpenROAD flow at
-a load of 14 to 17, took 51 min 19 s and 308.0 CPU minutes, so both aims are
-missed in that run. It passed every check: 271 tests (the 2 listed known
-failures are not counted), 64 mutant rows killed with 12 known survivors (10
-proved equivalent, 2 waived), 31 of 31 proofs, 99.2% of lines (4,589 of
-4,627) and 97.9% of branch arms (1,800 of 1,838). No run of the present
-design was made on a quiet machine. The last quiet run, of the design before
-the LQ, SQ and MSHR were split, took 28 min 56 s and 225.4 CPU minutes. At
-308 CPU minutes a run would take about 154 minutes on 2 cores, past the limit
-of 120, and at 225 about 113. The table below is from the quiet run.
+The last `.ci/run` was made on d2fedd5, on a fresh clone (`CI=true`, an
+empty HOME, 8 cores). It took 36 min 30 s and 283.6 CPU minutes, so both aims
+are missed, and at 284 CPU minutes a run would take about 142 minutes on 2
+cores, past the limit of 120. 276 tests passed and 1 failed
+(`race_store_ack_held`, listed as a known failure since). The RTL has changed
+since, and the delivered RTL has not had a `.ci/run`. The mutant, proof,
+coverage and summed snoop figures under Measured results are those of the run
+before, recorded at 2190c8c, which passed every check beside two layouts in
+51 min 19 s and 308.0 CPU minutes. The tables below are from the last run on
+a quiet machine, of the design before the LQ, SQ and MSHR were split, which
+took 28 min 56 s and 225.4 CPU minutes.
 
 | Target | Wall time | CPU minutes |
 |---|---|---|
@@ -224,7 +224,7 @@ because Spike in this package traps on misaligned accesses.
 | Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.23 | `make test` (test `figure_store_streaming`) |
 | Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 20.5% (63 of 307 snoops) | `make test` (test `figure_snoop_filter`) |
 | Full LQ searches per snoop, snoops to lines no load reads | at most 25% | 2.0% (6 of 304 snoops) | `make test` (test `figure_snoop_filter_dropped`) |
-| Full LQ searches per snoop, summed over every single-hart test with snoops | at most 25% | 22.1% (1,519 of 6,866 snoops over 51 tests, the 2 failing known failures left out). Tests that aim snoops at lines that loads hold give up to 93.6% each (`sb_snoop_upgrade_min`), `figure_sb_filter` 28.7% | `make test` (check `figure_snoop_sum`, in a `.ci/run` on a fresh clone) |
+| Full LQ searches per snoop, summed over every single-hart test with snoops | at most 25% | 22.1% (1,519 of 6,866 snoops over 51 tests, the 2 failing known failures left out). Tests that aim snoops at lines that loads hold give up to 93.6% each (`sb_snoop_upgrade_min`), `figure_sb_filter` 28.7% | `make test` (check `figure_snoop_sum`, in the `.ci/run` recorded at 2190c8c) |
 | LQ line filter, with its held comparator operands, against the LQ line comparators that it gates, 144 line slots and 2 lookups | filter below the comparators | 100 flops, 7,441 cells, 1,045.6 um2 against 0 flops, 20,191 cells, 2,752.3 um2 (the comparators read 7,200 line-address bits held in the LQ entries). Yosys and ABC took 12 s on the filter and 29 s on the comparators, on a loaded machine | `make filter-area` |
 | Store buffer line filter, with its held comparator operand, against the same comparators at 16 line slots and 1 lookup | filter below the comparators | 50 flops, 887 cells, 120.6 um2 against 0 flops, 1,169 cells, 155.3 um2 (820.8 um2, 5,811 cells and 243 flops for the earlier bucket-map filter) | `make filter-area` |
 | Full store buffer searches per snoop, stores to 12 lines and snoops to other lines | none (the test's bound from the filter's tags is 0.005) | 0.002 (1 search for 411 snoops, 0.002 with the earlier bucket-map filter) | `make test` (test `figure_sb_filter`) |
@@ -239,10 +239,10 @@ because Spike in this package traps on misaligned accesses.
 | Forwarding unit (`flg_stlf`) synthesized alone and flattened, the flow's speed script (`ABC=speed`) | none | 53,003 generic and 46,662 mapped cells, generic logic depth 55, ABC 881 s of CPU, 25 min 46 s in all, measured before the compares moved into `flg_stlf_match`, which the script's flattening undoes (the same 53,003 generic cells). Before its selects and encoders were restructured, 53,551 and 46,103 cells, depth 159, ABC 1,013 s and 32 min 54 s. Both on a machine at a load near 20 | `make module-synth MODULE=flg_stlf ABC=speed` |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
-| Line coverage of `rtl/`, default, minimum and two-hart builds and the atomics unit bench | at least 90% | 99.2% (4,430 of 4,467), 21 of 21 cover points, in a `.ci/run` | `make coverage` |
-| Branch coverage of `rtl/`, same run | at least 90% | 97.9% (1,751 of 1,788) | `make coverage` |
-| Mutants killed by their test | all but at most two waived | 64 of 76 rows killed, 10 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77, 83), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 38.6 minutes of a `.ci/run` beside two layouts. Rows 7, 17 and 69 left the table because their lines are gone | `make mutants` |
-| Formal proofs of the CI list | all pass | 31 of 31 passed in a `.ci/run` beside two layouts (23.9 min, 12.2 CPU minutes) | `make formal` |
+| Line coverage of `rtl/`, default, minimum and two-hart builds and the atomics unit bench | at least 90% | 99.2% (4,589 of 4,627), 21 of 21 cover points, in the `.ci/run` recorded at 2190c8c | `make coverage` |
+| Branch coverage of `rtl/`, same run | at least 90% | 97.9% (1,800 of 1,838) | `make coverage` |
+| Mutants killed by their test | all but at most two waived | 64 of 76 rows killed, 10 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77, 83), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 38.6 minutes of the `.ci/run` recorded at 2190c8c, beside two layouts. Rows 7, 17 and 69 left the table because their lines are gone | `make mutants` |
+| Formal proofs of the CI list | all pass | 31 of 31 passed in the `.ci/run` recorded at 2190c8c, beside two layouts (23.9 min, 12.2 CPU minutes) | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | +140.1 ps, TNS 0, on the path from `ld_issue_lq_index` through load pipe 1 to the tag macros' address pins, in the join of unit runs of `make synth` described under Synthesis. -94.1 ps before the LQ's AG read was changed, and -1,362.3 ps in the whole run of 66ff5fa | `make synth` |
 | Worst setup slack of the L1 data cache synthesized alone (154,990 cells with 130 macros, 45,288 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | +169.6 ps, TNS 0. The closest endpoints are the outputs `fill.read_ready` (+169.6 ps), `load1.tlb_cancel` (+222.5 ps) and `load1.ag_grant` (+254.7 ps). 12 min, 0.7 GB | `make unit-synth UNIT=dcache` |
 | Worst setup slack of the DTLB synthesized alone (47,579 cells, 6,854 um2), same conditions | 0 or more | +74.5 ps, TNS 0. The worst endpoints are `wake.tlb_refill_id[0]` (+74.5 ps) and `lookup0.miss` (+82.5 ps). The miss ids that a lookup returns, which missed by up to 100.7 ps before they were chosen late from every miss pattern, have +136.0 ps or more. 41 min on a loaded machine with 2 cores (ABC 397 s of CPU), 0.4 GB | `make unit-synth UNIT=dtlb` |
@@ -849,8 +849,7 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   it from the hold.
 - Mutant rows 28 and 71 are proved only in part and are the two waivers that
   the table allows.
-- `.ci/run` misses its aims of 30 minutes and 200 CPU minutes: its last run,
-  beside two layouts, took 51 min 19 s and 308.0 CPU minutes, which would be
-  about 154 minutes on 2 cores, past the limit of 120. The last quiet run,
-  before the units were split, took 28 min 56 s and 225.4 CPU minutes. The
-  mutant rows take half of the CPU time.
+- `.ci/run` misses its aims of 30 minutes and 200 CPU minutes. Its last run,
+  on d2fedd5, took 36 min 30 s and 283.6 CPU minutes, which would be about 142
+  minutes on 2 cores, past the limit of 120. In the last quiet run the mutant
+  rows took half of the CPU time. The delivered RTL has not had a `.ci/run`.
