@@ -188,6 +188,26 @@ module flg_sb_checker
     else if (mshr_own_cycle) getm_wait <= getm_wait + 1;
   end
 
+  // Track the longest wait, in all cycles and in working cycles, for the report
+  int unsigned getm_wait_all;
+  int unsigned getm_wait_all_max;
+  int unsigned getm_wait_max;
+
+  always_ff @(posedge clk) begin
+    if (rst || !getm_valid || getm_fire) getm_wait_all <= 0;
+    else getm_wait_all <= getm_wait_all + 1;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      getm_wait_all_max <= 0;
+      getm_wait_max <= 0;
+    end else begin
+      if (getm_wait_all > getm_wait_all_max) getm_wait_all_max <= getm_wait_all;
+      if (getm_wait > getm_wait_max) getm_wait_max <= getm_wait;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst)
       assert (getm_wait < GetmWaitBound)
@@ -354,6 +374,8 @@ module flg_sb_checker
     $display(
         "sb checker: lines lost at probe take %0d, at answer %0d, after answer %0d, at grant %0d",
         take_loss_count, answer_loss_count, after_loss_count, grant_loss_count);
+    $display("sb checker: longest GetM wait for an MSHR %0d cycles, %0d of them working cycles",
+             getm_wait_all_max, getm_wait_max);
     if (take_loss_count + answer_loss_count + after_loss_count < expected_races)
       $error(
           "sb checker: %0d probe and loss races reached, %0d asked for",
