@@ -1513,14 +1513,17 @@ resolves later is still caught by the ordering check. Only loads and stores
 The SSIT index is the XOR of the 11-bit fields of ``dispatch_pc`` bits 63:1
 (bits 11:1, 22:12, 33:23, 44:34, 55:45 and 63:56). The SSIT is read in the
 dispatch cycle and the LFST in the next, and the tie of a load to its store is
-recorded two cycles after its dispatch. Every pass of a load checks the tie in
-its TLB stage, so a load issued in the cycle after its dispatch is held as
-well. Each part of a split load checks it, and a held part holds the whole
-load. A held pass makes no DTLB lookup and no data read, and it counts as a
-replay (``evt_load_replay``). The load replays in the cycle after both of
-these have happened: the store's address pass has reached its third cycle, and
-its data has been issued. A load also stops waiting when its store faults or
-leaves the SQ.
+recorded two cycles after its dispatch. The core's issue of a load is checked
+against the tie in its AG stage, which also sees the LFST lookup of that cycle,
+so a load issued in the cycle after its dispatch is caught as well. A tied load
+is parked. It enters no further stage, makes no DTLB lookup, data read or
+wakeup, and is counted by neither ``evt_load_issue`` nor ``evt_load_replay``.
+Its bank request of that cycle is still made and can take the bank from the
+other pipe. The LQ keeps the address and replays the load once its store is
+ready, so a tied load normally makes exactly one pass. The load replays in the
+cycle after both of these have happened: the store's address pass has reached
+its third cycle, and its data has been issued. A load also stops waiting when
+its store faults or leaves the SQ. A split load is parked whole.
 
 The predictor trains on every ordering violation: the store that raised the
 flush request and the flushed load are put in one set. The violation of a split
@@ -1529,8 +1532,8 @@ replay, when a store's address resolves over a younger load that is in the DATA
 stage of a load pipe and overlaps the store's bytes on the physical word, or is
 in the WB stage and overlaps them on the word within the page (see `Where
 requests meet`_). That load and the store are put in one set, so that the load
-waits for the store when it next runs. A pass that has no translation (a held
-pass or a DTLB miss) does not train, nor does a pass in WB that failed its PMP
+waits for the store when it next runs. A pass that has no translation (a DTLB
+miss) does not train, nor does a pass in WB that failed its PMP
 check, nor a load that meets the store in its TLB stage, because it forwards
 or waits for the data there. Each training is presented in the store's fourth
 cycle, and one is taken per cycle: an ordering violation first, then load pipe
@@ -1595,7 +1598,7 @@ Where requests meet
    * - A load and an older store with the same address whose data is missing
      - The load waits and replays when the data arrives
    * - A load that the dependence predictor ties to an older store, issued before that store's address and data
-     - The load is held in its TLB stage and replays once both have arrived (see `Dependence predictor`_)
+     - The load is parked at issue without a pass and replays once both have arrived (see `Dependence predictor`_)
    * - Two misses to one line
      - One MSHR. Both loads wait on it
    * - A miss to a line whose alias (other value of VA bit 12) is in the L1

@@ -192,6 +192,8 @@ module flg_load_pipe
   logic ag_pair;
   logic ag_solo;
   logic ag_claim_crossing;
+  logic ag_park;
+  logic park_q;
   load_info_t ag_info;
   pass_status_t ag_status;
 
@@ -230,7 +232,7 @@ module flg_load_pipe
   // going round the LQ replay loop. The first pass then ends silently in the TLB stage. A
   // retried pass that loses again, one that meets a replay claim and a split load replay
   // through the LQ.
-  assign retry_next = ag_take && dc.ag_valid && !dc.ag_grant && !ag_status.resolved &&
+  assign retry_next = ag_take && !ag_park && dc.ag_valid && !dc.ag_grant && !ag_status.resolved &&
       !ag_crosses && !second_pending_q && !retry_q && !lq.replay_claim &&
       !position_flushed(
       flush_valid, QUEUE_POS_MAX_WIDTH'(flush_lq_tail), QUEUE_POS_MAX_WIDTH'(ag_pos), LqIndexWidth
@@ -296,7 +298,13 @@ module flg_load_pipe
     end
   end
 
-  assign ag_pos = {ag_wrap, ag_index};
+  assign ag_pos  = {ag_wrap, ag_index};
+
+  // Park a core issue that the predictor ties to an older store
+  // The parked load enters no stage. The LQ takes its address from the TLB-stage register in the
+  // next cycle and replays it once the store is ready. The bank request below is left ungated,
+  // so the tie lookup stays off the path from the issue port to the bank arbiter.
+  assign ag_park = ag_take && !claimed_q && !retry_q && lq.ag_dependence;
 
   flg_agu u_agu (
       .replay_select(claimed_q || retry_q),
@@ -320,7 +328,7 @@ module flg_load_pipe
   // Pair the parts of a split load in consecutive cycles. When the next
   // cycle already belongs to a replay, the load replays as a whole instead,
   // and the replay selector keeps the cycle after a split replay free.
-  assign ag_pair = ag_take && ag_crosses && !ag_fault && !ag_replay_fault && !ag_uncached_data &&
+  assign ag_pair = ag_take && !ag_park && ag_crosses && !ag_fault && !ag_replay_fault && !ag_uncached_data &&
       !lq.replay_claim;
   assign ag_solo = ag_take && ag_crosses && !ag_fault && !ag_replay_fault && !ag_uncached_data &&
       lq.replay_claim;
@@ -435,15 +443,29 @@ module flg_load_pipe
   assign pipe_sq_tail = second_pending_q ? second_sq_tail_q : ag_sq_tail;
 
   always_ff @(posedge clk) begin
-    if (rst) tlb_valid_q <= 1'b0;
-    else
-      tlb_valid_q <= pipe_take && !position_flushed(
+    if (rst) begin
+      tlb_valid_q <= 1'b0;
+      park_q <= 1'b0;
+    end else begin
+      tlb_valid_q <= pipe_take && !ag_park && !position_flushed(
           flush_valid,
           QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
           QUEUE_POS_MAX_WIDTH'(pipe_info.pos),
           LqIndexWidth
       );
+      park_q <= ag_park && !position_flushed(
+          flush_valid,
+          QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+          QUEUE_POS_MAX_WIDTH'(ag_pos),
+          LqIndexWidth
+      );
+    end
   end
+
+  // Hand the parked load's address to the LQ
+  assign lq.park_valid = park_q;
+  assign lq.park_lq_index = tlb_info_q.pos[LqIndexWidth-1:0];
+  assign lq.park_va = tlb_info_q.va;
 
   always_ff @(posedge clk) begin
     if (pipe_take) begin
@@ -459,7 +481,6 @@ module flg_load_pipe
   logic tlb_live;
   logic tlb_open;
   logic tlb_read;
-  logic tlb_dependence;
   logic tlb_kill;
   logic data_open;
   logic data_mispredict;
@@ -469,11 +490,8 @@ module flg_load_pipe
 
   assign tlb_live = tlb_valid_q && !rst;
   assign tlb_open = tlb_live && !tlb_status_q.resolved;
-  assign tlb_read = tlb_open && tlb_granted_q && !tlb_dependence;
+  assign tlb_read = tlb_open && tlb_granted_q;
 
-  // Hold a load that the predictor ties to an older store, before the DTLB and data read
-  assign lq.tlb_lq_index = tlb_info_q.pos[LqIndexWidth-1:0];
-  assign tlb_dependence = tlb_open && lq.tlb_dependence;
   assign tlb_kill = position_flushed(
       flush_valid,
       QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
@@ -482,7 +500,7 @@ module flg_load_pipe
   );
 
   // Look up the DTLB, except for a pass that is being retried
-  assign tlb.valid = tlb_open && !tlb_dependence && !retry_q;
+  assign tlb.valid = tlb_open && !retry_q;
   assign tlb.va = tlb_info_q.va;
   assign tlb.is_store = 1'b0;
 
@@ -517,9 +535,6 @@ module flg_load_pipe
     tlb_status_next = tlb_status_q;
     if (data_mispredict) begin
       tlb_status_next = resolve(OUTCOME_CANCELLED, '0);
-    end else if (tlb_dependence) begin
-      tlb_status_next = resolve(OUTCOME_DEPENDENCE, '0);
-      tlb_status_next.wait_sq_pos = lq.tlb_dependence_sq_pos;
     end else if (!tlb_status_q.resolved) begin
       if (tlb.page_fault) begin
         tlb_status_next = resolve(OUTCOME_FAULT, CAUSE_LOAD_PAGE_FAULT);
@@ -836,7 +851,7 @@ module flg_load_pipe
       evt_dtlb_miss      <= 1'b0;
       evt_l1_miss        <= 1'b0;
     end else begin
-      evt_issue <= ag_take;
+      evt_issue <= ag_take && !ag_park;
       evt_complete <= wb_valid && !wb_exception && !out_atomic_q;
       // Count a retried pass in the WB slot it left empty
       evt_replay <= (lq.wb_valid && report_outcome != OUTCOME_DONE &&

@@ -187,6 +187,15 @@ module flg_lq
   logic [LOAD_PIPES-1:0] wb_mark;
   logic mdp_disabled;
 
+  // Loads parked at issue by the dependence predictor
+  logic [LOAD_PIPES-1:0] ag_dependence;
+  logic [LOAD_PIPES-1:0] park_valid;
+  logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] park_lq_index;
+  logic [LOAD_PIPES-1:0][VA_WIDTH-1:0] park_va;
+  logic [LQ_ENTRIES-1:0] release_ready;
+  logic [LQ_ENTRIES-1:0] va_enable;
+  logic [LQ_ENTRIES-1:0][VA_WIDTH-1:0] va_write;
+
   entry_result_t [LOAD_PIPES-1:0] pass_result;
 
   // Entry fields by name
@@ -199,6 +208,7 @@ module flg_lq
   logic [LQ_ENTRIES-1:0] entry_split;
 
   // Replay selection
+  logic [LQ_ENTRIES-1:0] entry_state_ready;
   logic [LQ_ENTRIES-1:0] entry_ready;
   logic [LQ_ENTRIES-1:0] entry_starved;
   logic [LQ_ENTRIES-1:0] entry_in_pipe;
@@ -229,6 +239,14 @@ module flg_lq
   // Gather the pipe ports
   assign ag_lq_index[0] = pipe0.ag_lq_index;
   assign ag_lq_index[1] = pipe1.ag_lq_index;
+  assign pipe0.ag_dependence = ag_dependence[0];
+  assign pipe1.ag_dependence = ag_dependence[1];
+  assign park_valid[0] = pipe0.park_valid;
+  assign park_valid[1] = pipe1.park_valid;
+  assign park_lq_index[0] = pipe0.park_lq_index;
+  assign park_lq_index[1] = pipe1.park_lq_index;
+  assign park_va[0] = pipe0.park_va;
+  assign park_va[1] = pipe1.park_va;
   assign wb_valid[0] = pipe0.wb_valid;
   assign wb_valid[1] = pipe1.wb_valid;
   assign wb_lq_index[0] = pipe0.wb_lq_index;
@@ -345,12 +363,26 @@ module flg_lq
     end
   end
 
+  // Write the address of a parked load, which has no pass result
+  always_comb begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      va_enable[i] = result_enable[i];
+      va_write[i]  = va_next[i];
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        if (park_valid[p] && park_lq_index[p] == LqIndexWidth'(i)) begin
+          va_enable[i] = 1'b1;
+          va_write[i]  = park_va[p];
+        end
+      end
+    end
+  end
+
   flg_lq_va #(
       .LQ_ENTRIES(LQ_ENTRIES)
   ) u_va (
       .clk      (clk),
-      .va_next  (va_next),
-      .va_enable(result_enable),
+      .va_next  (va_write),
+      .va_enable(va_enable),
       .va_q     (entry_va)
   );
 
@@ -389,7 +421,7 @@ module flg_lq
       .head               (head_q[LqIndexWidth-1:0]),
       .oldest_rob_id      (oldest_rob_id),
       .flush_valid        (flush_valid),
-      .entry_ready        (entry_ready),
+      .entry_ready        (entry_state_ready),
       .entry_in_pipe      (entry_in_pipe),
       .entry_starved      (entry_starved),
       .entry_slow         (entry_slow),
@@ -533,23 +565,23 @@ module flg_lq
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES)
   ) u_dependence (
-      .clk                        (clk),
-      .rst                        (rst),
-      .alloc_hit                  (alloc_hit),
-      .kill                       (kill),
-      .mdp_disabled               (mdp_disabled),
-      .pipe0_tlb_lq_index         (pipe0.tlb_lq_index),
-      .pipe0_tlb_dependence       (pipe0.tlb_dependence),
-      .pipe0_tlb_dependence_sq_pos(pipe0.tlb_dependence_sq_pos),
-      .pipe1_tlb_lq_index         (pipe1.tlb_lq_index),
-      .pipe1_tlb_dependence       (pipe1.tlb_dependence),
-      .pipe1_tlb_dependence_sq_pos(pipe1.tlb_dependence_sq_pos),
-      .order_data_ready_valid     (order.data_ready_valid),
-      .order_data_ready_sq_pos    (order.data_ready_sq_pos),
-      .order_addr_ready_valid     (order.addr_ready_valid),
-      .order_addr_ready_sq_pos    (order.addr_ready_sq_pos),
-      .order_sq_head              (order.sq_head),
-      .mdp                        (mdp)
+      .clk                    (clk),
+      .rst                    (rst),
+      .alloc_hit              (alloc_hit),
+      .kill                   (kill),
+      .mdp_disabled           (mdp_disabled),
+      .ag_lq_index            (ag_lq_index),
+      .ag_dependence          (ag_dependence),
+      .park_valid             (park_valid),
+      .park_lq_index          (park_lq_index),
+      .pick_onehot            (pick_onehot),
+      .release_ready          (release_ready),
+      .order_data_ready_valid (order.data_ready_valid),
+      .order_data_ready_sq_pos(order.data_ready_sq_pos),
+      .order_addr_ready_valid (order.addr_ready_valid),
+      .order_addr_ready_sq_pos(order.addr_ready_sq_pos),
+      .order_sq_head          (order.sq_head),
+      .mdp                    (mdp)
   );
 
   // Read the entries for each pipe
@@ -615,7 +647,9 @@ module flg_lq
       .replay_split_slow  (pipe1.replay_split_slow)
   );
 
-  // Select replays
+  // Replay ready entries and released parked loads
+  assign entry_ready = entry_state_ready | release_ready;
+
   flg_replay #(
       .LQ_ENTRIES(LQ_ENTRIES)
   ) u_replay (

@@ -16,13 +16,15 @@ module flg_lq_dependence
     input logic [LQ_ENTRIES-1:0] kill,
     output logic mdp_disabled,
 
+    // Issue checks, parked loads and their release
+    input logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] ag_lq_index,
+    output logic [LOAD_PIPES-1:0] ag_dependence,
+    input logic [LOAD_PIPES-1:0] park_valid,
+    input logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] park_lq_index,
+    input logic [LOAD_PIPES-1:0][LQ_ENTRIES-1:0] pick_onehot,
+    output logic [LQ_ENTRIES-1:0] release_ready,
+
     // Unit interfaces
-    input logic [LqIndexWidth-1:0] pipe0_tlb_lq_index,
-    output logic pipe0_tlb_dependence,
-    output logic [SqPosWidth-1:0] pipe0_tlb_dependence_sq_pos,
-    input logic [LqIndexWidth-1:0] pipe1_tlb_lq_index,
-    output logic pipe1_tlb_dependence,
-    output logic [SqPosWidth-1:0] pipe1_tlb_dependence_sq_pos,
     input logic order_data_ready_valid,
     input logic [SqPosWidth-1:0] order_data_ready_sq_pos,
     input logic order_addr_ready_valid,
@@ -91,30 +93,41 @@ module flg_lq_dependence
     end
   end
 
-  // Answer the TLB stages, taking a prediction that arrives in this cycle directly.
-  // The entry bit already excludes a store that has left the SQ, which keeps the
-  // head compare off this path, and a fresh prediction was checked by the predictor.
+  // Answer the AG stages, taking the ties of the last two cycles directly
+  // A load issued in the cycle after its dispatch meets its tie only in the predictor's
+  // unregistered lookup. That path starts at the SSIT macro, and the issued index adds just an
+  // equality compare to it.
   always_comb begin
     for (int p = 0; p < LOAD_PIPES; p++) begin
-      logic [LqIndexWidth-1:0] index;
-      logic                    tied;
-      logic [  SqPosWidth-1:0] pos;
-      index = p == 0 ? pipe0_tlb_lq_index : pipe1_tlb_lq_index;
-      tied  = dep_valid_q[index];
-      pos   = dep_pos_q[index];
-      if (dep_set[index]) begin
-        tied = 1'b1;
-        pos  = dep_set_pos[index];
+      logic tied;
+      tied = dep_valid_q[ag_lq_index[p]];
+      for (int s = 0; s < DISPATCH_WIDTH; s++) begin
+        if (mdp.predict_valid[s] && mdp.predict_lq_index[s] == ag_lq_index[p]) tied = 1'b1;
+        if (mdp.tie_valid[s] && mdp.tie_lq_index[s] == ag_lq_index[p]) tied = 1'b1;
       end
-      tied = tied && mdp.enable;
-      if (p == 0) begin
-        pipe0_tlb_dependence = tied;
-        pipe0_tlb_dependence_sq_pos = pos;
-      end else begin
-        pipe1_tlb_dependence = tied;
-        pipe1_tlb_dependence_sq_pos = pos;
-      end
+      ag_dependence[p] = tied && mdp.enable;
     end
   end
+
+  // Park tied loads without a pass until their store is ready
+  logic [LQ_ENTRIES-1:0] parked_q;
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      logic parks;
+      logic picked;
+      parks  = 1'b0;
+      picked = 1'b0;
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        if (park_valid[p] && park_lq_index[p] == LqIndexWidth'(i)) parks = 1'b1;
+        if (pick_onehot[p][i]) picked = 1'b1;
+      end
+      if (rst || alloc_hit[i] || kill[i] || picked) parked_q[i] <= 1'b0;
+      else if (parks) parked_q[i] <= 1'b1;
+    end
+  end
+
+  // Release a parked load once its tie has cleared
+  assign release_ready = parked_q & ~dep_valid_q;
 
 endmodule

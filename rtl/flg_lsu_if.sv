@@ -218,10 +218,11 @@ interface flg_lq_pipe_if #(
   logic                                               wb_alias_flip2;
   logic                                               wb_split_slow;
 
-  // TLB stage: predicted dependence of the load in the stage
-  logic [      LqIndexWidth-1:0]                      tlb_lq_index;
-  logic                                               tlb_dependence;
-  logic [        SqPosWidth-1:0]                      tlb_dependence_sq_pos;
+  // AG stage: the issued load is tied to an older store. TLB stage: a load parked at issue.
+  logic                                               ag_dependence;
+  logic                                               park_valid;
+  logic [      LqIndexWidth-1:0]                      park_lq_index;
+  logic [          VA_WIDTH-1:0]                      park_va;
 
   // Loads in the TLB, DATA and WB stages and a held split part, for the marks and the checker
   logic [PIPE_SEARCH_STAGES-1:0]                      stage_valid;
@@ -261,9 +262,10 @@ interface flg_lq_pipe_if #(
       output wb_fwd_oldest,
       output wb_fwd_mask,
       output wb_byte_mask,
-      output tlb_lq_index,
-      input tlb_dependence,
-      input tlb_dependence_sq_pos,
+      input ag_dependence,
+      output park_valid,
+      output park_lq_index,
+      output park_va,
       output wb_atomic_fault,
       output wb_cause,
       output wb_split,
@@ -312,9 +314,10 @@ interface flg_lq_pipe_if #(
       input wb_fwd_oldest,
       input wb_fwd_mask,
       input wb_byte_mask,
-      input tlb_lq_index,
-      output tlb_dependence,
-      output tlb_dependence_sq_pos,
+      output ag_dependence,
+      input park_valid,
+      input park_lq_index,
+      input park_va,
       input wb_atomic_fault,
       input wb_cause,
       input wb_split,
@@ -895,6 +898,10 @@ interface flg_mdp_if #(
   logic [DISPATCH_WIDTH-1:0][  SqPosWidth-1:0] predict_sq_pos;
   logic                                        enable;
 
+  // The same ties a cycle earlier, unregistered, for loads issued in the cycle after dispatch
+  logic [DISPATCH_WIDTH-1:0]                   tie_valid;
+  logic [DISPATCH_WIDTH-1:0][LqIndexWidth-1:0] tie_lq_index;
+
   modport mdp(
       input train_valid,
       input train_lq_index,
@@ -902,12 +909,21 @@ interface flg_mdp_if #(
       output predict_valid,
       output predict_lq_index,
       output predict_sq_pos,
-      output enable
+      output enable,
+      output tie_valid,
+      output tie_lq_index
   );
 
   modport sq(output train_valid, output train_lq_index, output train_sq_index);
 
-  modport lq(input predict_valid, input predict_lq_index, input predict_sq_pos, input enable);
+  modport lq(
+      input predict_valid,
+      input predict_lq_index,
+      input predict_sq_pos,
+      input enable,
+      input tie_valid,
+      input tie_lq_index
+  );
 endinterface
 
 // Store buffer to miss handling: ownership requests and losses

@@ -318,6 +318,14 @@ module flg_mdp
     end
   end
 
+  // Offer the ties to the AG stages before they are registered
+  always_comb begin
+    for (int s = 0; s < DISPATCH_WIDTH; s++) begin
+      port.tie_valid[s] = dep_valid[s];
+      port.tie_lq_index[s] = look_lq_pos[s][LqIndexWidth-1:0];
+    end
+  end
+
   // Register the predictions for the LQ
   always_ff @(posedge clk) begin
     if (rst) begin

@@ -43,8 +43,7 @@ module flg_load_value_formal
     input logic                    replay_split_clean,
     input logic                    replay_fault_second,
     input logic                    replay_split_slow,
-    input logic                    tlb_dependence,
-    input logic [  SqPosWidth-1:0] tlb_dependence_sq_pos,
+    input logic                    ag_dependence,
 
     // DTLB and miss handling answers
     input logic                          tlb_hit,
@@ -135,63 +134,62 @@ module flg_load_value_formal
   logic [  SB_ENTRIES-1:0][SB_ENTRIES-1:0] sb_older;
 
   // Answer the DTLB, the MSHRs and the LQ from free inputs
-  assign tlb.hit                  = tlb_hit;
-  assign tlb.miss                 = tlb_miss;
-  assign tlb.miss_id_valid        = tlb_miss_id_valid;
-  assign tlb.miss_id              = tlb_miss_id;
-  assign tlb.page_fault           = tlb_page_fault;
-  assign tlb.access_fault         = tlb_access_fault;
-  assign tlb.ppn                  = tlb_ppn;
+  assign tlb.hit                = tlb_hit;
+  assign tlb.miss               = tlb_miss;
+  assign tlb.miss_id_valid      = tlb_miss_id_valid;
+  assign tlb.miss_id            = tlb_miss_id;
+  assign tlb.page_fault         = tlb_page_fault;
+  assign tlb.access_fault       = tlb_access_fault;
+  assign tlb.ppn                = tlb_ppn;
 
-  assign miss.result_valid        = miss_result_valid;
-  assign miss.result_allocated    = miss_result_allocated;
-  assign miss.result_merged       = miss_result_merged;
-  assign miss.result_full         = miss_result_full;
-  assign miss.result_mshr_id      = miss_result_mshr_id;
+  assign miss.result_valid      = miss_result_valid;
+  assign miss.result_allocated  = miss_result_allocated;
+  assign miss.result_merged     = miss_result_merged;
+  assign miss.result_full       = miss_result_full;
+  assign miss.result_mshr_id    = miss_result_mshr_id;
 
-  assign lq.ag_lq_wrap            = ag_lq_wrap;
-  assign lq.ag_size               = ag_size;
-  assign lq.ag_unsigned           = ag_unsigned;
-  assign lq.ag_dest               = ag_dest;
-  assign lq.ag_rob_id             = ag_rob_id;
-  assign lq.ag_sq_tail            = ag_sq_tail;
-  assign lq.replay_claim          = replay_claim;
-  assign lq.replay_valid          = replay_valid;
-  assign lq.replay_lq_index       = replay_lq_index;
-  assign lq.replay_va             = replay_va;
-  assign lq.replay_alias_flip     = replay_alias_flip;
-  assign lq.replay_fault          = replay_fault;
-  assign lq.tlb_dependence        = tlb_dependence;
-  assign lq.tlb_dependence_sq_pos = tlb_dependence_sq_pos;
+  assign lq.ag_lq_wrap          = ag_lq_wrap;
+  assign lq.ag_size             = ag_size;
+  assign lq.ag_unsigned         = ag_unsigned;
+  assign lq.ag_dest             = ag_dest;
+  assign lq.ag_rob_id           = ag_rob_id;
+  assign lq.ag_sq_tail          = ag_sq_tail;
+  assign lq.replay_claim        = replay_claim;
+  assign lq.replay_valid        = replay_valid;
+  assign lq.replay_lq_index     = replay_lq_index;
+  assign lq.replay_va           = replay_va;
+  assign lq.replay_alias_flip   = replay_alias_flip;
+  assign lq.replay_fault        = replay_fault;
+  assign lq.ag_dependence       = ag_dependence;
 
   // Leave atomics, uncached data and PMP rules to their own tests, and split loads to the split
   // proof
-  assign lq.ag_atomic             = 1'b0;
-  assign lq.replay_alias_flip2    = SPLIT && replay_alias_flip2;
-  assign lq.replay_split_clean    = SPLIT && replay_split_clean;
-  assign lq.replay_fault_second   = SPLIT && replay_fault_second;
-  assign lq.replay_split_slow     = SPLIT && replay_split_slow;
+  assign lq.ag_atomic           = 1'b0;
+  assign lq.replay_alias_flip2  = SPLIT && replay_alias_flip2;
+  assign lq.replay_split_clean  = SPLIT && replay_split_clean;
+  assign lq.replay_fault_second = SPLIT && replay_fault_second;
+  assign lq.replay_split_slow   = SPLIT && replay_split_slow;
 
-  assign pmp.machine_mode         = 1'b1;
-  assign pmp.rule_on              = '0;
-  assign pmp.rule_low             = '0;
-  assign pmp.rule_high            = '0;
-  assign pmp.rule_read            = '0;
-  assign pmp.rule_write           = '0;
-  assign pmp.rule_locked          = '0;
+  assign pmp.machine_mode       = 1'b1;
+  assign pmp.rule_on            = '0;
+  assign pmp.rule_low           = '0;
+  assign pmp.rule_high          = '0;
+  assign pmp.rule_read          = '0;
+  assign pmp.rule_write         = '0;
+  assign pmp.rule_locked        = '0;
 
-  assign uncached.data_valid      = 1'b0;
-  assign uncached.data_lq_index   = '0;
-  assign uncached.data_word       = '0;
+  assign uncached.data_valid    = 1'b0;
+  assign uncached.data_lq_index = '0;
+  assign uncached.data_word     = '0;
 
-  assign atomic_wb.valid          = 1'b0;
-  assign atomic_wb.pos            = '0;
-  assign atomic_wb.rob_id         = '0;
-  assign atomic_wb.dest           = '0;
-  assign atomic_wb.data           = '0;
-  assign atomic_wb.exception      = 1'b0;
-  assign atomic_wb.cause          = '0;
-  assign atomic_wb.tval           = '0;
+  assign atomic_wb.valid        = 1'b0;
+  assign atomic_wb.pos          = '0;
+  assign atomic_wb.rob_id       = '0;
+  assign atomic_wb.dest         = '0;
+  assign atomic_wb.data         = '0;
+  assign atomic_wb.exception    = 1'b0;
+  assign atomic_wb.cause        = '0;
+  assign atomic_wb.tval         = '0;
 
   flg_load_pipe #(
       .LQ_ENTRIES(LQ_ENTRIES),

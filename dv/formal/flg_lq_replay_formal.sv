@@ -42,7 +42,6 @@ module flg_lq_replay_formal
     input logic [LOAD_PIPES-1:0][SqPosWidth-1:0] pipe_wb_fwd_oldest,
     input logic [LOAD_PIPES-1:0][BYTES_PER_WORD-1:0] pipe_wb_fwd_mask,
     input logic [LOAD_PIPES-1:0][BYTES_PER_WORD-1:0] pipe_wb_byte_mask,
-    input logic [LOAD_PIPES-1:0][LqIndexWidth-1:0] pipe_tlb_lq_index,
     input logic [LOAD_PIPES-1:0] pipe_wb_atomic_fault,
     input logic [LOAD_PIPES-1:0][CAUSE_WIDTH-1:0] pipe_wb_cause,
     input logic [LOAD_PIPES-1:0][WORD_ADDR_WIDTH-1:0] pipe_wb_word2,
@@ -127,7 +126,9 @@ module flg_lq_replay_formal
   assign pipe0.wb_fwd_oldest = pipe_wb_fwd_oldest[0];
   assign pipe0.wb_fwd_mask = pipe_wb_fwd_mask[0];
   assign pipe0.wb_byte_mask = pipe_wb_byte_mask[0];
-  assign pipe0.tlb_lq_index = pipe_tlb_lq_index[0];
+  assign pipe0.park_valid = 1'b0;
+  assign pipe0.park_lq_index = '0;
+  assign pipe0.park_va = '0;
   assign pipe0.wb_atomic_fault = pipe_wb_atomic_fault[0];
   assign pipe0.wb_cause = pipe_wb_cause[0];
   assign pipe0.wb_word2 = pipe_wb_word2[0];
@@ -155,7 +156,9 @@ module flg_lq_replay_formal
   assign pipe1.wb_fwd_oldest = pipe_wb_fwd_oldest[1];
   assign pipe1.wb_fwd_mask = pipe_wb_fwd_mask[1];
   assign pipe1.wb_byte_mask = pipe_wb_byte_mask[1];
-  assign pipe1.tlb_lq_index = pipe_tlb_lq_index[1];
+  assign pipe1.park_valid = 1'b0;
+  assign pipe1.park_lq_index = '0;
+  assign pipe1.park_va = '0;
   assign pipe1.wb_atomic_fault = pipe_wb_atomic_fault[1];
   assign pipe1.wb_cause = pipe_wb_cause[1];
   assign pipe1.wb_word2 = pipe_wb_word2[1];
@@ -199,6 +202,8 @@ module flg_lq_replay_formal
   assign mdp.predict_lq_index = mdp_predict_lq_index;
   assign mdp.predict_sq_pos = mdp_predict_sq_pos;
   assign mdp.enable = mdp_enable;
+  assign mdp.tie_valid = '0;
+  assign mdp.tie_lq_index = '0;
   assign uncached.done_valid = uncached_done_valid;
   assign uncached.done_lq_index = uncached_done_lq_index;
   assign uncached.done_error = uncached_done_error;

@@ -368,7 +368,7 @@
   // its bytes. One issued a cycle earlier is in WB and meets it on the page offset. Pipe 0 goes
   // before pipe 1 and WB before DATA, and an ordering violation, which the model takes in the
   // cycle of its flush request, goes before both. A load whose tie is not known may have been
-  // held, so its training is not certain, and neither is any other training of that store.
+  // parked, so its training is not certain, and neither is any other training of that store.
   function automatic void mdp_pipe_train(longint now);
     int store_serial;
     int best_rank;
@@ -399,7 +399,7 @@
         serial = mdp_find(core.rob[load].rob_id);
         if (serial < 0) continue;
 
-        // A tied load is held in its TLB stage, so it has no translation and does not train
+        // A tied load is parked at issue, so it has no pass and does not train
         if (mdp_records[serial].tied && !mdp_records[serial].fuzzy) continue;
         if (mdp_records[serial].fuzzy || !mdp_records[serial].tie_known) certain = 1'b0;
         candidates.push_back(serial);
@@ -454,7 +454,7 @@
          mdp_records[store].address_cycle > core.rob[slot].done_cycle))
       mdp_records[serial].expect_flush = 1'b1;
 
-    // A held load replays only in the cycle after its store's third address cycle and its data
+    // A parked load replays only in the cycle after its store's third address cycle and its data
     store = mdp_records[serial].tied_store;
     if (!mdp_records[serial].tied || mdp_records[serial].fuzzy || !mdp_records.exists(store))
       return;

@@ -22,6 +22,9 @@ module flg_load_pipe_checker #(
     input logic                                   second_gap,
     input logic                                   second_pending,
     input logic [                 LqPosWidth-1:0] ag_pos,
+    input logic                                   ag_park,
+    input logic                                   park_valid,
+    input logic [                 LqPosWidth-1:0] park_pos,
     input logic                                   report_valid,
     input logic [flg_pkg::LOAD_OUTCOME_WIDTH-1:0] report_outcome,
     input logic [                 LqPosWidth-1:0] report_pos,
@@ -82,6 +85,16 @@ module flg_load_pipe_checker #(
       ag_pos, 3
   ))
   else $error("load pipe: pass lost before its LQ report");
+
+  // A parked issue makes no pass and hands its address to the LQ in the next cycle
+  assert property (@(posedge clk) disable iff (rst)
+                   ag_park && !flush_valid |=> park_valid && park_pos == $past(
+      ag_pos
+  ))
+  else $error("load pipe: parked load not handed to the LQ");
+
+  assert property (@(posedge clk) disable iff (rst) ag_park |-> !claimed && !retry)
+  else $error("load pipe: replay or bank retry parked");
 
   // A split load reports once, from its second part, a cycle later
   assert property (@(posedge clk) disable iff (rst)
@@ -195,12 +208,15 @@ bind flg_load_pipe flg_load_pipe_checker #(
     .replay_valid     (lq.replay_valid),
     .retry_next       (retry_next),
     .retry            (retry_q),
-    .ag_take          (ag_take && !ag_pair),
+    .ag_take          (ag_take && !ag_pair && !ag_park),
     .ag_pair          (ag_pair),
     .ag_pair_slow     (ag_pair && ag_info.slow),
     .second_gap       (second_gap_q),
     .second_pending   (second_pending_q),
     .ag_pos           (ag_pos),
+    .ag_park          (ag_park),
+    .park_valid       (lq.park_valid),
+    .park_pos         (tlb_info_q.pos),
     .report_valid     (lq.wb_valid),
     .report_outcome   (lq.wb_outcome),
     .report_pos       (wb_info_q.pos),

@@ -262,12 +262,23 @@ bind flg_lq flg_hold_checker #(
 bind flg_lq flg_hold_checker #(
     .NAME   ("flg_lq pass results"),
     .ENTRIES(LQ_ENTRIES),
-    .WIDTH  ($bits(result_q) / LQ_ENTRIES)
+    .WIDTH  ($bits(pass_q) / LQ_ENTRIES)
 ) u_result_hold (
     .clk    (clk),
     .rst    (rst),
     .enable (result_enable),
-    .payload(result_q)
+    .payload(pass_q)
+);
+
+bind flg_lq flg_hold_checker #(
+    .NAME   ("flg_lq addresses"),
+    .ENTRIES(LQ_ENTRIES),
+    .WIDTH  (VA_WIDTH)
+) u_va_hold (
+    .clk    (clk),
+    .rst    (rst),
+    .enable (va_enable),
+    .payload(entry_va)
 );
 
 bind flg_lq flg_hold_checker #(

@@ -106,8 +106,7 @@ module flg_stlf_miter
       lq.replay_split_clean,
       lq.replay_fault_second,
       lq.replay_split_slow,
-      lq.tlb_dependence,
-      lq.tlb_dependence_sq_pos,
+      lq.ag_dependence,
       uncached.data_valid,
       uncached.data_lq_index,
       uncached.data_word
