@@ -13,6 +13,9 @@ module flg_lsu_cover
     input logic [LOAD_PIPES-1:0]                         wb_valid,
     input logic [LOAD_PIPES-1:0][LOAD_OUTCOME_WIDTH-1:0] wb_outcome,
 
+    // Parked loads picked for their replay
+    input logic park_picked,
+
     // Pipe passes and hand-over answers that switch a load to the other alias index
     input logic [LOAD_PIPES:0] resolved_valid,
     input logic [LOAD_PIPES:0] alias_toggle,
@@ -78,7 +81,7 @@ module flg_lsu_cover
   c_replay_fwd_wait :
   cover property (@(posedge clk) disable iff (rst) outcome_seen(OUTCOME_FWD_WAIT));
   c_replay_dependence :
-  cover property (@(posedge clk) disable iff (rst) outcome_seen(OUTCOME_DEPENDENCE));
+  cover property (@(posedge clk) disable iff (rst) park_picked);
   c_replay_split :
   cover property (@(posedge clk) disable iff (rst) outcome_seen(OUTCOME_SPLIT));
   c_replay_cancelled :
@@ -145,6 +148,7 @@ bind flg_lsu flg_lsu_cover #(
     .rst(rst),
     .wb_valid(u_lq.wb_valid),
     .wb_outcome(u_lq.wb_outcome),
+    .park_picked(|(u_lq.release_ready & (u_lq.pick_onehot[0] | u_lq.pick_onehot[1]))),
     .resolved_valid({handover.done_valid, u_lq.wb_valid}),
     .alias_toggle(u_lq.u_update.u_pass.resolved_alias_toggle),
     .fill_alias(lq_wake.fill_valid && lq_wake.fill_alias),
