@@ -197,16 +197,18 @@ The status column gives the reason.
        waited only for the address.
      - Medium
      - Predicted loads wait for address and data, and a page-offset match with
-       missing data suppresses the data read. The specification trains the
-       predictor on ordering violations and on in-pipe replays for an older
-       store's address. Forwarding-data waits do not train it.
+       missing data suppresses the data read. A predicted load is parked at
+       issue and makes its first pass once its store is ready. The
+       specification trains the predictor on ordering violations and on
+       in-pipe replays for an older store's address. Forwarding-data waits do
+       not train it.
      - Passes: ``mdp_model_slow_producer`` compares the predictor's waits with a model
-       of the store sets cycle by cycle. ``figure_slow_producer`` measures 1.150
-       replays and 0.800 data-way reads per load with the predictor, against
-       2.27 and 1.02 before it was built, and fails above 1.15 reads. Fails:
-       ``figure_slow_producer_ratio`` asks for a tenth of the replays with the
-       predictor off (1.175), which a held pass, counted as a replay, rules out
-     - Not done: ``figure_slow_producer_ratio`` fails
+       of the store sets cycle by cycle. Over 400 rounds ``figure_slow_producer``
+       measures 0.122 replays and 0.665 data-way reads per load with the
+       predictor, against 1.291 and 0.585 with it off, and fails above 1.15
+       reads. ``figure_slow_producer_ratio`` passes (at most a tenth of the
+       replays with the predictor off)
+     - Done
    * - 13
      - A unit-stride stream puts eight loads on each line, so the 72-entry LQ
        covers only nine lines, and dirty victims are limited by the eight

@@ -372,7 +372,10 @@ against the ROB and the committed stores.
        is in flight at a rewrite.
    * - ``figure_mdp_*``, ``figure_slow_producer*``
      - A store whose address and data come late and a load of its bytes in a
-       loop, with the predictor on and off (``lsuctrl.MDP_EN``).
+       loop, with the predictor on and off (``lsuctrl.MDP_EN``). The
+       ``figure_slow_producer`` loop runs 400 rounds, because the loads
+       dispatched before the first training takes effect must be a small share
+       of it.
      - Values match. Replays per load and ordering flushes per 1,000 loads are
        printed. With the predictor off no load may be tied (``evt_mdp_wait``
        stays 0). With it on some load of the loop must be tied. The loads of
@@ -417,7 +420,7 @@ against the ROB and the committed stores.
        other finds no set either way. A training whose store or load has an
        undecided set, or one near a clear, leaves its PCs undecided and the set
        numbers unknown until the next clear. An in-pipe training is undecided
-       when one of its loads has an undecided tie, because a held load does
+       when one of its loads has an undecided tie, because a parked load does
        not train. An undecided training of a load and a store that already
        share a set keeps them in one set under an unknown number, and a load
        tied to a store dispatched before that renumbering is left undecided. A tied load must never be flushed by its
