@@ -9,6 +9,9 @@ runs on a fixed seed from random initial state with assertions on, and
 ``make test`` prints one line per test and a closing count. The test list is
 ``dv/tests/cases/top_tests.txt``, and a test that fails on the design is listed
 with its reason in ``dv/tests/known_failures.txt`` and in the known issues (``doc/known_issues.rst``).
+A listing also gives, in double quotes, the texts of the failure it stands for.
+The runner counts a failed test as known only when every error line of its run
+contains one of those texts, so that a listing never hides another failure.
 
 The bound checkers in ``rtl/checkers/`` run in every test. Among their
 assertions, a line filter of the load queue or the store buffer must never skip

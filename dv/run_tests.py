@@ -199,16 +199,30 @@ def read_test_list(path):
 
 
 def read_known_failures(path):
+    """Map each listed test to the texts its failure shows and the reason it is listed."""
     known = {}
     if not path.exists():
         return known
-    for line in path.read_text().splitlines():
+    for number, line in enumerate(path.read_text().splitlines(), 1):
         line = line.strip()
         if not line or line.startswith("#"):
             continue
-        name, _, reason = line.partition(" ")
-        known[name] = reason.strip()
+        match = re.match(r'^(\S+)((?:\s+"[^"]+")+)\s+(\S.*)$', line)
+        if match is None:
+            sys.exit(f'{path}:{number}: expected \'name "failure text" ... reason\'')
+        known[match.group(1)] = {"texts": re.findall(r'"([^"]+)"', match.group(2)), "reason": match.group(3)}
     return known
+
+
+def listed_failure(name, lines, known):
+    """Whether a failed test failed only as its listing says.
+
+    Every error line of the run must contain one of the listed texts, so that a listing never
+    hides a failure it does not name. A run that failed without an error line is not listed."""
+    if name not in known:
+        return False
+    errors = [line for line in lines if "RESULT FAIL" not in line]
+    return bool(errors) and all(any(text in line for text in known[name]["texts"]) for line in errors)
 
 
 def read_name_list(path):
@@ -410,8 +424,10 @@ def run_test(test, binary, timeout):
     details = [line for line in text.splitlines() if "ERROR" in line or "%Error" in line or "RESULT FAIL" in line]
     if not passed and not details:
         details = text.strip().splitlines()[-3:]
+    if timed_out:
+        details.append(f"wall-clock limit of {timeout} s reached")
     targets = [line[len("TARGET "):] for line in text.splitlines() if line.startswith("TARGET ")]
-    return passed, time.time() - start, details[:4], targets, code == -1
+    return passed, time.time() - start, details, targets, code == -1
 
 
 def run_suite(name, script):
@@ -496,23 +512,25 @@ SLOW_PRODUCER_RATIO = 0.1
 
 def report_slow_producer_ratio():
     """Print replays per load with the predictor on against off, and return whether on is at most a
-    tenth of off. A log without its figure fails."""
+    tenth of off, with the printed line. A log without its figure fails."""
     figures = {}
     for name in SLOW_PRODUCER_TESTS:
         log = BUILD_ROOT / "logs" / f"{name}.log"
         match = SLOW_PRODUCER_REPLAYS.search(log.read_text(errors="replace")) if log.exists() else None
         if match is None:
-            print(f"  {name}: no replays-per-load figure in {log}")
-            return False
+            line = f"{name}: no replays-per-load figure in {log}"
+            print(f"  {line}")
+            return False, line
         figures[match.group(1)] = float(match.group(2))
     if set(figures) != {"on", "off"}:
-        print(f"  the two tests did not give one figure with the predictor on and one with it off: {figures}")
-        return False
+        line = f"the two tests did not give one figure with the predictor on and one with it off: {figures}"
+        print(f"  {line}")
+        return False, line
     met = figures["on"] <= SLOW_PRODUCER_RATIO * figures["off"]
-    print(f"replays per load behind a slow store producer: {figures['on']:.3f} with the predictor on, "
-          f"{figures['off']:.3f} off (on must be at most {SLOW_PRODUCER_RATIO} of off){'' if met else ', FAILED'}",
-          flush=True)
-    return met
+    line = (f"replays per load behind a slow store producer: {figures['on']:.3f} with the predictor on, "
+            f"{figures['off']:.3f} off (on must be at most {SLOW_PRODUCER_RATIO} of off){'' if met else ', FAILED'}")
+    print(line, flush=True)
+    return met, line
 
 
 def main():
@@ -673,6 +691,7 @@ def run_all(args, tests, known, slots):
 
     # Report each test as it ends
     results = {}
+    failures = {}
     targets = []
     wall_clock_limited = []
     width = len(str(len(tests)))
@@ -680,17 +699,22 @@ def run_all(args, tests, known, slots):
         test, outcome = outcomes.get()
         if outcome is None:
             results[test["name"]] = False
+            failures[test["name"]] = ["not built"]
             print(f"[{finished:{width}}/{len(tests)}] FAIL  {test['name']} ({test['config']}): not built", flush=True)
             continue
         passed, seconds, details, test_targets, timed_out = outcome
         results[test["name"]] = passed
+        failures[test["name"]] = [] if passed else details
         if timed_out:
             wall_clock_limited.append(test["name"])
         targets += [f"{test['name']}: {line}" for line in test_targets]
-        state = "PASS" if passed else ("KNOWN" if test["name"] in known else "FAIL")
+        state = "PASS" if passed else ("KNOWN" if listed_failure(test["name"], details, known) else "FAIL")
         print(f"[{finished:{width}}/{len(tests)}] {state:5} {test['name']} ({test['config']}, {seconds:.1f} s)", flush=True)
+        if state == "FAIL" and test["name"] in known:
+            listed = ", ".join(f'"{text}"' for text in known[test["name"]]["texts"])
+            print(f"        listed as a known failure, but an error line shows none of {listed}", flush=True)
         if not passed:
-            for line in details:
+            for line in details[:4]:
                 print(f"        {line.strip()}", flush=True)
 
     if targets:
@@ -701,7 +725,8 @@ def run_all(args, tests, known, slots):
     # Fail the summed snoop figure as a test of its own, on a run of the whole list only
     ran = [test for test in tests if test["name"] in results]
     if any(test["config"] not in MULTI_HART_CONFIGS for test in ran) and not args.coverage:
-        met = report_snoop_searches(ran, {name for name, result in results.items() if not result and name in known})
+        met = report_snoop_searches(ran, {name for name, result in results.items()
+                                          if not result and listed_failure(name, failures[name], known)})
         if args.only:
             print("  the summed figure of a run with --only is printed, not held to the target")
         else:
@@ -709,7 +734,8 @@ def run_all(args, tests, known, slots):
 
     # Hold the predictor's replay figure against the figure with it off, as a result of its own
     if all(name in results for name in SLOW_PRODUCER_TESTS):
-        results["figure_slow_producer_ratio"] = report_slow_producer_ratio()
+        results["figure_slow_producer_ratio"], line = report_slow_producer_ratio()
+        failures["figure_slow_producer_ratio"] = [line]
 
     # Collect the unit suites, each with its own closing count
     unit_passed = unit_failed = 0
@@ -723,13 +749,14 @@ def run_all(args, tests, known, slots):
     pool.shutdown()
 
     passed = [name for name, result in results.items() if result]
-    known_failed = [name for name, result in results.items() if not result and name in known]
-    failed = [name for name, result in results.items() if not result and name not in known]
+    known_failed = [name for name, result in results.items()
+                    if not result and listed_failure(name, failures.get(name, []), known)]
+    failed = [name for name, result in results.items() if not result and name not in known_failed]
     fixed = [name for name in passed if name in known]
     if known_failed:
         print(f"{len(known_failed)} known failure(s), not counted:")
         for name in sorted(known_failed):
-            print(f"  {name}: {known[name]}")
+            print(f"  {name}: {known[name]['reason']}")
     if fixed:
         print(f"listed as known failures but passed: {', '.join(sorted(fixed))}")
     if unit_failed:
