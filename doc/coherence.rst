@@ -717,6 +717,10 @@ it from every directory entry.
      - 0
      - Set by the testbench for each Get id whose L1 still holds its line in S
        (for the block, an MSHR that has marked its S line for an upgrade)
+   * - ``get_hold_until[line]``
+     - none
+     - A Get for the line is not served before this cycle, so its grant comes
+       late while Gets for other lines are answered
    * - ``grant_ack_limit``
      - 128
      - Cycles from the last grant beat to the acknowledgement

@@ -626,6 +626,63 @@ against the ROB and the committed stores.
        flush must come within 32 cycles of a store's commit, so that
        committed stores are still draining, and a snoop must be accepted
        while the LQ and the MSHRs are full.
+   * - ``error_cancel_uncached``, ``error_cancel_fill``
+     - 24 rounds with ``lsuctrl.WAYPRED_EN`` clear, each one load whose
+       answer carries an error, alone at the head: a load of non-cacheable
+       memory (``error_kind=uncached``) or a miss to cacheable memory in the
+       L2 model's error range (``error_kind=fill``). Behind it 56 hits to four
+       resident lines issue in pairs, one on each pipe every cycle, from 4 to
+       11 cycles after the error load. Every hit takes the mispredict path,
+       so the pass that the error answer wakes meets a load one cycle ahead of
+       it on its pipe, whose mispredict cancels it.
+     - Each error load writes back an access fault (cause 5) within 400
+       cycles of its error answer, and the run stops when one does not. Its
+       line gets exactly one request (``REQ_UNCACHED_READ`` or a Get). All 24
+       loads are answered, and in at least 12 rounds a replay pass enters a
+       pipe right behind a load that the core issued there, between the
+       error answer and the writeback.
+   * - ``expose_fence_flush``, ``expose_lr_flush`` and their ``_min`` runs
+     - 48 rounds of message passing on the default and minimum builds:
+       ``ld y`` (a miss, the L2 answers in 60 cycles), ``fence r,r``,
+       ``ld x``, ``ld z``, or ``lr.aq y`` instead of the load and the fence.
+       ``ld x`` and ``ld z`` hit. Once ``ld x`` has written back, another
+       agent takes its line without changing a byte. The core model flushes
+       from ``ld z`` (``ld x`` is kept) at a cycle planned from the grant of
+       y and the delay from grant to completion of the last round, swept from
+       three cycles before the fence's completion (the LR's writeback) to
+       the completion itself. A flush of younger operations is allowed while
+       ``nonspec_busy`` is high, and the core model commits in the same cycle.
+     - When the invalidation of x was answered at least three cycles before
+       the fence or LR completed, ``ld x`` is exposed and a flush request
+       must name it by two cycles after the completion. The core model fails
+       ``ld x`` if it commits without that request. At least 6 rounds must
+       have such a load and the flush from ``ld z`` exactly one cycle before
+       the completion.
+   * - ``epoch_getm_error``
+     - 16 rounds on the default build, each from an empty store buffer. Three
+       stores take three lines in M, and a fence rw,rw drains them. Then a
+       store to line A, a fence w,w, a store to a line in the L2 model's
+       error range and a store to each of the three lines in M. The L2 model
+       holds the grant of A for 150 cycles (``grant_hold``), so the failing
+       GetM of the younger epoch's first store is answered while A waits.
+       Another agent then reads the three lines of the younger epoch.
+     - No store of the younger epoch reaches the L1 before the store to A.
+       Each of the three lines read back before A's grant must hold its value
+       from before the younger epoch's store. The store to the failing line
+       is dropped, the final memory matches the reference model, and
+       ``evt_store_error`` counts each failing GetM once. At least 8 rounds
+       must read a line back before A's grant.
+   * - ``sfence_flush_waiting``
+     - 16 rounds of an SFENCE.VMA alone at the head with four loads behind
+       it. The L2 TLB model raises ``sfence_req_ready`` in 5% of the cycles
+       and completes a fence 20 to 30 cycles after taking it. The core model
+       flushes the loads behind the SFENCE.VMA twice while its request waits
+       and once after it is taken, each flush at least three cycles after the
+       one before.
+     - ``sfence_req_valid`` stays high until ``sfence_req_ready`` takes the
+       request, which is taken exactly once, and ``nonspec_busy`` stays high
+       from the cycle after the request until the completion. At least 8
+       SFENCE.VMA must take both flushes while their request waits.
 
 Program traces
 --------------

@@ -161,6 +161,9 @@ module flg_l2_model
   int                                 upgrade_percent = 0;
   int                                 agent_put_percent = 0;
 
+  // Cycle until which a Get for the line is not served, set by tests to hold a grant back
+  logic           [             63:0] get_hold_until                    [     line_t];
+
   // Set by the testbench for each Get id whose L1 still holds its line in S
   bit                                 upgrade_held                      [  NUM_HARTS] [GetIds];
 
@@ -535,6 +538,7 @@ module flg_l2_model
     case (request.opcode)
       REQ_GET_S, REQ_GET_M: begin
         if (line_txn.exists(line)) return 1'b0;
+        if (get_hold_until.exists(line) && get_hold_until[line] > cycle) return 1'b0;
         number = start_transaction(
             request.opcode == REQ_GET_M ? TXN_GET_M : TXN_GET_S,
             hart,

@@ -264,6 +264,7 @@ module flg_tb_core
   `include "flg_tb_race_core.svh"
   `include "flg_tb_sweep_core.svh"
   `include "flg_tb_flush_core.svh"
+  `include "flg_tb_corner_core.svh"
 
   // Reset state
   function automatic void clear_state();
@@ -574,6 +575,7 @@ module flg_tb_core
     observe_race();
     observe_drain();
     observe_sweep();
+    observe_corner();
   endfunction
 
   function automatic void record_latency(int slot);
@@ -634,6 +636,7 @@ module flg_tb_core
     int chosen;
     int chosen_slot;
     flush_request_t request;
+    if (corner_flush()) return 1'b1;
     if (nonspec_busy) return 1'b0;
     if (run_csr_op()) return 1'b1;
     if (race_flush()) return 1'b1;
@@ -786,6 +789,7 @@ module flg_tb_core
       if (!ready || blocked) break;
       check_race_commit(0);
       note_drain_commit(0);
+      check_corner_commit(0);
       check_commit(0);
       if (flg_tb_program_pkg::program_trace != null)
         flg_tb_program_pkg::program_trace.update_reference(env, rob[0].prog_index);
@@ -1449,6 +1453,7 @@ module flg_tb_core
     summarize_race();
     summarize_sweep();
     summarize_flush();
+    summarize_corner();
   endfunction
 
 endmodule

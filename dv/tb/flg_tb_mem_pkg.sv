@@ -42,6 +42,16 @@ package flg_tb_mem_pkg;
   localparam int CHECK_SWEEP_HOLD = 23;
   localparam int CHECK_SWEEP_STORE = 24;
   localparam int CHECK_SWEEP_CLOSE = 25;
+  localparam int CHECK_ERROR_LOAD = 26;
+  localparam int CHECK_ERROR_STREAM = 27;
+  localparam int CHECK_EXPOSE_LATE = 28;
+  localparam int CHECK_EXPOSE_ORDER = 29;
+  localparam int CHECK_EXPOSE_NAMED = 30;
+  localparam int CHECK_EXPOSE_YOUNGER = 31;
+  localparam int CHECK_EPOCH_OLDER = 32;
+  localparam int CHECK_EPOCH_ERROR = 33;
+  localparam int CHECK_EPOCH_YOUNGER = 34;
+  localparam int CHECK_SFENCE_HELD = 35;
 
   // One CSR access of a setup or of a CSR instruction in the program
   typedef struct {

@@ -593,6 +593,7 @@ package flg_tb_pkg;
       read_race_knobs();
       read_sweep_knobs();
       read_flush_knobs();
+      read_corner_knobs();
       tables = new(knobs.mode == 2 ? 4 : 3);
     endfunction
 
@@ -633,6 +634,10 @@ package flg_tb_pkg;
         "lq_sweep": build_lq_sweep();
         "sq_sweep": build_sq_sweep();
         "flush_full": build_flush_full();
+        "error_cancel": build_error_cancel();
+        "fence_expose": build_fence_expose();
+        "epoch_error": build_epoch_error();
+        "sfence_hold": build_sfence_hold();
         default: begin
           if (singlehart_scenario()) build_singlehart();
           else build_random(knobs.ops);
@@ -1723,6 +1728,7 @@ package flg_tb_pkg;
     `include "flg_tb_race_work.svh"
     `include "flg_tb_sweep_work.svh"
     `include "flg_tb_flush_work.svh"
+    `include "flg_tb_corner_work.svh"
 
     // Read back every stored doubleword at the end
     function void build_readback();

@@ -985,6 +985,7 @@ module flg_tb_top
   `include "flg_tb_race_top.svh"
   `include "flg_tb_sweep_top.svh"
   `include "flg_tb_flush_top.svh"
+  `include "flg_tb_corner_top.svh"
 
   function automatic void finish_run(string reason);
     longint clean_evictions;
@@ -992,6 +993,7 @@ module flg_tb_top
     if (flg_tb_program_pkg::program_trace != null) flg_tb_program_pkg::program_trace.summarize(env);
     print_figures();
     print_singlehart_figures();
+    print_corner_figures();
     $display(
         "events: %0d load passes, %0d completions, %0d replays, %0d bank conflicts, %0d way mispredicts",
         loads_issued, loads_completed, replays, bank_conflicts, mispredicts);
@@ -1159,7 +1161,8 @@ module flg_tb_top
     l2.agent_put_percent = knobs.agent_put_pct;
 
     // Keep every byte of a directed invalidation too, so memory stays what the reference model holds
-    if (knobs.test inside {"inval_window", "flush_race", "sb_drain_race", "lq_sweep", "sq_sweep"})
+    if (knobs.test inside {"inval_window", "flush_race", "sb_drain_race", "lq_sweep", "sq_sweep",
+                           "fence_expose", "epoch_error"})
       l2.agent_change_percent = 0;
     load_l2_memory();
 
