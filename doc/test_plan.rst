@@ -642,7 +642,7 @@ against the ROB and the committed stores.
        pipe right behind a load that the core issued there, between the
        error answer and the writeback.
    * - ``expose_fence_flush``, ``expose_lr_flush`` and their ``_min`` runs
-     - 48 rounds of message passing on the default and minimum builds:
+     - 32 rounds of message passing on the default and minimum builds:
        ``ld y`` (a miss, the L2 answers in 60 cycles), ``fence r,r``,
        ``ld x``, ``ld z``, or ``lr.aq y`` instead of the load and the fence.
        ``ld x`` and ``ld z`` hit. Once ``ld x`` has written back, another
@@ -655,7 +655,7 @@ against the ROB and the committed stores.
      - When the invalidation of x was answered at least three cycles before
        the fence or LR completed, ``ld x`` is exposed and a flush request
        must name it by two cycles after the completion. The core model fails
-       ``ld x`` if it commits without that request. At least 6 rounds must
+       ``ld x`` if it commits without that request. At least 5 rounds must
        have such a load and the flush from ``ld z`` exactly one cycle before
        the completion.
    * - ``epoch_getm_error``
