@@ -583,6 +583,8 @@ module flg_lq_replay_formal
       end
       assert (occupancy <= (LqIndexWidth + 1)'(LQ_ENTRIES));
       assert (lq_free_count == LqCountWidth'((LqIndexWidth + 1)'(LQ_ENTRIES) - occupancy));
+      // Parks are tied off here, so no load is ever parked
+      a_none_parked : assert (u_lq.u_dependence.parked_q == '0);
       a_record_matches : assert (!waiting_q || record_matches);
       a_woken_waits : assert (!woken_q || waiting_q);
     end
