@@ -1611,6 +1611,8 @@ Where requests meet
        protocol, MSHR allocation)
    * - A snoop to a line in a writeback entry
      - Answered from the writeback entry with data
+   * - A snoop to a line held in E and a store-buffer or atomic write to that line
+     - A write taken before the snoop's tag probe is answered makes the line M, and the snoop is answered with data. A later write waits until the snoop has written the line state, and the snoop is answered with ``SRESP_ACK``
    * - A Get for a line whose PutM is pending
      - Sent only after the Put acknowledgement
    * - A flush and a load writeback in the same cycle

@@ -200,6 +200,7 @@ module flg_dcache
       .state_way           (fill.state_way),
       .state_value         (fill.state_value),
       .probe_take          (fill.probe_valid && fill.probe_ready),
+      .probe_snoop         (fill.probe_snoop),
       .probe_pair          (fill.probe_set[SET_WIDTH-2:0]),
       .victim_take         (victim_take),
       .victim_set          (fill.victim_set),

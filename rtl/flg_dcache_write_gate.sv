@@ -31,6 +31,7 @@ module flg_dcache_write_gate
     input logic [WAY_WIDTH-1:0] state_way,
     input logic [          2:0] state_value,
     input logic                 probe_take,
+    input logic                 probe_snoop,
     input logic [SET_WIDTH-2:0] probe_pair,
     input logic                 victim_take,
     input logic [SET_WIDTH-1:0] victim_set,
@@ -89,19 +90,27 @@ module flg_dcache_write_gate
   // on that answer's lock flag, and in the cycle after, in which the snoop writes the line
   // state, because the merge write two cycles later would land in a line already taken away.
   logic                 fill_probe_q;
+  logic                 snoop_probe_q;
   logic [SET_WIDTH-2:0] fill_probe_pair_q;
   logic                 fill_probe_late_q;
   logic [SET_WIDTH-2:0] fill_probe_late_pair_q;
   logic                 merge_locked;
+  logic                 write_locked;
+  logic                 write_taken_away;
 
   assign merge_locked = lock_valid && lock_set == merge_set && lock_way == merge_way;
+  assign write_locked = lock_valid && lock_set == write_set && lock_way == write_way;
+  assign write_taken_away = state_valid && state_write_state && state_set == write_set &&
+      state_way == write_way && state_value != LINE_EXCLUSIVE && state_value != LINE_MODIFIED;
 
   always_ff @(posedge clk) begin
     if (rst) begin
       fill_probe_q      <= 1'b0;
+      snoop_probe_q     <= 1'b0;
       fill_probe_late_q <= 1'b0;
     end else begin
       fill_probe_q      <= probe_take;
+      snoop_probe_q     <= probe_take && probe_snoop;
       fill_probe_late_q <= fill_probe_q;
     end
   end
@@ -159,6 +168,15 @@ module flg_dcache_write_gate
         if (place_set_q[place] == merge_set && place_way_q[place] == merge_way) merge_owned = 1'b1;
       end
     end
+
+    // Keep store writes off a line from a snoop's probe answer to its state write
+    // The snoop answers with data only for a line it found in M, so a write that turned E
+    // into M in those two cycles would be lost. A line the atomics hold is answered as
+    // locked, and the snoop then probes again instead of writing the state.
+    if (!write_locked && snoop_probe_q && fill_probe_pair_q == write_set[SET_WIDTH-2:0]) begin
+      write_owned = 1'b0;
+    end
+    if (write_taken_away) write_owned = 1'b0;
   end
 
   always_comb begin

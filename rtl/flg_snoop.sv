@@ -203,10 +203,7 @@ module flg_snoop
             new_state <= target_state;
             lose_ownership <= (opcode == SNOOP_INVALIDATE) ||
                 (probe_resp_state == LINE_EXCLUSIVE) || (probe_resp_state == LINE_MODIFIED);
-            // Read E lines too, because a store-buffer write can turn E into M before the
-            // state write, and the data read after it then carries that store
-            with_data <= present &&
-                ((probe_resp_state == LINE_MODIFIED) || (probe_resp_state == LINE_EXCLUSIVE));
+            with_data <= present && (probe_resp_state == LINE_MODIFIED);
             writeback_id <= writeback_match_id;
             if (present && probe_resp_locked) begin
               // Retry a locked line until its lock clears

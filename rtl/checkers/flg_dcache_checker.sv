@@ -66,7 +66,19 @@ module flg_dcache_checker
     input logic                                 fill_ready,
     input logic                                 read_ready,
     input logic                                 state_ready,
-    input logic [LOAD_PIPES-1:0]                ag_grant
+    input logic [LOAD_PIPES-1:0]                ag_grant,
+
+    // Probe answers and state writes of miss handling and snoops
+    input logic                 probe_resp_hit,
+    input logic [SET_WIDTH-1:0] probe_resp_set,
+    input logic [WAY_WIDTH-1:0] probe_resp_way,
+    input logic [          2:0] probe_resp_state,
+    input logic                 probe_resp_locked,
+    input logic                 state_take,
+    input logic                 state_write_state,
+    input logic [SET_WIDTH-1:0] state_set,
+    input logic [WAY_WIDTH-1:0] state_way,
+    input logic [          2:0] state_value
 );
 
   function automatic logic [2:0] state_at(input logic [SET_WIDTH-1:0] set,
@@ -229,6 +241,51 @@ module flg_dcache_checker
   a_reserve_after_merge :
   assert property (@(posedge clk) disable iff (rst) reserve_now_valid_q |-> $past(merge_take, 2));
 
+  // A store write never lands in the cycle that a state write takes its line out of E or M
+  a_write_meets_state_owned :
+  assert property (@(posedge clk) disable iff (rst)
+      write_take && state_take && state_write_state && write_set == state_set &&
+      write_way == state_way |-> state_value inside {LINE_EXCLUSIVE, LINE_MODIFIED})
+  else $error("dcache: a store write met the state write that took its line away");
+
+  // Follow a snoop's probe answer for a clean line in E to its state write
+  logic                 snoop_probe_q;
+  logic                 clean_answer_q;
+  logic [SET_WIDTH-1:0] clean_set_q;
+  logic [WAY_WIDTH-1:0] clean_way_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      snoop_probe_q  <= 1'b0;
+      clean_answer_q <= 1'b0;
+    end else begin
+      snoop_probe_q <= probe_valid && probe_ready && probe_snoop;
+      clean_answer_q <= snoop_probe_q && fill_probe_q && probe_resp_hit && !probe_resp_locked &&
+          probe_resp_state == LINE_EXCLUSIVE;
+    end
+    clean_set_q <= probe_resp_set;
+    clean_way_q <= probe_resp_way;
+  end
+
+  // Keep that line clean up to and through the state write, which follows the answer directly,
+  // so the snoop's answer without data is right
+  a_snoop_state_follows :
+  assert property (@(posedge clk) disable iff (rst)
+      clean_answer_q |-> state_take && state_set == clean_set_q && state_way == clean_way_q)
+  else $error("dcache: no state write in the cycle after a snoop's probe answer");
+
+  logic [2:0] clean_state;
+  logic       clean_line_written;
+
+  assign clean_state = state_at(clean_set_q, clean_way_q);
+  assign clean_line_written = clean_state != LINE_EXCLUSIVE ||
+      write_take && write_set == clean_set_q && write_way == clean_way_q;
+
+  a_snoop_line_clean :
+  assert property (@(posedge clk) disable iff (rst) clean_answer_q |-> !clean_line_written)
+  else
+    $error("dcache: a store write dirtied a line between a snoop probe answer and its state write");
+
   // Nothing is ready in reset
   a_quiet_in_reset :
   assert property (@(posedge clk)
@@ -290,5 +347,15 @@ bind flg_dcache flg_dcache_checker #(
     .fill_ready         (fill.fill_ready),
     .read_ready         (fill.read_ready),
     .state_ready        (fill.state_ready),
-    .ag_grant           (ag_grant)
+    .ag_grant           (ag_grant),
+    .probe_resp_hit     (fill.probe_resp_hit),
+    .probe_resp_set     (fill.probe_resp_set),
+    .probe_resp_way     (fill.probe_resp_way),
+    .probe_resp_state   (fill.probe_resp_state),
+    .probe_resp_locked  (fill.probe_resp_locked),
+    .state_take         (state_take),
+    .state_write_state  (fill.state_write_state),
+    .state_set          (fill.state_set),
+    .state_way          (fill.state_way),
+    .state_value        (fill.state_value)
 );

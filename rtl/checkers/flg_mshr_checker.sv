@@ -47,6 +47,13 @@ module flg_mshr_checker
     input logic [EntryIdWidth-1:0] fill_pick,
     input logic                    snoop_read_taken,
 
+    input logic                          snoop_probe_resp,
+    input logic                          probe_resp_hit,
+    input logic [                   2:0] probe_resp_state,
+    input logic                          probe_resp_locked,
+    input logic                          snoop_resp_valid,
+    input logic [SRESP_OPCODE_WIDTH-1:0] snoop_resp_opcode,
+
     input logic                       alloc_valid,
     input logic [  MSHR_ID_WIDTH-1:0] alloc_mshr_id,
     input logic [LINE_ADDR_WIDTH-1:0] alloc_line
@@ -296,6 +303,33 @@ module flg_mshr_checker
   else $error("flg_mshr: urgent fill port loses more than 3 cycles before it empties");
 
   // Check snoop responses
+  // Remember what the head snoop's last probe found. The L1 keeps a line it found in E clean
+  // until the snoop's state write, so the answer carries data exactly for a line found in M.
+  logic snoop_found_clean;
+  logic snoop_found_dirty;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      snoop_found_clean <= 1'b0;
+      snoop_found_dirty <= 1'b0;
+    end else if (snoop_probe_resp) begin
+      snoop_found_clean <= probe_resp_hit && !probe_resp_locked &&
+          probe_resp_state inside {LINE_SHARED, LINE_EXCLUSIVE};
+      snoop_found_dirty <= probe_resp_hit && !probe_resp_locked &&
+          probe_resp_state == LINE_MODIFIED;
+    end
+  end
+
+  a_snoop_clean_no_data :
+  assert property (@(posedge clk) disable iff (rst)
+      snoop_resp_valid && snoop_found_clean |-> snoop_resp_opcode == SRESP_ACK)
+  else $error("flg_mshr: snoop of a line held in S or E answered with data");
+
+  a_snoop_dirty_data :
+  assert property (@(posedge clk) disable iff (rst)
+      snoop_resp_valid && snoop_found_dirty |-> snoop_resp_opcode == SRESP_ACK_DATA)
+  else $error("flg_mshr: snoop of a line held in M answered without data");
+
   a_snoop_response_expected :
   assert property (@(posedge clk) disable iff (rst)
       (srsp_valid && (srsp_opcode != SRESP_GRANT_ACK)) |-> (snoop_count != '0))
@@ -357,43 +391,49 @@ endmodule
 bind flg_mshr flg_mshr_checker #(
     .MSHR_COUNT(MSHR_COUNT)
 ) u_flg_mshr_checker (
-    .clk             (clk),
-    .rst             (rst),
-    .creq_valid      (creq_valid),
-    .creq_ready      (creq_ready),
-    .creq_opcode     (creq_opcode),
-    .creq_id         (creq_id),
-    .creq_addr       (creq_addr),
-    .creq_beat       (creq_beat),
-    .creq_data       (creq_data),
-    .cresp_valid     (cresp_valid),
-    .cresp_ready     (cresp_ready),
-    .cresp_opcode    (cresp_opcode),
-    .cresp_id        (cresp_id),
-    .cresp_beat      (cresp_beat),
-    .snp_valid       (snp_valid),
-    .snp_ready       (snp_ready),
-    .snp_line        (snp_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH]),
-    .srsp_valid      (srsp_valid),
-    .srsp_ready      (srsp_ready),
-    .srsp_opcode     (srsp_opcode),
-    .srsp_id         (srsp_id),
-    .srsp_addr       (srsp_addr),
-    .srsp_beat       (srsp_beat),
-    .srsp_data       (srsp_data),
-    .entry_busy      (entry_busy),
-    .entry_line      (entry_line),
-    .ack_pending     (ack_pending),
-    .ack_request     (ack_request),
-    .fill_valid      (dc.fill_valid),
-    .fill_ready      (dc.fill_ready),
-    .fill_urgent     (dc.fill_urgent),
-    .fill_release    (fill_release),
-    .fill_pick       (fill_pick),
-    .snoop_read_taken(snoop_read_grant),
-    .alloc_valid     (wake.alloc_valid),
-    .alloc_mshr_id   (wake.alloc_mshr_id),
-    .alloc_line      (wake.alloc_line)
+    .clk              (clk),
+    .rst              (rst),
+    .creq_valid       (creq_valid),
+    .creq_ready       (creq_ready),
+    .creq_opcode      (creq_opcode),
+    .creq_id          (creq_id),
+    .creq_addr        (creq_addr),
+    .creq_beat        (creq_beat),
+    .creq_data        (creq_data),
+    .cresp_valid      (cresp_valid),
+    .cresp_ready      (cresp_ready),
+    .cresp_opcode     (cresp_opcode),
+    .cresp_id         (cresp_id),
+    .cresp_beat       (cresp_beat),
+    .snp_valid        (snp_valid),
+    .snp_ready        (snp_ready),
+    .snp_line         (snp_addr[PA_WIDTH-1:LINE_OFFSET_WIDTH]),
+    .srsp_valid       (srsp_valid),
+    .srsp_ready       (srsp_ready),
+    .srsp_opcode      (srsp_opcode),
+    .srsp_id          (srsp_id),
+    .srsp_addr        (srsp_addr),
+    .srsp_beat        (srsp_beat),
+    .srsp_data        (srsp_data),
+    .entry_busy       (entry_busy),
+    .entry_line       (entry_line),
+    .ack_pending      (ack_pending),
+    .ack_request      (ack_request),
+    .fill_valid       (dc.fill_valid),
+    .fill_ready       (dc.fill_ready),
+    .fill_urgent      (dc.fill_urgent),
+    .fill_release     (fill_release),
+    .fill_pick        (fill_pick),
+    .snoop_read_taken (snoop_read_grant),
+    .snoop_probe_resp (snoop_probe_resp),
+    .probe_resp_hit   (dc.probe_resp_hit),
+    .probe_resp_state (dc.probe_resp_state),
+    .probe_resp_locked(dc.probe_resp_locked),
+    .snoop_resp_valid (snoop_resp_valid),
+    .snoop_resp_opcode(snoop_resp_opcode),
+    .alloc_valid      (wake.alloc_valid),
+    .alloc_mshr_id    (wake.alloc_mshr_id),
+    .alloc_line       (wake.alloc_line)
 );
 
 bind flg_mshr_entry flg_hold_checker #(
