@@ -258,22 +258,31 @@ directly when it has arrived. A fill beat normally gives way to the load pipes.
 The fill port counts the cycles in which its offered beat is not written, from
 the cycle it last stood empty, and after 8 such cycles it turns urgent. It
 stays urgent until it has no beat to offer. While it is urgent, its beats go
-ahead of the load pipes and no merge read is taken. From the first cycle in
+ahead of the load pipes and no merge read is taken, except an urgent merge read
+of the line that an atomic holds. From the first cycle in
 which an urgent beat is not written until the port empties, no new load is
 granted a data bank either, so that no merge write or re-read after a way
 mispredict can take the banks of a queued beat two cycles later.
 
-With these rules the fill port loses at most 3 cycles while it is urgent,
-however many beats are queued, so it loses at most 11 cycles in one busy spell
-and every fill beat is written at most 11 cycles after it is offered. Snoop
+A merge read of a held line is taken while the port is urgent when the urgent
+beat does not need its bank. An atomic writes its result in a later cycle of its
+own, so its merge read costs the port nothing and waits only for the beats that
+need its bank. A store-buffer merge read of a held line writes in the slot
+reserved two cycles later, which can cost the port one cycle. Once such a slot
+has been written in an urgent spell, no merge read is taken until the port
+empties.
+
+With these rules the fill port loses at most 4 cycles while it is urgent,
+however many beats are queued, so it loses at most 12 cycles in one busy spell
+and every fill beat is written at most 12 cycles after it is offered. Snoop
 data reads are left out of these figures. Each snoop read beat that takes a
 bank of a waiting fill beat adds one cycle, and the snoop unit reads at most
 two beats for each snoop, at least 7 cycles apart from the next snoop's.
 
-A grant's last beat therefore reaches its data banks within 2M + 13 cycles,
+A grant's last beat therefore reaches its data banks within 2M + 14 cycles,
 where M is the number of MSHRs: a cycle to raise the MSHR's fill request, a
 cycle to load the offer, at most 2(M - 1) beats of the other MSHRs, the two
-beats of its own and the 11 lost cycles. With the 64 cycles to the release of
+beats of its own and the 12 lost cycles. With the 64 cycles to the release of
 the acknowledgement, the sum stays under the 128-cycle limit at every MSHR
 count, and the rest is left for the snoop response channel.
 
@@ -286,29 +295,29 @@ count, and the rest is left for the snoop response channel.
      - Sum
      - Left for the channel
    * - 4
-     - 21
+     - 22
      - 64
-     - 85
-     - 43
+     - 86
+     - 42
    * - 8
-     - 29
+     - 30
      - 64
-     - 93
-     - 35
+     - 94
+     - 34
    * - 12
-     - 37
+     - 38
      - 64
-     - 101
-     - 27
+     - 102
+     - 26
    * - 16
-     - 45
+     - 46
      - 64
-     - 109
-     - 19
+     - 110
+     - 18
 
 Snoops lengthen the first column by their read beats. At 16 MSHRs at most 14
-snoop read beats fit into the 59 cycles that result, so the sum with snoops
-stays at or under 123 cycles.
+snoop read beats fit into the 60 cycles that result, so the sum with snoops
+stays at or under 124 cycles.
 
 Writebacks
 ~~~~~~~~~~

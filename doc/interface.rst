@@ -1025,7 +1025,8 @@ for 2 MSHRs and 4 L1 ways, and they hold when:
 
 A fill beat is not in that list, because the bank arbiter itself bounds it
 (see the Flagler-LSU coherence protocol, Fill writes). A merge read also waits
-while the fill port is urgent, which that rule bounds too.
+while the fill port is urgent, which that rule bounds too, except the merge read
+of a line that an atomic holds.
 
 An MSHR's busy time is the sum of the waits in the table, taken along its
 longest path: two tag probes and two victim choices (the line can change under
@@ -1054,7 +1055,7 @@ both fill beats, the install, the completion and the unlock.
    * - Get answer, each beat, from the grant
      - 8
    * - Fill beat write, each
-     - 13
+     - 14
    * - Install and unlock state writes, each
      - 4
    * - Announcement and wake, each
@@ -1068,7 +1069,7 @@ both fill beats, the install, the completion and the unlock.
    * - Own cycles of the completion, which include the acknowledgement hold
      - 63
 
-The sum is 665 cycles, so every MSHR frees within 665 cycles of its
+The sum is 667 cycles, so every MSHR frees within 667 cycles of its
 allocation. A writeback entry stays at most 142 cycles: 38 for its victim read,
 96 for its PutM behind the other 7 entries, and 8 for the acknowledgement. At
 other MSHR counts the arbitration waits grow with the count and no figure is

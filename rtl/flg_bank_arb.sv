@@ -74,6 +74,7 @@ module flg_bank_arb
     // Merge read, let through at an owned place away from a snoop
     input  logic                  merge_valid,
     input  logic                  merge_allowed,
+    input  logic                  merge_held,
     input  logic [ SET_WIDTH-1:0] merge_set,
     input  logic [ WAY_WIDTH-1:0] merge_way,
     input  logic [BANK_WIDTH-1:0] merge_bank,
@@ -106,6 +107,10 @@ module flg_bank_arb
   logic write_reserved;
   logic fill_draining;
   logic urgent_lost_q;
+  logic pass_open;
+  logic pass_next_q;
+  logic pass_now_q;
+  logic pass_spent_q;
   logic snoop_go;
   logic urgent_fill_go;
   logic urgent_write_go;
@@ -133,25 +138,45 @@ module flg_bank_arb
   assign write_mask = bank_bit(write_bank);
   assign merge_mask = bank_bit(merge_bank);
 
+  assign write_reserved = write_valid && reserve_now_valid && write_bank == reserve_now_bank;
+
   // Hold banks for re-reads and reserved merge writes
+  // An atomic's merge read reserves a slot that its write does not use, so a reserved bank is
+  // held only while the write is offered in it.
   always_comb begin
     reread_mask = '0;
     for (int pipe = 0; pipe < LOAD_PIPES; pipe++) begin
       if (reread_valid[pipe]) reread_mask |= bank_bit(reread_bank[pipe]);
     end
-    reserve_mask = reserve_now_valid ? bank_bit(reserve_now_bank) : '0;
+    reserve_mask = write_reserved ? bank_bit(reserve_now_bank) : '0;
   end
 
-  assign write_reserved = write_valid && reserve_now_valid && write_bank == reserve_now_bank;
-
-  // An urgent fill port holds off merge reads until it empties, and every new load from its
-  // first lost cycle on, because a merge write or a re-read two cycles on could take the bank
-  // of the next queued beat
-  assign fill_draining  = fill_valid && fill_urgent;
+  // An urgent fill port holds off merge reads until it empties, apart from the passes below,
+  // and every new load from its first lost cycle on, because a merge write or a re-read two
+  // cycles on could take the bank of the next queued beat
+  assign fill_draining = fill_valid && fill_urgent;
 
   always_ff @(posedge clk) begin
     if (rst || !fill_valid) urgent_lost_q <= 1'b0;
     else if (fill_urgent && !fill_ready) urgent_lost_q <= 1'b1;
+  end
+
+  // Let a merge read of a held line past the urgent port
+  // The read takes only a bank that the urgent beat leaves free. Its write slot two cycles
+  // later can cost the port one more cycle, so only one pass whose slot is written is allowed
+  // until the port empties. An atomic leaves its slot unwritten, so its passes cost nothing.
+  assign pass_open = merge_held && !pass_spent_q && !pass_next_q && !pass_now_q;
+
+  always_ff @(posedge clk) begin
+    if (rst) begin
+      pass_next_q <= 1'b0;
+      pass_now_q  <= 1'b0;
+    end else begin
+      pass_next_q <= merge_valid && merge_ready && fill_draining;
+      pass_now_q  <= pass_next_q;
+    end
+    if (rst || !fill_valid) pass_spent_q <= 1'b0;
+    else if (pass_now_q && write_reserved) pass_spent_q <= 1'b1;
   end
 
   // Grant snoop reads and urgent requests ahead of the load pipes
@@ -175,7 +200,8 @@ module flg_bank_arb
       urgent_write_go = 1'b1;
       taken |= write_mask;
     end
-    if (merge_valid && merge_urgent && !fill_draining && (merge_mask & taken) == '0) begin
+    if (merge_valid && merge_urgent && (!fill_draining || pass_open) &&
+        (merge_mask & taken) == '0) begin
       urgent_merge_go = 1'b1;
       taken |= merge_mask;
     end

@@ -107,6 +107,7 @@ module flg_dcache
   // Store write gate and merge write reservations
   logic                                                                 write_owned;
   logic                                                                 merge_allowed;
+  logic                                                                 merge_held;
   logic [StorePlaces-1:0][        SET_WIDTH-1:0]                        place_set_q;
   logic [StorePlaces-1:0][        WAY_WIDTH-1:0]                        place_way_q;
   logic [StorePlaces-1:0]                                               place_owned_q;
@@ -227,6 +228,10 @@ module flg_dcache
       .reserve_now_way_q   (reserve_now_way_q)
   );
 
+  // Mark a merge read of the line the atomics hold
+  assign merge_held = amo_lock.valid && amo_lock.set == store.merge_set &&
+      amo_lock.way == store.merge_way;
+
   // Bank arbitration
   flg_bank_arb #(
       .L1_WAYS(L1_WAYS)
@@ -281,6 +286,7 @@ module flg_dcache
       .write_ready       (store.write_ready),
       .merge_valid       (store.merge_valid),
       .merge_allowed     (merge_allowed),
+      .merge_held        (merge_held),
       .merge_set         (store.merge_set),
       .merge_way         (store.merge_way),
       .merge_bank        (store.merge_bank),

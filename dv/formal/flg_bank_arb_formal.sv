@@ -5,8 +5,8 @@ module flg_bank_arb_formal
 #(
     parameter  int L1_WAYS       = 4,
     parameter  int URGENT_CYCLES = 8,
-    parameter  int FILL_BOUND    = 12,
-    parameter  int URGENT_LOSSES = 3,
+    parameter  int FILL_BOUND    = 13,
+    parameter  int URGENT_LOSSES = 4,
     localparam int MacrosPerLane = L1_WAYS / 2,
     localparam int RowWidth      = SET_WIDTH + 1
 ) (
@@ -49,6 +49,8 @@ module flg_bank_arb_formal
     input logic                      write_urgent,
 
     input logic                  merge_valid,
+    input logic                  merge_allowed,
+    input logic                  merge_held,
     input logic [ SET_WIDTH-1:0] merge_set,
     input logic [ WAY_WIDTH-1:0] merge_way,
     input logic [BANK_WIDTH-1:0] merge_bank,
@@ -176,6 +178,8 @@ module flg_bank_arb_formal
       .write_urgent      (write_urgent),
       .write_ready       (write_ready),
       .merge_valid       (merge_valid),
+      .merge_allowed     (merge_allowed),
+      .merge_held        (merge_held),
       .merge_set         (merge_set),
       .merge_way         (merge_way),
       .merge_bank        (merge_bank),

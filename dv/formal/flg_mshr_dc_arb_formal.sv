@@ -6,13 +6,13 @@ module flg_mshr_dc_arb_formal
     parameter  int MSHR_COUNT   = 2,
     parameter  int LINE_BITS    = 4,
     parameter  int PORT_WAIT    = 2,
-    parameter  int FILL_WAIT    = 12,
-    parameter  int URGENT_LOSSES = 3,
+    parameter  int FILL_WAIT    = 13,
+    parameter  int URGENT_LOSSES = 4,
     parameter  int PROBE_BOUND  = 4,
     parameter  int ANSWER_BOUND = 2,
     parameter  int VICTIM_BOUND = 7,
     parameter  int STATE_BOUND  = 5,
-    parameter  int FILL_BOUND   = 14,
+    parameter  int FILL_BOUND   = 15,
     localparam int EntryIdWidth = $clog2(MSHR_COUNT),
     localparam int WbIdWidth    = $clog2(WRITEBACK_ENTRIES)
 ) (

@@ -11,7 +11,7 @@ module flg_mshr_formal
     parameter  int                         GRANT_BOUND   = 16,
     parameter  int                         ANSWER_BOUND  = 24,
     parameter  logic [LINE_ADDR_WIDTH-1:0] LINE_MASK     = '1,
-    parameter  int                         BUSY_BOUND    = 665,
+    parameter  int                         BUSY_BOUND    = 667,
     localparam int                         LqIndexWidth  = $clog2(LQ_ENTRIES),
     localparam int                         WbIdWidth     = $clog2(WRITEBACK_ENTRIES),
     localparam int                         EntryIdWidth  = $clog2(MSHR_COUNT),

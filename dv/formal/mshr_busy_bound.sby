@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -G LINE_MASK=195 -G BUSY_BOUND=665 --top flg_mshr_formal flg_pkg.sv flg_lsu_if.sv flg_mshr_entry.sv flg_mshr_alloc.sv flg_mshr_arb.sv flg_mshr_dc_arb.sv flg_fill_buffer.sv flg_writeback.sv flg_snoop.sv flg_coh_arb.sv flg_mshr_notify.sv flg_mshr_coh_port.sv flg_mshr.sv flg_mshr_formal.sv
+read_slang -G LINE_MASK=195 -G BUSY_BOUND=667 --top flg_mshr_formal flg_pkg.sv flg_lsu_if.sv flg_mshr_entry.sv flg_mshr_alloc.sv flg_mshr_arb.sv flg_mshr_dc_arb.sv flg_fill_buffer.sv flg_writeback.sv flg_snoop.sv flg_coh_arb.sv flg_mshr_notify.sv flg_mshr_coh_port.sv flg_mshr.sv flg_mshr_formal.sv
 prep -top flg_mshr_formal
 setundef -init -zero
 flatten

@@ -66,8 +66,8 @@ module flg_mshr_checker
   localparam logic [HoldWidth-1:0] AckHoldBound = 8'd64;
   localparam logic [HoldWidth-1:0] GrantAckBound = 8'd128;
   localparam logic [HoldWidth-1:0] FillAckBound = 8'd64;
-  localparam logic [HoldWidth-1:0] FillBeatBound = 8'd11;
-  localparam logic [HoldWidth-1:0] UrgentLossBound = 8'd3;
+  localparam logic [HoldWidth-1:0] FillBeatBound = 8'd12;
+  localparam logic [HoldWidth-1:0] UrgentLossBound = 8'd4;
 
   logic [            Ids-1:0]                      outstanding;
   logic [            Ids-1:0]                      grant_open;
@@ -173,7 +173,7 @@ module flg_mshr_checker
   end
 
   // Count a fill beat's wait for its banks, and the port's losses while urgent, leaving out
-  // cycles in which a snoop read takes a bank
+  // cycles in which a snoop read takes the banks of the beat's half
   always_ff @(posedge clk) begin
     if (rst || !fill_valid || fill_ready) begin
       beat_wait <= '0;
@@ -296,11 +296,11 @@ module flg_mshr_checker
   // Check the fill port's bound
   a_fill_beat_wait :
   assert property (@(posedge clk) disable iff (rst) beat_wait <= FillBeatBound)
-  else $error("flg_mshr: fill beat waits more than 11 cycles for its banks");
+  else $error("flg_mshr: fill beat waits more than 12 cycles for its banks");
 
   a_fill_urgent_losses :
   assert property (@(posedge clk) disable iff (rst) urgent_lost <= UrgentLossBound)
-  else $error("flg_mshr: urgent fill port loses more than 3 cycles before it empties");
+  else $error("flg_mshr: urgent fill port loses more than 4 cycles before it empties");
 
   // Check snoop responses
   // Remember what the head snoop's last probe found. The L1 keeps a line it found in E clean
@@ -424,7 +424,7 @@ bind flg_mshr flg_mshr_checker #(
     .fill_urgent      (dc.fill_urgent),
     .fill_release     (fill_release),
     .fill_pick        (fill_pick),
-    .snoop_read_taken (snoop_read_grant),
+    .snoop_read_taken (snoop_read_grant && snoop_read_beat == dc.fill_beat),
     .snoop_probe_resp (snoop_probe_resp),
     .probe_resp_hit   (dc.probe_resp_hit),
     .probe_resp_state (dc.probe_resp_state),
