@@ -112,6 +112,12 @@ module flg_l2_model
     logic                    upgrade;
   } transaction_t;
 
+  typedef enum logic [1:0] {
+    GRANTED_S,
+    GRANTED_E,
+    GRANTED_M
+  } grant_state_e;
+
   typedef struct packed {
     logic                 owned;
     logic [HartWidth-1:0] owner;
@@ -160,9 +166,17 @@ module flg_l2_model
   int                                 put_error_percent = 0;
   int                                 upgrade_percent = 0;
   int                                 agent_put_percent = 0;
+  int                                 latency_max = 0;
+  bit                                 creq_closed = 1'b0;
 
   // Set by the testbench for each Get id whose L1 still holds its line in S
   bit                                 upgrade_held                      [  NUM_HARTS] [GetIds];
+
+  // Set by the testbench to check snoop answers of owned lines against their dirtiness. The
+  // testbench refreshes line_may_be_written before each edge for the line on srsp_addr: set when
+  // a store or atomic of the hart may have written the line since its grant.
+  bit                                 dirty_check                       [  NUM_HARTS];
+  bit                                 line_may_be_written               [  NUM_HARTS];
 
   // Results read by tests
   int                                 protocol_errors = 0;
@@ -175,6 +189,10 @@ module flg_l2_model
   int                                 getm_errors_sent = 0;
   int                                 uncached_write_errors_sent = 0;
   int                                 upgrades_sent = 0;
+  int                                 clean_owner_snoops = 0;
+  int                                 dirty_owner_snoops = 0;
+  int                                 grants_acknowledged = 0;
+  int                                 ack_wait_peak = 0;
   agent_write_t                       agent_log                         [          $];
   device_access_t                     device_log                        [          $];
   owner_write_t                       owner_log                         [          $];
@@ -211,6 +229,7 @@ module flg_l2_model
   int                                 put_open                          [hart_line_t];
   bit                                 put_permitted                     [hart_line_t];
   bit                                 writeback_answers                 [hart_line_t];
+  grant_state_e                       granted_state                     [hart_line_t];
   int                                 snoop_stall                       [  NUM_HARTS];
   int                                 resp_stall                        [  NUM_HARTS];
   logic           [             63:0] cycle;
@@ -227,11 +246,17 @@ module flg_l2_model
     void'($urandom(seed));
     cycle = '0;
     foreach (upgrade_held[hart, id]) upgrade_held[hart][id] = 1'b0;
+    foreach (dirty_check[hart]) begin
+      dirty_check[hart] = 1'b0;
+      line_may_be_written[hart] = 1'b0;
+    end
   end
 
   function automatic logic [63:0] due_delay();
     int delay;
-    delay = latency > 1 ? latency - 1 : 0;
+    delay = latency;
+    if (latency_max > latency) delay = int'($urandom_range(latency_max, latency));
+    delay = delay > 1 ? delay - 1 : 0;
     return 64'(delay);
   endfunction
 
@@ -719,6 +744,9 @@ module flg_l2_model
         end
         ack_pending[hart][id] = 1'b0;
         ids_in_use[hart][id]  = 1'b0;
+        grants_acknowledged++;
+        if (int'(cycle - ack_since[hart][id]) > ack_wait_peak)
+          ack_wait_peak = int'(cycle - ack_since[hart][id]);
         get_open.delete(key(hart, ack_line[hart][id]));
         if (transactions.exists(ack_txn[hart][id])) release_line(ack_txn[hart][id]);
       end
@@ -734,6 +762,7 @@ module flg_l2_model
             violation(hart, $sformatf(
                       "snoop response for line %h, oldest snoop is for %h", line, head.line));
           if (srsp_beat[hart]) violation(hart, "snoop response starts with beat 1");
+          check_dirtiness(hart, head, srsp_opcode[hart] == SRESP_ACK_DATA);
         end
         if (srsp_opcode[hart] == SRESP_ACK_DATA) begin
           if (!srsp_half[hart]) begin
@@ -755,6 +784,9 @@ module flg_l2_model
           end
         end
         void'(snooped[hart].pop_front());
+        if (head.opcode == SNOOP_INVALIDATE) granted_state.delete(key(hart, head.line));
+        else if (granted_state.exists(key(hart, head.line)))
+          granted_state[key(hart, head.line)] = GRANTED_S;
         if (transactions.exists(head.txn)) begin
           transactions[head.txn].waiting--;
           if (transactions[head.txn].waiting == 0) finish_snooping(head.txn);
@@ -765,8 +797,48 @@ module flg_l2_model
     endcase
   endfunction
 
+  // Answer with data exactly when the line is dirty: held in M, or in a writeback entry. A line
+  // granted in E counts as dirty once a store or atomic may have written it.
+  function automatic void check_dirtiness(input int hart, input snoop_t head, input bit with_data);
+    hart_line_t slot;
+    bit in_writeback;
+    slot = key(hart, head.line);
+    if (!dirty_check[hart] || !head.owner || !granted_state.exists(slot)) return;
+    in_writeback = writeback_answers.exists(slot);
+    case (granted_state[slot])
+      GRANTED_M: begin
+        dirty_owner_snoops++;
+        if (!with_data)
+          violation(hart, $sformatf(
+                    "%s of line %h held in M answered without data",
+                    head.opcode == SNOOP_INVALIDATE ? "invalidation" : "downgrade",
+                    head.line
+                    ));
+      end
+      GRANTED_E: begin
+        if (!line_may_be_written[hart] && !in_writeback) begin
+          clean_owner_snoops++;
+          if (with_data)
+            violation(hart, $sformatf(
+                      "%s of clean line %h held in E answered with data",
+                      head.opcode == SNOOP_INVALIDATE ? "invalidation" : "downgrade",
+                      head.line
+                      ));
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
   // Complete a response after its last beat
   function automatic void response_sent(input int hart, input response_t response);
+    if (response.grant && !response.error) begin
+      case (response.opcode)
+        RESP_DATA_E: granted_state[key(hart, response.line)] = GRANTED_E;
+        RESP_DATA_S: granted_state[key(hart, response.line)] = GRANTED_S;
+        default: granted_state[key(hart, response.line)] = GRANTED_M;
+      endcase
+    end
     if (response.grant) begin
       ack_pending[hart][int'(response.id)] = 1'b1;
       ack_line[hart][int'(response.id)] = response.line;
@@ -842,6 +914,9 @@ module flg_l2_model
     foreach (writeback_answers[slot])
     if (int'(slot[HartWidth+LINE_ADDR_WIDTH-1:LINE_ADDR_WIDTH]) == hart)
       writeback_answers.delete(slot);
+    foreach (granted_state[slot])
+    if (int'(slot[HartWidth+LINE_ADDR_WIDTH-1:LINE_ADDR_WIDTH]) == hart)
+      granted_state.delete(slot);
   endfunction
 
   // Queue an agent transaction on one line, started once the line is free
@@ -973,7 +1048,7 @@ module flg_l2_model
     // Drive the channels for the next cycle
     for (int hart = 0; hart < NUM_HARTS; hart++) begin
       if (rst[hart]) continue;
-      creq_ready[hart] <= !chance(creq_stall_percent);
+      creq_ready[hart] <= !creq_closed && !chance(creq_stall_percent);
       srsp_ready[hart] <= 1'b1;
 
       // Hold PutM and uncached write acknowledgements until a batch of them has gathered or the
