@@ -34,6 +34,18 @@ snoops or a test's counts cannot be read. A run of part of the list prints
 the sum without the check. The multi-hart tops do not count the LQ's searches
 and are left out.
 
+In every single-hart test the L2 model checks each snoop answer of a line that
+the hart owns against the line's dirtiness, as the snoop response table of the
+coherence protocol gives it. A line granted in M must be answered with
+``SRESP_ACK_DATA``. A line granted in E must be answered with ``SRESP_ACK``
+unless it is in a writeback entry or a committed store, an SC or an AMO in
+flight may have written it since its grant, because only then can the L1 hold
+it in M. The testbench tells the L2 model which lines may have been written.
+The multi-hart top does not, so it checks neither rule. In the sums of
+``evt_store_error``, a GetM error is counted as a store error unless an LR or
+AMO whose older operations are all done waits for that line, because an
+atomic's GetM error faults the atomic instead.
+
 Top-level tests
 ---------------
 
@@ -346,7 +358,7 @@ against the ROB and the committed stores.
        six have gathered or the oldest has waited 64 cycles, then sends them
        back to back (``resp_batch``).
      - The sum of ``evt_store_error`` equals the uncached stores that met an
-       error plus the PutM and GetM errors the L2 model sent. At least 20 error
+       error plus the PutM and store GetM errors the L2 model sent. At least 20 error
        acknowledgements follow one of the other kind in the next cycle.
    * - ``pma_map_*``, ``pma_split_bare``
      - Accesses to holes of the map and above it, and in ``pma_split_bare``
@@ -622,7 +634,52 @@ against the ROB and the committed stores.
        at least 20 issued loads must be discarded before their writeback, a
        flush must come within 32 cycles of a store's commit, so that
        committed stores are still draining, and a snoop must be accepted
-       while the LQ and the MSHRs are full.
+       while the LQ and the MSHRs are full. A flush must also come while a
+       store-buffer GetM is in flight, at least 20 discarded loads must be
+       executed again and committed with their values checked, at least 20
+       grants must be acknowledged within 300 cycles of a full-queue flush,
+       and at least 10 lines must be stored for the final memory check.
+   * - ``snoop_clean_e``, ``snoop_clean_e_min``
+     - 48 loads, each to a line of its own, and nothing else, so each line is
+       granted in E and never written. Between 1 and 40 cycles after each
+       grant's acknowledgement the other agent takes the line or reads it, by
+       turns, so the L1 gets a ``SNOOP_INVALIDATE`` or a ``SNOOP_DOWNGRADE``.
+     - Each snoop is answered with one ``SRESP_ACK`` and no data beat. At least
+       12 snoops of each kind must be answered, and the L2 model must check at
+       least 24 answers of clean owned lines.
+   * - ``atomic_getm_error``, ``atomic_getm_error_min``
+     - Loads, stores and atomics on good lines. A quarter of the operations
+       are LRs or AMOs, and every fourth of those goes to the page whose Gets
+       the L2 answers with an error.
+     - An AMO whose GetM meets an error writes back cause 7, and an LR cause 5.
+       ``evt_store_error`` stays 0. At least 3 AMO GetMs and 3 LR GetMs must
+       meet an error.
+   * - ``atomic_hold_fills``
+     - Three dispatches a cycle over 400 lines in four sets, so that fills
+       come back to back, with 75% loads, 15% stores and 10% AMOs and an L2
+       that answers in 2 cycles. With a chance of 100 in a thousand a cycle,
+       another agent reads or takes the line of the oldest AMO, once per AMO.
+     - The atomics checker bounds each hold at ``ATOMIC_HOLD_BOUND``. At the
+       ports, ``evt_snoop_wait`` must not stay high for more than
+       ``lsuctrl.LOCKOUT`` plus 24 cycles in a row. At least 10 AMO grants must
+       start within two cycles of another grant's data beat, and at least 5
+       snoops must be held by an atomic.
+   * - ``load_fault_mispredict_sv48``
+     - Random loads over Sv48 with 30% to faulting pages and ``WAYPRED_EN``
+       clear, so that loads claim faults that the DTLB keeps while their data
+       read takes the mispredict path.
+     - Every check of ``load_random``. At least 3 page faults must be written
+       back on a pipe that counted a way mispredict in the cycle before.
+   * - ``getm_wait_closed``, ``getm_wait_closed_min``, ``getm_wait_late``,
+       ``getm_wait_late_min``
+     - Three rounds of a store to a new line, whose operands come 30 cycles
+       late, followed by loads to as many new lines as there are MSHRs plus
+       8. In the closed tests the L2 model holds ``creq_ready`` low for 700
+       cycles from the first Get of each round. In the late tests it answers
+       each request 1,250 to 2,500 cycles after taking it.
+     - Every load value and the final memory match the reference model. At
+       least one committed store must wait more than 512 cycles from its
+       commit to its GetM.
 
 Program traces
 --------------

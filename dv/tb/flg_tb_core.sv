@@ -402,11 +402,15 @@ module flg_tb_core
         error($sformatf("writeback dest %0d for %s", wb_dest[p], describe(slot)));
       if (rob[slot].op.kind inside {KIND_LR, KIND_SC, KIND_AMO} && p != 0)
         error($sformatf("result of %s on writeback port %0d", describe(slot), p));
+      // An AMO whose GetM meets an error completes without the fault and reports it on its
+      // writeback alone, and the commit check compares that fault with the reference model
       if (rob[slot].op.kind inside {KIND_SC, KIND_AMO}) begin
         if (!rob[slot].address_done)
           error($sformatf("result of %s before its address completion", describe(slot)));
-        else if (wb_exception[p] != rob[slot].address_fault ||
-                 (wb_exception[p] && wb_cause[p] != rob[slot].address_cause))
+        else if (!(rob[slot].op.kind == KIND_AMO && !rob[slot].address_fault &&
+                   wb_exception[p] && wb_cause[p] == CAUSE_STORE_ACCESS) &&
+                 (wb_exception[p] != rob[slot].address_fault ||
+                  (wb_exception[p] && wb_cause[p] != rob[slot].address_cause)))
           error($sformatf(
                 "%s completed with exception %0d cause %0d, wrote back %0d cause %0d",
                 describe(
@@ -798,6 +802,7 @@ module flg_tb_core
       end
       note_written(rob[0].op);
       note_committed_singlehart(rob[0]);
+      note_flush_commit(rob[0]);
       note_sweep_commit(rob[0]);
       if (rob[0].op.timed) timed_committed++;
       lq_count += rob[0].has_lq;

@@ -593,6 +593,7 @@ package flg_tb_pkg;
       read_race_knobs();
       read_sweep_knobs();
       read_flush_knobs();
+      read_coherence_knobs();
       tables = new(knobs.mode == 2 ? 4 : 3);
     endfunction
 
@@ -633,6 +634,11 @@ package flg_tb_pkg;
         "lq_sweep": build_lq_sweep();
         "sq_sweep": build_sq_sweep();
         "flush_full": build_flush_full();
+        "snoop_clean": build_snoop_clean();
+        "atomic_error": build_atomic_error();
+        "atomic_hold": build_atomic_hold();
+        "getm_wait": build_getm_wait();
+        "fault_mispredict": build_fault_mispredict();
         default: begin
           if (singlehart_scenario()) build_singlehart();
           else build_random(knobs.ops);
@@ -1723,6 +1729,7 @@ package flg_tb_pkg;
     `include "flg_tb_race_work.svh"
     `include "flg_tb_sweep_work.svh"
     `include "flg_tb_flush_work.svh"
+    `include "flg_tb_coh_work.svh"
 
     // Read back every stored doubleword at the end
     function void build_readback();

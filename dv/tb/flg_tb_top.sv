@@ -981,6 +981,7 @@ module flg_tb_top
     endcase
   endfunction
 
+  `include "flg_tb_coh_top.svh"
   `include "flg_tb_top_sh.svh"
   `include "flg_tb_race_top.svh"
   `include "flg_tb_sweep_top.svh"
@@ -992,6 +993,8 @@ module flg_tb_top
     if (flg_tb_program_pkg::program_trace != null) flg_tb_program_pkg::program_trace.summarize(env);
     print_figures();
     print_singlehart_figures();
+    summarize_coherence();
+    summarize_flush_acks();
     $display(
         "events: %0d load passes, %0d completions, %0d replays, %0d bank conflicts, %0d way mispredicts",
         loads_issued, loads_completed, replays, bank_conflicts, mispredicts);
@@ -1071,15 +1074,15 @@ module flg_tb_top
                 ));
 
     // Every PutM, store GetM or uncached write that met an error is reported once, unless a
-    // reset dropped it
+    // reset dropped it. An atomic's GetM error faults the atomic and is no store error.
     if (env.knobs.reset_count == 0 && store_errors != longint'(
             l2.put_errors_sent + l2.getm_errors_sent + l2.uncached_write_errors_sent
-        ))
+        ) - atomic_getm_errors)
       env.error($sformatf(
-                "%0d store error events for %0d PutM, %0d GetM and %0d uncached write errors",
+                "%0d store error events for %0d PutM, %0d store GetM and %0d uncached write errors",
                 store_errors,
                 l2.put_errors_sent,
-                l2.getm_errors_sent,
+                longint'(l2.getm_errors_sent) - atomic_getm_errors,
                 l2.uncached_write_errors_sent
                 ));
     // Allow at most one full LQ search per accepted snoop
@@ -1157,6 +1160,7 @@ module flg_tb_top
     l2.put_error_percent = knobs.put_error_pct;
     l2.upgrade_percent = knobs.upgrade_pct;
     l2.agent_put_percent = knobs.agent_put_pct;
+    configure_coherence();
 
     // Keep every byte of a directed invalidation too, so memory stays what the reference model holds
     if (knobs.test inside {"inval_window", "flush_race", "sb_drain_race", "lq_sweep", "sq_sweep"})

@@ -527,13 +527,14 @@
     if (test == "io_mix") begin
       if (device_reads == 0 || device_writes == 0)
         env.error("no uncached read or write reached the device, so the scenario was not exercised");
-      if (store_errors != longint'(expected_store_errors) + l2.put_errors_sent + l2.getm_errors_sent)
+      if (store_errors != longint'(expected_store_errors) + l2.put_errors_sent + l2.getm_errors_sent -
+          atomic_getm_errors)
         env.error($sformatf(
-                  "%0d store errors signalled, %0d uncached stores, %0d PutMs and %0d GetMs met an error",
+                  "%0d store errors signalled, %0d uncached stores, %0d PutMs and %0d store GetMs met an error",
                   store_errors,
                   expected_store_errors,
                   l2.put_errors_sent,
-                  l2.getm_errors_sent
+                  longint'(l2.getm_errors_sent) - atomic_getm_errors
                   ));
       if (env.workload.io_errors != 0 && expected_store_errors == 0)
         env.error("no uncached store met an error, so the scenario was not exercised");

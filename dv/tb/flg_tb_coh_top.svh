@@ -1,0 +1,255 @@
+// Snoop answers, atomic errors, atomic holds and long GetM waits
+
+  typedef struct {
+    longint due;
+    logic [PA_WIDTH-1:0] line;
+    bit write;
+  } clean_snoop_t;
+
+  logic [PA_WIDTH-1:0] getm_line[int];
+  longint atomic_getm_errors;
+  int atomic_errors_of_kind[2];
+  logic [PA_WIDTH-1:0] clean_granted[int];
+  clean_snoop_t clean_due[$];
+  bit clean_asked[logic [PA_WIDTH-1:0]];
+  int clean_answered[2];
+  int clean_data_beats[2];
+  int clean_snoops_asked;
+  longint amo_grants;
+  longint amo_grants_in_fills;
+  longint grant_beat_cycle;
+  int snoop_wait_run;
+  int snoop_wait_peak;
+  int snoop_waits;
+  int snooped_amo = -1;
+  int amo_snoops;
+  logic [LOAD_PIPES-1:0] mispredict_before;
+  int fault_mispredicts;
+  int close_left;
+  int closures;
+  longint getm_wait_peak;
+  int getm_waits_over_bound;
+
+  localparam int GetmWaitBound = 512;
+
+  function automatic void configure_coherence();
+    l2.dirty_check[0] = 1'b1;
+    l2.latency_max = env.workload.l2_latency_max;
+
+    // Keep every byte of the testbench's own snoops, so memory stays what the reference holds
+    if (env.knobs.test inside {"snoop_clean", "atomic_error", "atomic_hold", "getm_wait"})
+      l2.agent_change_percent = 0;
+  endfunction
+
+  // Slot of the first atomic in the ROB on the line, or -1. Writers are AMOs and SCs, and the
+  // others are AMOs and LRs that have started, which needs every older operation done.
+  function automatic int atomic_of_line(logic [PA_WIDTH-1:0] line, bit any_writer);
+    access_result_t result;
+    bit older_done;
+    older_done = 1'b1;
+    foreach (core.rob[i]) begin
+      if (core.rob[i].op.kind inside {KIND_LR, KIND_AMO, KIND_SC} &&
+          (any_writer ? core.rob[i].op.kind != KIND_LR : core.rob[i].op.kind != KIND_SC &&
+           older_done)) begin
+        result = env.reference.check_atomic(core.rob[i].op.va, core.rob[i].op.size,
+                                            core.rob[i].op.kind);
+        if (line_of(result.pa) == line) return i;
+      end
+      older_done &= core.rob[i].done;
+    end
+    return -1;
+  endfunction
+
+  // A line may be dirty once a committed store or an atomic in flight may have written it
+  function automatic bit may_be_written(logic [PA_WIDTH-1:0] line);
+    if (core.written_lines.exists(line)) return 1'b1;
+    return atomic_of_line(line, 1'b1) >= 0;
+  endfunction
+
+  // Tell the L2 model whether the line of a snoop answer may be dirty
+  always @(negedge clk) begin
+    if (env != null) l2.line_may_be_written[0] = srsp_valid && may_be_written(line_of(srsp_addr));
+  end
+
+  always @(posedge clk) begin
+    int id;
+    int slot;
+    logic [PA_WIDTH-1:0] line;
+    clean_snoop_t snoop;
+    if (rst || env == null) begin
+      getm_line.delete();
+      clean_granted.delete();
+      clean_due.delete();
+      clean_asked.delete();
+      snoop_wait_run = 0;
+      mispredict_before = '0;
+      if (close_left > 0 && env != null) l2.creq_closed = 1'b0;
+      close_left = 0;
+    end else begin
+      id = int'(cresp_id);
+
+      // Attribute GetM errors to atomics, which run only with the store buffer empty
+      if (creq_valid && creq_ready && creq_opcode == REQ_GET_M) begin
+        getm_line[int'(creq_id)] = creq_addr;
+        if (core.store_commit_cycle.exists(creq_addr)) begin
+          if (cycle - core.store_commit_cycle[creq_addr] > getm_wait_peak)
+            getm_wait_peak = cycle - core.store_commit_cycle[creq_addr];
+          if (cycle - core.store_commit_cycle[creq_addr] > GetmWaitBound) getm_waits_over_bound++;
+        end
+      end
+      if (cresp_valid && cresp_ready && !cresp_beat && getm_line.exists(id) &&
+          cresp_opcode inside {RESP_DATA_S, RESP_DATA_E, RESP_DATA_M, RESP_UPGRADE}) begin
+        slot = atomic_of_line(getm_line[id], 1'b0);
+        if (slot >= 0 && cresp_error) begin
+          atomic_getm_errors++;
+          atomic_errors_of_kind[core.rob[slot].op.kind == KIND_LR]++;
+        end
+        if (slot >= 0 && !cresp_error && core.rob[slot].op.kind == KIND_AMO) begin
+          amo_grants++;
+          if (cycle - grant_beat_cycle <= 2) amo_grants_in_fills++;
+        end
+        getm_line.delete(id);
+      end
+      if (cresp_valid && cresp_ready &&
+          cresp_opcode inside {RESP_DATA_S, RESP_DATA_E, RESP_DATA_M})
+        grant_beat_cycle = cycle;
+
+      // Snoop every line granted in E once its grant is acknowledged, by turns with an
+      // invalidation and a downgrade
+      if (env.knobs.test == "snoop_clean") begin
+        if (cresp_valid && cresp_ready && !cresp_beat && !cresp_error &&
+            cresp_opcode == RESP_DATA_E && get_lines.exists(id))
+          clean_granted[id] = get_lines[id];
+        if (srsp_valid && srsp_ready && srsp_opcode == SRESP_GRANT_ACK &&
+            clean_granted.exists(int'(srsp_id))) begin
+          snoop.due = cycle + longint'(urange(1, env.workload.snoop_delay_max));
+          snoop.line = clean_granted[int'(srsp_id)];
+          snoop.write = clean_snoops_asked++ % 2 == 0;
+          clean_due.push_back(snoop);
+          clean_granted.delete(int'(srsp_id));
+        end
+        for (int i = clean_due.size() - 1; i >= 0; i--) begin
+          if (clean_due[i].due > cycle) continue;
+          l2.agent_request(clean_due[i].line[PA_WIDTH-1:LINE_OFFSET_WIDTH], clean_due[i].write);
+          clean_asked[clean_due[i].line] = clean_due[i].write;
+          clean_due.delete(i);
+        end
+        line = line_of(srsp_addr);
+        if (srsp_valid && srsp_ready && srsp_opcode != SRESP_GRANT_ACK &&
+            clean_asked.exists(line)) begin
+          if (!srsp_beat) clean_answered[clean_asked[line]]++;
+          if (srsp_opcode == SRESP_ACK_DATA) clean_data_beats[clean_asked[line]]++;
+          if (srsp_opcode == SRESP_ACK || srsp_beat) clean_asked.delete(line);
+          if (core.trace)
+            $display("[%0d] snoop answer %0d beat %0d for clean line %h", cycle, srsp_opcode,
+                     srsp_beat, line);
+        end
+      end
+
+      // Now and then take the line of the oldest AMO from the hart while the AMO waits or runs
+      if (env.workload.atomic_snoop > 0 && int'($urandom_range(999)) < env.workload.atomic_snoop) begin
+        foreach (core.rob[i]) begin
+          if (core.rob[i].op.kind != KIND_AMO) continue;
+          if (core.rob[i].prog_index != snooped_amo) begin
+            line = line_of(env.reference.check_atomic(core.rob[i].op.va, core.rob[i].op.size,
+                                                      KIND_AMO).pa);
+            l2.agent_request(line[PA_WIDTH-1:LINE_OFFSET_WIDTH], chance(50));
+            snooped_amo = core.rob[i].prog_index;
+            amo_snoops++;
+          end
+          break;
+        end
+      end
+
+      // Measure how long snoops wait for atomics
+      if (evt_snoop_wait) begin
+        if (snoop_wait_run == 0) snoop_waits++;
+        snoop_wait_run++;
+        if (snoop_wait_run > snoop_wait_peak) snoop_wait_peak = snoop_wait_run;
+      end else snoop_wait_run = 0;
+
+      // Count page faults written back by passes that mispredicted their way
+      for (int p = 0; p < LOAD_PIPES; p++) begin
+        if (wb_valid[p] && wb_exception[p] && wb_cause[p] == CAUSE_LOAD_PAGE_FAULT &&
+            mispredict_before[p])
+          fault_mispredicts++;
+      end
+      mispredict_before = evt_way_mispredict;
+
+      // Close the request channel for a while from the first miss of each round
+      if (env.workload.getm_close > 0) begin
+        if (close_left > 0) begin
+          close_left--;
+          if (close_left == 0) begin
+            l2.creq_closed = 1'b0;
+            if (core.trace) $display("[%0d] request channel open", cycle);
+          end
+        end else if (creq_valid && creq_opcode == REQ_GET_S && core.rob.size() > 0 &&
+                     core.rob[0].op.kind == KIND_STORE && !core.rob[0].done) begin
+          l2.creq_closed = 1'b1;
+          close_left = env.workload.getm_close;
+          closures++;
+          if (core.trace) $display("[%0d] request channel closed", cycle);
+        end
+      end
+    end
+  end
+
+  function automatic void summarize_coherence();
+    string test;
+    test = env.knobs.test;
+    $display(
+        "snoop answers: %0d owned clean lines and %0d lines held in M checked for data; grants: %0d acknowledged, at most %0d cycles after the last beat",
+        l2.clean_owner_snoops, l2.dirty_owner_snoops, l2.grants_acknowledged, l2.ack_wait_peak);
+    if (atomic_getm_errors > 0 || test == "atomic_error")
+      $display("atomics: %0d GetM errors, %0d of AMOs and %0d of LRs, %0d store error events",
+               atomic_getm_errors, atomic_errors_of_kind[0], atomic_errors_of_kind[1],
+               store_errors);
+    if (test == "snoop_clean") begin
+      $display(
+          "clean snoops: %0d asked; invalidations %0d answered with %0d data beats, downgrades %0d answered with %0d data beats",
+          clean_snoops_asked, clean_answered[1], clean_data_beats[1], clean_answered[0],
+          clean_data_beats[0]);
+      if (clean_data_beats[0] + clean_data_beats[1] > 0)
+        env.error($sformatf("%0d data beats answered snoops of clean lines held in E",
+                            clean_data_beats[0] + clean_data_beats[1]));
+      if (clean_answered[0] < env.knobs.rounds / 4 || clean_answered[1] < env.knobs.rounds / 4)
+        env.error("too few snoops of either kind met a clean line, so the scenario was not exercised");
+      if (l2.clean_owner_snoops < env.knobs.rounds / 2)
+        env.error($sformatf("the L2 model checked only %0d answers for clean owned lines",
+                            l2.clean_owner_snoops));
+    end
+    if (test == "atomic_error") begin
+      if (store_errors != 0)
+        env.error($sformatf("%0d store error events with no store in the error region",
+                            store_errors));
+      if (atomic_errors_of_kind[0] < 3 || atomic_errors_of_kind[1] < 3)
+        env.error("too few AMO or LR GetMs met an error, so the scenario was not exercised");
+    end
+    if (test == "atomic_hold") begin
+      $display(
+          "atomic hold: %0d AMO grants, %0d of them within two cycles of a fill beat; %0d snoops of AMO lines, %0d held by an atomic, at most %0d cycles",
+          amo_grants, amo_grants_in_fills, amo_snoops, snoop_waits, snoop_wait_peak);
+      if (amo_grants_in_fills < 10)
+        env.error("too few AMO grants came among fills, so the scenario was not exercised");
+      if (snoop_waits < 5)
+        env.error("too few snoops were held by an atomic, so the snoop wait was not measured");
+      if (snoop_wait_peak > int'(CTRL_LOCKOUT_RESET) + 2 * ATOMIC_HOLD_BOUND)
+        env.error($sformatf("a snoop was held %0d cycles by an atomic, more than LOCKOUT plus %0d",
+                            snoop_wait_peak, 2 * ATOMIC_HOLD_BOUND));
+    end
+    if (env.workload.min_fault_mispredicts > 0) begin
+      $display("page faults: %0d written back by passes with a way mispredict", fault_mispredicts);
+      if (fault_mispredicts < env.workload.min_fault_mispredicts)
+        env.error($sformatf("only %0d page faults met a way mispredict, %0d asked for",
+                            fault_mispredicts, env.workload.min_fault_mispredicts));
+    end
+    if (test == "getm_wait") begin
+      $display(
+          "GetM wait: %0d channel closures, longest wait from a store commit to its GetM %0d cycles, %0d waits over %0d",
+          closures, getm_wait_peak, getm_waits_over_bound, GetmWaitBound);
+      if (getm_waits_over_bound == 0)
+        env.error($sformatf("no committed store waited over %0d cycles for its GetM, so the scenario was not exercised",
+                            GetmWaitBound));
+    end
+  endfunction

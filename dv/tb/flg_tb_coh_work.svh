@@ -1,0 +1,157 @@
+// Clean snoops, atomic errors, atomic holds, kept faults and long GetM waits
+
+    int getm_close;
+    int l2_latency_max;
+    int amo_pct;
+    int min_fault_mispredicts;
+    int snoop_delay_max;
+    int atomic_snoop;
+
+    function void read_coherence_knobs();
+      snoop_delay_max = 40;
+      void'($value$plusargs("getm_close=%d", getm_close));
+      void'($value$plusargs("l2_latency_max=%d", l2_latency_max));
+      void'($value$plusargs("amo_pct=%d", amo_pct));
+      void'($value$plusargs("min_fault_mispredicts=%d", min_fault_mispredicts));
+      void'($value$plusargs("snoop_delay_max=%d", snoop_delay_max));
+      void'($value$plusargs("atomic_snoop=%d", atomic_snoop));
+    endfunction
+
+    // Line number n of the data pages, counted page by page, and its physical address
+    function logic [VA_WIDTH-1:0] numbered_line(int number);
+      return sweep_line((number / 64) % DATA_PAGES, number % 64);
+    endfunction
+
+    function logic [PA_WIDTH-1:0] numbered_physical_line(int number);
+      return data_page[(number/64)%DATA_PAGES] + PA_WIDTH'(64 * (number % 64));
+    endfunction
+
+    function prog_op_t atomic_op(mem_kind_e kind, logic [VA_WIDTH-1:0] va);
+      prog_op_t op;
+      op = blank_op(kind);
+      op.size = chance(50) ? SIZE_WORD : SIZE_DOUBLE;
+      op.amo_op = AMO_OP_WIDTH'(urange(0, 8));
+      op.aq = chance(30);
+      op.rl = chance(30);
+      op.data = {$urandom, $urandom};
+      op.va = va + VA_WIDTH'(8 * urange(0, 7));
+      op.base = op.va;
+      op.offset = '0;
+      return op;
+    endfunction
+
+    // One load to each of its own lines, nothing else, so every line is granted in E and stays
+    // clean. The testbench snoops each line once its grant is acknowledged.
+    function void build_snoop_clean();
+      prog_op_t op;
+      agent_lines = 0;
+      for (int round = 0; round < knobs.rounds; round++) begin
+        op = blank_op(KIND_LOAD);
+        op.size = mem_size_e'(urange(0, 3));
+        op.is_unsigned = op.size != SIZE_DOUBLE && chance(50);
+        set_address(op, numbered_line(3 * round) + VA_WIDTH'(8 * urange(0, 7)));
+        op.operand_delay = urange(0, knobs.issue_delay);
+        ops.push_back(op);
+      end
+    endfunction
+
+    // Loads, stores and atomics on good lines, with every fourth atomic an AMO or LR to the page
+    // whose Gets the L2 answers with an error
+    function void build_atomic_error();
+      logic [VA_WIDTH-1:0] error_line;
+      mem_kind_e kind;
+      int atomics;
+      error_line = VA_WIDTH'(ERROR_BASE);
+      if (translating()) begin
+        error_line = FAULT_VA + 64'h6000;
+        if (knobs.fault_pct == 0)
+          tables.map(error_line, ERROR_BASE, 0, FLAGS_RW | (effective_priv() == PRIV_U ? 8'h10 : 8'h00));
+      end
+      atomics = 0;
+      for (int i = 0; i < knobs.ops; i++) begin
+        if (!chance(amo_pct)) begin
+          ops.push_back(chance(knobs.store_pct) ? random_store() : random_load());
+          continue;
+        end
+        kind = chance(60) ? KIND_AMO : KIND_LR;
+        if (atomics++ % 4 == 0) ops.push_back(atomic_op(kind, error_line + VA_WIDTH'(64 * urange(0, 3))));
+        else ops.push_back(atomic_op(kind, good_lines[urange(0, good_lines.size()-1)]));
+      end
+    endfunction
+
+    // Mostly loads over many lines, with stores and AMOs on the same lines
+    function void build_atomic_hold();
+      logic [VA_WIDTH-1:0] line;
+      int roll;
+      for (int i = 0; i < knobs.ops; i++) begin
+        roll = urange(0, 99);
+        if (roll < amo_pct) begin
+          line = good_lines[urange(0, good_lines.size()-1)];
+          ops.push_back(atomic_op(KIND_AMO, line));
+        end else if (roll < amo_pct + knobs.store_pct) ops.push_back(random_store());
+        else ops.push_back(random_load());
+      end
+    endfunction
+
+    // Rounds of one store to a new line, whose operands come late, and more load misses to new
+    // lines than there are MSHRs, so that the loads hold every MSHR when the committed store asks
+    // for one
+    function void build_getm_wait();
+      prog_op_t op;
+      int next;
+      next = 0;
+      agent_lines = 0;
+      for (int round = 0; round < knobs.rounds; round++) begin
+        op = blank_op(KIND_STORE);
+        op.data = {$urandom, $urandom};
+        set_address(op, numbered_line(next) + VA_WIDTH'(8 * urange(0, 7)));
+        op.operand_delay = 30;
+        op.data_delay = 30;
+        op.barrier = 1'b1;
+        stored_words.push_back(op.va);
+        store_lines.push_back(numbered_physical_line(next++));
+        ops.push_back(op);
+        for (int i = 0; i < knobs.mshrs + 8; i++) begin
+          op = blank_op(KIND_LOAD);
+          set_address(op, numbered_line(next++) + VA_WIDTH'(8 * urange(0, 7)));
+          op.operand_delay = 0;
+          ops.push_back(op);
+        end
+      end
+    endfunction
+
+    // Faulting loads whose lines the hart also reads through good aliases. A page whose walk
+    // faults is answered with PPN 0, which the DTLB keeps with the fault, so its alias maps frame
+    // 0. A page with a permission fault keeps its own frame.
+    function void build_fault_mispredict();
+      localparam logic [VA_WIDTH-1:0] AliasVa = FAULT_VA + 64'h1_0000;
+      localparam int Kinds = 6;
+      logic [VA_WIDTH-1:0] fault_va[Kinds];
+      logic [PA_WIDTH-1:0] frame[Kinds];
+      logic [PTE_FLAGS_WIDTH-1:0] flags;
+      int pick;
+      prog_op_t op;
+      fault_va = '{FAULT_VA + 64'h0080, FAULT_VA + 64'h1040, FAULT_VA + 64'h20_0180,
+                   FAULT_VA + 64'h2080, FAULT_VA + 64'h4100, FAULT_VA + 64'h5140};
+      frame = '{'0, '0, '0, DATA_BASE + 56'h10_1000, DATA_BASE + 56'h10_3000,
+                DATA_BASE + 56'h10_4000};
+      flags = FLAGS_RW | (effective_priv() == PRIV_U ? 8'h10 : 8'h00);
+      for (int i = 0; i < Kinds; i++) begin
+        tables.map(AliasVa + VA_WIDTH'(i * 4096), frame[i], 0, flags);
+        if (i < 3) touched_lines.push_back(PA_WIDTH'(fault_va[i] & 64'hfc0));
+      end
+      for (int round = 0; round < knobs.rounds; round++) begin
+        pick = urange(0, Kinds - 1);
+        op = blank_op(KIND_LOAD);
+        set_address(op, AliasVa + VA_WIDTH'(pick * 4096) + (fault_va[pick] & 64'hfc0) +
+                    VA_WIDTH'(8 * urange(0, 7)));
+        op.barrier = round % 4 == 0;
+        ops.push_back(op);
+        for (int i = 0; i < 3; i++) begin
+          op = blank_op(KIND_LOAD);
+          set_address(op, fault_va[pick] + VA_WIDTH'(8 * urange(0, 7)));
+          op.operand_delay = urange(0, 12);
+          ops.push_back(op);
+        end
+      end
+    endfunction
