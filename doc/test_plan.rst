@@ -675,7 +675,7 @@ against the ROB and the committed stores.
      - Three rounds of a store to a new line, whose operands come 30 cycles
        late, followed by loads to as many new lines as there are MSHRs plus
        8. In the closed tests the L2 model holds ``creq_ready`` low for 700
-       cycles from the first Get of each round. In the late tests it answers
+       cycles from the dispatch of each round's store. In the late tests it answers
        each request 1,250 to 2,500 cycles after taking it.
      - Every load value and the final memory match the reference model. At
        least one committed store must wait more than 512 cycles from its

@@ -27,6 +27,7 @@
   int fault_mispredicts;
   int close_left;
   int closures;
+  int closed_store = -1;
   longint getm_wait_peak;
   int getm_waits_over_bound;
 
@@ -176,7 +177,8 @@
       end
       mispredict_before = evt_way_mispredict;
 
-      // Close the request channel for a while from the first miss of each round
+      // Close the request channel for a while from the dispatch of each round's store, so that
+      // no Get of the round is taken before it
       if (env.workload.getm_close > 0) begin
         if (close_left > 0) begin
           close_left--;
@@ -184,8 +186,9 @@
             l2.creq_closed = 1'b0;
             if (core.trace) $display("[%0d] request channel open", cycle);
           end
-        end else if (creq_valid && creq_opcode == REQ_GET_S && core.rob.size() > 0 &&
-                     core.rob[0].op.kind == KIND_STORE && !core.rob[0].done) begin
+        end else if (core.rob.size() > 0 && core.rob[0].op.kind == KIND_STORE &&
+                     !core.rob[0].done && core.rob[0].prog_index != closed_store) begin
+          closed_store = core.rob[0].prog_index;
           l2.creq_closed = 1'b1;
           close_left = env.workload.getm_close;
           closures++;
