@@ -665,11 +665,14 @@ against the ROB and the committed stores.
        start within two cycles of another grant's data beat, and at least 5
        snoops must be held by an atomic.
    * - ``load_fault_mispredict_sv48``
-     - Random loads over Sv48 with 30% to faulting pages and ``WAYPRED_EN``
-       clear, so that loads claim faults that the DTLB keeps while their data
-       read takes the mispredict path.
-     - Every check of ``load_random``. At least 3 page faults must be written
-       back on a pipe that counted a way mispredict in the cycle before.
+     - Sv48 with ``WAYPRED_EN`` clear. Each of 60 rounds loads a line through
+       a good alias, then loads three times from a faulting page at the same
+       page offset. A walk that faults answers with PPN 0, which the DTLB
+       keeps with the fault, so the aliases of those pages map frame 0. The
+       aliases of the pages with permission faults map their own frames.
+     - Every load value, cause and tval match the reference model. At least 3
+       page faults must be written back on a pipe that counted a way
+       mispredict in the cycle before.
    * - ``getm_wait_closed``, ``getm_wait_closed_min``, ``getm_wait_late``,
        ``getm_wait_late_min``
      - Three rounds of a store to a new line, whose operands come 30 cycles
