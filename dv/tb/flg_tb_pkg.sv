@@ -594,6 +594,7 @@ package flg_tb_pkg;
       read_sweep_knobs();
       read_flush_knobs();
       read_corner_knobs();
+      read_coherence_knobs();
       tables = new(knobs.mode == 2 ? 4 : 3);
     endfunction
 
@@ -638,6 +639,11 @@ package flg_tb_pkg;
         "fence_expose": build_fence_expose();
         "epoch_error": build_epoch_error();
         "sfence_hold": build_sfence_hold();
+        "snoop_clean": build_snoop_clean();
+        "atomic_error": build_atomic_error();
+        "atomic_hold": build_atomic_hold();
+        "getm_wait": build_getm_wait();
+        "fault_mispredict": build_fault_mispredict();
         default: begin
           if (singlehart_scenario()) build_singlehart();
           else build_random(knobs.ops);
@@ -1729,6 +1735,7 @@ package flg_tb_pkg;
     `include "flg_tb_sweep_work.svh"
     `include "flg_tb_flush_work.svh"
     `include "flg_tb_corner_work.svh"
+    `include "flg_tb_coh_work.svh"
 
     // Read back every stored doubleword at the end
     function void build_readback();
