@@ -224,6 +224,8 @@ module flg_lq
   logic [LQ_ENTRIES-1:0] entry_in_flight;
   logic [LQ_ENTRIES-1:0] entry_done;
   logic [LQ_ENTRIES-1:0] entry_handover;
+  logic [LQ_ENTRIES-1:0] entry_uncached;
+  logic [LQ_ENTRIES-1:0] entry_fault;
   // verilator lint_on UNUSEDSIGNAL
 
   // Gather the pipe ports
@@ -403,7 +405,9 @@ module flg_lq
       .entry_waiting      (entry_waiting),
       .entry_in_flight    (entry_in_flight),
       .entry_done         (entry_done),
-      .entry_handover     (entry_handover)
+      .entry_handover     (entry_handover),
+      .entry_uncached     (entry_uncached),
+      .entry_fault        (entry_fault)
   );
 
   // Resolve passes and step every entry

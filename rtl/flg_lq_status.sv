@@ -35,7 +35,9 @@ module flg_lq_status
     output logic [LQ_ENTRIES-1:0] entry_waiting,
     output logic [LQ_ENTRIES-1:0] entry_in_flight,
     output logic [LQ_ENTRIES-1:0] entry_done,
-    output logic [LQ_ENTRIES-1:0] entry_handover
+    output logic [LQ_ENTRIES-1:0] entry_handover,
+    output logic [LQ_ENTRIES-1:0] entry_uncached,
+    output logic [LQ_ENTRIES-1:0] entry_fault
 );
 
   localparam int ReplayCountWidth = $clog2(REPLAY_STARVE_LIMIT + 2);
@@ -78,6 +80,9 @@ module flg_lq_status
       entry_done[i] = control_q[i].state == ENTRY_DONE;
       entry_handover[i] = control_q[i].state == ENTRY_WAIT
           && control_q[i].wait_for.cause == WAIT_HANDOVER;
+      entry_uncached[i] = control_q[i].state == ENTRY_WAIT
+          && control_q[i].wait_for.cause == WAIT_UNCACHED;
+      entry_fault[i] = control_q[i].fault;
     end
   end
 

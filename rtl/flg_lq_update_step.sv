@@ -91,6 +91,7 @@ module flg_lq_update_step
       logic           pass_atomic_fault;
       logic           pass_alias2;
       logic           pass_wait_second;
+      logic           pass_keeps_fault;
       current = control_q[i];
       pass_update = wb_hit[1][i] ? update[1] : update[0];
       pass_alias = wb_hit[1][i] ? wb_alias_flip[1] : wb_alias_flip[0];
@@ -102,6 +103,9 @@ module flg_lq_update_step
       control_enable[i] = 1'b0;
       pass_marked = wb_hit[1][i] ? wb_mark[1] : wb_mark[0];
       pass_atomic_fault = wb_hit[1][i] ? wb_atomic_fault[1] : wb_atomic_fault[0];
+      // Keep an answered fault until a pass reports it. A pass that a way mispredict ahead of
+      // it cancels returns the entry to ready, and the answer is never given again.
+      pass_keeps_fault = current.fault && pass_update.state != ENTRY_DONE;
       result_enable[i] = 1'b0;
       result_from_atomic[i] = 1'b0;
 
@@ -125,10 +129,11 @@ module flg_lq_update_step
       end else if (wb_hit[0][i] || wb_hit[1][i]) begin
         control_next[i].state = pass_atomic ? ENTRY_ATOMIC : pass_update.state;
         control_next[i].wait_for = pass_update.wait_for;
-        control_next[i].fault = pass_atomic ? pass_atomic_fault : pass_update.fault;
+        control_next[i].fault = pass_atomic ? pass_atomic_fault :
+            pass_update.fault || pass_keeps_fault;
         control_next[i].checked = pass_update.checked;
         // An alias found for a split load's second part turns that part's set
-        control_next[i].wait_second = pass_wait_second;
+        control_next[i].wait_second = pass_keeps_fault ? current.wait_second : pass_wait_second;
         control_next[i].alias_flip = pass_alias ^ (pass_update.alias_toggle && !pass_wait_second);
         control_next[i].alias_flip2 = pass_alias2 ^ (pass_update.alias_toggle && pass_wait_second);
         control_next[i].split_clean = current.split_clean ||

@@ -25,6 +25,8 @@ module flg_lq_checker
     input logic [LQ_ENTRIES-1:0] entry_in_flight,
     input logic [LQ_ENTRIES-1:0] entry_done,
     input logic [LQ_ENTRIES-1:0] entry_handover,
+    input logic [LQ_ENTRIES-1:0] entry_uncached,
+    input logic [LQ_ENTRIES-1:0] entry_fault,
 
     input logic [LOAD_PIPES-1:0][  LQ_ENTRIES-1:0] pick_onehot,
     input logic [LOAD_PIPES-1:0]                   replay_valid,
@@ -44,7 +46,10 @@ module flg_lq_checker
     input logic                                             expose_valid,
     input logic [           LQ_ENTRIES-1:0]                 kill,
     input logic [           LQ_ENTRIES-1:0]                 commit_hit,
-    input logic [2**COMMIT_COUNT_WIDTH-1:0][LQ_ENTRIES-1:0] near_head
+    input logic [2**COMMIT_COUNT_WIDTH-1:0][LQ_ENTRIES-1:0] near_head,
+
+    input logic                    uncached_done_valid,
+    input logic [LqIndexWidth-1:0] uncached_done_lq_index
 );
 
   localparam logic [LqIndexWidth:0] LqEntriesWide = (LqIndexWidth + 1)'(LQ_ENTRIES);
@@ -102,6 +107,30 @@ module flg_lq_checker
         end
       end
     end
+  end
+
+  // Track answered faults
+  logic [LQ_ENTRIES-1:0] fault_pending;
+  logic [LQ_ENTRIES-1:0] fault_pending_q;
+  logic [LQ_ENTRIES-1:0] entry_settled;
+  logic [LQ_ENTRIES-1:0] uncached_answered_q;
+
+  // Entries that are neither waiting nor in flight are free, done or held by the atomics unit
+  assign entry_settled = ~(entry_waiting | entry_in_flight);
+  assign fault_pending = entry_fault & ~entry_settled;
+
+  // Note each load that the uncached path has answered, until it writes back or leaves
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < LQ_ENTRIES; i++) begin
+      if (rst || entry_settled[i]) uncached_answered_q[i] <= 1'b0;
+      else if (uncached_done_valid && uncached_done_lq_index == LqIndexWidth'(i))
+        uncached_answered_q[i] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst) fault_pending_q <= '0;
+    else fault_pending_q <= fault_pending;
   end
 
   // Dispatch
@@ -209,43 +238,65 @@ module flg_lq_checker
   assert property (@(posedge clk) disable iff (rst) expose_valid == |(exposed & ~kill))
   else $error("flg_lq: exposed load pick disagrees with the flush of this cycle");
 
+  // Answered faults
+  a_fault_kept :
+  assert property (@(posedge clk) disable iff (rst)
+      (fault_pending_q & ~fault_pending & ~entry_settled) == '0)
+  else
+    $error(
+        "flg_lq: fault of entries %h lost before its pass reported it",
+        fault_pending_q & ~fault_pending & ~entry_settled
+    );
+
+  a_uncached_answer_kept :
+  assert property (@(posedge clk) disable iff (rst) (uncached_answered_q & entry_uncached) == '0)
+  else
+    $error(
+        "flg_lq: entries %h wait for a second uncached read before writing back",
+        uncached_answered_q & entry_uncached
+    );
+
 endmodule
 
 bind flg_lq flg_lq_checker #(
     .LQ_ENTRIES(LQ_ENTRIES)
 ) u_flg_lq_checker (
-    .clk              (clk),
-    .rst              (rst),
-    .dispatch_ready   (dispatch_ready),
-    .dispatch_valid   (dispatch_valid),
-    .lq_take          (lq_take),
-    .flush_valid      (flush_valid),
-    .commit_lq_count  (commit_lq_count),
-    .head             (head_q),
-    .tail             (tail_q),
-    .free_count       (free_count_q),
-    .entry_free       (entry_free),
-    .entry_ready      (entry_ready),
-    .entry_waiting    (entry_waiting),
-    .entry_in_flight  (entry_in_flight),
-    .entry_done       (entry_done),
-    .entry_handover   (entry_handover),
-    .pick_onehot      (pick_onehot),
-    .replay_valid     (replay_valid),
-    .replay_index     (replay_index),
-    .wb_valid         (wb_valid),
-    .wb_lq_index      (wb_lq_index),
-    .wb_outcome       (wb_outcome),
-    .stage_valid      (stage_valid),
-    .stage_lq_index   (stage_lq_index),
-    .accept_hit       (accept_hit),
-    .violation_flagged(violation_flagged),
-    .violation_valid  (u_ordering.order_violation_valid),
-    .exposed          (u_ordering.u_mark.u_expose.exposed_q),
-    .expose_valid     (u_ordering.order_expose_valid),
-    .kill             (kill),
-    .commit_hit       (commit_hit),
-    .near_head        (u_ordering.u_mark.u_expose.near_head)
+    .clk                   (clk),
+    .rst                   (rst),
+    .dispatch_ready        (dispatch_ready),
+    .dispatch_valid        (dispatch_valid),
+    .lq_take               (lq_take),
+    .flush_valid           (flush_valid),
+    .commit_lq_count       (commit_lq_count),
+    .head                  (head_q),
+    .tail                  (tail_q),
+    .free_count            (free_count_q),
+    .entry_free            (entry_free),
+    .entry_ready           (entry_ready),
+    .entry_waiting         (entry_waiting),
+    .entry_in_flight       (entry_in_flight),
+    .entry_done            (entry_done),
+    .entry_handover        (entry_handover),
+    .entry_uncached        (entry_uncached),
+    .entry_fault           (entry_fault),
+    .pick_onehot           (pick_onehot),
+    .replay_valid          (replay_valid),
+    .replay_index          (replay_index),
+    .wb_valid              (wb_valid),
+    .wb_lq_index           (wb_lq_index),
+    .wb_outcome            (wb_outcome),
+    .stage_valid           (stage_valid),
+    .stage_lq_index        (stage_lq_index),
+    .accept_hit            (accept_hit),
+    .violation_flagged     (violation_flagged),
+    .violation_valid       (u_ordering.order_violation_valid),
+    .exposed               (u_ordering.u_mark.u_expose.exposed_q),
+    .expose_valid          (u_ordering.order_expose_valid),
+    .kill                  (kill),
+    .commit_hit            (commit_hit),
+    .near_head             (u_ordering.u_mark.u_expose.near_head),
+    .uncached_done_valid   (u_update.uncached_done_valid),
+    .uncached_done_lq_index(u_update.uncached_done_lq_index)
 );
 
 bind flg_lq flg_hold_checker #(
