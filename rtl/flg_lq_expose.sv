@@ -132,8 +132,7 @@ module flg_lq_expose
   assign expose_valid = !rst && expose_any && !expose_flushed && !expose_retired;
 
   // Keep the oldest marked load in a register. Leave out loads committed now, because a fence
-  // or atomic behind them can complete in the next cycle. Loads that a flush discards now need
-  // no mask, because the flush clears the register.
+  // or atomic behind them can complete in the next cycle.
   logic [CommitChoices-1:0][LQ_ENTRIES-1:0] choice_onehot;
   logic [CommitChoices-1:0][LqIndexWidth-1:0] choice_index;
   logic [CommitChoices-1:0] choice_any;
@@ -163,10 +162,23 @@ module flg_lq_expose
 
   logic                  oldest_valid_q;
   logic [LqPosWidth-1:0] oldest_pos_q;
+  logic                  choice_flushed;
+
+  // Drop the pick only when this cycle's flush discards it. A flush that keeps the load can
+  // come a cycle before the fence or atomic behind it completes, and that completion must
+  // still name the load. No younger marked load survives a flush of the oldest one.
+  assign choice_flushed = position_flushed(
+      flush_discards,
+      QUEUE_POS_MAX_WIDTH'(flush_lq_tail),
+      QUEUE_POS_MAX_WIDTH'({
+        choice_wrap[commit_lq_count], choice_index[commit_lq_count]
+      }),
+      LqIndexWidth
+  );
 
   always_ff @(posedge clk) begin
-    if (rst || flush_valid) oldest_valid_q <= 1'b0;
-    else oldest_valid_q <= choice_any[commit_lq_count];
+    if (rst) oldest_valid_q <= 1'b0;
+    else oldest_valid_q <= choice_any[commit_lq_count] && !choice_flushed;
     oldest_rob_id <= choice_rob_id[commit_lq_count];
     oldest_pos_q  <= {choice_wrap[commit_lq_count], choice_index[commit_lq_count]};
   end

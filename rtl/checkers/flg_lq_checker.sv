@@ -48,6 +48,10 @@ module flg_lq_checker
     input logic [           LQ_ENTRIES-1:0]                 commit_hit,
     input logic [2**COMMIT_COUNT_WIDTH-1:0][LQ_ENTRIES-1:0] near_head,
 
+    input logic [LQ_ENTRIES-1:0] completed,
+    input logic [LQ_ENTRIES-1:0] marked,
+    input logic                  oldest_marked,
+
     input logic                    uncached_done_valid,
     input logic [LqIndexWidth-1:0] uncached_done_lq_index
 );
@@ -109,10 +113,11 @@ module flg_lq_checker
     end
   end
 
-  // Track answered faults
+  // Track answered faults and the oldest marked load
   logic [LQ_ENTRIES-1:0] fault_pending;
   logic [LQ_ENTRIES-1:0] fault_pending_q;
   logic [LQ_ENTRIES-1:0] entry_settled;
+  logic                  oldest_expected_q;
   logic [LQ_ENTRIES-1:0] uncached_answered_q;
 
   // Entries that are neither waiting nor in flight are free, done or held by the atomics unit
@@ -129,8 +134,13 @@ module flg_lq_checker
   end
 
   always_ff @(posedge clk) begin
-    if (rst) fault_pending_q <= '0;
-    else fault_pending_q <= fault_pending;
+    if (rst) begin
+      fault_pending_q   <= '0;
+      oldest_expected_q <= 1'b0;
+    end else begin
+      fault_pending_q   <= fault_pending;
+      oldest_expected_q <= |(completed & marked & ~commit_hit & ~kill);
+    end
   end
 
   // Dispatch
@@ -238,6 +248,10 @@ module flg_lq_checker
   assert property (@(posedge clk) disable iff (rst) expose_valid == |(exposed & ~kill))
   else $error("flg_lq: exposed load pick disagrees with the flush of this cycle");
 
+  a_oldest_marked_kept :
+  assert property (@(posedge clk) disable iff (rst) oldest_marked == oldest_expected_q)
+  else $error("flg_lq: oldest marked register disagrees with last cycle's flush and commit");
+
   // Answered faults
   a_fault_kept :
   assert property (@(posedge clk) disable iff (rst)
@@ -295,6 +309,9 @@ bind flg_lq flg_lq_checker #(
     .kill                  (kill),
     .commit_hit            (commit_hit),
     .near_head             (u_ordering.u_mark.u_expose.near_head),
+    .completed             (u_ordering.u_mark.u_expose.completed),
+    .marked                (u_ordering.u_mark.u_expose.marked),
+    .oldest_marked         (u_ordering.u_mark.u_expose.oldest_valid_q),
     .uncached_done_valid   (u_update.uncached_done_valid),
     .uncached_done_lq_index(u_update.uncached_done_lq_index)
 );
