@@ -153,6 +153,8 @@ package flg_tb_pkg;
     int min_id_reuse;
     int min_error_pairs;
     int fault_flush;
+    int warm_ops;
+    int warm_slow;
     int lq_entries;
     int sq_entries;
   } knobs_t;
@@ -570,6 +572,7 @@ package flg_tb_pkg;
     logic [VA_WIDTH-1:0] fault_lines[$];
     logic [PA_WIDTH-1:0] touched_lines[$];
     logic [VA_WIDTH-1:0] stored_words[$];
+    logic [VA_WIDTH-1:0] resident_lines[$];
     logic [VA_WIDTH-1:0] prime_vpns[$];
     logic [PA_WIDTH-1:0] data_page[DATA_PAGES];
     bit expect_stale_answer;
@@ -1516,13 +1519,15 @@ package flg_tb_pkg;
       end
     endfunction
 
-    // Mix four loads and one store over resident lines, in random order and banks
-    function void resident_mix(int count, bit timed);
+    // Mix four loads and one store over a list of lines, in random order and banks. The
+    // resident trace makes every fifth operation a doubleword store.
+    function void resident_mix(logic [VA_WIDTH-1:0] lines[$], int count, bit timed,
+                               bit fixed_pattern);
       prog_op_t op;
       for (int i = 0; i < count; i++) begin
-        if (urange(0, 4) == 0) begin
+        if (fixed_pattern ? i % 5 == 4 : urange(0, 4) == 0) begin
           op = blank_op(KIND_STORE);
-          op.size = weighted_store_size();
+          op.size = fixed_pattern ? SIZE_DOUBLE : weighted_store_size();
           op.data = {$urandom, $urandom};
           op.data_delay = 0;
         end else begin
@@ -1530,7 +1535,7 @@ package flg_tb_pkg;
           op.size = SIZE_DOUBLE;
         end
         op.operand_delay = 0;
-        set_address(op, good_lines[urange(0, good_lines.size()-1)] + VA_WIDTH'(8 * urange(0, 7
+        set_address(op, lines[urange(0, lines.size()-1)] + VA_WIDTH'(8 * urange(0, 7
                     ) + urange(0, 8 / size_bytes(op.size) - 1) * size_bytes(op.size)));
         if (op.kind == KIND_STORE) stored_words.push_back({op.va[63:3], 3'd0});
         op.timed   = timed;
@@ -1546,12 +1551,45 @@ package flg_tb_pkg;
       knobs.test = "store_sizes";
       build_sizes();
       knobs = saved;
-      resident_mix(knobs.ops, 1'b0);
+      resident_mix(good_lines, knobs.ops, 1'b0, 1'b0);
     endfunction
 
+    // Take whole data pages, so that a set holds at most one line of each page
+    function void pick_resident_lines();
+      int order[DATA_PAGES];
+      int pick;
+      int swap;
+      logic [VA_WIDTH-1:0] page_base;
+      if (knobs.lines < 1 || knobs.lines > DATA_PAGES * 64)
+        $fatal(1, "%s takes 1 to %0d lines, not %0d", knobs.test, DATA_PAGES * 64, knobs.lines);
+      for (int i = 0; i < DATA_PAGES; i++) order[i] = i;
+      for (int i = DATA_PAGES - 1; i > 0; i--) begin
+        pick = urange(0, i);
+        swap = order[i];
+        order[i] = order[pick];
+        order[pick] = swap;
+      end
+      for (int i = 0; i < knobs.lines; i++) begin
+        page_base = translating() ? DATA_VA + VA_WIDTH'(order[i/64] * 4096) :
+            VA_WIDTH'(data_page[order[i/64]]);
+        resident_lines.push_back(page_base + VA_WIDTH'((i % 64) * 64));
+      end
+    endfunction
+
+    // Warm the lines, then time the same mix with doubleword stores
     function void build_resident();
-      warm_lines(good_lines.size());
-      resident_mix(knobs.ops, 1'b1);
+      prog_op_t op;
+      pick_resident_lines();
+      if (knobs.warm_slow != 0) begin
+        foreach (resident_lines[i]) begin
+          op = blank_op(KIND_LOAD);
+          op.operand_delay = 0;
+          set_address(op, resident_lines[i]);
+          ops.push_back(op);
+        end
+      end
+      resident_mix(resident_lines, knobs.warm_ops, 1'b0, 1'b1);
+      resident_mix(resident_lines, knobs.ops, 1'b1, 1'b1);
     endfunction
 
     // Load one doubleword from each new line, after touching every page once

@@ -643,6 +643,8 @@ module flg_tb_top
     void'($value$plusargs("min_id_reuse=%d", knobs.min_id_reuse));
     void'($value$plusargs("min_error_pairs=%d", knobs.min_error_pairs));
     void'($value$plusargs("fault_flush=%d", knobs.fault_flush));
+    void'($value$plusargs("warm_ops=%d", knobs.warm_ops));
+    void'($value$plusargs("warm_slow=%d", knobs.warm_slow));
     knobs.mshrs = MSHR_COUNT;
     knobs.lq_entries = LQ_ENTRIES;
     knobs.sq_entries = SQ_ENTRIES;
@@ -923,10 +925,19 @@ module flg_tb_top
                     ));
       end
       "resident": begin
+        string warm_up;
+        warm_up = $sformatf("the first %0d operations of the mix", env.knobs.warm_ops);
+        if (env.knobs.warm_slow != 0)
+          warm_up = $sformatf("one load of each line, then %0d operations of the mix",
+                              env.knobs.warm_ops);
         $display(
-            "TARGET loads per cycle, L1-resident trace: %s over %0d cycles, issue ready low in %0d and no load offered in %0d pipe cycles (target at least 1.8)",
-            per_load(window_loads, window_cycles), window_cycles, core.window_ready_low,
-            core.window_no_load);
+            "resident: %0d lines (%0d KiB), warmed by %s, 8-byte loads, an 8-byte store every fifth operation, %0d dispatches and commits a cycle, %s",
+            env.knobs.lines, env.knobs.lines / 16, warm_up, env.knobs.width,
+            env.knobs.full_issue != 0 ? "oldest ready load first" : "random ready load first");
+        $display(
+            "TARGET loads per cycle, L1-resident trace of %0d KiB: %s over %0d cycles, dispatch held by a full SQ in %0d, issue ready low in %0d and no load offered in %0d pipe cycles (target at least 1.8)",
+            env.knobs.lines / 16, per_load(window_loads, window_cycles), window_cycles,
+            core.window_sq_full, core.window_ready_low, core.window_no_load);
         $display("TARGET way mispredicts per load, L1-resident trace: %s (no separate target)",
                  per_load(window_mispredicts, window_loads));
         $display("TARGET data-way reads per load, L1-resident trace: %s (target at most 1.15)",
