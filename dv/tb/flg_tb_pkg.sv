@@ -1535,8 +1535,8 @@ package flg_tb_pkg;
           op.size = SIZE_DOUBLE;
         end
         op.operand_delay = 0;
-        set_address(op, lines[urange(0, lines.size()-1)] + VA_WIDTH'(8 * urange(0, 7
-                    ) + urange(0, 8 / size_bytes(op.size) - 1) * size_bytes(op.size)));
+        set_address(op, lines[urange(0, lines.size()-1)] + VA_WIDTH'(8 * urange(0, 7) + urange(
+                    0, 8 / size_bytes(op.size) - 1) * size_bytes(op.size)));
         if (op.kind == KIND_STORE) stored_words.push_back({op.va[63:3], 3'd0});
         op.timed   = timed;
         op.barrier = timed && i == 0;

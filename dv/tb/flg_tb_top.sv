@@ -928,8 +928,9 @@ module flg_tb_top
         string warm_up;
         warm_up = $sformatf("the first %0d operations of the mix", env.knobs.warm_ops);
         if (env.knobs.warm_slow != 0)
-          warm_up = $sformatf("one load of each line, then %0d operations of the mix",
-                              env.knobs.warm_ops);
+          warm_up = $sformatf(
+              "one load of each line, then %0d operations of the mix", env.knobs.warm_ops
+          );
         $display(
             "resident: %0d lines (%0d KiB), warmed by %s, 8-byte loads, an 8-byte store every fifth operation, %0d dispatches and commits a cycle, %s",
             env.knobs.lines, env.knobs.lines / 16, warm_up, env.knobs.width,
