@@ -4,7 +4,9 @@ module flg_way_pred
   import flg_pkg::*;
 #(
     parameter int L1_WAYS = 8,
-    parameter int BUFFER_ENTRIES = 4,
+    // A copy is written only in cycles that its pipe leaves free, so the buffer must hold the
+    // updates of a long run of reads. At 8 entries the resident trace still drops updates.
+    parameter int BUFFER_ENTRIES = 16,
     parameter int INSERT_PORTS = 2,
     localparam int RowWidth = L1_WAYS * PARTIAL_TAG_WIDTH
 ) (
@@ -64,19 +66,26 @@ module flg_way_pred
   assign ram_row = ram_rdata;
 
   // Compare the read row, with buffered updates taking precedence. The macro has no write
-  // mask, so an update waits in the buffer until its whole row is known.
+  // mask, so an update waits in the buffer until its whole row is known. A set has at most one
+  // entry, so the entries are merged with an AND-OR ahead of the macro's answer, and the row
+  // read meets a single select.
   always_comb begin
     logic [L1_WAYS-1:0][PARTIAL_TAG_WIDTH-1:0] row;
+    logic [L1_WAYS-1:0][PARTIAL_TAG_WIDTH-1:0] buffered_value;
+    logic [L1_WAYS-1:0] buffered_known;
     logic [L1_WAYS-1:0] match;
-    row = ram_row;
+    buffered_value = '0;
+    buffered_known = '0;
     for (int index = 0; index < BUFFER_ENTRIES; index++) begin
-      for (int way = 0; way < L1_WAYS; way++) begin
-        if (entry_valid_q[index] && entry_q[index].set == lookup_set && entry_q[index].known[way]) begin
-          row[way] = entry_q[index].value[way];
+      if (entry_valid_q[index] && entry_q[index].set == lookup_set) begin
+        buffered_known |= entry_q[index].known;
+        for (int way = 0; way < L1_WAYS; way++) begin
+          if (entry_q[index].known[way]) buffered_value[way] |= entry_q[index].value[way];
         end
       end
     end
     for (int way = 0; way < L1_WAYS; way++) begin
+      row[way]   = buffered_known[way] ? buffered_value[way] : ram_row[way];
       match[way] = lookup_ways[way] && row[way] == lookup_hash;
     end
     lookup_row    = row;
