@@ -239,6 +239,15 @@ Top-level tests
        data-way reads, ``figure_streaming`` on misses outstanding, and ``figure_snoop_filter``
        and ``figure_snoop_filter_dropped`` on full searches. The L1 unit bench
        fails its streaming phase under 14 misses outstanding at 16 MSHRs.
+       The L1-resident trace of ``figure_resident`` runs over 256 lines
+       (16 KiB, four whole data pages). Its first 3,000 operations warm the
+       lines and are not timed, and the next 6,000 are timed. It issues
+       8-byte loads to random lines and banks, with an 8-byte store to a
+       random line of the set as every fifth operation. The core model
+       dispatches and commits three operations a cycle and issues the oldest
+       ready load first. Beside loads per cycle, the test prints its working
+       set and warm-up, way mispredicts per load and the cycles in which
+       dispatch waits for a full SQ.
        Figures without a target (store misses outstanding, replays and
        ordering flushes) are only printed.
 
