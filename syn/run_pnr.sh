@@ -40,6 +40,10 @@ block_instance() {
     echo "$parent/$child"
   fi
 }
+# A config whose module the synthesis merges into its unit sets UNIT_BUDGET = interim
+budget_instance() {
+  [ "$(config_setting "$1" UNIT_BUDGET)" = interim ] || block_instance "$1"
+}
 config_title() { sed -n '1s/^# *//;1s/ layout on ASAP7//p' "syn/$1.mk"; }
 
 # Note the last commit of the RTL in the tree of a folder
@@ -58,7 +62,7 @@ if [ "${1:-}" = "--budget" ]; then
   instances=()
   for unit in "${configs[@]}"; do
     [ -f "syn/$unit.mk" ] || { echo "pnr: no config syn/$unit.mk"; exit 1; }
-    instance=$(block_instance "$unit")
+    instance=$(budget_instance "$unit")
     [ -n "$instance" ] || continue
     instances+=("$instance")
   done
@@ -70,7 +74,7 @@ if [ "${1:-}" = "--budget" ]; then
     for corner in SS FF; do
       outputs=()
       for unit in "${configs[@]}"; do
-        [ -n "$(block_instance "$unit")" ] && outputs+=("$budget_dir/$unit.$corner.txt")
+        [ -n "$(budget_instance "$unit")" ] && outputs+=("$budget_dir/$unit.$corner.txt")
       done
       echo "pnr: timing ${instances[*]} in $netlist at corner $corner (log in ${budget_dir#$PWD/}/budget_$corner.log)"
       NETLIST=$netlist TOP=flg_lsu BLOCK_SDC=$PWD/syn/constraint.sdc UNIT="${instances[*]}" \
@@ -87,7 +91,7 @@ if [ "${1:-}" = "--budget" ]; then
       echo "pnr: corner $corner: $(grep -E "Elapsed|Maximum resident" "$budget_dir/time_$corner.txt" | sed 's/^\s*//' | paste -sd ' ')"
     done
     if [ $failed -ne 0 ]; then
-      tail -5 "$budget_dir"/budget_*.log
+      tail -n 5 "$budget_dir"/budget_*.log
       echo "pnr: FAILED, the block timing stopped"
       exit 1
     fi
@@ -97,7 +101,7 @@ if [ "${1:-}" = "--budget" ]; then
   source="RTL $(rtl_commit "$(dirname "$netlist")")"
   for unit in "${configs[@]}"; do
     design=$(config_setting "$unit" DESIGN_NAME)
-    instance=$(block_instance "$unit")
+    instance=$(budget_instance "$unit")
     if [ -n "$instance" ]; then
       python3 scripts/unit_sdc.py --max-times "$budget_dir/$unit.SS.txt" --min-times "$budget_dir/$unit.FF.txt" \
         --design "$design" --instance "$instance" --port-map "$(config_setting "$unit" UNIT_MACRO_PORTS)" \

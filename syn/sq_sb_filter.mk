@@ -12,6 +12,10 @@ export UNIT_PARENT     = u_sq
 export UNIT_CHILD      = u_sb.u_filter
 export SDC_FILE        = $(UNIT_DIR)sq_sb_filter.sdc
 
+# The flow merges the filter into the store buffer, so the block netlist has
+# no pins of it to time, and its SDC keeps the interim budget
+export UNIT_BUDGET     = interim
+
 export CORE_UTILIZATION  = 50
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
