@@ -237,19 +237,18 @@ Targets that are missed or not measured
   ``make test`` that sends snoops (check ``figure_snoop_sum``) are 1,502 for
   6,591 snoops (0.228) over 47 tests in a ``.ci/run`` on a fresh clone
   (0.247 over 45 tests before the race tests were added, and 0.221 over 51
-  tests in the last run, with the sweep tests), against at
+  tests in the run recorded at 2190c8c, with the sweep tests), against at
   most 0.25, so the margin is small. Tests that aim their snoops at lines
   that loads hold search on most of them (``sb_snoop_upgrade_min`` 0.936),
   and ``figure_sb_filter`` gives 0.287, which no per-test target checks. An earlier sum over 20 of those tests without the program tests
   gave 0.467. The multi-hart tops do not count the LQ's searches, so their
   snoops are not in the sum.
 - ``.ci/run`` misses the aims of at most 30 minutes and 200 CPU minutes (so
-  that it ends within 120 minutes on 2 cores). The last run, on a fresh clone
-  with an empty HOME on an 8-core machine beside two layouts, took 308.0 CPU
-  minutes and 51 min 19 s. At 308 CPU minutes the run would take about 154
-  minutes on 2 cores, past the limit of 120. No quiet run of the present
-  design was made. The last quiet run, before the LQ, SQ and MSHR were split,
-  took 225.4 CPU minutes and 28 min 56 s.
+  that it ends within 120 minutes on 2 cores). The last run, on d2fedd5 on a
+  fresh clone with an empty HOME on an 8-core machine, took 36 min 30 s and
+  283.6 CPU minutes, about 142 minutes on 2 cores. The delivered RTL has not
+  had a ``.ci/run``. The last quiet run, before the LQ, SQ and MSHR were
+  split, took 225.4 CPU minutes and 28 min 56 s.
 - The mutant rows take 107.3 of the 225.4 CPU minutes of the last run (61
   rows on the default build 78.6, 5 on the two-hart build 15.9, 10 on the
   minimum build 12.8).
@@ -277,23 +276,16 @@ Targets that are missed or not measured
 Failing tests
 -------------
 
-- ``race_store_ack_held`` fails on its own stimulus check, not on a data or
-  protocol check. Since the acknowledgement hold counts from the fill's write
-  and the fill port drains its queued fills while urgent, its seed puts no
-  store on a line whose acknowledgement is held (0 of the 2 it asks for). It
-  passed before the fill port's bound. A ``.ci/run`` of the merged design
-  showed it.
-
-- ``figure_slow_producer_ratio`` fails. Loads that meet their store's address
-  in the pipe train the dependence predictor, but replays per load in
-  ``figure_slow_producer`` hardly move (1.150 with the predictor on, 1.125
-  before the in-pipe training, 1.175 with it off), against the tenth of the
-  figure with the predictor off that the check asks for. A tied load issued
-  before its store's data is held in its TLB stage, and a held pass counts as
-  a replay, so a tied load of this loop still replays once. The loop is also
-  dispatched in about 27 cycles, before the first training takes effect, so
-  15 of its 40 loads are not tied at all. Data-way reads per load fell from
-  0.850 to 0.800.
+- ``figure_resident`` misses the target of 1.8 loads per cycle (1.607).
+  The store buffer probes the tags for one entry at a time, at most every
+  second cycle and only in a tag set-bank that neither load pipe reads, so
+  about 0.38 probes a cycle reach the tags, where 1.8 loads a cycle need 0.45
+  stores a cycle. Dispatch waits for a full SQ in 1,431 of the 2,987 timed
+  cycles.
+- ``load_fault_mispredict_sv48`` fails its own reach count, not a data or
+  protocol check. Its stimulus writes back no page fault from a pass that
+  counted a way mispredict in the cycle before, so the case it aims at is not
+  reached.
 
 Formal proofs
 -------------
@@ -318,7 +310,7 @@ Formal proofs
   on the buffer handling every byte place alike, which is read from the RTL
   and not proved. ``sb_cover`` reaches its covers only with the narrowed
   environment of its cover run.
-- The MSHR bound (665 cycles at 2 MSHRs) is proved in parts that join,
+- The MSHR bound (667 cycles at 2 MSHRs) is proved in parts that join,
   except that the writeback entry's stay is undecided (``writeback_bound``,
   abc pdr, stopped after 7 and 10 minutes, ``make formal-long``), and these
   waits are assumed without a proof: the L1 arrays take a request other than a
@@ -335,12 +327,13 @@ Formal proofs
   coherence protocol's cycle for each snoop read beat, and its count of read
   beats per snoop, are read from the bank arbiter's priority and the snoop
   unit's steps, not proved. ``flg_mshr_checker`` asserts the bounds in every
-  test, without the cycles in which a snoop read takes a bank.
-- The fill write bound of 2M + 13 cycles from a grant's last beat rests on the
+  test, without the cycles in which a snoop read takes the banks of the fill
+  beat's half.
+- The fill write bound of 2M + 14 cycles from a grant's last beat rests on the
   round-robin fill arbiter letting at most 2(M - 1) beats of other MSHRs go
   first, which ``mshr_arb_fair_8`` and ``mshr_dc_arb_bound`` show at 8
   requesters and at 2 MSHRs only. The cycles that the coherence protocol's
-  budget leaves for the snoop response channel (19 at 16 MSHRs, 5 with snoops
+  budget leaves for the snoop response channel (18 at 16 MSHRs, 4 with snoops
   at their highest rate) are not proved at any MSHR count above 2, where the
   MSHR bound gives 16 cycles for the acknowledgement's grant and transfer.
   Simulation checks the 128-cycle limit and the 64-cycle release at 4 and 16
@@ -350,9 +343,10 @@ Formal proofs
   urgent, for at most one busy spell of the port, and those wrappers do not
   model that wait.
 - ``mshr_busy_bound`` states the whole busy time as one property on a model
-  cut to 481 latches, with the MSHR bound of the parts (665 cycles
-  at 2 MSHRs) as its bound. abc pdr left it undecided after 30 minutes, run
-  beside test builds (frame 25). It runs only in ``make formal-long``.
+  cut to 481 latches, with the MSHR bound of the parts (667 cycles
+  at 2 MSHRs) as its bound. abc pdr left it undecided after 30 minutes at
+  the earlier bound of 665 cycles, run beside test builds (frame 25), and it
+  has not been run at 667. It runs only in ``make formal-long``.
 - The store buffer drains under contention because of the held grant
   acknowledgement, and ``sb_drain_step`` and ``sb_drain_losses`` state the
   oldest entry's progress and losses with any number of losses of its line
@@ -453,6 +447,11 @@ Mutants
   which is how the language and Verilator treat their out-of-range reads, and
   only at the LQ's size. Rows 82 to 87 have been run alone, not yet in a full
   ``make mutants``.
+- Row 53 (the bank arbiter's ``merge_go``) is held out of ``make mutants`` in
+  ``dv/mutants/pending_rows.txt``. Its test ``figure_resident`` is a known
+  failure and takes no merge read, and with the mutant the other tests tried
+  pass, because a held merge read still goes out once its wait turns it
+  urgent. It needs a test that bounds the merge wait.
 - Rows 86 and 87 were drawn from ``flg_line_tag_filter`` when it took the
   held operands, but both landed on older lines of the file. The new lines
   (the held line's load and the operand select) carry no operator of the
@@ -466,10 +465,12 @@ Timing paths known from reading
   The valid bits of the violation, the exposed marked load, the oldest marked
   load and the hand-over offer each see ``flush_lq_tail`` through one
   position compare, and the exposed load's valid bit also sees
-  ``commit_lq_count`` through a 4-to-1 select. The replay valid to each load
-  pipe still reads the kill bit of every entry through the replay index
-  (``flg_replay``). The hand-over's ``oldest_valid`` compares
-  ``oldest_rob_id`` with the head's ROB id. The AG stage of each load pipe
+  ``commit_lq_count`` through a 4-to-1 select. The register of the oldest
+  marked load takes ``flush_lq_tail`` through one position compare after its
+  pick and the ``commit_lq_count`` select, which has not been synthesized.
+  The replay valid to each load pipe still reads the kill bit of every entry
+  through the replay index (``flg_replay``). The hand-over's ``oldest_valid``
+  compares ``oldest_rob_id`` with the head's ROB id. The AG stage of each load pipe
   reads its entry fields through the issued LQ index, a 72-to-1 read after
   the issue port's 40% input budget. The join of the RTL before the AG read
   change timed all of them, and only the last failed (see above): each of
@@ -587,28 +588,30 @@ Limits of the split path and forwarding
 Measured weaknesses
 -------------------
 
-- While the fill port is urgent, no merge read is taken and the way
-  predictors skip their reads, so that the fills' partial tags can be
-  written, and once an urgent beat has lost a cycle no load is granted a data
-  bank until the port empties. A load that passes the AG stage in an urgent
-  spell has no prediction, so it re-reads if it hits. Against the design
-  before this rule, ``figure_resident`` moves from 1.846 to 1.843 loads per
-  cycle (0.001 way mispredicts per load), ``figure_way_reads`` from 1.106 to
+- While the fill port is urgent, no merge read is taken other than that of
+  a held line whose bank the urgent beat leaves free, and the way predictors
+  skip their reads, so that the fills' partial tags can be written. Once an
+  urgent beat has lost a cycle, no load is granted a data bank until the port
+  empties. A load that passes the AG stage in an urgent spell has no
+  prediction, so it re-reads if it hits. Against the design before the load
+  hold and the read skip, on the earlier 64-line resident trace with each
+  line loaded once first, ``figure_resident`` moved from 1.846 to 1.843 loads
+  per cycle (0.001 way mispredicts per load), ``figure_way_reads`` from 1.106 to
   1.124 reads per load, ``figure_streaming`` from 14.90 to 14.79 misses
   outstanding, ``figure_store_streaming`` from 13.41 to 13.23, and the
   streaming phase of ``unit_l1`` from 15.86 to 14.56, which is also 1.21
   data-way reads per load there. The last figure fell to 13.92, below the
   target, while the loads were held off for the whole spell, and the resident
   trace fell to 1.41 loads per cycle with 0.30 way mispredicts per load while
-  the predictors read in every cycle of a spell. This rule has not been
-  through the design review that the plan's other changes had.
+  the predictors read in every cycle of a spell.
 - The store streaming figure counts busy MSHRs, and a store's MSHR stays busy
   while it holds the grant acknowledgement for the entry that drains first.
-- The resident-trace figure of 1.845 loads per cycle is measured with the core
-  model issuing the oldest ready load first. With the core model's random pick
-  it is 1.75 to 1.78.
+- ``figure_resident`` issues the oldest ready load first. On the earlier
+  64-line trace, with each line loaded once first, the core model's random
+  pick gave 1.75 to 1.78 loads per cycle against 1.845 oldest first. The
+  present trace has not been run with the random pick.
 - Retrying a load that loses its bank in the AG stage in the next cycle lowered
-  loads per cycle on the resident trace from 1.853 to 1.846.
+  loads per cycle from 1.853 to 1.846 on the earlier 64-line resident trace.
 - Registering the victim choice a cycle before the take lowered the streaming
   figure from 14.80 to 14.65, and registered port offers raised it again to
   14.83.
@@ -631,8 +634,9 @@ Measured weaknesses
   the comparators hold no flop of their own. The 18 flops that hold a
   resolving store's word offset, byte mask and SQ position sit in
   ``flg_lq_ordering`` and are not counted there.
-- The way predictor's update buffer drops updates when both pipes leave it few
-  free cycles. Predictions stay correct, only their accuracy falls.
+- The way predictor's 16-entry update buffer drops an update only when it is
+  full. Predictions stay correct, only their accuracy falls. No test counts
+  the drops, because the buffer's drop flag reaches no event or checker.
 - In-pipe training ties more loads of page-aligned copies to older stores.
   ``figure_page_offsets`` ties 570 of its 1,344 loads and replays 0.45 times
   per load. On a copy of the RTL with the pipes' trainings held off it ties
@@ -656,21 +660,21 @@ The reviews of the held comparator operands, the fill port's bound and the
 predictor's in-pipe training found these cases, which the design does not fix
 yet. Each is a row of the design review table with its status.
 
-- An AMO behind an urgent fill spell: the bank arbiter holds every merge read
-  while the fill port is urgent, so an atomic can hold its line for about 39
-  cycles at 16 MSHRs, past the atomics' hold bound of 12 cycles. No test puts
-  an AMO behind an urgent spell.
+- A store-buffer merge read of a held line that writes its slot in an urgent
+  fill spell stops further merge reads until the port empties, so a later
+  atomic in that spell can hold its line past 12 cycles. An atomic's merge
+  read or write also waits while queued fill beats need its half of the
+  banks. ``a_hold_bounded`` checks the hold in simulation.
 - A load granted in the first urgent cycle has its way predictor read skipped
   and is compared with the row read before, so a hitting load can train its
   set with another set's partial tags. Only the prediction accuracy suffers.
 - An urgent spell has no length bound while the port has not lost a cycle, so
   a store merge read can wait past the 41-cycle window that the store-buffer
   drain proofs assume.
-- At 16 MSHRs with snoop reads at their highest rate, a snoop response that
+- At 16 MSHRs with snoop reads at their highest rate, the fill and the
+  64-cycle hold take up to 124 of the 128 cycles, so a snoop response that
   starts at an acknowledgement's release can push the acknowledgement past
   128 cycles under the L2's 2-cycle transfer premise.
-- The fill checker skips every cycle with a snoop read when it counts urgent
-  losses, also when the snoop reads the other half of the line.
 - An SC or AMO resolving over a younger load trains the dependence predictor
   with the store set of whatever store last used its SQ entry. Only timing is
   affected.
@@ -699,6 +703,10 @@ Corner cases found by reading
   to the store readies to keep its compare off the grant paths. A fill beat or
   line read of lower priority on that bank loses the cycle, and an urgent
   request held off this way also cancels a TLB-stage load of that bank.
+- A load parked by the dependence predictor still makes its bank request in
+  its AG cycle, so it can take a data bank from the load on the other pipe in
+  that cycle. The request is left ungated to keep the tie lookup off the path
+  from the issue port to the bank arbiter.
 
 Verification gaps
 -----------------
@@ -723,6 +731,8 @@ Verification gaps
   ``program_misaligned`` is traced in QEMU's user-mode emulator. Spike keeps an
   LR reservation across the same hart's own plain store.
 - Only the default store-buffer size (``SB_ENTRIES`` of 16) is simulated.
+- The LQ replay proof (``lq_replay``) ties the park ports off, so parked
+  loads are checked in simulation only.
 - The ports do not show which store-buffer entry takes a store, so
   ``sq_sweep_*`` cannot check that every entry coalesces. It fills the buffer
   in every round and stores two or three times to each line, and it checks
@@ -791,5 +801,5 @@ Verification gaps
   each of which needs a full LQ search, and the two ``sb_drain_race_*`` tests
   send 832 snoops with one full search on the present design. All three
   enter the sum of ``figure_snoop_sum``, which was 24.7% before they were
-  added and 22.8% (1,502 of 6,591 snoops over 47 tests) in the last
+  added and 22.8% (1,502 of 6,591 snoops over 47 tests) in an earlier
   ``.ci/run``.
