@@ -7,7 +7,9 @@ the same material found four more cases (rows 14 to 17). Rows 18 and 19
 come from a review of the held comparator operands and the store buffer's tag
 filter, rows 20 to 24 from a review of the fill port's bound, and rows 25 and
 26 from a review of the early store match, the store buffer's probe offer and
-the predictor's in-pipe training. Each row below gives
+the predictor's in-pipe training. Rows 27 to 35 are faults found in the
+design after those reviews, each with the test that now covers it. Each row
+below gives
 the failing case, its severity, the fix now in the design, the test, run or
 proof that covers it, and its status. Every test named below is run by
 ``make test``, every proof by ``make formal`` or, where it runs past CI's limit, by
@@ -71,7 +73,7 @@ The status column gives the reason.
      - Passes: loads flushed with misses in flight at 4 and 16 MSHRs, the
        smallest and largest builds (``miss_flush_min``, ``miss_flush_default``),
        and the Murphi message model with a flushed requester (``make model``).
-       The MSHR bound of 665 cycles at 2 MSHRs is split into parts, each a
+       The MSHR bound of 667 cycles at 2 MSHRs is split into parts, each a
        proof of its own unit (``make formal``): ``mshr_entry_join`` bounds an
        entry's own
        cycles per step and its steps under the waits that
@@ -187,10 +189,11 @@ The status column gives the reason.
      - Medium
      - 16-bit partial tags, and predictor updates buffered into cycles in which
        the copy is not read, with a bypass compare.
-     - Passes: 1.845 loads per cycle and 1.037 data-way reads per load on the
-       L1-resident trace (``figure_resident``), which fails under 1.8 loads
-       per cycle or above 1.15 reads per load
-     - Done
+     - The L1-resident trace (``figure_resident``), which fails under 1.8 loads
+       per cycle or above 1.15 reads per load. It measures 0.000 way
+       mispredicts and 1.000 data-way reads per load
+     - Not done: ``figure_resident`` gives 1.607 loads per cycle, because the
+       store buffer's tag probes cannot keep up with its stores (known issues)
    * - 12
      - A load issued before its store's data is ready replays and re-reads on
        every iteration, because the predictor trained only on violations and
@@ -202,8 +205,8 @@ The status column gives the reason.
        specification trains the predictor on ordering violations and on
        in-pipe replays for an older store's address. Forwarding-data waits do
        not train it.
-     - Passes: ``mdp_model_slow_producer`` compares the predictor's waits with a model
-       of the store sets cycle by cycle. Over 400 rounds ``figure_slow_producer``
+     - Passes: ``mdp_model_slow_producer`` runs the loop beside a model of the
+       store sets. Over 400 rounds ``figure_slow_producer``
        measures 0.122 replays and 0.665 data-way reads per load with the
        predictor, against 1.291 and 0.585 with it off, and fails above 1.15
        reads. ``figure_slow_producer_ratio`` passes (at most a tenth of the
@@ -307,13 +310,16 @@ The status column gives the reason.
        port is urgent, so the atomic holds its line for about 39 cycles, past
        the 12-cycle hold bound of the atomics.
      - High
-     - Not fixed. Letting an urgent merge read through while the port is urgent, when
-       its bank is free and once per reservation interval, costs the fill one
-       more lost cycle, so the proved bounds become 4 and 12 and
-       ``bank_arb_fill`` must be proved again.
-     - Not covered: no test puts an AMO behind an urgent spell, and
-       ``a_hold_bounded`` of the atomics checker would catch it
-     - Open
+     - An urgent merge read of the line that an atomic holds is taken while the
+       port is urgent when the urgent beat leaves its bank free. The fill port
+       then loses at most 4 cycles while urgent and writes each beat within 12
+       cycles.
+     - Passes: ``atomic_hold_fills`` puts AMOs behind urgent spells, and
+       ``a_hold_bounded`` of the atomics checker bounds the hold in every
+       test. ``bank_arb_fill`` proves the fill port's bounds
+     - Done. A store-buffer merge write in an urgent spell still stops later
+       merge reads until the port empties, so an atomic behind it can hold its
+       line past 12 cycles (known issues)
    * - 21
      - A load granted in the first urgent cycle before the port loses one has its
        predictor read skipped. Its lookup then compares the row of the set
@@ -333,15 +339,16 @@ The status column gives the reason.
        read can wait about 43 cycles, past the 41-cycle hold window that the
        store-buffer drain proofs assume.
      - Medium
-     - Not fixed. The fix of the atomic's merge read above also covers store merges
-       past their drain bound.
+     - Not fixed. A merge read of a held line passes an urgent port when the
+       beat leaves its bank free, but once a store-buffer merge write has used
+       its slot in a spell, every later merge read waits for the port to empty.
      - Not covered: the drain proofs model a merge read taken within 2 cycles
      - Open
    * - 23
-     - At 16 MSHRs with snoops at their highest rate, 123 of the 128 cycles go to the
-       fill and the 64-cycle hold. A snoop response that starts at the release
-       goes ahead of the acknowledgement, and with the L2 taking each transfer
-       within 2 cycles the acknowledgement can land at about 132 cycles.
+     - At 16 MSHRs with snoops at their highest rate, up to 124 of the 128 cycles go
+       to the fill and the 64-cycle hold. A snoop response that starts at the
+       release goes ahead of the acknowledgement, and with the L2 taking each
+       transfer within 2 cycles the acknowledgement can land past 128 cycles.
      - Medium
      - Not fixed. An acknowledgement whose hold has expired could go ahead of a snoop
        response that has not started.
@@ -353,10 +360,11 @@ The status column gives the reason.
        the snoop reads the other half of the line, so a fourth urgent loss in
        such a cycle would not be counted.
      - Low
-     - Not fixed. Skipping only a cycle whose snoop beat reads the fill beat's half
-       would close it.
-     - Not covered
-     - Open
+     - The checker skips only the cycles whose snoop read takes the banks of the
+       fill beat's half.
+     - ``flg_mshr_checker`` (``a_fill_beat_wait``, ``a_fill_urgent_losses``)
+       in every test
+     - Done
    * - 25
      - An SC or AMO takes an SQ entry and resolves its address through the store-
        address pipe. A younger load in DATA meets it and trains the predictor
@@ -377,3 +385,93 @@ The status column gives the reason.
      - Not fixed in the design or the table.
      - Not covered by a directed test
      - Open
+   * - 27
+     - An uncached read or a fill of a load is answered with an error, and the
+       load's next pass is cancelled by a way mispredict of the load ahead of
+       it on its pipe. The entry returns to ready without its fault, and the
+       load never writes back.
+     - High
+     - An entry keeps its answered fault, and the part that faulted, across
+       every pass that does not complete.
+     - Passes: ``error_cancel_uncached`` and ``error_cancel_fill``, with
+       ``a_fault_kept`` of the LQ checker in every test
+     - Done
+   * - 28
+     - A flush that keeps the oldest marked load comes one cycle before a
+       fence r,r or an lr.aq completes. The flush clears the register of the
+       oldest marked load, so the completion raises no flush request for the
+       load that it exposed.
+     - High
+     - The oldest marked load is dropped only when the flush discards it.
+     - Passes: ``expose_fence_flush``, ``expose_fence_flush_min``,
+       ``expose_lr_flush`` and ``expose_lr_flush_min``, with
+       ``a_oldest_marked_kept`` of the LQ checker in every test
+     - Done
+   * - 29
+     - A GetM answered with an error drops the first store-buffer entry of a
+       fence epoch, and with it the epoch's boundary, so the younger epoch's
+       stores to lines held in M drain ahead of the older epoch.
+     - High
+     - Each entry records the valid entries of closed epochs at allocation and
+       waits for them.
+     - Passes: ``epoch_getm_error``, with the epoch assertions of the store
+       buffer checker in every test
+     - Done
+   * - 30
+     - A flush of operations younger than a waiting SFENCE.VMA withdraws its
+       request before ``sfence_req_ready`` takes it.
+     - Medium
+     - The request state returns to idle only when the flush discards the
+       head.
+     - Passes: ``sfence_flush_waiting``
+     - Done
+   * - 31
+     - A snoop of a clean line held in E is answered with data.
+     - Medium
+     - The write gate holds store-buffer and atomic writes off the snooped set
+       pair in the probe answer cycle, and off a line whose state write takes
+       it out of E or M, so a line found in E is still clean at the snoop's
+       state write. The answer carries data only for a line in M or in a
+       writeback entry.
+     - Passes: ``snoop_clean_e`` and ``snoop_clean_e_min``, and the L2 model's
+       check of every snoop answer in every single-hart test
+     - Done
+   * - 32
+     - An error answer to an atomic's own GetM is counted by
+       ``evt_store_error``.
+     - Low
+     - A grant error counts only when it drops store-buffer entries.
+     - Passes: ``atomic_getm_error`` and ``atomic_getm_error_min``
+     - Done
+   * - 33
+     - An atomic's merge read meets a long urgent spell of the fill port and
+       the atomic holds its line past ``ATOMIC_HOLD_BOUND``.
+     - High
+     - An atomic's merge read passes an urgent fill port when the urgent beat
+       leaves its bank free (row 20).
+     - Passes: ``atomic_hold_fills``, with ``a_hold_bounded`` of the atomics
+       checker in every test
+     - Done
+   * - 34
+     - Two checkers stop legal runs. The load pipe checker expects a writeback
+       in t+5 after a way mispredict for every pass, and the store buffer
+       checker stops a GetM that waits 512 cycles for an MSHR while the request
+       channel is stalled or Gets are answered late.
+     - Low
+     - The t+5 rule applies only to passes that return data. The GetM wait is
+       counted only in cycles in which a busy MSHR works on its own.
+     - ``getm_wait_closed``, ``getm_wait_closed_min``, ``getm_wait_late`` and
+       ``getm_wait_late_min`` pass. ``load_fault_mispredict_sv48`` fails its
+       own reach count
+     - Not done: ``load_fault_mispredict_sv48`` does not reach a page fault
+       beside a way mispredict (known issues)
+   * - 35
+     - The minimum input delay of every block input counted the launching
+       flop's clock insertion, which the capturing flop on the same balanced
+       tree also has, so hold was credited with time that does not exist.
+     - Medium
+     - Every input takes 32 ps, the launching flop's clock-to-QN time alone
+       (``syn/constraint.sdc``), and ``scripts/unit_sdc.py`` takes the same
+       default.
+     - Not covered yet
+     - Not done: no synthesis, budget or layout run has used the new delay
