@@ -163,7 +163,11 @@ Top-level tests
        lines it takes and invalidates the rest (``agent_write_pct=40``), so a
        store often upgrades a shared line and is sometimes overtaken. The test
        needs at least 5 overtaken upgrades and 2 upgrades answered without
-       data.
+       data. ``race_store_ack_held`` dispatches in every cycle that it can and
+       issues each operation as soon as its operands and data are ready, with
+       the snoop response channel closed in about half of the cycles (at most
+       8 in a row), and needs at least 2 stores to
+       lines whose acknowledgement is held.
    * - ``inval_window``
      - Two loads of one resident doubleword, the younger issued first, are
        kept from committing by an older miss (L2 latency 80). Another agent
@@ -220,7 +224,7 @@ Top-level tests
        within 800 cycles for each line and for each snoop to one of them before
        the round closes. The 800 cycles are one round of the drain in the Miss
        and drain bounds section of the interface specification: a tag probe and
-       its answer (5 cycles), the MSHR bound of 665 cycles and 16 lane writes
+       its answer (5 cycles), the MSHR bound of 667 cycles and 16 lane writes
        of 2 cycles. That section gives figures only at 2 MSHRs and without
        snoops, so the bound only catches a hang or a livelock, and the test
        prints the longest drain and its share of the bound. At least as many
@@ -591,7 +595,7 @@ against the ROB and the committed stores.
        misses are in flight. It closes as ``lq_sweep_snoops`` does, because
        each flush discards the loads that were waiting to replay.
      - As ``lq_sweep``. The L2 model fails a grant that is not acknowledged
-       within 128 cycles. Listed as a known failure.
+       within 128 cycles.
    * - ``lq_sweep_late_data``
      - ``lq_sweep`` without flushes. Its store rounds away from the ends of
        the LQ take turns at store data issued 10 to 16 cycles late, store
@@ -1434,7 +1438,7 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
    * - ``mshr_dc_arb_bound``
      - At 2 MSHRs an entry's tag probe is granted within 3 cycles and
        answered within 2 cycles of the grant, its victim choice is taken
-       within 6, its state write within 4 and its fill beat within 13, only
+       within 6, its state write within 4 and its fill beat within 14, only
        when it asks. A probe answer goes to the entry that sent the probe,
        and a writeback read is granted within 1 cycle and answered to its
        writeback entry.
@@ -1445,14 +1449,15 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
        the L1's take and goes to one owner, and a probe that is not taken
        stays on the port unchanged)
    * - ``bank_arb_fill``
-     - A fill beat is taken at most 11 cycles after it is offered, and the
-       fill port loses at most 3 cycles while it is urgent, however long it
+     - A fill beat is taken at most 12 cycles after it is offered, and the
+       fill port loses at most 4 cycles while it is urgent, however long it
        stays urgent.
      - ``flg_bank_arb``, 4 ways, with the load pipe stages and merge
        reservations registered as in ``flg_dcache``
      - Unbounded, abc pdr, tight
      - ``flg_mshr_checker`` (``a_fill_beat_wait``, ``a_fill_urgent_losses``,
-       leaving out cycles in which a snoop read takes a bank)
+       leaving out cycles in which a snoop read takes the banks of the fill
+       beat's half)
    * - ``writeback_bound``
      - A line read offer lasts at most 4 cycles and a PutM at most 12, at most
        7 other entries' reads or PutMs go ahead of the tracked entry's, and a
@@ -1480,7 +1485,7 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
      - Cover, depth 26, smtbmc with yices
      - ``flg_mshr_bound_checker``
    * - ``mshr_busy_bound``
-     - At 2 MSHRs every MSHR frees within 665 cycles of its allocation, the
+     - At 2 MSHRs every MSHR frees within 667 cycles of its allocation, the
        MSHR bound of the specification, with the waits of ``mshr_surround``
        asserted beside it.
      - ``flg_mshr`` with all its children, 2 MSHRs
@@ -1682,7 +1687,7 @@ push port.
   idle, on lines of 4 bits whose set is their low bits. The Get, wake,
   announce and acknowledgement ports grant only requests, at any time, and the
   L2 answers a granted Get with two data beats or one upgrade grant, one entry
-  a cycle. The L1 takes a fill beat within 11 cycles and loses at most 3
+  a cycle. The L1 takes a fill beat within 12 cycles and loses at most 4
   cycles while the fill port is urgent, the bounds of ``bank_arb_fill``, and
   takes each other request within 2 cycles, answers a probe
   and a line read in the next cycle, and names victims in the victim set. Snoops are not
@@ -1774,7 +1779,7 @@ the acknowledgement of a store grant for an entry that may drain is held until
 the store buffer reports the line used or the hold ends. ``mshr_dc_arb_bound``
 runs the two real entries on the L1 port arbiter, so their requests behave as
 the entries make them, with the lines narrowed to 4 bits. The sum of the
-waits along the longest path is 665 cycles, as the specification gives.
+waits along the longest path is 667 cycles, as the specification gives.
 
 .. list-table:: Assumptions at unit ports and the proofs that assert them
    :header-rows: 1
@@ -1805,7 +1810,7 @@ waits along the longest path is 665 cycles, as the specification gives.
      - Argued from the writeback stay: at 2 MSHRs a freed entry goes to one of
        the two victim choices
      - Not proved
-   * - A state write is granted within 4 cycles, a fill beat within 13
+   * - A state write is granted within 4 cycles, a fill beat within 14
      - ``mshr_entry_join`` (15)
      - ``mshr_dc_arb_bound`` (``a_state_wait``, ``a_fill_wait``)
      - Proved
@@ -1843,9 +1848,9 @@ waits along the longest path is 665 cycles, as the specification gives.
      - Argued: without snoops only a victim take of the line touches it, and
        the line stays out of the L1 until the entry installs it
      - Not proved
-   * - The L1 takes a fill beat within 11 cycles and loses at most 3 cycles
+   * - The L1 takes a fill beat within 12 cycles and loses at most 4 cycles
        while the fill port is urgent
-     - ``mshr_dc_arb_bound`` (11 and 3)
+     - ``mshr_dc_arb_bound`` (12 and 4)
      - ``bank_arb_fill`` (``a_fill_wait``, ``a_urgent_losses``), without snoops, with the load pipe
        stages and merge reservations as the L1 registers them
      - Proved
@@ -1888,10 +1893,11 @@ waits along the longest path is 665 cycles, as the specification gives.
      - Not proved
 
 Two earlier attempts at one property over the whole unit stay undecided:
-``mshr_busy_bound`` states the whole busy time of both MSHRs (at most 665
+``mshr_busy_bound`` states the whole busy time of both MSHRs (at most 667
 cycles, the sum derived above) beside the waits of ``mshr_surround``, with
 lines narrowed to 4 bits and registers without a reset starting at zero, and
-abc pdr ran it for 30 minutes beside test builds (frame 25) without a result. A
+abc pdr ran it at the earlier bound of 665 cycles for 30 minutes beside test
+builds (frame 25) without a result. A
 single property of a writeback entry's whole stay (at most 127 cycles) ran with
 abc pdr for 10 and 15 minutes, with and without a tracked entry, without a
 result, and ``writeback_bound``, which states the stay in parts, ran for 7 and
