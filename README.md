@@ -76,10 +76,10 @@ in the C header [sw/flg_lsu_regs.h](sw/flg_lsu_regs.h).
   FENCE.I and SFENCE.VMA.
 - A store-set dependence predictor (2,048-entry SSIT packed eight sets to a row
   in three single-port 256x64 macros, one per dispatch slot, trained by
-  read-modify-write, and a 64-entry LFST) that holds a load trained by an
-  ordering violation or an in-pipe replay until its store's address and data
-  have arrived, with the
-  periodic and write-triggered clears and the enable of `lsuctrl`.
+  read-modify-write, and a 64-entry LFST). A load trained by an ordering
+  violation or an in-pipe replay is parked at issue without a pipe pass and
+  replays once its store's address and data have arrived. The predictor has
+  the periodic and write-triggered clears and the enable of `lsuctrl`.
 - Line-address filters that let the load queue skip its search for snoops and
   for store-address checks (a 12-bit partial line tag per load and split part),
   and the store buffer its search for snoops (a 12-bit tag per entry), when no
@@ -131,7 +131,7 @@ The last `.ci/run` was made on d2fedd5, on a fresh clone (`CI=true`, an
 empty HOME, 8 cores). It took 36 min 30 s and 283.6 CPU minutes, so both aims
 are missed, and at 284 CPU minutes a run would take about 142 minutes on 2
 cores, past the limit of 120. 276 tests passed and 1 failed
-(`race_store_ack_held`, listed as a known failure since). The RTL has changed
+(`race_store_ack_held`). The RTL has changed
 since, and the delivered RTL has not had a `.ci/run`. The mutant, proof,
 coverage and summed snoop figures under Measured results are those of the run
 before, recorded at 2190c8c, which passed every check beside two layouts in
@@ -179,7 +179,7 @@ not get past the partition step in 40 minutes.
 | `make elab` | Yosys reads the whole design with its hierarchy kept, as the synthesis flow does, and checks it for latches, combinational loops, undriven and multiply driven nets, then flattens it and checks again |
 | `make builds` | The default, minimum and maximum single-hart tops and the two- and four-hart tops, Verilated without grouping and compiled at `-O0` (the Verilator runtime of the multi-hart tops at `-O1`) through ccache. The default, minimum and two-hart builds carry line and user coverage. Each build prints its wall and CPU time and how many of its objects came from ccache |
 | `make mutants` | The one-line RTL mutants of `dv/mutants/table.tsv` for the units of `dv/mutants/ci_units.txt`, except the rows of `dv/mutants/pending_rows.txt`, each applied to a copy of `rtl/` and run against its test, up to one row per core and per 4 GB of memory at once (3 GB under `make ci`, where every build and test waits for a jobserver slot), the multi-hart rows first, each row once the unmutated build of its configuration is done, with the equivalence proofs of `dv/mutants/proofs.txt` beside them once the unmutated builds are done. An eqy proof tries Yosys's SAT induction on each partition before SymbiYosys. Each row's line gives its build time and how many objects ccache served from that unmutated build. A row is killed only when its test fails. It fails on a survivor that `dv/mutants/known_survivors.txt` does not list, on a row whose line is gone, on a build failure, wall-clock limit or runner error, on a proof that does not pass, and on more than two waived survivors |
-| `make test` | The top-level testbench on the default, minimum and maximum builds, the compiled programs checked against Spike's commit log, the two-hart top with the one- and two-hart litmus, coherence and atomics tests, the four-hart top with the three- and four-hart tests, the unit testbenches of the L1 and miss handling, the atomics and the PMP, and the L2 model's self-test. Every test on a coverage build and the atomics bench write a coverage file. `dv/run_tests.py --only` with a pattern that matches no test fails |
+| `make test` | The top-level testbench on the default, minimum and maximum builds, the compiled programs checked against Spike's commit log, the two-hart top with the one- and two-hart litmus, coherence and atomics tests, the four-hart top with the three- and four-hart tests, the unit testbenches of the L1 and miss handling, the atomics and the PMP, and the L2 model's self-test. Every test on a coverage build and the atomics bench write a coverage file. A failed test counts as a known failure only when `dv/tests/known_failures.txt` lists it and every error line of its run contains one of the texts quoted in its listing. `dv/run_tests.py --only` with a pattern that matches no test fails |
 | `make formal` | The SymbiYosys proofs of `dv/formal/proofs_ci.txt` at the formal size (4 LQ and 4 SQ entries, 4 store-buffer entries, 2 MSHRs, the L1 at 4 ways), at most four at a time. It prints one line per proof with its wall and CPU seconds and `N passed, N failed`, and fails on any proof that fails, errors, runs past 600 s or is undecided, on an unreached cover, and on a proof file that no list names. `FORMAL_JOBS` sets the proofs run at once, and `FORMAL_ONLY` (a regular expression of proof names) runs part of the list |
 | `make coverage` | The default, minimum and two-hart builds, which carry Verilator's line and user coverage, run the tests of `dv/coverage/tests.txt`, and the atomics unit bench runs beside them. Under `make ci` the target runs `make coverage-from-test` instead, which waits for `make test`, checks in its log that those tests and the bench passed, and takes the files that run wrote. `scripts/coverage.py` merges the files, prints line and branch coverage for every file in `rtl/` (not the checkers or the macro models), removes the lines of `dv/coverage/exclusions.txt` with their reasons, and counts the cover points of `dv/coverage/cover_points.txt`. It fails under 90% of lines or branches, on a missed cover point that `dv/coverage/known_misses.txt` does not list, on an exclusion that matches nothing, or on a failed test |
 
@@ -188,7 +188,7 @@ Targets outside CI:
 | Target | What it runs |
 |---|---|
 | `make formal-long` | The proofs of `dv/formal/proofs_long.txt`, which run past CI's time limit: committed stores over the SQ with its store buffer from the commit port to the L1 write port, the whole busy time of an MSHR at 2 MSHRs, and the store buffer's drain bound (3,600 s each) |
-| `make mutants-all` | Every row of the mutant table, the rows of `dv/mutants/pending_rows.txt` included (the list is empty at present) |
+| `make mutants-all` | Every row of the mutant table, the rows of `dv/mutants/pending_rows.txt` included (row 53 at present) |
 | `make model` | The Murphi models of the coherence messages, of the L1 pipeline and of two-hart memory ordering with rumur (Debian package `rumur`) |
 | `make synth` | The OpenROAD flow's synthesis of the block on ASAP7 by units (see Synthesis below): one flow run per unit instance and one for the top's own logic, several at once, the netlists joined, the whole block timed in OpenSTA at the slow corner, and the area table |
 | `make area` | The area table (`scripts/area_report.py`) of the joined netlist of the last `make synth` |
@@ -217,7 +217,7 @@ because Spike in this package traps on misaligned accesses.
 | Load-to-use latency, way mispredict | 5 cycles | 5 | `make test` (test `latency`) |
 | Load-to-use latency, forwarded load | 4 cycles | 4 | `make test` (test `latency`) |
 | Load-to-use latency, pipe 1 of a bank conflict | none | 5 | `make test` (test `bank_pairs`) |
-| Loads per cycle, L1-resident trace (one store per four loads, random banks) | at least 1.8 | 1.843 | `make test` (test `figure_resident`) |
+| Loads per cycle, L1-resident trace (256 lines or 16 KiB warmed by its first 3,000 operations, 8-byte loads to random lines and banks, an 8-byte store every fifth operation, three dispatches and commits a cycle, oldest ready load first) | at least 1.8 | 1.607, missed (a known failure) | `make test` (test `figure_resident`) |
 | Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.124 | `make test` (test `figure_way_reads`) |
 | Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.79 | `make test` (test `figure_streaming`) |
 | Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 14.56 | `make test` (unit suite `unit_l1`) |
@@ -230,8 +230,8 @@ because Spike in this package traps on misaligned accesses.
 | Full store buffer searches per snoop, stores to 12 lines and snoops to other lines | none (the test's bound from the filter's tags is 0.005) | 0.002 (1 search for 411 snoops, 0.002 with the earlier bucket-map filter) | `make test` (test `figure_sb_filter`) |
 | Full store buffer searches per snoop, 30% of snoops to the 12 stored lines | none (bound 0.309) | 0.039 | `make test` (test `sb_filter_held`) |
 | Cycles in which a comparator bank's lookup operand changed, against its full searches and against the changes of the lookup line itself (what the comparators saw before the filters held their operand) | none, and no change in a cycle whose lookup the filter skipped | `figure_snoop_filter`: LQ loss bank 71 changes for 72 searches (541 line changes), LQ store-address bank 61 for 62 (354), store buffer 1 for 1 (1,764). `figure_sb_filter`: 118 for 118 (436), 212 for 276 (817), 1 for 1 (1,715). `filter_races`: 166 for 182 (184), 1,154 for 1,452 (1,498), 86 for 106 (636) | `make test` (tests `figure_snoop_filter`, `figure_sb_filter`, `filter_races`) |
-| Ordering flushes per 1,000 loads behind a slow store producer, predictor on and off | none | 0 and 0 (175 and 1,375 before loads in the pipe replayed there) | `make test` (tests `figure_slow_producer`, `figure_slow_producer_mdp_off`) |
-| Replays per load behind a slow store producer, predictor on and off | none (the check `figure_slow_producer_ratio` asks for on at most a tenth of off and is a known failure) | 1.150 and 1.175 (1.125 and 1.175 before in-pipe replays trained the predictor) | `make test` (same tests) |
+| Ordering flushes per 1,000 loads behind a slow store producer, predictor on and off | none | 0 and 7.5 | `make test` (tests `figure_slow_producer`, `figure_slow_producer_mdp_off`) |
+| Replays per load behind a slow store producer, predictor on and off | none (the check `figure_slow_producer_ratio` asks for on at most a tenth of off) | 0.122 and 1.291 over 400 rounds | `make test` (same tests) |
 | Replays per load from the early store match at equal page offsets in other pages, page-aligned copies and a stack frame copied to the heap | none (the match stays on the page offset while this is at most 2%) | 0.7% (10 of 1,344 loads) | `make test` (test `figure_page_offsets`) |
 | SSIT macro area, three 256x64 macros | none | 2,106.7 um2 (10,160.9 um2 for the earlier three 2048x39 macros), from the LEF sizes | `make synth` (macro list `syn/macros.txt`) |
 | Store buffer (`flg_sb`) synthesized alone, yosys's own ABC script | none | 66,627 cells, ABC 76 s, 120 s of CPU and 5 min 24 s in all on a loaded machine, logic depth 82 generic gates (86 before the GetM offer, used notice and merge write word were registered). With the flow's speed script (`ABC=speed`), 73,887 cells and ABC 820 s of CPU, 41 min 46 s in all on a machine at a load of 18 to 26. Both runs came before the probe offer change, which the known issues give | `make module-synth MODULE=flg_sb`, `make module-synth MODULE=flg_sb ABC=speed` |
@@ -293,13 +293,13 @@ Every port of `flg_lsu` has its own minimum and maximum delay in
 
 | Group | Ports | Maximum delay | Minimum delay | Reason |
 |---|---|---|---|---|
-| Issue, in | `ld_issue_*`, `sta_issue_*`, `std_issue_*` except the readies | 40% | 100 ps | The issue queues drive valid and operands after their select logic |
-| Dispatch, in | `dispatch_*` except `dispatch_ready` | 30% | 100 ps | Rename drives dispatch from its flops across the core |
-| Commit and flush, in | `commit_*`, `oldest_rob_id`, `flush_*` except the flush request | 30% | 100 ps | The ROB drives them from its flops |
-| CSR state and access, in | `priv`, `satp_*`, `status_*`, `csr_*` except the response | 20% | 100 ps | The CSR file near the block drives them from flops |
-| L2 TLB, in | `ptw_req_ready`, `ptw_resp_*`, `sfence_req_ready`, `sfence_done` | 25% | 100 ps | The L2 TLB answers from its output flops |
-| Coherence, in | `creq_ready`, `cresp_*` except `cresp_ready`, `snp_*` except `snp_ready`, `srsp_ready` | 30% | 100 ps | The cluster interface drives its channels from flops at the core's edge |
-| Reset | `rst` | 20% | 100 ps | The reset synchronizer of the core drives it |
+| Issue, in | `ld_issue_*`, `sta_issue_*`, `std_issue_*` except the readies | 40% | 32 ps | The issue queues drive valid and operands after their select logic |
+| Dispatch, in | `dispatch_*` except `dispatch_ready` | 30% | 32 ps | Rename drives dispatch from its flops across the core |
+| Commit and flush, in | `commit_*`, `oldest_rob_id`, `flush_*` except the flush request | 30% | 32 ps | The ROB drives them from its flops |
+| CSR state and access, in | `priv`, `satp_*`, `status_*`, `csr_*` except the response | 20% | 32 ps | The CSR file near the block drives them from flops |
+| L2 TLB, in | `ptw_req_ready`, `ptw_resp_*`, `sfence_req_ready`, `sfence_done` | 25% | 32 ps | The L2 TLB answers from its output flops |
+| Coherence, in | `creq_ready`, `cresp_*` except `cresp_ready`, `snp_*` except `snp_ready`, `srsp_ready` | 30% | 32 ps | The cluster interface drives its channels from flops at the core's edge |
+| Reset | `rst` | 20% | 32 ps | The reset synchronizer of the core drives it |
 | Wakeup and issue ready, out | `wakeup_*`, `cancel_*`, `ld_issue_ready`, `sta_issue_ready`, `std_issue_ready` | 40% | 0 | The issue queues compare wakeup tags and select in the same cycle |
 | Writeback, out | `wb_*`, `st_done_*`, `flush_req_*`, `nonspec_busy` | 30% | 0 | The ROB and the register file write port capture them |
 | Dispatch, out | `dispatch_ready`, `lq_tail`, `lq_free_count`, `sq_tail`, `sq_free_count` | 30% | 0 | Rename reads them before it allocates |
@@ -310,9 +310,10 @@ Every port of `flg_lsu` has its own minimum and maximum delay in
 
 A maximum input delay is the share of the 2.78 ns period spent outside the
 block before the port, and a maximum output delay the share left to the logic
-after it. The minimum input delay of 100 ps is the clock-to-output time of a
-launching flop (DFFHQNx1, 33.8 ps) after three clock buffers (BUFx16f, about
-22 ps each) at the fast corner. A minimum output delay of 0 means that the
+after it. The minimum input delay of 32 ps is the clock-to-QN time of the
+launching flop alone (DFFHQNx1, the fastest arc of the fast-corner Liberty),
+because the capturing flop hangs from the same balanced clock tree. A minimum
+output delay of 0 means that the
 capturing flop's hold time is covered by its own clock insertion.
 
 ### Results
@@ -592,8 +593,8 @@ the other units:
 
 Each bus takes the worst figure of its bits. A port that no timed path
 reaches (a constant input or an unused output) takes a fixed budget. An
-input takes 30% of the period (834 ps) as its maximum delay and 100 ps as its
-minimum. An output that drives nothing in the block takes 0 as both delays,
+input takes 30% of the period (834 ps) as its maximum delay and the block's
+minimum input delay, 32 ps, as its minimum. An output that drives nothing in the block takes 0 as both delays,
 so that it must only arrive within the cycle. The reset keeps the block's
 reset budget.
 
@@ -625,7 +626,7 @@ wired straight to its 64 macros, so its config maps each macro pin to its
 port (`UNIT_MACRO_PORTS`, for example `rd_out=rdata[*]`), and each port takes
 the times at the macro pins below `u_dcache/u_data`. A config whose module
 can be found in neither way gets the interim budget of `unit_sdc.py
---interim` (30% of the period on every port, 100 ps minimum input delay, the
+--interim` (30% of the period on every port, 32 ps minimum input delay, the
 same clock reference). No config uses it at present.
 
 ### Results
@@ -787,8 +788,8 @@ kind, after their wrappers took the shared environment modules. The proofs of
 | `mshr_entry_join` | The same with every wait up to 15 cycles, which covers the waits that the other parts of the MSHR bound prove, with a store grant's acknowledgement held for an entry that may drain | abc pdr | unbounded | 22 s CPU, beside one other job |
 | `mshr_arb_fair_2`, `mshr_arb_fair_8` | The round-robin arbiter passes a waiting requester over at most once for each other requester | abc pdr | unbounded | 1 s each, run alone |
 | `coh_arb_bound` | A Get waits at most 7 cycles, a PutM beat 5 and a grant acknowledgement 7 in the coherence arbiter | abc pdr | unbounded | 2 s, run alone |
-| `mshr_dc_arb_bound` | At 2 MSHRs the L1 ports grant an entry's probe, victim, state write and fill beat within 3, 6, 4 and 13 cycles, and a probe is answered within 2 cycles of its grant | abc pdr | unbounded | 24 s CPU, beside one other job |
-| `bank_arb_fill` | The bank arbiter takes a fill beat within 11 cycles of its offer, and loses at most 3 cycles while the fill port is urgent, without snoops | abc pdr | unbounded | 1 s, beside one other job |
+| `mshr_dc_arb_bound` | At 2 MSHRs the L1 ports grant an entry's probe, victim, state write and fill beat within 3, 6, 4 and 14 cycles, and a probe is answered within 2 cycles of its grant | abc pdr | unbounded | 34 s CPU, run by sby beside a test build |
+| `bank_arb_fill` | The bank arbiter takes a fill beat within 12 cycles of its offer, and loses at most 4 cycles while the fill port is urgent, without snoops | abc pdr | unbounded | 2 s, run by sby beside a test build |
 | `mshr_surround` | At 2 MSHRs every shared port grants an entry within 15 cycles and the L2 answers its Get within 23 | smtbmc yices | 24 | 42 s |
 | `mshr_bound_cover` | Reaches both MSHRs busy, a secondary merge, the hand-over, a store GetM and an MSHR freed after 20 busy cycles | smtbmc yices, cover | 26 | 16 s |
 | `sb_drain_cover` | Reaches an empty store buffer after a loss of a buffered line, and an entry that stays more than 12 cycles | smtbmc bitwuzla, cover | 20 | 36 s |
@@ -799,7 +800,7 @@ kind, after their wrappers took the shared environment modules. The proofs of
 | `line_tag_filter_sb` | The same at the store buffer's size, 16 slots with 50-bit lines folded into 12-bit tags | smtbmc bitwuzla, k-induction | unbounded (depth 2) | 2 s, run alone |
 | `sq_sb_store_once` | The L1 receives each committed store once and in order, from the commit port (`make formal-long`) | smtbmc yices | 14 | not run |
 | `sq_sb_store_reaches` | An empty SQ and store buffer have written the youngest committed store (`make formal-long`) | smtbmc yices | 14 | not run |
-| `mshr_busy_bound` | At 2 MSHRs every MSHR frees within 665 cycles of its allocation, the MSHR bound of the parts, one property over the whole unit (`make formal-long`) | abc pdr | unbounded | stopped undecided after 1,800 s, beside test builds |
+| `mshr_busy_bound` | At 2 MSHRs every MSHR frees within 667 cycles of its allocation, the MSHR bound of the parts, one property over the whole unit (`make formal-long`) | abc pdr | unbounded | stopped undecided after 1,800 s at the earlier bound of 665 cycles, beside test builds |
 | `sb_drain_bound` | Every store-buffer entry drains within 143 cycles, with losses outside the held acknowledgement free (`make formal-long`) | abc pdr | unbounded | not run in this environment, undecided after 540 s in the earlier one |
 | `writeback_bound` | A writeback entry's read offer and PutM are bounded and at most 7 others go ahead of it (`make formal-long`) | abc pdr | unbounded | stopped undecided after 600 s, run alone |
 | `sb_drain_step` | The oldest store-buffer entry changes state or writes a bank at least every 16 cycles, with any number of losses outside the held acknowledgement (`make formal-long`) | abc pdr | unbounded | stopped undecided after 600 s, run beside one other job |
@@ -809,6 +810,11 @@ kind, after their wrappers took the shared environment modules. The proofs of
 
 Every missed target, failing test, unproved property and measured weakness is
 listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
+
+- `figure_resident` gives 1.607 loads per cycle on the L1-resident trace,
+  against the target of at least 1.8. The store buffer probes the tags for
+  one entry at a time, so its stores back up into a full SQ and hold up
+  dispatch.
 
 - A whole `make synth` of bde3607 met 2.78 ns at the slow corner (+136.9 ps,
   TNS 0, 1,059,961 cells) in 31 min 22 s of flow runs, six at once on a
@@ -840,7 +846,7 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
   store-buffer proofs assume, from the one module `flg_sb_push_rules` that the
   store-buffer wrapper takes as its assumptions. The end-to-end proofs over both units
   are undecided at their depth and run outside CI (`make formal-long`). The MSHR
-  bound of 665 cycles at 2 MSHRs is proved in parts, but the writeback
+  bound of 667 cycles at 2 MSHRs is proved in parts, but the writeback
   entry's part (`writeback_bound`) is undecided and the L1 arrays' answer
   times are assumed. The store buffer drains under contention because the grant
   acknowledgement is held for the entry that may drain, but the proofs of the
