@@ -135,10 +135,14 @@ module flg_way_pred
     if (ram_ce && !ram_we) fetched_set_q <= ram_addr[SET_WIDTH-1:0];
   end
 
-  // Fill unknown ways from a fetch, retire a written row, then insert the updates
+  // Fill unknown ways from a fetch, insert the updates, then retire a written row
+  // The inserts see the buffer before this cycle's retire, because the retire waits on the
+  // pipe's late read request. A written row that takes an insert stays and is written again.
   always_comb begin
     logic placed;
+    logic [BUFFER_ENTRIES-1:0] inserted;
     placed           = 1'b0;
+    inserted         = '0;
     entry_valid_next = entry_valid_q;
     entry_next       = entry_q;
     entry_enable     = '0;
@@ -154,8 +158,6 @@ module flg_way_pred
       end
     end
 
-    if (work_write) entry_valid_next[work_index] = 1'b0;
-
     for (int port = 0; port < INSERT_PORTS; port++) begin
       if (insert_valid[port]) begin
         placed = 1'b0;
@@ -168,6 +170,7 @@ module flg_way_pred
               end
             end
             entry_enable[index] = 1'b1;
+            inserted[index] = 1'b1;
             placed = 1'b1;
           end
         end
@@ -188,6 +191,8 @@ module flg_way_pred
         if (!placed) insert_dropped = 1'b1;
       end
     end
+
+    if (work_write && !inserted[work_index]) entry_valid_next[work_index] = 1'b0;
   end
 
   always_ff @(posedge clk) begin
