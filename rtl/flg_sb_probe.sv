@@ -68,11 +68,10 @@ module flg_sb_probe
   endfunction
 
   // Probe the tags
-  // The oldest entry that needs a probe is chosen a cycle ahead into an offer register, which
-  // alone reaches the tag-port claim, and turns SB_PROBING as it is chosen. The offer is
-  // reloaded in the cycle after it is taken rather than in the taking cycle, and a loss is
-  // noted from the offer, so the L1's late probe grant reaches only the in-flight flags. An
-  // offer whose entry receives a grant is withdrawn.
+  // A choice is loaded whenever the next offer is free by registered state, and its entry turns
+  // SB_PROBING at once. The L1's late probe grant only decides whether the head offer holds or
+  // takes the candidate, so it stays off the choice and the entry states. An offer whose entry
+  // receives a grant is withdrawn.
   logic                       probe_busy;
   logic [ProbeCountWidth-1:0] probe_wait;
   logic [     SB_ENTRIES-1:0] probe_pick;
@@ -81,8 +80,17 @@ module flg_sb_probe
   logic [   SbIndexWidth-1:0] probe_offer_index;
   logic [      SET_WIDTH-1:0] probe_offer_set;
   logic [      TAG_WIDTH-1:0] probe_offer_ptag;
-  logic                       probe_offer_taken;
   logic                       probe_offer_granted;
+  logic                       probe_offer_keep;
+  logic                       probe_next_valid;
+  logic [   SbIndexWidth-1:0] probe_next_index;
+  logic [      SET_WIDTH-1:0] probe_next_set;
+  logic [      TAG_WIDTH-1:0] probe_next_ptag;
+  logic                       probe_next_keep;
+  logic                       probe_candidate_valid;
+  logic [   SbIndexWidth-1:0] probe_candidate_index;
+  logic [      SET_WIDTH-1:0] probe_candidate_set;
+  logic [      TAG_WIDTH-1:0] probe_candidate_ptag;
   logic [      SET_WIDTH-1:0] probe_choice_set;
   logic [      TAG_WIDTH-1:0] probe_choice_ptag;
   logic [     SB_ENTRIES-1:0] entry_lost_seen;
@@ -101,14 +109,25 @@ module flg_sb_probe
       probe_choice_set  = probe_choice_set | entry_set[entry];
       probe_choice_ptag = probe_choice_ptag | entry_line[entry][LINE_ADDR_WIDTH-1:TagShift];
     end
-    probe_valid = !rst && probe_offer_valid && !probe_busy;
+
+    // Offer the head, also in the cycle its predecessor is answered
+    probe_valid = !rst && probe_offer_valid && (!probe_busy || probe_resp_valid);
     probe_set = probe_offer_set;
     probe_ptag = probe_offer_ptag;
     probe_urgent = probe_wait == ProbeCountWidth'(PROBE_BOUND);
     probe_fire = probe_valid && probe_ready;
-    probe_offer_taken = probe_offer_valid && probe_busy && probe_offer_index == probe_index;
+
+    // Take a new choice whenever the next offer is free
     probe_offer_granted = probe_offer_valid && grant_hit[probe_offer_index];
-    probe_offer_load = !probe_offer_valid || probe_offer_taken || probe_offer_granted;
+    probe_offer_keep = probe_offer_valid && !probe_offer_granted && !probe_fire;
+    probe_next_keep = probe_next_valid && !grant_hit[probe_next_index];
+    probe_offer_load = !probe_next_keep;
+
+    // Pick the candidate for the head
+    probe_candidate_valid = probe_next_keep || |(probe_choice & ~grant_hit);
+    probe_candidate_index = probe_next_keep ? probe_next_index : encode(probe_choice);
+    probe_candidate_set = probe_next_keep ? probe_next_set : probe_choice_set;
+    probe_candidate_ptag = probe_next_keep ? probe_next_ptag : probe_choice_ptag;
 
     probe_answer = probe_busy && probe_resp_valid && entry_valid[probe_index] &&
         entry_state[probe_index] == SB_PROBING;
@@ -121,17 +140,32 @@ module flg_sb_probe
       probe_line_waiting = 1'b1;
   end
 
-  // Load the probe offer, and drop a choice that a grant reaches in the same cycle
+  // Move the offers
+  // The next offer fills only while the head holds, which keeps the head full whenever the next
+  // offer is.
   always_ff @(posedge clk) begin
-    if (rst) probe_offer_valid <= 1'b0;
-    else if (probe_offer_load) probe_offer_valid <= |(probe_choice & ~grant_hit);
+    if (rst) begin
+      probe_offer_valid <= 1'b0;
+      probe_next_valid  <= 1'b0;
+    end else begin
+      probe_offer_valid <= probe_offer_keep || probe_candidate_valid;
+      probe_next_valid  <= probe_offer_keep && probe_candidate_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!probe_offer_keep) begin
+      probe_offer_index <= probe_candidate_index;
+      probe_offer_set   <= probe_candidate_set;
+      probe_offer_ptag  <= probe_candidate_ptag;
+    end
   end
 
   always_ff @(posedge clk) begin
     if (probe_offer_load) begin
-      probe_offer_index <= encode(probe_choice);
-      probe_offer_set   <= probe_choice_set;
-      probe_offer_ptag  <= probe_choice_ptag;
+      probe_next_index <= encode(probe_choice);
+      probe_next_set   <= probe_choice_set;
+      probe_next_ptag  <= probe_choice_ptag;
     end
   end
 
