@@ -1971,13 +1971,14 @@ than the last written value until its lane is written, the lane write request
 and the merge in flight match their entries, an entry is at the tracked place
 only if it holds the tracked line and owns it, an owned entry of the tracked
 line finds the line in E or M, the loss filter searches for every line the
-buffer holds, the probe offer, the GetM offer and the probe in flight match
-their entries, the merge write's word holds the tracked byte of its entry or
-else the byte in the L1, and the byte in the L1 is the last written value or
-another agent's. ``sb_cover`` reaches a write after two stores coalesced and a
-write after a GetM grant at step 10, an empty buffer after two written stores
-at step 16, and a write after a loss of the line that followed an earlier
-write at step 19, so it runs to depth 20.
+buffer holds, both probe offers, the GetM offer and the probe in flight match
+their entries, the head probe offer never names the entry in flight, the
+merge write's word holds the tracked byte of its entry or else the byte in the
+L1, and the byte in the L1 is the last written value or another agent's.
+``sb_cover`` reaches a write after two stores coalesced and a write after a
+GetM grant at step 10, an empty buffer after two written stores at step 16,
+and a write after a loss of the line that followed an earlier write at step
+19, so it runs to depth 20.
 
 The store-buffer proofs above are safety properties, so none of them shows
 that the buffer drains after a loss. The drain is split in the same way as the

@@ -374,6 +374,7 @@ module flg_sb_formal
             assert (u_sb.entry_line[entry] == tracked_line);
           if (u_sb.entry_state[entry] == StateProbing)
             assert ((u_sb.u_probe.probe_offer_valid && u_sb.u_probe.probe_offer_index == SbIndexWidth'(entry)) ||
+                    (u_sb.u_probe.probe_next_valid && u_sb.u_probe.probe_next_index == SbIndexWidth'(entry)) ||
                     (u_sb.u_probe.probe_busy && u_sb.probe_index == SbIndexWidth'(entry)));
           if (u_sb.entry_state[entry] < StateOwned) assert (|u_sb.pending_banks[entry]);
         end
@@ -417,6 +418,8 @@ module flg_sb_formal
   always_comb begin
     if (CHECK <= 2 && !rst) begin
       a_probe_answer_timed : assert (probe_resp_valid_q == u_sb.u_probe.probe_busy);
+      if (u_sb.u_probe.probe_busy && u_sb.u_probe.probe_offer_valid)
+        a_offer_not_in_flight : assert (u_sb.u_probe.probe_offer_index != u_sb.probe_index);
       if (u_sb.u_probe.probe_offer_valid) begin
         a_offer_entry :
         assert (u_sb.entry_valid[u_sb.u_probe.probe_offer_index] &&
@@ -424,6 +427,16 @@ module flg_sb_formal
                 u_sb.u_probe.probe_offer_set == u_sb.entry_set[u_sb.u_probe.probe_offer_index] &&
                 u_sb.u_probe.probe_offer_ptag ==
                 u_sb.entry_line[u_sb.u_probe.probe_offer_index][LINE_ADDR_WIDTH-1:TagShift]);
+      end
+      if (u_sb.u_probe.probe_next_valid) begin
+        a_next_entry :
+        assert (u_sb.u_probe.probe_offer_valid &&
+                u_sb.u_probe.probe_next_index != u_sb.u_probe.probe_offer_index &&
+                u_sb.entry_valid[u_sb.u_probe.probe_next_index] &&
+                u_sb.entry_state[u_sb.u_probe.probe_next_index] == StateProbing &&
+                u_sb.u_probe.probe_next_set == u_sb.entry_set[u_sb.u_probe.probe_next_index] &&
+                u_sb.u_probe.probe_next_ptag ==
+                u_sb.entry_line[u_sb.u_probe.probe_next_index][LINE_ADDR_WIDTH-1:TagShift]);
       end
       if (u_sb.u_probe.probe_busy && u_sb.entry_valid[u_sb.probe_index] &&
           u_sb.entry_state[u_sb.probe_index] == StateProbing) begin
