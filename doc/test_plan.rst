@@ -737,6 +737,15 @@ against the ROB and the committed stores.
        ``lsuctrl.LOCKOUT`` plus 24 cycles in a row. At least 10 AMO grants must
        start within two cycles of another grant's data beat, and at least 5
        snoops must be held by an atomic.
+   * - ``atomic_hold_merge_fills``
+     - The stimulus of ``atomic_hold_fills``, with three byte or halfword
+       stores to each AMO's line just ahead of the AMO. The store buffer
+       merge reads that line among back-to-back fills, and the AMO takes the
+       line as soon as the buffer is empty, in the same urgent spell when the
+       spell lasts.
+     - The checks of ``atomic_hold_fills``. The ports do not show when the
+       fill port is urgent, so the test does not count how often an AMO
+       follows a merge read within one spell.
    * - ``load_fault_mispredict_sv48``
      - Sv48 with ``WAYPRED_EN`` clear. Each of 60 rounds loads a line through
        a good alias, then loads three times from a faulting page at the same

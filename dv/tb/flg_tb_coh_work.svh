@@ -6,6 +6,7 @@
     int min_fault_mispredicts;
     int snoop_delay_max;
     int atomic_snoop;
+    int amo_line_stores;
 
     function void read_coherence_knobs();
       snoop_delay_max = 40;
@@ -15,6 +16,7 @@
       void'($value$plusargs("min_fault_mispredicts=%d", min_fault_mispredicts));
       void'($value$plusargs("snoop_delay_max=%d", snoop_delay_max));
       void'($value$plusargs("atomic_snoop=%d", atomic_snoop));
+      void'($value$plusargs("amo_line_stores=%d", amo_line_stores));
     endfunction
 
     // Line number n of the data pages, counted page by page, and its physical address
@@ -79,14 +81,25 @@
       end
     endfunction
 
-    // Mostly loads over many lines, with stores and AMOs on the same lines
+    // Mostly loads over many lines, with stores and AMOs on the same lines. Byte and halfword
+    // stores to an AMO's own line just ahead of it make the store buffer merge read that line
+    // right before the AMO takes it.
     function void build_atomic_hold();
       logic [VA_WIDTH-1:0] line;
+      prog_op_t op;
       int roll;
       for (int i = 0; i < knobs.ops; i++) begin
         roll = urange(0, 99);
         if (roll < amo_pct) begin
           line = good_lines[urange(0, good_lines.size()-1)];
+          for (int store = 0; store < amo_line_stores; store++) begin
+            op = blank_op(KIND_STORE);
+            op.size = chance(50) ? SIZE_BYTE : SIZE_HALF;
+            op.data = {$urandom, $urandom};
+            set_address(op, line + VA_WIDTH'(op.size == SIZE_BYTE ? urange(0, 63) : 2 * urange(0, 31)));
+            stored_words.push_back({op.va[63:3], 3'd0});
+            ops.push_back(op);
+          end
           ops.push_back(atomic_op(KIND_AMO, line));
         end else if (roll < amo_pct + knobs.store_pct) ops.push_back(random_store());
         else ops.push_back(random_load());
