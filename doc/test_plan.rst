@@ -738,8 +738,8 @@ against the ROB and the committed stores.
        start within two cycles of another grant's data beat, and at least 5
        snoops must be held by an atomic.
    * - ``atomic_hold_merge_fills``
-     - The stimulus of ``atomic_hold_fills``, with three byte or halfword
-       stores to each AMO's line just ahead of the AMO. The store buffer
+     - The stimulus of ``atomic_hold_fills`` with 20% AMOs, each behind two
+       byte or halfword stores to its own line. The store buffer
        merge reads that line among back-to-back fills, and the AMO takes the
        line as soon as the buffer is empty, in the same urgent spell when the
        spell lasts.
@@ -754,7 +754,9 @@ against the ROB and the committed stores.
        aliases of the pages with permission faults map their own frames.
      - Every load value, cause and tval match the reference model. At least 3
        page faults must be written back on a pipe that counted a way
-       mispredict in the cycle before.
+       mispredict in the cycle before. A pass that takes a DTLB page fault
+       shows no way mispredict at the ports, with the way predictor off or
+       on, so this count is not met and the test is a known failure.
    * - ``getm_wait_closed``, ``getm_wait_closed_min``, ``getm_wait_late``,
        ``getm_wait_late_min``
      - Three rounds of a store to a new line, whose operands come 30 cycles
