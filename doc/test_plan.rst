@@ -741,6 +741,15 @@ against the ROB and the committed stores.
        ``lsuctrl.LOCKOUT`` plus 24 cycles in a row. At least 10 AMO grants must
        start within two cycles of another grant's data beat, and at least 5
        snoops must be held by an atomic.
+   * - ``atomic_hold_merge_fills``
+     - The stimulus of ``atomic_hold_fills`` with 20% AMOs, each behind two
+       byte or halfword stores to its own line. The store buffer
+       merge reads that line among back-to-back fills, and the AMO takes the
+       line as soon as the buffer is empty, in the same urgent spell when the
+       spell lasts.
+     - The checks of ``atomic_hold_fills``. The ports do not show when the
+       fill port is urgent, so the test does not count how often an AMO
+       follows a merge read within one spell.
    * - ``load_fault_mispredict_sv48``
      - Sv48 with ``WAYPRED_EN`` clear. Each of 60 rounds loads a line through
        a good alias, then loads three times from a faulting page at the same
@@ -749,7 +758,9 @@ against the ROB and the committed stores.
        aliases of the pages with permission faults map their own frames.
      - Every load value, cause and tval match the reference model. At least 3
        page faults must be written back on a pipe that counted a way
-       mispredict in the cycle before.
+       mispredict in the cycle before. A pass that takes a DTLB page fault
+       shows no way mispredict at the ports, with the way predictor off or
+       on, so this count is not met and the test is a known failure.
    * - ``getm_wait_closed``, ``getm_wait_closed_min``, ``getm_wait_late``,
        ``getm_wait_late_min``
      - Three rounds of a store to a new line, whose operands come 30 cycles
