@@ -189,6 +189,7 @@ module flg_load_pipe
   logic [CAUSE_WIDTH-1:0] ag_cause;
   logic ag_alias_flip;
   logic ag_crosses;
+  logic ag_split;
   logic ag_pair;
   logic ag_solo;
   logic ag_claim_crossing;
@@ -222,7 +223,7 @@ module flg_load_pipe
       ready_q   <= 1'b1;
       claimed_q <= 1'b0;
     end else begin
-      ready_q   <= !lq.replay_claim && !ag_pair && !second_gap_q && !retry_next && !atomic_wb.valid;
+      ready_q   <= !lq.replay_claim && !ag_split && !second_gap_q && !retry_next && !atomic_wb.valid;
       claimed_q <= lq.replay_claim;
     end
   end
@@ -325,11 +326,13 @@ module flg_load_pipe
       .cause        (ag_cause)
   );
 
+  // A parked split load still keeps the pipe's next issue cycle, as every split load does.
   // Pair the parts of a split load in consecutive cycles. When the next
   // cycle already belongs to a replay, the load replays as a whole instead,
   // and the replay selector keeps the cycle after a split replay free.
-  assign ag_pair = ag_take && !ag_park && ag_crosses && !ag_fault && !ag_replay_fault && !ag_uncached_data &&
+  assign ag_split = ag_take && ag_crosses && !ag_fault && !ag_replay_fault && !ag_uncached_data &&
       !lq.replay_claim;
+  assign ag_pair = ag_split && !ag_park;
   assign ag_solo = ag_take && ag_crosses && !ag_fault && !ag_replay_fault && !ag_uncached_data &&
       lq.replay_claim;
 
