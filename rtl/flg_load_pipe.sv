@@ -223,7 +223,7 @@ module flg_load_pipe
       ready_q   <= 1'b1;
       claimed_q <= 1'b0;
     end else begin
-      ready_q   <= !lq.replay_claim && !ag_split && !second_gap_q && !retry_next && !atomic_wb.valid;
+      ready_q <= !lq.replay_claim && !ag_split && !second_gap_q && !retry_next && !atomic_wb.valid;
       claimed_q <= lq.replay_claim;
     end
   end

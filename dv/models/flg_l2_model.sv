@@ -919,8 +919,7 @@ module flg_l2_model
     if (int'(slot[HartWidth+LINE_ADDR_WIDTH-1:LINE_ADDR_WIDTH]) == hart)
       writeback_answers.delete(slot);
     foreach (granted_state[slot])
-    if (int'(slot[HartWidth+LINE_ADDR_WIDTH-1:LINE_ADDR_WIDTH]) == hart)
-      granted_state.delete(slot);
+    if (int'(slot[HartWidth+LINE_ADDR_WIDTH-1:LINE_ADDR_WIDTH]) == hart) granted_state.delete(slot);
   endfunction
 
   // Queue an agent transaction on one line, started once the line is free
