@@ -758,9 +758,10 @@ against the ROB and the committed stores.
        aliases of the pages with permission faults map their own frames.
      - Every load value, cause and tval match the reference model. At least 3
        page faults must be written back on a pipe that counted a way
-       mispredict in the cycle before. A pass that takes a DTLB page fault
-       shows no way mispredict at the ports, with the way predictor off or
-       on, so this count is not met and the test is a known failure.
+       mispredict in the cycle before. This case cannot happen. A DTLB page
+       fault resolves its pass in the TLB stage, and the L1 makes no tag
+       compare for a resolved pass in DATA, so the pass can never mispredict
+       its way. The count is not met and the test is a known failure.
    * - ``getm_wait_closed``, ``getm_wait_closed_min``, ``getm_wait_late``,
        ``getm_wait_late_min``
      - Three rounds of a store to a new line, whose operands come 30 cycles
