@@ -192,8 +192,9 @@ The status column gives the reason.
      - The L1-resident trace (``figure_resident``), which fails under 1.8 loads
        per cycle or above 1.15 reads per load. It measures 0.000 way
        mispredicts and 1.000 data-way reads per load
-     - Not done: ``figure_resident`` gives 1.607 loads per cycle, because the
-       store buffer's tag probes cannot keep up with its stores (known issues)
+     - Done: ``figure_resident`` gives 1.868 loads per cycle on 256 lines, with
+       the way predictor's 16-entry update buffer and a second store-buffer
+       probe offer
    * - 12
      - A load issued before its store's data is ready replays and re-reads on
        every iteration, because the predictor trained only on violations and

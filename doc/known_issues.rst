@@ -8,99 +8,16 @@ shows it. The README gives the figures that meet their targets.
 Targets that are missed or not measured
 ---------------------------------------
 
-- The SQ takes more than 20 minutes of ABC, so ``make synth`` lists it for
-  restructuring. Its ``make synth`` run before its own logic was split took
-  1,505 s, with that logic (``flg_sq``) the slowest module at 592 s, ahead of
-  the store buffer (371 s) and the forwarding units (230 s). That logic is now
-  five child modules, and ``flg_sq`` holds only their wiring. In a ``make
-  unit-synth UNIT=sq`` run of the split RTL at a load near 28 on 8 cores, the
-  five children took 150 s of ABC together (``flg_sq_data`` 91 s,
-  ``flg_sq_address`` 39 s), the store buffer 881 s and the forwarding units
-  175 s and 185 s, 1,460 s for the unit in all. The store buffer now leads
-  the SQ's ABC time. The same module takes widely different times at
-  different loads (the store buffer 371 s, 639 s, 784 s, 881 s and 1,692 s),
-  so none of these figures is a quiet machine's. In the whole run of 66ff5fa
-  the LQ (2,020 s) and the L1 data cache (1,314 s) crossed the limit too, and
-  with the present RTL they take 396 s and 234 s.
-- The 2-hour limit of one whole ``make synth`` was shown on 66ff5fa (71 min
-  21 s of flow runs with 8 at once). The present RTL was synthesized unit by
-  unit for the LQ, the SQ, the L1 and the miss handling unit and joined with
-  the other units' netlists of that run, whose RTL has not changed, so no
-  single run of the present RTL was timed.
-- The forwarding unit (``flg_stlf``) has been restructured for ABC. Its
-  one-hot selects drive AND-OR trees instead of priority chains as long as the
-  queue, its position encoders are log-deep, the age compare of its DATA
-  stage is registered from the TLB stage, and its wide physical compares are
-  a module of their own (``flg_stlf_match``), which the flow maps apart from
-  the selects. ``make module-synth MODULE=flg_stlf ABC=speed``, which flattens
-  the module and so maps the compares with the selects again, gave ABC 1,013 s
-  of CPU before and 881 s after on a machine at a load near 20, with a
-  generic logic depth of 159 before and 55 after. The figure after was taken
-  before the compares moved into their own module, which the flattening
-  undoes. In a flow run of the SQ
-  with the configuration and command that ``make synth`` uses, on a machine
-  at a load near 20, ABC took 124 s and 104 s for the two ``flg_stlf``
-  modules and 9 s for each ``flg_stlf_match``, against 922 s and 788 s for
-  the two ``flg_stlf`` in a ``make synth`` run of the earlier RTL on the same
-  machine. The store buffer took 784 s and 1,692 s in those two runs, so part
-  of the drop is machine load. The SQ's ABC time in all was 1,273 s, still
-  over 20 minutes, and the store buffer (784 s) and ``flg_sq`` (158 s) lead
-  it.
-- The store buffer (``flg_sb``) alone spent more than 50 minutes in ABC in a
-  unit synthesis on a loaded machine and was stopped. Its writes at a variable
-  bank offset (a shifter for every byte of every entry) and its selects that
-  indexed the whole line data by an encoded entry number are gone, which takes
-  the module from 85,469 to 79,111 generic cells and from 85,360 to 66,953
-  mapped cells, and yosys's own ABC script maps it in 92 s instead of 212 s
-  (152 s instead of 287 s of CPU for the whole run, ``make module-synth
-  MODULE=flg_sb``). With the flow's ABC speed script (``ABC=speed``) ABC takes
-  701 s of CPU instead of 1,015 s and gives 73,044 cells instead of 94,434. On
-  a machine with a load near 28 on 8 cores that was 21 minutes 28 seconds of
-  wall time for the whole run, against 77 minutes before. Since the GetM
-  offer, the used notice and the merge write word are registered, the module
-  has 79,285 generic cells and a logic depth of 82 levels of generic gates (86
-  before). yosys's own script maps it in 76 s of ABC to 66,627 cells (120 s of
-  CPU and 5 min 24 s of wall time for the whole run), and the speed script in
-  820 s of ABC to 73,887 cells (874 s of CPU). The speed run took 41 min 46 s
-  of wall time on a machine at a load of 18 to 26 on 8 cores, so the aim of
-  well under 20 minutes in the flow is met in CPU time but is not shown in
-  wall time on that machine. These runs came before the probe offer was
-  changed. After it, the same speed script run outside ``make module-synth``
-  (to write a netlist for OpenSTA) took 549 s of ABC and gave 74,391 cells.
-  The deepest path now runs from the age order through the fence and same-line
-  rules and the drain pick to the issued-bank flags, and the push ready output
-  still waits on the drain pick.
-- The joined block of ``make synth`` on the RTL before the LQ's AG read was
-  changed missed 2.78 ns at the slow corner by 94.1 ps (TNS -27,172.0 ps).
-  Every failing path started at the ``ld_issue_lq_index`` input (40% of the
-  period as its budget), passed load pipe 0's replay and retry select, the
-  LQ's 72-to-1 read of the AG entry and the pipe's tag request, and ended at
-  the tag macros' address pins. The pipe now sends the issue index to the LQ
-  without a select, the LQ reads a presented replay's fields by its
-  registered replay index, and a retried pass takes its fields from its first
-  pass. That left the address fault of the 64-bit add as the worst input to
-  the tag request (-79.5 ps from ``ld_issue_base``), so a load that crosses a
-  word under a replay claim no longer requests the bank, faulting or not. A
-  full ``make synth`` has not been run on this RTL. Unit runs of
-  ``make synth`` (``SYNTH_UNITS``) on the LQ and both load pipes of 28178d0
-  and on the split SQ and miss handling unit of 290880a, joined
-  (``SYNTH_JOIN_ONLY=1``) with the L1 netlist of 359aa30 and the other unit
-  netlists and the top netlist of 66ff5fa, meet 2.78 ns with a worst slack of
-  +140.1 ps (TNS 0), on the path from ``ld_issue_lq_index`` through load pipe
-  1 to the tag macros. The later one-term change of the load pipes'
-  TLB-stage wakeup was not synthesized. A one-hot read of the issued entry was tried
-  and was slower (506 ps against 443 ps from the index to the AG size in the
-  LQ netlist).
-  This was the fourth attempt at the clock. The whole run of 66ff5fa missed
-  by 1,362.3 ps (TNS -135,507.7 ps) on combinational paths from
-  ``flush_lq_tail`` to ``flush_req_rob_id``, with ``flush_sq_tail`` to
-  ``cancel_valid`` at -342.8 ps and paths into the MSHR entries and the
-  store buffer's entry states. Those are gone: the LQ picks its flush-request loads from
-  registered state and applies the flush of the same cycle as one position
-  compare on the picked load, the forwarding ports take the resolving store
-  before its flush check, the MSHR's L1 port arbiter registers the L1's take
-  of a tag probe, and the store buffer chooses its probe offer without the
-  L1's grant and drives its GetM request and used notice from registers.
+- The SQ's ABC time sits near the limit of 20 minutes and depends on the
+  load of the machine. In the whole ``make synth`` of 11ddbd0, four flow runs
+  at once at a load of 12 to 22, it took 1,350 s (``flg_sq_data`` 307 s,
+  ``flg_stlf`` 306 s, ``flg_sb_entries`` 221 s), and ``make synth`` flagged it.
+  In the unit run of 9f9d2ef, with the store buffer's second probe offer, it
+  took 496 s. The LQ took 1,144 s and the DTLB 985 s in the whole run.
+- The joined block of 9f9d2ef was made from the whole run of 11ddbd0 and a
+  unit run of the four units whose RTL changed after it (the L1, the SQ and
+  both load pipes), so no single run of the present RTL was timed. Its worst
+  setup slack is +199.3 ps at the slow corner before placement.
 - The port budgets of ``syn/constraint.sdc`` (20% to 40% of the period by
   port group) are the block's assumptions about the core, the L2 TLB and the
   cluster interface, not figures taken from them.
@@ -119,12 +36,13 @@ Targets that are missed or not measured
   ``make unit-synth UNIT=dtlb``), at the miss ids that a lookup returns
   (``lookup1.miss_id``, ``lookup2.miss_id``), under the same interim port
   budget.
-- The LQ's line filter (6,811 cells) is below the LQ line comparators that
-  it gates (20,320 cells) in the area table of ``make area``, and neither
-  holds a flop. The LQ has 377,305 cells and the SQ 271,178 in that join,
-  which came before the filters held their comparators' operands (100 flops
-  in the LQ's filter and 50 in the store buffer's), so no join of the present
-  RTL has been measured.
+- The LQ's line filter (7,156 cells) is below the LQ line comparators that
+  it gates (20,320 cells) in the area table of ``make area``, but it holds 100
+  flops for the comparators' lookup operand where the comparators hold none,
+  so ``make area`` reports the flop comparison as a miss.
+- Each way predictor's 16-entry update buffer takes it from about 7,900 to
+  31,000 cells (2,312 flops). Fewer entries drop updates on the L1-resident
+  trace and miss its figure.
 - The LQ is laid out child by child, and none of its child configs
   (``syn/lq_*.mk``) has been run. ``flg_lq`` and the ordering and mark
   modules above the children hold only wiring. The children that take whole
@@ -172,38 +90,22 @@ Targets that are missed or not measured
   detailed-route iteration and was stopped by the kernel for lack of memory
   at 15.6 GB, so it counts as no attempt. Its detailed route needs more
   memory than a 16 GB share of the machine.
-- Load pipe 0 (``make pnr UNIT=load_pipe0``) meets timing, routing and DRC
-  with the present SDC. The DTLB, the dependence predictor, the CSR unit,
-  load pipe 1 and every other child have not been run with it, and the
-  layouts of earlier tables rest on the interim budget.
-- With the port budget from the join of the RTL before the LQ's AG read was
-  changed, the load pipe netlists of 66ff5fa missed setup by 92.2 ps and
-  87.7 ps before placement (``make unit-synth UNIT=load_pipe0
-  PNR_NETLIST=...``). The present load pipe netlists meet 2.78 ns in the
-  present join, and their SDCs now come from it, but they have not been
-  timed alone against those SDCs.
+- Load pipe 0 and the L1 tag array are the only layouts with budgets that
+  carry the 32 ps minimum input delay (README, Layout). The DTLB, the
+  dependence predictor, the CSR unit, load pipe 1 and every other child have
+  not been run with such budgets, and the layouts of earlier tables rest on
+  the interim budget.
 - The L1 store write gate (``make pnr UNIT=dcache_write_gate``) failed its
   first attempt, because its 3,237 port pins did not fit on the edges of a
   core at 50% utilization (PPL-0024). The children with many pins now set
   their utilization from the pin count, and its second attempt passed.
-- The L1 tag array (``make pnr UNIT=dcache_tags``, 582 cells and 64 macros
-  after synthesis) was not laid out in two attempts with the SDC from the
-  join of bde3607. In the first, at 25% utilization, the macro placer put
-  macros against the core edges, and detailed placement found no room for 22
-  of the buffers of the 2,816 tag outputs (DPL-0036). In the second, the
-  macros stood in a grid of 8 by 8 inside an 8 um ring, in a core of about
-  22,000 um2 at 20% utilization. Clock tree synthesis found no hold violation,
-  and global route ended with +1.25 ps of setup slack at WC after repair, but
-  the detailed router found no path to some of the macro pins (DRT-0255,
-  13 errors), because 4,912 of the 6,528 macro signal pins were off the M4
-  tracks. The grid script now snaps each macro's pins onto the tracks, which
-  has not been tried on the tag array. Its worst setup path runs from
-  ``load_valid``, which arrives 1,849 ps into the cycle in the block, through
-  the tag address select to the macro address pins, so its setup margin in a
-  layout is small. Earlier runs with the interim budget stopped in macro
-  placement at 50% (MPL-0065) and in detailed placement after hold repair at
-  25% (DPL-0036).
-- Every unit and child SDC takes its delays from the join of bde3607
+- The L1 tag array (``make pnr UNIT=dcache_tags``) was laid out from the
+  netlist of 2fb7966 against the SDC from that join with the 32 ps minimum
+  input delay, not against the SDC now in ``syn/``, which comes from the join
+  of 9f9d2ef. Between the two the latest input arrival moved by at most
+  16.6 ps (``load_set``), against a setup slack of +62.9 ps at WC. Its RTL has
+  not changed since.
+- Every unit and child SDC takes its delays from the join of 9f9d2ef
   (``syn/run_pnr.sh --budget``), the maximum delays from the slow corner and
   the minimum delays from the fast corner. The block is timed with an ideal
   clock, so each SDC refers its delays to a clock sink of the unit's own tree.
@@ -213,11 +115,13 @@ Targets that are missed or not measured
   also apply at WC, where they are earlier than WC data would arrive, so hold
   repair at WC is pessimistic. An output that drives nothing in the block gets
   0 as its maximum and minimum delay, and an input that no timed path reaches
-  30% of the period and 100 ps.
+  30% of the period and 32 ps. The store buffer's line filter, which the flow
+  merges into its unit, keeps the interim budget.
 - The layout report counts a macro pin as reached when a routed wire on one
   of the pin's layers, or a via, overlaps the pin's bounding box. It is not a
   full connectivity check.
-- The test ``latency`` passes on the joined netlist of 66ff5fa (``make netlist-sim``),
+- No netlist simulation has run on the netlists of 9f9d2ef. The test
+  ``latency`` passes on the joined netlist of 66ff5fa (``make netlist-sim``),
   but Verilator runs the netlist as plain logic that yosys made from the
   Liberty functions of the cells, not the platform's cell models, and in two
   states. The bound checkers are left out, and the testbench's reads inside
@@ -276,16 +180,12 @@ Targets that are missed or not measured
 Failing tests
 -------------
 
-- ``figure_resident`` misses the target of 1.8 loads per cycle (1.607).
-  The store buffer probes the tags for one entry at a time, at most every
-  second cycle and only in a tag set-bank that neither load pipe reads, so
-  about 0.38 probes a cycle reach the tags, where 1.8 loads a cycle need 0.45
-  stores a cycle. Dispatch waits for a full SQ in 1,431 of the 2,987 timed
-  cycles.
 - ``load_fault_mispredict_sv48`` fails its own reach count, not a data or
-  protocol check. Its stimulus writes back no page fault from a pass that
-  counted a way mispredict in the cycle before, so the case it aims at is not
-  reached.
+  protocol check, and the case it aims at cannot happen in this design. A DTLB
+  page fault resolves its pass in the TLB stage, and the L1 makes no tag
+  compare for a pass that is already resolved in DATA, so a page-fault pass
+  never mispredicts its way. Only the access faults found in DATA (PMP and
+  PMA) can meet a way mispredict.
 
 Formal proofs
 -------------
@@ -460,87 +360,30 @@ Mutants
 Timing paths known from reading
 -------------------------------
 
-- Every LQ output that the flush, commit and issue inputs reach in the same
-  cycle was listed from a cone query on ``flg_lq`` with its registers cut.
-  The valid bits of the violation, the exposed marked load, the oldest marked
-  load and the hand-over offer each see ``flush_lq_tail`` through one
-  position compare, and the exposed load's valid bit also sees
-  ``commit_lq_count`` through a 4-to-1 select. The register of the oldest
-  marked load takes ``flush_lq_tail`` through one position compare after its
-  pick and the ``commit_lq_count`` select, which has not been synthesized.
-  The replay valid to each load pipe still reads the kill bit of every entry
-  through the replay index (``flg_replay``). The hand-over's ``oldest_valid``
-  compares ``oldest_rob_id`` with the head's ROB id. The AG stage of each load pipe
-  reads its entry fields through the issued LQ index, a 72-to-1 read after
-  the issue port's 40% input budget. The join of the RTL before the AG read
-  change timed all of them, and only the last failed (see above): each of
-  its 721 failing endpoints (the tag macros' address pins down to -94.1 ps
-  and the way predictors' entry flops down to -31.7 ps) started at
-  ``ld_issue_lq_index``. The read now takes the issue index alone.
-- The L1's tag-port grant, which the atomics unit's port mux passes to the
-  store buffer and uses for the atomics unit's own probe, arrives late in the
-  joined block. The path starts at the ``ld_issue_lq_index`` input and
-  passes the LQ, load pipe 0's tag-port claim and the L1's tag set-bank
-  arbitration, so the grant reaches the mux at about 2,500 ps. It failed by
-  137.5 ps into the store buffer's entry states in ``make synth``. The buffer
-  now turns an entry SB_PROBING when it chooses it for the probe offer and
-  reloads the offer a cycle after the take, so the grant reaches only its
-  in-flight flags, and with that netlist in place the path into the buffer
-  has 152.1 ps of slack. The same grant still fails by 25.5 ps inside the
-  atomics unit, from its own probe take through its next step to
-  ``ports_owned``. These figures come from OpenSTA on the joined netlist of
-  ``make synth`` of 66ff5fa with the store buffer's module netlist put in
-  place. In the join of the present RTL (``make synth``), with the SQ's own
-  flow netlist, no failing path ends in the atomics unit or the store
-  buffer.
-- The atomics unit's port mux has no register of its own, and the other paths
-  through it meet 2.78 ns with margin. The store buffer drives every L1
-  request (tag probe, lane write, merge read and next place) from its own
-  registers, the merge write's word included, and drives the GetM request and
-  the used notice from registers too. In the joined netlist of ``make
-  synth`` with the present store buffer in place, the lane write and merge
-  read paths through the mux have 1,299.9 ps and 1,284.9 ps of slack, the L1's
-  write and merge readies back into the buffer 718.9 ps and 679.0 ps, the
-  GetM line and valid 1,541.2 ps and 1,171.2 ps (801.7 ps and 805.6 ps before
-  the GetM offer), and the used line and valid 2,142.1 ps and 2,227.7 ps
-  (1,282.2 ps and 1,391.1 ps before). The mux itself adds at most 80.7 ps
-  towards the L1 and 52.7 ps back, on the atomics unit's netlist of ``make
-  synth``. The store buffer's netlist is that of its module run with the
-  flow's ABC speed script, not the flow's own run of the SQ, so these figures
-  are not a result of ``make synth``.
+Every path below lies in the joined netlist of 9f9d2ef, which meets 2.78 ns
+at the slow corner with a worst setup slack of +199.3 ps before placement, so
+each has at least that slack there. None has been timed after placement.
+
+- The LQ's valid bits of the violation, the exposed marked load, the oldest
+  marked load and the hand-over offer each see ``flush_lq_tail`` through one
+  position compare, and the exposed load's valid bit and the oldest marked
+  load's register also see ``commit_lq_count`` through a 4-to-1 select.
+- The AG stage of each load pipe reads its entry fields through the issued LQ
+  index, a 72-to-1 read after the issue port's 40% input budget, and checks
+  the predictor's tie of a core issue, with the predictor's unregistered LFST
+  lookup for a load issued in the cycle after its dispatch. The worst paths of
+  the join start at ``ld_issue_lq_index`` and end at the tag macros' address
+  pins.
+- The L1's tag-port grant reaches the store buffer's two probe offers and the
+  atomics unit's own probe late in the cycle, through the atomics unit's port
+  mux, which has no register of its own.
 - A resolving store's page offset feeds the TLB stage's no-read signal in the
-  same cycle. This path has not been timed. The WB-stage outcome, its cancel
-  output and the LQ update no longer see the resolving address, because the
-  match for a load in WB or a held first part is registered a cycle ahead.
-- The urgent fill port now holds every load off the banks, not only those of
-  its beat. The hold follows a register of the bank arbiter once an urgent
-  beat has lost a cycle, and in that first cycle the fill's own bank grant, as
-  the hold of the fill's banks did before. The way predictors' read gate comes
-  from registers alone. Neither path has been synthesized.
-- The predictor's in-pipe training is registered in each load pipe from the
-  resolving store's position and the DATA and WB stage matches, and the
-  predictor picks among the violation and the two pipes before its own
-  training register. Neither path has been synthesized.
-- The LQ filter's decision (a fold of 24 line bits into 12, 144 tag compares
-  and their OR) selects the lookup operand of the LQ line comparators, so it
-  now lies in series with the 144 compares of 50 bits on the paths from the
-  loss register and from the store-address search inputs
-  (``order.search_word``) to the mark and ordering-violation registers, and
-  it also selects the held word offset, byte mask and SQ position of the
-  store ahead of the search's per-entry compares. The
-  same holds in the store buffer, where the filter's 16 tag compares select
-  the operand of the entry compares on the path from ``coh.lost_line`` to
-  the entry states. Neither path has been timed.
-- The layout constraints of the two filters are out of date. The filter now
-  has a clock and the held operand outputs, but ``syn/lq_filter.sdc`` still
-  holds the pin times of the filter without them, and ``syn/sq_sb_filter.sdc``
-  holds only the interim port budget of ``scripts/unit_sdc.py``. Both wait for
-  a budget run (``syn/run_pnr.sh --budget``) on a join of the present RTL.
+  same cycle.
+- The LQ and store buffer filters' decisions select the lookup operand of
+  their line comparators, so they lie in series with the compares.
 - ``evt_data_way_reads`` is counted from the L1's bank grants of the same
-  cycle, merge reads included. The count is registered, but its path still
-  starts at the store buffer's request register and passes the port mux, the
-  write gate and the bank arbiter before it reaches that register. It has not
-  been timed since the register was added.
+  cycle, merge reads included, and its path starts at the store buffer's
+  request register.
 
 Limits of the atomics and the load marks
 ----------------------------------------
@@ -680,8 +523,9 @@ yet. Each is a row of the design review table with its status.
   affected.
 - The table of requests that meet says a held first part of a split load
   trains the predictor, but it only replays.
-- The LQ filter's pass signal now lies in series with the line comparators on
-  the path from ``flush_sq_tail``, which has not been timed.
+- The LQ filter's pass signal lies in series with the line comparators on
+  the path from ``flush_sq_tail``. It meets 2.78 ns in the join of 9f9d2ef,
+  before placement.
 
 Corner cases found by reading
 -----------------------------

@@ -217,7 +217,7 @@ because Spike in this package traps on misaligned accesses.
 | Load-to-use latency, way mispredict | 5 cycles | 5 | `make test` (test `latency`) |
 | Load-to-use latency, forwarded load | 4 cycles | 4 | `make test` (test `latency`) |
 | Load-to-use latency, pipe 1 of a bank conflict | none | 5 | `make test` (test `bank_pairs`) |
-| Loads per cycle, L1-resident trace (256 lines or 16 KiB warmed by its first 3,000 operations, 8-byte loads to random lines and banks, an 8-byte store every fifth operation, three dispatches and commits a cycle, oldest ready load first) | at least 1.8 | 1.607, missed (a known failure) | `make test` (test `figure_resident`) |
+| Loads per cycle, L1-resident trace (256 lines or 16 KiB warmed by its first 3,000 operations, 8-byte loads to random lines and banks, an 8-byte store every fifth operation, three dispatches and commits a cycle, oldest ready load first) | at least 1.8 | 1.868 over 2,569 timed cycles, with no cycle of dispatch held by a full SQ | `make test` (test `figure_resident`) |
 | Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.124 | `make test` (test `figure_way_reads`) |
 | Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.79 | `make test` (test `figure_streaming`) |
 | Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 14.56 | `make test` (unit suite `unit_l1`) |
@@ -243,7 +243,7 @@ because Spike in this package traps on misaligned accesses.
 | Branch coverage of `rtl/`, same run | at least 90% | 97.9% (1,800 of 1,838) | `make coverage` |
 | Mutants killed by their test | all but at most two waived | 64 of 76 rows killed, 10 proved equivalent (rows 9, 10, 15, 19, 35, 50, 51, 63, 77, 83), 2 waived with a partial proof (rows 28 and 71), 0 unlisted survivors, in 38.6 minutes of the `.ci/run` recorded at 2190c8c, beside two layouts. Rows 7, 17 and 69 left the table because their lines are gone | `make mutants` |
 | Formal proofs of the CI list | all pass | 31 of 31 passed in the `.ci/run` recorded at 2190c8c, beside two layouts (23.9 min, 12.2 CPU minutes) | `make formal` |
-| Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | +140.1 ps, TNS 0, on the path from `ld_issue_lq_index` through load pipe 1 to the tag macros' address pins, in the join of unit runs of `make synth` described under Synthesis. -94.1 ps before the LQ's AG read was changed, and -1,362.3 ps in the whole run of 66ff5fa | `make synth` |
+| Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | +199.3 ps, TNS 0, on the path from `ld_issue_lq_index` to the tag macros' address pins, in the join of 9f9d2ef described under Synthesis | `make synth` |
 | Worst setup slack of the L1 data cache synthesized alone (154,990 cells with 130 macros, 45,288 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | +169.6 ps, TNS 0. The closest endpoints are the outputs `fill.read_ready` (+169.6 ps), `load1.tlb_cancel` (+222.5 ps) and `load1.ag_grant` (+254.7 ps). 12 min, 0.7 GB | `make unit-synth UNIT=dcache` |
 | Worst setup slack of the DTLB synthesized alone (47,579 cells, 6,854 um2), same conditions | 0 or more | +74.5 ps, TNS 0. The worst endpoints are `wake.tlb_refill_id[0]` (+74.5 ps) and `lookup0.miss` (+82.5 ps). The miss ids that a lookup returns, which missed by up to 100.7 ps before they were chosen late from every miss pattern, have +136.0 ps or more. 41 min on a loaded machine with 2 cores (ABC 397 s of CPU), 0.4 GB | `make unit-synth UNIT=dtlb` |
 | Worst setup slack of the SQ synthesized alone (281,747 cells, 34,608 um2), same conditions | 0 or more | +84.7 ps, TNS 0. The worst endpoints are the store buffer's `uncached.quiet` register (+84.7 ps) and `sq_free_count` (+90.6 ps). The forwarding ports' `tlb_no_read` has +231.9 ps, and `flush_req_rob_id` +311.8 ps. 27 min 30 s (1,103 s of CPU) on a machine at a load near 20 | `make unit-synth UNIT=sq` |
@@ -318,94 +318,80 @@ capturing flop's hold time is covered by its own clock insertion.
 
 ### Results
 
-The figures below come from a whole `make synth` of 66ff5fa, then from unit
-runs (`SYNTH_UNITS`) of the units whose RTL changed after it, joined with the
-other unit netlists of the earlier runs (`SYNTH_JOIN_ONLY=1`). All ran on the
-shared 8-core machine beside tests, proofs and layouts, so the times are
-longer than on a quiet machine.
+The figures below come from a whole `make synth` of 11ddbd0, then from a unit
+run (`SYNTH_UNITS="dcache sq load_pipe0 load_pipe1"`) of the four units whose
+RTL changed after it, joined with the other netlists of the whole run. The
+joined block is therefore the RTL of 9f9d2ef, and the RTL has changed only in
+formatting since. Both ran with four flow runs at once (`SYNTH_JOBS=4`) on the
+shared 8-core machine beside tests and helpers' builds, at a load of 12 to 22,
+so the times are longer than on a quiet machine.
 
-The whole `make synth` of 66ff5fa took 71 min 21 s from the first flow run to
-the last (1 h 12 min 54 s with the join, the timing and the area table), with
-8 flow runs at once. Its flow runs held at most 1.16 GB each and 5.6 GB summed
-over all of them, and the join and timing process peaked at 3.2 GB.
+The whole run took 37 min 28 s from the first flow run to the last, and the
+unit run 12 min 50 s. No flow run held more than 1.33 GB.
 
 | Instance | RTL | Run time | Peak memory | ABC time | Slowest modules in ABC |
 |---|---|---|---|---|---|
-| `u_load_pipe0` | 28178d0 | 3 min 46 s | 0.32 GB | 56 s | `flg_pmp` 29 s, `flg_load_pipe` 16 s |
-| `u_load_pipe1` | 28178d0 | 3 min 42 s | 0.32 GB | 55 s | `flg_pmp` 30 s, `flg_load_pipe` 16 s |
-| `u_lq` | 28178d0 | 15 min 18 s | 1.28 GB | 663 s | `flg_lq_expose_match` 70 s, `flg_lq_update_step` 65 s |
-| `u_sq` | 290880a | 17 min 11 s | 0.97 GB | 780 s | `flg_stlf` 203 s, `flg_sq_data` 182 s, second `flg_stlf` 131 s |
-| `u_amo` | 66ff5fa | 1 min 23 s | 0.29 GB | 12 s | `flg_amo` 7 s, `flg_amo_alu` 4 s |
-| `u_dtlb` | 66ff5fa | 15 min 56 s | 0.39 GB | 780 s | `flg_dtlb` 737 s |
-| `u_mdp` | 66ff5fa | 3 min 17 s | 0.39 GB | 99 s | `flg_mdp` 99 s |
-| `u_csr` | 66ff5fa | 2 min 22 s | 0.34 GB | 56 s | `flg_lsu_csr` 56 s |
-| `u_dcache` | 359aa30 | 8 min 34 s | 0.65 GB | 234 s | `flg_dcache_state` 60 s, `flg_dcache_probe` 43 s, `flg_dcache_lookup` 25 s |
-| `u_mshr` | 290880a | 6 min 39 s | 0.53 GB | 203 s | `flg_mshr_alloc` 78 s, `flg_writeback` 37 s, `flg_fill_buffer` 14 s |
-| `u_uncached` | 66ff5fa | 1 min 25 s | 0.28 GB | 2 s | `flg_uncached` 2 s |
-| top with stubs | 66ff5fa | 0 min 27 s | 0.31 GB | 0 s | |
+| `u_load_pipe0` | 9f9d2ef | 2 min 6 s | 0.32 GB | 30 s | `flg_pmp` 15 s, `flg_load_pipe` 10 s |
+| `u_load_pipe1` | 9f9d2ef | 2 min 7 s | 0.32 GB | 34 s | `flg_pmp` 15 s, `flg_load_pipe` 13 s |
+| `u_lq` | 11ddbd0 | 27 min 36 s | 1.33 GB | 1,144 s | `flg_lq_expose_match` 114 s, `flg_lq_handover` 98 s, `flg_lq_update_step` 96 s |
+| `u_sq` | 9f9d2ef | 12 min 31 s | 0.96 GB | 496 s | `flg_stlf` 128 s and 93 s, `flg_sq_data` 60 s |
+| `u_amo` | 11ddbd0 | 2 min 15 s | 0.30 GB | 15 s | `flg_amo` 9 s, `flg_amo_alu` 6 s |
+| `u_dtlb` | 11ddbd0 | 19 min 5 s | 0.43 GB | 985 s | `flg_dtlb` 969 s |
+| `u_mdp` | 11ddbd0 | 7 min 32 s | 0.39 GB | 213 s | `flg_mdp` 212 s |
+| `u_csr` | 11ddbd0 | 7 min 27 s | 0.33 GB | 226 s | `flg_lsu_csr` 226 s |
+| `u_dcache` | 9f9d2ef | 12 min 49 s | 0.96 GB | 503 s | `flg_way_pred` 206 s and 113 s, `flg_dcache_state` 59 s |
+| `u_mshr` | 11ddbd0 | 5 min 59 s | 0.53 GB | 212 s | `flg_mshr_alloc` 102 s, `flg_writeback` 22 s |
+| `u_uncached` | 11ddbd0 | 2 min 12 s | 0.28 GB | 5 s | `flg_uncached` 5 s |
+| top with stubs | 11ddbd0 | 0 min 45 s | 0.31 GB | 0 s | |
 
-The RTL column gives the commit each netlist was made from. No unit's RTL has
-changed since, except load pipe 0 and 1, whose TLB-stage wakeup lost one term
-afterwards (a load whose store data arrives in its TLB stage is now woken, see
-the interface specification's load timing), and that change was not
-synthesized. In the whole run of 66ff5fa three units took more than 20
-minutes in ABC: the LQ (2,020 s), the SQ (3,792 s) and the L1 data cache
-(1,314 s). Now every unit maps inside the limit, the DTLB and the SQ taking
-the longest with 780 s each. The SQ's own logic, which took 592 s alone
-before, is split into five children, the slowest of which takes 182 s.
+Every unit of the join mapped within 20 minutes of ABC. In the whole run of
+11ddbd0 the SQ took 1,350 s (`flg_sq_data` 307 s, `flg_stlf` 306 s), which
+`make synth` flagged, and the same unit took 496 s in the unit run at a lower
+load with the store buffer's probe change, so its margin depends on the load
+of the machine.
 
-The join (`make synth SYNTH_JOIN_ONLY=1`, exit 0, every pin of all eleven
-units linked, 1,060,091 cells) meets 2.78 ns at the slow corner with a worst
-setup slack of +140.1 ps and a TNS of 0. The worst hold slack at the slow
-corner with ideal clocks is +63.5 ps. The worst setup paths start at the
-`ld_issue_lq_index` input and end at the tag macros' address pins
-(`u_dcache/u_tags/g_bank[1].g_copy[0]`, `addr_in[4]`), through load pipe 1.
-Earlier joins missed. The join before the LQ's AG read was changed missed by
-94.1 ps (TNS -27,172.0 ps) on the same start and end points through load pipe
-0, where the issue index passed the pipe's replay and retry select and the
-LQ's 72-to-1 read of the AG entry. The pipe now sends the issue index to the
-LQ without the select, the LQ reads a presented replay's fields by its
-registered replay index, and a load that crosses a word under a replay claim
-no longer requests the bank, which took the 64-bit add's fault check off the
-tag request. The whole run of 66ff5fa missed by 1,362.3 ps (TNS
--135,507.7 ps) on flush paths that are registered now.
+The join (every pin of all eleven units linked, 1,123,733 cells) meets
+2.78 ns at the slow corner with a worst setup slack of +199.3 ps and a TNS of
+0. The worst setup paths start at the `ld_issue_lq_index` input and end at the
+tag macros' address pins (`u_dcache/u_tags/g_bank[0].g_copy[1]`,
+`addr_in[2]`). The worst hold slack with ideal clocks and the 32 ps minimum
+input delay is +14.6 ps, from `satp_asid` to the DTLB's ASID register.
 
-The area table of the present join (`make area`), in the slow-corner Liberty
-areas:
+The area table of the join (`make area`), in the slow-corner Liberty areas:
 
 | Instance | Module | Std cells | Flops | Std-cell area | Macros | Macro area |
 |---|---|---|---|---|---|---|
-| `u_load_pipe0` | `flg_load_pipe` | 16,701 | 1,211 | 2,016.1 um2 | 0 | 0 |
-| `u_load_pipe1` | `flg_load_pipe` | 16,701 | 1,211 | 2,016.1 um2 | 0 | 0 |
-| `u_lq` | `flg_lq` | 377,305 | 21,239 | 44,539.4 um2 | 0 | 0 |
-| `u_sq` | `flg_sq` | 271,178 | 25,252 | 33,830.2 um2 | 0 | 0 |
+| `u_load_pipe0` | `flg_load_pipe` | 16,649 | 1,219 | 2,017.3 um2 | 0 | 0 |
+| `u_load_pipe1` | `flg_load_pipe` | 16,649 | 1,219 | 2,017.3 um2 | 0 | 0 |
+| `u_lq` | `flg_lq` | 398,710 | 21,429 | 47,083.2 um2 | 0 | 0 |
+| `u_sq` | `flg_sq` | 267,577 | 25,369 | 33,412.6 um2 | 0 | 0 |
 | `u_amo` | `flg_amo` | 5,841 | 606 | 737.1 um2 | 0 | 0 |
 | `u_dtlb` | `flg_dtlb` | 47,579 | 5,619 | 6,853.8 um2 | 0 | 0 |
-| `u_mdp` | `flg_mdp` | 50,027 | 4,989 | 6,159.5 um2 | 3 | 2,063.9 um2 |
+| `u_mdp` | `flg_mdp` | 50,224 | 4,989 | 6,130.1 um2 | 3 | 2,063.9 um2 |
 | `u_csr` | `flg_lsu_csr` | 25,411 | 2,851 | 3,189.5 um2 | 0 | 0 |
-| `u_dcache` | `flg_dcache` | 148,464 | 7,710 | 16,042.0 um2 | 130 | 28,722.8 um2 |
-| `u_mshr` | `flg_mshr` | 98,804 | 10,629 | 12,822.1 um2 | 0 | 0 |
+| `u_dcache` | `flg_dcache` | 194,165 | 11,171 | 21,601.4 um2 | 130 | 28,722.8 um2 |
+| `u_mshr` | `flg_mshr` | 98,858 | 10,628 | 12,806.0 um2 | 0 | 0 |
 | `u_uncached` | `flg_uncached` | 2,052 | 434 | 306.4 um2 | 0 | 0 |
-| top level | `flg_lsu` | 28 | 5 | 4.2 um2 | 0 | 0 |
-| Total | | 1,060,091 | 81,756 | 128,516.3 um2 | 133 | 30,786.7 um2 |
+| Total | | 1,123,733 | 85,538 | 136,157.7 um2 | 133 | 30,786.7 um2 |
 
 The children of the L1 data cache (`flg_dcache`) in the same table. The flow
 flattened `flg_dcache_data` below its size limit, so its row holds only its
-RAM macros:
+RAM macros. Each way predictor holds a 16-entry update buffer, which makes it
+about four times the size of the earlier 4-entry one:
 
 | Instance | Module | Std cells | Flops | Std-cell area | Macros | Macro area |
 |---|---|---|---|---|---|---|
-| `g_pipe[0].u_way_pred` | `flg_way_pred` | 7,618 | 584 | 939.3 um2 | 1 | 1,375.9 um2 |
-| `g_pipe[1].u_way_pred` | `flg_way_pred` | 7,890 | 584 | 964.3 um2 | 1 | 1,375.9 um2 |
-| `u_bank_arb` | `flg_bank_arb` | 5,533 | 0 | 551.5 um2 | 0 | 0 |
+| `g_pipe[0].u_way_pred` | `flg_way_pred` | 31,001 | 2,312 | 3,771.2 um2 | 1 | 1,375.9 um2 |
+| `g_pipe[1].u_way_pred` | `flg_way_pred` | 31,088 | 2,312 | 3,733.0 um2 | 1 | 1,375.9 um2 |
+| `u_bank_arb` | `flg_bank_arb` | 4,927 | 4 | 502.8 um2 | 0 | 0 |
 | `u_data` | `flg_dcache_data` | flattened | | | 64 | 22,015.0 um2 |
-| `u_lookup` | `flg_dcache_lookup` | 25,375 | 1,070 | 2,647.6 um2 | 0 | 0 |
-| `u_probe` | `flg_dcache_probe` | 33,000 | 167 | 3,073.4 um2 | 0 | 0 |
-| `u_return` | `flg_dcache_return` | 23,252 | 191 | 2,184.2 um2 | 0 | 0 |
-| `u_state` | `flg_dcache_state` | 36,082 | 5,024 | 4,778.7 um2 | 0 | 0 |
-| `u_tags` | `flg_dcache_tags` | 582 | 12 | 61.8 um2 | 64 | 3,955.8 um2 |
-| `u_write_gate` | `flg_dcache_write_gate` | 9,118 | 78 | 840.2 um2 | 0 | 0 |
-| own logic | `flg_dcache` | 14 | 0 | 1.2 um2 | 0 | 0 |
+| `u_lookup` | `flg_dcache_lookup` | 25,731 | 1,070 | 2,682.3 um2 | 0 | 0 |
+| `u_probe` | `flg_dcache_probe` | 33,277 | 167 | 3,079.4 um2 | 0 | 0 |
+| `u_return` | `flg_dcache_return` | 21,697 | 191 | 2,074.9 um2 | 0 | 0 |
+| `u_state` | `flg_dcache_state` | 35,842 | 5,024 | 4,766.9 um2 | 0 | 0 |
+| `u_tags` | `flg_dcache_tags` | 541 | 12 | 58.9 um2 | 64 | 3,955.8 um2 |
+| `u_write_gate` | `flg_dcache_write_gate` | 10,033 | 79 | 928.5 um2 | 0 | 0 |
+| own logic | `flg_dcache` | 28 | 0 | 3.4 um2 | 0 | 0 |
 
 The LQ's line filter and the LQ line comparators whose search it gates, one
 comparator module per lookup, found below `u_lq` by module name
@@ -414,13 +400,13 @@ comparator module per lookup, found below `u_lq` by module name
 
 | Instance | Module | Std cells | Flops | Std-cell area |
 |---|---|---|---|---|
-| `u_lq/u_ordering/u_filter` | `flg_line_tag_filter` | 6,811 | 0 | 991.7 um2 |
-| `u_lq/u_ordering/g_line_match[0].u_line_match` | `flg_lq_line_match` | 10,160 | 0 | 1,485.8 um2 |
-| `u_lq/u_ordering/g_line_match[1].u_line_match` | `flg_lq_line_match` | 10,160 | 0 | 1,485.8 um2 |
+| `u_lq/u_ordering/u_filter` | `flg_line_tag_filter` | 7,156 | 100 | 1,048.9 um2 |
+| `u_lq/u_ordering/g_line_match[0].u_line_match` | `flg_lq_line_match` | 10,160 | 0 | 1,485.7 um2 |
+| `u_lq/u_ordering/g_line_match[1].u_line_match` | `flg_lq_line_match` | 10,160 | 0 | 1,485.7 um2 |
 
-The filter has fewer cells than the two comparators together (20,320), and
-none of them holds a flop. This join came before the filter held its
-comparators' operands, which adds 100 flops to it, and has not been rerun.
+The filter has fewer cells than the two comparators together (20,320). Its
+100 flops hold the comparators' lookup operand, and the comparators hold none,
+so `make area` prints the flop comparison as a miss.
 
 `make netlist-sim` (`syn/netlist_sim.py`) simulates the netlists of
 `make synth`. In Verilator it builds the default testbench around the joined
@@ -477,7 +463,8 @@ test or check that does not print its pass line.
 The results below come from `make netlist-sim` with
 `NETLIST_SIM_ARGS="--synth-dir <folder>"` naming the results of the whole
 `make synth` of 66ff5fa (1,061,583 cells), on the shared 8-core machine with
-two jobs, except where a row names the present RTL.
+two jobs, except where a row names a later RTL. No netlist simulation has run
+on the netlists of 9f9d2ef.
 
 | Simulation | Result | Make target |
 |---|---|---|
@@ -811,36 +798,29 @@ kind, after their wrappers took the shared environment modules. The proofs of
 Every missed target, failing test, unproved property and measured weakness is
 listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 
-- `figure_resident` gives 1.607 loads per cycle on the L1-resident trace,
-  against the target of at least 1.8. The store buffer probes the tags for
-  one entry at a time, so its stores back up into a full SQ and hold up
-  dispatch.
-
-- A whole `make synth` of bde3607 met 2.78 ns at the slow corner (+136.9 ps,
-  TNS 0, 1,059,961 cells) in 31 min 22 s of flow runs, six at once on a
-  machine at a load of 20 to 30, where the LQ (1,403 s) and the SQ (1,662 s)
-  took more than 20 minutes of ABC. The fill port's bound, the held
-  comparator operands, the store buffer's tag filter, the predictor's in-pipe
-  training and the two-bit store error count came after it and have not been
-  synthesized, so their paths are not timed.
-- The joined netlist of 66ff5fa passes the test `latency` in Verilator, but as plain
-  logic that yosys made from the Liberty functions, in two-state simulation and
-  without the bound checkers. Every unit netlist leaves reset from X with its
-  control outputs known in Icarus (the split LQ, SQ and miss handling unit
-  and the present load pipes included), and so does the joined netlist of the
-  RTL before the split, with the memory limit of a run raised to 15 GB (its
-  compile took 10.35 GB). Only `latency` has run on a netlist, the one of
-  66ff5fa.
+- The joined netlist of 9f9d2ef meets 2.78 ns at the slow corner before
+  placement (+199.3 ps, TNS 0, `make synth`). In the whole run the SQ took
+  1,350 s of ABC, over the limit of 20 minutes, and 496 s in its later unit
+  run at a lower load.
+- No netlist simulation has run on the netlists of the present RTL. The
+  joined netlist of 66ff5fa passed the test `latency` in Verilator, as plain
+  logic in two-state simulation and without the bound checkers, and every
+  unit netlist of an earlier RTL left reset from X with its control outputs
+  known in Icarus.
+- `load_fault_mispredict_sv48` fails its own reach count. The case it aims at
+  (a page fault written back by a pass that mispredicted its way) cannot
+  happen in this design, because a page fault resolves its pass in the TLB
+  stage and the L1 makes no tag compare for a resolved pass.
 - Full LQ searches per snoop summed over every single-hart test with snoops
   are 22.1% (`make test`, check `figure_snoop_sum`), against at most 25%, so
   the margin is small.
-- Only the atomics unit, the uncached path and six children of the L1 and
-  the miss handling unit have been laid out, all with the interim port
-  budget. The L1 data and tag arrays and the CSR unit miss after two attempts
-  each. The DTLB, the dependence predictor, the load pipes, the other L1 and
-  MSHR children and every LQ and SQ child have not been laid out. Every SDC
-  in `syn/` now comes from the present join (`syn/run_pnr.sh --budget`),
-  children included.
+- Of the units and children, only load pipe 0 and the L1 tag array have been
+  laid out with port budgets that carry the 32 ps minimum input delay (see
+  Layout). The L1 data array and the CSR unit miss after two attempts each.
+  The DTLB, the dependence predictor, load pipe 1, the other L1 and MSHR
+  children and every LQ and SQ child have not been laid out, and the
+  earlier layouts of the atomics unit, the uncached path and five L1 and MSHR
+  children rest on the interim budget.
 - Committed-store delivery is proved in two unbounded parts joined at the
   store buffer's push port. `sq_push_once` asserts every push rule that the
   store-buffer proofs assume, from the one module `flg_sb_push_rules` that the
