@@ -495,6 +495,13 @@ Measured weaknesses
 Found by design review
 ----------------------
 
+The parking of predicted loads at issue, the way predictor's 16-entry update
+buffer with its retire after the inserts, the store buffer's second tag-probe
+offer, the write gate's hold of a snooped set pair and the atomic's merge
+read past an urgent fill port have not had a design review of their own.
+They are covered only by the tests, checkers and proofs named in the test
+plan.
+
 The reviews of the held comparator operands, the fill port's bound and the
 predictor's in-pipe training found these cases, which the design does not fix
 yet. Each is a row of the design review table with its status.
