@@ -138,20 +138,20 @@ Targets that are missed or not measured
   it: of the 92 searches for lost lines in that run, 91 found a load holding
   the line. The share of snoops that meet a line a load holds sets the figure.
 - Full LQ searches per snoop summed over every single-hart test of
-  ``make test`` that sends snoops (check ``figure_snoop_sum``) are 1,652 for
-  9,108 snoops (0.181) over 64 tests in the ``.ci/run`` of e829950, against at
-  most 0.25. Tests that aim their snoops at lines that loads hold search on
-  most of them (``sb_snoop_upgrade_min`` 0.935 over 690 snoops, which was a
-  known failure in that run and is counted now), and ``figure_sb_filter``
-  gives 0.268, which no per-test target checks. The multi-hart tops do not
-  count the LQ's searches, so their snoops are not in the sum.
+  ``make test`` that sends snoops (check ``figure_snoop_sum``) are 2,297 for
+  9,798 snoops (0.234) over 65 tests in the ``.ci/run`` of 9c41788, against
+  at most 0.25, so the margin is small. Tests that aim their snoops at lines
+  that loads hold search on most of them (``sb_snoop_upgrade_min`` 0.935 over
+  690 snoops), and ``figure_sb_filter`` gives 0.268, which no per-test target
+  checks. The multi-hart tops do not count the LQ's searches, so their snoops
+  are not in the sum.
 - ``.ci/run`` misses the aims of at most 30 minutes and 200 CPU minutes (so
-  that it ends within 120 minutes on 2 cores). The last run, on e829950 on a
-  fresh clone with an empty HOME on an 8-core machine beside a layout, took
-  45 min 51 s and 286.8 CPU minutes, about 143 minutes on 2 cores.
-- The mutant rows take 131.1 of the 286.8 CPU minutes of the last run (59
-  rows on the default build 83.6, the equivalence proof of row 19 16.3, 5
-  rows on the two-hart build 14.7, 10 on the minimum build 13.0).
+  that it ends within 120 minutes on 2 cores). The last run, on 9c41788 on a
+  fresh clone with an empty HOME on an 8-core machine, took 46 min 9 s and
+  319.5 CPU minutes, about 160 minutes on 2 cores.
+- The mutant rows take 158.5 of the 319.5 CPU minutes of the last run (59
+  rows on the default build 99.3, the equivalence proof of row 19 21.4, 5
+  rows on the two-hart build 18.0, 10 on the minimum build 15.7).
 - At the rate of row 26, the mutant rows are the largest share of the CPU
   time. Each row Verilates
   the whole top again (53 s of CPU for the default build, 89 s for the

@@ -127,42 +127,39 @@ time of each target, the run's wall time from the start of `.ci/run` and its
 summed CPU time. The test runner's line `N passed, N failed` stays the last
 line.
 
-The last `.ci/run` was made on e829950, on a fresh clone (`CI=true`, an
-empty HOME, no standard input, 8 cores), beside a layout of load pipe 0 on
-four cores. It took 45 min 51 s and 286.8 CPU minutes, so both aims are
-missed, and at 287 CPU minutes a run would take about 143 minutes on 2 cores,
-past the limit of 120. Lint, elab, mutants, formal and coverage passed, and
-294 tests passed and 1 failed (`lq_sweep_max`, whose replay coverage missed
-one LQ index on its seed). That sweep now closes with wraps of missing loads,
-as the other sweeps do, and passes in `make test`. The commits after e829950
-change that test line, `sb_snoop_upgrade_min`'s length, the unit SDCs and the
-documents, not the RTL. The figures under Measured results that name a
-`.ci/run` come from that run. The tables below are from it.
+The last `.ci/run` was made on 9c41788, on a fresh clone (`CI=true`, an
+empty HOME, no standard input, 8 cores), with no other job on the machine for
+most of its run. It passed every check (296 tests passed and 0 failed) in
+46 min 9 s and 319.5 CPU minutes, so both aims are missed, and at 320 CPU
+minutes a run would take about 160 minutes on 2 cores, past the limit of 120.
+The commits after 9c41788 change only the documents. The figures under
+Measured results that name a `.ci/run` come from that run, and the tables
+below are from it.
 
 | Target | Wall time | CPU minutes |
 |---|---|---|
-| builds | 6.1 min | 30.3 |
-| test | 39.6 min | 113.6 |
-| mutants | 30.7 min | 131.1 |
+| builds | 5.3 min | 25.9 |
+| test | 40.7 min | 121.8 |
+| mutants | 34.4 min | 158.5 |
 | coverage (merge of the test run's files) | 0.1 min | 0.1 |
-| formal | 18.2 min | 8.9 |
-| lint | 1.7 min | 1.0 |
-| elab | 2.9 min | 1.7 |
+| formal | 22.4 min | 10.7 |
+| lint | 1.2 min | 0.9 |
+| elab | 2.0 min | 1.5 |
 
 The largest jobs of the same run, from `scripts/ci_times.py`:
 
 | Job | Jobs | CPU minutes |
 |---|---|---|
-| Mutant rows on the default build | 59 | 83.6 |
-| Tests on the default build | 191 | 60.4 |
-| Tests on the two-hart build | 38 | 25.1 |
-| Equivalence proof of mutant row 19 | 1 | 16.3 |
-| Mutant rows on the two-hart build | 5 | 14.7 |
-| Mutant rows on the minimum build | 10 | 13.0 |
-| Tests on the minimum build | 42 | 11.4 |
-| Four-hart build | 1 | 11.3 |
-| Tests on the four-hart build | 6 | 8.5 |
-| Two-hart build with coverage | 1 | 7.6 |
+| Mutant rows on the default build | 59 | 99.3 |
+| Tests on the default build | 191 | 57.0 |
+| Tests on the two-hart build | 38 | 33.8 |
+| Equivalence proof of mutant row 19 | 1 | 21.4 |
+| Mutant rows on the two-hart build | 5 | 18.0 |
+| Mutant rows on the minimum build | 10 | 15.7 |
+| Tests on the minimum build | 42 | 11.0 |
+| Tests on the four-hart build | 6 | 10.6 |
+| Four-hart build | 1 | 9.3 |
+| Two-hart build with coverage | 1 | 6.4 |
 
 The mutant rows take almost half of the CPU time. Each row Verilates the
 whole top again and runs its test at `-O0`. Swapping the SMT solver of the two
@@ -223,7 +220,7 @@ because Spike in this package traps on misaligned accesses.
 | Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.23 | `make test` (test `figure_store_streaming`) |
 | Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 20.5% (63 of 307 snoops) | `make test` (test `figure_snoop_filter`) |
 | Full LQ searches per snoop, snoops to lines no load reads | at most 25% | 2.0% (6 of 304 snoops) | `make test` (test `figure_snoop_filter_dropped`) |
-| Full LQ searches per snoop, summed over every single-hart test with snoops | at most 25% | 18.1% (1,652 of 9,108 snoops over 64 tests, the known failures left out). Tests that aim snoops at lines that loads hold give up to 93.5% each (`sb_snoop_upgrade_min`, then a known failure and left out), `figure_sb_filter` 26.8% | `make test` (check `figure_snoop_sum`, in the `.ci/run` of e829950) |
+| Full LQ searches per snoop, summed over every single-hart test with snoops | at most 25% | 23.4% (2,297 of 9,798 snoops over 65 tests, the known failure left out). Tests that aim snoops at lines that loads hold give up to 93.5% each (`sb_snoop_upgrade_min`), `figure_sb_filter` 26.8% | `make test` (check `figure_snoop_sum`, in the `.ci/run` of 9c41788) |
 | LQ line filter, with its held comparator operands, against the LQ line comparators that it gates, 144 line slots and 2 lookups | filter below the comparators | 100 flops, 7,441 cells, 1,045.6 um2 against 0 flops, 20,191 cells, 2,752.3 um2 (the comparators read 7,200 line-address bits held in the LQ entries). Yosys and ABC took 12 s on the filter and 29 s on the comparators, on a loaded machine | `make filter-area` |
 | Store buffer line filter, with its held comparator operand, against the same comparators at 16 line slots and 1 lookup | filter below the comparators | 50 flops, 887 cells, 120.6 um2 against 0 flops, 1,169 cells, 155.3 um2 (820.8 um2, 5,811 cells and 243 flops for the earlier bucket-map filter) | `make filter-area` |
 | Full store buffer searches per snoop, stores to 12 lines and snoops to other lines | none (the test's bound from the filter's tags is 0.005) | 0.002 (1 search for 411 snoops, 0.002 with the earlier bucket-map filter) | `make test` (test `figure_sb_filter`) |
@@ -238,10 +235,10 @@ because Spike in this package traps on misaligned accesses.
 | Forwarding unit (`flg_stlf`) synthesized alone and flattened, the flow's speed script (`ABC=speed`) | none | 53,003 generic and 46,662 mapped cells, generic logic depth 55, ABC 881 s of CPU, 25 min 46 s in all, measured before the compares moved into `flg_stlf_match`, which the script's flattening undoes (the same 53,003 generic cells). Before its selects and encoders were restructured, 53,551 and 46,103 cells, depth 159, ABC 1,013 s and 32 min 54 s. Both on a machine at a load near 20 | `make module-synth MODULE=flg_stlf ABC=speed` |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
-| Line coverage of `rtl/`, default, minimum and two-hart builds and the atomics unit bench | at least 90% | 99.3% (4,651 of 4,684), 21 of 21 cover points, in the `.ci/run` of e829950 | `make coverage` |
+| Line coverage of `rtl/`, default, minimum and two-hart builds and the atomics unit bench | at least 90% | 99.3% (4,651 of 4,684), 21 of 21 cover points, in the `.ci/run` of 9c41788 | `make coverage` |
 | Branch coverage of `rtl/`, same run | at least 90% | 98.1% (1,828 of 1,864) | `make coverage` |
-| Mutants killed by their test | all but at most two waived | 63 killed, 0 unlisted survivors, 11 known survivors (9 proved equivalent in the run, 2 waived with a partial proof, rows 28 and 71), in 30.3 minutes of the `.ci/run` of e829950. Row 53 is held out in `dv/mutants/pending_rows.txt` | `make mutants` |
-| Formal proofs of the CI list | all pass | 32 of 32 passed in the `.ci/run` of e829950 (18.2 min, 8.9 CPU minutes) | `make formal` |
+| Mutants killed by their test | all but at most two waived | 63 killed, 0 unlisted survivors, 11 known survivors (9 proved equivalent in the run, 2 waived with a partial proof, rows 28 and 71), in 34.1 minutes of the `.ci/run` of 9c41788. Row 53 is held out in `dv/mutants/pending_rows.txt` | `make mutants` |
+| Formal proofs of the CI list | all pass | 32 of 32 passed in the `.ci/run` of 9c41788 (22.4 min, 10.7 CPU minutes) | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | +199.3 ps, TNS 0, on the path from `ld_issue_lq_index` to the tag macros' address pins, in the join of 9f9d2ef described under Synthesis | `make synth` |
 | Worst setup slack of the L1 data cache synthesized alone (154,990 cells with 130 macros, 45,288 um2), slow corner, 2.78 ns, interim port budget of 30% of the period on each port | 0 or more | +169.6 ps, TNS 0. The closest endpoints are the outputs `fill.read_ready` (+169.6 ps), `load1.tlb_cancel` (+222.5 ps) and `load1.ag_grant` (+254.7 ps). 12 min, 0.7 GB | `make unit-synth UNIT=dcache` |
 | Worst setup slack of the DTLB synthesized alone (47,579 cells, 6,854 um2), same conditions | 0 or more | +74.5 ps, TNS 0. The worst endpoints are `wake.tlb_refill_id[0]` (+74.5 ps) and `lookup0.miss` (+82.5 ps). The miss ids that a lookup returns, which missed by up to 100.7 ps before they were chosen late from every miss pattern, have +136.0 ps or more. 41 min on a loaded machine with 2 cores (ABC 397 s of CPU), 0.4 GB | `make unit-synth UNIT=dtlb` |
@@ -842,6 +839,6 @@ listed in [doc/known_issues.rst](doc/known_issues.rst). The main ones are:
 - Mutant rows 28 and 71 are proved only in part and are the two waivers that
   the table allows.
 - `.ci/run` misses its aims of 30 minutes and 200 CPU minutes. Its last run,
-  on e829950 beside a layout, took 45 min 51 s and 286.8 CPU minutes, which
-  would be about 143 minutes on 2 cores, past the limit of 120. The mutant
-  rows took 131.1 of those CPU minutes.
+  on 9c41788, took 46 min 9 s and 319.5 CPU minutes, which would be about 160
+  minutes on 2 cores, past the limit of 120. The mutant rows took 158.5 of
+  those CPU minutes.
