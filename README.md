@@ -319,7 +319,7 @@ run (`SYNTH_UNITS="dcache sq load_pipe0 load_pipe1"`) of the four units whose
 RTL changed after it, joined with the other netlists of the whole run. The
 joined block is therefore the RTL of 9f9d2ef, and the RTL has changed only in
 formatting since. Both ran with four flow runs at once (`SYNTH_JOBS=4`) on the
-shared 8-core machine beside tests and helpers' builds, at a load of 12 to 22,
+shared 8-core machine beside tests and other builds, at a load of 12 to 22,
 so the times are longer than on a quiet machine.
 
 The whole run took 37 min 28 s from the first flow run to the last, and the
