@@ -76,6 +76,7 @@ module flg_dcache
   logic [ LOAD_PIPES-1:0][        WAY_WIDTH-1:0]                        predict_way;
   logic [ LOAD_PIPES-1:0][PARTIAL_TAG_WIDTH-1:0]                        tlb_hash;
   logic [ LOAD_PIPES-1:0][          L1_WAYS-1:0][PARTIAL_TAG_WIDTH-1:0] tlb_row;
+  logic [ LOAD_PIPES-1:0]                                               tlb_row_known;
   logic [ LOAD_PIPES-1:0]                                               tlb_wants_read;
   logic [ LOAD_PIPES-1:0]                                               tlb_read;
   logic [ LOAD_PIPES-1:0]                                               tlb_bank_cancel;
@@ -388,6 +389,7 @@ module flg_dcache
       .predict_valid   (predict_valid),
       .predict_way     (predict_way),
       .tlb_row         (tlb_row),
+      .tlb_row_known   (tlb_row_known),
       .tlb_hash        (tlb_hash),
       .tlb_ways_valid  (tlb_ways_valid),
       .pred_train_valid(pred_train_valid),
@@ -427,24 +429,25 @@ module flg_dcache
     flg_way_pred #(
         .L1_WAYS(L1_WAYS)
     ) u_way_pred (
-        .clk           (clk),
-        .rst           (rst),
-        .enable        (waypred_enable),
-        .read_valid    (ag_valid[pipe] && !pred_read_held),
-        .read_set      (ag_set[pipe]),
-        .lookup_set    (tlb_set_q[pipe]),
-        .lookup_hash   (tlb_hash[pipe]),
-        .lookup_ways   (tlb_ways_valid[pipe]),
-        .predict_valid (predict_valid[pipe]),
-        .predict_way   (predict_way[pipe]),
-        .insert_valid  (pred_insert_valid),
-        .insert_set    (pred_insert_set),
-        .insert_way    (pred_insert_way),
-        .insert_hash   (pred_insert_hash),
-        .insert_full   (pred_insert_full),
-        .insert_row    (pred_insert_row),
-        .lookup_row    (tlb_row[pipe]),
-        .insert_dropped(pred_insert_dropped[pipe])
+        .clk             (clk),
+        .rst             (rst),
+        .enable          (waypred_enable),
+        .read_valid      (ag_valid[pipe] && !pred_read_held),
+        .read_set        (ag_set[pipe]),
+        .lookup_set      (tlb_set_q[pipe]),
+        .lookup_hash     (tlb_hash[pipe]),
+        .lookup_ways     (tlb_ways_valid[pipe]),
+        .predict_valid   (predict_valid[pipe]),
+        .predict_way     (predict_way[pipe]),
+        .insert_valid    (pred_insert_valid),
+        .insert_set      (pred_insert_set),
+        .insert_way      (pred_insert_way),
+        .insert_hash     (pred_insert_hash),
+        .insert_full     (pred_insert_full),
+        .insert_row      (pred_insert_row),
+        .lookup_row      (tlb_row[pipe]),
+        .lookup_row_known(tlb_row_known[pipe]),
+        .insert_dropped  (pred_insert_dropped[pipe])
     );
   end
 

@@ -34,6 +34,7 @@ module flg_dcache_lookup
     input  logic [LOAD_PIPES-1:0]                                               predict_valid,
     input  logic [LOAD_PIPES-1:0][        WAY_WIDTH-1:0]                        predict_way,
     input  logic [LOAD_PIPES-1:0][          L1_WAYS-1:0][PARTIAL_TAG_WIDTH-1:0] tlb_row,
+    input  logic [LOAD_PIPES-1:0]                                               tlb_row_known,
     output logic [LOAD_PIPES-1:0][PARTIAL_TAG_WIDTH-1:0]                        tlb_hash,
     output logic [LOAD_PIPES-1:0][          L1_WAYS-1:0]                        tlb_ways_valid,
 
@@ -93,6 +94,8 @@ module flg_dcache_lookup
   logic [LOAD_PIPES-1:0]                                               data_no_read_q;
   logic [LOAD_PIPES-1:0][PARTIAL_TAG_WIDTH-1:0]                        data_hash_q;
   logic [LOAD_PIPES-1:0][          L1_WAYS-1:0][PARTIAL_TAG_WIDTH-1:0] data_row_q;
+  logic [LOAD_PIPES-1:0]                                               data_row_known_q;
+  logic [LOAD_PIPES-1:0]                                               train_pipe;
 
   // TLB stage: register the AG grant
   always_ff @(posedge clk) begin
@@ -136,16 +139,17 @@ module flg_dcache_lookup
 
     always_ff @(posedge clk) begin
       if (tlb_live[pipe]) begin
-        data_set_q[pipe]      <= tlb_set_q[pipe];
-        data_bank_q[pipe]     <= tlb_bank_q[pipe];
-        data_lanes_q[pipe]    <= tlb_lanes_q[pipe];
-        data_tag_q[pipe]      <= tag_rdata[tlb_set_q[pipe][SetBankWidth-1:0]][pipe];
-        data_stale_q[pipe]    <= tlb_stale[pipe];
-        data_read_q[pipe]     <= tlb_read[pipe];
-        data_read_way_q[pipe] <= predict_way[pipe];
-        data_no_read_q[pipe]  <= tlb_no_read[pipe];
-        data_hash_q[pipe]     <= tlb_hash[pipe];
-        data_row_q[pipe]      <= tlb_row[pipe];
+        data_set_q[pipe]       <= tlb_set_q[pipe];
+        data_bank_q[pipe]      <= tlb_bank_q[pipe];
+        data_lanes_q[pipe]     <= tlb_lanes_q[pipe];
+        data_tag_q[pipe]       <= tag_rdata[tlb_set_q[pipe][SetBankWidth-1:0]][pipe];
+        data_stale_q[pipe]     <= tlb_stale[pipe];
+        data_read_q[pipe]      <= tlb_read[pipe];
+        data_read_way_q[pipe]  <= predict_way[pipe];
+        data_no_read_q[pipe]   <= tlb_no_read[pipe];
+        data_hash_q[pipe]      <= tlb_hash[pipe];
+        data_row_q[pipe]       <= tlb_row[pipe];
+        data_row_known_q[pipe] <= tlb_row_known[pipe];
       end
     end
 
@@ -173,12 +177,16 @@ module flg_dcache_lookup
       tlb_va[1][VA_WIDTH-1:LINE_OFFSET_WIDTH];
 
   // Train the predictors on one mispredict, pipe 0 first, with the row it read
+  // A load whose row was not wholly known, because its read was skipped or taken by a
+  // buffered write, does not train, so that no stale way enters a full row.
+  assign train_pipe = data_mispredict & data_row_known_q;
+
   always_comb begin
-    pred_train_valid = waypred_enable && |data_mispredict;
-    pred_train_set   = data_mispredict[0] ? data_set_q[0] : data_set_q[1];
-    pred_train_way   = data_mispredict[0] ? data_way[0] : data_way[1];
-    pred_train_hash  = data_mispredict[0] ? data_hash_q[0] : data_hash_q[1];
-    pred_train_row   = data_mispredict[0] ? data_row_q[0] : data_row_q[1];
+    pred_train_valid = waypred_enable && |train_pipe;
+    pred_train_set   = train_pipe[0] ? data_set_q[0] : data_set_q[1];
+    pred_train_way   = train_pipe[0] ? data_way[0] : data_way[1];
+    pred_train_hash  = train_pipe[0] ? data_hash_q[0] : data_hash_q[1];
+    pred_train_row   = train_pipe[0] ? data_row_q[0] : data_row_q[1];
   end
 
 endmodule

@@ -4,9 +4,9 @@ module flg_way_pred
   import flg_pkg::*;
 #(
     parameter int L1_WAYS = 8,
-    // A copy is written only in cycles that its pipe leaves free, so the buffer must hold the
-    // updates of a long run of reads. At 8 entries the resident trace still drops updates.
     parameter int BUFFER_ENTRIES = 16,
+    // From this many buffered sets a write or fetch takes the macro ahead of the pipe's read
+    parameter int STEAL_ENTRIES = BUFFER_ENTRIES / 2,
     parameter int INSERT_PORTS = 2,
     localparam int RowWidth = L1_WAYS * PARTIAL_TAG_WIDTH
 ) (
@@ -25,6 +25,7 @@ module flg_way_pred
     output logic                                                predict_valid,
     output logic [        WAY_WIDTH-1:0]                        predict_way,
     output logic [          L1_WAYS-1:0][PARTIAL_TAG_WIDTH-1:0] lookup_row,
+    output logic                                                lookup_row_known,
 
     // Partial tag updates
     input logic [INSERT_PORTS-1:0]                                               insert_valid,
@@ -62,13 +63,20 @@ module flg_way_pred
   logic                                                       work_write;
   logic                                                       work_read;
   logic   [$clog2(BUFFER_ENTRIES)-1:0]                        work_index;
+  logic                                                       work_steal;
+  logic                                                       take_read;
+  logic                                                       ram_fresh;
 
-  assign ram_row = ram_rdata;
+  assign ram_row   = ram_rdata;
+
+  // The macro's row belongs to the lookup only if the pipe's read of that set ran last cycle
+  assign ram_fresh = fetched_valid_q && fetched_set_q == lookup_set;
 
   // Compare the read row, with buffered updates taking precedence. The macro has no write
   // mask, so an update waits in the buffer until its whole row is known. A set has at most one
   // entry, so the entries are merged with an AND-OR ahead of the macro's answer, and the row
-  // read meets a single select.
+  // read meets a single select. A way that neither the buffer nor a fresh read knows never
+  // matches, and a row that is not wholly known is flagged so that it is never trained in.
   always_comb begin
     logic [L1_WAYS-1:0][PARTIAL_TAG_WIDTH-1:0] row;
     logic [L1_WAYS-1:0][PARTIAL_TAG_WIDTH-1:0] buffered_value;
@@ -85,18 +93,23 @@ module flg_way_pred
       end
     end
     for (int way = 0; way < L1_WAYS; way++) begin
-      row[way]   = buffered_known[way] ? buffered_value[way] : ram_row[way];
-      match[way] = lookup_ways[way] && row[way] == lookup_hash;
+      row[way] = buffered_known[way] ? buffered_value[way] : ram_row[way];
+      match[way] = lookup_ways[way] && (buffered_known[way] || ram_fresh) &&
+          row[way] == lookup_hash;
     end
-    lookup_row    = row;
-    predict_valid = enable && |match;
-    predict_way   = '0;
+    lookup_row       = row;
+    lookup_row_known = ram_fresh || &buffered_known;
+    predict_valid    = enable && |match;
+    predict_way      = '0;
     for (int way = L1_WAYS - 1; way >= 0; way--) begin
       if (match[way]) predict_way = WAY_WIDTH'(way);
     end
   end
 
-  // Use a cycle the pipe leaves free to write a full row, or else to fetch one
+  // Write a full row, or else fetch one, in a cycle the pipe leaves free
+  // While half the buffer is taken the work goes ahead of the pipe's read, because a pipe
+  // that reads in every cycle would otherwise never drain it. The load whose read was taken
+  // then finds no fresh row and goes without a prediction.
   always_comb begin
     work_write = 1'b0;
     work_read  = 1'b0;
@@ -115,15 +128,17 @@ module flg_way_pred
         work_index = index[$clog2(BUFFER_ENTRIES)-1:0];
       end
     end
-    if (read_valid) begin
+    work_steal = $countones(entry_valid_q) >= STEAL_ENTRIES && (work_write || work_read);
+    take_read  = read_valid && !work_steal;
+    if (take_read) begin
       work_write = 1'b0;
       work_read  = 1'b0;
     end
   end
 
-  assign ram_ce    = read_valid || work_write || work_read;
+  assign ram_ce    = take_read || work_write || work_read;
   assign ram_we    = work_write;
-  assign ram_addr  = {1'b0, read_valid ? read_set : entry_q[work_index].set};
+  assign ram_addr  = {1'b0, take_read ? read_set : entry_q[work_index].set};
   assign ram_wdata = entry_q[work_index].value;
 
   always_ff @(posedge clk) begin
