@@ -157,6 +157,8 @@ package flg_tb_pkg;
     int fault_flush;
     int warm_ops;
     int warm_slow;
+    int resident_base_mib;
+    int resident_regions;
     int lq_entries;
     int sq_entries;
   } knobs_t;
@@ -1577,6 +1579,10 @@ package flg_tb_pkg;
       logic [VA_WIDTH-1:0] page_base;
       if (knobs.lines < 1 || knobs.lines > DATA_PAGES * 64)
         $fatal(1, "%s takes 1 to %0d lines, not %0d", knobs.test, DATA_PAGES * 64, knobs.lines);
+      if (knobs.resident_base_mib > 0) begin
+        place_resident_lines();
+        return;
+      end
       for (int i = 0; i < DATA_PAGES; i++) order[i] = i;
       for (int i = DATA_PAGES - 1; i > 0; i--) begin
         pick = urange(0, i);
@@ -1588,6 +1594,26 @@ package flg_tb_pkg;
         page_base = translating() ? DATA_VA + VA_WIDTH'(order[i/64] * 4096) :
             VA_WIDTH'(data_page[order[i/64]]);
         resident_lines.push_back(page_base + VA_WIDTH'((i % 64) * 64));
+      end
+    endfunction
+
+    // Pack the lines upward from a physical base and move line i up by (i mod regions) MiB, so
+    // that the same sets fill evenly with lines whose tags differ
+    function void place_resident_lines();
+      logic [PA_WIDTH-1:0] line;
+      int regions;
+      if (translating())
+        $fatal(1, "%s places its lines by physical address in bare mode only", knobs.test);
+      regions = knobs.resident_regions > 0 ? knobs.resident_regions : 1;
+      for (int i = 0; i < knobs.lines; i++) begin
+        line = (PA_WIDTH'(knobs.resident_base_mib) << 20) + PA_WIDTH'(64 * i) +
+            (PA_WIDTH'(i % regions) << 20);
+        if (pma_class(line) != PMA_MEMORY)
+          $fatal(1, "%s line %0d at %h is not cacheable memory", knobs.test, i, line);
+        if (line >= TABLE_BASE && line < TABLE_LIMIT)
+          $fatal(1, "%s line %0d at %h is in the page-table region", knobs.test, i, line);
+        resident_lines.push_back(VA_WIDTH'(line));
+        touched_lines.push_back(line);
       end
     endfunction
 

@@ -645,6 +645,8 @@ module flg_tb_top
     void'($value$plusargs("fault_flush=%d", knobs.fault_flush));
     void'($value$plusargs("warm_ops=%d", knobs.warm_ops));
     void'($value$plusargs("warm_slow=%d", knobs.warm_slow));
+    void'($value$plusargs("resident_base_mib=%d", knobs.resident_base_mib));
+    void'($value$plusargs("resident_regions=%d", knobs.resident_regions));
     knobs.mshrs = MSHR_COUNT;
     knobs.lq_entries = LQ_ENTRIES;
     knobs.sq_entries = SQ_ENTRIES;
@@ -926,21 +928,30 @@ module flg_tb_top
       end
       "resident": begin
         string warm_up;
+        string layout;
         warm_up = $sformatf("the first %0d operations of the mix", env.knobs.warm_ops);
         if (env.knobs.warm_slow != 0)
           warm_up = $sformatf(
               "one load of each line, then %0d operations of the mix", env.knobs.warm_ops
           );
+        layout = "in whole data pages";
+        if (env.knobs.resident_base_mib > 0)
+          layout = $sformatf(
+              "packed from %0d MiB, line i moved up by (i mod %0d) MiB",
+              env.knobs.resident_base_mib,
+              env.knobs.resident_regions > 0 ? env.knobs.resident_regions : 1
+          );
         $display(
-            "resident: %0d lines (%0d KiB), warmed by %s, 8-byte loads, an 8-byte store every fifth operation, %0d dispatches and commits a cycle, %s",
-            env.knobs.lines, env.knobs.lines / 16, warm_up, env.knobs.width,
+            "resident: %0d lines (%0d KiB) %s, warmed by %s, %0d timed operations, 8-byte loads, an 8-byte store every fifth operation, %0d dispatches and commits a cycle, %s",
+            env.knobs.lines, env.knobs.lines / 16, layout, warm_up, env.knobs.ops, env.knobs.width,
             env.knobs.full_issue != 0 ? "oldest ready load first" : "random ready load first");
         $display(
             "TARGET loads per cycle, L1-resident trace of %0d KiB: %s over %0d cycles, dispatch held by a full SQ in %0d, issue ready low in %0d and no load offered in %0d pipe cycles (target at least 1.8)",
             env.knobs.lines / 16, per_load(window_loads, window_cycles), window_cycles,
             core.window_sq_full, core.window_ready_low, core.window_no_load);
-        $display("TARGET way mispredicts per load, L1-resident trace: %s (no separate target)",
-                 per_load(window_mispredicts, window_loads));
+        $display(
+            "TARGET way mispredicts per load, L1-resident trace: %s, %0d for %0d loads (no separate target)",
+            per_load(window_mispredicts, window_loads), window_mispredicts, window_loads);
         $display("TARGET data-way reads per load, L1-resident trace: %s (target at most 1.15)",
                  per_load(window_reads, window_loads));
         if (window_loads * 10 < window_cycles * 18)
