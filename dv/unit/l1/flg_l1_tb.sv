@@ -22,6 +22,18 @@ module flg_l1_tb
   localparam int LqIndexWidth = $clog2(LQ_ENTRIES);
   localparam logic [PA_WIDTH-1:0] StreamBase = 56'h40_0000;
   localparam logic [PA_WIDTH-1:0] RandomBase = 56'h80_0000;
+  localparam int ResidentSets = 32;
+  localparam int ResidentLines = 2 * ResidentSets;
+  localparam int ResidentFirstLines = 2;
+  localparam int ResidentFillLoads = 3000;
+  localparam int ResidentSettleLoads = 2000;
+  localparam int ResidentMeasuredLoads = 2000;
+  localparam int UrgentRounds = 12;
+  localparam int UrgentRoundLoads = 300;
+  localparam int UrgentIdleCycles = 64;
+  localparam int ReportLimit = 5;
+  localparam logic [PA_WIDTH-1:0] ResidentBase = 56'hC0_0000;
+  localparam logic [PA_WIDTH-1:0] MissBase = 56'h100_0000;
 
   typedef enum int {
     LOAD_FREE,
@@ -38,6 +50,11 @@ module flg_l1_tb
     int mshr;
     longint issued;
     int passes;
+    logic resident;
+    logic measured;
+    logic urgent_grant;
+    logic first_urgent;
+    longint granted;
   } load_t;
 
   typedef struct packed {
@@ -235,6 +252,40 @@ module flg_l1_tb
   int pipe_load[Pipes];
   int tag_writes;
 
+  // Way predictor cases
+  bit pipe_enable[Pipes];
+  bit split_halves;
+  bit resident_mode;
+  int resident_active;
+  int resident_created;
+  int grow_every;
+  int measure_from;
+  bit inject_valid;
+  logic [PA_WIDTH-1:0] inject_addr;
+  bit predictor_checks;
+  bit urgent_checks;
+  logic urgent_last;
+  bit measure_window;
+  longint window_cycles;
+  longint window_dual_cycles;
+  int measured_lookups;
+  int measured_mispredicts;
+  int measured_misses;
+  int settle_lookups;
+  int settle_mispredicts;
+  int urgent_hits;
+  int urgent_mispredicts;
+  int urgent_spells;
+  int urgent_grants;
+  int first_urgent_hits;
+  int followers;
+  int follower_mispredicts;
+  int outside_lookups;
+  int outside_mispredicts;
+  logic watch_valid[L1_SETS];
+  logic [PA_WIDTH-1:0] watch_line[L1_SETS];
+  longint watch_granted[L1_SETS];
+
   // Fill wakes of the last two cycles, applied to outcomes recorded now
   logic fill_recent[2];
   logic [MSHR_ID_WIDTH-1:0] fill_recent_id[2];
@@ -288,11 +339,97 @@ module flg_l1_tb
     return va;
   endfunction
 
-  function automatic int pick_ready(input int skip);
+  // Split the banks between the pipes when asked, so both are granted in every cycle
+  function automatic int pick_ready(input int pipe, input int skip);
     for (int load = 0; load < InFlight; load++) begin
-      if (loads[load].state == LOAD_READY && load != skip) return load;
+      if (loads[load].state == LOAD_READY && load != skip &&
+          (!split_halves || int'(loads[load].addr[5]) == pipe))
+        return load;
     end
     return -1;
+  endfunction
+
+  function automatic logic [PA_WIDTH-1:0] resident_line(input int index);
+    return ResidentBase + (PA_WIDTH'(index) << 13) + (PA_WIDTH'(index % ResidentSets) << 6);
+  endfunction
+
+  // Miss lines sit in sets that hold no resident line
+  function automatic logic [PA_WIDTH-1:0] miss_line(input int round);
+    return MissBase + (PA_WIDTH'(round) << 13) + (PA_WIDTH'(64 + round) << 6);
+  endfunction
+
+  // Check the hit way against the tag writes and count predictor outcomes
+  function automatic void note_lookup(input int pipe, input int load, input logic hit,
+                                      input logic mispredict, input logic [WAY_WIDTH-1:0] way);
+    logic [SET_WIDTH-1:0] set;
+    logic [ PA_WIDTH-1:0] line;
+    if (!predictor_checks) return;
+    set  = set_of(load);
+    line = {loads[load].addr[PA_WIDTH-1:LINE_OFFSET_WIDTH], 6'd0};
+    if (hit && (shadow_state[set][way] == LINE_INVALID ||
+                shadow_tag[set][way] != loads[load].addr[PA_WIDTH-1:12]))
+      fail($sformatf(
+           "load %h on pipe %0d hit in way %0d of set %0d, which does not hold its line",
+           loads[load].addr,
+           pipe,
+           way,
+           set
+           ));
+    if (!loads[load].resident) return;
+
+    if (split_halves && !urgent_checks && !loads[load].measured && hit) begin
+      settle_lookups++;
+      if (mispredict) settle_mispredicts++;
+    end
+    if (loads[load].measured) begin
+      if (!hit) measured_misses++;
+      else measured_lookups++;
+      if (hit && mispredict) begin
+        measured_mispredicts++;
+        if (measured_mispredicts <= ReportLimit)
+          $display(
+              "phase 3: cycle %0d pipe %0d load %h of set %0d mispredicted (way %0d)",
+              now,
+              pipe,
+              loads[load].addr,
+              set,
+              way
+          );
+      end
+    end
+
+    if (!urgent_checks || !hit) return;
+    if (loads[load].first_urgent) begin
+      first_urgent_hits++;
+      watch_valid[set] = 1'b1;
+      watch_line[set] = line;
+      watch_granted[set] = loads[load].granted;
+    end
+    if (loads[load].urgent_grant) begin
+      urgent_hits++;
+      if (mispredict) urgent_mispredicts++;
+    end else begin
+      outside_lookups++;
+      if (watch_valid[set] && watch_line[set] != line && loads[load].granted > watch_granted[set]) begin
+        followers++;
+        if (mispredict) follower_mispredicts++;
+      end
+      if (mispredict) begin
+        outside_mispredicts++;
+        if (outside_mispredicts <= ReportLimit)
+          $display(
+              "phase 4: cycle %0d pipe %0d load %h of set %0d mispredicted (way %0d)%s",
+              now,
+              pipe,
+              loads[load].addr,
+              set,
+              way,
+              watch_valid[set] ? $sformatf(
+                  ", first urgent hit of the set granted in cycle %0d", watch_granted[set]
+              ) : ""
+          );
+      end
+    end
   endfunction
 
   // Drive one load pipe for the next cycle
@@ -376,8 +513,9 @@ module flg_l1_tb
   endfunction
 
   always @(posedge clk) begin
-    int first;
-    int second;
+    int   first;
+    int   second;
+    logic urgent;
     now++;
 
     // Follow the agent's writes
@@ -386,6 +524,8 @@ module flg_l1_tb
       line_changed[l2.agent_log[agent_seen].line] = now;
       agent_seen++;
     end
+
+    urgent = fill.fill_valid && fill.fill_urgent;
 
     if (rst) begin
       for (int pipe = 0; pipe < Pipes; pipe++) begin
@@ -472,7 +612,10 @@ module flg_l1_tb
         cancel = pipe == 0 ? load0.tlb_cancel : load1.tlb_cancel;
         data_hit_seen[pipe] = pipe == 0 ? load0.data_hit : load1.data_hit;
         data_mispredict_seen[pipe] = pipe == 0 ? load0.data_mispredict : load1.data_mispredict;
-        wb_stage[pipe] = data_stage[pipe];
+        if (data_stage[pipe].valid)
+          note_lookup(pipe, data_stage[pipe].load, data_hit_seen[pipe], data_mispredict_seen[pipe],
+                      pipe == 0 ? load0.data_way : load1.data_way);
+        wb_stage[pipe]   = data_stage[pipe];
         data_stage[pipe] = tlb_stage[pipe];
         if (data_stage[pipe].valid && cancel) begin
           loads[data_stage[pipe].load].state = LOAD_READY;
@@ -480,10 +623,28 @@ module flg_l1_tb
         end
         tlb_stage[pipe] = '0;
         if ((pipe == 0 ? load0.ag_valid : load1.ag_valid) && pipe_load[pipe] >= 0) begin
-          if (grant) tlb_stage[pipe] = '{valid: 1'b1, load: pipe_load[pipe]};
-          else loads[pipe_load[pipe]].state = LOAD_READY;
+          if (grant) begin
+            tlb_stage[pipe] = '{valid: 1'b1, load: pipe_load[pipe]};
+            loads[pipe_load[pipe]].urgent_grant = urgent;
+            loads[pipe_load[pipe]].first_urgent = urgent && !urgent_last;
+            loads[pipe_load[pipe]].granted = now;
+            if (urgent) urgent_grants++;
+          end else begin
+            loads[pipe_load[pipe]].state = LOAD_READY;
+          end
         end
       end
+
+      // Measure how often both pipes are granted while measured loads issue
+      if (measure_window) begin
+        window_cycles++;
+        if (tlb_stage[0].valid && tlb_stage[1].valid) window_dual_cycles++;
+        if (load_budget == 0) measure_window = 1'b0;
+      end else if ((tlb_stage[0].valid && loads[tlb_stage[0].load].measured) ||
+                   (tlb_stage[1].valid && loads[tlb_stage[1].load].measured)) begin
+        measure_window = 1'b1;
+      end
+      if (urgent && !urgent_last) urgent_spells++;
 
       // Create new loads
       for (int load = 0; load < InFlight && load_budget > 0; load++) begin
@@ -491,7 +652,23 @@ module flg_l1_tb
           loads[load].state = LOAD_READY;
           loads[load].alias_flip = 1'b0;
           loads[load].issued = now;
-          if (random_mode) begin
+          loads[load].resident = 1'b0;
+          loads[load].measured = 1'b0;
+          if (inject_valid) begin
+            loads[load].addr = inject_addr;
+            inject_valid = 1'b0;
+          end else if (resident_mode) begin
+            loads[load].addr = resident_line($urandom_range(resident_active - 1, 0)) +
+                PA_WIDTH'({$urandom_range(7, 0), 3'd0});
+
+            // Alternate the halves of the banks, so neither pipe runs out of loads
+            if (split_halves) loads[load].addr[5] = resident_created[0];
+            loads[load].resident = 1'b1;
+            loads[load].measured = measure_from >= 0 && resident_created >= measure_from;
+            resident_created++;
+            if (grow_every > 0 && resident_active < ResidentLines && resident_created % grow_every == 0)
+              resident_active++;
+          end else if (random_mode) begin
             loads[load].addr = RandomBase + PA_WIDTH'({$urandom_range(random_lines - 1, 0), 6'd0}) +
                 PA_WIDTH'({$urandom_range(7, 0), 3'd0});
             loads[load].alias_flip = $urandom_range(3, 0) == 0;
@@ -505,9 +682,11 @@ module flg_l1_tb
       end
     end
 
+    urgent_last = !rst && urgent;
+
     // Issue up to two loads for the next cycle
-    first  = rst ? -1 : pick_ready(-1);
-    second = rst ? -1 : pick_ready(first);
+    first = (rst || !pipe_enable[0]) ? -1 : pick_ready(0, -1);
+    second = (rst || !pipe_enable[1]) ? -1 : pick_ready(1, first);
     if (first >= 0) loads[first].state = LOAD_PIPE;
     if (second >= 0) loads[second].state = LOAD_PIPE;
     pipe_load[0] = first;
@@ -673,39 +852,7 @@ module flg_l1_tb
       fail($sformatf("%s: %0d loads never completed", phase, issued_total - completed));
   endtask
 
-  initial begin
-    int seed;
-    seed = SEED;
-    void'($value$plusargs("seed=%d", seed));
-    void'($urandom(seed));
-    for (int load = 0; load < InFlight; load++) loads[load] = '{LOAD_FREE, '0, 1'b0, 0, 0, 0};
-    for (int pipe = 0; pipe < Pipes; pipe++) pipe_load[pipe] = -1;
-    issued_total = 0;
-    completed = 0;
-    load_budget = 0;
-    failures = 0;
-    way_reads = 0;
-    busy_sum = 0;
-    busy_cycles = 0;
-    now = 0;
-    agent_seen = 0;
-    tag_writes = 0;
-    stores_left = 0;
-    stores_done = 0;
-    store_percent = 30;
-    store_addr = '0;
-    store_set = '0;
-    store_way = '0;
-    store_data = '0;
-    store_lost = 1'b0;
-    store_granted = 1'b0;
-    next_stream = StreamBase;
-    random_mode = 1'b0;
-    random_lines = 32;
-    rst = 1'b1;
-    repeat (5) @(posedge clk);
-    rst = 1'b0;
-
+  task automatic run_cache_phases();
     // Streaming misses, one 8-byte load to each new line
     $display("phase 1: streaming %0d loads at latency %0d", StreamLoads, l2.latency);
     busy_sum = 0;
@@ -747,7 +894,7 @@ module flg_l1_tb
     l2.agent_per_mille = 0;
     repeat (100) @(posedge clk);
     for (int index = 0; index < random_lines; index++)
-    l2.agent_request(RandomBase[PA_WIDTH-1:6] + LINE_ADDR_WIDTH'(index), 1'b0);
+      l2.agent_request(RandomBase[PA_WIDTH-1:6] + LINE_ADDR_WIDTH'(index), 1'b0);
     repeat (2000) @(posedge clk);
     while (l2.agent_requests.size() > 0 || l2.transactions.num() > 0) @(posedge clk);
     for (int index = 0; index < random_lines; index++) begin
@@ -761,6 +908,157 @@ module flg_l1_tb
     if (tag_writes == 0) fail("no line state write seen");
     if (l2.protocol_errors != 0)
       fail($sformatf("%0d coherence protocol errors", l2.protocol_errors));
+  endtask
+
+  task automatic run_predictor_phases();
+    l2.latency = 12;
+
+    // Fill the lines while pipe 0 loads in every cycle, so its predictor copy gets no idle cycle
+    $display("phase 3: %0d resident lines in %0d sets, filled while pipe 0 loads in every cycle",
+             ResidentLines, ResidentSets);
+    predictor_checks = 1'b1;
+    resident_mode = 1'b1;
+    resident_active = ResidentFirstLines;
+    grow_every = ResidentFillLoads / ResidentLines;
+    pipe_enable[1] = 1'b0;
+    load_budget = ResidentFillLoads;
+    while (load_budget > 0) @(posedge clk);
+    if (resident_active != ResidentLines)
+      fail($sformatf("phase 3: only %0d resident lines reached", resident_active));
+
+    // Load on both pipes in every cycle, each on its own half of the banks
+    $display("phase 3: %0d loads on both pipes, the last %0d measured",
+             ResidentSettleLoads + ResidentMeasuredLoads, ResidentMeasuredLoads);
+    measure_from = resident_created + ResidentSettleLoads;
+    pipe_enable[1] = 1'b1;
+    split_halves = 1'b1;
+    load_budget = ResidentSettleLoads + ResidentMeasuredLoads;
+    run_until_done("phase 3", 100000);
+    measure_from = -1;
+    $display("phase 3: %0d hits on both pipes before the measured loads, %0d mispredicted",
+             settle_lookups, settle_mispredicts);
+    $display("phase 3: %0d measured hits, %0d mispredicted (limit 0), %0d misses",
+             measured_lookups, measured_mispredicts, measured_misses);
+    $display("phase 3: both pipes granted in %0d of %0d measured cycles", window_dual_cycles,
+             window_cycles);
+
+    // No line fills during the measured loads, so a read is skipped only while a buffer is half
+    // taken, and only trainings fill a buffer. A converged predictor then mispredicts no load.
+    if (measured_mispredicts != 0)
+      fail($sformatf(
+           "phase 3: %0d of %0d measured hits mispredicted", measured_mispredicts, measured_lookups
+           ));
+    if (measured_lookups < ResidentMeasuredLoads * 9 / 10)
+      fail($sformatf(
+           "phase 3: only %0d of %0d measured loads hit", measured_lookups, ResidentMeasuredLoads));
+    if (window_dual_cycles * 20 < window_cycles * 19)
+      fail("phase 3: both pipes were granted in fewer than 95% of the measured cycles");
+
+    // Spell the fill port urgent among resident loads, after an idle gap that empties the buffers
+    $display("phase 4: %0d urgent fill spells among loads on both pipes", UrgentRounds);
+    urgent_checks = 1'b1;
+    urgent_spells = 0;
+    urgent_grants = 0;
+    for (int round = 0; round < UrgentRounds; round++) begin
+      pipe_enable[0] = 1'b0;
+      pipe_enable[1] = 1'b0;
+      repeat (UrgentIdleCycles) @(posedge clk);
+      pipe_enable[0] = 1'b1;
+      pipe_enable[1] = 1'b1;
+      inject_addr = miss_line(round);
+      inject_valid = 1'b1;
+      load_budget = UrgentRoundLoads;
+      run_until_done("phase 4", 20000);
+    end
+    $display("phase 4: %0d urgent spells with %0d grants, %0d hits granted in a first urgent cycle",
+             urgent_spells, urgent_grants, first_urgent_hits);
+    $display("phase 4: %0d hits granted in urgent cycles, %0d mispredicted", urgent_hits,
+             urgent_mispredicts);
+    $display("phase 4: %0d later hits to another line of those sets, %0d mispredicted", followers,
+             follower_mispredicts);
+    $display("phase 4: %0d hits granted outside urgent cycles, %0d mispredicted (limit 0)",
+             outside_lookups, outside_mispredicts);
+
+    // Only a load granted in an urgent cycle may lack a prediction
+    if (outside_mispredicts != 0)
+      fail($sformatf(
+           "phase 4: %0d hits outside urgent cycles mispredicted, %0d after a first urgent hit",
+           outside_mispredicts,
+           follower_mispredicts
+           ));
+    if (first_urgent_hits == 0)
+      fail("phase 4: no resident load hit after a grant in a first urgent cycle");
+    if (followers == 0)
+      fail("phase 4: no later load hit another line of a set hit in a first urgent cycle");
+  endtask
+
+  initial begin
+    int seed;
+    seed = SEED;
+    void'($value$plusargs("seed=%d", seed));
+    void'($urandom(seed));
+    for (int load = 0; load < InFlight; load++)
+    loads[load] = '{LOAD_FREE, '0, 1'b0, 0, 0, 0, 1'b0, 1'b0, 1'b0, 1'b0, 0};
+    for (int pipe = 0; pipe < Pipes; pipe++) pipe_load[pipe] = -1;
+    issued_total = 0;
+    completed = 0;
+    load_budget = 0;
+    failures = 0;
+    way_reads = 0;
+    busy_sum = 0;
+    busy_cycles = 0;
+    now = 0;
+    agent_seen = 0;
+    tag_writes = 0;
+    stores_left = 0;
+    stores_done = 0;
+    store_percent = 30;
+    store_addr = '0;
+    store_set = '0;
+    store_way = '0;
+    store_data = '0;
+    store_lost = 1'b0;
+    store_granted = 1'b0;
+    next_stream = StreamBase;
+    random_mode = 1'b0;
+    random_lines = 32;
+    for (int pipe = 0; pipe < Pipes; pipe++) pipe_enable[pipe] = 1'b1;
+    split_halves = 1'b0;
+    resident_mode = 1'b0;
+    resident_active = 0;
+    resident_created = 0;
+    grow_every = 0;
+    measure_from = -1;
+    inject_valid = 1'b0;
+    inject_addr = '0;
+    predictor_checks = 1'b0;
+    urgent_checks = 1'b0;
+    urgent_last = 1'b0;
+    measure_window = 1'b0;
+    window_cycles = 0;
+    window_dual_cycles = 0;
+    measured_lookups = 0;
+    measured_mispredicts = 0;
+    measured_misses = 0;
+    settle_lookups = 0;
+    settle_mispredicts = 0;
+    urgent_hits = 0;
+    urgent_mispredicts = 0;
+    urgent_spells = 0;
+    urgent_grants = 0;
+    first_urgent_hits = 0;
+    followers = 0;
+    follower_mispredicts = 0;
+    outside_lookups = 0;
+    outside_mispredicts = 0;
+    for (int set = 0; set < L1_SETS; set++) watch_valid[set] = 1'b0;
+    rst = 1'b1;
+    repeat (5) @(posedge clk);
+    rst = 1'b0;
+
+    // Run the predictor cases alone, on a cold cache
+    if ($test$plusargs("predictor")) run_predictor_phases();
+    else run_cache_phases();
 
     if (failures == 0) $display("1 passed, 0 failed");
     else $display("0 passed, 1 failed");

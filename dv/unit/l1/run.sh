@@ -37,21 +37,26 @@ for entry in "${configs[@]}"; do
       --top-module flg_l1_tb -Mdir "${build}" -o flg_l1_tb -j "${verilate_jobs}" >"${build}/build.log" 2>&1 ||
       ! make -C "${build}" -f Vflg_l1_tb.mk "${make_jobs[@]}" >>"${build}/build.log" 2>&1; then
     echo "unit l1: ${name} build FAILED, see ${build}/build.log"
-    failed=$((failed + ${#seeds[@]}))
+    failed=$((failed + 2 * ${#seeds[@]}))
     continue
   fi
 
+  # Run the cache phases and the way predictor phases of each seed
   for seed in "${seeds[@]}"; do
-    log="${build}/seed_${seed}.log"
-    timeout 600 "${build}/flg_l1_tb" +verilator+rand+reset+2 "+seed=${seed}" >"${log}" 2>&1
-    grep -E '^phase' "${log}" | sed "s/^/unit l1: ${name} seed ${seed}: /"
-    if grep -q '^1 passed, 0 failed' "${log}"; then
-      passed=$((passed + 1))
-    else
-      echo "unit l1: ${name} seed ${seed} FAILED, see ${log}"
-      grep -m5 -E 'FAIL|Error' "${log}"
-      failed=$((failed + 1))
-    fi
+    for run in cache predictor; do
+      log="${build}/${run}_seed_${seed}.log"
+      args=(+verilator+rand+reset+2 "+seed=${seed}")
+      [[ ${run} == predictor ]] && args+=(+predictor)
+      timeout 600 "${build}/flg_l1_tb" "${args[@]}" >"${log}" 2>&1
+      grep -E '^phase' "${log}" | sed "s/^/unit l1: ${name} ${run} seed ${seed}: /"
+      if grep -q '^1 passed, 0 failed' "${log}"; then
+        passed=$((passed + 1))
+      else
+        echo "unit l1: ${name} ${run} seed ${seed} FAILED, see ${log}"
+        grep -m5 -E 'FAIL|Error' "${log}"
+        failed=$((failed + 1))
+      fi
+    done
   done
 done
 
