@@ -31,6 +31,7 @@ module flg_way_pred_miter
     logic                                     predict_valid;
     logic [WAY_WIDTH-1:0]                     predict_way;
     logic [L1Ways-1:0][PARTIAL_TAG_WIDTH-1:0] lookup_row;
+    logic                                     lookup_row_known;
     logic                                     insert_dropped;
   } outputs_t;
 
@@ -40,47 +41,49 @@ module flg_way_pred_miter
   flg_way_pred #(
       .L1_WAYS(L1Ways)
   ) gold (
-      .clk           (clk),
-      .rst           (rst),
-      .enable        (enable),
-      .read_valid    (read_valid),
-      .read_set      (read_set),
-      .lookup_set    (lookup_set),
-      .lookup_hash   (lookup_hash),
-      .lookup_ways   (lookup_ways),
-      .predict_valid (gold_out.predict_valid),
-      .predict_way   (gold_out.predict_way),
-      .lookup_row    (gold_out.lookup_row),
-      .insert_valid  (insert_valid),
-      .insert_set    (insert_set),
-      .insert_way    (insert_way),
-      .insert_hash   (insert_hash),
-      .insert_full   (insert_full),
-      .insert_row    (insert_row),
-      .insert_dropped(gold_out.insert_dropped)
+      .clk             (clk),
+      .rst             (rst),
+      .enable          (enable),
+      .read_valid      (read_valid),
+      .read_set        (read_set),
+      .lookup_set      (lookup_set),
+      .lookup_hash     (lookup_hash),
+      .lookup_ways     (lookup_ways),
+      .predict_valid   (gold_out.predict_valid),
+      .predict_way     (gold_out.predict_way),
+      .lookup_row      (gold_out.lookup_row),
+      .lookup_row_known(gold_out.lookup_row_known),
+      .insert_valid    (insert_valid),
+      .insert_set      (insert_set),
+      .insert_way      (insert_way),
+      .insert_hash     (insert_hash),
+      .insert_full     (insert_full),
+      .insert_row      (insert_row),
+      .insert_dropped  (gold_out.insert_dropped)
   );
 
   flg_way_pred_gate #(
       .L1_WAYS(L1Ways)
   ) gate (
-      .clk           (clk),
-      .rst           (rst),
-      .enable        (enable),
-      .read_valid    (read_valid),
-      .read_set      (read_set),
-      .lookup_set    (lookup_set),
-      .lookup_hash   (lookup_hash),
-      .lookup_ways   (lookup_ways),
-      .predict_valid (gate_out.predict_valid),
-      .predict_way   (gate_out.predict_way),
-      .lookup_row    (gate_out.lookup_row),
-      .insert_valid  (insert_valid),
-      .insert_set    (insert_set),
-      .insert_way    (insert_way),
-      .insert_hash   (insert_hash),
-      .insert_full   (insert_full),
-      .insert_row    (insert_row),
-      .insert_dropped(gate_out.insert_dropped)
+      .clk             (clk),
+      .rst             (rst),
+      .enable          (enable),
+      .read_valid      (read_valid),
+      .read_set        (read_set),
+      .lookup_set      (lookup_set),
+      .lookup_hash     (lookup_hash),
+      .lookup_ways     (lookup_ways),
+      .predict_valid   (gate_out.predict_valid),
+      .predict_way     (gate_out.predict_way),
+      .lookup_row      (gate_out.lookup_row),
+      .lookup_row_known(gate_out.lookup_row_known),
+      .insert_valid    (insert_valid),
+      .insert_set      (insert_set),
+      .insert_way      (insert_way),
+      .insert_hash     (insert_hash),
+      .insert_full     (insert_full),
+      .insert_row      (insert_row),
+      .insert_dropped  (gate_out.insert_dropped)
   );
 
   // The macro is never reset, so its power-up rows are arbitrary. The gate copy
