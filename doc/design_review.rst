@@ -190,7 +190,8 @@ column gives the reason.
        written, which uses up the margin above 1.8 loads a cycle.
      - Medium
      - 16-bit partial tags, and predictor updates buffered into cycles in which
-       the copy is not read, with a bypass compare.
+       the copy is not read, or ahead of its read once half of the buffer is
+       taken, with a bypass compare.
      - Passes: the L1-resident trace (``figure_resident``), which fails under
        1.8 loads per cycle or above 1.15 reads per load
      - Done
@@ -335,12 +336,13 @@ column gives the reason.
        read before, and a hitting load trains the whole row of its own set
        with that stale row.
      - Medium
-     - Not fixed. Registering the read valid into the TLB stage, clearing the
-       prediction when the row was not read and training without a full insert
-       would keep the rows apart. Data stays correct, because the tag compare
-       decides.
+     - A lookup uses the macro's row only when the macro read the load's own
+       set in the cycle before, and otherwise predicts only from the ways
+       that the update buffer holds. A load trains only when every way of its
+       row was known in its TLB stage (interface specification, Way
+       predictor). Data stays correct, because the tag compare decides.
      - Not covered by a test
-     - Open
+     - Not done: fixed in the design, no test yet
    * - 22
      - Loads granted while the port is urgent but has not lost a cycle can miss and
        add fills, so a spell and with it every store merge read that waits for

@@ -378,6 +378,14 @@ macros.
      - 0
      - Wiring
 
+The way predictors, the lookup stage and the L1's ABC times above come from
+RTL in which a predictor wrote its buffered rows only in cycles that its pipe
+left free. The present buffer rule (interface specification, Way predictor)
+has not been synthesized yet. Whether buffered work takes the macro ahead of
+the pipe's read is decided from the buffer's own flops (the count of taken
+entries and whether an entry waits to be written or fetched). The pipe's late
+read valid therefore meets only one gate ahead of the macro's address select.
+
 The LQ's line filter and the LQ line comparators whose search it gates, one
 comparator module per lookup, are found below ``u_lq`` by module name
 (``flg_line_tag_filter`` and ``flg_lq_line_match``). The options

@@ -992,8 +992,9 @@ t+1) in every case, so the mispredicted load and that load never compete for the
 writeback slot. The cancelled load replays. A writeback can come without a
 wakeup, for example for a fault.
 
-Which way is predicted is not specified, so you must accept either hit row of
-the table for every hit. A write to ``lsuctrl.WAYPRED_EN`` takes effect for
+Which way is predicted is not specified at the block's ports, so you must
+accept either hit row of the table for every hit. The L1's own rules are given
+under `Way predictor`_. A write to ``lsuctrl.WAYPRED_EN`` takes effect for
 every load whose TLB stage comes after the cycle in which the write is
 accepted on the CSR port.
 
@@ -1518,6 +1519,61 @@ Writes to the configuration byte and the address register of a locked entry
 are ignored, and so are writes to ``pmpaddr(i-1)`` while entry i is locked in
 TOR mode. The X bit is stored and read back but never checked, because the
 block makes no instruction fetches.
+
+Way predictor
+-------------
+
+Each load pipe has a way predictor of its own, so that a hit reads a single data
+way. A predictor holds a 16-bit partial tag for every way of every L1 set, the
+XOR of the 16-bit fields of VA bits 63:13 (bits 28:13, 44:29, 60:45 and 63:61).
+The row of a load's set is read in its AG stage and compared in its TLB stage
+with the load's partial tag. Only ways that hold a valid line take part, and the
+lowest-numbered way that matches is predicted and read. A load without a match
+reads no data way in the TLB stage, so it takes the mispredict path if it hits.
+
+Every update goes to both predictors and is seen by lookups from the next
+cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Update
+     - Taken
+     - Partial tag written
+   * - Fill
+     - In the cycle in which the fill writes the line's tag
+     - That of the load that allocated the miss into the filled way, or zero
+       when the miss was not a load's
+   * - Training
+     - In the DATA stage of a load with a way mispredict, if every way of its
+       row was known in its TLB stage (below). One training is taken per
+       cycle, pipe 0 first
+     - The load's own into the way it hit
+
+Each predictor keeps its rows in a single-port macro and holds its updates in
+a 16-entry buffer until they are written. A lookup takes a way from the buffer
+when the buffer holds it, and from the macro otherwise, but the macro's row
+counts only when the macro read the load's set in the cycle before. A way that
+neither supplies is not predicted, and a load whose row has such a way does not
+train. The macro misses the load's read when the read is skipped because the
+fill port is urgent, or when buffered work takes that cycle.
+
+The macro has no write mask, so a buffered row is written whole. An entry that
+holds only some ways of its set takes the others from a read of that set,
+either a load's read or a fetch of its own. A set has at most one entry, and an
+update for a set that has one merges into it, also in the cycle in which the
+entry is written or fetched. An entry is written, or fetched, in a cycle in
+which the pipe does not read. While 8 or more of the 16 entries are taken, a
+write or fetch goes ahead of the pipe's read instead. An update for a set
+without an entry that finds every entry taken is dropped, and that set may
+then mispredict until a training repairs it.
+
+Reset empties the buffers but not the macros, so a lookup after reset can
+compare a row written before reset or a power-up value. When you clear
+``lsuctrl.WAYPRED_EN``, no load is predicted and no training is taken, while
+fills still write their partial tags. The predictor changes only timing, never
+a loaded value, because the tag compare in the DATA stage decides the hit and
+its way.
 
 Dependence predictor
 --------------------

@@ -24,9 +24,12 @@ Targets that are missed or not measured
   gates (20,320 cells) in ``make area``, but it holds 100 flops for the
   comparators' lookup operand where the comparators hold none, so
   ``make area`` reports the flop comparison as a miss.
-- Each way predictor's 16-entry update buffer makes it about 31,000 cells
-  (2,312 flops) in the join. Fewer entries drop updates on the L1-resident
-  trace and miss its figure.
+- Each way predictor's 16-entry update buffer made it about 31,000 cells
+  (2,312 flops) in the join, which predates the rule that lets buffered work
+  take the macro ahead of the pipe's read. The predictor has not been
+  synthesized with that rule. Without it, fewer entries dropped updates on the
+  L1-resident trace and missed its figure, and a smaller buffer has not been
+  tried with it.
 - 37 of the unit and child configs are laid out on the present netlists
   (README, Layout results). The DTLB missed after two attempts: its detailed
   route ended the first iteration with 27,420 violations at 50% utilization
@@ -373,10 +376,11 @@ Measured weaknesses
   a held line whose bank the urgent beat leaves free, and the way predictors
   skip their reads, so that the fills' partial tags can be written. Once an
   urgent beat has lost a cycle, no load is granted a data bank until the port
-  empties. A load that passes the AG stage in an urgent spell has no
-  prediction, so it re-reads if it hits. These rules cost a little on every
-  figure that fills lines, and the streaming phase of ``unit_l1`` reads 1.21
-  data ways per load. Loads are held only after a lost beat, because holding
+  empties. A load that passes the AG stage in an urgent spell is predicted
+  only from the ways that its predictor's update buffer holds, so it re-reads
+  if it hits in another way. These rules cost a little on every figure that
+  fills lines, and the streaming phase of ``unit_l1`` reads 1.05 data ways per
+  load. Loads are held only after a lost beat, because holding
   them for the whole spell took ``unit_l1`` below its streaming target, and
   the predictors skip their reads, because reading in every cycle of a spell
   took the resident trace far below 1.8 loads per cycle.
@@ -408,6 +412,9 @@ Measured weaknesses
 - The way predictor's 16-entry update buffer drops an update only when it is
   full. Predictions stay correct, only their accuracy falls. No test counts
   the drops, because the buffer's drop flag reaches no event or checker.
+  While 8 or more entries are taken, buffered writes and fetches take the
+  macro ahead of the pipe's read, and a load whose read is taken is predicted
+  only from the buffer. No test counts those loads either.
 - In-pipe training ties more loads of page-aligned copies to older stores.
   ``figure_page_offsets`` ties 570 of its 1,344 loads and replays 0.45 times
   per load. On a copy of the RTL with the pipes' trainings held off it ties
@@ -431,8 +438,10 @@ The parking of predicted loads at issue, the way predictor, the store
 buffer's second tag-probe offer, the write gate's hold of a snooped set pair
 and the atomic's merge read past an urgent fill port have had a design review
 from the documents. It was checked against the RTL by reading, and no case was
-run. The retire rule of the way predictor's update buffer was not reviewed
-against the RTL.
+run. The way predictor's update buffer, and its rule for a row that the macro
+did not read for the load, were checked against the RTL by reading. That rule
+fixes the first-urgent-cycle case (design review, row 21), which no test
+covers yet.
 
 The reviews of the held comparator operands, the fill port's bound, the
 predictor's in-pipe training and the five changes above found these cases,
@@ -445,9 +454,6 @@ with its status.
   read or write also waits while queued fill beats need its half of the
   banks. ``a_hold_bounded`` checks the hold in simulation. No test reaches
   the case (see Failing tests).
-- A load granted in the first urgent cycle has its way predictor read skipped
-  and is compared with the row read before, so a hitting load can train its
-  set with another set's partial tags. Only the prediction accuracy suffers.
 - An urgent spell has no length bound while the port has not lost a cycle, so
   a store merge read can wait past the 41-cycle window that the store-buffer
   drain proofs assume.
