@@ -12,7 +12,9 @@ design after those reviews. Rows 36 to 51 come from a review of the parking of
 predicted loads, the way predictor, the store buffer's second tag-probe offer,
 the write gate's hold of a snooped set pair and the atomic's merge read past an
 urgent fill port. Most of its cases are handled by the design but were not
-stated in the specification, which now states them. Each row below gives the failing case, its
+stated in the specification, which now states them. Rows 52 to 55 come from a
+review of the way predictor's rule that lets buffered work take the macro
+ahead of the pipe's read, made from the documents alone. Each row below gives the failing case, its
 severity, the fix now in the design, the test, run or proof that covers it,
 and its status. Every test named below is run by
 ``make test``, every proof by ``make formal`` or, where it runs past CI's limit, by
@@ -341,8 +343,11 @@ column gives the reason.
        that the update buffer holds. A load trains only when every way of its
        row was known in its TLB stage (interface specification, Way
        predictor). Data stays correct, because the tag compare decides.
-     - Not covered by a test
-     - Not done: fixed in the design, no test yet
+     - ``unit_l1``, second way predictor phase: fill beats are held until the
+       port turns urgent among resident loads, and no mispredict is allowed
+       but for loads granted while the port is urgent, also on the other line
+       of a set hit in a first urgent cycle
+     - Done
    * - 22
      - Loads granted while the port is urgent but has not lost a cycle can miss and
        add fills, so a spell and with it every store merge read that waits for
@@ -667,4 +672,54 @@ column gives the reason.
        112 beats with the other agent asking for the store lines, and see no
        loss of an oldest store's line, but the ports do not show whether the
        case was met, and the second seed misses its reach count
+     - Open
+   * - 52
+     - Both pipes read in every cycle while lines fill. A predictor's buffer
+       then sits at 7 entries, so every update takes it to 8 and takes one
+       read for the write and often one more for the fetch of a fill's row.
+       Both predictors take every update, so one fill leaves 2 to 4 loads
+       without a row from the macro. Such a load that hits in a way the
+       buffer does not hold takes 5 cycles and cancels the next load of its
+       pipe. At 0.1 fills a cycle two busy pipes would complete about 1.7 to
+       1.8 loads a cycle, and fewer at the L2's fill rate.
+     - Medium
+     - Not fixed. Completing an entry from a read of its set by either pipe,
+       or splitting the macro by groups of ways so that a fill needs no
+       fetch, would cut the taken reads. No target of the requirements sets
+       loads per cycle beside a miss stream.
+     - No test counts the loads whose read was taken
+     - Open
+   * - 53
+     - A buffered write of set S takes the read of a load to S and retires the
+       entry. The load then finds neither the entry nor a fresh row in its
+       TLB stage and is not predicted.
+     - Low
+     - Not fixed. The buffer is searched in the TLB stage (interface
+       specification, Way predictor). Counting the write of the load's own
+       set as its read would keep the prediction, at the cost of a set
+       compare ahead of the macro's write enable.
+     - Not covered by a test
+     - Open
+   * - 54
+     - An update to a set whose entry is written in the same cycle, or whose
+       fetched row returns in that cycle, could be lost if the entry were
+       freed once written or the fetched row overwrote the update.
+     - Low
+     - The entry stays and is written again, and a fetched row fills only the
+       ways that the entry does not hold (interface specification, Way
+       predictor).
+     - Not covered by a test. The way predictor phases of ``unit_l1`` allow
+       no way mispredict after warm-up, but do not show that the case is met
+     - Not done: handled in the design, no test aims at the case
+   * - 55
+     - Two lines of one set share a partial tag. Loads of the second line on
+       pipe 0 mispredict and train in every round without changing the row,
+       and pipe 0's training is taken first, so a line on pipe 1 whose
+       DATA stages fall in the same cycles never trains and mispredicts for
+       as long as the loop runs.
+     - Low
+     - Not fixed. Skipping a training whose hit way already matched, and
+       alternating the training slot between the pipes, would remove it.
+       Loaded values are not affected.
+     - Not covered by a test
      - Open

@@ -172,13 +172,14 @@ insertion.
 Present join
 ~~~~~~~~~~~~
 
-The present join is one whole ``make synth`` of the RTL of e829950, which
-differs from 9f9d2ef only in the formatting of one line of the load pipe. It
-ran eight flow runs at once (``SYNTH_JOBS=8``) on an 8-core machine beside
-one unit synthesis and nothing else, and every flow run had ended 17 min 46 s
-after the first started. No flow run held more than 1.33 GB. The join has the
-same cells, areas and slacks as the earlier join of 9f9d2ef, which was made
-from two runs, so the SDCs that the budget run wrote from that join stand.
+The present join takes ten units and the top from one whole ``make synth`` of
+the RTL of e829950 and the L1 (``u_dcache``) from a run of its own
+(``SYNTH_UNITS=dcache``) on the RTL of 1b62adf, which changed only the L1's
+way predictor and lookup stage. The whole run had eight flow runs at once
+(``SYNTH_JOBS=8``) on an 8-core machine with nothing else running, and every
+flow run had ended 15 min 45 s after the first started. The L1's own run
+shared the machine with three layouts. No flow run held more than 1.33 GB.
+The unit SDCs in ``syn/`` were written from this join by the budget run.
 
 .. list-table::
    :header-rows: 1
@@ -189,62 +190,62 @@ from two runs, so the SDCs that the budget run wrote from that join stand.
      - ABC time
      - Slowest modules in ABC
    * - ``u_load_pipe0``
-     - 2 min 19 s
+     - 2 min 1 s
      - 0.32 GB
-     - 44 s
-     - ``flg_pmp`` 22 s, ``flg_load_pipe`` 12 s
+     - 32 s
+     - ``flg_pmp`` 15 s, ``flg_load_pipe`` 11 s
    * - ``u_load_pipe1``
-     - 2 min 24 s
+     - 2 min 2 s
      - 0.32 GB
-     - 51 s
-     - ``flg_pmp`` 27 s, ``flg_load_pipe`` 12 s
+     - 33 s
+     - ``flg_pmp`` 16 s, ``flg_load_pipe`` 11 s
    * - ``u_lq``
-     - 15 min 21 s
+     - 13 min 16 s
      - 1.33 GB
-     - 626 s
-     - ``flg_lq_update_step`` 76 s, ``flg_lq_alloc`` 52 s, ``flg_lq`` 44 s
+     - 510 s
+     - ``flg_lq_update_step`` 58 s, ``flg_lq_alloc`` 41 s, ``flg_lq_expose_match`` 34 s
    * - ``u_sq``
-     - 15 min 39 s
+     - 13 min 28 s
      - 0.96 GB
-     - 707 s
-     - ``flg_stlf`` 164 s and 160 s, ``flg_sq_data`` 106 s
+     - 592 s
+     - ``flg_stlf`` 144 s and 120 s, ``flg_sq_data`` 99 s
    * - ``u_amo``
-     - 1 min 43 s
+     - 1 min 31 s
      - 0.30 GB
-     - 15 s
-     - ``flg_amo`` 9 s, ``flg_amo_alu`` 6 s
+     - 13 s
+     - ``flg_amo`` 8 s, ``flg_amo_alu`` 5 s
    * - ``u_dtlb``
-     - 6 min 35 s
+     - 7 min 32 s
      - 0.43 GB
-     - 300 s
-     - ``flg_dtlb`` 290 s
+     - 335 s
+     - ``flg_dtlb`` 326 s
    * - ``u_mdp``
-     - 4 min 8 s
+     - 3 min 48 s
      - 0.39 GB
-     - 151 s
-     - ``flg_mdp`` 151 s
+     - 113 s
+     - ``flg_mdp`` 113 s
    * - ``u_csr``
-     - 2 min 51 s
-     - 0.33 GB
-     - 85 s
-     - ``flg_lsu_csr`` 85 s
+     - 2 min 36 s
+     - 0.34 GB
+     - 63 s
+     - ``flg_lsu_csr`` 63 s
    * - ``u_dcache``
-     - 16 min 2 s
+     - 16 min 16 s
      - 0.96 GB
-     - 687 s
-     - ``flg_way_pred`` 199 s and 198 s, ``flg_dcache_state`` 94 s
+     - 563 s
+     - ``flg_way_pred`` 156 s and 145 s, ``flg_dcache_state`` 92 s
    * - ``u_mshr``
-     - 5 min 19 s
+     - 4 min 45 s
      - 0.53 GB
-     - 195 s
-     - ``flg_mshr_alloc`` 63 s, ``flg_writeback`` 35 s
+     - 156 s
+     - ``flg_mshr_alloc`` 55 s, ``flg_writeback`` 27 s
    * - ``u_uncached``
-     - 1 min 21 s
+     - 1 min 46 s
      - 0.28 GB
-     - 2 s
-     - ``flg_uncached`` 2 s
+     - 3 s
+     - ``flg_uncached`` 3 s
    * - top with stubs
-     - 0 min 29 s
+     - 0 min 38 s
      - 0.31 GB
      - 0 s
      -
@@ -253,7 +254,7 @@ Every unit of the join mapped within 20 minutes of ABC. The SQ took 1,350 s
 in an earlier whole run on a machine at a load of 12 to 22, so its margin
 depends on the load of the machine.
 
-Every pin of all eleven units is linked in the join (1,123,733 cells). The
+Every pin of all eleven units is linked in the join (1,122,191 cells). The
 worst setup paths start at the ``ld_issue_lq_index`` input and end at the tag
 macros' address pins (``u_dcache/u_tags/g_bank[0].g_copy[1]``,
 ``addr_in[2]``). The worst hold path, with ideal clocks, runs from
@@ -280,18 +281,18 @@ macros.
    * - ``g_pipe[0].u_way_pred``
      - ``flg_way_pred``
      - ``dcache_way_pred``
-     - 31,001
+     - 30,991
      - 2,312
-     - 3,771.2 um2
+     - 3,752.1 um2
      - 1
      - 1,375.9 um2
      - Way predictor of load pipe 0
    * - ``g_pipe[1].u_way_pred``
      - ``flg_way_pred``
      - ``dcache_way_pred1``
-     - 31,088
+     - 29,458
      - 2,312
-     - 3,733.0 um2
+     - 3,669.2 um2
      - 1
      - 1,375.9 um2
      - Way predictor of load pipe 1
@@ -316,9 +317,9 @@ macros.
    * - ``u_lookup``
      - ``flg_dcache_lookup``
      - ``dcache_lookup``
-     - 25,731
-     - 1,070
-     - 2,682.3 um2
+     - 25,703
+     - 1,072
+     - 2,684.4 um2
      - 0
      - 0
      - TLB and DATA stages of both load pipes, tag compare
@@ -343,9 +344,9 @@ macros.
    * - ``u_state``
      - ``flg_dcache_state``
      - ``dcache_state``
-     - 35,842
+     - 35,968
      - 5,024
-     - 4,766.9 um2
+     - 4,767.9 um2
      - 0
      - 0
      - Line state and lock flops, the victim set's registered row,
@@ -378,13 +379,10 @@ macros.
      - 0
      - Wiring
 
-The way predictors, the lookup stage and the L1's ABC times above come from
-RTL in which a predictor wrote its buffered rows only in cycles that its pipe
-left free. The present buffer rule (interface specification, Way predictor)
-has not been synthesized yet. Whether buffered work takes the macro ahead of
-the pipe's read is decided from the buffer's own flops (the count of taken
-entries and whether an entry waits to be written or fetched). The pipe's late
-read valid therefore meets only one gate ahead of the macro's address select.
+Whether a predictor's buffered work takes the macro ahead of the pipe's read
+is decided from the buffer's own flops (the count of taken entries and whether
+an entry waits to be written or fetched). The pipe's late read valid therefore
+meets only one gate ahead of the macro's address select.
 
 The LQ's line filter and the LQ line comparators whose search it gates, one
 comparator module per lookup, are found below ``u_lq`` by module name
@@ -501,8 +499,9 @@ of minimum input delay and the same clock reference. A config can ask for it
 with ``UNIT_BUDGET = interim``. Only the store buffer's line filter
 (``sq_sb_filter``) does, because the flow merges it into its unit.
 
-The SDCs now in ``syn/`` came from a budget run on the join of 9f9d2ef, two
-timing runs side by side of about 6 minutes at 4.2 GB each.
+The SDCs now in ``syn/`` came from a budget run on the present join, two
+timing runs side by side of about 8 minutes 30 seconds at 4.4 GB each, beside
+four layouts.
 
 Layout
 ------
@@ -948,7 +947,8 @@ a missing netlist, a step that fails or reaches a limit, a wrapper port whose
 width differs from the netlist's, and a test or check that does not print its
 pass line.
 
-On the netlists of the present join (RTL 9f9d2ef), the test ``latency``
+On the netlists of the join of 9f9d2ef, whose L1 predates the way
+predictor's present buffer rule, the test ``latency``
 passed on the joined netlist in Verilator (519 cycles, 4 cycles load-to-use
 on a way-predicted hit and on a forwarded load, 5 on a way mispredict;
 ``make netlist-sim NETLIST_SIM_ARGS="--only verilator"``, the LQ's verilate
@@ -960,7 +960,13 @@ cells, left reset from X in Icarus with all 41 control outputs of
 ``flg_lsu`` known, 26 of them unknown before the first clock edge
 (``make netlist-sim NETLIST_SIM_ARGS="--only icarus --memory-limit 20"``).
 Its compile took 249 s at a peak of 11.25 GB and its simulation 99 s at
-3.96 GB.
+3.96 GB. Of the present join, whose L1 comes from the RTL of
+1b62adf, only the L1's netlist has been simulated. The test ``latency``
+passed on the RTL with that netlist in place of ``u_dcache`` (519 cycles, 4,
+5 and 4 cycles, ``--only verilator --substitute u_dcache``, verilate step at
+2.81 GB), and the netlist left reset from X in Icarus with every control
+output known (``--only icarus --units u_dcache``). The whole present joined
+netlist has not been simulated.
 
 CI
 --

@@ -1551,7 +1551,8 @@ cycle.
      - The load's own into the way it hit
 
 Each predictor keeps its rows in a single-port macro and holds its updates in
-a 16-entry buffer until they are written. A lookup takes a way from the buffer
+a 16-entry buffer until they are written. The buffer is searched in the TLB
+stage. A lookup takes a way from the buffer
 when the buffer holds it, and from the macro otherwise, but the macro's row
 counts only when the macro read the load's set in the cycle before. A way that
 neither supplies is not predicted, and a load whose row has such a way does not
@@ -1560,9 +1561,11 @@ fill port is urgent, or when buffered work takes that cycle.
 
 The macro has no write mask, so a buffered row is written whole. An entry that
 holds only some ways of its set takes the others from a read of that set,
-either a load's read or a fetch of its own. A set has at most one entry, and an
+either a load's read or a fetch of its own, and the read fills only the ways
+that the entry does not hold. A set has at most one entry, and an
 update for a set that has one merges into it, also in the cycle in which the
-entry is written or fetched. An entry is written, or fetched, in a cycle in
+entry is written or fetched. An entry that takes an update in its write cycle
+stays and is written again. An entry is written, or fetched, in a cycle in
 which the pipe does not read. While 8 or more of the 16 entries are taken, a
 write or fetch goes ahead of the pipe's read instead. An update for a set
 without an entry that finds every entry taken is dropped, and that set may

@@ -24,12 +24,11 @@ Targets that are missed or not measured
   gates (20,320 cells) in ``make area``, but it holds 100 flops for the
   comparators' lookup operand where the comparators hold none, so
   ``make area`` reports the flop comparison as a miss.
-- Each way predictor's 16-entry update buffer made it about 31,000 cells
-  (2,312 flops) in the join, which predates the rule that lets buffered work
-  take the macro ahead of the pipe's read. The predictor has not been
-  synthesized with that rule. Without it, fewer entries dropped updates on the
-  L1-resident trace and missed its figure, and a smaller buffer has not been
-  tried with it.
+- Each way predictor's 16-entry update buffer makes it about 30,000 cells
+  (29,458 and 30,991, 2,312 flops each) in the present join. Without the rule
+  that lets buffered work take the macro ahead of the pipe's read, fewer
+  entries dropped updates on the L1-resident trace and missed its figure. A
+  smaller buffer has not been tried with that rule.
 - 37 of the unit and child configs are laid out on the present netlists
   (README, Layout results). The DTLB missed after two attempts: its detailed
   route ended the first iteration with 27,420 violations at 50% utilization
@@ -58,7 +57,7 @@ Targets that are missed or not measured
   netlist and then stops in its own timing step, because the SDC's search
   for a reference clock sink finds none in plain OpenSTA. The cause has not
   been looked into.
-- Every unit and child SDC takes its delays from the join of 9f9d2ef
+- Every unit and child SDC takes its delays from the present join
   (``syn/run_pnr.sh --budget``), the maximum delays from the slow corner and
   the minimum delays from the fast corner. Each SDC refers its delays to a
   clock sink of the unit's own tree, which stands for a block clock tree
@@ -302,7 +301,7 @@ Mutants
 Timing paths known from reading
 -------------------------------
 
-Every path below lies in the joined netlist of 9f9d2ef, which meets 2.78 ns
+Every path below lies in the present joined netlist, which meets 2.78 ns
 at the slow corner with a worst setup slack of +199.3 ps before placement, so
 each has at least that slack there. None has been timed after placement.
 
@@ -440,8 +439,13 @@ and the atomic's merge read past an urgent fill port have had a design review
 from the documents. It was checked against the RTL by reading, and no case was
 run. The way predictor's update buffer, and its rule for a row that the macro
 did not read for the load, were checked against the RTL by reading. That rule
-fixes the first-urgent-cycle case (design review, row 21), which no test
-covers yet.
+fixes the first-urgent-cycle case (design review, row 21), which the way
+predictor phases of ``unit_l1`` cover. A review of that rule from the
+documents alone found the cases of design review rows 52 to 55, none of which
+changes a loaded value. Rows 52, 53 and 55 are open: loads beside a miss
+stream lose predictions to the buffer's writes and fetches, a write of a
+load's own set costs that load its prediction, and a pair of lines with the
+same partial tag can keep pipe 1 from training.
 
 The reviews of the held comparator operands, the fill port's bound, the
 predictor's in-pipe training and the five changes above found these cases,

@@ -263,10 +263,16 @@ Top-level tests
        lines and are not timed, and the next 6,000 are timed. It issues
        8-byte loads to random lines and banks, with an 8-byte store to a
        random line of the set as every fifth operation. The core model
-       dispatches and commits three operations a cycle and issues the oldest
-       ready load first. Beside loads per cycle, the test prints its working
+       dispatches three operations a cycle, commits up to three loads and
+       three stores a cycle and issues the oldest ready load first. Beside loads per cycle, the test prints its working
        set and warm-up, way mispredicts per load and the cycles in which
-       dispatch waits for a full SQ.
+       dispatch waits for a full SQ. The same trace runs as further draws,
+       each held to 1.8 loads per cycle on its own: ``figure_resident_seed2``
+       to ``figure_resident_seed8`` on other seeds, and
+       ``figure_resident_bare_seed1`` to ``figure_resident_bare_seed8`` in
+       bare mode on 256 lines packed upward from 128 MiB, with line i moved up
+       by (i mod 3) MiB so that every L1 set holds two lines, over 3,000
+       untimed and 9,000 timed operations.
        Figures without a target (store misses outstanding, replays and
        ordering flushes) are only printed.
 
@@ -1238,7 +1244,15 @@ Unit suites
      - The L1 data cache and the miss handling with the L2 model at 16 MSHRs and
        8 ways and at 4 MSHRs and 4 ways: streaming misses, random loads and
        stores with snoops and aliases, a check for a second copy of a line after
-       every line-state write, and the final memory.
+       every line-state write, and the final memory. A second run of each seed
+       checks the way predictors on a cold cache. Its first phase fills 64
+       resident lines (two in each of 32 sets) while pipe 0 loads in every
+       cycle, then runs 4,000 loads on both pipes in every cycle and allows no
+       way mispredict in the last 2,000. Its second phase holds fill beats
+       until the fill port turns urgent among resident loads, and allows a
+       mispredict only for a load granted while the port is urgent, so a
+       load whose predictor read was skipped must not train its set with
+       another set's row. Every load's data and hit way are checked.
    * - ``l2_model``
      - The L2 model with two behavioral L1s, including uncached accesses
        checked against the device log and each forbidden message.

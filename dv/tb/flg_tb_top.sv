@@ -942,7 +942,7 @@ module flg_tb_top
               env.knobs.resident_regions > 0 ? env.knobs.resident_regions : 1
           );
         $display(
-            "resident: %0d lines (%0d KiB) %s, warmed by %s, %0d timed operations, 8-byte loads, an 8-byte store every fifth operation, %0d dispatches and commits a cycle, %s",
+            "resident: %0d lines (%0d KiB) %s, warmed by %s, %0d timed operations, 8-byte loads, an 8-byte store every fifth operation, %0d dispatches a cycle, commits of up to three loads and three stores a cycle, %s",
             env.knobs.lines, env.knobs.lines / 16, layout, warm_up, env.knobs.ops, env.knobs.width,
             env.knobs.full_issue != 0 ? "oldest ready load first" : "random ready load first");
         $display(

@@ -165,10 +165,10 @@ because Spike in this package traps on misaligned accesses.
 | Load-to-use latency, way mispredict | 5 cycles | 5 | `make test` (test `latency`) |
 | Load-to-use latency, forwarded load | 4 cycles | 4 | `make test` (test `latency`) |
 | Load-to-use latency, pipe 1 of a bank conflict | none | 5 | `make test` (test `bank_pairs`) |
-| Loads per cycle, L1-resident trace (256 lines or 16 KiB warmed by its first 3,000 operations, 8-byte loads to random lines and banks, an 8-byte store every fifth operation, three dispatches and commits a cycle, oldest ready load first) | at least 1.8 | 1.868 over 2,569 timed cycles, with no cycle of dispatch held by a full SQ | `make test` (test `figure_resident`) |
-| Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.124 | `make test` (test `figure_way_reads`) |
+| Loads per cycle, L1-resident trace (256 lines or 16 KiB warmed by its first 3,000 operations, 8-byte loads to random lines and banks, an 8-byte store every fifth operation, three dispatches a cycle, commits of up to three loads and three stores a cycle, oldest ready load first), each of 16 draws | at least 1.8 on every draw | 1.850 to 1.875 over 16 draws with no way mispredict in any timed window and no cycle of dispatch held by a full SQ: 1.854 to 1.871 on eight seeds of the Sv39 trace (6,000 timed operations, `figure_resident` 1.868 over 2,569 timed cycles), 1.850 to 1.875 on eight seeds of 256 lines packed upward from 128 MiB in bare mode with line i moved up by (i mod 3) MiB (9,000 timed operations) | `make test` (tests `figure_resident`, `figure_resident_seed2` to `_seed8`, `figure_resident_bare_seed1` to `_seed8`) |
+| Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.118 | `make test` (test `figure_way_reads`) |
 | Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.79 | `make test` (test `figure_streaming`) |
-| Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 14.56 | `make test` (unit suite `unit_l1`) |
+| Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 14.61 | `make test` (unit suite `unit_l1`) |
 | Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.23 | `make test` (test `figure_store_streaming`) |
 | Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 20.5% (63 of 307 snoops) | `make test` (test `figure_snoop_filter`) |
 | Full LQ searches per snoop, snoops to lines no load reads | at most 25% | 2.0% (6 of 304 snoops) | `make test` (test `figure_snoop_filter_dropped`) |
@@ -188,15 +188,15 @@ because Spike in this package traps on misaligned accesses.
 | Branch coverage of `rtl/`, same run | at least 90% | 98.1% (1,828 of 1,864) | `make coverage` |
 | Mutants killed by their test | all but at most two waived | 63 killed, 0 unlisted survivors, 11 known survivors (9 proved equivalent in the run, 2 waived with a partial proof, rows 28 and 71), in 43.2 minutes of the `.ci/run` of 8513419. Row 53 is held out in `dv/mutants/pending_rows.txt` | `make mutants` |
 | Formal proofs of the CI list | all pass | 32 of 32 passed in the `.ci/run` of 8513419 (28.3 min beside the other targets, 16.6 CPU minutes) | `make formal` |
-| Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | +199.3 ps, TNS 0, on the path from `ld_issue_lq_index` to the tag macros' address pins, in the whole `make synth` of e829950 (see Synthesis results) | `make synth` |
+| Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | +199.3 ps, TNS 0, on the path from `ld_issue_lq_index` to the tag macros' address pins, in the present join (see Synthesis results) | `make synth` |
 
 ## Synthesis results
 
 `make synth` synthesizes the block on ASAP7 unit by unit and joins the unit
-netlists. The present join is one whole `make synth` of the RTL of e829950,
-which has not changed since and differs from 9f9d2ef only in the formatting
-of one line of the load pipe. It has the same cells, areas and slacks as the
-earlier join of 9f9d2ef, which was made from two runs. It meets 2.78 ns at the slow corner
+netlists. The present join takes ten units and the top from one whole
+`make synth` of the RTL of e829950 and the L1 from a run of its own
+(`SYNTH_UNITS=dcache make synth`) on the RTL of 1b62adf, which changed only the
+L1's way predictor and lookup stage. It meets 2.78 ns at the slow corner
 before placement (see Measured results), with a worst hold slack of +14.6 ps.
 The run time of each unit and the worst paths are in the implementation
 guide, Synthesis. The area table of the join (`make area`, slow-corner
@@ -212,10 +212,10 @@ Liberty areas):
 | `u_dtlb` | `flg_dtlb` | 47,579 | 5,619 | 6,853.8 um2 | 0 | 0 |
 | `u_mdp` | `flg_mdp` | 50,224 | 4,989 | 6,130.1 um2 | 3 | 2,063.9 um2 |
 | `u_csr` | `flg_lsu_csr` | 25,411 | 2,851 | 3,189.5 um2 | 0 | 0 |
-| `u_dcache` | `flg_dcache` | 194,165 | 11,171 | 21,601.4 um2 | 130 | 28,722.8 um2 |
+| `u_dcache` | `flg_dcache` | 192,623 | 11,173 | 21,521.5 um2 | 130 | 28,722.8 um2 |
 | `u_mshr` | `flg_mshr` | 98,858 | 10,628 | 12,806.0 um2 | 0 | 0 |
 | `u_uncached` | `flg_uncached` | 2,052 | 434 | 306.4 um2 | 0 | 0 |
-| Total | | 1,123,733 | 85,538 | 136,157.7 um2 | 133 | 30,786.7 um2 |
+| Total | | 1,122,191 | 85,540 | 136,077.9 um2 | 133 | 30,786.7 um2 |
 
 ## Layout results
 
