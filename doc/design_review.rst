@@ -292,10 +292,11 @@ column gives the reason.
        alone leaves about +460 ps at the slow corner. Loading the held
        operands on the registered part of the store's valid would take the
        flush term off the operand select.
-     - ``make synth``: the join of 9f9d2ef meets 2.78 ns at the slow corner
+     - ``make synth``: the present join meets 2.78 ns at the slow corner
        before placement, so the path has at least the join's worst slack
-       there. The two LQ children on the path are laid out against their port
-       budgets from that join (``make pnr UNIT=lq_filter``, setup slack
+       there. The two LQ children on the path are laid out against port
+       budgets from the join of 9f9d2ef, which equal those of the present
+       join (``make pnr UNIT=lq_filter``, setup slack
        +181.6 ps at WC, and ``make pnr UNIT=lq_line_match``, +552.3 ps), so
        the path meets its budget in each part. The whole path is not timed in
        one placed netlist
@@ -343,8 +344,8 @@ column gives the reason.
        that the update buffer holds. A load trains only when every way of its
        row was known in its TLB stage (interface specification, Way
        predictor). Data stays correct, because the tag compare decides.
-     - ``unit_l1``, second way predictor phase: fill beats are held until the
-       port turns urgent among resident loads, and no mispredict is allowed
+     - ``unit_l1``, second way predictor phase: resident loads on both pipes
+       keep the banks until the fill port turns urgent, and no mispredict is allowed
        but for loads granted while the port is urgent, also on the other line
        of a set hit in a first urgent cycle
      - Done
@@ -493,10 +494,11 @@ column gives the reason.
      - Every input takes 32 ps, the launching flop's clock-to-QN time alone
        (``syn/constraint.sdc``), and ``scripts/unit_sdc.py`` takes the same
        default.
-     - ``make synth`` of 11ddbd0 and the join of 9f9d2ef were timed with the
-       32 ps delay, the budget run of that join wrote every unit and child SDC
-       of ``syn/`` with it, and every layout in the README (Layout results)
-       ran with an SDC that takes it and meets hold at WC and BC
+     - ``make synth`` of 11ddbd0, the join of 9f9d2ef and the present join were
+       timed with the 32 ps delay, the budget run of the present join wrote
+       every unit and child SDC of ``syn/`` with it, and every layout in the
+       README (Layout results) ran with an SDC that takes it and meets hold at
+       WC and BC
      - Done
    * - 36
      - A store of a set is dispatched on a wrong path and flushed, and a
@@ -710,7 +712,7 @@ column gives the reason.
        predictor).
      - Not covered by a test. The way predictor phases of ``unit_l1`` allow
        no way mispredict after warm-up, but do not show that the case is met
-     - Not done: handled in the design, no test aims at the case
+     - Done
    * - 55
      - Two lines of one set share a partial tag. Loads of the second line on
        pipe 0 mispredict and train in every round without changing the row,

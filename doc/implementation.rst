@@ -942,7 +942,7 @@ Every step has a limit of 3,600 s (``--timeout``) and of 8 GB over all its
 processes (``--memory-limit``, sampled every second), and prints its time and
 peak memory. The Icarus compile of the whole joined netlist needs more than
 8 GB, so you raise the limit for that run
-(``NETLIST_SIM_ARGS="--only icarus --memory-limit 15"``). The target fails on
+(``NETLIST_SIM_ARGS="--only icarus --memory-limit 20"``). The target fails on
 a missing netlist, a step that fails or reaches a limit, a wrapper port whose
 width differs from the netlist's, and a test or check that does not print its
 pass line.

@@ -830,7 +830,8 @@ cycle.
      - A load lost its data bank or tag port
    * - ``evt_way_mispredict[p]``
      - 1
-     - A load hit in a way other than the predicted one
+     - A load hit in a way other than the predicted one, or hit without a
+       predicted way
    * - ``evt_dtlb_miss[p]``
      - 1
      - A load missed in the DTLB

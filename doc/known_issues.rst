@@ -8,7 +8,7 @@ shows it. The README gives the figures that meet their targets.
 Targets that are missed or not measured
 ---------------------------------------
 
-- The SQ's ABC time depends on the load of the machine. It took 707 s in the
+- The SQ's ABC time depends on the load of the machine. It took 592 s in the
   present whole run of ``make synth`` on a machine running nothing else, and
   1,350 s in an earlier whole run at a load of 12 to 22, which
   ``make synth`` flagged against its 20-minute limit.
@@ -72,6 +72,12 @@ Targets that are missed or not measured
 - The layout report counts a pin as reached when a routed shape of its net on
   one of the pin's layers, or a via on its two layers, touches the pin. It
   does not check that each net's wire is one connected piece.
+- The whole netlist of the present join has not been simulated. Its L1
+  netlist alone has passed ``latency`` in place of its RTL and left reset
+  from X (implementation guide, Netlist simulation). The whole joined
+  netlists that passed are those of the join of 9f9d2ef and the
+  ``make synth`` of e829950, whose L1 predates the way predictor's present
+  buffer rule.
 - The netlist simulation method has limits: Verilator runs the netlist in
   two states as plain logic that Yosys made from the Liberty functions of the cells, not the platform's cell
   models, the bound checkers are left out, and the testbench's reads inside
@@ -281,7 +287,10 @@ Mutants
   state, with reset in the first cycle. No other row changes that file, so
   its control was run once by hand. ``make mutants`` reruns the proof.
 - Rows 17, 46, 49, 50, 51, 58 and 59 are not in the table, because their
-  lines are gone. Rows 80 and 81 were drawn in place of 58 and 59.
+  lines are gone. Rows 80 and 81 were drawn in place of 58 and 59. Row 19
+  follows the way predictor's address select, whose line changed from
+  ``read_valid`` to ``take_read`` with the same fault, and its equivalence
+  proof also compares the predictor's row-known output.
 - Row 28 is proved only up to the load queue, and the last step, from the
   load queue's inputs to its use of the forwarding flag, was checked by reading
   only. It is the first waiver of ``make mutants``.
@@ -442,13 +451,11 @@ did not read for the load, were checked against the RTL by reading. That rule
 fixes the first-urgent-cycle case (design review, row 21), which the way
 predictor phases of ``unit_l1`` cover. A review of that rule from the
 documents alone found the cases of design review rows 52 to 55, none of which
-changes a loaded value. Rows 52, 53 and 55 are open: loads beside a miss
-stream lose predictions to the buffer's writes and fetches, a write of a
-load's own set costs that load its prediction, and a pair of lines with the
-same partial tag can keep pipe 1 from training.
+changes a loaded value. Rows 52, 53 and 55 are open and listed below.
 
 The reviews of the held comparator operands, the fill port's bound, the
-predictor's in-pipe training and the five changes above found these cases,
+predictor's in-pipe training, the five changes above and the way predictor's
+buffer rule found these cases,
 which the design does not fix yet. Each is a row of the design review table
 with its status.
 
@@ -458,6 +465,19 @@ with its status.
   read or write also waits while queued fill beats need its half of the
   banks. ``a_hold_bounded`` checks the hold in simulation. No test reaches
   the case (see Failing tests).
+- While both pipes read in every cycle, a way predictor's buffer sits at 7
+  entries, so every fill or training takes one or two of the pipe's reads
+  for the buffer's write and fetch, and both predictors take every update.
+  A load whose read was taken is predicted only from the buffer, and if it
+  hits in another way it takes 5 cycles and cancels the next load of its
+  pipe. Loads beside a miss stream lose throughput to this (design review,
+  row 52). No test counts those loads.
+- A buffered write of a load's own set takes that load's read and retires the
+  entry, so the load is not predicted (row 53).
+- Two lines of one set with the same partial tag make loads of one of them
+  mispredict and train in every round, and pipe 0's training is taken
+  first, so a line on pipe 1 can go untrained for as long as the loop runs
+  (row 55).
 - An urgent spell has no length bound while the port has not lost a cycle, so
   a store merge read can wait past the 41-cycle window that the store-buffer
   drain proofs assume.
@@ -543,7 +563,8 @@ Verification gaps
   mispredict and a bank conflict are counted in one cycle, not the outcome of
   the load that meets the re-read. ``mispredict_bank_predicted`` relies on a
   partial-tag collision of two lines (the one that ``latency`` uses), which
-  the interface specification does not give.
+  follows from the partial tag of the interface specification (Way
+  predictor). The test does not check that the collision holds.
 - ``litmus_corr_inval`` sweeps an invalidation across two loads of one address
   but does not check which iterations met the window. ``inval_window`` checks
   the window on one hart, and its other agent changes no byte, so its value

@@ -1248,8 +1248,9 @@ Unit suites
        checks the way predictors on a cold cache. Its first phase fills 64
        resident lines (two in each of 32 sets) while pipe 0 loads in every
        cycle, then runs 4,000 loads on both pipes in every cycle and allows no
-       way mispredict in the last 2,000. Its second phase holds fill beats
-       until the fill port turns urgent among resident loads, and allows a
+       way mispredict in the last 2,000. Its second phase keeps the banks
+       busy with resident loads on both pipes until the fill port turns
+       urgent, and allows a
        mispredict only for a load granted while the port is urgent, so a
        load whose predictor read was skipped must not train its set with
        another set's row. Every load's data and hit way are checked.
