@@ -648,8 +648,9 @@ against the ROB and the committed stores.
        before it. The core model dispatches up to three operations a cycle, so
        the LQ and every MSHR fill with misses. In each cycle in which
        ``lq_free_count`` is 0 and ``evt_mshr_busy`` equals the MSHR count, the
-       core model flushes with a chance of 60 in a thousand from the oldest
-       live load, the youngest or one between them, chosen at random. Another
+       core model flushes with a chance of 60 in a thousand, or always while
+       a store-buffer GetM is in flight, from the oldest live load, the
+       youngest or one between them, chosen at random. Another
        agent reads or takes one of the walk's lines about once every 17
        cycles.
      - Every load value and the final memory of every stored line match the

@@ -33,7 +33,9 @@
     int kind;
     int chosen;
     if (env.workload.full_flush == 0 || !queues_full) return 1'b0;
-    if (int'($urandom_range(999)) >= env.workload.full_flush) return 1'b0;
+
+    // Take every full cycle with a store-buffer GetM in flight, which are rare
+    if (getms_in_flight == 0 && int'($urandom_range(999)) >= env.workload.full_flush) return 1'b0;
     for (int i = first_flushable(); i < rob.size(); i++) begin
       if (rob[i].op.kind == KIND_LOAD) live.push_back(i);
     end
