@@ -616,6 +616,11 @@ Verification gaps
   so their stimulus does not reach the late grant acknowledgement there. The
   default build with ``store_pct=0 full_flush=600 issue_delay=0
   l2_latency=30`` does reach it.
+- A cycle with the LQ and every MSHR full and a store-buffer GetM in flight
+  is rare, so ``lq_flush_full`` flushes in every such cycle, and on its seed
+  it meets one. A change of the design's timing can take that count to 0,
+  and the test then fails its reach count, as it did when the way
+  predictor's buffer rule changed.
 - ``flush_race_exposed`` sends 60 snoops to lines that completed loads hold,
   each of which needs a full LQ search, and the two ``sb_drain_race_*`` tests
   send 832 snoops with one full search on the present design. All three
