@@ -29,16 +29,17 @@ Targets that are missed or not measured
   that lets buffered work take the macro ahead of the pipe's read, fewer
   entries dropped updates on the L1-resident trace and missed its figure. A
   smaller buffer has not been tried with that rule.
-- 37 of the unit and child configs are laid out on the present netlists
-  (README, Layout results). The DTLB missed after two attempts: its detailed
-  route ended the first iteration with 27,420 violations at 50% utilization
+- 41 of the unit and child configs have a layout that meets timing, routing
+  and DRC, 5 of them made on the present netlists and SDCs. The DTLB missed
+  after two attempts: its detailed route ended the first iteration with 27,420 violations at 50% utilization
   and 24,956 at 40% (density 0.50), at a peak of 16.8 GB, mostly end-of-line
-  keep-outs and shorts on M2, and the best figure reached was 20,384. Not
-  laid out: the dependence predictor (first run stopped for memory with
-  18,361 violations after its first iteration, mostly on M2), the L1 return,
-  lookup, probe and line state stages, both way predictors, the MSHR
-  writeback entries, five SQ children, seven LQ children and three LQ
-  children at the smallest build.
+  keep-outs and shorts on M2, and the best figure reached was 20,384. The
+  README (Layout results) lists the configs not laid out yet.
+- The earlier layouts were timed against the SDCs of the join of 9f9d2ef.
+  The present SDCs of seven of them are tighter by up to 55.2 ps
+  (``load_pipe0``, against its setup slack of +48.4 ps at WC), and they are
+  not signed off against the present SDCs until they are laid out again
+  (README, Layout results).
 - The forwarding unit (``sq_stlf``) cannot be laid out on these machines,
   even at the smallest build, because its 8,192 store-buffer line-data pins
   do not shrink with the SQ.
@@ -46,11 +47,10 @@ Targets that are missed or not measured
   on every track of two layers per edge, which real floorplans of these units
   would not need. Three LQ children are laid out only at the smallest build.
 - The L1 tag array was laid out against the SDC of the join of 2fb7966, not
-  the SDC now in ``syn/``, which comes from the join of 9f9d2ef. The latest
-  input arrival differs by at most 16.6 ps (``load_set``) between the two,
-  against a setup slack of +62.9 ps at WC. Its RTL has not changed since.
+  the SDC now in ``syn/``, which comes from the present join. Its RTL has
+  not changed since.
 - The BC hold slack of the L1 port arbiter of the miss handling unit
-  (``mshr_dc_arb``) is +8.8 ps, on a flop that drives its port.
+  (``mshr_dc_arb``) is +9.6 ps.
 - The extraction defines one RC corner, so BC hold is timed with nominal
   parasitics.
 - ``make unit-synth`` of the LQ and the SQ at the smallest build writes the

@@ -221,25 +221,38 @@ Liberty areas):
 
 The block is laid out unit by unit, and the four largest units child by
 child, each from its own config and SDC in `syn/` (see the implementation
-guide, Layout). Every layout below ran `make pnr UNIT=<config>` (through
-`syn/run_pnr.sh`) on a netlist of the `make synth` join of RTL 9f9d2ef, with
-the SDCs that the budget run of that join wrote. The LQ line comparators and
-line filter (the last two rows) took their netlists from the whole
-`make synth` of e829950, whose units have the same cells as that join, with
-the same SDCs. The exceptions are the L1
-data array and the store buffer's line filter, which the flow merges into
-their units, so the flow synthesized them alone from the same RTL, the two LQ
-children at the smallest build, taken from the LQ's netlist at 32 entries,
-and the L1 tag array, which takes its netlist from the `make synth` of 2fb7966
-(same RTL) and its SDC from that join's budget run with the 32 ps minimum
-input delay. The runs took 2 threads each, several at once on a loaded
-machine, except the tag array and load pipe 0 (4 threads). Every row meets
-setup and hold at WC and BC with no DRC violation and every pin of every
-signal net reached, and every row but those two was reported again with the
-present report scripts. Cells are counted after synthesis and after layout
-(buffers, clock-tree and tap cells added), and utilization counts standard
-cells and macros against the core. "Dense pins" means the pins sit on every
-track of two layers per edge.
+guide, Layout). Every layout ran `make pnr UNIT=<config>` (through
+`syn/run_pnr.sh`), most with `PNR_NETLIST` set to a unit netlist of
+`make synth`, from which the flow takes the child, several at once on a
+loaded machine. Every row meets setup and hold at WC and BC with no DRC
+violation and every pin of every signal net reached. Cells are counted after
+synthesis and after layout (buffers, clock-tree and tap cells added), and
+utilization counts standard cells and macros against the core. "Dense pins"
+means the pins sit on every track of two layers per edge.
+
+The layouts below took the netlists of the present join (see Synthesis
+results) and the SDCs that its budget run wrote, with 2 threads each. The
+store buffer's entry state was started before that budget run, with an SDC
+whose only difference is 0.1 ps more on the maximum input delay of
+`getm_fire`.
+
+| Unit | Size | Cells, synthesis / layout | Core area, utilization | Standard-cell area | Macro area | Setup WNS, TNS at WC | Setup WNS, TNS at BC | Hold WNS at WC, BC | DRC | Power at WC | Peak memory | Run time |
+|---|---|---|---|---|---|---|---|---|---|---|---|---|
+| LQ entry control state (`make pnr UNIT=lq_control`) | default, 43.8% utilization, dense pins | 14,144 / 18,773 | 4,386 um2, 53.2% | 2,333 um2 | none | +206.2 ps, 0 ps | +270.8 ps, 0 ps | +84.7 ps, +53.7 ps | 0 | 2.32 mW | 5.1 GB | 67 min 34 s |
+| LQ exposure compare (`make pnr UNIT=lq_expose_match`) | default, 11.7% utilization, dense pins | 12,057 / 20,999 | 14,255 um2, 16.3% | 2,319 um2 | none | +1,155.5 ps, 0 ps | +1,653.5 ps, 0 ps | +230.4 ps, +148.7 ps | 0 | 0.83 mW | 5.6 GB | 80 min 17 s |
+| Store buffer entry state (`make pnr UNIT=sq_sb_entries`), SDC before the present budget run | default, 50% utilization, dense pins | 15,846 / 17,193 | 4,426 um2, 53.8% | 2,379 um2 | none | +110.4 ps, 0 ps | +479.3 ps, 0 ps | +71.0 ps, +47.5 ps | 0 | 1.98 mW | 7.4 GB | 88 min 34 s |
+| MSHR L1 port arbiter (`make pnr UNIT=mshr_dc_arb`) | default, 50% utilization, dense pins | 6,691 / 7,902 | 1,456 um2, 57.3% | 834 um2 | none | +428.4 ps, 0 ps | +502.7 ps, 0 ps | +65.2 ps, +9.6 ps | 0 | 1.43 mW | 2.7 GB | 26 min 9 s |
+| LQ virtual addresses (`make pnr UNIT=lq_va`) | default, 19.1% utilization, dense pins | 14,832 / 23,837 | 15,198 um2, 23.7% | 3,607 um2 | none | +578.8 ps, 0 ps | +785.2 ps, 0 ps | +102.6 ps, +50.8 ps | 0 | 4.32 mW | 10.6 GB | 74 min 37 s |
+
+The layouts below were made earlier, on netlists with the same cells as the
+present join, against the SDCs of the join of 9f9d2ef. The L1 data array and
+the store buffer's line filter, which the flow merges into their units, were
+synthesized alone from the same RTL by the flow, the two LQ children at the
+smallest build took the LQ's netlist at 32 entries, and the L1 tag array took
+its netlist from the `make synth` of 2fb7966 (same RTL) and its SDC from that
+join's budget run, which differs from that of 9f9d2ef by at most 16.6 ps
+(`load_set`). They took 2 threads each, except the tag array and load pipe 0
+(4 threads).
 
 | Unit | Size | Cells, synthesis / layout | Core area, utilization | Standard-cell area | Macro area | Setup WNS, TNS at WC | Setup WNS, TNS at BC | Hold WNS at WC, BC | DRC | Power at WC | Peak memory | Run time |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -255,7 +268,6 @@ track of two layers per edge.
 | MSHR wakeups and grants (`make pnr UNIT=mshr_notify`) | default, 50% utilization, dense pins | 2,597 / 3,470 | 544 um2, 62.9% | 342 um2 | none | +53.9 ps, 0 ps | +570.4 ps, 0 ps | +60.7 ps, +48.1 ps | 0 | 0.69 mW | 2.0 GB | 34 min 31 s |
 | MSHR snoop handler (`make pnr UNIT=mshr_snoop`) | default, 50% utilization, dense pins | 5,876 / 7,146 | 1,497 um2, 57.6% | 862 um2 | none | +1,167.0 ps, 0 ps | +1,249.5 ps, 0 ps | +59.8 ps, +45.3 ps | 0 | 1.01 mW | 2.4 GB | 29 min 22 s |
 | MSHR coherence channels (`make pnr UNIT=mshr_coh_port`) | default, 50% utilization, dense pins | 6,309 / 8,329 | 1,629 um2, 60.6% | 988 um2 | none | +476.1 ps, 0 ps | +983.3 ps, 0 ps | +67.4 ps, +50.4 ps | 0 | 0.91 mW | 2.8 GB | 45 min 11 s |
-| MSHR L1 port arbiter (`make pnr UNIT=mshr_dc_arb`) | default, 50% utilization, dense pins | 6,691 / 7,907 | 1,456 um2, 57.5% | 836 um2 | none | +429.0 ps, 0 ps | +502.0 ps, 0 ps | +64.6 ps, +8.8 ps | 0 | 1.44 mW | 2.6 GB | 27 min 23 s |
 | MSHR fill buffer (`make pnr UNIT=mshr_fill_buffer`) | default, 50% utilization | 10,637 / 10,649 | 3,046 um2, 52.0% | 1,583 um2 | none | +1,097.2 ps, 0 ps | +1,319.8 ps, 0 ps | +50.1 ps, +39.2 ps | 0 | 1.64 mW | 3.8 GB | 36 min 13 s |
 | MSHR allocator (`make pnr UNIT=mshr_alloc`) | default, 50% utilization, dense pins | 13,050 / 14,174 | 3,010 um2, 53.5% | 1,610 um2 | none | +81.7 ps, 0 ps | +343.5 ps, 0 ps | +75.3 ps, +50.8 ps | 0 | 1.19 mW | 4.7 GB | 49 min 36 s |
 | SQ allocation and pointers (`make pnr UNIT=sq_alloc`) | default, 50% utilization | 614 / 816 | 126 um2, 63.9% | 81 um2 | none | +538.1 ps, 0 ps | +772.1 ps, 0 ps | +73.5 ps, +54.0 ps | 0 | 0.04 mW | 1.2 GB | 12 min 5 s |
@@ -281,24 +293,43 @@ track of two layers per edge.
 | LQ line comparators (`make pnr UNIT=lq_line_match`) | default, 15.6% utilization, dense pins | 10,160 / 17,256 | 9,479 um2, 21.1% | 2,002 um2 | none | +552.3 ps, 0 ps | +982.1 ps, 0 ps | +252.3 ps, +182.4 ps | 0 | 0.69 mW | 3.8 GB | 95 min 36 s |
 | LQ line filter (`make pnr UNIT=lq_filter`) | default, 10.5% utilization, dense pins | 7,156 / 10,839 | 9,948 um2, 13.3% | 1,326 um2 | none | +181.6 ps, 0 ps | +365.5 ps, 0 ps | +89.7 ps, +52.7 ps | 0 | 0.89 mW | 6.7 GB | 125 min 13 s |
 
-Configs not laid out on the present netlists:
+For most of these configs the present SDC has the same delays as the one
+they were laid out against. The SDCs of the configs around the L1 changed with
+the L1's new netlist, and the table gives the largest change that tightens a
+path of each against the layout's worst slack. Whether the worst path of the
+layout runs through that port was not checked, so these rows are not signed
+off against the present SDCs until they are laid out again. The SDCs of
+`amo`, `csr`, `mshr_entry`, `sq_entries`, `sq_sb_getm` and `sq_sb_probe`
+moved by at most 0.7 ps.
+
+| Config | Setup: later arrival or earlier required time (port) | Layout's setup WNS at WC | Hold: earlier arrival or later required time (port) | Layout's hold WNS at BC |
+|---|---|---|---|---|
+| `load_pipe0` | 55.2 ps (`dc.data_ptag`, out) | +48.4 ps | 28.6 ps (`dc.data_mispredict`, in) | +41.9 ps |
+| `load_pipe1` | 34.0 ps (`dc.data_state`, in) | +66.5 ps | 2.0 ps (`dc.data_ptag`, out) | +33.6 ps |
+| `mshr_alloc` | 32.5 ps (`miss1.lookup_miss`, in) | +81.7 ps | none | +50.8 ps |
+| `dcache_tags` | 13.2 ps (`write_way`, in) | +62.9 ps | 26.4 ps (`write_grant`, out) | +48.9 ps |
+| `dcache_write_gate` | 13.2 ps (`state_way`, in) | +454.2 ps | 3.7 ps (`state_set`, in) | +50.1 ps |
+| `dcache_bank_arb` | 11.8 ps (`tlb_live`, in) | +436.4 ps | 0.1 ps (`tlb_cancel`, out) | +50.3 ps |
+| `mshr_snoop` | 5.6 ps (`state_way`, out) | +1,167.0 ps | none | +45.3 ps |
+
+Configs without a layout on the present netlists:
 
 | Configs | State |
 |---|---|
 | DTLB (`dtlb`) | Missed after two attempts. The first, at 50% utilization and a density of 0.60, ended its first detailed-route iteration with 27,420 violations (10,491 of them end-of-line keep-outs on M2) at 14.7 GB. The second, at 40% and 0.50 (the present config, 4 threads), ended its first iteration with 24,956 violations (10,215 end-of-line keep-outs on M2, 2,543 shorts on M2) at a peak of 16.8 GB after 84 minutes of detailed route, was down to 20,384 at 30% of its second iteration and was stopped there. The best figure is 20,384 violations |
-| Dependence predictor (`mdp`) | The first run, at 50%, ended its first detailed-route iteration with 18,361 violations at 13.9 GB, mostly on M2, and was stopped to free memory, so it does not count as an attempt |
-| L1 return, lookup, probe and line state stages, both way predictors (`dcache_return`, `dcache_lookup`, `dcache_probe`, `dcache_state`, `dcache_way_pred`, `dcache_way_pred1`) | Not run to the end. `dcache_return` was stopped in its flow, which does not count as an attempt |
-| Miss handling writeback entries (`mshr_writeback`) | Not run |
-| SQ children `sq_data`, `sq_address`, `sq_sb_entries`, `sq_sb_data`, `sq_sb_read` | Not run |
+| Dependence predictor (`mdp`) | Not laid out. A first run at 50%, stopped to free memory before this round, ended its first detailed-route iteration with 18,361 violations at 13.9 GB, mostly on M2, and does not count as an attempt |
+| L1 return, lookup, probe and line state stages, both way predictors (`dcache_return`, `dcache_lookup`, `dcache_probe`, `dcache_state`, `dcache_way_pred`, `dcache_way_pred1`) | No attempt yet: `dcache_return`, `dcache_lookup`, `dcache_probe`, `dcache_state`, `dcache_way_pred`, `dcache_way_pred1` |
+| Miss handling writeback entries (`mshr_writeback`) | No attempt yet: `mshr_writeback` |
+| SQ children (`sq_data`, `sq_address`, `sq_sb_data`, `sq_sb_read`) | No attempt yet: `sq_data`, `sq_address`, `sq_sb_data`, `sq_sb_read` |
+| LQ children (`lq_alloc`, `lq_update_step`, `lq_update_va`, `lq_handover`) | No attempt yet: `lq_alloc`, `lq_update_step`, `lq_update_va`, `lq_handover` |
+| LQ children at the smallest build (`lq_head`, `lq_pipe_read`, `lq_results`) | No attempt yet: `lq_head`, `lq_pipe_read`, `lq_results` |
 | SQ forwarding unit (`sq_stlf`) | Too large for the router's memory even at the smallest build (15,243 port pins, a core of about 43,100 um2) |
-| LQ children `lq_alloc`, `lq_control`, `lq_update_step`, `lq_update_va`, `lq_va`, `lq_handover`, `lq_expose_match` | Not run to the end. `lq_alloc` and `lq_update_va` were stopped in their flows, and `lq_control` (in detailed route) and `lq_expose_match` (in global route) were stopped to free memory for the DTLB's detailed route. None of these counts as an attempt |
-| LQ children at the smallest build `lq_head`, `lq_pipe_read`, `lq_results` | Not run |
 | Units `dcache`, `lq`, `sq`, `mshr` | Too large even at their smallest builds, so laid out child by child |
 
 The first layout of the LQ's exposure pick (`lq_expose`) missed setup at WC by
 8.8 ps on the input-to-output path from `head` to `expose_rob_id`. Its config
-now repairs setup to a 50 ps margin before detailed route, which gave the row
-above. The first layout of the store buffer's line filter stopped at pin
+now repairs setup to a 50 ps margin before detailed route, which gave its
+row. The first layout of the store buffer's line filter stopped at pin
 placement (919 pins for 708 positions) and passed with the dense pins.
 
 ## Known issues
