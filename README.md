@@ -231,7 +231,10 @@ utilization counts standard cells and macros against the core. "Dense pins"
 means the pins sit on every track of two layers per edge.
 
 The layouts below took the netlists of the present join (see Synthesis
-results) and the SDCs that its budget run wrote, with 2 threads each. The
+results) and the SDCs that its budget run wrote, with 2 threads each, or 4
+where the machine had cores to spare. The LQ children at the smallest build
+took the LQ's netlist at 32 entries from `make unit-synth UNIT=lq
+UNIT_SIZE=min` of the RTL of e829950, the LQ's present RTL. The
 store buffer's entry state was started before that budget run, with an SDC
 whose only difference is 0.1 ps more on the maximum input delay of
 `getm_fire`.
@@ -243,6 +246,8 @@ whose only difference is 0.1 ps more on the maximum input delay of
 | Store buffer entry state (`make pnr UNIT=sq_sb_entries`), SDC before the present budget run | default, 50% utilization, dense pins | 15,846 / 17,193 | 4,426 um2, 53.8% | 2,379 um2 | none | +110.4 ps, 0 ps | +479.3 ps, 0 ps | +71.0 ps, +47.5 ps | 0 | 1.98 mW | 7.4 GB | 88 min 34 s |
 | MSHR L1 port arbiter (`make pnr UNIT=mshr_dc_arb`) | default, 50% utilization, dense pins | 6,691 / 7,902 | 1,456 um2, 57.3% | 834 um2 | none | +428.4 ps, 0 ps | +502.7 ps, 0 ps | +65.2 ps, +9.6 ps | 0 | 1.43 mW | 2.7 GB | 26 min 9 s |
 | LQ virtual addresses (`make pnr UNIT=lq_va`) | default, 19.1% utilization, dense pins | 14,832 / 23,837 | 15,198 um2, 23.7% | 3,607 um2 | none | +578.8 ps, 0 ps | +785.2 ps, 0 ps | +102.6 ps, +50.8 ps | 0 | 4.32 mW | 10.6 GB | 74 min 37 s |
+| LQ head offer (`make pnr UNIT=lq_head UNIT_SIZE=min`) | smallest build (LQ 32), 6.8% utilization, dense pins | 12,036 / 16,956 | 15,066 um2, 9.3% | 1,395 um2 | none | +759.3 ps, 0 ps | +1,171.8 ps, 0 ps | +44.4 ps, +40.1 ps | 0 | 0.60 mW | 9.8 GB | 58 min 8 s |
+| L1 lookup stages (`make pnr UNIT=dcache_lookup`) | default, 34.5% utilization, dense pins | 25,703 / 30,605 | 7,757 um2, 39.8% | 3,084 um2 | none | +122.4 ps, 0 ps | +634.2 ps, 0 ps | +95.1 ps, +50.9 ps | 0 | 2.67 mW | 8.8 GB | 97 min 55 s |
 
 The layouts below were made earlier, on netlists with the same cells as the
 present join, against the SDCs of the join of 9f9d2ef. The L1 data array and
@@ -318,11 +323,11 @@ Configs without a layout on the present netlists:
 |---|---|
 | DTLB (`dtlb`) | Missed after two attempts. The first, at 50% utilization and a density of 0.60, ended its first detailed-route iteration with 27,420 violations (10,491 of them end-of-line keep-outs on M2) at 14.7 GB. The second, at 40% and 0.50 (the present config, 4 threads), ended its first iteration with 24,956 violations (10,215 end-of-line keep-outs on M2, 2,543 shorts on M2) at a peak of 16.8 GB after 84 minutes of detailed route, was down to 20,384 at 30% of its second iteration and was stopped there. The best figure is 20,384 violations |
 | Dependence predictor (`mdp`) | Not laid out. A first run at 50%, stopped to free memory before this round, ended its first detailed-route iteration with 18,361 violations at 13.9 GB, mostly on M2, and does not count as an attempt |
-| L1 return, lookup, probe and line state stages, both way predictors (`dcache_return`, `dcache_lookup`, `dcache_probe`, `dcache_state`, `dcache_way_pred`, `dcache_way_pred1`) | No attempt yet: `dcache_return`, `dcache_lookup`, `dcache_probe`, `dcache_state`, `dcache_way_pred`, `dcache_way_pred1` |
+| L1 return, lookup, probe and line state stages, both way predictors (`dcache_return`, `dcache_probe`, `dcache_state`, `dcache_way_pred`, `dcache_way_pred1`) | No attempt yet: `dcache_return`, `dcache_probe`, `dcache_state`, `dcache_way_pred`, `dcache_way_pred1` |
 | Miss handling writeback entries (`mshr_writeback`) | No attempt yet: `mshr_writeback` |
 | SQ children (`sq_data`, `sq_address`, `sq_sb_data`, `sq_sb_read`) | No attempt yet: `sq_data`, `sq_address`, `sq_sb_data`, `sq_sb_read` |
 | LQ children (`lq_alloc`, `lq_update_step`, `lq_update_va`, `lq_handover`) | No attempt yet: `lq_alloc`, `lq_update_step`, `lq_update_va`, `lq_handover` |
-| LQ children at the smallest build (`lq_head`, `lq_pipe_read`, `lq_results`) | No attempt yet: `lq_head`, `lq_pipe_read`, `lq_results` |
+| LQ children at the smallest build (`lq_pipe_read`, `lq_results`) | No attempt yet: `lq_pipe_read`, `lq_results` |
 | SQ forwarding unit (`sq_stlf`) | Too large for the router's memory even at the smallest build (15,243 port pins, a core of about 43,100 um2) |
 | Units `dcache`, `lq`, `sq`, `mshr` | Too large even at their smallest builds, so laid out child by child |
 
