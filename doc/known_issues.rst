@@ -29,12 +29,18 @@ Targets that are missed or not measured
   that lets buffered work take the macro ahead of the pipe's read, fewer
   entries dropped updates on the L1-resident trace and missed its figure. A
   smaller buffer has not been tried with that rule.
-- 43 of the unit and child configs have a layout that meets timing, routing
-  and DRC, 7 of them made on the present netlists and SDCs. The DTLB missed
+- 44 of the unit and child configs have a layout that meets timing, routing
+  and DRC, 8 of them made on the present netlists and SDCs. The DTLB missed
   after two attempts: its detailed route ended the first iteration with 27,420 violations at 50% utilization
   and 24,956 at 40% (density 0.50), at a peak of 16.8 GB, mostly end-of-line
   keep-outs and shorts on M2, and the best figure reached was 20,384. The
   README (Layout results) lists the configs not laid out yet.
+- The way predictor of load pipe 0 (``dcache_way_pred``), whose RTL the
+  buffer rule changed, has no complete layout: its detailed route fell from
+  18,374 violations after the first iteration to 4,758 after the second and
+  about 4,250 late in the third, mostly end-of-line keep-outs on M2, and both
+  runs were stopped there (README, Layout results). The copy of load pipe 1
+  (``dcache_way_pred1``) has not been run.
 - The earlier layouts were timed against the SDCs of the join of 9f9d2ef.
   The present SDCs of seven of them are tighter by up to 55.2 ps
   (``load_pipe0``, against its setup slack of +48.4 ps at WC), and they are
@@ -45,7 +51,8 @@ Targets that are missed or not measured
   do not shrink with the SQ.
 - Children that take whole entry arrays as ports are laid out with their pins
   on every track of two layers per edge, which real floorplans of these units
-  would not need. Three LQ children are laid out only at the smallest build.
+  would not need. Four LQ children are laid out only at the smallest build,
+  and ``lq_results`` is to be.
 - The L1 tag array was laid out against the SDC of the join of 2fb7966, not
   the SDC now in ``syn/``, which comes from the present join. Its RTL has
   not changed since.

@@ -248,6 +248,7 @@ whose only difference is 0.1 ps more on the maximum input delay of
 | LQ virtual addresses (`make pnr UNIT=lq_va`) | default, 19.1% utilization, dense pins | 14,832 / 23,837 | 15,198 um2, 23.7% | 3,607 um2 | none | +578.8 ps, 0 ps | +785.2 ps, 0 ps | +102.6 ps, +50.8 ps | 0 | 4.32 mW | 10.6 GB | 74 min 37 s |
 | LQ head offer (`make pnr UNIT=lq_head UNIT_SIZE=min`) | smallest build (LQ 32), 6.8% utilization, dense pins | 12,036 / 16,956 | 15,066 um2, 9.3% | 1,395 um2 | none | +759.3 ps, 0 ps | +1,171.8 ps, 0 ps | +44.4 ps, +40.1 ps | 0 | 0.60 mW | 9.8 GB | 58 min 8 s |
 | L1 lookup stages (`make pnr UNIT=dcache_lookup`) | default, 34.5% utilization, dense pins | 25,703 / 30,605 | 7,757 um2, 39.8% | 3,084 um2 | none | +122.4 ps, 0 ps | +634.2 ps, 0 ps | +95.1 ps, +50.9 ps | 0 | 2.67 mW | 8.8 GB | 97 min 55 s |
+| LQ reads for a load pipe (`make pnr UNIT=lq_pipe_read UNIT_SIZE=min`) | smallest build (LQ 32), 5.2% utilization, dense pins | 8,486 / 11,157 | 13,820 um2, 6.6% | 917 um2 | none | +131.4 ps, 0 ps | +363.1 ps, 0 ps | +69.0 ps, +50.3 ps | 0 | 0.30 mW | 4.2 GB | 39 min 36 s |
 
 The layouts below were made earlier, on netlists with the same cells as the
 present join, against the SDCs of the join of 9f9d2ef. The L1 data array and
@@ -323,11 +324,11 @@ Configs without a layout on the present netlists:
 |---|---|
 | DTLB (`dtlb`) | Missed after two attempts. The first, at 50% utilization and a density of 0.60, ended its first detailed-route iteration with 27,420 violations (10,491 of them end-of-line keep-outs on M2) at 14.7 GB. The second, at 40% and 0.50 (the present config, 4 threads), ended its first iteration with 24,956 violations (10,215 end-of-line keep-outs on M2, 2,543 shorts on M2) at a peak of 16.8 GB after 84 minutes of detailed route, was down to 20,384 at 30% of its second iteration and was stopped there. The best figure is 20,384 violations |
 | Dependence predictor (`mdp`) | Not laid out. A first run at 50%, stopped to free memory before this round, ended its first detailed-route iteration with 18,361 violations at 13.9 GB, mostly on M2, and does not count as an attempt |
-| L1 return, lookup, probe and line state stages, both way predictors (`dcache_return`, `dcache_probe`, `dcache_state`, `dcache_way_pred`, `dcache_way_pred1`) | No attempt yet: `dcache_return`, `dcache_probe`, `dcache_state`, `dcache_way_pred`, `dcache_way_pred1` |
-| Miss handling writeback entries (`mshr_writeback`) | No attempt yet: `mshr_writeback` |
-| SQ children (`sq_data`, `sq_address`, `sq_sb_data`, `sq_sb_read`) | No attempt yet: `sq_data`, `sq_address`, `sq_sb_data`, `sq_sb_read` |
-| LQ children (`lq_alloc`, `lq_update_step`, `lq_update_va`, `lq_handover`) | No attempt yet: `lq_alloc`, `lq_update_step`, `lq_update_va`, `lq_handover` |
-| LQ children at the smallest build (`lq_pipe_read`, `lq_results`) | No attempt yet: `lq_pipe_read`, `lq_results` |
+| L1 children (`dcache_return`, `dcache_probe`, `dcache_state`, `dcache_way_pred`, `dcache_way_pred1`) | `dcache_way_pred` was run twice this round and neither run is a complete attempt: the kernel stopped the first for memory in the third detailed-route iteration (4,519 violations), and the second was stopped at 90% of the same iteration (4,249 violations, 4 threads, 65 minutes) to free the machine for `.ci/run`. Both ended the second iteration with 4,758 violations, mostly end-of-line keep-outs on M2. Others without a complete attempt: `dcache_return`, `dcache_probe`, `dcache_state`, `dcache_way_pred1` |
+| Miss handling writeback entries (`mshr_writeback`) | No complete attempt: `mshr_writeback` |
+| SQ children (`sq_data`, `sq_address`, `sq_sb_data`, `sq_sb_read`) | No complete attempt: `sq_data`, `sq_address`, `sq_sb_data`, `sq_sb_read` |
+| LQ children (`lq_alloc`, `lq_update_step`, `lq_update_va`, `lq_handover`) | No complete attempt: `lq_alloc`, `lq_update_step`, `lq_update_va`, `lq_handover` |
+| LQ children at the smallest build (`lq_results`) | No complete attempt: `lq_results` |
 | SQ forwarding unit (`sq_stlf`) | Too large for the router's memory even at the smallest build (15,243 port pins, a core of about 43,100 um2) |
 | Units `dcache`, `lq`, `sq`, `mshr` | Too large even at their smallest builds, so laid out child by child |
 
