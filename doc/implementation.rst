@@ -992,17 +992,13 @@ first, the time of each target, the run's wall time from the start of
 ``.ci/run`` and its summed CPU time. ``.ci/run`` passes the CPU time of its
 own setup to ``make ci``, which adds it to the total.
 
-The tables below come from the ``.ci/run`` of 9c41788, on a fresh clone (``CI=true``, an
-empty HOME, no standard input, 8 cores), with no other job on the machine for
-most of its run. Its result and totals are given in the README, and it
-misses both aims, because at 320 CPU minutes a run would take about 160
-minutes on 2 cores, past the limit of 120. The commits after 9c41788 change
-only the documents. The last ``.ci/run``, on a fresh clone of 8513419 with
-nothing else on the machine, took 61 min 45 s and 474.5 CPU minutes (test
-195.7, mutants 213.1, builds 44.6, formal 16.6), and the figures of the
-README's measured results that name a ``.ci/run`` come from it. Its tests
-include about 30 CPU minutes of atomic hold and drain tests that the run of
-9c41788 did not have. The rest of the rise has not been traced.
+The tables below come from the ``.ci/run`` of 1b030e7, on a fresh clone
+(``CI=true``, an empty HOME, no standard input, 8 cores), with nothing else
+on the machine. Its result and totals are given in the README. It misses both
+aims, because at 301.8 CPU minutes a run would take about 150 minutes on 2
+cores, past the limit of 120. The run before it, on 8513419, took 61 min 45 s
+and 474.5 CPU minutes with 21 fewer tests, and the difference between the two
+has not been traced.
 
 .. list-table::
    :header-rows: 1
@@ -1011,26 +1007,26 @@ include about 30 CPU minutes of atomic hold and drain tests that the run of
      - Wall time
      - CPU minutes
    * - builds
-     - 5.3 min
-     - 25.9
+     - 4.4 min
+     - 31.4
    * - test
-     - 40.7 min
-     - 121.8
+     - 34.2 min
+     - 118.8
    * - mutants
-     - 34.4 min
-     - 158.5
+     - 27.2 min
+     - 137.7
    * - coverage (merge of the test run's files)
      - 0.1 min
      - 0.1
    * - formal
-     - 22.4 min
-     - 10.7
+     - 17.5 min
+     - 10.4
    * - lint
      - 1.2 min
-     - 0.9
+     - 1.2
    * - elab
-     - 2.0 min
-     - 1.5
+     - 1.7 min
+     - 1.9
 
 The largest jobs of the same run, from ``scripts/ci_times.py``:
 
@@ -1042,34 +1038,34 @@ The largest jobs of the same run, from ``scripts/ci_times.py``:
      - CPU minutes
    * - Mutant rows on the default build
      - 59
-     - 99.3
+     - 87.4
    * - Tests on the default build
-     - 191
-     - 57.0
+     - 212
+     - 62.4
    * - Tests on the two-hart build
      - 38
-     - 33.8
-   * - Equivalence proof of mutant row 19
-     - 1
-     - 21.4
+     - 28.9
    * - Mutant rows on the two-hart build
      - 5
-     - 18.0
+     - 16.5
+   * - Equivalence proof of mutant row 19
+     - 1
+     - 15.7
    * - Mutant rows on the minimum build
      - 10
-     - 15.7
-   * - Tests on the minimum build
-     - 42
-     - 11.0
-   * - Tests on the four-hart build
-     - 6
-     - 10.6
+     - 14.2
    * - Four-hart build
      - 1
-     - 9.3
+     - 11.0
+   * - Tests on the minimum build
+     - 44
+     - 10.3
+   * - Tests on the four-hart build
+     - 6
+     - 8.4
    * - Two-hart build with coverage
      - 1
-     - 6.4
+     - 7.8
 
 The mutant rows take almost half of the CPU time. Each row Verilates the whole
 top again and runs its test at ``-O0``. The two largest cover proofs keep

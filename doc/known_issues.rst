@@ -100,24 +100,23 @@ Targets that are missed or not measured
   it, because nearly every search for a lost line finds a load holding the
   line. The share of snoops that meet a line a load holds sets the figure.
 - Full LQ searches per snoop summed over every single-hart test of
-  ``make test`` that sends snoops (check ``figure_snoop_sum``) are 2,309 for
-  10,121 snoops (0.228) over 69 tests in the ``.ci/run`` of 8513419, against
+  ``make test`` that sends snoops (check ``figure_snoop_sum``) are 2,287 for
+  10,026 snoops (0.228) over 69 tests in the ``.ci/run`` of 1b030e7, against
   at most 0.25, so the margin is small. Tests that aim their snoops at lines
   that loads hold search on most of them (``sb_snoop_upgrade_min`` 0.935 over
-  690 snoops), and ``figure_sb_filter`` gives 0.268, which no per-test target
+  690 snoops), and ``figure_sb_filter`` gives 0.262, which no per-test target
   checks. The multi-hart tops do not count the LQ's searches, so their snoops
   are not in the sum.
 - ``.ci/run`` misses the aims of at most 30 minutes and 200 CPU minutes (so
-  that it ends within 120 minutes on 2 cores). The last quiet run, on 9c41788 on a
-  fresh clone with an empty HOME on an 8-core machine, took 46 min 9 s and
-  319.5 CPU minutes, about 160 minutes on 2 cores. The last run, on
-  8513419 on a fresh clone with nothing else on the machine, took 61 min 45 s
-  and 474.5 CPU minutes (test 195.7, mutants 213.1), about 240 minutes on 2
-  cores. About 30 of its test CPU minutes are new atomic hold and drain
-  tests, and the rest of the rise has not been traced.
-- The mutant rows take 158.5 of those 319.5 CPU minutes (59 rows on the
-  default build 99.3, the equivalence proof of row 19 21.4, 5 rows on the
-  two-hart build 18.0, 10 on the minimum build 15.7). Each row Verilates the
+  that it ends within 120 minutes on 2 cores). The last run, on 1b030e7 on a
+  fresh clone with an empty HOME on an 8-core machine with nothing else
+  running, took 39 min 4 s and 301.8 CPU minutes (test 118.8, mutants 137.7,
+  builds 31.4), about 150 minutes on 2 cores. The run before it, on 8513419,
+  took 61 min 45 s and 474.5 CPU minutes with fewer tests. The difference
+  between the two has not been traced.
+- The mutant rows take 137.7 of those 301.8 CPU minutes (59 rows on the
+  default build 87.4, 5 rows on the two-hart build 16.5, the equivalence
+  proof of row 19 15.7, 10 on the minimum build 14.2). Each row Verilates the
   whole top again (53 s of CPU for the default build, 89 s for the two-hart
   build) and runs its test at ``-O0``, and a row whose mutant stops the
   commits runs to the testbench's watchdog of 10,000 idle cycles (row 26 took
@@ -431,8 +430,10 @@ Measured weaknesses
   macro ahead of the pipe's read, and a load whose read is taken is predicted
   only from the buffer. No test counts those loads either.
 - In-pipe training ties more loads of page-aligned copies to older stores.
-  ``figure_page_offsets`` ties 570 of its 1,344 loads and replays 0.45 times
-  per load. On a copy of the RTL with the pipes' trainings held off it ties
+  ``figure_page_offsets`` ties 601 of its 1,353 loads in the ``.ci/run`` of
+  1b030e7, and tied 570 of 1,344 with 0.45 replays per load on the RTL before
+  the way predictor's present buffer rule. On a copy of that earlier RTL with
+  the pipes' trainings held off it ties
   288 of 1,361 and replays 0.30 times per load, and with ``MDP_EN`` clear it
   replays 0.14 times per load (217 of 1,498). The copies reuse one load PC and
   one store PC, and once a round's load meets an older store of the same PCs,

@@ -119,12 +119,13 @@ runner, which builds only the configurations that those tests need:
 python3 dv/run_tests.py --only 'latency' --jobs 2 --no-units
 ```
 
-The last `.ci/run`, on a fresh clone of 8513419 on an 8-core machine with
-nothing else running, passed every check (300 tests passed and 0 failed,
-five known failures not counted) in 61 min 45 s and 474.5 CPU minutes, which
+The last `.ci/run`, on a fresh clone of 1b030e7 on an 8-core machine with
+nothing else running, passed every check (321 tests passed and 0 failed,
+five known failures not counted) in 39 min 4 s and 301.8 CPU minutes, which
 misses its aims of 30 minutes and 200 CPU minutes (see the implementation
-guide, CI). The commits after 8513419 change only documents, which
-`make ci` does not read.
+guide, CI). It ran the present RTL, testbench and scripts. The commits after
+1b030e7 change only `README.md` and `doc/` (layout rows and run figures),
+which `make ci` does not read.
 
 | Target | In `make ci` | What it runs |
 |---|---|---|
@@ -170,24 +171,24 @@ because Spike in this package traps on misaligned accesses.
 | Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.79 | `make test` (test `figure_streaming`) |
 | Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 14.61 | `make test` (unit suite `unit_l1`) |
 | Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.23 | `make test` (test `figure_store_streaming`) |
-| Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 20.5% (63 of 307 snoops) | `make test` (test `figure_snoop_filter`) |
-| Full LQ searches per snoop, snoops to lines no load reads | at most 25% | 2.0% (6 of 304 snoops) | `make test` (test `figure_snoop_filter_dropped`) |
-| Full LQ searches per snoop, summed over every single-hart test with snoops | at most 25% | 22.8% (2,309 of 10,121 snoops over 69 tests, the known failures left out). Tests that aim snoops at lines that loads hold give up to 93.5% each (`sb_snoop_upgrade_min`), `figure_sb_filter` 26.8% | `make test` (check `figure_snoop_sum`, in the `.ci/run` of 8513419) |
+| Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 23.0% (59 of 256 snoops) | `make test` (test `figure_snoop_filter`) |
+| Full LQ searches per snoop, snoops to lines no load reads | at most 25% | 1.6% (5 of 317 snoops) | `make test` (test `figure_snoop_filter_dropped`) |
+| Full LQ searches per snoop, summed over every single-hart test with snoops | at most 25% | 22.8% (2,287 of 10,026 snoops over 69 tests, the known failures left out). Tests that aim snoops at lines that loads hold give up to 93.5% each (`sb_snoop_upgrade_min`), `figure_sb_filter` 26.2% | `make test` (check `figure_snoop_sum`, in the `.ci/run` of 1b030e7) |
 | LQ line filter, with its held comparator operands, against the LQ line comparators that it gates, 144 line slots and 2 lookups | filter below the comparators | 100 flops, 7,441 cells, 1,045.6 um2 against 0 flops, 20,191 cells, 2,752.3 um2 (the comparators read 7,200 line-address bits held in the LQ entries). Yosys and ABC took 12 s on the filter and 29 s on the comparators, on a loaded machine | `make filter-area` |
 | Store buffer line filter, with its held comparator operand, against the same comparators at 16 line slots and 1 lookup | filter below the comparators | 50 flops, 887 cells, 120.6 um2 against 0 flops, 1,169 cells, 155.3 um2 | `make filter-area` |
-| Full store buffer searches per snoop, stores to 12 lines and snoops to other lines | none (the test's bound from the filter's tags is 0.005) | 0.002 (1 search for 411 snoops) | `make test` (test `figure_sb_filter`) |
-| Full store buffer searches per snoop, 30% of snoops to the 12 stored lines | none (bound 0.309) | 0.039 | `make test` (test `sb_filter_held`) |
-| Cycles in which a comparator bank's lookup operand changed, against its full searches and against the changes of the lookup line itself (what the comparators saw before the filters held their operand) | none, and no change in a cycle whose lookup the filter skipped | `figure_snoop_filter`: LQ loss bank 71 changes for 72 searches (541 line changes), LQ store-address bank 61 for 62 (354), store buffer 1 for 1 (1,764). `figure_sb_filter`: 118 for 118 (436), 212 for 276 (817), 1 for 1 (1,715). `filter_races`: 166 for 182 (184), 1,154 for 1,452 (1,498), 86 for 106 (636) | `make test` (tests `figure_snoop_filter`, `figure_sb_filter`, `filter_races`) |
+| Full store buffer searches per snoop, stores to 12 lines and snoops to other lines | none (the test's bound from the filter's tags is 0.022) | 0.003 (1 search for 363 snoops) | `make test` (test `figure_sb_filter`) |
+| Full store buffer searches per snoop, 30% of snoops to the 12 stored lines | none (bound 0.300) | 0.066 | `make test` (test `sb_filter_held`) |
+| Cycles in which a comparator bank's lookup operand changed, against its full searches and against the changes of the lookup line itself (what the comparators saw before the filters held their operand) | none, and no change in a cycle whose lookup the filter skipped | `figure_snoop_filter`: LQ loss bank 66 changes for 67 searches (492 line changes), LQ store-address bank 53 for 53 (353), store buffer 2 for 2 (1,620). `figure_sb_filter`: 96 for 96 (411), 182 for 255 (816), 1 for 1 (1,585). `filter_races`: 136 for 154 (154), 908 for 1,126 (1,122), 80 for 95 (539) | `make test` (tests `figure_snoop_filter`, `figure_sb_filter`, `filter_races`) |
 | Ordering flushes per 1,000 loads behind a slow store producer, predictor on and off | none | 0 and 7.5 | `make test` (tests `figure_slow_producer`, `figure_slow_producer_mdp_off`) |
 | Replays per load behind a slow store producer, predictor on and off | none (the check `figure_slow_producer_ratio` asks for on at most a tenth of off) | 0.122 and 1.291 over 400 rounds | `make test` (same tests) |
-| Replays per load from the early store match at equal page offsets in other pages, page-aligned copies and a stack frame copied to the heap | none (the match stays on the page offset while this is at most 2%) | 0.7% (10 of 1,344 loads) | `make test` (test `figure_page_offsets`) |
+| Replays per load from the early store match at equal page offsets in other pages, page-aligned copies and a stack frame copied to the heap | none (the match stays on the page offset while this is at most 2%) | 0.7% (9 of 1,353 loads) | `make test` (test `figure_page_offsets`) |
 | SSIT macro area, three 256x64 macros | none | 2,106.7 um2, from the LEF sizes | `make synth` (macro list `syn/macros.txt`) |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
-| Line coverage of `rtl/`, default, minimum and two-hart builds and the atomics unit bench | at least 90% | 99.3% (4,651 of 4,684), 21 of 21 cover points, in the `.ci/run` of 8513419 | `make coverage` |
-| Branch coverage of `rtl/`, same run | at least 90% | 98.1% (1,828 of 1,864) | `make coverage` |
-| Mutants killed by their test | all but at most two waived | 63 killed, 0 unlisted survivors, 11 known survivors (9 proved equivalent in the run, 2 waived with a partial proof, rows 28 and 71), in 43.2 minutes of the `.ci/run` of 8513419. Row 53 is held out in `dv/mutants/pending_rows.txt` | `make mutants` |
-| Formal proofs of the CI list | all pass | 32 of 32 passed in the `.ci/run` of 8513419 (28.3 min beside the other targets, 16.6 CPU minutes) | `make formal` |
+| Line coverage of `rtl/`, default, minimum and two-hart builds and the atomics unit bench | at least 90% | 99.3% (4,655 of 4,688), 21 of 21 cover points, in the `.ci/run` of 1b030e7 | `make coverage` |
+| Branch coverage of `rtl/`, same run | at least 90% | 98.0% (1,826 of 1,864) | `make coverage` |
+| Mutants killed by their test | all but at most two waived | 63 killed, 0 unlisted survivors, 11 known survivors (9 proved equivalent in the run, 2 waived with a partial proof, rows 28 and 71), in 27.2 minutes of the `.ci/run` of 1b030e7. Row 53 is held out in `dv/mutants/pending_rows.txt` | `make mutants` |
+| Formal proofs of the CI list | all pass | 32 of 32 passed in the `.ci/run` of 1b030e7 (17.5 min beside the other targets, 10.4 CPU minutes) | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | +199.3 ps, TNS 0, on the path from `ld_issue_lq_index` to the tag macros' address pins, in the present join (see Synthesis results) | `make synth` |
 
 ## Synthesis results
