@@ -29,8 +29,8 @@ Targets that are missed or not measured
   that lets buffered work take the macro ahead of the pipe's read, fewer
   entries dropped updates on the L1-resident trace and missed its figure. A
   smaller buffer has not been tried with that rule.
-- 44 of the unit and child configs have a layout that meets timing, routing
-  and DRC, 8 of them made on the present netlists and SDCs. The DTLB missed
+- 45 of the unit and child configs have a layout that meets timing, routing
+  and DRC, 9 of them made on the present netlists and SDCs. The DTLB missed
   after two attempts: its detailed route ended the first iteration with 27,420 violations at 50% utilization
   and 24,956 at 40% (density 0.50), at a peak of 16.8 GB, mostly end-of-line
   keep-outs and shorts on M2, and the best figure reached was 20,384. The

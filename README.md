@@ -250,6 +250,7 @@ whose only difference is 0.1 ps more on the maximum input delay of
 | LQ head offer (`make pnr UNIT=lq_head UNIT_SIZE=min`) | smallest build (LQ 32), 6.8% utilization, dense pins | 12,036 / 16,956 | 15,066 um2, 9.3% | 1,395 um2 | none | +759.3 ps, 0 ps | +1,171.8 ps, 0 ps | +44.4 ps, +40.1 ps | 0 | 0.60 mW | 9.8 GB | 58 min 8 s |
 | L1 lookup stages (`make pnr UNIT=dcache_lookup`) | default, 34.5% utilization, dense pins | 25,703 / 30,605 | 7,757 um2, 39.8% | 3,084 um2 | none | +122.4 ps, 0 ps | +634.2 ps, 0 ps | +95.1 ps, +50.9 ps | 0 | 2.67 mW | 8.8 GB | 97 min 55 s |
 | LQ reads for a load pipe (`make pnr UNIT=lq_pipe_read UNIT_SIZE=min`) | smallest build (LQ 32), 5.2% utilization, dense pins | 8,486 / 11,157 | 13,820 um2, 6.6% | 917 um2 | none | +131.4 ps, 0 ps | +363.1 ps, 0 ps | +69.0 ps, +50.3 ps | 0 | 0.30 mW | 4.2 GB | 39 min 36 s |
+| LQ allocation and pointers (`make pnr UNIT=lq_alloc`) | default, 50% utilization, dense pins | 16,655 / 18,531 | 4,611 um2, 54.9% | 2,531 um2 | none | +210.3 ps, 0 ps | +367.1 ps, 0 ps | +83.4 ps, +51.3 ps | 0 | 3.79 mW | 6.2 GB | 54 min 31 s |
 
 The layouts below were made earlier, on netlists with the same cells as the
 present join, against the SDCs of the join of 9f9d2ef. The L1 data array and
@@ -324,12 +325,12 @@ Configs without a layout on the present netlists:
 | Configs | State |
 |---|---|
 | DTLB (`dtlb`) | Missed after two attempts. The first, at 50% utilization and a density of 0.60, ended its first detailed-route iteration with 27,420 violations (10,491 of them end-of-line keep-outs on M2) at 14.7 GB. The second, at 40% and 0.50 (the present config, 4 threads), ended its first iteration with 24,956 violations (10,215 end-of-line keep-outs on M2, 2,543 shorts on M2) at a peak of 16.8 GB after 84 minutes of detailed route, was down to 20,384 at 30% of its second iteration and was stopped there. The best figure is 20,384 violations |
-| Dependence predictor (`mdp`) | Not laid out. A first run at 50%, stopped to free memory before this round, ended its first detailed-route iteration with 18,361 violations at 13.9 GB, mostly on M2, and does not count as an attempt |
-| L1 children (`dcache_return`, `dcache_probe`, `dcache_state`, `dcache_way_pred`, `dcache_way_pred1`) | `dcache_way_pred` was run twice this round and neither run is a complete attempt: the kernel stopped the first for memory in the third detailed-route iteration (4,519 violations), and the second was stopped at 90% of the same iteration (4,249 violations, 4 threads, 65 minutes) to free the machine for `.ci/run`. Both ended the second iteration with 4,758 violations, mostly end-of-line keep-outs on M2. Others without a complete attempt: `dcache_return`, `dcache_probe`, `dcache_state`, `dcache_way_pred1` |
+| Dependence predictor (`mdp`) | Not laid out. A first run at 50%, stopped to free memory, ended its first detailed-route iteration with 18,361 violations at 13.9 GB, mostly on M2, and does not count as an attempt |
+| L1 children (`dcache_return`, `dcache_probe`, `dcache_state`, `dcache_way_pred`, `dcache_way_pred1`) | `dcache_return` was stopped by the layout queue for memory in its detailed route (2,897 violations at 80% of its second iteration), which does not count as an attempt. `dcache_way_pred` was run twice on the present netlist and neither run is a complete attempt: the kernel stopped the first for memory in the third detailed-route iteration (4,519 violations), and the second was stopped at 90% of the same iteration (4,249 violations, 4 threads, 65 minutes) to free the machine for `.ci/run`. Both ended the second iteration with 4,758 violations, mostly end-of-line keep-outs on M2. Others without a complete attempt: `dcache_probe`, `dcache_state`, `dcache_way_pred1` |
 | Miss handling writeback entries (`mshr_writeback`) | No complete attempt: `mshr_writeback` |
 | SQ children (`sq_data`, `sq_address`, `sq_sb_data`, `sq_sb_read`) | No complete attempt: `sq_data`, `sq_address`, `sq_sb_data`, `sq_sb_read` |
-| LQ children (`lq_alloc`, `lq_update_step`, `lq_update_va`, `lq_handover`) | No complete attempt: `lq_alloc`, `lq_update_step`, `lq_update_va`, `lq_handover` |
-| LQ children at the smallest build (`lq_results`) | No complete attempt: `lq_results` |
+| LQ children (`lq_update_step`, `lq_update_va`, `lq_handover`) | No complete attempt: `lq_update_step`, `lq_update_va`, `lq_handover` |
+| LQ children at the smallest build (`lq_results`) | `lq_results` was stopped by hand in its detailed route with 4 violations left in its fifth iteration, which does not count as a complete attempt |
 | SQ forwarding unit (`sq_stlf`) | Too large for the router's memory even at the smallest build (15,243 port pins, a core of about 43,100 um2) |
 | Units `dcache`, `lq`, `sq`, `mshr` | Too large even at their smallest builds, so laid out child by child |
 
