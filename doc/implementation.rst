@@ -994,11 +994,8 @@ own setup to ``make ci``, which adds it to the total.
 
 The tables below come from the ``.ci/run`` of 1b030e7, on a fresh clone
 (``CI=true``, an empty HOME, no standard input, 8 cores), with nothing else
-on the machine. Its result and totals are given in the README. It misses both
-aims, because at 301.8 CPU minutes a run would take about 150 minutes on 2
-cores, past the limit of 120. The run before it, on 8513419, took 61 min 45 s
-and 474.5 CPU minutes with 21 fewer tests, and the difference between the two
-has not been traced.
+on the machine. Its result and totals are given in the README, and the
+known issues say how far it misses both aims.
 
 .. list-table::
    :header-rows: 1

@@ -31,10 +31,11 @@ Targets that are missed or not measured
   smaller buffer has not been tried with that rule.
 - 45 of the unit and child configs have a layout that meets timing, routing
   and DRC, 9 of them made on the present netlists and SDCs. The DTLB missed
-  after two attempts: its detailed route ended the first iteration with 27,420 violations at 50% utilization
-  and 24,956 at 40% (density 0.50), at a peak of 16.8 GB, mostly end-of-line
-  keep-outs and shorts on M2, and the best figure reached was 20,384. The
-  README (Layout results) lists the configs not laid out yet.
+  after two attempts: its detailed route ended the first iteration with
+  27,420 violations at 50% utilization and 24,956 at 40% (density 0.50), at a
+  peak of 16.8 GB, mostly end-of-line keep-outs and shorts on M2, and the
+  best figure reached was 20,384. The README (Layout results) lists the
+  configs not laid out yet.
 - The way predictor of load pipe 0 (``dcache_way_pred``), whose RTL the
   buffer rule changed, has no complete layout: its detailed route fell from
   18,374 violations after the first iteration to 4,758 after the second and
@@ -114,9 +115,8 @@ Targets that are missed or not measured
   builds 31.4), about 150 minutes on 2 cores. The run before it, on 8513419,
   took 61 min 45 s and 474.5 CPU minutes with fewer tests. The difference
   between the two has not been traced.
-- The mutant rows take 137.7 of those 301.8 CPU minutes (59 rows on the
-  default build 87.4, 5 rows on the two-hart build 16.5, the equivalence
-  proof of row 19 15.7, 10 on the minimum build 14.2). Each row Verilates the
+- The mutant rows take 137.7 of those 301.8 CPU minutes (the implementation
+  guide, CI, splits them by build). Each row Verilates the
   whole top again (53 s of CPU for the default build, 89 s for the two-hart
   build) and runs its test at ``-O0``, and a row whose mutant stops the
   commits runs to the testbench's watchdog of 10,000 idle cycles (row 26 took
@@ -433,8 +433,8 @@ Measured weaknesses
   ``figure_page_offsets`` ties 601 of its 1,353 loads in the ``.ci/run`` of
   1b030e7, and tied 570 of 1,344 with 0.45 replays per load on the RTL before
   the way predictor's present buffer rule. On a copy of that earlier RTL with
-  the pipes' trainings held off it ties
-  288 of 1,361 and replays 0.30 times per load, and with ``MDP_EN`` clear it
+  the pipes' trainings held off it ties 288 of 1,361 and replays 0.30 times
+  per load, and with ``MDP_EN`` clear it
   replays 0.14 times per load (217 of 1,498). The copies reuse one load PC and
   one store PC, and once a round's load meets an older store of the same PCs,
   every later copy load waits for the last copy store.
