@@ -4,6 +4,7 @@
 import argparse
 import hashlib
 import json
+import math
 import re
 import sys
 from pathlib import Path
@@ -24,6 +25,10 @@ def number(text):
         return float(text)
     except ValueError:
         raise ReportError(f"cannot parse number '{text}'") from None
+
+
+def negative(value):
+    return value < 0 or math.copysign(1.0, value) < 0
 
 
 POWER_ROWS = ("Group", "Power", "Sequential", "Combinational", "Clock", "Macro", "Pad")
@@ -246,10 +251,12 @@ def main():
     for name, value in rows:
         print(f"{name:<{width}}  {value}")
 
-    # Judge the unrounded slacks, so that a violation too small to print still fails
+    # Judge the unrounded slacks, so that a violation too small to print still fails. A slack printed
+    # as -0.0000 is a violation of under 0.00005 ps, so a negative sign fails it.
     met = (
-        all(figures[(c, k)] >= 0 for c in corners for k in ("setup_wns_ps", "hold_wns_ps"))
-        and all(figures[(c, k)] == 0 for c in corners for k in ("setup_tns_ps", "hold_tns_ps"))
+        all(not negative(figures[(c, k)]) for c in corners for k in ("setup_wns_ps", "hold_wns_ps"))
+        and all(figures[(c, k)] == 0 and not negative(figures[(c, k)])
+                for c in corners for k in ("setup_tns_ps", "hold_tns_ps"))
         and drc == 0
         and figures["unrouted_nets"] == 0
         and figures["unreached_pins"] == 0
