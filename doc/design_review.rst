@@ -1,28 +1,25 @@
 Design review
 =============
 
-Before design work, the microarchitecture was reviewed by reviewers who had no
-part in it and who worked concrete failing cases through it. A second reading of
-the same material found four more cases (rows 14 to 17). Rows 18 and 19
-come from a review of the held comparator operands and the store buffer's tag
-filter, rows 20 to 24 from a review of the fill port's bound, and rows 25 and
-26 from a review of the early store match, the store buffer's probe offer and
-the predictor's in-pipe training. Rows 27 to 35 are faults found in the
-design after those reviews. Rows 36 to 51 come from a review of the parking of
+The microarchitecture was reviewed before design work by reviewers who had no
+part in it and who worked concrete failing cases through it (rows 1 to 17).
+Later changes to the architecture had the same review: the held comparator
+operands and the store buffer's tag filter (rows 18 and 19), the fill port's
+bound (rows 20 to 24), the early store match, the store buffer's probe offer
+and the predictor's in-pipe training (rows 25 and 26), the parking of
 predicted loads, the way predictor, the store buffer's second tag-probe offer,
-the write gate's hold of a snooped set pair and the atomic's merge read past an
-urgent fill port. Most of its cases are handled by the design but were not
-stated in the specification, which now states them. Rows 52 to 55 come from a
-review of the way predictor's rule that lets buffered work take the macro
-ahead of the pipe's read, made from the documents alone. Row 56 is a fault
-that a stimulus campaign of the top-level testbench found. Each row below gives the failing case, its
-severity, the fix now in the design, the test, run or proof that covers it,
-and its status. Every test named below is run by
-``make test``, every proof by ``make formal`` or, where it runs past CI's limit, by
-``make formal-long`` (the lists are ``dv/formal/proofs_ci.txt`` and
-``dv/formal/proofs_long.txt``) and every model by ``make model``. The tests
-named ``litmus_*`` with two harts run on the two-hart build of the multi-hart
-top, and those with three or four harts on the four-hart build.
+the write gate's hold of a snooped set pair and the atomic's merge read past
+an urgent fill port (rows 36 to 51), and, from the documents alone, the way
+predictor's rule that lets buffered work take the macro ahead of the pipe's
+read (rows 52 to 55). Rows 27 to 35 and 56 are faults of the design that the
+reviews did not show. Each row gives the failing case, its severity, the fix
+in the design or the reason for none, the test, run or proof that covers it,
+and its status. Every test named below is run by ``make test``, every proof by
+``make formal`` or, where it runs past CI's limit, by ``make formal-long``
+(the lists are ``dv/formal/proofs_ci.txt`` and ``dv/formal/proofs_long.txt``)
+and every model by ``make model``. The tests named ``litmus_*`` with two harts
+run on the two-hart build of the multi-hart top, and those with three or four
+harts on the four-hart build.
 
 A row is done when every test that it names is in a test list, or is a unit
 suite of ``make test``, and passes, and every proof that it names is in one of
@@ -200,8 +197,8 @@ column gives the reason.
      - Done
    * - 12
      - A load issued before its store's data is ready replays and re-reads on
-       every iteration, because the predictor trained only on violations and
-       waited only for the address.
+       every iteration, when the predictor trains only on violations and waits
+       only for the address.
      - Medium
      - Predicted loads wait for address and data, and a page-offset match with
        missing data suppresses the data read. A predicted load is parked at
@@ -283,7 +280,7 @@ column gives the reason.
      - Passes: ``mispredict_forward`` and ``mispredict_fault``
      - Done
    * - 18
-     - The LQ filter's pass signal now selects the 68 held operand bits ahead of the
+     - The LQ filter's pass signal selects the 68 held operand bits ahead of the
        144 line compares of 50 bits. Its worst input comes from
        ``flush_sq_tail`` through the store-address pipe's discard compare, so
        the flush path to the search flags runs through the filter and the
@@ -295,12 +292,10 @@ column gives the reason.
        flush term off the operand select.
      - ``make synth``: the present join meets 2.78 ns at the slow corner
        before placement, so the path has at least the join's worst slack
-       there. The two LQ children on the path are laid out against port
-       budgets from the join of 9f9d2ef, which equal those of the present
-       join (``make pnr UNIT=lq_filter``, setup slack
-       +181.6 ps at WC, and ``make pnr UNIT=lq_line_match``, +552.3 ps), so
-       the path meets its budget in each part. The whole path is not timed in
-       one placed netlist
+       there. The layouts of the two LQ children on the path
+       (``make pnr UNIT=lq_filter`` and ``make pnr UNIT=lq_line_match``) are
+       given with their slacks and SDCs in the README, Layout results. The
+       whole path is not timed in one placed netlist
      - Open
    * - 19
      - A skipped lookup leaves the held operand at its value from before reset until
@@ -327,7 +322,7 @@ column gives the reason.
        ``atomic_hold_window_merge_fills`` aims at the written-slot case below
        and does not reach it, and ``atomic_hold_store_spell`` and its seeds
        run AMOs behind stores to their line among fill spells
-     - Open. A store-buffer merge write in an urgent spell still stops later
+     - Open. A store-buffer merge write in an urgent spell stops later
        merge reads until the port empties, so an atomic behind it can hold its
        line past 12 cycles (known issues). Marking the atomic's own merge read
        and letting it pass a spent port would close the case for an atomic
@@ -488,21 +483,20 @@ column gives the reason.
        because the case that it aims at cannot happen (known issues, Failing
        tests)
    * - 35
-     - The minimum input delay of every block input counted the launching
-       flop's clock insertion, which the capturing flop on the same balanced
-       tree also has, so hold was credited with time that does not exist.
+     - A minimum input delay that counts the launching flop's clock
+       insertion, which the capturing flop on the same balanced tree also
+       has, credits hold with time that does not exist.
      - Medium
      - Every input takes the block's minimum input delay of 12 ps, the
        launching flop's clock-to-QN time less a hold uncertainty
        (implementation guide, Port constraints). The budget run reads it from
        ``syn/constraint.sdc`` and passes it to ``scripts/unit_sdc.py``, which
        has no default of its own.
-     - The budget run of the present join wrote every unit and child SDC of
-       ``syn/`` with it. The layouts of the README's first layout table were
-       timed against those SDCs at WC and BC and meet hold
-     - Not done: the layouts of the README's second layout table were timed
-       against earlier SDCs only, and several configs have no layout
-       (README, Layout results)
+     - Every unit and child SDC of ``syn/`` is written with it by the budget
+       run of the present join. The layouts that the README gives as signed
+       off are timed against those SDCs at WC and BC and meet hold
+     - Not done: not every config has a layout timed against the present
+       SDCs (README, Layout results)
    * - 36
      - A store of a set is dispatched on a wrong path and flushed, and a
        younger store or fence takes its SQ position. A later load of the set
@@ -510,7 +504,7 @@ column gives the reason.
        Separately, a store whose address and data complete before its LFST
        write leaves a valid entry for a store that has left.
      - Medium
-     - The specification now states the LFST rules that the design follows. A
+     - The specification states the LFST rules that the design follows. A
        flush clears every LFST entry at or after ``flush_sq_tail`` and drops a
        discarded store's write in the lookup cycle. A lookup that finds a
        position older than the SQ head, or a store completing in that cycle,
@@ -524,7 +518,7 @@ column gives the reason.
      - A load is flushed while its LFST lookup is in flight, its LQ entry is
        reallocated, and its tie lands on the new load.
      - Medium
-     - The specification now states that a flush drops the lookup and the tie
+     - The specification states that a flush drops the lookup and the tie
        of a discarded load, and removes its recorded tie and park, that the
        allocation of an LQ entry clears its tie, and that ``evt_mdp_wait``
        counts a tie in the cycle after its lookup.
@@ -535,7 +529,7 @@ column gives the reason.
        a cycle earlier. The specification does not say whether the load is
        tied.
      - Low
-     - The specification now states that the LFST is written a cycle after a
+     - The specification states that the LFST is written a cycle after a
        store's dispatch and that a load takes a store of its set from an
        older slot of its own dispatch cycle.
      - ``mdp_model_producer`` and ``mdp_model_slow_producer`` compare the ties
@@ -546,7 +540,7 @@ column gives the reason.
        data is already there. Two readings of the specification disagree on
        whether it is parked.
      - Low
-     - The specification now gives the park test as a cycle: a core issue is
+     - The specification gives the park test as a cycle: a core issue is
        parked when its AG cycle is no later than the later of a+3 and s+1.
      - Not covered by a test
      - Done
@@ -554,7 +548,7 @@ column gives the reason.
      - A tied load on pipe 1 also loses its bank to pipe 0, or its tag port to
        a snoop. The ready output, the retry and the events are undefined.
      - Low
-     - The specification now states that the park wins: no retry,
+     - The specification states that the park wins: no retry,
        ``ld_issue_ready`` stays high and no bank conflict or replay is
        counted. A parked split load keeps the pipe's next cycle and its
        second part makes no request.
@@ -564,7 +558,7 @@ column gives the reason.
      - Three loads tied to one store are released in one cycle, and only two
        pipes can take them in the stated cycle.
      - Low
-     - The specification now states the cycle after the release as the
+     - The specification states the cycle after the release as the
        earliest replay, and gives the pick bound and the starvation limit of
        the replay selector.
      - The proofs ``replay_bound`` and ``lq_replay`` (``make formal``) state
@@ -574,7 +568,7 @@ column gives the reason.
      - A load is tied to a split store whose second part misses the DTLB, so
        the release point differs between the two parts.
      - Low
-     - The specification now states that the first part's third cycle
+     - The specification states that the first part's third cycle
        releases the load, which then meets the second part as any younger
        load meets a resolving store. Only timing is affected.
      - Not covered by a test
@@ -583,7 +577,7 @@ column gives the reason.
      - The specification does not say which way is predicted, nor when a
        write to ``WAYPRED_EN`` takes effect.
      - Low
-     - The specification now states that the predicted way is free, so either
+     - The specification states that the predicted way is free, so either
        hit row may apply, and that the write takes effect for every load
        whose TLB stage comes after the cycle that accepts it.
      - Not covered by a test
@@ -593,7 +587,7 @@ column gives the reason.
        lets 20 read beats lengthen the fill at 16 MSHRs, and the fill and the
        hold then take 130 cycles, past the 128-cycle limit.
      - Low
-     - The specification now gives the spacing that the snoop unit has: one
+     - The specification gives the spacing that the snoop unit has: one
        snoop at a time, so a snoop's first read beat comes at least 10 cycles
        after the one before. At most 12 beats then fit, and the sum is 122
        cycles. Row 23 stands with that figure.
@@ -605,7 +599,7 @@ column gives the reason.
        reserved slot, so the store is lost or the snoop and the write wait for
        each other.
      - Low
-     - The specification now states that a merge write in its reserved slot
+     - The specification states that a merge write in its reserved slot
        is never held off, that the gate holds merge reads instead, and that a
        probe answer reports a line between merge read and merge write as
        locked.
@@ -616,7 +610,7 @@ column gives the reason.
      - A stream of missing snoops to one set pair holds an atomic's write off
        for longer than ``ATOMIC_HOLD_BOUND``.
      - Low
-     - The specification now states that the gate never holds the line that
+     - The specification states that the gate never holds the line that
        an atomic holds, and gives the snoop probe spacing, so a lane write to
        the pair is held in at most every second cycle.
      - ``atomic_hold_fills`` with ``a_hold_bounded`` of the atomics checker in
@@ -626,7 +620,7 @@ column gives the reason.
      - ``ATOMIC_HOLD_BOUND`` counted from the grant of an atomic's GetM
        includes the wait for the fill, which can pass 12 cycles.
      - Low
-     - The specification now counts the hold from the MSHR's wakeup after the
+     - The specification counts the hold from the MSHR's wakeup after the
        install, or from the cycle after the probe answer.
      - ``atomic_hold_fills`` with ``a_hold_bounded`` of the atomics checker in
        every test
@@ -637,7 +631,7 @@ column gives the reason.
        a mark on the entry's own GetM. A checker written from either fails on
        the other.
      - Medium
-     - The coherence protocol now states the mark rule that the design and the
+     - The coherence protocol states the mark rule that the design and the
        interface specification follow. A load's GetS granted in E holds
        nothing for a store-buffer entry.
      - ``a_store_ack_held`` of ``mshr_entry_join`` (``make formal``) and
@@ -647,7 +641,7 @@ column gives the reason.
      - A store probe between a fill's last beat and its install finds the line
        absent, and the entry's GetM would be a second Get for the line.
      - Low
-     - The specification now states that a GetM waits while a busy MSHR holds
+     - The specification states that a GetM waits while a busy MSHR holds
        its line, and that the GetM's MSHR finds the installed line and gives
        it to the store buffer without a request.
      - Not covered by a test
@@ -657,7 +651,7 @@ column gives the reason.
        undefined, so the hart could keep a copy that the directory does not
        record.
      - Low
-     - The specification now states that the way taken for the fill, the S
+     - The specification states that the way taken for the fill, the S
        way of an upgrade included, is left invalid.
      - Not covered by a test: no test sends an error to an upgrade
      - Done
@@ -729,15 +723,14 @@ column gives the reason.
      - Not covered by a test
      - Open
    * - 56
-     - The atomics unit lowered ``nonspec_busy`` in the cycle its result
-       appeared on the writeback port. A core that flushed the atomic in that
-       cycle dropped the writeback of an AMO that had already changed
-       memory, and the AMO dispatched again applied its operation a second
-       time.
+     - The atomics unit lowers ``nonspec_busy`` in the cycle its result
+       appears on the writeback port. A core that flushes the atomic in that
+       cycle drops the writeback of an AMO that has already changed memory,
+       and the AMO dispatched again applies its operation a second time.
      - High
      - ``nonspec_busy`` stays high through the result's cycle, and the
        atomics checker asserts it there (``a_busy_through_result``).
-     - ``atomic_error_flush``, ``atomic_error_flush_min`` and
-       ``atomic_error_flush_max`` fail on the RTL before the fix and pass
-       after it
+     - Passes: ``atomic_error_flush``, ``atomic_error_flush_min`` and
+       ``atomic_error_flush_max``, with ``a_busy_through_result`` of the
+       atomics checker in every test
      - Done
