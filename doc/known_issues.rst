@@ -8,10 +8,10 @@ shows it. The README gives the figures that meet their targets.
 Targets that are missed or not measured
 ---------------------------------------
 
-- The SQ's ABC time depends on the load of the machine. It took 592 s in the
-  present whole run of ``make synth`` on a machine running nothing else, and
-  1,350 s in an earlier whole run at a load of 12 to 22, which
-  ``make synth`` flagged against its 20-minute limit.
+- The SQ's ABC time in ``make synth`` depends on the load of the machine. It
+  is 592 s for the present join on a machine running nothing else, and
+  1,350 s at a load of 12 to 22, which ``make synth`` flags against its
+  20-minute limit.
 - The port budgets of ``syn/constraint.sdc`` (20% to 40% of the period by
   port group) are the block's assumptions about the core, the L2 TLB and the
   cluster interface, not figures taken from them.
@@ -25,10 +25,11 @@ Targets that are missed or not measured
   comparators' lookup operand where the comparators hold none, so
   ``make area`` reports the flop comparison as a miss.
 - Each way predictor's 16-entry update buffer makes it about 30,000 cells
-  (29,458 and 30,991, 2,312 flops each) in the present join. Without the rule
-  that lets buffered work take the macro ahead of the pipe's read, fewer
-  entries dropped updates on the L1-resident trace and missed its figure. A
-  smaller buffer has not been tried with that rule.
+  with 2,312 flops in the present join (implementation guide, Synthesis).
+  With fewer entries and without the rule that lets buffered work take the
+  macro ahead of the pipe's read, the buffer drops updates on the L1-resident
+  trace, which then misses its figure. A smaller buffer with that rule has not
+  been measured.
 - 15 unit and child configs have a layout signed off on the present netlists
   and SDCs (README, Layout results). 31 more met timing, routing and DRC
   against the SDCs of the join of 9f9d2ef, but their results are no longer
@@ -92,34 +93,35 @@ Targets that are missed or not measured
 - The layout report counts a pin as reached when a routed shape of its net on
   one of the pin's layers, or a via on its two layers, touches the pin. It
   does not check that each net's wire is one connected piece.
-- The whole netlist of the present join has not been simulated. Its L1
-  netlist alone has passed ``latency`` in place of its RTL and left reset
-  from X (implementation guide, Netlist simulation). The whole joined
-  netlists that passed are those of the join of 9f9d2ef and the
-  ``make synth`` of e829950, whose L1 predates the way predictor's present
-  buffer rule.
+- The whole netlist of the present join has not been simulated, nor has its
+  atomics unit's netlist. Its L1 netlist passes ``latency`` in place of its
+  RTL and leaves reset from X alone (README, Measured results). The other
+  units and the top have the same cells as the joined netlist of 9f9d2ef,
+  which passes ``latency`` in Verilator and whose unit netlists each leave
+  reset from X, and as the joined netlist of the ``make synth`` of e829950,
+  which leaves reset from X with all 41 control outputs of ``flg_lsu`` known
+  (``make netlist-sim``). Both of those joins hold an L1 from before the way
+  predictor's present buffer rule.
 - The netlist simulation method has limits: Verilator runs the netlist in
   two states as plain logic that Yosys made from the Liberty functions of the cells, not the platform's cell
   models, the bound checkers are left out, and the testbench's reads inside
   the MSHR, the store buffer and the LQ's hand-over are held at 0, so only
   ``latency`` among the tests is valid on the netlist.
 - The Icarus compile of the whole joined netlist needs more than the default
-  limit of 8 GB a step (it took 11.25 GB), so the reset check from X fails
-  unless you raise it
-  (``make netlist-sim NETLIST_SIM_ARGS="--only icarus --memory-limit 20"``).
-  The unit netlists compile alone within the default limit.
+  limit of 8 GB a step, so the reset check from X of ``make netlist-sim``
+  fails unless you raise the limit (implementation guide, Netlist
+  simulation). The unit netlists compile alone within the default limit.
 - ``figure_snoop_filter`` meets the target of at most 25% full LQ searches per
   snoop with a small margin (README, Measured results). The filter is not what sets
   it, because nearly every search for a lost line finds a load holding the
   line. The share of snoops that meet a line a load holds sets the figure.
 - Full LQ searches per snoop summed over every single-hart test of
-  ``make test`` that sends snoops (check ``figure_snoop_sum``) are 2,287 for
-  10,026 snoops (0.228) over 69 tests in the ``.ci/run`` of 1b030e7, against
-  at most 0.25, so the margin is small. Tests that aim their snoops at lines
-  that loads hold search on most of them (``sb_snoop_upgrade_min`` 0.935 over
-  690 snoops), and ``figure_sb_filter`` gives 0.262, which no per-test target
-  checks. The multi-hart tops do not count the LQ's searches, so their snoops
-  are not in the sum.
+  ``make test`` that sends snoops (check ``figure_snoop_sum``) meet the
+  target of at most 0.25 with a small margin (README, Measured results).
+  Tests that aim their snoops at lines that loads hold search on most of them
+  (``sb_snoop_upgrade_min``, 690 snoops), and ``figure_sb_filter`` is above
+  0.25. No per-test target checks either of them. The multi-hart tops do not
+  count the LQ's searches, so their snoops are not in the sum.
 - ``.ci/run`` misses the aims of at most 30 minutes and 200 CPU minutes (so
   that it ends within 120 minutes on 2 cores). The last run, on 1b030e7 on a
   fresh clone with an empty HOME on an 8-core machine with nothing else
@@ -183,8 +185,8 @@ Formal proofs
   ``sq_push_once`` asserts on the SQ's push port every rule that the
   store-buffer wrapper assumes there, and the store-buffer wrapper takes the
   same rules as assumptions from the shared module ``flg_sb_push_rules``
-  (table in the test plan), so the join is checked. One step is still read
-  from the RTL: the tracked byte sits at one fixed byte place, which stands
+  (table in the test plan), so the join is checked. One step is read from
+  the RTL: the tracked byte sits at one fixed byte place, which stands
   for every place only because the buffer treats every byte place alike. The
   SQ's part dispatches no loads, atomics, SFENCE.VMA or FENCE.I and maps all
   memory cacheable, and the store buffer's part drives no uncached stores or
@@ -231,14 +233,19 @@ Formal proofs
   urgent, for at most one busy spell of the port, and those wrappers do not
   model that wait.
 - ``mshr_busy_bound`` states the whole busy time as one property on a model
-  cut to 481 latches, with the MSHR bound as its bound. It is undecided (abc
-  pdr, more than 30 minutes at an earlier bound two cycles lower), has not been
-  run at the present bound, and runs only in ``make formal-long``.
+  cut to 481 latches, with the MSHR bound as its bound. It is undecided. abc
+  pdr gives no result in 30 minutes at a bound of 665 cycles, reaching frame
+  25, and the proof has not been run at the present bound of 667 cycles. It
+  runs only in ``make formal-long``. ``writeback_bound``, the writeback
+  entry's stay in parts, gives abc pdr no result in 10 minutes.
 - The store buffer drains under contention because of the held grant
   acknowledgement, and ``sb_drain_step`` and ``sb_drain_losses`` state the
   oldest entry's progress and losses with any number of losses of its line
-  outside the hold. Both are undecided with abc pdr after 10 to 15 minutes,
-  so they run only in ``make formal-long``. The drain bound therefore rests
+  outside the hold. Both are undecided: abc pdr gives neither a result nor
+  a counterexample in 10 minutes for the two together (frame 17), in 15
+  minutes for ``sb_drain_losses`` alone (frame 11) and in 10 minutes for
+  ``sb_drain_step`` alone (frame 10). They run only in
+  ``make formal-long``. The drain bound therefore rests
   on the design rule and on ``flg_sb_drain_checker`` in simulation.
 - A load of the same hart that fills the store buffer's line in E between a
   loss and the buffer's tag probe lets the probe take the line without a held
@@ -255,7 +262,7 @@ Formal proofs
   entries. Split loads are in ``load_value_split``, which is bounded at 8
   cycles (``make formal``). Its k-induction at depth 6 fails in the induction
   step, also with facts tying the held first part to the pipe's, so the
-  unbounded proof over split loads is undecided.
+  unbounded proof over split loads is undecided (test plan, Formal proofs).
 - The forwarding environment (``flg_sq_view_env``) lets a resolved part of a
   store disappear from the view in any cycle, which is wider than the SQ,
   where a part disappears only when its store leaves or its second part
@@ -270,7 +277,7 @@ Formal proofs
   loads, and no cover reaches a starved pick.
 - ``line_tag_filter_search`` proves the LQ's tag filter at 4 slots with 9-bit
   lines and 3-bit tags only. At the LQ's size (144 slots, 50-bit lines) it
-  does not finish within CI's time. The end-to-end rule at the LQ's size, that the filter never skips a
+  does not finish within CI's time (test plan, Formal proofs). The end-to-end rule at the LQ's size, that the filter never skips a
   search for a line that a valid slot holds, is asserted by
   ``flg_line_filter_checker`` in every simulation. The same filter is proved
   at the store buffer's size (``line_tag_filter_sb``), and the store-buffer
@@ -290,8 +297,8 @@ Mutants
   gives the field no meaning, so no check of the ports may reject it. Its
   miter proves the coherence arbiter equal on every other bit, and the step
   from the arbiter to the ports of the miss handling unit was checked by
-  reading only. An eqy proof of the whole unit was stopped, because it splits
-  the unit into about 26,000 partitions.
+  reading only. The unit has no eqy proof, because eqy splits it into about
+  26,000 partitions at the default sizes.
 - Row 77 survives ``store_faults`` and is proved equivalent by a SymbiYosys
   miter of the store-address pipe at the default store queue size only. The
   miter assumes both copies power up in the same state, with reset in the
@@ -302,13 +309,16 @@ Mutants
   condition. The miter holds both copies of the exposure picks
   (``flg_lq_expose``) at the default LQ size, with the overlaps from the
   compare modules as free inputs, and assumes that they power up in the same
-  state, with reset in the first cycle. No other row changes that file, so
-  its control was run once by hand. ``make mutants`` reruns the proof.
+  state, with reset in the first cycle. ``make mutants`` reruns the proof.
+  No other row changes that file, so it has no control row to run against
+  the miter. A gate copy whose exposure register keeps loads that commit in
+  the same cycle fails the miter, outside ``make mutants``.
 - Rows 17, 46, 49, 50, 51, 58 and 59 are not in the table, because their
-  lines are gone. Rows 80 and 81 were drawn in place of 58 and 59. Row 19
-  follows the way predictor's address select, whose line changed from
-  ``read_valid`` to ``take_read`` with the same fault, and its equivalence
-  proof also compares the predictor's row-known output.
+  lines are gone. Rows 80 and 81 are later draws that take the places of 58
+  and 59. Row 19 follows its line in the way predictor's address select,
+  which reads ``take_read`` where the draw read ``read_valid``, with the same
+  fault, and its equivalence proof also compares the predictor's row-known
+  output.
 - Row 28 is proved only up to the load queue, and the last step, from the
   load queue's inputs to its use of the forwarding flag, was checked by reading
   only. It is the first waiver of ``make mutants``.
@@ -317,13 +327,13 @@ Mutants
   only at the LQ's size.
 - Row 53 (the bank arbiter's ``merge_go``) is held out of ``make mutants`` in
   ``dv/mutants/pending_rows.txt``. Its test ``figure_resident`` takes no
-  merge read, and with the mutant the other tests tried
-  pass, because a held merge read still goes out once its wait turns it
+  merge read, and the other tests that the row's listing names pass with the
+  mutant, because a held merge read still goes out once its wait turns it
   urgent. It needs a test that bounds the merge wait.
-- Rows 86 and 87 were drawn from ``flg_line_tag_filter`` when it took the
-  held operands, but both landed on older lines of the file. The new lines
-  (the held line's load and the operand select) carry no operator of the
-  draw's fixed list, so the draw cannot pick them.
+- No row lies on the held-operand lines of ``flg_line_tag_filter`` (the
+  held line's load and the operand select), because they carry no operator
+  of the draw's fixed list. Rows 86 and 87, drawn from that file, lie on its
+  other lines.
 
 Timing paths known from reading
 -------------------------------
@@ -406,15 +416,15 @@ Measured weaknesses
   only from the ways that its predictor's update buffer holds, so it re-reads
   if it hits in another way. These rules cost a little on every figure that
   fills lines, and the streaming phase of ``unit_l1`` reads 1.05 data ways per
-  load. Loads are held only after a lost beat, because holding
-  them for the whole spell took ``unit_l1`` below its streaming target, and
-  the predictors skip their reads, because reading in every cycle of a spell
-  took the resident trace far below 1.8 loads per cycle.
+  load. Loads are held only after a lost beat, because holding them for the
+  whole spell takes ``unit_l1`` below its streaming target, and the
+  predictors skip their reads, because reading in every cycle of a spell
+  takes the resident trace far below 1.8 loads per cycle.
 - The store streaming figure counts busy MSHRs, and a store's MSHR stays busy
   while it holds the grant acknowledgement for the entry that drains first.
-- ``figure_resident`` issues the oldest ready load first. The present trace
-  has not been run with the core model's random pick, which gave less than
-  1.8 loads per cycle on an earlier trace.
+- ``figure_resident`` issues the oldest ready load first. Its trace has not
+  been run with the core model's random pick, which gives less than 1.8 loads
+  per cycle on an earlier version of the trace.
 - A load that loses its bank in the AG stage is retried in the next cycle,
   which costs a little of the resident trace's loads per cycle.
 - The dependence predictor drops a training whose SSIT writes find the
@@ -442,11 +452,11 @@ Measured weaknesses
   macro ahead of the pipe's read, and a load whose read is taken is predicted
   only from the buffer. No test counts those loads either.
 - In-pipe training ties more loads of page-aligned copies to older stores.
-  ``figure_page_offsets`` ties 601 of its 1,353 loads in the ``.ci/run`` of
-  1b030e7, and tied 570 of 1,344 with 0.45 replays per load on the RTL before
-  the way predictor's present buffer rule. On a copy of that earlier RTL with
-  the pipes' trainings held off it ties 288 of 1,361 and replays 0.30 times
-  per load, and with ``MDP_EN`` clear it
+  ``figure_page_offsets`` ties 601 of its 1,353 loads (``make test``). The
+  share that the in-pipe training adds is measured only on the RTL before the
+  way predictor's present buffer rule, where the test ties 570 of 1,344 loads
+  with 0.45 replays per load, a copy with the pipes' trainings held off ties
+  288 of 1,361 with 0.30 replays per load, and with ``MDP_EN`` clear it
   replays 0.14 times per load (217 of 1,498). The copies reuse one load PC and
   one store PC, and once a round's load meets an older store of the same PCs,
   every later copy load waits for the last copy store.
@@ -465,26 +475,25 @@ Found by design review
 The parking of predicted loads at issue, the way predictor, the store
 buffer's second tag-probe offer, the write gate's hold of a snooped set pair
 and the atomic's merge read past an urgent fill port have had a design review
-from the documents. It was checked against the RTL by reading, and no case was
-run. The way predictor's update buffer, and its rule for a row that the macro
-did not read for the load, were checked against the RTL by reading. That rule
-fixes the first-urgent-cycle case (design review, row 21), which the way
-predictor phases of ``unit_l1`` cover. A review of that rule from the
-documents alone found the cases of design review rows 52 to 55, none of which
-changes a loaded value. Rows 52, 53 and 55 are open and listed below.
+from the documents, which has been checked against the RTL by reading, with
+no case run. The way predictor's update buffer, and its rule for a row that
+the macro did not read for the load, have been checked against the RTL by
+reading. That rule fixes the first-urgent-cycle case (design review, row 21),
+which the way predictor phases of ``unit_l1`` cover. A review of that rule
+from the documents alone gives the cases of design review rows 52 to 55, none
+of which changes a loaded value. Rows 52, 53 and 55 are open and listed below.
 
 The reviews of the held comparator operands, the fill port's bound, the
 predictor's in-pipe training, the five changes above and the way predictor's
-buffer rule found these cases,
-which the design does not fix yet. Each is a row of the design review table
-with its status.
+buffer rule give these cases, which the design does not fix. Each is a row of
+the design review table with its status.
 
 - A store-buffer merge read of a held line that writes its slot in an urgent
   fill spell stops further merge reads until the port empties, so a later
   atomic in that spell can hold its line past 12 cycles. An atomic's merge
   read or write also waits while queued fill beats need its half of the
   banks. ``a_hold_bounded`` checks the hold in simulation. No test reaches
-  the case (see Failing tests).
+  the case (see Failing tests, and design review, row 20).
 - While both pipes read in every cycle, a way predictor's buffer sits at 7
   entries, so every fill or training takes one or two of the pipe's reads
   for the buffer's write and fetch, and both predictors take every update.
@@ -500,7 +509,7 @@ with its status.
   (row 55).
 - An urgent spell has no length bound while the port has not lost a cycle, so
   a store merge read can wait past the 41-cycle window that the store-buffer
-  drain proofs assume.
+  drain proofs assume (row 22).
 - Once a store-buffer merge write has used its slot in an urgent spell, the
   flag that stops later merge reads clears only when the fill port empties.
   Misses of the same hart that keep one response beat a cycle arriving keep
@@ -508,22 +517,22 @@ with its status.
   that needs a second merge read then gets nothing written before its held
   acknowledgement expires after 64 cycles, loses the line to another hart,
   and repeats this on every grant in the spell. Its losses are then not
-  bounded by 10, and its drain waits for the hart's misses to stop.
+  bounded by 10, and its drain waits for the hart's misses to stop (row 51).
 - At 16 MSHRs with snoop reads at their highest rate, the fill and the
   64-cycle hold take up to 122 of the 128 cycles, so a snoop response that
   starts at an acknowledgement's release can push the acknowledgement past
-  128 cycles under the L2's 2-cycle transfer premise.
+  128 cycles under the L2's 2-cycle transfer premise (row 23).
 - An SC or AMO resolving over a younger load trains the dependence predictor
   with the store set of whatever store last used its SQ entry. Only timing is
-  affected.
+  affected (row 25).
 - The LQ filter's pass signal lies in series with the line comparators on
   the path from ``flush_sq_tail``. It meets 2.78 ns in the join before
-  placement, and each of its two children meets its port budget after
-  layout, but the whole path has not been timed in one placed netlist.
+  placement, but the whole path has not been timed in one placed netlist
+  (row 18).
 - A skipped lookup leaves a filter's held operand at its value from before
   reset until the first lookup that the filter passes, so ``a_operand_held``
   would compare unknown values in a four-state simulator. The held value is
-  never used before a pass, and only Verilator runs the checkers.
+  never used before a pass, and only Verilator runs the checkers (row 19).
 
 Corner cases found by reading
 -----------------------------
@@ -616,7 +625,7 @@ Verification gaps
   that the write comes within the window. ``sb_contention_*`` fail on any grant
   to a storing or AMO hart that is given up with nothing new written, which is
   stricter than the specification. They print how many acknowledgements came
-  64 or more cycles after the grant (none on the current design).
+  64 or more cycles after the grant (none in ``make test``).
 - The contention tests run with the L2 model's gaps and stalls off, so that
   their bounds hold. The ``litmus_*_contended`` tests do not check how often
   the fence or AMO met a store buffer whose line was away.
@@ -635,21 +644,21 @@ Verification gaps
   line and each snoop to one of them, from the figures that the specification
   gives at 2 MSHRs without snoops. The builds have 4 and 16 MSHRs and the
   other agent snoops the lines, so only a hang or a livelock reaches the
-  bound. The longest drain measured on the present design was 179 cycles on
-  the minimum build and 112 on the default build, about 1% of its bound.
+  bound. The tests print the longest drain, 179 cycles on the minimum build
+  and 112 on the default build in ``make test``, about 1% of the bound.
 - ``lq_flush_full`` and ``lq_flush_full_min`` count a flush as one made
   while committed stores drain when a store committed in the 32 cycles
   before it, because the ports do not show what the store buffer holds. On
-  the design that fails ``lq_sweep_oldest_flush`` both pass on their seeds,
-  so their stimulus does not reach the late grant acknowledgement there. The
-  default build with ``store_pct=0 full_flush=600 issue_delay=0
-  l2_latency=30`` does reach it.
+  their seeds they do not catch a design that leaves a grant unacknowledged
+  past 128 cycles after a flush from the oldest live load while misses are in
+  flight, which ``lq_sweep_oldest_flush`` catches. The default build with
+  ``store_pct=0 full_flush=600 issue_delay=0 l2_latency=30`` reaches that
+  case.
 - A cycle with the LQ and every MSHR full and a store-buffer GetM in flight
   is rare, so ``lq_flush_full`` flushes in every such cycle, and on its seed
   it meets one. A change of the design's timing can take that count to 0,
-  and the test then fails its reach count, as it did when the way
-  predictor's buffer rule changed.
+  and the test then fails its reach count.
 - ``flush_race_exposed`` sends 60 snoops to lines that completed loads hold,
   each of which needs a full LQ search, and the two ``sb_drain_race_*`` tests
-  send 832 snoops with one full search on the present design. All three
+  send 832 snoops with one full search in ``make test``. All three
   enter the sum of ``figure_snoop_sum``.
