@@ -1203,15 +1203,15 @@ atomics unit bench on those builds and merges their files with
 Under ``make ci`` it runs no test of its own. It waits for ``make test``,
 checks in that run's log that every listed test and the atomics bench passed,
 and merges the files that run wrote (``make coverage-from-test``), so the
-figures come from the same tests and seeds. The list was chosen from a
-coverage run of 80 single-hart tests of every scenario on both builds, greedily
-by what each test added per second, until it reached every line, arm and cover point that the long run
-reached, and it adds the tests aimed at the cover points. Four tests of the
+figures come from the same tests and seeds. The list holds the single-hart
+tests that, taken greedily by what each adds per second, reach every line, arm
+and cover point that 80 single-hart tests of every scenario reach on both
+builds, and the tests aimed at the cover points. Four tests of the
 two-hart build (``coherence_2h_amo``, ``litmus_sc_snoop_sweep``,
 ``litmus_corr_split_inval`` and ``coherence_2h_one_line``) cover the atomics,
 the load marks and the snoop paths at the top with a second hart's traffic on
 the same lines. The four-hart build is left out, because its coverage build
-needs more than 3 GB and was killed for memory on the shared machines, and the
+needs more than the 3 GB that one job may take on the shared machines, and the
 two-hart build reaches the same logic in each copy of the block.
 The maximum build is left out, because its structure is that of the default
 build.
@@ -1870,20 +1870,19 @@ entry is ready, the LQ's own replay count covers the replays seen, and exactly
 the entries from head to tail are in use with the wrap bits of their
 positions.
 
-With split stores and the resolving store driven, ``load_value`` stopped
-undecided after 445 s with smtbmc and yices, still in its base case at step
-6, and closes at k = 6 with bitwuzla. ``load_value_split`` is bounded. Its
-k-induction at depth 6 was run twice, first alone and then with facts that tie
-the wrapper's record of a held first part to the pipe's (same load, same
-offset, and the expected byte once the part is done). Both times the base case
-passed and the induction step failed, on a state in which the second part that
-writes back belongs to another load than the held first part. Ruling that out
-needs such a fact for every pipe stage that can hold a second part, which has
-not been written. The bound of 8 cycles holds the writeback of a split load,
-which the cover run reaches at step 6 with the tracked byte in either part.
-The same check also passed at depth 9, in 323 s of ``make formal`` with two
-proofs at a time, which is past the 5 minutes a proof of that list may take,
-and at depth 10 in 292 s, run alone.
+``load_value`` runs with bitwuzla, with which its induction closes at k = 6.
+With split stores and the resolving store driven, smtbmc with yices is still
+in the base case at step 6 after 445 s. ``load_value_split`` is bounded. Its
+k-induction at depth 6 passes the base case and fails the induction step, on
+a state in which the second part that writes back belongs to another load
+than the held first part, also with facts that tie the wrapper's record of a
+held first part to the pipe's (same load, same offset, and the expected byte
+once the part is done). Ruling that state out needs such a fact for every
+pipe stage that can hold a second part, and the wrapper has none. The bound
+of 8 cycles holds the writeback of a split load, which the cover run reaches
+at step 6 with the tracked byte in either part. The same check passes at
+depth 9 in 323 s of ``make formal`` with two proofs at a time, past the 5
+minutes that a proof of that list may take, and at depth 10 in 292 s alone.
 
 The MSHR bound of the interface specification (Miss and drain bounds) is
 proved in parts, one for each unit that an MSHR waits on, at 2 MSHRs. The
@@ -2011,16 +2010,12 @@ waits along the longest path is 667 cycles, as the specification gives.
      - The L1 sends a loss only on a snoop or victim take of a valid line
      - Not proved
 
-Two earlier attempts at one property over the whole unit stay undecided:
 ``mshr_busy_bound`` states the whole busy time of both MSHRs (at most 667
-cycles, the sum derived above) beside the waits of ``mshr_surround``, with
-lines narrowed to 4 bits and registers without a reset starting at zero, and
-abc pdr ran it at the earlier bound of 665 cycles for 30 minutes beside test
-builds (frame 25) without a result. A
-single property of a writeback entry's whole stay (at most 127 cycles) ran with
-abc pdr for 10 and 15 minutes, with and without a tracked entry, without a
-result, and ``writeback_bound``, which states the stay in parts, ran for 7 and
-10 minutes without one. ``mshr_surround`` bounds the waits at 2 MSHRs with
+cycles, the sum derived above) as one property beside the waits of
+``mshr_surround``, with lines narrowed to 4 bits and registers without a reset
+starting at zero. It is undecided, and so is ``writeback_bound``, which states
+a writeback entry's stay in parts (known issues, Formal proofs).
+``mshr_surround`` bounds the waits at 2 MSHRs with
 allocation, secondary merges, the direct hand-over, victim reads and
 writebacks between the two entries, and is bounded at 24 cycles. At that depth
 the cover run reaches a store GetM (step 1), both MSHRs busy (step 2), a
@@ -2116,16 +2111,13 @@ at most 3 times while it is the oldest, with the losses free outside the held
 acknowledgement of a grant for an entry that may drain. The hold is the MSHR's
 (``a_store_ack_held`` of ``mshr_entry_join``), and the wrapper assumes it for
 41 cycles after the grant. With these, the oldest entry would leave within
-4 rounds of a tag probe, a GetM and its bank writes. abc pdr ran the two
-properties together for 10 minutes (frame 17), ``sb_drain_losses`` alone for
-15 minutes (frame 11) and ``sb_drain_step`` alone for 10 minutes (frame 10)
-without a result and without a counterexample, so both are undecided and run in ``make formal-long``. ``sb_drain_bound`` states
-the whole stay of every entry (at most 143 cycles) in the same wrapper. The
-bound was 127 cycles before the GetM left the store buffer from a register.
-That register adds one cycle to each GetM, so to each of the oldest entry's 4
-rounds, and an entry behind 3 others waits for 4 such stays, which adds 16
-cycles. The proof was undecided after 9 minutes in its earlier environment,
-which allowed one loss per entry, and was not run in the present one.
+4 rounds of a tag probe, a GetM and its bank writes. Both properties are
+undecided and run in ``make formal-long`` (known issues, Formal proofs).
+``sb_drain_bound`` states the whole stay of every entry (at most 143 cycles)
+in the same wrapper. The GetM leaves the store buffer from a register, which
+adds one cycle to each of the oldest entry's 4 rounds, and an entry behind 3
+others waits for 4 such stays, so 16 of the 143 cycles come from that
+register. The proof has not been run in this environment.
 ``sb_drain_cover`` reaches an empty buffer after a loss of a buffered line
 that followed a grant at step 12, and an entry in its 13th cycle at step 15,
 so the drain wrapper's environment is not empty.
@@ -2153,17 +2145,17 @@ store's second part at step 10.
 The end-to-end proofs ``sq_sb_store_once`` and ``sq_sb_store_reaches`` check
 the same property over the SQ with its store buffer in one wrapper, from the
 commit port to the L1 write port, without the join at the push port. They are
-bounded at 14 cycles and were undecided after 60 minutes at 13 cycles, so they
-run only in ``make formal-long``. A committed store reaches the L1 at the
+bounded at 14 cycles. At 13 cycles they are undecided after 60 minutes, so
+they run only in ``make formal-long``. A committed store reaches the L1 at the
 earliest in step 13 from reset, because the store buffer picks a lane write a
 cycle before its request register takes it, and ``sq_sb_cover`` reaches that
 step both for a single store and for a store that coalesced with an older one,
 so that depth checks the first write of the tracked byte only.
 
-``line_tag_filter_search`` passed in 1 s. A copy of the filter that searches
-on an unequal tag fails it. At the LQ's size (144 slots, 50-bit lines, 12-bit
-tags over 24 bits) it did not finish in 10 minutes with smtbmc and yices, so
-it runs at the small size, where the fold still has a partial top chunk and
+``line_tag_filter_search`` passes in about 1 s. A copy of the filter that
+searches on an unequal tag fails it. At the LQ's size (144 slots, 50-bit
+lines, 12-bit tags over 24 bits) it does not finish within 10 minutes with
+smtbmc and yices, so it runs at the small size, where the fold still has a partial top chunk and
 unread line bits. ``line_tag_filter_sb`` proves the same filter at the store
 buffer's size (16 slots, 50-bit lines, 12-bit tags) in 2 s with smtbmc and
 bitwuzla, whose word-level reasoning sees that equal lines fold to equal tags.
