@@ -23,7 +23,7 @@ The top's own logic is one more run, in which every unit module is replaced by
 a stub with the same parameters and ports and an empty body, written into
 ``build/synth/top`` by ``syn/unit_netlist.py``. The block is split this way
 because ABC maps the kept modules of one flow run one after another, and a run
-of the whole block with its hierarchy kept did not finish in 2 hours 22
+of the whole block with its hierarchy kept does not finish within 2 hours 22
 minutes.
 
 The runs start together, one per core and per 1.5 GB of available memory
@@ -169,25 +169,22 @@ fast-corner Liberty, less a hold uncertainty of 20 ps. It counts no clock
 insertion delay, because the capturing flop hangs from the same balanced clock
 tree as the launching one. The uncertainty stands for the skew between the
 two sinks, which no unit layout covers because the block's clock tree across
-the units and the core has not been built. Inside one unit the skew reached
-13.5 ps at the fast corner (``make pnr UNIT=mshr_dc_arb``,
-``report_clock_skew -hold``). A minimum output delay of 0 means that the
+the units and the core has not been built. Inside the layout of the MSHR's L1
+port arbiter the skew is 13.5 ps at the fast corner
+(``make pnr UNIT=mshr_dc_arb``, ``report_clock_skew -hold``). A minimum output delay of 0 means that the
 capturing flop's hold time is covered by its own clock insertion.
 
 Present join
 ~~~~~~~~~~~~
 
-The present join takes nine units and the top from one whole ``make synth``
-of the RTL of e829950, the L1 (``u_dcache``) from a run of its own
-(``SYNTH_UNITS=dcache``) on the RTL of 1b62adf, which changed only the L1's
-way predictor and lookup stage, and the atomics unit (``u_amo``) from
-``SYNTH_UNITS=amo`` on the RTL of 365345c, which changed only its busy flag.
-The table gives the atomics unit's own run, which shared the machine with one
-layout. The whole run had eight flow runs at once
-(``SYNTH_JOBS=8``) on an 8-core machine with nothing else running, and every
-flow run had ended 15 min 45 s after the first started. The L1's own run
-shared the machine with three layouts. No flow run held more than 1.33 GB.
-The unit SDCs in ``syn/`` were written from this join by the budget run.
+The runs that make up the present join, and the RTL of each, are given with
+the README's synthesis results. The table gives each unit's figures from the
+run that the join takes it from. The whole ``make synth`` had eight flow runs
+at once (``SYNTH_JOBS=8``) on an 8-core machine with nothing else running, and
+every flow run had ended 15 min 45 s after the first started. The L1's own run
+(``SYNTH_UNITS=dcache``) shared the machine with three layouts, and the
+atomics unit's (``SYNTH_UNITS=amo``) with one. No flow run held more than
+1.33 GB.
 
 .. list-table::
    :header-rows: 1
@@ -258,16 +255,15 @@ The unit SDCs in ``syn/`` were written from this join by the budget run.
      - 0 s
      -
 
-Every unit of the join mapped within 20 minutes of ABC. The SQ took 1,350 s
-in an earlier whole run on a machine at a load of 12 to 22, so its margin
-depends on the load of the machine.
+Every unit of the join maps within 20 minutes of ABC. The SQ's margin depends
+on the load of the machine (known issues).
 
 Every pin of all eleven units is linked in the join (1,122,176 cells). The
 worst setup paths start at the ``ld_issue_lq_index`` input and end at the tag
 macros' address pins (``u_dcache/u_tags/g_bank[0].g_copy[1]``,
 ``addr_in[2]``). The worst hold path, with ideal clocks, runs from
-``satp_asid`` to the DTLB's ASID register at -5.4 ps, because the input goes
-straight to the flop and takes only the block's minimum input delay of 12 ps.
+``satp_asid`` to the DTLB's ASID register, because the input goes straight to
+the flop and takes only the block's minimum input delay of 12 ps.
 A unit layout repairs such a path against its own SDC. The slacks and the area of each
 unit are given with the README's synthesis results.
 
@@ -424,9 +420,9 @@ others.
      - 0
      - 1,485.7 um2
 
-The filter has fewer cells than the two comparators together (20,320). Its
-100 flops hold the comparators' lookup operand, and the comparators hold none,
-so ``make area`` prints the flop comparison as a miss.
+The filter has fewer cells than the two comparators together, but its flops,
+which hold the comparators' lookup operand, make ``make area`` print the flop
+comparison as a miss (known issues).
 
 Port budgets
 ------------
@@ -509,9 +505,9 @@ block's minimum input delay and the same clock reference. A config can ask for i
 with ``UNIT_BUDGET = interim``. Only the store buffer's line filter
 (``sq_sb_filter``) does, because the flow merges it into its unit.
 
-The SDCs now in ``syn/`` came from a budget run on the present join with
-the present block SDC, two timing runs side by side of about 6 minutes
-40 seconds at 4.4 GB each, beside two layouts.
+The SDCs in ``syn/`` are written by a budget run on the present join with
+the present block SDC. Its two timing runs take about 6 min 40 s and 4.4 GB
+each, side by side.
 
 Layout
 ------
@@ -601,7 +597,8 @@ top and bottom, about 36 positions per um. Such a config sets
 ``PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks``. Its core is
 sized so that about half of those positions are used, or at 50% utilization
 where the cells need more room.
-The detailed router's memory grows with the core (16,761 um2 took 11.3 GB),
+The detailed router's memory grows with the core (a core of 16,761 um2 takes
+11.3 GB in ``make pnr UNIT=load_pipe0``),
 so the spread core that the default placement would need does not fit these
 machines. Load pipes 0 and 1 keep the default placement at 12% utilization for
 their 3,645 port pins.
@@ -667,8 +664,8 @@ above have flat ports, which take the widths of the smallest build.
 The L1 tag and data arrays place their macros in a fixed grid
 (``syn/macro_grid.tcl``, with the rows, columns and edge ring set in the
 config). The flow's macro placer stops on an assertion in the data array,
-which has no standard cells, and in the tag array it put the macros against
-the core edges, where the buffers of the 2,816 tag outputs found no room. The
+which has no standard cells, and in the tag array it puts the macros against
+the core edges, where the buffers of the 2,816 tag outputs find no room. The
 script places each macro through the macro placer's ``place_macro``, which
 snaps it so that its pins sit on the routing tracks of their layer. Without
 that snap most of the macro pins are off the M4 tracks, and the detailed
@@ -918,7 +915,7 @@ example ``--synth-dir <folder>`` for the results of another ``make synth``,
 
 The joined netlist does not fit Verilator as it stands. A Verilator lint of
 the testbench around a 420,000-cell netlist with the platform's cell models
-did not finish in 20 minutes, and Verilator takes about 5.7 KB a gate of plain
+does not finish within 20 minutes, and Verilator takes about 5.7 KB a gate of plain
 logic, so the block's 2.7 million or so gates and flops do not fit in one
 Verilator process on these machines. The script therefore first turns the
 netlist into plain logic. Yosys reads the slow-corner RVT Liberty files with
@@ -963,31 +960,19 @@ Every step has a limit of 3,600 s (``--timeout``) and of 8 GB over all its
 processes (``--memory-limit``, sampled every second), and prints its time and
 peak memory. The Icarus compile of the whole joined netlist needs more than
 8 GB, so you raise the limit for that run
-(``NETLIST_SIM_ARGS="--only icarus --memory-limit 20"``). The target fails on
+(``NETLIST_SIM_ARGS="--only icarus --memory-limit 20"``). On the joined
+netlists of 9f9d2ef and of the ``make synth`` of e829950, which differ from
+the present join only in the L1 and the atomics unit, that compile takes about
+250 s at 11.25 GB, the Icarus simulation about 100 s at 4 GB, and the LQ's
+verilate step 6.13 GB. With the L1's netlist in place of its RTL
+(``--substitute u_dcache``) the verilate step takes 2.81 GB. The target fails on
 a missing netlist, a step that fails or reaches a limit, a wrapper port whose
 width differs from the netlist's, and a test or check that does not print its
 pass line.
 
-On the netlists of the join of 9f9d2ef, whose L1 predates the way
-predictor's present buffer rule, the test ``latency``
-passed on the joined netlist in Verilator (519 cycles, 4 cycles load-to-use
-on a way-predicted hit and on a forwarded load, 5 on a way mispredict;
-``make netlist-sim NETLIST_SIM_ARGS="--only verilator"``, the LQ's verilate
-step at 6.13 GB), and every one of the 11 unit netlists left reset from X in
-Icarus with every control output known (``--units``, the SQ with 13 of its 28
-control outputs and the LQ with 11 unknown before the first clock edge). The
-whole joined netlist of the ``make synth`` of e829950, which has the same
-cells, left reset from X in Icarus with all 41 control outputs of
-``flg_lsu`` known, 26 of them unknown before the first clock edge
-(``make netlist-sim NETLIST_SIM_ARGS="--only icarus --memory-limit 20"``).
-Its compile took 249 s at a peak of 11.25 GB and its simulation 99 s at
-3.96 GB. Of the present join, whose L1 comes from the RTL of
-1b62adf, only the L1's netlist has been simulated. The test ``latency``
-passed on the RTL with that netlist in place of ``u_dcache`` (519 cycles, 4,
-5 and 4 cycles, ``--only verilator --substitute u_dcache``, verilate step at
-2.81 GB), and the netlist left reset from X in Icarus with every control
-output known (``--only icarus --units u_dcache``). The whole present joined
-netlist has not been simulated.
+The netlists of the present join that have been simulated, and their
+results, are given with the README's measured results, and what has not been
+simulated is in the known issues.
 
 CI
 --
