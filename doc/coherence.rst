@@ -642,11 +642,10 @@ What the models leave out
 - The 64-cycle bound on a held acknowledgement. A variant in which a held
   acknowledgement can be released at any time (``HOLD_TIMEOUT``) is available,
   but the checked models do without it, so progress never depends on the
-  bound. With it, the ``HOLD_ANY_WAITER`` variant no longer deadlocks, because
+  bound. With it, the ``HOLD_ANY_WAITER`` variant does not deadlock, because
   the bound breaks the cycle, at the cost of 64 cycles each time. With loads
-  on both harts, that combination reaches 6.5 million states with no deadlock
-  or invariant failure in about five minutes, and its liveness check then runs
-  far longer, so it is not part of ``make model``.
+  on both harts that combination runs well past five minutes, so it is not
+  part of ``make model``.
 - ``RESP_UPGRADE``, which the L2 sends only under a testbench knob (see Races
   and special cases).
 
@@ -700,8 +699,8 @@ taken again soon after an acknowledgement that waited for ``srsp_ready``.
 Decisions
 ~~~~~~~~~
 
-These choices were made where the architecture leaves the behavior open, and
-the models and the L2 model follow them:
+Where the protocol leaves the behavior open, the models and the L2 model make
+these choices:
 
 - The L2 answers every GetM with data, because it cannot tell an upgrade from a
   GetM sent after a clean copy was dropped. The testbench L2 model can send
@@ -848,9 +847,10 @@ The checker reports each forbidden message with ``$error`` and counts it in
 It runs random coherent traffic with backpressure and the agent, a reset of
 one L1 under traffic, a streaming phase at the 40-cycle latency, uncached
 writes and reads to I/O and non-cacheable memory checked against the device
-log, and each forbidden message above once, and checks every fill and the final memory
-against a golden copy. With an L1 that has no limits of its own, the streaming
-phase keeps 15.2 misses outstanding on average.
+log, and each forbidden message above once, and checks every fill and the
+final memory against a golden copy. With an L1 that has no limits of its own,
+the streaming phase keeps 15.2 misses outstanding on average (``make test``,
+suite ``l2_model``).
 
 .. code-block:: sh
 

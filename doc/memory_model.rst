@@ -95,8 +95,8 @@ Results
 ~~~~~~~
 
 ``make model`` runs each shape as its own copy of the model (the ``SHAPE``
-constant), single-threaded. The times were measured by ``make model`` on a
-shared eight-core machine under load, where the whole target took 3.5 to 5.5
+constant), single-threaded. The times are those of ``make model`` on a
+shared eight-core machine under load, where the whole target takes 3.5 to 5.5
 minutes.
 
 .. list-table::
@@ -229,8 +229,8 @@ What the model leaves out
 Decisions
 ~~~~~~~~~
 
-These choices were made where the specification leaves the behavior open,
-and the model follows them:
+Where the specification leaves the behavior open, the model makes these
+choices:
 
 - An eviction marks the loads of its line, and a snoop invalidation marks them
   whether or not the line is present. The second is not needed (see above), so
