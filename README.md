@@ -37,8 +37,9 @@ on a MESI coherence interface. It is written in SystemVerilog and targets
 ```
 
 The ports, timing, faults and registers are specified in
-[doc/interface.rst](doc/interface.rst), and the coherence protocol in
-[doc/coherence.rst](doc/coherence.rst). The design review table is
+[doc/interface.rst](doc/interface.rst), the coherence protocol in
+[doc/coherence.rst](doc/coherence.rst), and the memory ordering model of two
+harts in [doc/memory_model.rst](doc/memory_model.rst). The design review table is
 [doc/design_review.rst](doc/design_review.rst), the test plan
 [doc/test_plan.rst](doc/test_plan.rst) and the known issues
 [doc/known_issues.rst](doc/known_issues.rst). The implementation guide
@@ -182,7 +183,7 @@ because Spike in this package traps on misaligned accesses.
 | Store buffer line filter, with its held comparator operand, against the same comparators at 16 line slots and 1 lookup | filter below the comparators | 50 flops, 887 cells, 120.6 um2 against 0 flops, 1,169 cells, 155.3 um2 | `make filter-area` |
 | Full store buffer searches per snoop, stores to 12 lines and snoops to other lines | none (the test's bound from the filter's tags is 0.022) | 0.003 (1 search for 363 snoops) | `make test` (test `figure_sb_filter`) |
 | Full store buffer searches per snoop, 30% of snoops to the 12 stored lines | none (bound 0.300) | 0.066 | `make test` (test `sb_filter_held`) |
-| Cycles in which a comparator bank's lookup operand changed, against its full searches and against the changes of the lookup line itself (what the comparators saw before the filters held their operand) | none, and no change in a cycle whose lookup the filter skipped | `figure_snoop_filter`: LQ loss bank 66 changes for 67 searches (492 line changes), LQ store-address bank 53 for 53 (353), store buffer 2 for 2 (1,620). `figure_sb_filter`: 96 for 96 (411), 182 for 255 (816), 1 for 1 (1,585). `filter_races`: 136 for 154 (154), 908 for 1,126 (1,122), 80 for 95 (539) | `make test` (tests `figure_snoop_filter`, `figure_sb_filter`, `filter_races`) |
+| Cycles in which a comparator bank's lookup operand changed, against its full searches and against the changes of the lookup line itself (what the comparators would see without the held operand) | none, and no change in a cycle whose lookup the filter skipped | `figure_snoop_filter`: LQ loss bank 66 changes for 67 searches (492 line changes), LQ store-address bank 53 for 53 (353), store buffer 2 for 2 (1,620). `figure_sb_filter`: 96 for 96 (411), 182 for 255 (816), 1 for 1 (1,585). `filter_races`: 136 for 154 (154), 908 for 1,126 (1,122), 80 for 95 (539) | `make test` (tests `figure_snoop_filter`, `figure_sb_filter`, `filter_races`) |
 | Ordering flushes per 1,000 loads behind a slow store producer, predictor on and off | none | 0 and 7.5 | `make test` (tests `figure_slow_producer`, `figure_slow_producer_mdp_off`) |
 | Replays per load behind a slow store producer, predictor on and off | none (the check `figure_slow_producer_ratio` asks for on at most a tenth of off) | 0.122 and 1.291 over 400 rounds | `make test` (same tests) |
 | Replays per load from the early store match at equal page offsets in other pages, page-aligned copies and a stack frame copied to the heap | none (the match stays on the page offset while this is at most 2%) | 0.7% (9 of 1,353 loads) | `make test` (test `figure_page_offsets`) |
@@ -194,6 +195,7 @@ because Spike in this package traps on misaligned accesses.
 | Mutants killed by their test | all but at most two waived | 63 killed, 0 unlisted survivors, 11 known survivors (9 proved equivalent in the run, 2 waived with a partial proof, rows 28 and 71), in 27.2 minutes of the `.ci/run` of 1b030e7. Row 53 is held out in `dv/mutants/pending_rows.txt` | `make mutants` |
 | Formal proofs of the CI list | all pass | 32 of 32 passed in the `.ci/run` of 1b030e7 (17.5 min beside the other targets, 10.4 CPU minutes) | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | +199.3 ps, TNS 0, on the path from `ld_issue_lq_index` to the tag macros' address pins, in the present join (see Synthesis results) | `make synth` |
+| Netlist simulation of the present join | one top-level test passes on the netlist, and every control output is known after reset from X | Not run on the whole joined netlist, nor on the atomics unit's netlist (see the known issues). With the L1's netlist in place of its RTL, `latency` passes (4 cycles on a predicted hit and on a forwarded load, 5 on a way mispredict), and the L1's netlist alone leaves reset from X with every control output known | `make netlist-sim` (`--only verilator --substitute u_dcache`, `--only icarus --units u_dcache`) |
 
 ## Synthesis results
 
@@ -387,6 +389,6 @@ placement (919 pins for 708 positions) and passed with the dense pins.
 
 Every missed target, failing test, unproved property and measured weakness is
 listed with its reason in [doc/known_issues.rst](doc/known_issues.rst). The
-main ones are the DTLB, whose layout misses detailed route after two
-attempts, the units and children not yet laid out on the present netlists,
+main ones are the DTLB, whose layout does not pass detailed route, the units
+and children without a layout on the present netlists,
 the open design review cases, the undecided long proofs and the cost of `.ci/run`.
