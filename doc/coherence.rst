@@ -585,7 +585,7 @@ expect it is an error.
      - under 1 s
 
 The script also runs one variant of a model for each rule that the models
-showed to be needed. Each variant drops the rule and must produce its
+show to be needed. Each variant drops the rule and must produce its
 counterexample, so the checks are known to be able to fail.
 
 The message model

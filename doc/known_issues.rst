@@ -103,10 +103,11 @@ Targets that are missed or not measured
   (``make netlist-sim``). Both of those joins hold an L1 from before the way
   predictor's present buffer rule.
 - The netlist simulation method has limits: Verilator runs the netlist in
-  two states as plain logic that Yosys made from the Liberty functions of the cells, not the platform's cell
-  models, the bound checkers are left out, and the testbench's reads inside
-  the MSHR, the store buffer and the LQ's hand-over are held at 0, so only
-  ``latency`` among the tests is valid on the netlist.
+  two states as plain logic that Yosys made from the Liberty functions of the
+  cells, not the platform's cell models, the bound checkers are left out, and
+  the testbench's reads inside the RTL hierarchy are held at 0
+  (implementation guide, Netlist simulation), so only ``latency`` among the
+  tests is valid on the netlist.
 - The Icarus compile of the whole joined netlist needs more than the default
   limit of 8 GB a step, so the reset check from X of ``make netlist-sim``
   fails unless you raise the limit (implementation guide, Netlist
