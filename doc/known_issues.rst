@@ -52,11 +52,11 @@ Targets that are missed or not measured
   without cell padding stalled at about 4,250 detailed-route violations in
   their third iteration, mostly end-of-line keep-outs on M2, and were stopped
   there. Their configs now ask for 30% utilization and cell padding.
-- The block's minimum input delay of 12 ps is the launching flop's
-  clock-to-QN time of 32 ps less 20 ps of hold uncertainty. The 20 ps is a
-  budget for the skew between the launching and the capturing sinks, not a
-  figure of a clock tree, because the block's tree across the units and the
-  core has not been built. Before placement the joined netlist has a hold
+- The 20 ps of hold uncertainty in the block's minimum input delay
+  (implementation guide, Port constraints) is a budget for the skew between
+  the launching and the capturing sinks, not a figure of a clock tree,
+  because the block's tree across the units and the core has not been
+  built. Before placement the joined netlist has a hold
   slack of -5.4 ps from ``satp_asid`` straight into the DTLB's flops, which
   the flow's hold repair of a layout pads, and the DTLB has no layout.
 - The forwarding unit (``sq_stlf``) cannot be laid out on these machines,
@@ -77,19 +77,15 @@ Targets that are missed or not measured
   netlist and then stops in its own timing step, because the SDC's search
   for a reference clock sink finds none in plain OpenSTA. The cause has not
   been looked into.
-- Every unit and child SDC takes its delays from the present join
-  (``syn/run_pnr.sh --budget``), the maximum delays from the slow corner and
-  the minimum delays from the fast corner. Each SDC refers its delays to a
-  clock sink of the unit's own tree, which stands for a block clock tree
-  balanced across the units. That tree has not been built, so a difference in
-  insertion delay between two units is not covered, only the skew inside the
-  layout. The fast-corner minimum delays also apply at WC, where they are
-  earlier than WC data would arrive, so hold repair at WC is pessimistic. An
-  output that drives nothing in the block gets 0 as its maximum and minimum
-  delay, and an input that no timed path reaches 30% of the period and the
-  block's minimum input delay.
-  The store buffer's line filter, which the flow merges into its unit, keeps
-  the interim budget.
+- Each unit and child SDC refers its delays to a clock sink of the unit's
+  own tree, which stands for a block clock tree balanced across the units
+  (implementation guide, Port budgets). That tree has not been built, so a
+  difference in insertion delay between two units is not covered, only the
+  skew inside the layout. The fast-corner minimum delays also apply at WC,
+  where they are earlier than WC data would arrive, so hold repair at WC is
+  pessimistic. Ports that no timed path reaches take fixed budgets, and the
+  store buffer's line filter, which the flow merges into its unit, takes the
+  interim budget on every port.
 - The layout report counts a pin as reached when a routed shape of its net on
   one of the pin's layers, or a via on its two layers, touches the pin. It
   does not check that each net's wire is one connected piece.
@@ -340,8 +336,9 @@ Timing paths known from reading
 -------------------------------
 
 Every path below lies in the present joined netlist, which meets 2.78 ns
-at the slow corner with a worst setup slack of +199.3 ps before placement, so
-each has at least that slack there. None has been timed after placement.
+at the slow corner before placement (README, Measured results), so each has
+at least the join's worst setup slack there. None has been timed after
+placement.
 
 - The LQ's valid bits of the violation, the exposed marked load, the oldest
   marked load and the hand-over offer each see ``flush_lq_tail`` through one
