@@ -168,11 +168,11 @@ of the launching flop, 32 ps for the fastest arc of DFFHQNx1 in the
 fast-corner Liberty, less a hold uncertainty of 20 ps. It counts no clock
 insertion delay, because the capturing flop hangs from the same balanced clock
 tree as the launching one. The uncertainty stands for the skew between the
-two sinks, which no unit layout covers because the block's clock tree across
-the units and the core has not been built. Inside the layout of the MSHR's L1
-port arbiter the skew is 13.5 ps at the fast corner
-(``make pnr UNIT=mshr_dc_arb``, ``report_clock_skew -hold``). A minimum output delay of 0 means that the
-capturing flop's hold time is covered by its own clock insertion.
+two sinks, which no unit layout covers (known issues). Inside the layout of
+the MSHR's L1 port arbiter the skew is 13.5 ps at the fast corner
+(``make pnr UNIT=mshr_dc_arb``, ``report_clock_skew -hold``). A minimum output
+delay of 0 means that the capturing flop's hold time is covered by its own
+clock insertion.
 
 Present join
 ~~~~~~~~~~~~
@@ -915,8 +915,8 @@ example ``--synth-dir <folder>`` for the results of another ``make synth``,
 
 The joined netlist does not fit Verilator as it stands. A Verilator lint of
 the testbench around a 420,000-cell netlist with the platform's cell models
-does not finish within 20 minutes, and Verilator takes about 5.7 KB a gate of plain
-logic, so the block's 2.7 million or so gates and flops do not fit in one
+does not finish within 20 minutes, and Verilator takes about 5.7 KB a gate of
+plain logic, so the block's 2.7 million or so gates and flops do not fit in one
 Verilator process on these machines. The script therefore first turns the
 netlist into plain logic. Yosys reads the slow-corner RVT Liberty files with
 their logic functions, so that every cell becomes a few gates or a flop,
