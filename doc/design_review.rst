@@ -2,17 +2,18 @@ Design review
 =============
 
 The microarchitecture was reviewed before design work by reviewers who had no
-part in it and who worked concrete failing cases through it (rows 1 to 17).
-Later changes to the architecture had the same review: the held comparator
-operands and the store buffer's tag filter (rows 18 and 19), the fill port's
-bound (rows 20 to 24), the early store match, the store buffer's probe offer
-and the predictor's in-pipe training (rows 25 and 26), the parking of
-predicted loads, the way predictor, the store buffer's second tag-probe offer,
-the write gate's hold of a snooped set pair and the atomic's merge read past
-an urgent fill port (rows 36 to 51), and, from the documents alone, the way
-predictor's rule that lets buffered work take the macro ahead of the pipe's
-read (rows 52 to 55). Rows 27 to 35 and 56 are faults of the design that the
-reviews did not show. Each row gives the failing case, its severity, the fix
+part in it and who worked concrete failing cases through it (rows 1 to 13, and
+rows 14 to 17 from a second reading of the same material). Rows 18 to 26 and
+36 to 55 come from reviews of later changes to the architecture: the held
+comparator operands and the store buffer's tag filter (rows 18 and 19), the
+fill port's bound (rows 20 to 24), the early store match, the store buffer's
+probe offer and the predictor's in-pipe training (rows 25 and 26), the parking
+of predicted loads, the way predictor, the store buffer's second tag-probe
+offer, the write gate's hold of a snooped set pair and the atomic's merge read
+past an urgent fill port (rows 36 to 51), and, from the documents alone, the
+way predictor's rule that lets buffered work take the macro ahead of the
+pipe's read (rows 52 to 55). Rows 27 to 35 and 56 are faults of the design
+that the reviews did not show. Each row gives the failing case, its severity, the fix
 in the design or the reason for none, the test, run or proof that covers it,
 and its status. Every test named below is run by ``make test``, every proof by
 ``make formal`` or, where it runs past CI's limit, by ``make formal-long``
