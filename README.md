@@ -202,10 +202,12 @@ because Spike in this package traps on misaligned accesses.
 `make synth` synthesizes the block on ASAP7 unit by unit and joins the unit
 netlists. The present join takes nine units and the top from one whole
 `make synth` of the RTL of e829950, the L1 from a run of its own
-(`SYNTH_UNITS=dcache make synth`) on the RTL of 1b62adf, which changed only the
-L1's way predictor and lookup stage, and the atomics unit from
-`SYNTH_UNITS=amo make synth` on the RTL of 365345c, which changed only the
-atomics unit's busy flag. It meets 2.78 ns at the slow corner
+(`SYNTH_UNITS=dcache make synth`) on the RTL of 1b62adf and the atomics unit
+from `SYNTH_UNITS=amo make synth` on the RTL of 365345c. Each unit's RTL in
+those runs is its RTL in the present tree, because the RTL of 1b62adf differs
+from that of e829950 only in the L1 (its way predictor and lookup stage), and
+that of 365345c, the present RTL, differs from 1b62adf only in the atomics
+unit's busy flag and its checker. The join meets 2.78 ns at the slow corner
 before placement (see Measured results). Its worst hold slack before placement
 is -5.4 ps (the timing step of `make synth` with the present block SDC), on the
 CSR inputs `satp_asid` that go straight to the DTLB's flops. The block is timed
