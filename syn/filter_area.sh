@@ -121,11 +121,14 @@ done
 # Hold each filter below the comparators whose search it gates
 # The comparators hold no flops of their own, so a filter's flops are held below the line
 # address bits that the comparators read from the entries.
+checked=0
 check_below() {
   local filter=$1 match=$2 slots=$3 label=$4
   if [[ ! $filter =~ $only ]] && [[ ! $match =~ $only ]]; then
+    echo "filter_area: $label filter not checked, FILTER_AREA_ONLY='$only' selects neither $filter nor $match"
     return 0
   fi
+  checked=$((checked + 1))
   if [ -z "${cells_of[$filter]:-}" ] || [ -z "${cells_of[$match]:-}" ]; then
     echo "filter_area: FAILED, the $label filter and its comparators were not both synthesized"
     return 1
@@ -146,4 +149,10 @@ check_below() {
 }
 check_below lq_filter lq_line_match "$lq_slots" LQ || status=1
 check_below sb_filter sb_line_match "$sb_entries" "store buffer" || status=1
+
+# Fail a selection that leaves nothing to compare
+if [ "$checked" -eq 0 ]; then
+  echo "filter_area: FAILED, FILTER_AREA_ONLY='$only' selects no filter to check"
+  exit 1
+fi
 exit $status
