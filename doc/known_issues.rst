@@ -303,8 +303,9 @@ Mutants
 - Row 63 survives ``litmus_corr`` and is proved equivalent only with the
   out-of-range reads of its extra loop pass taken as zero (``setundef -zero``
   in its SymbiYosys miter), which is how the language's X acts in that
-  condition. The miter holds both copies of the exposure picks
-  (``flg_lq_expose``) at the default LQ size, with the overlaps from the
+  condition. The miter (``flg_lq_mark_miter`` in ``row63_lq_mark.sby``, named
+  after the LQ marks that hold the picks) holds both copies of the exposure
+  picks (``flg_lq_expose``) at the default LQ size, with the overlaps from the
   compare modules as free inputs, and assumes that they power up in the same
   state, with reset in the first cycle. ``make mutants`` reruns the proof.
   No other row changes that file, so it has no control row to run against
