@@ -1072,9 +1072,7 @@ The largest jobs of the same run, from ``scripts/ci_times.py``:
 
 The mutant rows take almost half of the CPU time. Each row Verilates the whole
 top again and runs its test at ``-O0``. The two largest cover proofs keep
-their engines, because another SMT solver gained nothing (``sb_cover`` took
-79.5 s of CPU with bitwuzla, 71.4 s with yices and 158.6 s with boolector).
-Mutant row 63 is proved by a SymbiYosys miter of ``flg_lq_expose``, the
-exposure picks inside ``flg_lq_mark`` (about 30 s of CPU), because an eqy proof
-of the file with its split comparators did not get past the partition step in
-40 minutes.
+their engines, because no other SMT solver of SymbiYosys is markedly faster on
+them. Mutant row 63 is proved by a SymbiYosys miter of ``flg_lq_expose``, the
+exposure picks inside ``flg_lq_mark`` (about 30 s of CPU), because eqy does not
+finish partitioning the marks with their split comparators within CI's time.

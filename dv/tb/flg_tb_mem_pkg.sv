@@ -215,8 +215,8 @@ package flg_tb_mem_pkg;
     endfunction
   endclass
 
-  // Check the PMP model on cases worked by hand from the privileged specification,
-  // returning the number of cases it gets wrong
+  // Check the PMP model on fixed cases whose results follow from the privileged
+  // specification, returning the number of cases it gets wrong
   function automatic int pmp_self_test();
     flg_pmp_model pmp;
     int wrong;
