@@ -13,23 +13,27 @@ Targets that are missed or not measured
   1,350 s at a load of 12 to 22, which ``make synth`` flags against its
   20-minute limit.
 - The port budgets of ``syn/constraint.sdc`` (20% to 40% of the period by
-  port group) are the block's assumptions about the core, the L2 TLB and the
-  cluster interface, not figures taken from them.
+  port group), against which ``make synth`` times the join, are the block's
+  assumptions about the core, the L2 TLB and the cluster interface, not
+  figures taken from them, because those are testbench models without timing.
+- The mutant target of at most two waived survivors is missed. ``make mutants``
+  passes with two waivers (rows 28 and 71, each proved only in part), but
+  row 53 survives its test and is neither killed nor proved equivalent, which
+  makes a third unresolved row. It is held out of ``make mutants`` in
+  ``dv/mutants/pending_rows.txt`` and runs only in ``make mutants-all`` (see
+  Mutants). The best figure is that of ``make mutants`` in the ``.ci/run`` of
+  1b030e7: 63 rows killed, 9 proved equivalent and 2 waived.
 - The unit runs of ``make synth`` keep each unit's default parameters, which
   equal the values of the default build, and pass only ``PIPE_INDEX`` to the
   load pipes. The join checks the direction and width of every pin, so a
   parameter that changes no port width (for example a PMA region) could differ
   between the top and a unit without a failure.
-- The LQ's line filter (7,156 cells) is below the LQ line comparators that it
-  gates (20,320 cells) in ``make area``, but it holds 100 flops for the
-  comparators' lookup operand where the comparators hold none, so
-  ``make area`` reports the flop comparison as a miss.
 - Each way predictor's 16-entry update buffer makes it about 30,000 cells
-  with 2,312 flops in the present join (implementation guide, Synthesis).
-  With fewer entries and without the rule that lets buffered work take the
-  macro ahead of the pipe's read, the buffer drops updates on the L1-resident
-  trace, which then misses its figure. A smaller buffer with that rule has not
-  been measured.
+  with 2,312 flops in the area table of ``make synth`` for the present join
+  (implementation guide, Synthesis). With fewer entries and without the rule
+  that lets buffered work take the macro ahead of the pipe's read, the buffer
+  drops updates on the L1-resident trace, which then misses its figure. A
+  smaller buffer with that rule has not been measured.
 - 15 unit and child configs have a layout signed off on the present netlists
   and SDCs (README, Layout results). 31 more met timing, routing and DRC
   against the SDCs of the join of 9f9d2ef, but their results are no longer
@@ -56,9 +60,10 @@ Targets that are missed or not measured
   (implementation guide, Port constraints) is a budget for the skew between
   the launching and the capturing sinks, not a figure of a clock tree,
   because the block's tree across the units and the core has not been
-  built. Before placement the joined netlist has a hold
-  slack of -5.4 ps from ``satp_asid`` straight into the DTLB's flops, which
-  the flow's hold repair of a layout pads, and the DTLB has no layout.
+  built. Before placement the joined netlist has a hold slack of -5.4 ps
+  (the timing step of ``make synth``) from ``satp_asid`` straight into the
+  DTLB's flops, which the flow's hold repair of a layout pads, and the DTLB
+  has no layout.
 - The forwarding unit (``sq_stlf``) cannot be laid out on these machines,
   even at the smallest build, because its 8,192 store-buffer line-data pins
   do not shrink with the SQ.
@@ -75,8 +80,10 @@ Targets that are missed or not measured
   parasitics.
 - ``make unit-synth`` of the LQ and the SQ at the smallest build writes the
   netlist and then stops in its own timing step, because the SDC's search
-  for a reference clock sink finds none in plain OpenSTA. The cause has not
-  been looked into.
+  for a reference clock sink finds none in plain OpenSTA. The cause of the
+  empty search has not been traced, because ``make unit-synth`` is outside CI
+  and the release checks, which time the LQ and the SQ in the join of
+  ``make synth`` instead.
 - Each unit and child SDC refers its delays to a clock sink of the unit's
   own tree, which stands for a block clock tree balanced across the units
   (implementation guide, Port budgets). That tree has not been built, so a
@@ -89,12 +96,13 @@ Targets that are missed or not measured
 - The layout report counts a pin as reached when a routed shape of its net on
   one of the pin's layers, or a via on its two layers, touches the pin. It
   does not check that each net's wire is one connected piece.
-- The whole netlist of the present join has not been simulated, nor has its
-  atomics unit's netlist. Its L1 netlist passes ``latency`` in place of its
-  RTL and leaves reset from X alone (README, Measured results). The other
-  units and the top have the same cells as the joined netlist of 9f9d2ef,
-  which passes ``latency`` in Verilator and whose unit netlists each leave
-  reset from X, and as the joined netlist of the ``make synth`` of e829950,
+- ``make netlist-sim`` has not been run on the whole netlist of the present
+  join, nor on its atomics unit's netlist, so neither has been simulated. The
+  join's L1 netlist passes ``latency`` in place of its RTL and leaves reset
+  from X alone (README, Measured results). The other units and the top have
+  the same cells as the joined netlist of 9f9d2ef, which passes ``latency``
+  in Verilator and whose unit netlists each leave reset from X, and as the
+  joined netlist of the ``make synth`` of e829950,
   which leaves reset from X with all 41 control outputs of ``flg_lsu`` known
   (``make netlist-sim``). Both of those joins hold an L1 from before the way
   predictor's present buffer rule.
@@ -251,8 +259,10 @@ Formal proofs
   does. The drain proofs do not drive load fills, and ``flg_sb_drain_checker``
   allows the oldest entry 10 losses.
 - ``sb_drain_bound`` states a bound of 143 cycles on every entry's stay, with
-  the same environment as ``sb_drain_step``. It has not been run in that
-  environment and runs only in ``make formal-long``.
+  the same environment as ``sb_drain_step``. It is listed only in
+  ``make formal-long``, which has not been run on it in that environment, so
+  the bound is unproved. The two properties from which its bound is derived
+  (test plan, Formal proofs) are undecided there (above).
 - ``load_value`` and ``stlf_select`` drive split stores and a store
   resolving in the load's TLB stage, but ``load_value`` covers no split loads,
   atomics, uncached data or PMP rules and uses 4 of the 16 store-buffer
@@ -269,7 +279,10 @@ Formal proofs
 - ``dcache_write_owned`` assumes that a state write taking E or M away comes
   two cycles after a tag probe of its set pair, and never on a line the
   atomics hold locked. This has not been checked against the snoop and
-  miss-handling units.
+  miss-handling units, because the proof's wrapper holds the L1 alone and no
+  checker asserts that timing. In every test the L1 checker asserts only that
+  a store write never lands in the cycle in which a state write takes its
+  line out of E or M (``a_write_meets_state_owned``).
 - ``lq_replay`` does not cover MSHR-full, hand-over and uncached waits or split
   loads, and no cover reaches a starved pick.
 - ``line_tag_filter_search`` proves the LQ's tag filter at 4 slots with 9-bit
@@ -327,7 +340,8 @@ Mutants
   ``dv/mutants/pending_rows.txt``. Its test ``figure_resident`` takes no
   merge read, and the other tests that the row's listing names pass with the
   mutant, because a held merge read still goes out once its wait turns it
-  urgent. It needs a test that bounds the merge wait.
+  urgent. It needs a test that bounds the merge wait. Until it has one, the
+  mutant target is missed (see Targets that are missed or not measured).
 - No row lies on the held-operand lines of ``flg_line_tag_filter`` (the
   held line's load and the operand select), because they carry no operator
   of the draw's fixed list. Rows 86 and 87, drawn from that file, lie on its
@@ -337,9 +351,9 @@ Timing paths known from reading
 -------------------------------
 
 Every path below lies in the present joined netlist, which meets 2.78 ns
-at the slow corner before placement (README, Measured results), so each has
-at least the join's worst setup slack there. None has been timed after
-placement.
+at the slow corner before placement in the timing step of ``make synth``
+(README, Measured results), so each has at least the join's worst setup slack
+there. None has been timed after placement.
 
 - The LQ's valid bits of the violation, the exposed marked load, the oldest
   marked load and the hand-over offer each see ``flush_lq_tail`` through one
@@ -373,8 +387,10 @@ Limits of the atomics and the load marks
   upgrade passes the filter as a snoop's does, and ``evt_lq_full_search``
   counts only the searches for snoops.
 - The read-read exposure check compares both parts of a completed split load
-  with both parts of a load in WB. Its cost in area and timing has not been
-  measured.
+  with both parts of a load in WB. The whole compare (``flg_lq_expose_match``)
+  is laid out and timed (``make pnr UNIT=lq_expose_match``, README, Layout
+  results), but the share of the second parts in its area and timing is not
+  measured, because no build leaves them out.
 - A load is marked two cycles after the line state write that takes its line
   away, because loss notices leave the miss handling from registers and the LQ
   registers them again before its search.
@@ -421,9 +437,10 @@ Measured weaknesses
   takes the resident trace far below 1.8 loads per cycle.
 - The store streaming figure counts busy MSHRs, and a store's MSHR stays busy
   while it holds the grant acknowledgement for the entry that drains first.
-- ``figure_resident`` issues the oldest ready load first. Its trace has not
-  been run with the core model's random pick, which gives less than 1.8 loads
-  per cycle on an earlier version of the trace.
+- ``figure_resident`` and its seeds issue the oldest ready load first
+  (``full_issue=1``), so the loads-per-cycle figure holds for that pick only.
+  No test runs the trace with the core model's random pick, which gives less
+  than 1.8 loads per cycle on an earlier version of the trace.
 - A load that loses its bank in the AG stage is retried in the next cycle,
   which costs a little of the resident trace's loads per cycle.
 - The dependence predictor drops a training whose SSIT writes find the
@@ -435,15 +452,26 @@ Measured weaknesses
   shares. Lines in one aligned 256 KiB block never share a tag, but lines
   further apart can (line addresses that differ in bits 0 and 12 only, or only
   in bits 24 and up, always do), so a working set spread over many such blocks
-  passes more false searches than the workloads of the test list show.
+  passes more false searches than the workloads of the test list show. No
+  test spreads its lines over many such blocks, so ``figure_snoop_filter``
+  (README, Measured results) does not measure these searches.
 - At the store buffer's 16 entries the filter with its held operand is only a
-  little below the comparators that it gates in ``make filter-area`` (README,
-  Measured results).
-- ``make filter-area`` compares a filter's flops (its held operands) against
-  the line-address bits that the comparators read from the entries, because
-  the comparators hold no flop of their own. The 18 flops that hold a
-  resolving store's word offset, byte mask and SQ position sit in
-  ``flg_lq_ordering`` and are not counted there.
+  little below the comparators that it gates. ``make filter-area`` gives 50
+  flops, 887 cells and 120.6 um2 for the filter against 1,169 cells and
+  155.3 um2 for the comparators, which read 800 line-address bits.
+- The LQ's line filter holds 100 flops for its comparators' lookup operands,
+  and the LQ line comparators hold none. The area step of ``make synth`` and
+  ``make area`` (``scripts/area_report.py``) prints the filter of the present
+  join (7,156 cells) and its two comparator instances (10,160 cells each,
+  20,320 for both). It prints the flop comparison as ``MISS`` and the cell
+  comparison as below, and neither line fails either target. The check is
+  ``make filter-area`` (``syn/filter_area.sh``), which synthesizes the filter
+  and the comparators each alone at 144 line slots and 2 lookups (7,441 cells
+  against 20,191). It compares the filter's flops against the 7,200
+  line-address bits that the comparators read from the LQ entries, and fails
+  unless the filter is below the comparators in flops, cells and area. The 18
+  flops that hold a resolving store's word offset, byte mask and SQ position
+  sit in ``flg_lq_ordering`` and are counted by neither target.
 - The way predictor's 16-entry update buffer drops an update only when it is
   full. Predictions stay correct, only their accuracy falls. No test counts
   the drops, because the buffer's drop flag reaches no event or checker.
@@ -459,8 +487,8 @@ Measured weaknesses
   replays 0.14 times per load (217 of 1,498). The copies reuse one load PC and
   one store PC, and once a round's load meets an older store of the same PCs,
   every later copy load waits for the last copy store.
-- In-pipe replays add data-way reads, which leaves ``figure_way_reads``
-  close to its target of at most 1.15 reads per load.
+- In-pipe replays add data-way reads, which leaves ``figure_way_reads`` at
+  1.118 reads per load, close to its target of at most 1.15 (``make test``).
 
 - The LQ sweeps (``lq_sweep``, ``lq_sweep_snoops``, ``lq_sweep_late_data``
   and ``lq_sweep_oldest_flush``) meet their replay and re-execute coverage on
@@ -485,30 +513,37 @@ of which changes a loaded value. Rows 52, 53 and 55 are open and listed below.
 The reviews of the held comparator operands, the fill port's bound, the
 predictor's in-pipe training, the five changes above and the way predictor's
 buffer rule give these cases, which the design does not fix. Each is a row of
-the design review table with its status.
+the design review table with its status and the fix that would close it. The
+fixes of rows 22, 23 and 51 are proposed there and have not been made.
 
 - A store-buffer merge read of a held line that writes its slot in an urgent
   fill spell stops further merge reads until the port empties, so a later
   atomic in that spell can hold its line past 12 cycles. An atomic's merge
   read or write also waits while queued fill beats need its half of the
   banks. ``a_hold_bounded`` checks the hold in simulation. No test reaches
-  the case (see Failing tests, and design review, row 20).
+  the case (see Failing tests, and design review, row 20). The fix that the
+  row gives would not close the case for an atomic that starts inside the
+  window of an LR to its own line.
 - While both pipes read in every cycle, a way predictor's buffer sits at 7
   entries, so every fill or training takes one or two of the pipe's reads
   for the buffer's write and fetch, and both predictors take every update.
   A load whose read was taken is predicted only from the buffer, and if it
   hits in another way it takes 5 cycles and cancels the next load of its
   pipe. Loads beside a miss stream lose throughput to this (design review,
-  row 52). No test counts those loads.
+  row 52), and no target of the requirements sets loads per cycle beside a
+  miss stream. No test counts those loads.
 - A buffered write of a load's own set takes that load's read and retires the
-  entry, so the load is not predicted (row 53).
+  entry, so the load is not predicted (row 53). Keeping the prediction would
+  put a set compare ahead of the macro's write enable. Only the prediction is
+  lost, and no test covers the case.
 - Two lines of one set with the same partial tag make loads of one of them
   mispredict and train in every round, and pipe 0's training is taken
   first, so a line on pipe 1 can go untrained for as long as the loop runs
-  (row 55).
+  (row 55). Loaded values are not affected, and no test covers the case.
 - An urgent spell has no length bound while the port has not lost a cycle, so
   a store merge read can wait past the 41-cycle window that the store-buffer
-  drain proofs assume (row 22).
+  drain proofs assume (row 22). No test measures the wait, and the drain
+  proofs model a merge read taken within 2 cycles.
 - Once a store-buffer merge write has used its slot in an urgent spell, the
   flag that stops later merge reads clears only when the fill port empties.
   Misses of the same hart that keep one response beat a cycle arriving keep
@@ -517,17 +552,23 @@ the design review table with its status.
   acknowledgement expires after 64 cycles, loses the line to another hart,
   and repeats this on every grant in the spell. Its losses are then not
   bounded by 10, and its drain waits for the hart's misses to stop (row 51).
+  ``sb_drain_fill_stream`` and its second seed see no loss of an oldest
+  store's line, but the ports do not show whether the case was met (see
+  Failing tests).
 - At 16 MSHRs with snoop reads at their highest rate, the fill and the
   64-cycle hold take up to 122 of the 128 cycles, so a snoop response that
   starts at an acknowledgement's release can push the acknowledgement past
-  128 cycles under the L2's 2-cycle transfer premise (row 23).
+  128 cycles under the L2's 2-cycle transfer premise (row 23). No test runs
+  dense snoops with snoop response backpressure at 16 MSHRs.
 - An SC or AMO resolving over a younger load trains the dependence predictor
   with the store set of whatever store last used its SQ entry. Only timing is
-  affected (row 25).
+  affected (row 25), and no test or checker detects such a training.
 - The LQ filter's pass signal lies in series with the line comparators on
   the path from ``flush_sq_tail``. It meets 2.78 ns in the join before
-  placement, but the whole path has not been timed in one placed netlist
-  (row 18).
+  placement (``make synth``), and an estimate from the filter and the
+  comparators synthesized alone leaves about +460 ps on it at the slow
+  corner. The whole path has not been timed in one placed netlist, because
+  the block is laid out unit by unit (row 18).
 - A skipped lookup leaves a filter's held operand at its value from before
   reset until the first lookup that the filter passes, so ``a_operand_held``
   would compare unknown values in a four-state simulator. The held value is
@@ -582,7 +623,9 @@ Verification gaps
 - Spike in the ``spike`` package traps on misaligned accesses, so
   ``program_misaligned`` is traced in QEMU's user-mode emulator. Spike keeps an
   LR reservation across the same hart's own plain store.
-- Only the default store-buffer size (``SB_ENTRIES`` of 16) is simulated.
+- Only the default store-buffer size (``SB_ENTRIES`` of 16) is simulated,
+  because the requirements fix the store buffer at 16 entries and give it no
+  range to test.
 - The LQ replay proof (``lq_replay``) ties the park ports off, so parked
   loads are checked in simulation only.
 - The ports do not show which store-buffer entry takes a store, so
@@ -605,8 +648,9 @@ Verification gaps
   but does not check which iterations met the window. ``inval_window`` checks
   the window on one hart, and its other agent changes no byte, so its value
   check cannot see a stale value. It checks the mark and flush rules instead.
-- The flushed-miss and hand-over tests run at 4 and 16 MSHRs. The formal size
-  of 2 MSHRs is not simulated.
+- The flushed-miss and hand-over tests run at 4 and 16 MSHRs, the ends of the
+  MSHR range that the builds test. The formal size of 2 MSHRs lies below that
+  range and is not simulated.
 - The bound checkers, which hold the concurrent assertions, are not read by
   ``make elab``, because Yosys does not take concurrent assertions.
 - A file with a Verible syntax error passes the format check of ``make
