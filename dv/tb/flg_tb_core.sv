@@ -1387,6 +1387,15 @@ module flg_tb_core
         error("pipe 1 won a bank conflict against a different set");
       if (latency_count[10] > 0 && latency_max[10] != 4) error("pipe 0 did not share its row");
       if (latency_count[11] > 0 && latency_max[11] != 4) error("pipe 1 did not share its row");
+
+      // Six of the twelve rounds put two loads of one bank in different sets on both pipes, and
+      // the test's seed issues all six pairs together. Ask for four, to leave room for two pairs
+      // that a stall splits apart.
+      if (latency_count[9] < 4)
+        error($sformatf(
+              "%0d bank-conflict pairs issued in one cycle, fewer than 4, so pipe 1 of a bank conflict was not measured",
+              latency_count[9]
+              ));
     end
     if (env.knobs.test == "store_load_distance") begin
       $display("core: %0d store and load pairs, %0d at distance %0d on pipe %0d with data %0s",
