@@ -966,6 +966,18 @@ module flg_tb_top
                     window_reads,
                     window_loads
                     ));
+
+        // Check the timed part ran without mispredicts or SQ stalls
+        if (window_mispredicts != 0)
+          env.error(
+              $sformatf(
+              "%0d way mispredicts in the timed part of the L1-resident trace", window_mispredicts
+              ));
+        if (core.window_sq_full != 0)
+          env.error($sformatf(
+                    "dispatch held by a full SQ in %0d cycles of the timed part of the L1-resident trace",
+                    core.window_sq_full
+                    ));
       end
       "streaming": begin
         $display(
