@@ -568,6 +568,15 @@
                offset_wb_meets, offset_near_meets);
       if (offset_near_meets == 0)
         env.error("no load met an older store at its page offset in another page, so the scenario was not exercised");
+
+      // Hold the early match to at most 2% of loads
+      if (loads_completed == 0) env.error("no load completed, so replays per load were not measured");
+      else if (offset_replays * 100 > loads_completed * 2)
+        env.error($sformatf(
+                  "%0d replays from the early store match at equal page offsets in other pages for %0d loads, more than 2%%",
+                  offset_replays,
+                  loads_completed
+                  ));
     end
 
     // Predictor clears: by a write to lsuctrl, then every 1,024 cycles
