@@ -405,7 +405,7 @@ Limits of the split path and forwarding
   page. ``figure_page_offsets`` counts such loads (README, Measured results),
   an upper bound because a load that replayed for another reason in the same
   pass is counted too. The match stays on the page offset while that figure is
-  below 2%. For a load in the WB stage the same match trains the dependence
+  at most 2%, and the test fails above it. For a load in the WB stage the same match trains the dependence
   predictor, so such a load can also be tied to an unrelated store until the
   next clear.
 

@@ -84,7 +84,10 @@ Top-level tests
      - Issue-to-writeback latency of a predicted hit (target 4), a way
        mispredict (target 5) and a forwarded load (target 4), and of two loads
        to one bank. ``latency`` fails unless every load of each of the three
-       kinds takes exactly its target.
+       kinds takes exactly its target. ``bank_pairs`` fails when fewer than 4
+       of its 6 pairs of loads to one bank issue in one cycle, or when the
+       pipe-1 load of a pair that lost its bank conflict takes 4 cycles or
+       fewer.
    * - ``mispredict_forward``, ``mispredict_fault``
      - A way mispredict followed on the same pipe by a fully forwarded or a
        faulting load.
@@ -261,6 +264,10 @@ Top-level tests
        data-way reads, ``figure_streaming`` on misses outstanding, and ``figure_snoop_filter``
        and ``figure_snoop_filter_dropped`` on full searches. The L1 unit bench
        fails its streaming phase under 14 misses outstanding at 16 MSHRs.
+       Every draw of the L1-resident trace also fails on a way mispredict or
+       on a dispatch cycle held by a full SQ in its timed window, and
+       ``figure_page_offsets`` fails when more than 2% of its loads replay
+       for the early store match at equal page offsets.
        The L1-resident trace of ``figure_resident`` runs over 256 lines
        (16 KiB, four whole data pages). Its first 3,000 operations warm the
        lines and are not timed, and the next 6,000 are timed. It issues

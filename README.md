@@ -170,8 +170,8 @@ because Spike in this package traps on misaligned accesses.
 | Load-to-use latency, way-predicted hit | 4 cycles | 4 | `make test` (test `latency`) |
 | Load-to-use latency, way mispredict | 5 cycles | 5 | `make test` (test `latency`) |
 | Load-to-use latency, forwarded load | 4 cycles | 4 | `make test` (test `latency`) |
-| Load-to-use latency, pipe 1 of a bank conflict | none | 5, printed only. For pipe 1 the test asserts only that a pair of loads issued in one cycle and that no pipe-1 load that lost a bank conflict took 4 cycles or fewer, so it also passes when no pipe-1 load loses a bank conflict | `make test` (test `bank_pairs`) |
-| Loads per cycle, L1-resident trace (256 lines or 16 KiB warmed by its first 3,000 operations, 8-byte loads to random lines and banks, an 8-byte store every fifth operation, three dispatches a cycle, commits of up to three loads and three stores a cycle, oldest ready load first), each of 16 draws | at least 1.8 on every draw | 1.850 to 1.875 over 16 draws: 1.854 to 1.871 on eight seeds of the Sv39 trace (6,000 timed operations, `figure_resident` 1.868 over 2,569 timed cycles), 1.850 to 1.875 on eight seeds of 256 lines packed upward from 128 MiB in bare mode with line i moved up by (i mod 3) MiB (9,000 timed operations). Each test asserts at least 1.8 loads per cycle and at most 1.15 data-way reads per load in its timed window. The window's way mispredicts and cycles of dispatch held by a full SQ are printed only, and both are 0 on every draw | `make test` (tests `figure_resident`, `figure_resident_seed2` to `_seed8`, `figure_resident_bare_seed1` to `_seed8`) |
+| Load-to-use latency, pipe 1 of a bank conflict | none | 5, on 6 bank-conflict pairs issued in one cycle. The test fails on fewer than 4 such pairs and on a pipe-1 load that lost its bank conflict in 4 cycles or fewer | `make test` (test `bank_pairs`) |
+| Loads per cycle, L1-resident trace (256 lines or 16 KiB warmed by its first 3,000 operations, 8-byte loads to random lines and banks, an 8-byte store every fifth operation, three dispatches a cycle, commits of up to three loads and three stores a cycle, oldest ready load first), each of 16 draws | at least 1.8 on every draw | 1.850 to 1.875 over 16 draws: 1.854 to 1.871 on eight seeds of the Sv39 trace (6,000 timed operations, `figure_resident` 1.868 over 2,569 timed cycles), 1.850 to 1.875 on eight seeds of 256 lines packed upward from 128 MiB in bare mode with line i moved up by (i mod 3) MiB (9,000 timed operations). Each test asserts at least 1.8 loads per cycle and at most 1.15 data-way reads per load in its timed window. Each also fails on a way mispredict or a cycle of dispatch held by a full SQ in its timed window, and none occurred on any draw | `make test` (tests `figure_resident`, `figure_resident_seed2` to `_seed8`, `figure_resident_bare_seed1` to `_seed8`) |
 | Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.118 | `make test` (test `figure_way_reads`) |
 | Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.79 | `make test` (test `figure_streaming`) |
 | Misses outstanding, same workload on the L1 and miss-handling unit | at least 14 | 14.61 | `make test` (unit suite `unit_l1`) |
@@ -186,7 +186,7 @@ because Spike in this package traps on misaligned accesses.
 | Cycles in which a comparator bank's lookup operand changed, against its full searches and against the changes of the lookup line itself (what the comparators would see without the held operand) | none, and no change in a cycle whose lookup the filter skipped | `figure_snoop_filter`: LQ loss bank 66 changes for 67 searches (492 line changes), LQ store-address bank 53 for 53 (353), store buffer 2 for 2 (1,620). `figure_sb_filter`: 96 for 96 (411), 182 for 255 (816), 1 for 1 (1,585). `filter_races`: 136 for 154 (154), 908 for 1,126 (1,122), 80 for 95 (539) | `make test` (tests `figure_snoop_filter`, `figure_sb_filter`, `filter_races`) |
 | Ordering flushes per 1,000 loads behind a slow store producer, predictor on and off | none | 0 and 7.5 | `make test` (tests `figure_slow_producer`, `figure_slow_producer_mdp_off`) |
 | Replays per load behind a slow store producer, predictor on and off | none (the check `figure_slow_producer_ratio` asks for on at most a tenth of off) | 0.122 and 1.291 over 400 rounds | `make test` (same tests) |
-| Replays per load from the early store match at equal page offsets in other pages, page-aligned copies and a stack frame copied to the heap | none | 0.7% (9 of 1,353 loads), printed only. For this figure the test asserts only that some load met an older store at its page offset in another page. The 2% under which the design keeps the match on the page offset (see the known issues) is not checked | `make test` (test `figure_page_offsets`) |
+| Replays per load from the early store match at equal page offsets in other pages, page-aligned copies and a stack frame copied to the heap | none (the design keeps the match on the page offset while this is at most 2%, see the known issues) | 0.7% (9 of 1,353 loads). The test fails above 2% and when no load met an older store at its page offset in another page | `make test` (test `figure_page_offsets`) |
 | SSIT macro area, three 256x64 macros | none | 2,063.9 um2, the macro area of `u_mdp` in the area table, from the slow-corner Liberty area of 687.971 um2 a macro. The LEF outline of each macro is 16.72 by 42.0 um, which gives 2,106.7 um2 for the three | `make synth` (area table, also printed by `make area`) |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
