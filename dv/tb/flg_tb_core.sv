@@ -1371,8 +1371,6 @@ module flg_tb_core
       if (latency_count[3] == 0) error("no load was forwarded");
       else if (latency_min[3] != 4 || latency_max[3] != 4)
         error("forwarded load latency is not 4 cycles");
-      if (latency_count[3] == 0 || latency_min[3] != 4 || latency_max[3] != 4)
-        error("forwarded latency is not 4 cycles");
     end
     if (env.knobs.test == "bank_pairs") begin
       print_latency("pipe 0 of a bank conflict", 8, 4);
