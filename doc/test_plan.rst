@@ -84,10 +84,11 @@ Top-level tests
      - Issue-to-writeback latency of a predicted hit (target 4), a way
        mispredict (target 5) and a forwarded load (target 4), and of two loads
        to one bank. ``latency`` fails unless every load of each of the three
-       kinds takes exactly its target. ``bank_pairs`` fails when fewer than 4
-       of its 6 pairs of loads to one bank issue in one cycle, or when the
-       pipe-1 load of a pair that lost its bank conflict takes 4 cycles or
-       fewer.
+       kinds takes exactly its target. ``bank_pairs`` has 6 pairs of loads to
+       one bank in different sets and 6 pairs of loads to one address, and
+       fails when fewer than 4 pairs of either kind issue in one cycle. It also
+       fails when the pipe-1 load of a pair that lost its bank conflict takes
+       4 cycles or fewer, or when any other load of a pair takes longer than 4.
    * - ``mispredict_forward``, ``mispredict_fault``
      - A way mispredict followed on the same pipe by a fully forwarded or a
        faulting load.

@@ -1387,12 +1387,28 @@ module flg_tb_core
       if (latency_count[11] > 0 && latency_max[11] != 4) error("pipe 1 did not share its row");
 
       // Six of the twelve rounds put two loads of one bank in different sets on both pipes, and
-      // the test's seed issues all six pairs together. Ask for four, to leave room for two pairs
-      // that a stall splits apart.
+      // the other six put one address on both pipes. A load is measured only when its
+      // pair issues in one cycle, and the test's seed issues all twelve pairs together. Ask for
+      // four of each kind, to leave room for two pairs of each that a stall splits apart.
+      if (latency_count[8] < 4)
+        error($sformatf(
+              "%0d bank-conflict pairs issued in one cycle, fewer than 4, so pipe 0 of a bank conflict was not measured",
+              latency_count[8]
+              ));
       if (latency_count[9] < 4)
         error($sformatf(
               "%0d bank-conflict pairs issued in one cycle, fewer than 4, so pipe 1 of a bank conflict was not measured",
               latency_count[9]
+              ));
+      if (latency_count[10] < 4)
+        error($sformatf(
+              "%0d row-sharing pairs issued in one cycle, fewer than 4, so pipe 0 sharing a row was not measured",
+              latency_count[10]
+              ));
+      if (latency_count[11] < 4)
+        error($sformatf(
+              "%0d row-sharing pairs issued in one cycle, fewer than 4, so pipe 1 sharing a row was not measured",
+              latency_count[11]
               ));
     end
     if (env.knobs.test == "store_load_distance") begin
