@@ -1074,5 +1074,7 @@ The mutant rows take almost half of the CPU time. Each row Verilates the whole
 top again and runs its test at ``-O0``. The two largest cover proofs keep
 their engines, because no other SMT solver of SymbiYosys is markedly faster on
 them. Mutant row 63 is proved by a SymbiYosys miter of ``flg_lq_expose``, the
-exposure picks inside ``flg_lq_mark`` (about 30 s of CPU), because eqy does not
-finish partitioning the marks with their split comparators within CI's time.
+exposure picks inside ``flg_lq_mark``, because eqy does not finish partitioning
+the marks with their split comparators within CI's time. The miter takes about
+12 s of CPU in ``python3 scripts/mutants.py prove --id 63 --proof
+dv/mutants/proofs/row63_lq_mark.sby``, the proof that ``make mutants`` reruns.
