@@ -1622,7 +1622,7 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
      - Every store-buffer entry leaves the buffer within 143 cycles of its
        allocation.
      - ``flg_sb``, 4 entries
-     - Unbounded, abc pdr (``make formal-long``), undecided
+     - Unbounded, abc pdr (``make formal-long``), not run
      - ``flg_sb_drain_checker``, which bounds the oldest entry's progress
        instead
    * - ``sb_drain_step``
