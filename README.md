@@ -179,7 +179,7 @@ because Spike in this package traps on misaligned accesses.
 | Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 23.0% (59 of 256 snoops) | `make test` (test `figure_snoop_filter`) |
 | Full LQ searches per snoop, snoops to lines no load reads | at most 25% | 1.6% (5 of 317 snoops) | `make test` (test `figure_snoop_filter_dropped`) |
 | Full LQ searches per snoop, summed over every single-hart test with snoops | at most 25% | 22.8% (2,287 of 10,026 snoops over 69 tests, the known failures left out). Tests that aim snoops at lines that loads hold give up to 93.5% each (`sb_snoop_upgrade_min`), `figure_sb_filter` 26.2% | `make test` (check `figure_snoop_sum`, in the `.ci/run` of 1b030e7) |
-| LQ line filter, with its held comparator operands, against the LQ line comparators that it gates, 144 line slots and 2 lookups | filter below the comparators | 100 flops, 7,441 cells, 1,045.6 um2 against 0 flops, 20,191 cells, 2,752.3 um2 (the comparators read 7,200 line-address bits held in the LQ entries). Yosys and ABC took 12 s on the filter and 29 s on the comparators, on a loaded machine | `make filter-area` |
+| LQ line filter, with its held comparator operands, against the LQ line comparators that it gates, 144 line slots and 2 lookups | filter below the comparators | 100 flops, 7,441 cells, 1,045.6 um2 against 0 flops, 20,191 cells, 2,752.3 um2 (the comparators read 7,200 line-address bits held in the LQ entries). In a run on the RTL of f47a113, Yosys and ABC took 4 s of wall clock on the filter and 7 s on the comparators, with a load average of about 9 on 8 cores | `make filter-area` |
 | Store buffer line filter, with its held comparator operand, against the same comparators at 16 line slots and 1 lookup | filter below the comparators | 50 flops, 887 cells, 120.6 um2 against 0 flops, 1,169 cells, 155.3 um2 | `make filter-area` |
 | Full store buffer searches per snoop, stores to 12 lines and snoops to other lines | none (the test's bound from the filter's tags is 0.022) | 0.003 (1 search for 363 snoops) | `make test` (test `figure_sb_filter`) |
 | Full store buffer searches per snoop, 30% of snoops to the 12 stored lines | none (bound 0.300) | 0.066 | `make test` (test `sb_filter_held`) |
