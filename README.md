@@ -170,7 +170,7 @@ because Spike in this package traps on misaligned accesses.
 | Load-to-use latency, way-predicted hit | 4 cycles | 4 | `make test` (test `latency`) |
 | Load-to-use latency, way mispredict | 5 cycles | 5 | `make test` (test `latency`) |
 | Load-to-use latency, forwarded load | 4 cycles | 4 | `make test` (test `latency`) |
-| Load-to-use latency, pipe 1 of a bank conflict | none | 5, on 6 bank-conflict pairs issued in one cycle. The test fails on fewer than 4 such pairs and on a pipe-1 load that lost its bank conflict in 4 cycles or fewer | `make test` (test `bank_pairs`) |
+| Load-to-use latency, pipe 1 of a bank conflict | none | 5, on 6 bank-conflict pairs issued in one cycle. The test fails when fewer than 4 pairs of a kind issue in one cycle, when a pipe-1 load that lost its bank conflict takes 4 cycles or fewer, and when any other load of a pair takes longer than 4 | `make test` (test `bank_pairs`) |
 | Loads per cycle, L1-resident trace (256 lines or 16 KiB warmed by its first 3,000 operations, 8-byte loads to random lines and banks, an 8-byte store every fifth operation, three dispatches a cycle, commits of up to three loads and three stores a cycle, oldest ready load first), each of 16 draws | at least 1.8 on every draw | 1.850 to 1.875 over 16 draws: 1.854 to 1.871 on eight seeds of the Sv39 trace (6,000 timed operations, `figure_resident` 1.868 over 2,569 timed cycles), 1.850 to 1.875 on eight seeds of 256 lines packed upward from 128 MiB in bare mode with line i moved up by (i mod 3) MiB (9,000 timed operations). Each test asserts at least 1.8 loads per cycle and at most 1.15 data-way reads per load in its timed window. Each also fails on a way mispredict or a cycle of dispatch held by a full SQ in its timed window, and none occurred on any draw | `make test` (tests `figure_resident`, `figure_resident_seed2` to `_seed8`, `figure_resident_bare_seed1` to `_seed8`) |
 | Data-way reads per load, directed workloads with stores of every size | at most 1.15 | 1.118 | `make test` (test `figure_way_reads`) |
 | Misses outstanding, streaming workload (one 8-byte load to each new line, clean victims, 40-cycle L2) | at least 14 | 14.79 | `make test` (test `figure_streaming`) |
