@@ -960,19 +960,18 @@ Every step has a limit of 3,600 s (``--timeout``) and of 8 GB over all its
 processes (``--memory-limit``, sampled every second), and prints its time and
 peak memory. The Icarus compile of the whole joined netlist needs more than
 8 GB, so you raise the limit for that run
-(``NETLIST_SIM_ARGS="--only icarus --memory-limit 20"``). On the joined
-netlists of 9f9d2ef and of the ``make synth`` of e829950, which differ from
-the present join only in the L1 and the atomics unit, that compile takes about
-250 s at 11.25 GB, the Icarus simulation about 100 s at 4 GB, and the LQ's
-verilate step 6.13 GB. With the L1's netlist in place of its RTL
-(``--substitute u_dcache``) the verilate step takes 2.81 GB. The target fails on
-a missing netlist, a step that fails or reaches a limit, a wrapper port whose
-width differs from the netlist's, and a test or check that does not print its
-pass line.
+(``NETLIST_SIM_ARGS="--only icarus --memory-limit 13"``). On the present
+join that compile takes 117 s at 11.21 GB, the Icarus simulation 66 s at
+3.96 GB, and the LQ's verilate step, the largest of the Verilator run, 291 s
+at 6.13 GB. The whole Verilator run takes about 24 minutes on a machine that
+also runs layouts, and the Icarus run about 3 minutes. With the L1's
+netlist in place of its RTL (``--substitute u_dcache``) the verilate step
+takes 2.81 GB. The target fails on a missing netlist, a step that fails or
+reaches a limit, a wrapper port whose width differs from the netlist's, and a
+test or check that does not print its pass line.
 
-The netlists of the present join that have been simulated, and their
-results, are given with the README's measured results, and what has not been
-simulated is in the known issues.
+The results on the present join are given with the README's measured
+results.
 
 CI
 --

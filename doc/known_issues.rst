@@ -96,16 +96,6 @@ Targets that are missed or not measured
 - The layout report counts a pin as reached when a routed shape of its net on
   one of the pin's layers, or a via on its two layers, touches the pin. It
   does not check that each net's wire is one connected piece.
-- ``make netlist-sim`` has not been run on the whole netlist of the present
-  join, nor on its atomics unit's netlist, so neither has been simulated. The
-  join's L1 netlist passes ``latency`` in place of its RTL and leaves reset
-  from X alone (README, Measured results). The other units and the top have
-  the same cells as the joined netlist of 9f9d2ef, which passes ``latency``
-  in Verilator and whose unit netlists each leave reset from X, and as the
-  joined netlist of the ``make synth`` of e829950,
-  which leaves reset from X with all 41 control outputs of ``flg_lsu`` known
-  (``make netlist-sim``). Both of those joins hold an L1 from before the way
-  predictor's present buffer rule.
 - The netlist simulation method has limits: Verilator runs the netlist in
   two states as plain logic that Yosys made from the Liberty functions of the
   cells, not the platform's cell models, the bound checkers are left out, and

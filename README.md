@@ -195,7 +195,7 @@ because Spike in this package traps on misaligned accesses.
 | Mutants killed by their test | all but at most two waived | 63 killed, 0 unlisted survivors, 11 known survivors (9 proved equivalent in the run, 2 waived with a partial proof, rows 28 and 71), in 27.2 minutes of the `.ci/run` of 1b030e7. Row 53 is held out in `dv/mutants/pending_rows.txt`. The target is not met, because row 53 survives its test and is neither killed nor proved equivalent, which leaves three unresolved rows against the limit of two (see the known issues) | `make mutants` (row 53 in `make mutants-all`) |
 | Formal proofs of the CI list | all pass | 32 of 32 passed in the `.ci/run` of 1b030e7 (17.5 min beside the other targets, 10.4 CPU minutes) | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | +199.3 ps, TNS 0, on the path from `ld_issue_lq_index` to the tag macros' address pins, in the present join (see Synthesis results) | `make synth` |
-| Netlist simulation of the present join | one top-level test passes on the netlist, and every control output is known after reset from X | Not run on the whole joined netlist, nor on the atomics unit's netlist (see the known issues). With the L1's netlist in place of its RTL, `latency` passes (4 cycles on a predicted hit and on a forwarded load, 5 on a way mispredict), and the L1's netlist alone leaves reset from X with every control output known | `make netlist-sim` (`--only verilator --substitute u_dcache`, `--only icarus --units u_dcache`) |
+| Netlist simulation of the present join | one top-level test passes on the netlist, and every control output is known after reset from X | On the joined netlist of a `make synth` of the present RTL (run on 3b3abd4, whose area table and slacks equal the present join's), `latency` passes in Verilator (4 cycles on a predicted hit and on a forwarded load, 5 on a way mispredict), and the netlist leaves reset from X in Icarus with all 41 control outputs of `flg_lsu` known in the 8 cycles after the reset (26 of them unknown before the first clock edge). The atomics unit's netlist alone leaves reset from X with its 18 control outputs known. The largest step is the Icarus compile, 117 s at 11.21 GB | `make netlist-sim` (`--only verilator`; `--only icarus --memory-limit 13`; `--only icarus --units u_amo`) |
 
 ## Synthesis results
 
