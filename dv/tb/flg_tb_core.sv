@@ -1000,7 +1000,9 @@ module flg_tb_core
         (op.kind == KIND_FENCE && !op.tso && (op.pred[0] || op.pred[2]) &&
          (op.succ[1] || op.succ[3]));
     if (drains) undrained_lines.delete();
-    if (!(op.kind inside {KIND_STORE, KIND_SC, KIND_AMO})) return;
+    // Count an LR as a writer, because a GetM of its own installs the line in M and the block
+    // then writes it back like a written line
+    if (!(op.kind inside {KIND_STORE, KIND_SC, KIND_AMO, KIND_LR})) return;
 
     // Mark both lines of a split store
     first = env.reference.check(op.va, op.size, 1'b1);
