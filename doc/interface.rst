@@ -1718,6 +1718,8 @@ Where requests meet
      - The load is flushed and re-executes (flush request), unless every overlapping byte came from this store or a younger one in the SQ. A split load is judged on each of its words
    * - A load and an older store with the same address whose data is missing
      - The load waits and replays when the data arrives
+   * - A load to a region whose reads are answered with an error, every byte of which an older store in the SQ or store buffer provides
+     - The load takes the store's bytes and writes back without a fault, because it sends no Get and an access fault comes only from an error response
    * - A load that the dependence predictor ties to an older store, issued before that store's address and data
      - The load is parked at issue without a pass and replays once both have arrived (see `Dependence predictor`_)
    * - A tied load that loses its bank or tag port in AG

@@ -171,6 +171,19 @@ Failing tests
   16 stores and passes. In neither test does a store lose its line while it
   is the oldest, so the case of the store-buffer merge flag under Found by
   design review is not shown to happen. No drain or data check fails.
+- ``load_forward_error_region`` fails on the testbench's reference model,
+  not on the design. The model expects an access fault on every load to the
+  region whose reads the L2 model answers with an error and keeps no bytes
+  that stores write there, so it cannot check a load whose every byte comes
+  from an older store. Such a load sends no Get and writes the store's data
+  back without a fault, as the interface specification gives (Where requests
+  meet). Random tests that send loads and stores to that region pass only
+  where no load is served wholly by forwarding from it.
+- The ``io_mix`` scenario does not model a reset in its accounting of device
+  reads and writes, so it cannot run with ``reset_at``. A device read made
+  before a reset is counted again when the load executes again, and a request
+  that the L2 model drops in the reset counts as sent but not performed. No
+  test combines I/O accesses with a reset.
 
 Formal proofs
 -------------
