@@ -1,50 +1,57 @@
-// Store queue core environment
+// Store queue proof environment
 
 module flg_sq_core_env
   import flg_pkg::*;
 #(
     parameter  int LQ_ENTRIES   = 4,
     parameter  int SQ_ENTRIES   = 4,
+    parameter  int SB_ENTRIES   = 4,
     parameter  int IdWidth      = 5,
     localparam int IdCount      = 1 << IdWidth,
     localparam int SqIndexWidth = $clog2(SQ_ENTRIES),
     localparam int SqPosWidth   = SqIndexWidth + 1,
-    localparam int SqCountWidth = $clog2(SQ_ENTRIES + 1)
+    localparam int SqCountWidth = $clog2(SQ_ENTRIES + 1),
+    localparam int LqPosWidth   = $clog2(LQ_ENTRIES) + 1
 ) (
     input logic clk,
     input logic rst,
 
-    // Core side of the SQ
-    input  logic [    DISPATCH_WIDTH-1:0]                   dispatch_valid,
-    input  logic [    DISPATCH_WIDTH-1:0]                   dispatch_fence,
-    output logic [    DISPATCH_WIDTH-1:0][  KIND_WIDTH-1:0] dispatch_kind,
-    output logic [    DISPATCH_WIDTH-1:0][ROB_ID_WIDTH-1:0] dispatch_rob_id,
-    input  logic                                            dispatch_ready,
-    input  logic [        SqPosWidth-1:0]                   sq_tail,
-    input  logic [      SqCountWidth-1:0]                   sq_free_count,
-    input  logic                                            sta_issue_valid,
-    input  logic                                            sta_issue_ready,
-    input  logic [      SqIndexWidth-1:0]                   sta_issue_sq_index,
-    input  logic                                            std_issue_valid,
-    input  logic                                            std_issue_ready,
-    input  logic [      SqIndexWidth-1:0]                   std_issue_sq_index,
-    output logic [              XLEN-1:0]                   std_issue_data,
-    input  logic                                            st_done_valid,
-    input  logic [      SqIndexWidth-1:0]                   st_done_sq_index,
-    input  logic                                            st_done_exception,
-    input  logic [COMMIT_COUNT_WIDTH-1:0]                   commit_sq_count,
-    input  logic                                            flush_valid,
-    input  logic [        SqPosWidth-1:0]                   flush_sq_tail,
-    output logic [                   7:0]                   oldest_rob_id,
+    // Core
+    input logic [DISPATCH_WIDTH-1:0]                      dispatch_valid,
+    input logic [DISPATCH_WIDTH-1:0]                      dispatch_fence,
+    input logic [DISPATCH_WIDTH-1:0][     SIZE_WIDTH-1:0] dispatch_size,
+    input logic [DISPATCH_WIDTH-1:0][FENCE_SET_WIDTH-1:0] dispatch_fence_pred,
+    input logic [DISPATCH_WIDTH-1:0][FENCE_SET_WIDTH-1:0] dispatch_fence_succ,
+    input logic [DISPATCH_WIDTH-1:0]                      dispatch_fence_tso,
 
-    // DTLB answer
+    input logic                        sta_issue_valid,
+    input logic [    SqIndexWidth-1:0] sta_issue_sq_index,
+    input logic [            XLEN-1:0] sta_issue_base,
+    input logic [OFFSET_IMM_WIDTH-1:0] sta_issue_offset,
+    input logic                        std_issue_valid,
+    input logic [    SqIndexWidth-1:0] std_issue_sq_index,
+
+    input logic [COMMIT_COUNT_WIDTH-1:0] commit_sq_count,
+    input logic                          flush_valid,
+    input logic [        SqPosWidth-1:0] flush_sq_tail,
+
+    // DTLB
     input logic                 tlb_page_fault,
     input logic                 tlb_access_fault,
     input logic [PPN_WIDTH-1:0] tlb_ppn,
 
-    // Tracked byte
-    input logic [WORD_ADDR_WIDTH-1:0] tracked_word,
-    input logic [                2:0] tracked_byte,
+    // L1 and miss handling, driven by the proof
+    flg_dc_store_if dc,
+    flg_sb_coh_if   coh,
+
+    // Start and tracked byte
+    output logic                       started,
+    output logic [WORD_ADDR_WIDTH-1:0] tracked_word,
+    output logic [                2:0] tracked_byte,
+
+    // SQ state
+    output logic [SqPosWidth-1:0] sq_tail,
+    output logic                  sq_drained,
 
     // Shadow of the SQ entries as the core sees them
     output logic [           7:0]      next_id,
@@ -59,18 +66,121 @@ module flg_sq_core_env
     output logic [SQ_ENTRIES-1:0]      covers,
     output logic [SqPosWidth-1:0]      commit_pos,
     output logic [   IdCount-1:0]      committed_ids,
-    output logic [           7:0]      youngest_committed,
-
-    // Ports of the SQ that the proofs leave idle
-    flg_tlb_lookup_if     tlb,
-    flg_pmp_if            pmp,
-    flg_order_if          order,
-    flg_stlf_if           stlf0,
-    flg_stlf_if           stlf1,
-    flg_sfence_if         sfence,
-    flg_atomic_if         atomic,
-    flg_uncached_store_if uncached
+    output logic [           7:0]      youngest_committed
 );
+
+  localparam logic [PMA_REGIONS-1:0][PMA_CLASS_WIDTH-1:0] AllMemory = {PMA_REGIONS{PMA_MEMORY}};
+
+  flg_tlb_lookup_if tlb ();
+  flg_pmp_if pmp ();
+  flg_order_if #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) order ();
+  flg_stlf_if #(.SQ_ENTRIES(SQ_ENTRIES)) stlf0 ();
+  flg_stlf_if #(.SQ_ENTRIES(SQ_ENTRIES)) stlf1 ();
+  flg_sfence_if sfence ();
+  flg_atomic_if #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) atomic ();
+  flg_mdp_if #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES)
+  ) mdp ();
+  flg_uncached_store_if #(.SB_ENTRIES(SB_ENTRIES)) uncached ();
+
+  // SQ
+  logic [DISPATCH_WIDTH-1:0][KIND_WIDTH-1:0] dispatch_kind;
+  logic [DISPATCH_WIDTH-1:0][ROB_ID_WIDTH-1:0] dispatch_rob_id;
+  logic [7:0] oldest_rob_id;
+
+  logic dispatch_ready;
+  logic [SqCountWidth-1:0] sq_free_count;
+  logic sta_issue_ready;
+  logic std_issue_ready;
+  logic [XLEN-1:0] std_issue_data;
+  logic st_done_valid;
+  logic [SqIndexWidth-1:0] st_done_sq_index;
+  logic st_done_exception;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  flg_sq #(
+      .LQ_ENTRIES(LQ_ENTRIES),
+      .SQ_ENTRIES(SQ_ENTRIES),
+      .SB_ENTRIES(SB_ENTRIES),
+      .PMA_CLASS (AllMemory)
+  ) u_sq (
+      .clk                   (clk),
+      .rst                   (rst),
+      .dispatch_ready        (dispatch_ready),
+      .dispatch_valid        (dispatch_valid),
+      .dispatch_kind         (dispatch_kind),
+      .dispatch_rob_id       (dispatch_rob_id),
+      .dispatch_size         (dispatch_size),
+      .dispatch_aq           ('0),
+      .dispatch_rl           ('0),
+      .dispatch_fence_pred   (dispatch_fence_pred),
+      .dispatch_fence_succ   (dispatch_fence_succ),
+      .dispatch_fence_tso    (dispatch_fence_tso),
+      .sq_tail               (sq_tail),
+      .sq_free_count         (sq_free_count),
+      .lq_tail               (LqPosWidth'(0)),
+      .sta_issue_valid       (sta_issue_valid),
+      .sta_issue_ready       (sta_issue_ready),
+      .sta_issue_sq_index    (sta_issue_sq_index),
+      .sta_issue_base        (sta_issue_base),
+      .sta_issue_offset      (sta_issue_offset),
+      .std_issue_valid       (std_issue_valid),
+      .std_issue_ready       (std_issue_ready),
+      .std_issue_sq_index    (std_issue_sq_index),
+      .std_issue_data        (std_issue_data),
+      .st_done_valid         (st_done_valid),
+      .st_done_sq_index      (st_done_sq_index),
+      .st_done_rob_id        (),
+      .st_done_exception     (st_done_exception),
+      .st_done_cause         (),
+      .st_done_tval          (),
+      .commit_sq_count       (commit_sq_count),
+      .oldest_rob_id         (oldest_rob_id),
+      .flush_valid           (flush_valid),
+      .flush_sq_tail         (flush_sq_tail),
+      .flush_req_valid       (),
+      .flush_req_rob_id      (),
+      .flush_req_younger_only(),
+      .nonspec_busy          (),
+      .xlate_mode            (XLATE_BARE),
+      .tlb                   (tlb),
+      .pmp                   (pmp),
+      .order                 (order),
+      .stlf0                 (stlf0),
+      .stlf1                 (stlf1),
+      .dc                    (dc),
+      .coh                   (coh),
+      .sfence                (sfence),
+      .atomic                (atomic),
+      .mdp                   (mdp),
+      .uncached              (uncached),
+      .evt_store_error       (),
+      .evt_sb_full_search    (),
+      .evt_split             ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign sq_drained = atomic.sq_drained;
+
+  // Start in reset
+  flg_formal_start u_start (
+      .clk    (clk),
+      .rst    (rst),
+      .started(started)
+  );
+
+  // Track one byte, chosen freely by the solver
+  always_ff @(posedge clk) begin
+    tracked_word <= tracked_word;
+    tracked_byte <= tracked_byte;
+  end
 
   // Number every SQ operation in program order, and use the number as ROB id and store data
   logic [DISPATCH_WIDTH-1:0][SqPosWidth-1:0] dispatch_pos;

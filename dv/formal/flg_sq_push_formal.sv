@@ -8,9 +8,7 @@ module flg_sq_push_formal
     parameter  int SQ_ENTRIES   = 4,
     parameter  int SB_ENTRIES   = 4,
     localparam int SqIndexWidth = $clog2(SQ_ENTRIES),
-    localparam int SqPosWidth   = SqIndexWidth + 1,
-    localparam int SqCountWidth = $clog2(SQ_ENTRIES + 1),
-    localparam int LqPosWidth   = $clog2(LQ_ENTRIES) + 1
+    localparam int SqPosWidth   = SqIndexWidth + 1
 ) (
     input logic clk,
     input logic rst,
@@ -43,205 +41,47 @@ module flg_sq_push_formal
     input logic [PPN_WIDTH-1:0] tlb_ppn
 );
 
-  localparam logic [PMA_REGIONS-1:0][PMA_CLASS_WIDTH-1:0] AllMemory = {PMA_REGIONS{PMA_MEMORY}};
   localparam int IdWidth = 5;
   localparam int IdCount = 1 << IdWidth;
 
-  flg_tlb_lookup_if tlb ();
-  flg_pmp_if pmp ();
-  flg_order_if #(
-      .LQ_ENTRIES(LQ_ENTRIES),
-      .SQ_ENTRIES(SQ_ENTRIES)
-  ) order ();
-  flg_stlf_if #(.SQ_ENTRIES(SQ_ENTRIES)) stlf0 ();
-  flg_stlf_if #(.SQ_ENTRIES(SQ_ENTRIES)) stlf1 ();
   flg_dc_store_if dc ();
   flg_sb_coh_if coh ();
-  flg_sfence_if sfence ();
-  flg_atomic_if #(
-      .LQ_ENTRIES(LQ_ENTRIES),
-      .SQ_ENTRIES(SQ_ENTRIES)
-  ) atomic ();
-  flg_mdp_if #(
-      .LQ_ENTRIES(LQ_ENTRIES),
-      .SQ_ENTRIES(SQ_ENTRIES)
-  ) mdp ();
-  flg_uncached_store_if #(.SB_ENTRIES(SB_ENTRIES)) uncached ();
 
-  // Number every SQ operation in program order, and use the number as ROB id and store data
-  logic [7:0] next_id;
-  logic [DISPATCH_WIDTH-1:0][KIND_WIDTH-1:0] dispatch_kind;
-  logic [DISPATCH_WIDTH-1:0][ROB_ID_WIDTH-1:0] dispatch_rob_id;
-  logic [7:0] oldest_rob_id;
+  // Play the core around the SQ and keep a shadow of every SQ entry as the core sees it
+  logic                            started;
+  logic [WORD_ADDR_WIDTH-1:0]      tracked_word;
+  logic [                2:0]      tracked_byte;
+  logic [     SqPosWidth-1:0]      sq_tail;
 
-  logic dispatch_ready;
-  logic [SqPosWidth-1:0] sq_tail;
-  logic [SqCountWidth-1:0] sq_free_count;
-  logic sta_issue_ready;
-  logic std_issue_ready;
-  logic [XLEN-1:0] std_issue_data;
-  logic st_done_valid;
-  logic [SqIndexWidth-1:0] st_done_sq_index;
-  logic st_done_exception;
+  logic [     SQ_ENTRIES-1:0]      live;
+  logic [     SQ_ENTRIES-1:0]      wrap;
+  logic [     SQ_ENTRIES-1:0]      fence;
+  logic [     SQ_ENTRIES-1:0][7:0] entry_id;
+  logic [     SQ_ENTRIES-1:0]      addr_issued;
+  logic [     SQ_ENTRIES-1:0]      data_issued;
+  logic [     SQ_ENTRIES-1:0]      done;
+  logic [     SQ_ENTRIES-1:0]      faulted;
+  logic [     SQ_ENTRIES-1:0]      covers;
+  logic [     SqPosWidth-1:0]      commit_pos;
+  logic [        IdCount-1:0]      committed_ids;
+  logic [                7:0]      next_id;
 
   /* verilator lint_off PINCONNECTEMPTY */
-  flg_sq #(
-      .LQ_ENTRIES(LQ_ENTRIES),
-      .SQ_ENTRIES(SQ_ENTRIES),
-      .SB_ENTRIES(SB_ENTRIES),
-      .PMA_CLASS (AllMemory)
-  ) u_sq (
-      .clk                   (clk),
-      .rst                   (rst),
-      .dispatch_ready        (dispatch_ready),
-      .dispatch_valid        (dispatch_valid),
-      .dispatch_kind         (dispatch_kind),
-      .dispatch_rob_id       (dispatch_rob_id),
-      .dispatch_size         (dispatch_size),
-      .dispatch_aq           ('0),
-      .dispatch_rl           ('0),
-      .dispatch_fence_pred   (dispatch_fence_pred),
-      .dispatch_fence_succ   (dispatch_fence_succ),
-      .dispatch_fence_tso    (dispatch_fence_tso),
-      .sq_tail               (sq_tail),
-      .sq_free_count         (sq_free_count),
-      .lq_tail               (LqPosWidth'(0)),
-      .sta_issue_valid       (sta_issue_valid),
-      .sta_issue_ready       (sta_issue_ready),
-      .sta_issue_sq_index    (sta_issue_sq_index),
-      .sta_issue_base        (sta_issue_base),
-      .sta_issue_offset      (sta_issue_offset),
-      .std_issue_valid       (std_issue_valid),
-      .std_issue_ready       (std_issue_ready),
-      .std_issue_sq_index    (std_issue_sq_index),
-      .std_issue_data        (std_issue_data),
-      .st_done_valid         (st_done_valid),
-      .st_done_sq_index      (st_done_sq_index),
-      .st_done_rob_id        (),
-      .st_done_exception     (st_done_exception),
-      .st_done_cause         (),
-      .st_done_tval          (),
-      .commit_sq_count       (commit_sq_count),
-      .oldest_rob_id         (oldest_rob_id),
-      .flush_valid           (flush_valid),
-      .flush_sq_tail         (flush_sq_tail),
-      .flush_req_valid       (),
-      .flush_req_rob_id      (),
-      .flush_req_younger_only(),
-      .nonspec_busy          (),
-      .xlate_mode            (XLATE_BARE),
-      .tlb                   (tlb),
-      .pmp                   (pmp),
-      .order                 (order),
-      .stlf0                 (stlf0),
-      .stlf1                 (stlf1),
-      .dc                    (dc),
-      .coh                   (coh),
-      .sfence                (sfence),
-      .atomic                (atomic),
-      .mdp                   (mdp),
-      .uncached              (uncached),
-      .evt_store_error       (),
-      .evt_sb_full_search    (),
-      .evt_split             ()
-  );
-  /* verilator lint_on PINCONNECTEMPTY */
-
-  // Start in reset
-  logic started;
-
-  flg_formal_start u_start (
-      .clk    (clk),
-      .rst    (rst),
-      .started(started)
-  );
-
-  // Track one byte, chosen freely by the solver
-  logic [WORD_ADDR_WIDTH-1:0] tracked_word;
-  logic [                2:0] tracked_byte;
-
-  always_ff @(posedge clk) begin
-    tracked_word <= tracked_word;
-    tracked_byte <= tracked_byte;
-  end
-
-  // Play the core and keep a shadow of every SQ entry as the core sees it
-  logic [SQ_ENTRIES-1:0]      live;
-  logic [SQ_ENTRIES-1:0]      wrap;
-  logic [SQ_ENTRIES-1:0]      fence;
-  logic [SQ_ENTRIES-1:0][7:0] entry_id;
-  logic [SQ_ENTRIES-1:0]      addr_issued;
-  logic [SQ_ENTRIES-1:0]      data_issued;
-  logic [SQ_ENTRIES-1:0]      done;
-  logic [SQ_ENTRIES-1:0]      faulted;
-  logic [SQ_ENTRIES-1:0]      covers;
-  logic [SqPosWidth-1:0]      commit_pos;
-  logic [   IdCount-1:0]      committed_ids;
-  logic [           7:0]      youngest_committed;
-
   flg_sq_core_env #(
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES),
+      .SB_ENTRIES(SB_ENTRIES),
       .IdWidth   (IdWidth)
-  ) u_core (
-      .clk               (clk),
-      .rst               (rst),
-      .dispatch_valid    (dispatch_valid),
-      .dispatch_fence    (dispatch_fence),
-      .dispatch_kind     (dispatch_kind),
-      .dispatch_rob_id   (dispatch_rob_id),
-      .dispatch_ready    (dispatch_ready),
-      .sq_tail           (sq_tail),
-      .sq_free_count     (sq_free_count),
-      .sta_issue_valid   (sta_issue_valid),
-      .sta_issue_ready   (sta_issue_ready),
-      .sta_issue_sq_index(sta_issue_sq_index),
-      .std_issue_valid   (std_issue_valid),
-      .std_issue_ready   (std_issue_ready),
-      .std_issue_sq_index(std_issue_sq_index),
-      .std_issue_data    (std_issue_data),
-      .st_done_valid     (st_done_valid),
-      .st_done_sq_index  (st_done_sq_index),
-      .st_done_exception (st_done_exception),
-      .commit_sq_count   (commit_sq_count),
-      .flush_valid       (flush_valid),
-      .flush_sq_tail     (flush_sq_tail),
-      .oldest_rob_id     (oldest_rob_id),
-      .tlb_page_fault    (tlb_page_fault),
-      .tlb_access_fault  (tlb_access_fault),
-      .tlb_ppn           (tlb_ppn),
-      .tracked_word      (tracked_word),
-      .tracked_byte      (tracked_byte),
-      .next_id           (next_id),
-      .live              (live),
-      .wrap              (wrap),
-      .fence             (fence),
-      .entry_id          (entry_id),
-      .addr_issued       (addr_issued),
-      .data_issued       (data_issued),
-      .done              (done),
-      .faulted           (faulted),
-      .covers            (covers),
-      .commit_pos        (commit_pos),
-      .committed_ids     (committed_ids),
-      .youngest_committed(youngest_committed),
-      .tlb               (tlb),
-      .pmp               (pmp),
-      .order             (order),
-      .stlf0             (stlf0),
-      .stlf1             (stlf1),
-      .sfence            (sfence),
-      .atomic            (atomic),
-      .uncached          (uncached)
+  ) u_env (
+      .sq_drained        (),
+      .youngest_committed(),
+      .*
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   function automatic logic [SqPosWidth-1:0] distance(input logic [SqPosWidth-1:0] from,
                                                      input logic [SqPosWidth-1:0] to);
     return to - from;
-  endfunction
-
-  function automatic logic [SqPosWidth-1:0] position(input int entry, input logic entry_wrap);
-    return {entry_wrap, SqIndexWidth'(entry)};
   endfunction
 
   // Watch the push port of the store buffer
@@ -253,11 +93,11 @@ module flg_sq_push_formal
   logic [IdCount-1:0] unpushed_ids;
   logic [IdCount-1:0] oldest_unpushed;
 
-  assign push_valid = u_sq.u_head.head_committed && u_sq.u_head.head_store;
-  assign push_fire = push_valid && u_sq.sb_push_ready;
-  assign push_tracked = push_fire && u_sq.push_word == tracked_word &&
-      u_sq.push_byte_mask[tracked_byte];
-  assign push_byte = u_sq.push_data[8*tracked_byte+:8];
+  assign push_valid = u_env.u_sq.u_head.head_committed && u_env.u_sq.u_head.head_store;
+  assign push_fire = push_valid && u_env.u_sq.sb_push_ready;
+  assign push_tracked = push_fire && u_env.u_sq.push_word == tracked_word &&
+      u_env.u_sq.push_byte_mask[tracked_byte];
+  assign push_byte = u_env.u_sq.push_data[8*tracked_byte+:8];
   assign unpushed_ids = committed_ids & ~pushed_ids;
   assign oldest_unpushed = unpushed_ids & ~(unpushed_ids - 1'b1);
 
@@ -277,23 +117,23 @@ module flg_sq_push_formal
   logic [IdCount-1:0] expect_unpushed;
 
   always_comb begin
-    queue_count = distance(u_sq.head, u_sq.tail);
-    committed_count = distance(u_sq.head, commit_pos);
+    queue_count = distance(u_env.u_sq.head, u_env.u_sq.tail);
+    committed_count = distance(u_env.u_sq.head, commit_pos);
     expect_unpushed = '0;
     // Place each entry by plain position arithmetic, which holds because the formal SQ has a
     // power-of-two size
     for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
       logic [SqIndexWidth-1:0] offset;
-      offset = SqIndexWidth'(entry) - u_sq.u_head.head_index;
-      queue_pos[entry] = u_sq.head + SqPosWidth'(offset);
-      in_queue[entry] = distance(u_sq.head, queue_pos[entry]) < queue_count;
-      held[entry] = distance(u_sq.head, queue_pos[entry]) < committed_count;
-      first_part_hit[entry] = u_sq.entry_word[entry] == tracked_word &&
-          u_sq.entry_byte_mask[entry][tracked_byte];
-      second_part_hit[entry] = u_sq.u_entries.entry_split[entry] && u_sq.entry_word2[entry] == tracked_word &&
-          u_sq.entry_byte_mask2[entry][tracked_byte];
+      offset = SqIndexWidth'(entry) - u_env.u_sq.u_head.head_index;
+      queue_pos[entry] = u_env.u_sq.head + SqPosWidth'(offset);
+      in_queue[entry] = distance(u_env.u_sq.head, queue_pos[entry]) < queue_count;
+      held[entry] = distance(u_env.u_sq.head, queue_pos[entry]) < committed_count;
+      first_part_hit[entry] = u_env.u_sq.entry_word[entry] == tracked_word &&
+          u_env.u_sq.entry_byte_mask[entry][tracked_byte];
+      second_part_hit[entry] = u_env.u_sq.u_entries.entry_split[entry] && u_env.u_sq.entry_word2[entry] == tracked_word &&
+          u_env.u_sq.entry_byte_mask2[entry][tracked_byte];
       if (held[entry] && !fence[entry] && covers[entry] &&
-          !(SqIndexWidth'(entry) == u_sq.u_head.head_index && u_sq.u_head.head_second_q && first_part_hit[entry]))
+          !(SqIndexWidth'(entry) == u_env.u_sq.u_head.head_index && u_env.u_sq.u_head.head_second_q && first_part_hit[entry]))
         expect_unpushed[entry_id[entry][IdWidth-1:0]] = 1'b1;
     end
   end
@@ -306,59 +146,61 @@ module flg_sq_push_formal
   // Check the pointers, the entries in use and their order
   always_comb begin
     if (CHECK <= 1 && !rst) begin
-      a_commit_point : assert (u_sq.commit_pos == commit_pos && u_sq.tail == sq_tail);
+      a_commit_point : assert (u_env.u_sq.commit_pos == commit_pos && u_env.u_sq.tail == sq_tail);
       a_counts : assert (queue_count <= SqPosWidth'(SQ_ENTRIES) && committed_count <= queue_count);
       a_unpushed : assert (unpushed_ids == expect_unpushed && (pushed_ids & ~committed_ids) == '0);
       a_ids_start : assert (next_id >= 8'd1 && next_id <= 8'(IdCount));
-      if (u_sq.u_head.head_second_q) begin
+      if (u_env.u_sq.u_head.head_second_q) begin
         a_second_head :
-        assert (held[u_sq.u_head.head_index] && !fence[u_sq.u_head.head_index] &&
-                u_sq.u_entries.entry_split[u_sq.u_head.head_index]);
+        assert (held[u_env.u_sq.u_head.head_index] && !fence[u_env.u_sq.u_head.head_index] &&
+                u_env.u_sq.u_entries.entry_split[u_env.u_sq.u_head.head_index]);
       end
       for (int id = 0; id < IdCount; id++) begin
         if (8'(id) >= next_id) assert (!committed_ids[id]);
       end
       for (int entry = 0; entry < SQ_ENTRIES; entry++) begin
-        assert (u_sq.entry_valid[entry] == in_queue[entry]);
+        assert (u_env.u_sq.entry_valid[entry] == in_queue[entry]);
         assert (live[entry] == (in_queue[entry] && !held[entry]));
         if (in_queue[entry]) begin
-          assert (u_sq.entry_wrap[entry] == queue_pos[entry][SqIndexWidth] &&
+          assert (u_env.u_sq.entry_wrap[entry] == queue_pos[entry][SqIndexWidth] &&
                   wrap[entry] == queue_pos[entry][SqIndexWidth] &&
-                  u_sq.u_entries.entry_rob_id[entry] == ROB_ID_WIDTH'(entry_id[entry]) &&
-                  u_sq.u_entries.entry_kind[entry] == (fence[entry] ? KIND_FENCE : KIND_STORE) &&
+                  u_env.u_sq.u_entries.entry_rob_id[entry] == ROB_ID_WIDTH'(entry_id[entry]) &&
+                  u_env.u_sq.u_entries.entry_kind[entry] == (fence[entry] ? KIND_FENCE : KIND_STORE) &&
                   entry_id[entry] >= 8'd1 && entry_id[entry] < next_id);
-          if (data_issued[entry]) assert (u_sq.entry_data_valid[entry]);
+          if (data_issued[entry]) assert (u_env.u_sq.entry_data_valid[entry]);
           if (fence[entry])
-            assert (!covers[entry] && !u_sq.u_entries.entry_addr_valid[entry] &&
-                    !u_sq.u_entries.entry_addr2_valid[entry]);
+            assert (!covers[entry] && !u_env.u_sq.u_entries.entry_addr_valid[entry] &&
+                    !u_env.u_sq.u_entries.entry_addr2_valid[entry]);
           if (!fence[entry] && !addr_issued[entry])
-            assert (!done[entry] && !u_sq.u_entries.entry_addr_valid[entry] && !covers[entry]);
-          if (!fence[entry] && u_sq.u_entries.entry_addr2_valid[entry])
-            assert (u_sq.u_entries.entry_addr_valid[entry] && u_sq.u_entries.entry_split[entry]);
+            assert (!done[entry] && !u_env.u_sq.u_entries.entry_addr_valid[entry] && !covers[entry]);
+          if (!fence[entry] && u_env.u_sq.u_entries.entry_addr2_valid[entry])
+            assert (u_env.u_sq.u_entries.entry_addr_valid[entry] && u_env.u_sq.u_entries.entry_split[entry]);
           if (covers[entry])
-            assert ((u_sq.u_entries.entry_addr_valid[entry] && first_part_hit[entry]) ||
-                    (u_sq.u_entries.entry_addr2_valid[entry] && second_part_hit[entry]));
-          if (!fence[entry] && !u_sq.u_entries.entry_fault[entry] &&
-              ((u_sq.u_entries.entry_addr_valid[entry] && first_part_hit[entry]) ||
-               (u_sq.u_entries.entry_addr2_valid[entry] && second_part_hit[entry])))
+            assert ((u_env.u_sq.u_entries.entry_addr_valid[entry] && first_part_hit[entry]) ||
+                    (u_env.u_sq.u_entries.entry_addr2_valid[entry] && second_part_hit[entry]));
+          if (!fence[entry] && !u_env.u_sq.u_entries.entry_fault[entry] &&
+              ((u_env.u_sq.u_entries.entry_addr_valid[entry] && first_part_hit[entry]) ||
+               (u_env.u_sq.u_entries.entry_addr2_valid[entry] && second_part_hit[entry])))
             assert (covers[entry]);
-          if (!fence[entry] && u_sq.u_entries.entry_addr_valid[entry] && !u_sq.u_entries.entry_fault[entry])
-            assert (u_sq.entry_byte_mask[entry] != '0 && !u_sq.u_entries.entry_uncached[entry] &&
-                    (!u_sq.u_entries.entry_addr2_valid[entry] || u_sq.entry_byte_mask2[entry] != '0));
-          if (data_issued[entry] && (!u_sq.u_entries.entry_addr_valid[entry] || u_sq.u_entries.entry_split[entry]))
-            assert (u_sq.entry_data[entry] == {BYTES_PER_WORD{entry_id[entry]}});
-          if (u_sq.u_entries.entry_addr_valid[entry] && !u_sq.u_entries.entry_split[entry] &&
-              !u_sq.u_entries.entry_fault[entry]) begin
-            assert (lowest_byte(u_sq.entry_byte_mask[entry], u_sq.u_address.entry_offset[entry]));
-            if (data_issued[entry] && u_sq.entry_byte_mask[entry][tracked_byte])
-              assert (u_sq.entry_data[entry][8*tracked_byte+:8] == entry_id[entry]);
+          if (!fence[entry] && u_env.u_sq.u_entries.entry_addr_valid[entry] && !u_env.u_sq.u_entries.entry_fault[entry])
+            assert (u_env.u_sq.entry_byte_mask[entry] != '0 && !u_env.u_sq.u_entries.entry_uncached[entry] &&
+                    (!u_env.u_sq.u_entries.entry_addr2_valid[entry] || u_env.u_sq.entry_byte_mask2[entry] != '0));
+          if (data_issued[entry] && (!u_env.u_sq.u_entries.entry_addr_valid[entry] || u_env.u_sq.u_entries.entry_split[entry]))
+            assert (u_env.u_sq.entry_data[entry] == {BYTES_PER_WORD{entry_id[entry]}});
+          if (u_env.u_sq.u_entries.entry_addr_valid[entry] && !u_env.u_sq.u_entries.entry_split[entry] &&
+              !u_env.u_sq.u_entries.entry_fault[entry]) begin
+            assert (lowest_byte(
+                u_env.u_sq.entry_byte_mask[entry], u_env.u_sq.u_address.entry_offset[entry]
+            ));
+            if (data_issued[entry] && u_env.u_sq.entry_byte_mask[entry][tracked_byte])
+              assert (u_env.u_sq.entry_data[entry][8*tracked_byte+:8] == entry_id[entry]);
           end
           if (!held[entry]) assert (!committed_ids[entry_id[entry][IdWidth-1:0]]);
           for (int other = 0; other < SQ_ENTRIES; other++) begin
             if (in_queue[other] && distance(
-                    u_sq.head, queue_pos[entry]
+                    u_env.u_sq.head, queue_pos[entry]
                 ) < distance(
-                    u_sq.head, queue_pos[other]
+                    u_env.u_sq.head, queue_pos[other]
                 ))
               assert (entry_id[entry] < entry_id[other]);
           end
@@ -368,19 +210,19 @@ module flg_sq_push_formal
         if (held[entry] && !fence[entry] && covers[entry])
           assert (committed_ids[entry_id[entry][IdWidth-1:0]] &&
                   pushed_ids[entry_id[entry][IdWidth-1:0]] ==
-                  (SqIndexWidth'(entry) == u_sq.u_head.head_index && u_sq.u_head.head_second_q &&
+                  (SqIndexWidth'(entry) == u_env.u_sq.u_head.head_index && u_env.u_sq.u_head.head_second_q &&
                    first_part_hit[entry]));
-        if (in_queue[entry] && !fence[entry] && u_sq.u_entries.entry_addr2_valid[entry])
-          assert (u_sq.entry_word2[entry][PAGE_OFFSET_WIDTH-4:0] ==
-                  u_sq.entry_word[entry][PAGE_OFFSET_WIDTH-4:0] + 1'b1);
+        if (in_queue[entry] && !fence[entry] && u_env.u_sq.u_entries.entry_addr2_valid[entry])
+          assert (u_env.u_sq.entry_word2[entry][PAGE_OFFSET_WIDTH-4:0] ==
+                  u_env.u_sq.entry_word[entry][PAGE_OFFSET_WIDTH-4:0] + 1'b1);
         if (in_queue[entry] && !fence[entry] && done[entry] && !faulted[entry]) begin
-          assert (u_sq.u_entries.entry_addr_valid[entry] && !u_sq.u_entries.entry_fault[entry] &&
-                  !u_sq.u_entries.entry_uncached[entry] && u_sq.entry_byte_mask[entry] != '0 &&
-                  (!u_sq.u_entries.entry_split[entry] ||
-                   (u_sq.u_entries.entry_addr2_valid[entry] && u_sq.entry_byte_mask2[entry] != '0)));
+          assert (u_env.u_sq.u_entries.entry_addr_valid[entry] && !u_env.u_sq.u_entries.entry_fault[entry] &&
+                  !u_env.u_sq.u_entries.entry_uncached[entry] && u_env.u_sq.entry_byte_mask[entry] != '0 &&
+                  (!u_env.u_sq.u_entries.entry_split[entry] ||
+                   (u_env.u_sq.u_entries.entry_addr2_valid[entry] && u_env.u_sq.entry_byte_mask2[entry] != '0)));
           assert (covers[entry] == (first_part_hit[entry] || second_part_hit[entry]));
           if (data_issued[entry] && (first_part_hit[entry] || second_part_hit[entry]))
-            assert (u_sq.entry_data[entry][8*tracked_byte+:8] == entry_id[entry]);
+            assert (u_env.u_sq.entry_data[entry][8*tracked_byte+:8] == entry_id[entry]);
         end
       end
     end
@@ -403,87 +245,93 @@ module flg_sq_push_formal
 
   always_comb begin
     slot_valid = {
-      u_sq.u_sta_pipe.second_pending_q,
-      u_sq.u_sta_pipe.skid_valid,
-      u_sq.u_sta_pipe.tlb_stage_valid,
-      u_sq.u_sta_pipe.third_valid,
-      u_sq.u_sta_pipe.fourth_valid
+      u_env.u_sq.u_sta_pipe.second_pending_q,
+      u_env.u_sq.u_sta_pipe.skid_valid,
+      u_env.u_sq.u_sta_pipe.tlb_stage_valid,
+      u_env.u_sq.u_sta_pipe.third_valid,
+      u_env.u_sq.u_sta_pipe.fourth_valid
     };
     slot_split = {
       1'b1,
-      u_sq.u_sta_pipe.skid_op.split,
-      u_sq.u_sta_pipe.tlb_stage_op.split,
-      u_sq.u_sta_pipe.third_op.split,
-      u_sq.u_sta_pipe.fourth_split
+      u_env.u_sq.u_sta_pipe.skid_op.split,
+      u_env.u_sq.u_sta_pipe.tlb_stage_op.split,
+      u_env.u_sq.u_sta_pipe.third_op.split,
+      u_env.u_sq.u_sta_pipe.fourth_split
     };
     slot_second = {
       1'b1,
-      u_sq.u_sta_pipe.skid_op.second,
-      u_sq.u_sta_pipe.tlb_stage_op.second,
-      u_sq.u_sta_pipe.third_op.second,
-      u_sq.u_sta_pipe.fourth_second
+      u_env.u_sq.u_sta_pipe.skid_op.second,
+      u_env.u_sq.u_sta_pipe.tlb_stage_op.second,
+      u_env.u_sq.u_sta_pipe.third_op.second,
+      u_env.u_sq.u_sta_pipe.fourth_second
     };
     slot_word = {
-      u_sq.u_sta_pipe.second_base_q.va[PAGE_OFFSET_WIDTH-1:3],
-      u_sq.u_sta_pipe.skid_op.va[PAGE_OFFSET_WIDTH-1:3],
-      u_sq.u_sta_pipe.tlb_stage_op.va[PAGE_OFFSET_WIDTH-1:3],
-      u_sq.u_sta_pipe.third_op.va[PAGE_OFFSET_WIDTH-1:3],
-      u_sq.u_sta_pipe.fourth_va[PAGE_OFFSET_WIDTH-1:3]
+      u_env.u_sq.u_sta_pipe.second_base_q.va[PAGE_OFFSET_WIDTH-1:3],
+      u_env.u_sq.u_sta_pipe.skid_op.va[PAGE_OFFSET_WIDTH-1:3],
+      u_env.u_sq.u_sta_pipe.tlb_stage_op.va[PAGE_OFFSET_WIDTH-1:3],
+      u_env.u_sq.u_sta_pipe.third_op.va[PAGE_OFFSET_WIDTH-1:3],
+      u_env.u_sq.u_sta_pipe.fourth_va[PAGE_OFFSET_WIDTH-1:3]
     };
     slot_pos = {
-      u_sq.u_sta_pipe.second_base_q.pos,
-      u_sq.u_sta_pipe.skid_op.pos,
-      u_sq.u_sta_pipe.tlb_stage_op.pos,
-      u_sq.u_sta_pipe.third_op.pos,
-      u_sq.u_sta_pipe.fourth_pos
+      u_env.u_sq.u_sta_pipe.second_base_q.pos,
+      u_env.u_sq.u_sta_pipe.skid_op.pos,
+      u_env.u_sq.u_sta_pipe.tlb_stage_op.pos,
+      u_env.u_sq.u_sta_pipe.third_op.pos,
+      u_env.u_sq.u_sta_pipe.fourth_pos
     };
   end
 
   always_comb begin
     if (CHECK <= 1 && !rst) begin
-      if (u_sq.u_sta_pipe.tlb_stage_valid)
+      if (u_env.u_sq.u_sta_pipe.tlb_stage_valid)
         assert (pipe_entry_open(
-            u_sq.u_sta_pipe.tlb_stage_op.pos
-        ) && u_sq.u_sta_pipe.tlb_stage_op.byte_mask != '0);
-      if (u_sq.u_sta_pipe.skid_valid)
+            u_env.u_sq.u_sta_pipe.tlb_stage_op.pos
+        ) && u_env.u_sq.u_sta_pipe.tlb_stage_op.byte_mask != '0);
+      if (u_env.u_sq.u_sta_pipe.skid_valid)
         assert (pipe_entry_open(
-            u_sq.u_sta_pipe.skid_op.pos
-        ) && u_sq.u_sta_pipe.skid_op.byte_mask != '0);
-      if (u_sq.u_sta_pipe.second_pending_q)
+            u_env.u_sq.u_sta_pipe.skid_op.pos
+        ) && u_env.u_sq.u_sta_pipe.skid_op.byte_mask != '0);
+      if (u_env.u_sq.u_sta_pipe.second_pending_q)
         assert (pipe_entry_open(
-            u_sq.u_sta_pipe.second_base_q.pos
-        ) && u_sq.u_sta_pipe.second_base_q.split && !u_sq.u_sta_pipe.second_base_q.second &&
-            {1'b0, u_sq.u_sta_pipe.second_base_q.va[2:0]} +
-            (4'd1 << u_sq.u_sta_pipe.second_base_q.size) > 4'd8);
-      if (u_sq.u_sta_pipe.third_valid)
+            u_env.u_sq.u_sta_pipe.second_base_q.pos
+        ) && u_env.u_sq.u_sta_pipe.second_base_q.split &&
+            !u_env.u_sq.u_sta_pipe.second_base_q.second &&
+            {1'b0, u_env.u_sq.u_sta_pipe.second_base_q.va[2:0]} +
+            (4'd1 << u_env.u_sq.u_sta_pipe.second_base_q.size) > 4'd8);
+      if (u_env.u_sq.u_sta_pipe.third_valid)
         assert (pipe_entry_open(
-            u_sq.u_sta_pipe.third_op.pos
-        ) && u_sq.u_sta_pipe.third_op.byte_mask != '0);
-      if (u_sq.u_sta_pipe.tlb_stage_valid && !u_sq.u_sta_pipe.tlb_stage_op.second)
+            u_env.u_sq.u_sta_pipe.third_op.pos
+        ) && u_env.u_sq.u_sta_pipe.third_op.byte_mask != '0);
+      if (u_env.u_sq.u_sta_pipe.tlb_stage_valid && !u_env.u_sq.u_sta_pipe.tlb_stage_op.second)
         assert (lowest_byte(
-            u_sq.u_sta_pipe.tlb_stage_op.byte_mask, u_sq.u_sta_pipe.tlb_stage_op.va[2:0]
+            u_env.u_sq.u_sta_pipe.tlb_stage_op.byte_mask, u_env.u_sq.u_sta_pipe.tlb_stage_op.va[2:0]
         ));
-      if (u_sq.u_sta_pipe.skid_valid && !u_sq.u_sta_pipe.skid_op.second)
-        assert (lowest_byte(u_sq.u_sta_pipe.skid_op.byte_mask, u_sq.u_sta_pipe.skid_op.va[2:0]));
-      if (u_sq.u_sta_pipe.third_valid && !u_sq.u_sta_pipe.third_op.second)
-        assert (lowest_byte(u_sq.u_sta_pipe.third_op.byte_mask, u_sq.u_sta_pipe.third_op.va[2:0]));
-      if (u_sq.u_sta_pipe.fourth_valid) assert (pipe_entry_open(u_sq.u_sta_pipe.fourth_pos));
-      if (u_sq.u_sta_pipe.tlb_stage_valid)
-        assert (!u_sq.u_sta_pipe.tlb_stage_op.sfence && !u_sq.u_sta_pipe.tlb_stage_op.atomic);
-      if (u_sq.u_sta_pipe.skid_valid)
-        assert (!u_sq.u_sta_pipe.skid_op.sfence && !u_sq.u_sta_pipe.skid_op.atomic);
-      if (u_sq.u_sta_pipe.second_pending_q)
-        assert (!u_sq.u_sta_pipe.second_base_q.sfence && !u_sq.u_sta_pipe.second_base_q.atomic);
-      if (u_sq.u_sta_pipe.third_valid)
-        assert (!u_sq.u_sta_pipe.third_op.sfence && !u_sq.u_sta_pipe.third_op.atomic);
-      if (u_sq.u_sta_pipe.fourth_valid) assert (!u_sq.u_sta_pipe.fourth_sfence);
-      if (u_sq.u_sta_pipe.fourth_valid)
-        assert (u_sq.u_entries.entry_fault[u_sq.u_sta_pipe.fourth_pos[SqIndexWidth-1:0]] ==
-                (u_sq.u_sta_pipe.fourth_fault ||
-                 (u_sq.u_sta_pipe.fourth_second && u_sq.u_sta_pipe.first_fault_q)));
+      if (u_env.u_sq.u_sta_pipe.skid_valid && !u_env.u_sq.u_sta_pipe.skid_op.second)
+        assert (lowest_byte(
+            u_env.u_sq.u_sta_pipe.skid_op.byte_mask, u_env.u_sq.u_sta_pipe.skid_op.va[2:0]
+        ));
+      if (u_env.u_sq.u_sta_pipe.third_valid && !u_env.u_sq.u_sta_pipe.third_op.second)
+        assert (lowest_byte(
+            u_env.u_sq.u_sta_pipe.third_op.byte_mask, u_env.u_sq.u_sta_pipe.third_op.va[2:0]
+        ));
+      if (u_env.u_sq.u_sta_pipe.fourth_valid)
+        assert (pipe_entry_open(u_env.u_sq.u_sta_pipe.fourth_pos));
+      if (u_env.u_sq.u_sta_pipe.tlb_stage_valid)
+        assert (!u_env.u_sq.u_sta_pipe.tlb_stage_op.sfence && !u_env.u_sq.u_sta_pipe.tlb_stage_op.atomic);
+      if (u_env.u_sq.u_sta_pipe.skid_valid)
+        assert (!u_env.u_sq.u_sta_pipe.skid_op.sfence && !u_env.u_sq.u_sta_pipe.skid_op.atomic);
+      if (u_env.u_sq.u_sta_pipe.second_pending_q)
+        assert (!u_env.u_sq.u_sta_pipe.second_base_q.sfence && !u_env.u_sq.u_sta_pipe.second_base_q.atomic);
+      if (u_env.u_sq.u_sta_pipe.third_valid)
+        assert (!u_env.u_sq.u_sta_pipe.third_op.sfence && !u_env.u_sq.u_sta_pipe.third_op.atomic);
+      if (u_env.u_sq.u_sta_pipe.fourth_valid) assert (!u_env.u_sq.u_sta_pipe.fourth_sfence);
+      if (u_env.u_sq.u_sta_pipe.fourth_valid)
+        assert (u_env.u_sq.u_entries.entry_fault[u_env.u_sq.u_sta_pipe.fourth_pos[SqIndexWidth-1:0]] ==
+                (u_env.u_sq.u_sta_pipe.fourth_fault ||
+                 (u_env.u_sq.u_sta_pipe.fourth_second && u_env.u_sq.u_sta_pipe.first_fault_q)));
       for (int slot = 0; slot < PipeSlots; slot++) begin
         if (slot_valid[slot] && slot_second[slot] &&
-            !u_sq.u_entries.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]]) begin
+            !u_env.u_sq.u_entries.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]]) begin
           logic first_ahead;
           first_ahead = 1'b0;
           for (int other = 1; other < slot; other++) begin
@@ -521,8 +369,8 @@ module flg_sq_push_formal
         // Check the second part's word against the first part's, resolved or in the pipe
         if (slot_valid[slot] && slot >= 1 && slot_second[slot]) begin
           logic [PAGE_OFFSET_WIDTH-4:0] first_word;
-          first_word = u_sq.entry_word[slot_pos[slot][SqIndexWidth-1:0]][PAGE_OFFSET_WIDTH-4:0];
-          if (!u_sq.u_entries.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]]) begin
+          first_word = u_env.u_sq.entry_word[slot_pos[slot][SqIndexWidth-1:0]][PAGE_OFFSET_WIDTH-4:0];
+          if (!u_env.u_sq.u_entries.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]]) begin
             for (int other = 1; other < slot; other++) begin
               if (slot_valid[other] && slot_pos[other] == slot_pos[slot] && !slot_second[other])
                 first_word = slot_word[other];
@@ -533,25 +381,25 @@ module flg_sq_push_formal
             else assert (slot_word[slot] == first_word + 1'b1);
         end
         if (slot_valid[slot] && slot >= 1 && slot_second[slot] &&
-            u_sq.u_entries.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]] &&
-            !u_sq.u_sta_pipe.third_first)
-          assert (u_sq.u_entries.entry_fault[slot_pos[slot][SqIndexWidth-1:0]] ==
-                  u_sq.u_sta_pipe.first_fault_q);
+            u_env.u_sq.u_entries.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]] &&
+            !u_env.u_sq.u_sta_pipe.third_first)
+          assert (u_env.u_sq.u_entries.entry_fault[slot_pos[slot][SqIndexWidth-1:0]] ==
+                  u_env.u_sq.u_sta_pipe.first_fault_q);
         if (slot_valid[slot] && slot_second[slot] &&
-            u_sq.u_entries.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]])
-          assert (u_sq.u_entries.entry_split[slot_pos[slot][SqIndexWidth-1:0]]);
+            u_env.u_sq.u_entries.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]])
+          assert (u_env.u_sq.u_entries.entry_split[slot_pos[slot][SqIndexWidth-1:0]]);
         if (slot_valid[slot] && slot == 0 && !slot_second[slot])
-          assert (u_sq.u_entries.entry_split[slot_pos[slot][SqIndexWidth-1:0]] == slot_split[slot]);
+          assert (u_env.u_sq.u_entries.entry_split[slot_pos[slot][SqIndexWidth-1:0]] == slot_split[slot]);
         if (slot_valid[slot] && slot >= 1 && slot <= 3 && !slot_second[slot])
-          assert (!u_sq.u_entries.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]] &&
-                  !u_sq.u_entries.entry_addr2_valid[slot_pos[slot][SqIndexWidth-1:0]] &&
+          assert (!u_env.u_sq.u_entries.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]] &&
+                  !u_env.u_sq.u_entries.entry_addr2_valid[slot_pos[slot][SqIndexWidth-1:0]] &&
                   !covers[slot_pos[slot][SqIndexWidth-1:0]]);
         if (slot_valid[slot] && slot >= 1 && slot_second[slot])
-          assert (!u_sq.u_entries.entry_addr2_valid[slot_pos[slot][SqIndexWidth-1:0]]);
+          assert (!u_env.u_sq.u_entries.entry_addr2_valid[slot_pos[slot][SqIndexWidth-1:0]]);
         if (slot_valid[slot] && slot <= 1 && (slot == 0 || slot_second[slot]))
-          assert (u_sq.u_entries.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]]);
+          assert (u_env.u_sq.u_entries.entry_addr_valid[slot_pos[slot][SqIndexWidth-1:0]]);
         if (slot_valid[slot] && slot == 0 && slot_second[slot])
-          assert (u_sq.u_entries.entry_addr2_valid[slot_pos[slot][SqIndexWidth-1:0]]);
+          assert (u_env.u_sq.u_entries.entry_addr2_valid[slot_pos[slot][SqIndexWidth-1:0]]);
         for (int other = slot + 1; other < PipeSlots; other++) begin
           if (slot_valid[slot] && slot_valid[other] && slot_pos[slot] == slot_pos[other])
             assert (slot_split[slot] && slot_split[other] && slot_second[slot] != slot_second[other]);
@@ -563,8 +411,8 @@ module flg_sq_push_formal
   // Check that the SQ and this wrapper see the same push_ready, because an undriven signal can
   // reach its readers as separate free values
   always_comb begin
-    if (CHECK <= 1 && !rst && u_sq.u_head.head_store && (!u_sq.head_split || u_sq.u_head.head_second_q))
-      a_push_seen : assert (u_sq.depart == push_fire);
+    if (CHECK <= 1 && !rst && u_env.u_sq.u_head.head_store && (!u_env.u_sq.head_split || u_env.u_sq.u_head.head_second_q))
+      a_push_seen : assert (u_env.u_sq.depart == push_fire);
   end
 
   // Check the push rules that the store buffer's own proofs assume, in the push order proof
@@ -577,12 +425,12 @@ module flg_sq_push_formal
     ) u_push_rules (
         .clk           (clk),
         .rst           (rst),
-        .push_valid    (u_sq.u_sb.push_valid),
-        .push_ready    (u_sq.u_sb.push_ready),
-        .push_word     (u_sq.u_sb.push_word),
-        .push_byte_mask(u_sq.u_sb.push_byte_mask),
-        .push_data     (u_sq.u_sb.push_data),
-        .push_uncached (u_sq.u_sb.push_uncached),
+        .push_valid    (u_env.u_sq.u_sb.push_valid),
+        .push_ready    (u_env.u_sq.u_sb.push_ready),
+        .push_word     (u_env.u_sq.u_sb.push_word),
+        .push_byte_mask(u_env.u_sq.u_sb.push_byte_mask),
+        .push_data     (u_env.u_sq.u_sb.push_data),
+        .push_uncached (u_env.u_sq.u_sb.push_uncached),
         .tracked_word  (tracked_word),
         .tracked_byte  (tracked_byte),
         .push_tracked  (rules_tracked),
@@ -635,7 +483,7 @@ module flg_sq_push_formal
 
   // Once the SQ holds no committed store, every committed store to the byte was pushed
   always_comb begin
-    if (CHECK == 1 && !rst && started && u_sq.head == u_sq.commit_pos) begin
+    if (CHECK == 1 && !rst && started && u_env.u_sq.head == u_env.u_sq.commit_pos) begin
       a_push_reaches : assert (pushed_ids == committed_ids);
     end
   end
@@ -650,7 +498,8 @@ module flg_sq_push_formal
       second_part <= 1'b0;
     end else begin
       if (push_tracked && pushes != 2'd3) pushes <= pushes + 1'b1;
-      if (push_tracked && u_sq.head_split && u_sq.u_head.head_second_q) second_part <= 1'b1;
+      if (push_tracked && u_env.u_sq.head_split && u_env.u_sq.u_head.head_second_q)
+        second_part <= 1'b1;
     end
   end
 

@@ -9,8 +9,6 @@ module flg_sq_sb_formal
     parameter  int SB_ENTRIES   = 4,
     localparam int SqIndexWidth = $clog2(SQ_ENTRIES),
     localparam int SqPosWidth   = SqIndexWidth + 1,
-    localparam int SqCountWidth = $clog2(SQ_ENTRIES + 1),
-    localparam int LqPosWidth   = $clog2(LQ_ENTRIES) + 1,
     localparam int TagShift     = PAGE_OFFSET_WIDTH - LINE_OFFSET_WIDTH
 ) (
     input logic clk,
@@ -63,47 +61,12 @@ module flg_sq_sb_formal
     input logic                       gain_owned
 );
 
-  localparam logic [PMA_REGIONS-1:0][PMA_CLASS_WIDTH-1:0] AllMemory = {PMA_REGIONS{PMA_MEMORY}};
   localparam logic [7:0] ForeignValue = 8'hff;
   localparam int IdWidth = 5;
   localparam int IdCount = 1 << IdWidth;
 
-  flg_tlb_lookup_if tlb ();
-  flg_pmp_if pmp ();
-  flg_order_if #(
-      .LQ_ENTRIES(LQ_ENTRIES),
-      .SQ_ENTRIES(SQ_ENTRIES)
-  ) order ();
-  flg_stlf_if #(.SQ_ENTRIES(SQ_ENTRIES)) stlf0 ();
-  flg_stlf_if #(.SQ_ENTRIES(SQ_ENTRIES)) stlf1 ();
   flg_dc_store_if dc ();
   flg_sb_coh_if coh ();
-  flg_sfence_if sfence ();
-  flg_atomic_if #(
-      .LQ_ENTRIES(LQ_ENTRIES),
-      .SQ_ENTRIES(SQ_ENTRIES)
-  ) atomic ();
-  flg_mdp_if #(
-      .LQ_ENTRIES(LQ_ENTRIES),
-      .SQ_ENTRIES(SQ_ENTRIES)
-  ) mdp ();
-  flg_uncached_store_if #(.SB_ENTRIES(SB_ENTRIES)) uncached ();
-
-  // Number every SQ operation in program order, and use the number as ROB id and store data
-  logic [7:0] next_id;
-  logic [DISPATCH_WIDTH-1:0][KIND_WIDTH-1:0] dispatch_kind;
-  logic [DISPATCH_WIDTH-1:0][ROB_ID_WIDTH-1:0] dispatch_rob_id;
-  logic [7:0] oldest_rob_id;
-
-  logic dispatch_ready;
-  logic [SqPosWidth-1:0] sq_tail;
-  logic [SqCountWidth-1:0] sq_free_count;
-  logic sta_issue_ready;
-  logic std_issue_ready;
-  logic [XLEN-1:0] std_issue_data;
-  logic st_done_valid;
-  logic [SqIndexWidth-1:0] st_done_sq_index;
-  logic st_done_exception;
 
   // Abstract L1 and miss handling answers
   logic probe_resp_valid_q;
@@ -132,91 +95,46 @@ module flg_sq_sb_formal
   assign coh.snoop_waiting   = 1'b0;
   assign coh.snoop_line      = '0;
 
+  // Play the core around the SQ
+  logic                       started;
+  logic [WORD_ADDR_WIDTH-1:0] tracked_word;
+  logic [                2:0] tracked_byte;
+  logic                       sq_drained;
+  logic [        IdCount-1:0] committed_ids;
+  logic [                7:0] youngest_committed;
+
   /* verilator lint_off PINCONNECTEMPTY */
-  flg_sq #(
+  flg_sq_core_env #(
       .LQ_ENTRIES(LQ_ENTRIES),
       .SQ_ENTRIES(SQ_ENTRIES),
       .SB_ENTRIES(SB_ENTRIES),
-      .PMA_CLASS (AllMemory)
-  ) u_sq (
-      .clk                   (clk),
-      .rst                   (rst),
-      .dispatch_ready        (dispatch_ready),
-      .dispatch_valid        (dispatch_valid),
-      .dispatch_kind         (dispatch_kind),
-      .dispatch_rob_id       (dispatch_rob_id),
-      .dispatch_size         (dispatch_size),
-      .dispatch_aq           ('0),
-      .dispatch_rl           ('0),
-      .dispatch_fence_pred   (dispatch_fence_pred),
-      .dispatch_fence_succ   (dispatch_fence_succ),
-      .dispatch_fence_tso    (dispatch_fence_tso),
-      .sq_tail               (sq_tail),
-      .sq_free_count         (sq_free_count),
-      .lq_tail               (LqPosWidth'(0)),
-      .sta_issue_valid       (sta_issue_valid),
-      .sta_issue_ready       (sta_issue_ready),
-      .sta_issue_sq_index    (sta_issue_sq_index),
-      .sta_issue_base        (sta_issue_base),
-      .sta_issue_offset      (sta_issue_offset),
-      .std_issue_valid       (std_issue_valid),
-      .std_issue_ready       (std_issue_ready),
-      .std_issue_sq_index    (std_issue_sq_index),
-      .std_issue_data        (std_issue_data),
-      .st_done_valid         (st_done_valid),
-      .st_done_sq_index      (st_done_sq_index),
-      .st_done_rob_id        (),
-      .st_done_exception     (st_done_exception),
-      .st_done_cause         (),
-      .st_done_tval          (),
-      .commit_sq_count       (commit_sq_count),
-      .oldest_rob_id         (oldest_rob_id),
-      .flush_valid           (flush_valid),
-      .flush_sq_tail         (flush_sq_tail),
-      .flush_req_valid       (),
-      .flush_req_rob_id      (),
-      .flush_req_younger_only(),
-      .nonspec_busy          (),
-      .xlate_mode            (XLATE_BARE),
-      .tlb                   (tlb),
-      .pmp                   (pmp),
-      .order                 (order),
-      .stlf0                 (stlf0),
-      .stlf1                 (stlf1),
-      .dc                    (dc),
-      .coh                   (coh),
-      .sfence                (sfence),
-      .atomic                (atomic),
-      .mdp                   (mdp),
-      .uncached              (uncached),
-      .evt_store_error       (),
-      .evt_sb_full_search    (),
-      .evt_split             ()
+      .IdWidth   (IdWidth)
+  ) u_env (
+      .sq_tail    (),
+      .next_id    (),
+      .live       (),
+      .wrap       (),
+      .fence      (),
+      .entry_id   (),
+      .addr_issued(),
+      .data_issued(),
+      .done       (),
+      .faulted    (),
+      .covers     (),
+      .commit_pos (),
+      .*
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Start in reset
-  logic started;
-
-  flg_formal_start u_start (
-      .clk    (clk),
-      .rst    (rst),
-      .started(started)
-  );
-
-  // Track one byte, placed in one set and way of the L1, chosen freely by the solver
-  logic [WORD_ADDR_WIDTH-1:0] tracked_word;
-  logic [                2:0] tracked_byte;
+  // Place the tracked byte in one set and way of the L1, chosen freely by the solver
   logic [      SET_WIDTH-1:0] tracked_set;
   logic [      WAY_WIDTH-1:0] tracked_way;
   logic [LINE_ADDR_WIDTH-1:0] tracked_line;
   logic [     BANK_WIDTH-1:0] tracked_bank;
 
   always_ff @(posedge clk) begin
-    tracked_word <= tracked_word;
-    tracked_byte <= tracked_byte;
-    tracked_set  <= tracked_set;
-    tracked_way  <= tracked_way;
+    tracked_set <= tracked_set;
+    tracked_way <= tracked_way;
   end
 
   assign tracked_line = tracked_word[WORD_ADDR_WIDTH-1:BANK_WIDTH];
@@ -225,85 +143,6 @@ module flg_sq_sb_formal
   always_comb begin
     assume (tracked_set[SET_WIDTH-2:0] == tracked_line[SET_WIDTH-2:0]);
   end
-
-  // Play the core and keep a shadow of every SQ entry as the core sees it
-  logic [SQ_ENTRIES-1:0]      live;
-  logic [SQ_ENTRIES-1:0]      wrap;
-  logic [SQ_ENTRIES-1:0]      fence;
-  logic [SQ_ENTRIES-1:0][7:0] entry_id;
-  logic [SQ_ENTRIES-1:0]      addr_issued;
-  logic [SQ_ENTRIES-1:0]      data_issued;
-  logic [SQ_ENTRIES-1:0]      done;
-  logic [SQ_ENTRIES-1:0]      faulted;
-  logic [SQ_ENTRIES-1:0]      covers;
-  logic [SqPosWidth-1:0]      commit_pos;
-  logic [   IdCount-1:0]      committed_ids;
-  logic [           7:0]      youngest_committed;
-
-  flg_sq_core_env #(
-      .LQ_ENTRIES(LQ_ENTRIES),
-      .SQ_ENTRIES(SQ_ENTRIES),
-      .IdWidth   (IdWidth)
-  ) u_core (
-      .clk               (clk),
-      .rst               (rst),
-      .dispatch_valid    (dispatch_valid),
-      .dispatch_fence    (dispatch_fence),
-      .dispatch_kind     (dispatch_kind),
-      .dispatch_rob_id   (dispatch_rob_id),
-      .dispatch_ready    (dispatch_ready),
-      .sq_tail           (sq_tail),
-      .sq_free_count     (sq_free_count),
-      .sta_issue_valid   (sta_issue_valid),
-      .sta_issue_ready   (sta_issue_ready),
-      .sta_issue_sq_index(sta_issue_sq_index),
-      .std_issue_valid   (std_issue_valid),
-      .std_issue_ready   (std_issue_ready),
-      .std_issue_sq_index(std_issue_sq_index),
-      .std_issue_data    (std_issue_data),
-      .st_done_valid     (st_done_valid),
-      .st_done_sq_index  (st_done_sq_index),
-      .st_done_exception (st_done_exception),
-      .commit_sq_count   (commit_sq_count),
-      .flush_valid       (flush_valid),
-      .flush_sq_tail     (flush_sq_tail),
-      .oldest_rob_id     (oldest_rob_id),
-      .tlb_page_fault    (tlb_page_fault),
-      .tlb_access_fault  (tlb_access_fault),
-      .tlb_ppn           (tlb_ppn),
-      .tracked_word      (tracked_word),
-      .tracked_byte      (tracked_byte),
-      .next_id           (next_id),
-      .live              (live),
-      .wrap              (wrap),
-      .fence             (fence),
-      .entry_id          (entry_id),
-      .addr_issued       (addr_issued),
-      .data_issued       (data_issued),
-      .done              (done),
-      .faulted           (faulted),
-      .covers            (covers),
-      .commit_pos        (commit_pos),
-      .committed_ids     (committed_ids),
-      .youngest_committed(youngest_committed),
-      .tlb               (tlb),
-      .pmp               (pmp),
-      .order             (order),
-      .stlf0             (stlf0),
-      .stlf1             (stlf1),
-      .sfence            (sfence),
-      .atomic            (atomic),
-      .uncached          (uncached)
-  );
-
-  function automatic logic [SqPosWidth-1:0] distance(input logic [SqPosWidth-1:0] from,
-                                                     input logic [SqPosWidth-1:0] to);
-    return to - from;
-  endfunction
-
-  function automatic logic [SqPosWidth-1:0] position(input int entry, input logic entry_wrap);
-    return {entry_wrap, SqIndexWidth'(entry)};
-  endfunction
 
   // Answer probes a cycle after they are taken, and merge reads likewise
   logic                 probe_fire;
@@ -411,7 +250,7 @@ module flg_sq_sb_formal
   always_ff @(posedge clk) begin
     if (rst) merge_open <= 1'b0;
     else if (merge_fire && merge_line) merge_open <= 1'b1;
-    else if (u_sq.u_sb.u_drain.merge_write_fire) merge_open <= 1'b0;
+    else if (u_env.u_sq.u_sb.u_drain.merge_write_fire) merge_open <= 1'b0;
   end
 
   always_comb begin
@@ -457,7 +296,7 @@ module flg_sq_sb_formal
   // store to the byte is the last one written
   always_comb begin
     if (CHECK == 1 && !rst && started) begin
-      a_store_reaches : assert (!atomic.sq_drained || last_written == youngest_committed);
+      a_store_reaches : assert (!sq_drained || last_written == youngest_committed);
     end
   end
 
@@ -466,7 +305,7 @@ module flg_sq_sb_formal
 
   always_ff @(posedge clk) begin
     if (rst) coalesced <= 1'b0;
-    else if (u_sq.u_sb.u_entries.push_coalesce && u_sq.u_sb.push_line == tracked_line)
+    else if (u_env.u_sq.u_sb.u_entries.push_coalesce && u_env.u_sq.u_sb.push_line == tracked_line)
       coalesced <= 1'b1;
   end
 
