@@ -56,32 +56,6 @@ module flg_sb_formal
   logic [           1:0]                      evt_store_error;
   logic                                       evt_full_search;
 
-  // Abstract L1 and L2 answers for the store buffer
-  logic                                       merge_resp_valid_q;
-  logic                                       probe_resp_valid_q;
-
-  assign dc.probe_ready      = probe_ready;
-  assign dc.probe_resp_valid = probe_resp_valid_q;
-  assign dc.probe_resp_hit   = probe_resp_hit;
-  assign dc.probe_resp_set   = probe_resp_set;
-  assign dc.probe_resp_way   = probe_resp_way;
-  assign dc.probe_resp_state = probe_resp_state;
-  assign dc.write_ready      = write_ready;
-  assign dc.merge_ready      = merge_ready;
-  assign dc.merge_resp_valid = merge_resp_valid_q;
-  assign dc.merge_resp_data  = merge_resp_data;
-  assign coh.getm_ready      = getm_ready;
-  assign coh.grant_valid     = grant_valid;
-  assign coh.grant_line      = grant_line;
-  assign coh.grant_set       = grant_set;
-  assign coh.grant_way       = grant_way;
-  assign coh.grant_error     = 1'b0;
-  assign coh.lost_valid      = lost_valid;
-  assign coh.lost_snoop      = lost_snoop;
-  assign coh.lost_line       = lost_line;
-  assign coh.put_error       = 1'b0;
-  assign coh.snoop_waiting   = 1'b0;
-  assign coh.snoop_line      = '0;
   assign uncached.accept     = 1'b0;
   assign uncached.done_valid = 1'b0;
   assign uncached.done_index = '0;
@@ -124,147 +98,49 @@ module flg_sb_formal
     if (!started) assume (rst);
   end
 
-  // Track one byte, placed in one set and way of the L1, chosen freely by the solver
+  // Track one byte, chosen freely by the solver
   // The byte's place within its word is fixed, because the buffer treats the eight byte places
   // of a word alike once uncached stores are tied off. Only the tracked byte place of each
   // entry then stays in the proof's cone.
+  localparam logic [7:0] ForeignValue = 8'hff;
+
   logic [WORD_ADDR_WIDTH-1:0] tracked_word;
   logic [                2:0] tracked_byte;
+
+  always_ff @(posedge clk) tracked_word <= tracked_word;
+
+  assign tracked_byte = 3'(TRACKED_BYTE);
+
+  // Answer the store buffer as the L1 would for the tracked line
   logic [      SET_WIDTH-1:0] tracked_set;
   logic [      WAY_WIDTH-1:0] tracked_way;
   logic [LINE_ADDR_WIDTH-1:0] tracked_line;
   logic [     BANK_WIDTH-1:0] tracked_bank;
+  logic                       probe_resp_valid_q;
+  logic                       probe_tracked;
+  logic [      SET_WIDTH-1:0] probe_set_q;
+  logic                       merge_resp_valid_q;
+  logic                       merge_fire;
+  logic                       merge_tracked_q;
+  logic                       merge_line;
+  logic                       merge_open;
+  logic                       held_owned;
+  logic                       grant_tracked;
+  logic                       lost_tracked;
+  logic [                7:0] memory_byte;
+  logic                       write_fire;
+  logic                       write_place;
+  logic                       write_tracked;
+  logic [                7:0] write_byte;
+  logic                       write_changes;
+  logic [                7:0] last_written;
 
-  always_ff @(posedge clk) begin
-    tracked_word <= tracked_word;
-    tracked_set  <= tracked_set;
-    tracked_way  <= tracked_way;
-  end
-
-  assign tracked_byte = 3'(TRACKED_BYTE);
-  assign tracked_line = tracked_word[WORD_ADDR_WIDTH-1:BANK_WIDTH];
-  assign tracked_bank = tracked_word[BANK_WIDTH-1:0];
-
-  always_comb begin
-    assume (tracked_set[SET_WIDTH-2:0] == tracked_line[SET_WIDTH-2:0]);
-  end
-
-  // Answer probes a cycle after they are taken, and merge reads likewise
-  logic                 probe_fire;
-  logic                 probe_tracked;
-  logic [SET_WIDTH-1:0] probe_set_q;
-  logic                 merge_fire;
-  logic                 merge_tracked;
-  logic                 merge_tracked_q;
-
-  assign probe_fire = dc.probe_valid && dc.probe_ready;
-  assign merge_fire = dc.merge_valid && dc.merge_ready;
-  assign merge_tracked = dc.merge_set == tracked_set && dc.merge_way == tracked_way &&
-      dc.merge_bank == tracked_bank;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      probe_resp_valid_q <= 1'b0;
-      merge_resp_valid_q <= 1'b0;
-    end else begin
-      probe_resp_valid_q <= probe_fire;
-      merge_resp_valid_q <= merge_fire;
-    end
-    probe_tracked <= dc.probe_ptag == tracked_line[LINE_ADDR_WIDTH-1:TagShift] &&
-        dc.probe_set[SET_WIDTH-2:0] == tracked_line[SET_WIDTH-2:0];
-    merge_tracked_q <= merge_tracked;
-    probe_set_q <= dc.probe_set;
-  end
-
-  // Model the tracked line: held in E or M (owned), in S, or absent
-  // A loss reaches the store buffer in the cycle the L1 gives the line up, and another agent
-  // may then write the byte, which leaves it with a value that no tracked store carries. A
-  // lane write in the cycle of the loss lands before the line is given up.
-  localparam logic [7:0] ForeignValue = 8'hff;
-
-  logic       held_owned;
-  logic       held_shared;
-  logic       getm_out;
-  logic       lost_tracked;
-  logic       grant_tracked;
-  logic [7:0] memory_byte;
-
-  assign lost_tracked  = lost_valid && lost_line == tracked_line;
-  assign grant_tracked = grant_valid && grant_line == tracked_line;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      held_owned  <= 1'b0;
-      held_shared <= 1'b0;
-      getm_out    <= 1'b0;
-    end else begin
-      if (coh.getm_valid && coh.getm_ready && coh.getm_line == tracked_line) getm_out <= 1'b1;
-      else if (grant_tracked) getm_out <= 1'b0;
-      if (grant_tracked) begin
-        held_owned  <= 1'b1;
-        held_shared <= 1'b0;
-      end else if (lost_tracked) begin
-        held_owned  <= 1'b0;
-        held_shared <= 1'b0;
-      end else if (gain_valid && !held_owned && !held_shared) begin
-        held_owned  <= gain_owned;
-        held_shared <= !gain_owned;
-      end
-    end
-  end
-
-  always_comb begin
-    if (!rst) begin
-      assume (!grant_tracked || getm_out);
-      assume (!grant_valid || grant_tracked ||
-              grant_set != tracked_set || grant_way != tracked_way);
-      if (grant_tracked) assume (grant_set == tracked_set && grant_way == tracked_way);
-      assume (!(grant_valid && lost_valid && grant_line == lost_line));
-      assume (!(gain_valid && lost_tracked));
-    end
-  end
-
-  // Answer a probe of the tracked line from the model, and no other probe with its place. A
-  // line is found in its own set or in the alias set.
-  always_comb begin
-    if (!rst) assume (grant_set[SET_WIDTH-2:0] == grant_line[SET_WIDTH-2:0]);
-    if (!rst && probe_resp_valid_q) begin
-      assume (probe_resp_set[SET_WIDTH-2:0] == probe_set_q[SET_WIDTH-2:0]);
-      if (probe_tracked) begin
-        assume (probe_resp_hit == (held_owned || held_shared));
-        if (probe_resp_hit) begin
-          assume (probe_resp_set == tracked_set && probe_resp_way == tracked_way);
-          if (held_owned)
-            assume (probe_resp_state == LINE_EXCLUSIVE || probe_resp_state == LINE_MODIFIED);
-            else assume (probe_resp_state == LINE_SHARED);
-        end
-      end else if (probe_resp_hit) begin
-        assume (probe_resp_set != tracked_set || probe_resp_way != tracked_way);
-      end
-    end
-  end
-
-  // Return the L1's byte to a merge read of its lane
-  always_comb begin
-    if (!rst && merge_resp_valid_q && merge_tracked_q)
-      assume (merge_resp_data[8*tracked_byte+:8] == memory_byte);
-  end
-
-  // Keep the line while a merge is between its read and its write
-  logic merge_line;
-  logic merge_open;
-
-  assign merge_line = dc.merge_set == tracked_set && dc.merge_way == tracked_way;
-
-  always_ff @(posedge clk) begin
-    if (rst) merge_open <= 1'b0;
-    else if (merge_fire && merge_line) merge_open <= 1'b1;
-    else if (u_sb.u_drain.merge_write_fire) merge_open <= 1'b0;
-  end
-
-  always_comb begin
-    if (!rst && (merge_open || (merge_fire && merge_line))) assume (!lost_tracked);
-  end
+  flg_sb_l1_env #(
+      .FOREIGN_VALUE(ForeignValue)
+  ) u_l1 (
+      .merge_write_done(u_sb.u_drain.merge_write_fire),
+      .*
+  );
 
   // Take the push rules that the SQ proofs assert
   logic       push_tracked;
@@ -286,30 +162,6 @@ module flg_sb_formal
       .push_tracked  (push_tracked),
       .last_value    (push_count)
   );
-
-  // Watch L1 writes of the tracked byte
-  logic       write_fire;
-  logic       write_place;
-  logic       write_tracked;
-  logic [7:0] write_byte;
-  logic [7:0] last_written;
-
-  assign write_fire = dc.write_valid && dc.write_ready;
-  assign write_place = dc.write_set == tracked_set && dc.write_way == tracked_way;
-  assign write_tracked = write_fire && write_place && dc.write_bank == tracked_bank &&
-      dc.write_lane_mask[tracked_byte[2]];
-  assign write_byte = dc.write_data[8*tracked_byte+:8];
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      memory_byte  <= '0;
-      last_written <= '0;
-    end else begin
-      if (lost_tracked) memory_byte <= ForeignValue;
-      else if (write_tracked) memory_byte <= write_byte;
-      if (write_tracked && write_byte != memory_byte) last_written <= write_byte;
-    end
-  end
 
   // Strengthen the induction with facts of the buffer, each asserted and proved beside the
   // property
@@ -559,13 +411,10 @@ module flg_sb_formal
 
   // Reach a write after two stores coalesced, after a GetM grant, and after a loss of the line
   // that followed an earlier write, and an empty buffer after two written stores
-  logic       write_changes;
   logic       coalesced;
   logic       granted;
   logic       lost_after_write;
   logic [1:0] writes;
-
-  assign write_changes = write_tracked && write_byte != memory_byte;
 
   always_ff @(posedge clk) begin
     if (rst) begin
