@@ -462,7 +462,6 @@ module flg_load_value_formal
   logic                         tlb_valid_q;
   logic [PAGE_OFFSET_WIDTH-1:0] load_offset_q;
   logic [   BYTES_PER_WORD-1:0] load_mask_q;
-  logic [       SqPosWidth-1:0] load_tail_q;
   logic [       SQ_ENTRIES-1:0] late_resolve;
   logic                         ref_sq_hit;
   logic                         ref_sq_ready;
@@ -473,55 +472,21 @@ module flg_load_value_formal
   logic [                  7:0] ref_sb_byte;
   logic                         load_tracked;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   flg_sq_view_env #(
       .SQ_ENTRIES(SQ_ENTRIES),
       .SB_ENTRIES(SB_ENTRIES)
   ) u_env (
-      .clk              (clk),
-      .rst              (rst),
-      .sq_valid         (sq_valid),
-      .sq_wrap          (sq_wrap),
-      .sq_addr_valid    (sq_addr_valid),
-      .sq_data_ready    (sq_data_ready),
-      .sq_word          (sq_word),
-      .sq_byte_mask     (sq_byte_mask),
-      .sq_data          (sq_data),
-      .sq_head          (sq_head),
-      .sq_tail          (sq_tail),
-      .sq_addr2_valid   (sq_addr2_valid),
-      .sq_word2         (sq_word2),
-      .sq_byte_mask2    (sq_byte_mask2),
-      .resolve_valid    (resolve_valid),
-      .resolve_forwards (resolve_forwards),
-      .resolve_second   (resolve_second),
-      .resolve_word     (resolve_word),
-      .resolve_byte_mask(resolve_byte_mask),
-      .resolve_pos      (resolve_pos),
-      .sb_valid         (sb_valid),
-      .sb_line          (sb_line),
-      .sb_byte_mask     (sb_byte_mask),
-      .sb_data          (sb_data),
-      .sb_rank          (sb_rank),
-      .sb_older         (sb_older),
-      .tlb_valid        (stlf_tlb_valid),
-      .tlb_page_offset  (stlf_tlb_page_offset),
-      .tlb_byte_mask    (stlf_tlb_byte_mask),
-      .tlb_sq_tail      (stlf_tlb_sq_tail),
-      .tracked_word     (tracked_pa[PA_WIDTH-1:3]),
-      .tracked_lane     (tracked_pa[2:0]),
-      .tlb_valid_q      (tlb_valid_q),
-      .load_offset_q    (load_offset_q),
-      .load_mask_q      (load_mask_q),
-      .load_tail_q      (load_tail_q),
-      .late_resolve     (late_resolve),
-      .ref_sq_hit       (ref_sq_hit),
-      .ref_sq_ready     (ref_sq_ready),
-      .ref_sq_second    (ref_sq_second),
-      .ref_sq_announced (ref_sq_announced),
-      .ref_sq_byte      (ref_sq_byte),
-      .ref_sb_hit       (ref_sb_hit),
-      .ref_sb_byte      (ref_sb_byte)
+      .tlb_valid(stlf_tlb_valid),
+      .tlb_page_offset(stlf_tlb_page_offset),
+      .tlb_byte_mask(stlf_tlb_byte_mask),
+      .tlb_sq_tail(stlf_tlb_sq_tail),
+      .tracked_word(tracked_pa[PA_WIDTH-1:3]),
+      .tracked_lane(tracked_pa[2:0]),
+      .load_tail_q(),
+      .*
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   assign load_tracked = stlf_data_pa[PA_WIDTH-1:3] == tracked_pa[PA_WIDTH-1:3] &&
       load_mask_q[tracked_pa[2:0]];

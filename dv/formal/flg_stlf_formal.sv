@@ -112,8 +112,6 @@ module flg_stlf_formal
   logic                         tlb_valid_q;
   logic [PAGE_OFFSET_WIDTH-1:0] load_offset_q;
   logic [   BYTES_PER_WORD-1:0] load_mask_q;
-  logic [       SqPosWidth-1:0] load_tail_q;
-  logic [       SQ_ENTRIES-1:0] late_resolve;
   logic                         ref_sq_hit;
   logic                         ref_sq_ready;
   logic                         ref_sq_second;
@@ -122,55 +120,18 @@ module flg_stlf_formal
   logic                         ref_sb_hit;
   logic [                  7:0] ref_sb_byte;
 
+  /* verilator lint_off PINCONNECTEMPTY */
   flg_sq_view_env #(
       .SQ_ENTRIES(SQ_ENTRIES),
       .SB_ENTRIES(SB_ENTRIES)
   ) u_env (
-      .clk              (clk),
-      .rst              (rst),
-      .sq_valid         (sq_valid),
-      .sq_wrap          (sq_wrap),
-      .sq_addr_valid    (sq_addr_valid),
-      .sq_data_ready    (sq_data_ready),
-      .sq_word          (sq_word),
-      .sq_byte_mask     (sq_byte_mask),
-      .sq_data          (sq_data),
-      .sq_head          (sq_head),
-      .sq_tail          (sq_tail),
-      .sq_addr2_valid   (sq_addr2_valid),
-      .sq_word2         (sq_word2),
-      .sq_byte_mask2    (sq_byte_mask2),
-      .resolve_valid    (resolve_valid),
-      .resolve_forwards (resolve_forwards),
-      .resolve_second   (resolve_second),
-      .resolve_word     (resolve_word),
-      .resolve_byte_mask(resolve_byte_mask),
-      .resolve_pos      (resolve_pos),
-      .sb_valid         (sb_valid),
-      .sb_line          (sb_line),
-      .sb_byte_mask     (sb_byte_mask),
-      .sb_data          (sb_data),
-      .sb_rank          (sb_rank),
-      .sb_older         (sb_older),
-      .tlb_valid        (tlb_valid),
-      .tlb_page_offset  (tlb_page_offset),
-      .tlb_byte_mask    (tlb_byte_mask),
-      .tlb_sq_tail      (tlb_sq_tail),
-      .tracked_word     (data_pa[PA_WIDTH-1:3]),
-      .tracked_lane     (tracked),
-      .tlb_valid_q      (tlb_valid_q),
-      .load_offset_q    (load_offset_q),
-      .load_mask_q      (load_mask_q),
-      .load_tail_q      (load_tail_q),
-      .late_resolve     (late_resolve),
-      .ref_sq_hit       (ref_sq_hit),
-      .ref_sq_ready     (ref_sq_ready),
-      .ref_sq_second    (ref_sq_second),
-      .ref_sq_announced (ref_sq_announced),
-      .ref_sq_byte      (ref_sq_byte),
-      .ref_sb_hit       (ref_sb_hit),
-      .ref_sb_byte      (ref_sb_byte)
+      .tracked_word(data_pa[PA_WIDTH-1:3]),
+      .tracked_lane(tracked),
+      .load_tail_q (),
+      .late_resolve(),
+      .*
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Keep the page offset from TLB to DATA
   always_comb begin
