@@ -1218,40 +1218,8 @@ module flg_tb_core
   endfunction
 
   function automatic void idle_inputs();
-    dispatch_valid = '0;
-    dispatch_kind = '0;
-    dispatch_rob_id = '0;
-    dispatch_dest = '0;
-    dispatch_size = '0;
-    dispatch_unsigned = '0;
-    dispatch_amo_op = '0;
-    dispatch_aq = '0;
-    dispatch_rl = '0;
-    dispatch_fence_pred = '0;
-    dispatch_fence_succ = '0;
-    dispatch_fence_tso = '0;
     dispatch_pc_drive = '0;
-    ld_issue_valid = '0;
-    ld_issue_lq_index = '0;
-    ld_issue_base = '0;
-    ld_issue_offset = '0;
-    sta_issue_valid = 1'b0;
-    sta_issue_sq_index = '0;
-    sta_issue_base = '0;
-    sta_issue_offset = '0;
-    std_issue_valid = 1'b0;
-    std_issue_sq_index = '0;
-    std_issue_data = '0;
-    commit_lq_count = '0;
-    commit_sq_count = '0;
-    flush_valid = 1'b0;
-    flush_rob_id = '0;
-    flush_lq_tail = '0;
-    flush_sq_tail = '0;
-    csr_valid = 1'b0;
-    csr_write = 1'b0;
-    csr_addr = '0;
-    csr_wdata = '0;
+    `include "flg_tb_idle_inputs.svh"
   endfunction
 
   // Drive this cycle's inputs from the registered outputs
