@@ -13,7 +13,6 @@ module flg_sb_drain_formal
     parameter  int LOSS_BOUND   = 4,
     parameter  int CHECK        = 0,
     parameter  int COVER        = 0,
-    localparam int LineBits     = LINE_BYTES * 8,
     localparam int SbIndexWidth = $clog2(SB_ENTRIES),
     localparam int TagShift     = PAGE_OFFSET_WIDTH - LINE_OFFSET_WIDTH,
     localparam int SetLowWidth  = SET_WIDTH - 1
@@ -51,22 +50,13 @@ module flg_sb_drain_formal
 
   flg_dc_store_if dc ();
   flg_sb_coh_if coh ();
-  flg_uncached_store_if #(.SB_ENTRIES(SB_ENTRIES)) uncached ();
 
-  logic                                            push_ready;
-  logic                                            empty;
-  logic [     SB_ENTRIES-1:0]                      fwd_valid;
-  logic [     SB_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] fwd_line;
-  logic [     SB_ENTRIES-1:0][     LINE_BYTES-1:0] fwd_byte_mask;
-  logic [     SB_ENTRIES-1:0][       LineBits-1:0] fwd_data;
-  logic [     SB_ENTRIES-1:0][     SB_ENTRIES-1:0] fwd_older;
-  logic [                1:0]                      evt_store_error;
-  logic                                            evt_full_search;
-
-  logic                                            probe_resp_valid_q;
-  logic                                            merge_resp_valid_q;
-  logic [LINE_ADDR_WIDTH-1:0]                      grant_line_full;
-  logic [LINE_ADDR_WIDTH-1:0]                      lost_line_full;
+  logic                       push_ready;
+  logic                       empty;
+  logic                       probe_resp_valid_q;
+  logic                       merge_resp_valid_q;
+  logic [LINE_ADDR_WIDTH-1:0] grant_line_full;
+  logic [LINE_ADDR_WIDTH-1:0] lost_line_full;
 
   // Name lines from a small space, upper bits zero
   assign grant_line_full = LINE_ADDR_WIDTH'(grant_line);
@@ -94,47 +84,16 @@ module flg_sb_drain_formal
   assign coh.put_error = 1'b0;
   assign coh.snoop_waiting = 1'b0;
   assign coh.snoop_line = '0;
-  assign uncached.accept = 1'b0;
-  assign uncached.done_valid = 1'b0;
-  assign uncached.done_index = '0;
 
-  // Uncached stores and grant errors are left to simulation
-  flg_sb #(
+  /* verilator lint_off PINCONNECTEMPTY */
+  flg_sb_unit_env #(
       .SB_ENTRIES(SB_ENTRIES)
-  ) u_sb (
-      .clk            (clk),
-      .rst            (rst),
-      .push_valid     (push_valid),
-      .push_ready     (push_ready),
-      .push_word      ({LINE_ADDR_WIDTH'(push_line), push_bank}),
-      .push_byte_mask (push_byte_mask),
-      .push_data      (push_data),
-      .push_va_bit    (push_va_bit),
-      .push_uncached  (1'b0),
-      .epoch_start    (epoch_start),
-      .empty          (empty),
-      .fwd_valid      (fwd_valid),
-      .fwd_line       (fwd_line),
-      .fwd_byte_mask  (fwd_byte_mask),
-      .fwd_data       (fwd_data),
-      .fwd_older      (fwd_older),
-      .dc             (dc),
-      .coh            (coh),
-      .uncached       (uncached),
-      .sq_drained     (sq_drained),
-      .evt_store_error(evt_store_error),
-      .evt_full_search(evt_full_search)
+  ) u_unit (
+      .push_word({LINE_ADDR_WIDTH'(push_line), push_bank}),
+      .started  (),
+      .*
   );
-
-  // Start in reset
-  logic started;
-
-  initial started = 1'b0;
-  always_ff @(posedge clk) started <= 1'b1;
-
-  always_comb begin
-    if (!started) assume (rst);
-  end
+  /* verilator lint_on PINCONNECTEMPTY */
 
   // Take each L1 port request and each GetM within PORT_WAIT cycles
   localparam int Ports = 4;
@@ -278,7 +237,7 @@ module flg_sb_drain_formal
   always_comb begin
     lost_buffered = 1'b0;
     for (int entry = 0; entry < SB_ENTRIES; entry++)
-    if (u_sb.entry_valid[entry] && u_sb.entry_line[entry] == lost_line_full)
+    if (u_unit.u_sb.entry_valid[entry] && u_unit.u_sb.entry_line[entry] == lost_line_full)
       lost_buffered = lost_valid;
   end
 
@@ -295,25 +254,25 @@ module flg_sb_drain_formal
 
   always_comb begin
     for (int entry = 0; entry < SB_ENTRIES; entry++) begin
-      oldest[entry] = u_sb.entry_valid[entry];
+      oldest[entry] = u_unit.u_sb.entry_valid[entry];
       for (int other = 0; other < SB_ENTRIES; other++)
-      if (u_sb.entry_valid[other] && u_sb.older[other][entry]) oldest[entry] = 1'b0;
+      if (u_unit.u_sb.entry_valid[other] && u_unit.u_sb.older[other][entry]) oldest[entry] = 1'b0;
     end
     oldest_index = '0;
     for (int entry = 0; entry < SB_ENTRIES; entry++)
     if (oldest[entry]) oldest_index = oldest_index | SbIndexWidth'(entry);
-    oldest_banks = u_sb.pending_banks[oldest_index];
-    oldest_lost  = lost_valid && u_sb.entry_line[oldest_index] == lost_line_full;
+    oldest_banks = u_unit.u_sb.pending_banks[oldest_index];
+    oldest_lost  = lost_valid && u_unit.u_sb.entry_line[oldest_index] == lost_line_full;
   end
 
   // Count the oldest entry's cycles without a change of state or of its unwritten banks, and
   // the losses of its line
   always_ff @(posedge clk) begin
     oldest_q       <= oldest;
-    oldest_state_q <= u_sb.entry_state[oldest_index];
+    oldest_state_q <= u_unit.u_sb.entry_state[oldest_index];
     oldest_banks_q <= oldest_banks;
     if (rst || oldest == '0 || oldest != oldest_q ||
-        u_sb.entry_state[oldest_index] != oldest_state_q || oldest_banks != oldest_banks_q)
+        u_unit.u_sb.entry_state[oldest_index] != oldest_state_q || oldest_banks != oldest_banks_q)
       step_cycles <= '0;
     else if (step_cycles != 5'h1f) step_cycles <= step_cycles + 1'b1;
     if (rst || oldest == '0 || oldest != oldest_q) oldest_losses <= '0;
@@ -330,7 +289,7 @@ module flg_sb_drain_formal
 
   always_ff @(posedge clk) begin
     for (int entry = 0; entry < SB_ENTRIES; entry++) begin
-      if (rst || !u_sb.entry_valid[entry]) entry_age[entry] <= '0;
+      if (rst || !u_unit.u_sb.entry_valid[entry]) entry_age[entry] <= '0;
       else if (entry_age[entry] != 8'hff) entry_age[entry] <= entry_age[entry] + 1'b1;
     end
   end

@@ -6,7 +6,6 @@ module flg_sb_formal
     parameter  int CHECK        = 0,
     parameter  int SB_ENTRIES   = 4,
     parameter  int TRACKED_BYTE = 5,
-    localparam int LineBits     = LINE_BYTES * 8,
     localparam int SbIndexWidth = $clog2(SB_ENTRIES),
     localparam int TagShift     = PAGE_OFFSET_WIDTH - LINE_OFFSET_WIDTH
 ) (
@@ -44,66 +43,17 @@ module flg_sb_formal
 
   flg_dc_store_if dc ();
   flg_sb_coh_if coh ();
-  flg_uncached_store_if #(.SB_ENTRIES(SB_ENTRIES)) uncached ();
 
-  logic                                       push_ready;
-  logic                                       empty;
-  logic [SB_ENTRIES-1:0]                      fwd_valid;
-  logic [SB_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] fwd_line;
-  logic [SB_ENTRIES-1:0][     LINE_BYTES-1:0] fwd_byte_mask;
-  logic [SB_ENTRIES-1:0][       LineBits-1:0] fwd_data;
-  logic [SB_ENTRIES-1:0][     SB_ENTRIES-1:0] fwd_older;
-  logic [           1:0]                      evt_store_error;
-  logic                                       evt_full_search;
-
-  assign uncached.accept     = 1'b0;
-  assign uncached.done_valid = 1'b0;
-  assign uncached.done_index = '0;
-
-  // Uncached stores and grant errors are left to simulation
-  flg_sb #(
-      .SB_ENTRIES(SB_ENTRIES)
-  ) u_sb (
-      .clk            (clk),
-      .rst            (rst),
-      .push_valid     (push_valid),
-      .push_ready     (push_ready),
-      .push_word      (push_word),
-      .push_byte_mask (push_byte_mask),
-      .push_data      (push_data),
-      .push_va_bit    (push_va_bit),
-      .push_uncached  (1'b0),
-      .epoch_start    (epoch_start),
-      .empty          (empty),
-      .fwd_valid      (fwd_valid),
-      .fwd_line       (fwd_line),
-      .fwd_byte_mask  (fwd_byte_mask),
-      .fwd_data       (fwd_data),
-      .fwd_older      (fwd_older),
-      .dc             (dc),
-      .coh            (coh),
-      .uncached       (uncached),
-      .sq_drained     (sq_drained),
-      .evt_store_error(evt_store_error),
-      .evt_full_search(evt_full_search)
-  );
-
-  // Start in reset
+  logic push_ready;
+  logic empty;
   logic started;
 
-  initial started = 1'b0;
-  always_ff @(posedge clk) started <= 1'b1;
+  flg_sb_unit_env #(.SB_ENTRIES(SB_ENTRIES)) u_unit (.*);
 
-  always_comb begin
-    if (!started) assume (rst);
-  end
-
-  // Track one byte, chosen freely by the solver
+  // Track one byte of a word chosen freely by the solver
   // The byte's place within its word is fixed, because the buffer treats the eight byte places
   // of a word alike once uncached stores are tied off. Only the tracked byte place of each
   // entry then stays in the proof's cone.
-  localparam logic [7:0] ForeignValue = 8'hff;
-
   logic [WORD_ADDR_WIDTH-1:0] tracked_word;
   logic [                2:0] tracked_byte;
 
@@ -112,6 +62,8 @@ module flg_sb_formal
   assign tracked_byte = 3'(TRACKED_BYTE);
 
   // Answer the store buffer as the L1 would for the tracked line
+  localparam logic [7:0] ForeignValue = 8'hff;
+
   logic [      SET_WIDTH-1:0] tracked_set;
   logic [      WAY_WIDTH-1:0] tracked_way;
   logic [LINE_ADDR_WIDTH-1:0] tracked_line;
@@ -138,7 +90,7 @@ module flg_sb_formal
   flg_sb_l1_env #(
       .FOREIGN_VALUE(ForeignValue)
   ) u_l1 (
-      .merge_write_done(u_sb.u_drain.merge_write_fire),
+      .merge_write_done(u_unit.u_sb.u_drain.merge_write_fire),
       .*
   );
 
@@ -192,20 +144,20 @@ module flg_sb_formal
   endfunction
 
   always_comb begin
-    merge_busy = u_sb.merge_read_valid || u_sb.merge_write_valid;
+    merge_busy = u_unit.u_sb.merge_read_valid || u_unit.u_sb.merge_write_valid;
     youngest_held = 1'b0;
     for (int entry = 0; entry < SB_ENTRIES; entry++) begin
-      line_hit[entry] = u_sb.entry_valid[entry] && u_sb.entry_line[entry] == tracked_line;
+      line_hit[entry] = u_unit.u_sb.entry_valid[entry] && u_unit.u_sb.entry_line[entry] == tracked_line;
       has_byte[entry] = line_hit[entry] &&
-          u_sb.entry_byte_mask[entry][BYTES_PER_WORD*tracked_bank+tracked_byte];
-      entry_byte[entry] = u_sb.entry_data[entry][8*(BYTES_PER_WORD*tracked_bank+tracked_byte)+:8];
-      bank_issued[entry] = u_sb.u_entries.entry_bank_issued[entry][tracked_bank];
-      request_here[entry] = u_sb.request_valid && u_sb.request_index == SbIndexWidth'(entry) &&
-          u_sb.request_bank == tracked_bank;
-      ahead_here[entry] = u_sb.ahead_valid && u_sb.ahead_index == SbIndexWidth'(entry) &&
-          u_sb.ahead_bank == tracked_bank;
-      merge_here[entry] = merge_busy && u_sb.merge_index == SbIndexWidth'(entry) &&
-          u_sb.u_drain.merge_bank == tracked_bank;
+          u_unit.u_sb.entry_byte_mask[entry][BYTES_PER_WORD*tracked_bank+tracked_byte];
+      entry_byte[entry] = u_unit.u_sb.entry_data[entry][8*(BYTES_PER_WORD*tracked_bank+tracked_byte)+:8];
+      bank_issued[entry] = u_unit.u_sb.u_entries.entry_bank_issued[entry][tracked_bank];
+      request_here[entry] = u_unit.u_sb.request_valid && u_unit.u_sb.request_index == SbIndexWidth'(entry) &&
+          u_unit.u_sb.request_bank == tracked_bank;
+      ahead_here[entry] = u_unit.u_sb.ahead_valid && u_unit.u_sb.ahead_index == SbIndexWidth'(entry) &&
+          u_unit.u_sb.ahead_bank == tracked_bank;
+      merge_here[entry] = merge_busy && u_unit.u_sb.merge_index == SbIndexWidth'(entry) &&
+          u_unit.u_sb.u_drain.merge_bank == tracked_bank;
       if (has_byte[entry] && entry_byte[entry] == push_count) youngest_held = 1'b1;
     end
   end
@@ -217,21 +169,22 @@ module flg_sb_formal
       a_youngest_kept : assert (youngest_held || last_written == push_count);
       a_memory_known : assert (memory_byte == last_written || memory_byte == ForeignValue);
       for (int entry = 0; entry < SB_ENTRIES; entry++) begin
-        if (u_sb.entry_valid[entry]) begin
-          assert (!u_sb.entry_uncached[entry] && u_sb.entry_byte_mask[entry] != '0);
-          assert (u_sb.entry_set[entry][SET_WIDTH-2:0] == u_sb.entry_line[entry][SET_WIDTH-2:0]);
-          assert (!u_sb.older[entry][entry]);
-          if (u_sb.owned[entry] && u_sb.entry_set[entry] == tracked_set &&
-              u_sb.entry_way[entry] == tracked_way)
-            assert (u_sb.entry_line[entry] == tracked_line);
-          if (u_sb.entry_state[entry] == StateProbing)
-            assert ((u_sb.u_probe.probe_offer_valid && u_sb.u_probe.probe_offer_index == SbIndexWidth'(entry)) ||
-                    (u_sb.u_probe.probe_next_valid && u_sb.u_probe.probe_next_index == SbIndexWidth'(entry)) ||
-                    (u_sb.u_probe.probe_busy && u_sb.probe_index == SbIndexWidth'(entry)));
-          if (u_sb.entry_state[entry] < StateOwned) assert (|u_sb.pending_banks[entry]);
+        if (u_unit.u_sb.entry_valid[entry]) begin
+          assert (!u_unit.u_sb.entry_uncached[entry] && u_unit.u_sb.entry_byte_mask[entry] != '0);
+          assert (u_unit.u_sb.entry_set[entry][SET_WIDTH-2:0] == u_unit.u_sb.entry_line[entry][SET_WIDTH-2:0]);
+          assert (!u_unit.u_sb.older[entry][entry]);
+          if (u_unit.u_sb.owned[entry] && u_unit.u_sb.entry_set[entry] == tracked_set &&
+              u_unit.u_sb.entry_way[entry] == tracked_way)
+            assert (u_unit.u_sb.entry_line[entry] == tracked_line);
+          if (u_unit.u_sb.entry_state[entry] == StateProbing)
+            assert ((u_unit.u_sb.u_probe.probe_offer_valid && u_unit.u_sb.u_probe.probe_offer_index == SbIndexWidth'(entry)) ||
+                    (u_unit.u_sb.u_probe.probe_next_valid && u_unit.u_sb.u_probe.probe_next_index == SbIndexWidth'(entry)) ||
+                    (u_unit.u_sb.u_probe.probe_busy && u_unit.u_sb.probe_index == SbIndexWidth'(entry)));
+          if (u_unit.u_sb.entry_state[entry] < StateOwned)
+            assert (|u_unit.u_sb.pending_banks[entry]);
         end
-        if (line_hit[entry] && u_sb.owned[entry]) begin
-          assert (u_sb.entry_set[entry] == tracked_set && u_sb.entry_way[entry] == tracked_way &&
+        if (line_hit[entry] && u_unit.u_sb.owned[entry]) begin
+          assert (u_unit.u_sb.entry_set[entry] == tracked_set && u_unit.u_sb.entry_way[entry] == tracked_way &&
                   held_owned);
         end
         if (has_byte[entry]) begin
@@ -241,16 +194,16 @@ module flg_sb_formal
             else assert (entry_byte[entry] <= last_written);
         end
         for (int other = 0; other < SB_ENTRIES; other++) begin
-          if (other != entry && u_sb.entry_valid[entry] && u_sb.entry_valid[other])
-            assert (u_sb.older[entry][other] != u_sb.older[other][entry]);
+          if (other != entry && u_unit.u_sb.entry_valid[entry] && u_unit.u_sb.entry_valid[other])
+            assert (u_unit.u_sb.older[entry][other] != u_unit.u_sb.older[other][entry]);
           for (int third = 0; third < SB_ENTRIES; third++) begin
-            if (u_sb.entry_valid[third] && u_sb.older[entry][other] && u_sb.older[other][third])
-              assert (u_sb.older[entry][third] || !u_sb.entry_valid[entry] ||
-                      !u_sb.entry_valid[other]);
+            if (u_unit.u_sb.entry_valid[third] && u_unit.u_sb.older[entry][other] && u_unit.u_sb.older[other][third])
+              assert (u_unit.u_sb.older[entry][third] || !u_unit.u_sb.entry_valid[entry] ||
+                      !u_unit.u_sb.entry_valid[other]);
           end
-          if (other != entry && line_hit[entry] && line_hit[other] && u_sb.older[entry][other])
-            assert (u_sb.u_entries.depends[other][entry] && u_sb.u_entries.entry_bank_issued[other] == '0);
-          if (other != entry && has_byte[entry] && has_byte[other] && u_sb.older[entry][other])
+          if (other != entry && line_hit[entry] && line_hit[other] && u_unit.u_sb.older[entry][other])
+            assert (u_unit.u_sb.u_entries.depends[other][entry] && u_unit.u_sb.u_entries.entry_bank_issued[other] == '0);
+          if (other != entry && has_byte[entry] && has_byte[other] && u_unit.u_sb.older[entry][other])
             assert (entry_byte[entry] < entry_byte[other]);
         end
       end
@@ -260,130 +213,135 @@ module flg_sb_formal
   // Check that the loss filter searches for every line the buffer holds
   always_comb begin
     for (int entry = 0; entry < SB_ENTRIES; entry++) begin
-      if (CHECK <= 2 && !rst && lost_valid && u_sb.entry_valid[entry] &&
-          !u_sb.entry_uncached[entry] && u_sb.entry_line[entry] == lost_line)
-        assert (u_sb.lost_search);
+      if (CHECK <= 2 && !rst && lost_valid && u_unit.u_sb.entry_valid[entry] &&
+          !u_unit.u_sb.entry_uncached[entry] && u_unit.u_sb.entry_line[entry] == lost_line)
+        assert (u_unit.u_sb.lost_search);
     end
   end
 
   // Check the probe offer, the probe in flight and the L1's answer to it
   always_comb begin
     if (CHECK <= 2 && !rst) begin
-      a_probe_answer_timed : assert (probe_resp_valid_q == u_sb.u_probe.probe_busy);
-      if (u_sb.u_probe.probe_busy && u_sb.u_probe.probe_offer_valid)
-        a_offer_not_in_flight : assert (u_sb.u_probe.probe_offer_index != u_sb.probe_index);
-      if (u_sb.u_probe.probe_offer_valid) begin
+      a_probe_answer_timed : assert (probe_resp_valid_q == u_unit.u_sb.u_probe.probe_busy);
+      if (u_unit.u_sb.u_probe.probe_busy && u_unit.u_sb.u_probe.probe_offer_valid)
+        a_offer_not_in_flight :
+        assert (u_unit.u_sb.u_probe.probe_offer_index != u_unit.u_sb.probe_index);
+      if (u_unit.u_sb.u_probe.probe_offer_valid) begin
         a_offer_entry :
-        assert (u_sb.entry_valid[u_sb.u_probe.probe_offer_index] &&
-                u_sb.entry_state[u_sb.u_probe.probe_offer_index] == StateProbing &&
-                u_sb.u_probe.probe_offer_set == u_sb.entry_set[u_sb.u_probe.probe_offer_index] &&
-                u_sb.u_probe.probe_offer_ptag ==
-                u_sb.entry_line[u_sb.u_probe.probe_offer_index][LINE_ADDR_WIDTH-1:TagShift]);
+        assert (u_unit.u_sb.entry_valid[u_unit.u_sb.u_probe.probe_offer_index] &&
+                u_unit.u_sb.entry_state[u_unit.u_sb.u_probe.probe_offer_index] == StateProbing &&
+                u_unit.u_sb.u_probe.probe_offer_set == u_unit.u_sb.entry_set[u_unit.u_sb.u_probe.probe_offer_index] &&
+                u_unit.u_sb.u_probe.probe_offer_ptag ==
+                u_unit.u_sb.entry_line[u_unit.u_sb.u_probe.probe_offer_index][LINE_ADDR_WIDTH-1:TagShift]);
       end
-      if (u_sb.u_probe.probe_next_valid) begin
+      if (u_unit.u_sb.u_probe.probe_next_valid) begin
         a_next_entry :
-        assert (u_sb.u_probe.probe_offer_valid &&
-                u_sb.u_probe.probe_next_index != u_sb.u_probe.probe_offer_index &&
-                u_sb.entry_valid[u_sb.u_probe.probe_next_index] &&
-                u_sb.entry_state[u_sb.u_probe.probe_next_index] == StateProbing &&
-                u_sb.u_probe.probe_next_set == u_sb.entry_set[u_sb.u_probe.probe_next_index] &&
-                u_sb.u_probe.probe_next_ptag ==
-                u_sb.entry_line[u_sb.u_probe.probe_next_index][LINE_ADDR_WIDTH-1:TagShift]);
+        assert (u_unit.u_sb.u_probe.probe_offer_valid &&
+                u_unit.u_sb.u_probe.probe_next_index != u_unit.u_sb.u_probe.probe_offer_index &&
+                u_unit.u_sb.entry_valid[u_unit.u_sb.u_probe.probe_next_index] &&
+                u_unit.u_sb.entry_state[u_unit.u_sb.u_probe.probe_next_index] == StateProbing &&
+                u_unit.u_sb.u_probe.probe_next_set == u_unit.u_sb.entry_set[u_unit.u_sb.u_probe.probe_next_index] &&
+                u_unit.u_sb.u_probe.probe_next_ptag ==
+                u_unit.u_sb.entry_line[u_unit.u_sb.u_probe.probe_next_index][LINE_ADDR_WIDTH-1:TagShift]);
       end
-      if (u_sb.u_probe.probe_busy && u_sb.entry_valid[u_sb.probe_index] &&
-          u_sb.entry_state[u_sb.probe_index] == StateProbing) begin
+      if (u_unit.u_sb.u_probe.probe_busy && u_unit.u_sb.entry_valid[u_unit.u_sb.probe_index] &&
+          u_unit.u_sb.entry_state[u_unit.u_sb.probe_index] == StateProbing) begin
         a_probe_line :
-        assert (probe_tracked == (u_sb.entry_line[u_sb.probe_index] == tracked_line) &&
-                probe_set_q == u_sb.entry_set[u_sb.probe_index]);
+        assert (probe_tracked == (u_unit.u_sb.entry_line[u_unit.u_sb.probe_index] == tracked_line) &&
+                probe_set_q == u_unit.u_sb.entry_set[u_unit.u_sb.probe_index]);
       end
     end
   end
 
   // Check the GetM offer against its entry
   always_comb begin
-    if (CHECK <= 2 && !rst && u_sb.u_getm.getm_offer_valid) begin
+    if (CHECK <= 2 && !rst && u_unit.u_sb.u_getm.getm_offer_valid) begin
       a_getm_offer_entry :
-      assert (u_sb.entry_valid[u_sb.u_getm.getm_offer_index] &&
-              u_sb.entry_state[u_sb.u_getm.getm_offer_index] == StateGetm &&
-              u_sb.u_getm.getm_offer_line == u_sb.entry_line[u_sb.u_getm.getm_offer_index] &&
-              u_sb.u_getm.getm_offer_set == u_sb.entry_set[u_sb.u_getm.getm_offer_index]);
+      assert (u_unit.u_sb.entry_valid[u_unit.u_sb.u_getm.getm_offer_index] &&
+              u_unit.u_sb.entry_state[u_unit.u_sb.u_getm.getm_offer_index] == StateGetm &&
+              u_unit.u_sb.u_getm.getm_offer_line == u_unit.u_sb.entry_line[u_unit.u_sb.u_getm.getm_offer_index] &&
+              u_unit.u_sb.u_getm.getm_offer_set == u_unit.u_sb.entry_set[u_unit.u_sb.u_getm.getm_offer_index]);
     end
   end
 
   // Check the lane write request and the merge in flight against their entries
   always_comb begin
     if (CHECK <= 2 && !rst) begin
-      if (u_sb.request_valid) begin
+      if (u_unit.u_sb.request_valid) begin
         a_request_entry :
-        assert (u_sb.entry_valid[u_sb.request_index] && u_sb.owned[u_sb.request_index] &&
-                u_sb.u_entries.entry_bank_issued[u_sb.request_index][u_sb.request_bank] &&
-                u_sb.u_drain.request_set == u_sb.entry_set[u_sb.request_index] &&
-                u_sb.u_drain.request_way == u_sb.entry_way[u_sb.request_index] &&
-                u_sb.u_drain.request_byte_mask ==
-                u_sb.entry_byte_mask[u_sb.request_index][BYTES_PER_WORD*u_sb.request_bank+:BYTES_PER_WORD] &&
-                u_sb.u_drain.request_data[8*tracked_byte+:8] ==
-                u_sb.entry_data[u_sb.request_index][8*(BYTES_PER_WORD*u_sb.request_bank+tracked_byte)+:8] &&
+        assert (u_unit.u_sb.entry_valid[u_unit.u_sb.request_index] && u_unit.u_sb.owned[u_unit.u_sb.request_index] &&
+                u_unit.u_sb.u_entries.entry_bank_issued[u_unit.u_sb.request_index][u_unit.u_sb.request_bank] &&
+                u_unit.u_sb.u_drain.request_set == u_unit.u_sb.entry_set[u_unit.u_sb.request_index] &&
+                u_unit.u_sb.u_drain.request_way == u_unit.u_sb.entry_way[u_unit.u_sb.request_index] &&
+                u_unit.u_sb.u_drain.request_byte_mask ==
+                u_unit.u_sb.entry_byte_mask[u_unit.u_sb.request_index][BYTES_PER_WORD*u_unit.u_sb.request_bank+:BYTES_PER_WORD] &&
+                u_unit.u_sb.u_drain.request_data[8*tracked_byte+:8] ==
+                u_unit.u_sb.entry_data[u_unit.u_sb.request_index][8*(BYTES_PER_WORD*u_unit.u_sb.request_bank+tracked_byte)+:8] &&
                 lanes_match(
-            u_sb.u_drain.request_byte_mask, u_sb.u_drain.request_lanes, u_sb.u_drain.request_whole
+            u_unit.u_sb.u_drain.request_byte_mask,
+            u_unit.u_sb.u_drain.request_lanes,
+            u_unit.u_sb.u_drain.request_whole
         ));
       end
-      if (u_sb.ahead_valid) begin
+      if (u_unit.u_sb.ahead_valid) begin
         a_ahead_entry :
-        assert (u_sb.entry_valid[u_sb.ahead_index] && u_sb.owned[u_sb.ahead_index] &&
-                u_sb.u_entries.entry_bank_issued[u_sb.ahead_index][u_sb.ahead_bank] &&
-                u_sb.u_drain.ahead_set == u_sb.entry_set[u_sb.ahead_index] &&
-                u_sb.u_drain.ahead_way == u_sb.entry_way[u_sb.ahead_index] &&
-                u_sb.u_drain.ahead_byte_mask ==
-                u_sb.entry_byte_mask[u_sb.ahead_index][BYTES_PER_WORD*u_sb.ahead_bank+:BYTES_PER_WORD] &&
-                u_sb.u_drain.ahead_data[8*tracked_byte+:8] ==
-                u_sb.entry_data[u_sb.ahead_index][8*(BYTES_PER_WORD*u_sb.ahead_bank+tracked_byte)+:8] &&
+        assert (u_unit.u_sb.entry_valid[u_unit.u_sb.ahead_index] && u_unit.u_sb.owned[u_unit.u_sb.ahead_index] &&
+                u_unit.u_sb.u_entries.entry_bank_issued[u_unit.u_sb.ahead_index][u_unit.u_sb.ahead_bank] &&
+                u_unit.u_sb.u_drain.ahead_set == u_unit.u_sb.entry_set[u_unit.u_sb.ahead_index] &&
+                u_unit.u_sb.u_drain.ahead_way == u_unit.u_sb.entry_way[u_unit.u_sb.ahead_index] &&
+                u_unit.u_sb.u_drain.ahead_byte_mask ==
+                u_unit.u_sb.entry_byte_mask[u_unit.u_sb.ahead_index][BYTES_PER_WORD*u_unit.u_sb.ahead_bank+:BYTES_PER_WORD] &&
+                u_unit.u_sb.u_drain.ahead_data[8*tracked_byte+:8] ==
+                u_unit.u_sb.entry_data[u_unit.u_sb.ahead_index][8*(BYTES_PER_WORD*u_unit.u_sb.ahead_bank+tracked_byte)+:8] &&
                 lanes_match(
-            u_sb.u_drain.ahead_byte_mask, u_sb.u_drain.ahead_lanes, u_sb.u_drain.ahead_whole
+            u_unit.u_sb.u_drain.ahead_byte_mask,
+            u_unit.u_sb.u_drain.ahead_lanes,
+            u_unit.u_sb.u_drain.ahead_whole
         ));
-        if (u_sb.request_valid)
+        if (u_unit.u_sb.request_valid)
           a_ahead_apart :
-          assert (u_sb.request_index != u_sb.ahead_index || u_sb.request_bank != u_sb.ahead_bank);
+          assert (u_unit.u_sb.request_index != u_unit.u_sb.ahead_index || u_unit.u_sb.request_bank != u_unit.u_sb.ahead_bank);
         if (merge_busy)
           a_ahead_merge_apart :
-          assert (u_sb.merge_index != u_sb.ahead_index || u_sb.u_drain.merge_bank != u_sb.ahead_bank);
+          assert (u_unit.u_sb.merge_index != u_unit.u_sb.ahead_index || u_unit.u_sb.u_drain.merge_bank != u_unit.u_sb.ahead_bank);
       end
-      a_merge_one_phase : assert (!(u_sb.merge_read_valid && u_sb.merge_write_valid));
-      a_merge_answer_timed : assert (merge_resp_valid_q == u_sb.merge_read_valid);
+      a_merge_one_phase : assert (!(u_unit.u_sb.merge_read_valid && u_unit.u_sb.merge_write_valid));
+      a_merge_answer_timed : assert (merge_resp_valid_q == u_unit.u_sb.merge_read_valid);
       a_merge_open :
-      assert (merge_open == (merge_busy && u_sb.u_drain.merge_set == tracked_set &&
-                             u_sb.u_drain.merge_way == tracked_way));
+      assert (merge_open == (merge_busy && u_unit.u_sb.u_drain.merge_set == tracked_set &&
+                             u_unit.u_sb.u_drain.merge_way == tracked_way));
       if (merge_busy) begin
         a_merge_entry :
-        assert (u_sb.entry_valid[u_sb.merge_index] &&
-                u_sb.u_entries.entry_bank_issued[u_sb.merge_index][u_sb.u_drain.merge_bank] &&
-                u_sb.u_drain.merge_byte_mask ==
-                u_sb.entry_byte_mask[u_sb.merge_index][BYTES_PER_WORD*u_sb.u_drain.merge_bank+:BYTES_PER_WORD] &&
-                u_sb.u_drain.merge_data[8*tracked_byte+:8] ==
-                u_sb.entry_data[u_sb.merge_index][8*(BYTES_PER_WORD*u_sb.u_drain.merge_bank+tracked_byte)+:8] &&
+        assert (u_unit.u_sb.entry_valid[u_unit.u_sb.merge_index] &&
+                u_unit.u_sb.u_entries.entry_bank_issued[u_unit.u_sb.merge_index][u_unit.u_sb.u_drain.merge_bank] &&
+                u_unit.u_sb.u_drain.merge_byte_mask ==
+                u_unit.u_sb.entry_byte_mask[u_unit.u_sb.merge_index][BYTES_PER_WORD*u_unit.u_sb.u_drain.merge_bank+:BYTES_PER_WORD] &&
+                u_unit.u_sb.u_drain.merge_data[8*tracked_byte+:8] ==
+                u_unit.u_sb.entry_data[u_unit.u_sb.merge_index][8*(BYTES_PER_WORD*u_unit.u_sb.u_drain.merge_bank+tracked_byte)+:8] &&
                 lanes_match(
-            u_sb.u_drain.merge_byte_mask, u_sb.u_drain.merge_lanes, 1'b0
+            u_unit.u_sb.u_drain.merge_byte_mask, u_unit.u_sb.u_drain.merge_lanes, 1'b0
         ));
         a_merge_place :
-        assert ((u_sb.u_drain.merge_set == tracked_set && u_sb.u_drain.merge_way == tracked_way) ==
-                (u_sb.entry_line[u_sb.merge_index] == tracked_line));
-        if (u_sb.u_drain.merge_set == tracked_set && u_sb.u_drain.merge_way == tracked_way)
+        assert ((u_unit.u_sb.u_drain.merge_set == tracked_set && u_unit.u_sb.u_drain.merge_way == tracked_way) ==
+                (u_unit.u_sb.entry_line[u_unit.u_sb.merge_index] == tracked_line));
+        if (u_unit.u_sb.u_drain.merge_set == tracked_set && u_unit.u_sb.u_drain.merge_way == tracked_way)
           a_merge_line :
-          assert (u_sb.owned[u_sb.merge_index] && u_sb.entry_set[u_sb.merge_index] == tracked_set &&
-                  u_sb.entry_way[u_sb.merge_index] == tracked_way);
-        if (u_sb.request_valid)
+          assert (u_unit.u_sb.owned[u_unit.u_sb.merge_index] && u_unit.u_sb.entry_set[u_unit.u_sb.merge_index] == tracked_set &&
+                  u_unit.u_sb.entry_way[u_unit.u_sb.merge_index] == tracked_way);
+        if (u_unit.u_sb.request_valid)
           a_merge_apart :
-          assert (u_sb.request_index != u_sb.merge_index || u_sb.request_bank != u_sb.u_drain.merge_bank);
+          assert (u_unit.u_sb.request_index != u_unit.u_sb.merge_index || u_unit.u_sb.request_bank != u_unit.u_sb.u_drain.merge_bank);
       end
-      if (u_sb.merge_read_valid) begin
+      if (u_unit.u_sb.merge_read_valid) begin
         a_merge_read :
-        assert (merge_tracked_q == (u_sb.u_drain.merge_set == tracked_set && u_sb.u_drain.merge_way == tracked_way &&
-                                    u_sb.u_drain.merge_bank == tracked_bank));
+        assert (merge_tracked_q == (u_unit.u_sb.u_drain.merge_set == tracked_set && u_unit.u_sb.u_drain.merge_way == tracked_way &&
+                                    u_unit.u_sb.u_drain.merge_bank == tracked_bank));
       end
-      if (u_sb.merge_write_valid && u_sb.u_drain.merge_set == tracked_set &&
-          u_sb.u_drain.merge_way == tracked_way && u_sb.u_drain.merge_bank == tracked_bank)
+      if (u_unit.u_sb.merge_write_valid && u_unit.u_sb.u_drain.merge_set == tracked_set &&
+          u_unit.u_sb.u_drain.merge_way == tracked_way && u_unit.u_sb.u_drain.merge_bank == tracked_bank)
         a_merge_write_byte :
-        assert (u_sb.u_drain.merge_write_data[8*tracked_byte+:8] ==
-                (u_sb.u_drain.merge_byte_mask[tracked_byte] ? u_sb.u_drain.merge_data[8*tracked_byte+:8] :
+        assert (u_unit.u_sb.u_drain.merge_write_data[8*tracked_byte+:8] ==
+                (u_unit.u_sb.u_drain.merge_byte_mask[tracked_byte] ? u_unit.u_sb.u_drain.merge_data[8*tracked_byte+:8] :
                  memory_byte));
     end
   end
@@ -423,7 +381,8 @@ module flg_sb_formal
       lost_after_write <= 1'b0;
       writes           <= '0;
     end else begin
-      if (u_sb.u_entries.push_coalesce && u_sb.push_line == tracked_line) coalesced <= 1'b1;
+      if (u_unit.u_sb.u_entries.push_coalesce && u_unit.u_sb.push_line == tracked_line)
+        coalesced <= 1'b1;
       if (grant_tracked) granted <= 1'b1;
       if (lost_tracked && writes != '0) lost_after_write <= 1'b1;
       if (write_changes && writes != 2'd3) writes <= writes + 1'b1;
