@@ -3,31 +3,17 @@
 set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
+source syn/slow_libs.sh
 command -v yosys >/dev/null || { echo "filter_area: yosys not found"; exit 1; }
 [ -n "${FLOW_HOME:-}" ] || { echo "filter_area: FLOW_HOME is not set"; exit 1; }
 
 out=${FILTER_AREA_DIR:-build/filter_area}
 limit=${FILTER_AREA_LIMIT:-600}
 memory_gb=${FILTER_AREA_MEMORY_GB:-6}
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 mkdir -p "$out/lib"
 
 # Unpack the slow-corner RVT cell libraries
-libs=""
-for group in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
-  SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123; do
-  src=$lib_dir/asap7sc7p5t_$group.lib
-  dst=$out/lib/$group.lib
-  if [ -f "$src.gz" ]; then
-    gunzip -c "$src.gz" >"$dst"
-  elif [ -f "$src" ]; then
-    cp "$src" "$dst"
-  else
-    echo "filter_area: missing cell library $src"
-    exit 1
-  fi
-  libs="$libs -liberty $dst"
-done
+unpack_slow_libs filter_area "$out/lib" || exit 1
 
 # Read the LQ sizes from the package and the default build
 pkg_value() {

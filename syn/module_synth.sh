@@ -6,6 +6,7 @@
 set -u
 cd "$(dirname "$0")/.."
 export TMPDIR=/tmp
+source syn/slow_libs.sh
 command -v yosys >/dev/null || { echo "module_synth: yosys not found"; exit 1; }
 [ -n "${FLOW_HOME:-}" ] || { echo "module_synth: FLOW_HOME is not set"; exit 1; }
 
@@ -13,25 +14,10 @@ module=${MODULE:-flg_sb}
 abc_mode=${ABC:-default}
 limit=${MODULE_SYNTH_LIMIT:-3000}
 out=build/module_synth/$module-$abc_mode
-lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 mkdir -p "$out/lib"
 
 # Unpack the slow-corner RVT cell libraries
-libs=""
-for group in AO_RVT_SS_nldm_211120 INVBUF_RVT_SS_nldm_220122 OA_RVT_SS_nldm_211120 \
-  SIMPLE_RVT_SS_nldm_211120 SEQ_RVT_SS_nldm_220123; do
-  src=$lib_dir/asap7sc7p5t_$group.lib
-  dst=$out/lib/$group.lib
-  if [ -f "$src.gz" ]; then
-    gunzip -c "$src.gz" >"$dst"
-  elif [ -f "$src" ]; then
-    cp "$src" "$dst"
-  else
-    echo "module_synth: missing cell library $src"
-    exit 1
-  fi
-  libs="$libs -liberty $dst"
-done
+unpack_slow_libs module_synth "$out/lib" || exit 1
 
 # Pick the ABC script, with the flow's driver, load and excluded cells for its speed script
 case "$abc_mode" in
