@@ -67,29 +67,11 @@ module flg_sb_l1_env
     output logic [7:0] last_written
 );
 
-  // Drive the L1 and miss handling answers
-  assign dc.probe_ready      = probe_ready;
-  assign dc.probe_resp_valid = probe_resp_valid_q;
-  assign dc.probe_resp_hit   = probe_resp_hit;
-  assign dc.probe_resp_set   = probe_resp_set;
-  assign dc.probe_resp_way   = probe_resp_way;
-  assign dc.probe_resp_state = probe_resp_state;
-  assign dc.write_ready      = write_ready;
-  assign dc.merge_ready      = merge_ready;
-  assign dc.merge_resp_valid = merge_resp_valid_q;
-  assign dc.merge_resp_data  = merge_resp_data;
-  assign coh.getm_ready      = getm_ready;
-  assign coh.grant_valid     = grant_valid;
-  assign coh.grant_line      = grant_line;
-  assign coh.grant_set       = grant_set;
-  assign coh.grant_way       = grant_way;
-  assign coh.grant_error     = 1'b0;
-  assign coh.lost_valid      = lost_valid;
-  assign coh.lost_snoop      = lost_snoop;
-  assign coh.lost_line       = lost_line;
-  assign coh.put_error       = 1'b0;
-  assign coh.snoop_waiting   = 1'b0;
-  assign coh.snoop_line      = '0;
+  flg_sb_answers u_answers (
+      .probe_resp_valid(probe_resp_valid_q),
+      .merge_resp_valid(merge_resp_valid_q),
+      .*
+  );
 
   // Place the tracked line in one set and way, chosen freely by the solver
   always_ff @(posedge clk) begin

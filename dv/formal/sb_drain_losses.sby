@@ -6,7 +6,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -G CHECK=2 --top flg_sb_drain_formal flg_pkg.sv flg_lsu_if.sv flg_line_tag_filter.sv flg_sb.sv flg_sb_data.sv flg_sb_drain.sv flg_sb_entries.sv flg_sb_getm.sv flg_sb_probe.sv flg_sb_read.sv flg_sb_uncached.sv flg_formal_start.sv flg_sb_unit_env.sv flg_sb_drain_formal.sv
+read_slang -G CHECK=2 --top flg_sb_drain_formal flg_pkg.sv flg_lsu_if.sv flg_line_tag_filter.sv flg_sb.sv flg_sb_data.sv flg_sb_drain.sv flg_sb_entries.sv flg_sb_getm.sv flg_sb_probe.sv flg_sb_read.sv flg_sb_uncached.sv flg_formal_start.sv flg_sb_unit_env.sv flg_sb_answers.sv flg_sb_drain_formal.sv
 prep -top flg_sb_drain_formal
 setundef -init -zero
 flatten
@@ -28,4 +28,5 @@ opt_clean
 ../../rtl/flg_sb_uncached.sv
 flg_formal_start.sv
 flg_sb_unit_env.sv
+flg_sb_answers.sv
 flg_sb_drain_formal.sv

@@ -7,7 +7,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang --top flg_sb_formal -G CHECK=0 flg_pkg.sv flg_lsu_if.sv flg_line_tag_filter.sv flg_sb.sv flg_sb_data.sv flg_sb_drain.sv flg_sb_entries.sv flg_sb_getm.sv flg_sb_probe.sv flg_sb_read.sv flg_sb_uncached.sv flg_formal_start.sv flg_sb_unit_env.sv flg_sb_push_rules.sv flg_sb_l1_env.sv flg_sb_formal.sv
+read_slang --top flg_sb_formal -G CHECK=0 flg_pkg.sv flg_lsu_if.sv flg_line_tag_filter.sv flg_sb.sv flg_sb_data.sv flg_sb_drain.sv flg_sb_entries.sv flg_sb_getm.sv flg_sb_probe.sv flg_sb_read.sv flg_sb_uncached.sv flg_formal_start.sv flg_sb_unit_env.sv flg_sb_push_rules.sv flg_sb_answers.sv flg_sb_l1_env.sv flg_sb_formal.sv
 prep -top flg_sb_formal
 
 [files]
@@ -25,5 +25,6 @@ prep -top flg_sb_formal
 flg_formal_start.sv
 flg_sb_unit_env.sv
 flg_sb_push_rules.sv
+flg_sb_answers.sv
 flg_sb_l1_env.sv
 flg_sb_formal.sv
