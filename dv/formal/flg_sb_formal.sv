@@ -6,7 +6,6 @@ module flg_sb_formal
     parameter  int CHECK        = 0,
     parameter  int SB_ENTRIES   = 4,
     parameter  int TRACKED_BYTE = 5,
-    localparam int LineBits     = LINE_BYTES * 8,
     localparam int SbIndexWidth = $clog2(SB_ENTRIES),
     localparam int TagShift     = PAGE_OFFSET_WIDTH - LINE_OFFSET_WIDTH
 ) (
@@ -44,227 +43,56 @@ module flg_sb_formal
 
   flg_dc_store_if dc ();
   flg_sb_coh_if coh ();
-  flg_uncached_store_if #(.SB_ENTRIES(SB_ENTRIES)) uncached ();
 
-  logic                                       push_ready;
-  logic                                       empty;
-  logic [SB_ENTRIES-1:0]                      fwd_valid;
-  logic [SB_ENTRIES-1:0][LINE_ADDR_WIDTH-1:0] fwd_line;
-  logic [SB_ENTRIES-1:0][     LINE_BYTES-1:0] fwd_byte_mask;
-  logic [SB_ENTRIES-1:0][       LineBits-1:0] fwd_data;
-  logic [SB_ENTRIES-1:0][     SB_ENTRIES-1:0] fwd_older;
-  logic [           1:0]                      evt_store_error;
-  logic                                       evt_full_search;
-
-  // Abstract L1 and L2 answers for the store buffer
-  logic                                       merge_resp_valid_q;
-  logic                                       probe_resp_valid_q;
-
-  assign dc.probe_ready      = probe_ready;
-  assign dc.probe_resp_valid = probe_resp_valid_q;
-  assign dc.probe_resp_hit   = probe_resp_hit;
-  assign dc.probe_resp_set   = probe_resp_set;
-  assign dc.probe_resp_way   = probe_resp_way;
-  assign dc.probe_resp_state = probe_resp_state;
-  assign dc.write_ready      = write_ready;
-  assign dc.merge_ready      = merge_ready;
-  assign dc.merge_resp_valid = merge_resp_valid_q;
-  assign dc.merge_resp_data  = merge_resp_data;
-  assign coh.getm_ready      = getm_ready;
-  assign coh.grant_valid     = grant_valid;
-  assign coh.grant_line      = grant_line;
-  assign coh.grant_set       = grant_set;
-  assign coh.grant_way       = grant_way;
-  assign coh.grant_error     = 1'b0;
-  assign coh.lost_valid      = lost_valid;
-  assign coh.lost_snoop      = lost_snoop;
-  assign coh.lost_line       = lost_line;
-  assign coh.put_error       = 1'b0;
-  assign coh.snoop_waiting   = 1'b0;
-  assign coh.snoop_line      = '0;
-  assign uncached.accept     = 1'b0;
-  assign uncached.done_valid = 1'b0;
-  assign uncached.done_index = '0;
-
-  // Uncached stores and grant errors are left to simulation
-  flg_sb #(
-      .SB_ENTRIES(SB_ENTRIES)
-  ) u_sb (
-      .clk            (clk),
-      .rst            (rst),
-      .push_valid     (push_valid),
-      .push_ready     (push_ready),
-      .push_word      (push_word),
-      .push_byte_mask (push_byte_mask),
-      .push_data      (push_data),
-      .push_va_bit    (push_va_bit),
-      .push_uncached  (1'b0),
-      .epoch_start    (epoch_start),
-      .empty          (empty),
-      .fwd_valid      (fwd_valid),
-      .fwd_line       (fwd_line),
-      .fwd_byte_mask  (fwd_byte_mask),
-      .fwd_data       (fwd_data),
-      .fwd_older      (fwd_older),
-      .dc             (dc),
-      .coh            (coh),
-      .uncached       (uncached),
-      .sq_drained     (sq_drained),
-      .evt_store_error(evt_store_error),
-      .evt_full_search(evt_full_search)
-  );
-
-  // Start in reset
+  logic push_ready;
+  logic empty;
   logic started;
 
-  initial started = 1'b0;
-  always_ff @(posedge clk) started <= 1'b1;
+  flg_sb_unit_env #(.SB_ENTRIES(SB_ENTRIES)) u_unit (.*);
 
-  always_comb begin
-    if (!started) assume (rst);
-  end
-
-  // Track one byte, placed in one set and way of the L1, chosen freely by the solver
+  // Track one byte of a word chosen freely by the solver
   // The byte's place within its word is fixed, because the buffer treats the eight byte places
   // of a word alike once uncached stores are tied off. Only the tracked byte place of each
   // entry then stays in the proof's cone.
   logic [WORD_ADDR_WIDTH-1:0] tracked_word;
   logic [                2:0] tracked_byte;
+
+  always_ff @(posedge clk) tracked_word <= tracked_word;
+
+  assign tracked_byte = 3'(TRACKED_BYTE);
+
+  // Answer the store buffer as the L1 would for the tracked line
+  localparam logic [7:0] ForeignValue = 8'hff;
+
   logic [      SET_WIDTH-1:0] tracked_set;
   logic [      WAY_WIDTH-1:0] tracked_way;
   logic [LINE_ADDR_WIDTH-1:0] tracked_line;
   logic [     BANK_WIDTH-1:0] tracked_bank;
+  logic                       probe_resp_valid_q;
+  logic                       probe_tracked;
+  logic [      SET_WIDTH-1:0] probe_set_q;
+  logic                       merge_resp_valid_q;
+  logic                       merge_fire;
+  logic                       merge_tracked_q;
+  logic                       merge_line;
+  logic                       merge_open;
+  logic                       held_owned;
+  logic                       grant_tracked;
+  logic                       lost_tracked;
+  logic [                7:0] memory_byte;
+  logic                       write_fire;
+  logic                       write_place;
+  logic                       write_tracked;
+  logic [                7:0] write_byte;
+  logic                       write_changes;
+  logic [                7:0] last_written;
 
-  always_ff @(posedge clk) begin
-    tracked_word <= tracked_word;
-    tracked_set  <= tracked_set;
-    tracked_way  <= tracked_way;
-  end
-
-  assign tracked_byte = 3'(TRACKED_BYTE);
-  assign tracked_line = tracked_word[WORD_ADDR_WIDTH-1:BANK_WIDTH];
-  assign tracked_bank = tracked_word[BANK_WIDTH-1:0];
-
-  always_comb begin
-    assume (tracked_set[SET_WIDTH-2:0] == tracked_line[SET_WIDTH-2:0]);
-  end
-
-  // Answer probes a cycle after they are taken, and merge reads likewise
-  logic                 probe_fire;
-  logic                 probe_tracked;
-  logic [SET_WIDTH-1:0] probe_set_q;
-  logic                 merge_fire;
-  logic                 merge_tracked;
-  logic                 merge_tracked_q;
-
-  assign probe_fire = dc.probe_valid && dc.probe_ready;
-  assign merge_fire = dc.merge_valid && dc.merge_ready;
-  assign merge_tracked = dc.merge_set == tracked_set && dc.merge_way == tracked_way &&
-      dc.merge_bank == tracked_bank;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      probe_resp_valid_q <= 1'b0;
-      merge_resp_valid_q <= 1'b0;
-    end else begin
-      probe_resp_valid_q <= probe_fire;
-      merge_resp_valid_q <= merge_fire;
-    end
-    probe_tracked <= dc.probe_ptag == tracked_line[LINE_ADDR_WIDTH-1:TagShift] &&
-        dc.probe_set[SET_WIDTH-2:0] == tracked_line[SET_WIDTH-2:0];
-    merge_tracked_q <= merge_tracked;
-    probe_set_q <= dc.probe_set;
-  end
-
-  // Model the tracked line: held in E or M (owned), in S, or absent
-  // A loss reaches the store buffer in the cycle the L1 gives the line up, and another agent
-  // may then write the byte, which leaves it with a value that no tracked store carries. A
-  // lane write in the cycle of the loss lands before the line is given up.
-  localparam logic [7:0] ForeignValue = 8'hff;
-
-  logic       held_owned;
-  logic       held_shared;
-  logic       getm_out;
-  logic       lost_tracked;
-  logic       grant_tracked;
-  logic [7:0] memory_byte;
-
-  assign lost_tracked  = lost_valid && lost_line == tracked_line;
-  assign grant_tracked = grant_valid && grant_line == tracked_line;
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      held_owned  <= 1'b0;
-      held_shared <= 1'b0;
-      getm_out    <= 1'b0;
-    end else begin
-      if (coh.getm_valid && coh.getm_ready && coh.getm_line == tracked_line) getm_out <= 1'b1;
-      else if (grant_tracked) getm_out <= 1'b0;
-      if (grant_tracked) begin
-        held_owned  <= 1'b1;
-        held_shared <= 1'b0;
-      end else if (lost_tracked) begin
-        held_owned  <= 1'b0;
-        held_shared <= 1'b0;
-      end else if (gain_valid && !held_owned && !held_shared) begin
-        held_owned  <= gain_owned;
-        held_shared <= !gain_owned;
-      end
-    end
-  end
-
-  always_comb begin
-    if (!rst) begin
-      assume (!grant_tracked || getm_out);
-      assume (!grant_valid || grant_tracked ||
-              grant_set != tracked_set || grant_way != tracked_way);
-      if (grant_tracked) assume (grant_set == tracked_set && grant_way == tracked_way);
-      assume (!(grant_valid && lost_valid && grant_line == lost_line));
-      assume (!(gain_valid && lost_tracked));
-    end
-  end
-
-  // Answer a probe of the tracked line from the model, and no other probe with its place. A
-  // line is found in its own set or in the alias set.
-  always_comb begin
-    if (!rst) assume (grant_set[SET_WIDTH-2:0] == grant_line[SET_WIDTH-2:0]);
-    if (!rst && probe_resp_valid_q) begin
-      assume (probe_resp_set[SET_WIDTH-2:0] == probe_set_q[SET_WIDTH-2:0]);
-      if (probe_tracked) begin
-        assume (probe_resp_hit == (held_owned || held_shared));
-        if (probe_resp_hit) begin
-          assume (probe_resp_set == tracked_set && probe_resp_way == tracked_way);
-          if (held_owned)
-            assume (probe_resp_state == LINE_EXCLUSIVE || probe_resp_state == LINE_MODIFIED);
-            else assume (probe_resp_state == LINE_SHARED);
-        end
-      end else if (probe_resp_hit) begin
-        assume (probe_resp_set != tracked_set || probe_resp_way != tracked_way);
-      end
-    end
-  end
-
-  // Return the L1's byte to a merge read of its lane
-  always_comb begin
-    if (!rst && merge_resp_valid_q && merge_tracked_q)
-      assume (merge_resp_data[8*tracked_byte+:8] == memory_byte);
-  end
-
-  // Keep the line while a merge is between its read and its write
-  logic merge_line;
-  logic merge_open;
-
-  assign merge_line = dc.merge_set == tracked_set && dc.merge_way == tracked_way;
-
-  always_ff @(posedge clk) begin
-    if (rst) merge_open <= 1'b0;
-    else if (merge_fire && merge_line) merge_open <= 1'b1;
-    else if (u_sb.u_drain.merge_write_fire) merge_open <= 1'b0;
-  end
-
-  always_comb begin
-    if (!rst && (merge_open || (merge_fire && merge_line))) assume (!lost_tracked);
-  end
+  flg_sb_l1_env #(
+      .FOREIGN_VALUE(ForeignValue)
+  ) u_l1 (
+      .merge_write_done(u_unit.u_sb.u_drain.merge_write_fire),
+      .*
+  );
 
   // Take the push rules that the SQ proofs assert
   logic       push_tracked;
@@ -286,30 +114,6 @@ module flg_sb_formal
       .push_tracked  (push_tracked),
       .last_value    (push_count)
   );
-
-  // Watch L1 writes of the tracked byte
-  logic       write_fire;
-  logic       write_place;
-  logic       write_tracked;
-  logic [7:0] write_byte;
-  logic [7:0] last_written;
-
-  assign write_fire = dc.write_valid && dc.write_ready;
-  assign write_place = dc.write_set == tracked_set && dc.write_way == tracked_way;
-  assign write_tracked = write_fire && write_place && dc.write_bank == tracked_bank &&
-      dc.write_lane_mask[tracked_byte[2]];
-  assign write_byte = dc.write_data[8*tracked_byte+:8];
-
-  always_ff @(posedge clk) begin
-    if (rst) begin
-      memory_byte  <= '0;
-      last_written <= '0;
-    end else begin
-      if (lost_tracked) memory_byte <= ForeignValue;
-      else if (write_tracked) memory_byte <= write_byte;
-      if (write_tracked && write_byte != memory_byte) last_written <= write_byte;
-    end
-  end
 
   // Strengthen the induction with facts of the buffer, each asserted and proved beside the
   // property
@@ -340,20 +144,20 @@ module flg_sb_formal
   endfunction
 
   always_comb begin
-    merge_busy = u_sb.merge_read_valid || u_sb.merge_write_valid;
+    merge_busy = u_unit.u_sb.merge_read_valid || u_unit.u_sb.merge_write_valid;
     youngest_held = 1'b0;
     for (int entry = 0; entry < SB_ENTRIES; entry++) begin
-      line_hit[entry] = u_sb.entry_valid[entry] && u_sb.entry_line[entry] == tracked_line;
+      line_hit[entry] = u_unit.u_sb.entry_valid[entry] && u_unit.u_sb.entry_line[entry] == tracked_line;
       has_byte[entry] = line_hit[entry] &&
-          u_sb.entry_byte_mask[entry][BYTES_PER_WORD*tracked_bank+tracked_byte];
-      entry_byte[entry] = u_sb.entry_data[entry][8*(BYTES_PER_WORD*tracked_bank+tracked_byte)+:8];
-      bank_issued[entry] = u_sb.u_entries.entry_bank_issued[entry][tracked_bank];
-      request_here[entry] = u_sb.request_valid && u_sb.request_index == SbIndexWidth'(entry) &&
-          u_sb.request_bank == tracked_bank;
-      ahead_here[entry] = u_sb.ahead_valid && u_sb.ahead_index == SbIndexWidth'(entry) &&
-          u_sb.ahead_bank == tracked_bank;
-      merge_here[entry] = merge_busy && u_sb.merge_index == SbIndexWidth'(entry) &&
-          u_sb.u_drain.merge_bank == tracked_bank;
+          u_unit.u_sb.entry_byte_mask[entry][BYTES_PER_WORD*tracked_bank+tracked_byte];
+      entry_byte[entry] = u_unit.u_sb.entry_data[entry][8*(BYTES_PER_WORD*tracked_bank+tracked_byte)+:8];
+      bank_issued[entry] = u_unit.u_sb.u_entries.entry_bank_issued[entry][tracked_bank];
+      request_here[entry] = u_unit.u_sb.request_valid && u_unit.u_sb.request_index == SbIndexWidth'(entry) &&
+          u_unit.u_sb.request_bank == tracked_bank;
+      ahead_here[entry] = u_unit.u_sb.ahead_valid && u_unit.u_sb.ahead_index == SbIndexWidth'(entry) &&
+          u_unit.u_sb.ahead_bank == tracked_bank;
+      merge_here[entry] = merge_busy && u_unit.u_sb.merge_index == SbIndexWidth'(entry) &&
+          u_unit.u_sb.u_drain.merge_bank == tracked_bank;
       if (has_byte[entry] && entry_byte[entry] == push_count) youngest_held = 1'b1;
     end
   end
@@ -365,21 +169,22 @@ module flg_sb_formal
       a_youngest_kept : assert (youngest_held || last_written == push_count);
       a_memory_known : assert (memory_byte == last_written || memory_byte == ForeignValue);
       for (int entry = 0; entry < SB_ENTRIES; entry++) begin
-        if (u_sb.entry_valid[entry]) begin
-          assert (!u_sb.entry_uncached[entry] && u_sb.entry_byte_mask[entry] != '0);
-          assert (u_sb.entry_set[entry][SET_WIDTH-2:0] == u_sb.entry_line[entry][SET_WIDTH-2:0]);
-          assert (!u_sb.older[entry][entry]);
-          if (u_sb.owned[entry] && u_sb.entry_set[entry] == tracked_set &&
-              u_sb.entry_way[entry] == tracked_way)
-            assert (u_sb.entry_line[entry] == tracked_line);
-          if (u_sb.entry_state[entry] == StateProbing)
-            assert ((u_sb.u_probe.probe_offer_valid && u_sb.u_probe.probe_offer_index == SbIndexWidth'(entry)) ||
-                    (u_sb.u_probe.probe_next_valid && u_sb.u_probe.probe_next_index == SbIndexWidth'(entry)) ||
-                    (u_sb.u_probe.probe_busy && u_sb.probe_index == SbIndexWidth'(entry)));
-          if (u_sb.entry_state[entry] < StateOwned) assert (|u_sb.pending_banks[entry]);
+        if (u_unit.u_sb.entry_valid[entry]) begin
+          assert (!u_unit.u_sb.entry_uncached[entry] && u_unit.u_sb.entry_byte_mask[entry] != '0);
+          assert (u_unit.u_sb.entry_set[entry][SET_WIDTH-2:0] == u_unit.u_sb.entry_line[entry][SET_WIDTH-2:0]);
+          assert (!u_unit.u_sb.older[entry][entry]);
+          if (u_unit.u_sb.owned[entry] && u_unit.u_sb.entry_set[entry] == tracked_set &&
+              u_unit.u_sb.entry_way[entry] == tracked_way)
+            assert (u_unit.u_sb.entry_line[entry] == tracked_line);
+          if (u_unit.u_sb.entry_state[entry] == StateProbing)
+            assert ((u_unit.u_sb.u_probe.probe_offer_valid && u_unit.u_sb.u_probe.probe_offer_index == SbIndexWidth'(entry)) ||
+                    (u_unit.u_sb.u_probe.probe_next_valid && u_unit.u_sb.u_probe.probe_next_index == SbIndexWidth'(entry)) ||
+                    (u_unit.u_sb.u_probe.probe_busy && u_unit.u_sb.probe_index == SbIndexWidth'(entry)));
+          if (u_unit.u_sb.entry_state[entry] < StateOwned)
+            assert (|u_unit.u_sb.pending_banks[entry]);
         end
-        if (line_hit[entry] && u_sb.owned[entry]) begin
-          assert (u_sb.entry_set[entry] == tracked_set && u_sb.entry_way[entry] == tracked_way &&
+        if (line_hit[entry] && u_unit.u_sb.owned[entry]) begin
+          assert (u_unit.u_sb.entry_set[entry] == tracked_set && u_unit.u_sb.entry_way[entry] == tracked_way &&
                   held_owned);
         end
         if (has_byte[entry]) begin
@@ -389,16 +194,16 @@ module flg_sb_formal
             else assert (entry_byte[entry] <= last_written);
         end
         for (int other = 0; other < SB_ENTRIES; other++) begin
-          if (other != entry && u_sb.entry_valid[entry] && u_sb.entry_valid[other])
-            assert (u_sb.older[entry][other] != u_sb.older[other][entry]);
+          if (other != entry && u_unit.u_sb.entry_valid[entry] && u_unit.u_sb.entry_valid[other])
+            assert (u_unit.u_sb.older[entry][other] != u_unit.u_sb.older[other][entry]);
           for (int third = 0; third < SB_ENTRIES; third++) begin
-            if (u_sb.entry_valid[third] && u_sb.older[entry][other] && u_sb.older[other][third])
-              assert (u_sb.older[entry][third] || !u_sb.entry_valid[entry] ||
-                      !u_sb.entry_valid[other]);
+            if (u_unit.u_sb.entry_valid[third] && u_unit.u_sb.older[entry][other] && u_unit.u_sb.older[other][third])
+              assert (u_unit.u_sb.older[entry][third] || !u_unit.u_sb.entry_valid[entry] ||
+                      !u_unit.u_sb.entry_valid[other]);
           end
-          if (other != entry && line_hit[entry] && line_hit[other] && u_sb.older[entry][other])
-            assert (u_sb.u_entries.depends[other][entry] && u_sb.u_entries.entry_bank_issued[other] == '0);
-          if (other != entry && has_byte[entry] && has_byte[other] && u_sb.older[entry][other])
+          if (other != entry && line_hit[entry] && line_hit[other] && u_unit.u_sb.older[entry][other])
+            assert (u_unit.u_sb.u_entries.depends[other][entry] && u_unit.u_sb.u_entries.entry_bank_issued[other] == '0);
+          if (other != entry && has_byte[entry] && has_byte[other] && u_unit.u_sb.older[entry][other])
             assert (entry_byte[entry] < entry_byte[other]);
         end
       end
@@ -408,130 +213,135 @@ module flg_sb_formal
   // Check that the loss filter searches for every line the buffer holds
   always_comb begin
     for (int entry = 0; entry < SB_ENTRIES; entry++) begin
-      if (CHECK <= 2 && !rst && lost_valid && u_sb.entry_valid[entry] &&
-          !u_sb.entry_uncached[entry] && u_sb.entry_line[entry] == lost_line)
-        assert (u_sb.lost_search);
+      if (CHECK <= 2 && !rst && lost_valid && u_unit.u_sb.entry_valid[entry] &&
+          !u_unit.u_sb.entry_uncached[entry] && u_unit.u_sb.entry_line[entry] == lost_line)
+        assert (u_unit.u_sb.lost_search);
     end
   end
 
   // Check the probe offer, the probe in flight and the L1's answer to it
   always_comb begin
     if (CHECK <= 2 && !rst) begin
-      a_probe_answer_timed : assert (probe_resp_valid_q == u_sb.u_probe.probe_busy);
-      if (u_sb.u_probe.probe_busy && u_sb.u_probe.probe_offer_valid)
-        a_offer_not_in_flight : assert (u_sb.u_probe.probe_offer_index != u_sb.probe_index);
-      if (u_sb.u_probe.probe_offer_valid) begin
+      a_probe_answer_timed : assert (probe_resp_valid_q == u_unit.u_sb.u_probe.probe_busy);
+      if (u_unit.u_sb.u_probe.probe_busy && u_unit.u_sb.u_probe.probe_offer_valid)
+        a_offer_not_in_flight :
+        assert (u_unit.u_sb.u_probe.probe_offer_index != u_unit.u_sb.probe_index);
+      if (u_unit.u_sb.u_probe.probe_offer_valid) begin
         a_offer_entry :
-        assert (u_sb.entry_valid[u_sb.u_probe.probe_offer_index] &&
-                u_sb.entry_state[u_sb.u_probe.probe_offer_index] == StateProbing &&
-                u_sb.u_probe.probe_offer_set == u_sb.entry_set[u_sb.u_probe.probe_offer_index] &&
-                u_sb.u_probe.probe_offer_ptag ==
-                u_sb.entry_line[u_sb.u_probe.probe_offer_index][LINE_ADDR_WIDTH-1:TagShift]);
+        assert (u_unit.u_sb.entry_valid[u_unit.u_sb.u_probe.probe_offer_index] &&
+                u_unit.u_sb.entry_state[u_unit.u_sb.u_probe.probe_offer_index] == StateProbing &&
+                u_unit.u_sb.u_probe.probe_offer_set == u_unit.u_sb.entry_set[u_unit.u_sb.u_probe.probe_offer_index] &&
+                u_unit.u_sb.u_probe.probe_offer_ptag ==
+                u_unit.u_sb.entry_line[u_unit.u_sb.u_probe.probe_offer_index][LINE_ADDR_WIDTH-1:TagShift]);
       end
-      if (u_sb.u_probe.probe_next_valid) begin
+      if (u_unit.u_sb.u_probe.probe_next_valid) begin
         a_next_entry :
-        assert (u_sb.u_probe.probe_offer_valid &&
-                u_sb.u_probe.probe_next_index != u_sb.u_probe.probe_offer_index &&
-                u_sb.entry_valid[u_sb.u_probe.probe_next_index] &&
-                u_sb.entry_state[u_sb.u_probe.probe_next_index] == StateProbing &&
-                u_sb.u_probe.probe_next_set == u_sb.entry_set[u_sb.u_probe.probe_next_index] &&
-                u_sb.u_probe.probe_next_ptag ==
-                u_sb.entry_line[u_sb.u_probe.probe_next_index][LINE_ADDR_WIDTH-1:TagShift]);
+        assert (u_unit.u_sb.u_probe.probe_offer_valid &&
+                u_unit.u_sb.u_probe.probe_next_index != u_unit.u_sb.u_probe.probe_offer_index &&
+                u_unit.u_sb.entry_valid[u_unit.u_sb.u_probe.probe_next_index] &&
+                u_unit.u_sb.entry_state[u_unit.u_sb.u_probe.probe_next_index] == StateProbing &&
+                u_unit.u_sb.u_probe.probe_next_set == u_unit.u_sb.entry_set[u_unit.u_sb.u_probe.probe_next_index] &&
+                u_unit.u_sb.u_probe.probe_next_ptag ==
+                u_unit.u_sb.entry_line[u_unit.u_sb.u_probe.probe_next_index][LINE_ADDR_WIDTH-1:TagShift]);
       end
-      if (u_sb.u_probe.probe_busy && u_sb.entry_valid[u_sb.probe_index] &&
-          u_sb.entry_state[u_sb.probe_index] == StateProbing) begin
+      if (u_unit.u_sb.u_probe.probe_busy && u_unit.u_sb.entry_valid[u_unit.u_sb.probe_index] &&
+          u_unit.u_sb.entry_state[u_unit.u_sb.probe_index] == StateProbing) begin
         a_probe_line :
-        assert (probe_tracked == (u_sb.entry_line[u_sb.probe_index] == tracked_line) &&
-                probe_set_q == u_sb.entry_set[u_sb.probe_index]);
+        assert (probe_tracked == (u_unit.u_sb.entry_line[u_unit.u_sb.probe_index] == tracked_line) &&
+                probe_set_q == u_unit.u_sb.entry_set[u_unit.u_sb.probe_index]);
       end
     end
   end
 
   // Check the GetM offer against its entry
   always_comb begin
-    if (CHECK <= 2 && !rst && u_sb.u_getm.getm_offer_valid) begin
+    if (CHECK <= 2 && !rst && u_unit.u_sb.u_getm.getm_offer_valid) begin
       a_getm_offer_entry :
-      assert (u_sb.entry_valid[u_sb.u_getm.getm_offer_index] &&
-              u_sb.entry_state[u_sb.u_getm.getm_offer_index] == StateGetm &&
-              u_sb.u_getm.getm_offer_line == u_sb.entry_line[u_sb.u_getm.getm_offer_index] &&
-              u_sb.u_getm.getm_offer_set == u_sb.entry_set[u_sb.u_getm.getm_offer_index]);
+      assert (u_unit.u_sb.entry_valid[u_unit.u_sb.u_getm.getm_offer_index] &&
+              u_unit.u_sb.entry_state[u_unit.u_sb.u_getm.getm_offer_index] == StateGetm &&
+              u_unit.u_sb.u_getm.getm_offer_line == u_unit.u_sb.entry_line[u_unit.u_sb.u_getm.getm_offer_index] &&
+              u_unit.u_sb.u_getm.getm_offer_set == u_unit.u_sb.entry_set[u_unit.u_sb.u_getm.getm_offer_index]);
     end
   end
 
   // Check the lane write request and the merge in flight against their entries
   always_comb begin
     if (CHECK <= 2 && !rst) begin
-      if (u_sb.request_valid) begin
+      if (u_unit.u_sb.request_valid) begin
         a_request_entry :
-        assert (u_sb.entry_valid[u_sb.request_index] && u_sb.owned[u_sb.request_index] &&
-                u_sb.u_entries.entry_bank_issued[u_sb.request_index][u_sb.request_bank] &&
-                u_sb.u_drain.request_set == u_sb.entry_set[u_sb.request_index] &&
-                u_sb.u_drain.request_way == u_sb.entry_way[u_sb.request_index] &&
-                u_sb.u_drain.request_byte_mask ==
-                u_sb.entry_byte_mask[u_sb.request_index][BYTES_PER_WORD*u_sb.request_bank+:BYTES_PER_WORD] &&
-                u_sb.u_drain.request_data[8*tracked_byte+:8] ==
-                u_sb.entry_data[u_sb.request_index][8*(BYTES_PER_WORD*u_sb.request_bank+tracked_byte)+:8] &&
+        assert (u_unit.u_sb.entry_valid[u_unit.u_sb.request_index] && u_unit.u_sb.owned[u_unit.u_sb.request_index] &&
+                u_unit.u_sb.u_entries.entry_bank_issued[u_unit.u_sb.request_index][u_unit.u_sb.request_bank] &&
+                u_unit.u_sb.u_drain.request_set == u_unit.u_sb.entry_set[u_unit.u_sb.request_index] &&
+                u_unit.u_sb.u_drain.request_way == u_unit.u_sb.entry_way[u_unit.u_sb.request_index] &&
+                u_unit.u_sb.u_drain.request_byte_mask ==
+                u_unit.u_sb.entry_byte_mask[u_unit.u_sb.request_index][BYTES_PER_WORD*u_unit.u_sb.request_bank+:BYTES_PER_WORD] &&
+                u_unit.u_sb.u_drain.request_data[8*tracked_byte+:8] ==
+                u_unit.u_sb.entry_data[u_unit.u_sb.request_index][8*(BYTES_PER_WORD*u_unit.u_sb.request_bank+tracked_byte)+:8] &&
                 lanes_match(
-            u_sb.u_drain.request_byte_mask, u_sb.u_drain.request_lanes, u_sb.u_drain.request_whole
+            u_unit.u_sb.u_drain.request_byte_mask,
+            u_unit.u_sb.u_drain.request_lanes,
+            u_unit.u_sb.u_drain.request_whole
         ));
       end
-      if (u_sb.ahead_valid) begin
+      if (u_unit.u_sb.ahead_valid) begin
         a_ahead_entry :
-        assert (u_sb.entry_valid[u_sb.ahead_index] && u_sb.owned[u_sb.ahead_index] &&
-                u_sb.u_entries.entry_bank_issued[u_sb.ahead_index][u_sb.ahead_bank] &&
-                u_sb.u_drain.ahead_set == u_sb.entry_set[u_sb.ahead_index] &&
-                u_sb.u_drain.ahead_way == u_sb.entry_way[u_sb.ahead_index] &&
-                u_sb.u_drain.ahead_byte_mask ==
-                u_sb.entry_byte_mask[u_sb.ahead_index][BYTES_PER_WORD*u_sb.ahead_bank+:BYTES_PER_WORD] &&
-                u_sb.u_drain.ahead_data[8*tracked_byte+:8] ==
-                u_sb.entry_data[u_sb.ahead_index][8*(BYTES_PER_WORD*u_sb.ahead_bank+tracked_byte)+:8] &&
+        assert (u_unit.u_sb.entry_valid[u_unit.u_sb.ahead_index] && u_unit.u_sb.owned[u_unit.u_sb.ahead_index] &&
+                u_unit.u_sb.u_entries.entry_bank_issued[u_unit.u_sb.ahead_index][u_unit.u_sb.ahead_bank] &&
+                u_unit.u_sb.u_drain.ahead_set == u_unit.u_sb.entry_set[u_unit.u_sb.ahead_index] &&
+                u_unit.u_sb.u_drain.ahead_way == u_unit.u_sb.entry_way[u_unit.u_sb.ahead_index] &&
+                u_unit.u_sb.u_drain.ahead_byte_mask ==
+                u_unit.u_sb.entry_byte_mask[u_unit.u_sb.ahead_index][BYTES_PER_WORD*u_unit.u_sb.ahead_bank+:BYTES_PER_WORD] &&
+                u_unit.u_sb.u_drain.ahead_data[8*tracked_byte+:8] ==
+                u_unit.u_sb.entry_data[u_unit.u_sb.ahead_index][8*(BYTES_PER_WORD*u_unit.u_sb.ahead_bank+tracked_byte)+:8] &&
                 lanes_match(
-            u_sb.u_drain.ahead_byte_mask, u_sb.u_drain.ahead_lanes, u_sb.u_drain.ahead_whole
+            u_unit.u_sb.u_drain.ahead_byte_mask,
+            u_unit.u_sb.u_drain.ahead_lanes,
+            u_unit.u_sb.u_drain.ahead_whole
         ));
-        if (u_sb.request_valid)
+        if (u_unit.u_sb.request_valid)
           a_ahead_apart :
-          assert (u_sb.request_index != u_sb.ahead_index || u_sb.request_bank != u_sb.ahead_bank);
+          assert (u_unit.u_sb.request_index != u_unit.u_sb.ahead_index || u_unit.u_sb.request_bank != u_unit.u_sb.ahead_bank);
         if (merge_busy)
           a_ahead_merge_apart :
-          assert (u_sb.merge_index != u_sb.ahead_index || u_sb.u_drain.merge_bank != u_sb.ahead_bank);
+          assert (u_unit.u_sb.merge_index != u_unit.u_sb.ahead_index || u_unit.u_sb.u_drain.merge_bank != u_unit.u_sb.ahead_bank);
       end
-      a_merge_one_phase : assert (!(u_sb.merge_read_valid && u_sb.merge_write_valid));
-      a_merge_answer_timed : assert (merge_resp_valid_q == u_sb.merge_read_valid);
+      a_merge_one_phase : assert (!(u_unit.u_sb.merge_read_valid && u_unit.u_sb.merge_write_valid));
+      a_merge_answer_timed : assert (merge_resp_valid_q == u_unit.u_sb.merge_read_valid);
       a_merge_open :
-      assert (merge_open == (merge_busy && u_sb.u_drain.merge_set == tracked_set &&
-                             u_sb.u_drain.merge_way == tracked_way));
+      assert (merge_open == (merge_busy && u_unit.u_sb.u_drain.merge_set == tracked_set &&
+                             u_unit.u_sb.u_drain.merge_way == tracked_way));
       if (merge_busy) begin
         a_merge_entry :
-        assert (u_sb.entry_valid[u_sb.merge_index] &&
-                u_sb.u_entries.entry_bank_issued[u_sb.merge_index][u_sb.u_drain.merge_bank] &&
-                u_sb.u_drain.merge_byte_mask ==
-                u_sb.entry_byte_mask[u_sb.merge_index][BYTES_PER_WORD*u_sb.u_drain.merge_bank+:BYTES_PER_WORD] &&
-                u_sb.u_drain.merge_data[8*tracked_byte+:8] ==
-                u_sb.entry_data[u_sb.merge_index][8*(BYTES_PER_WORD*u_sb.u_drain.merge_bank+tracked_byte)+:8] &&
+        assert (u_unit.u_sb.entry_valid[u_unit.u_sb.merge_index] &&
+                u_unit.u_sb.u_entries.entry_bank_issued[u_unit.u_sb.merge_index][u_unit.u_sb.u_drain.merge_bank] &&
+                u_unit.u_sb.u_drain.merge_byte_mask ==
+                u_unit.u_sb.entry_byte_mask[u_unit.u_sb.merge_index][BYTES_PER_WORD*u_unit.u_sb.u_drain.merge_bank+:BYTES_PER_WORD] &&
+                u_unit.u_sb.u_drain.merge_data[8*tracked_byte+:8] ==
+                u_unit.u_sb.entry_data[u_unit.u_sb.merge_index][8*(BYTES_PER_WORD*u_unit.u_sb.u_drain.merge_bank+tracked_byte)+:8] &&
                 lanes_match(
-            u_sb.u_drain.merge_byte_mask, u_sb.u_drain.merge_lanes, 1'b0
+            u_unit.u_sb.u_drain.merge_byte_mask, u_unit.u_sb.u_drain.merge_lanes, 1'b0
         ));
         a_merge_place :
-        assert ((u_sb.u_drain.merge_set == tracked_set && u_sb.u_drain.merge_way == tracked_way) ==
-                (u_sb.entry_line[u_sb.merge_index] == tracked_line));
-        if (u_sb.u_drain.merge_set == tracked_set && u_sb.u_drain.merge_way == tracked_way)
+        assert ((u_unit.u_sb.u_drain.merge_set == tracked_set && u_unit.u_sb.u_drain.merge_way == tracked_way) ==
+                (u_unit.u_sb.entry_line[u_unit.u_sb.merge_index] == tracked_line));
+        if (u_unit.u_sb.u_drain.merge_set == tracked_set && u_unit.u_sb.u_drain.merge_way == tracked_way)
           a_merge_line :
-          assert (u_sb.owned[u_sb.merge_index] && u_sb.entry_set[u_sb.merge_index] == tracked_set &&
-                  u_sb.entry_way[u_sb.merge_index] == tracked_way);
-        if (u_sb.request_valid)
+          assert (u_unit.u_sb.owned[u_unit.u_sb.merge_index] && u_unit.u_sb.entry_set[u_unit.u_sb.merge_index] == tracked_set &&
+                  u_unit.u_sb.entry_way[u_unit.u_sb.merge_index] == tracked_way);
+        if (u_unit.u_sb.request_valid)
           a_merge_apart :
-          assert (u_sb.request_index != u_sb.merge_index || u_sb.request_bank != u_sb.u_drain.merge_bank);
+          assert (u_unit.u_sb.request_index != u_unit.u_sb.merge_index || u_unit.u_sb.request_bank != u_unit.u_sb.u_drain.merge_bank);
       end
-      if (u_sb.merge_read_valid) begin
+      if (u_unit.u_sb.merge_read_valid) begin
         a_merge_read :
-        assert (merge_tracked_q == (u_sb.u_drain.merge_set == tracked_set && u_sb.u_drain.merge_way == tracked_way &&
-                                    u_sb.u_drain.merge_bank == tracked_bank));
+        assert (merge_tracked_q == (u_unit.u_sb.u_drain.merge_set == tracked_set && u_unit.u_sb.u_drain.merge_way == tracked_way &&
+                                    u_unit.u_sb.u_drain.merge_bank == tracked_bank));
       end
-      if (u_sb.merge_write_valid && u_sb.u_drain.merge_set == tracked_set &&
-          u_sb.u_drain.merge_way == tracked_way && u_sb.u_drain.merge_bank == tracked_bank)
+      if (u_unit.u_sb.merge_write_valid && u_unit.u_sb.u_drain.merge_set == tracked_set &&
+          u_unit.u_sb.u_drain.merge_way == tracked_way && u_unit.u_sb.u_drain.merge_bank == tracked_bank)
         a_merge_write_byte :
-        assert (u_sb.u_drain.merge_write_data[8*tracked_byte+:8] ==
-                (u_sb.u_drain.merge_byte_mask[tracked_byte] ? u_sb.u_drain.merge_data[8*tracked_byte+:8] :
+        assert (u_unit.u_sb.u_drain.merge_write_data[8*tracked_byte+:8] ==
+                (u_unit.u_sb.u_drain.merge_byte_mask[tracked_byte] ? u_unit.u_sb.u_drain.merge_data[8*tracked_byte+:8] :
                  memory_byte));
     end
   end
@@ -559,13 +369,10 @@ module flg_sb_formal
 
   // Reach a write after two stores coalesced, after a GetM grant, and after a loss of the line
   // that followed an earlier write, and an empty buffer after two written stores
-  logic       write_changes;
   logic       coalesced;
   logic       granted;
   logic       lost_after_write;
   logic [1:0] writes;
-
-  assign write_changes = write_tracked && write_byte != memory_byte;
 
   always_ff @(posedge clk) begin
     if (rst) begin
@@ -574,7 +381,8 @@ module flg_sb_formal
       lost_after_write <= 1'b0;
       writes           <= '0;
     end else begin
-      if (u_sb.u_entries.push_coalesce && u_sb.push_line == tracked_line) coalesced <= 1'b1;
+      if (u_unit.u_sb.u_entries.push_coalesce && u_unit.u_sb.push_line == tracked_line)
+        coalesced <= 1'b1;
       if (grant_tracked) granted <= 1'b1;
       if (lost_tracked && writes != '0) lost_after_write <= 1'b1;
       if (write_changes && writes != 2'd3) writes <= writes + 1'b1;
