@@ -113,7 +113,7 @@
     if (!expose_test() || r < 0 || expose_rounds[r].grant >= 0 || line != expose_rounds[r].late_line)
       return;
     expose_rounds[r].grant = cycle;
-    estimate = expose_estimate >= 0 ? expose_estimate : (env.workload.expose_kind == "lr" ? 6 : 9);
+    estimate = expose_estimate >= 0 ? expose_estimate : (env.workload.expose_kind == "fence" ? 9 : 6);
     expose_rounds[r].planned = cycle + longint'(estimate - 1 + expose_offsets[r%4]);
     if (expose_rounds[r].planned <= cycle) expose_rounds[r].planned = cycle + 1;
   endfunction
@@ -129,6 +129,7 @@
 
   function automatic string expose_order_name();
     if (env.workload.expose_kind == "lr") return "lr.aq";
+    if (env.workload.expose_kind == "amo") return "amoadd.d.aq";
     return "fence r,r";
   endfunction
 
@@ -155,7 +156,7 @@
     int slot;
     expose_round_t round;
 
-    // Open a round when its fence or LR is dispatched
+    // Open a round when its fence or atomic is dispatched
     foreach (rob[i]) begin
       if (rob[i].op.check_kind != CHECK_EXPOSE_ORDER || rob[i].dispatch_cycle != cycle) continue;
       if (expose_rounds.size() > 0 && expose_rounds[$].order_index == rob[i].prog_index) continue;
@@ -165,7 +166,7 @@
       round.named_discarded = 1'b0;
       round.judged = 1'b0;
       round.owed = 1'b0;
-      round.late_line = rob[i].op.kind == KIND_LR ? line_of_op(rob[i].op) :
+      round.late_line = rob[i].op.kind inside {KIND_LR, KIND_AMO} ? line_of_op(rob[i].op) :
           line_of_op(env.workload.ops[rob[i].prog_index - 1]);
       round.named_line = line_of_op(env.workload.ops[rob[i].prog_index + 1]);
       expose_rounds.push_back(round);
@@ -174,14 +175,14 @@
     r = expose_rounds.size() - 1;
     round = expose_rounds[r];
 
-    // Follow the named load, the fence or LR and the requests
+    // Follow the named load, the fence or atomic and the requests
     slot = find_prog(round.order_index + 1);
     if (slot >= 0 && round.named_done < 0) round.named_id = rob[slot].rob_id;
     if (slot < 0 && round.named_done >= 0 && round.completed < 0) round.named_discarded = 1'b1;
     for (int p = 0; p < LOAD_PIPES; p++) begin
       if (!wb_valid[p]) continue;
       if (slot >= 0 && wb_rob_id[p] == rob[slot].rob_id && round.named_done < 0) round.named_done = cycle;
-      if (env.workload.expose_kind == "lr" && wb_rob_id[p] == round.order_id && round.completed < 0)
+      if (env.workload.expose_kind != "fence" && wb_rob_id[p] == round.order_id && round.completed < 0)
         round.completed = cycle;
     end
     if (env.workload.expose_kind == "fence" && st_done_valid && st_done_rob_id == round.order_id &&

@@ -70,16 +70,17 @@
       end
     endfunction
 
-    // Message passing: a late load of y, then fence r,r (or lr.aq y alone), ld x, ld z. The
-    // testbench invalidates x after ld x has written back and flushes from ld z around the
-    // completion of the fence or LR.
+    // Message passing: a late load of y, then fence r,r (or lr.aq y alone, or amoadd.d.aq w), ld x,
+    // ld z. The testbench invalidates x after ld x has written back and flushes from ld z around
+    // the completion of the fence or atomic.
     function void build_fence_expose();
       logic [VA_WIDTH-1:0] x_line;
       logic [VA_WIDTH-1:0] y_line;
       logic [VA_WIDTH-1:0] z_line;
+      logic [VA_WIDTH-1:0] w_line;
       prog_op_t op;
       if (!translating()) $fatal(1, "%s needs translation", knobs.test);
-      if (!(expose_kind inside {"fence", "lr"})) $fatal(1, "unknown expose_kind %s", expose_kind);
+      if (!(expose_kind inside {"fence", "lr", "amo"})) $fatal(1, "unknown expose_kind %s", expose_kind);
       if (knobs.rounds > DATA_PAGES) $fatal(1, "%s has at most %0d rounds", knobs.test, DATA_PAGES);
       if (rob_skip == 0) rob_skip = 48;
 
@@ -89,6 +90,7 @@
         x_line = race_line(round, 4 * (round % 16));
         y_line = x_line + 64'h40;
         z_line = x_line + 64'h80;
+        w_line = x_line + 64'hC0;
         ops.push_back(isolated_load(x_line, -1, 0));
         ops.push_back(isolated_load(z_line, -1, 0));
 
@@ -102,6 +104,24 @@
           op.succ = 4'b0010;
           op.operand_delay = 0;
           op.check_kind = CHECK_EXPOSE_ORDER;
+          ops.push_back(op);
+        end else if (expose_kind == "amo") begin
+          op = isolated_load(y_line + VA_WIDTH'(8 * urange(0, 7)), -1, 0);
+          op.check_kind = CHECK_EXPOSE_LATE;
+          ops.push_back(op);
+
+          // Add to a line of its own, which the AMO takes with a GetM once ld y has committed
+          op = blank_op(KIND_AMO);
+          op.amo_op = AMO_ADD;
+          op.aq = 1'b1;
+          op.data = {$urandom, $urandom};
+          op.va = w_line + VA_WIDTH'(8 * urange(0, 7));
+          op.base = op.va;
+          op.offset = '0;
+          op.operand_delay = 0;
+          op.data_delay = 0;
+          op.check_kind = CHECK_EXPOSE_ORDER;
+          stored_words.push_back(op.va);
           ops.push_back(op);
         end else begin
           op = blank_op(KIND_LR);
