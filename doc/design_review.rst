@@ -415,13 +415,14 @@ column gives the reason.
      - Done
    * - 28
      - A flush that keeps the oldest marked load comes one cycle before a
-       fence r,r or an lr.aq completes. The flush clears the register of the
+       fence r,r, an lr.aq or an AMO with aq completes. The flush clears the register of the
        oldest marked load, so the completion raises no flush request for the
        load that it exposed.
      - High
      - The oldest marked load is dropped only when the flush discards it.
      - Passes: ``expose_fence_flush``, ``expose_fence_flush_min``,
-       ``expose_lr_flush`` and ``expose_lr_flush_min``, with
+       ``expose_lr_flush``, ``expose_lr_flush_min``, ``expose_amo_flush`` and
+       ``expose_amo_flush_min``, with
        ``a_oldest_marked_kept`` of the LQ checker in every test
      - Done
    * - 29

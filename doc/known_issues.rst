@@ -147,11 +147,16 @@ Failing tests
 -------------
 
 - ``load_fault_mispredict_sv48`` fails its own reach count, not a data or
-  protocol check, and the case it aims at cannot happen in this design. A DTLB
-  page fault resolves its pass in the TLB stage, and the L1 makes no tag
-  compare for a pass that is already resolved in DATA, so a page-fault pass
-  never mispredicts its way. Only the access faults found in DATA (PMP and
-  PMA) can meet a way mispredict.
+  protocol check: on its seed no page fault is written back by a pass that
+  mispredicted its way. In the RTL a DTLB page fault resolves its pass in the
+  TLB stage and the L1 makes no tag compare for a resolved pass, so only the
+  access faults found in DATA (PMP and PMA) can meet a way mispredict, and no
+  test aims at those. The load pipe checker expects t+5 only for a pass that
+  returns data. No test fails with the earlier rule, which expected t+5 for
+  fault outcomes too: 236 random Sv48 runs with 10% to 40% faulting
+  operations reached no fault beside a way mispredict, on the present RTL or
+  on the RTL before that change, because none of their good mappings reads a
+  faulting page's frame.
 - ``atomic_hold_window_merge_fills`` aims at the atomic hold corner under
   Found by design review (a store-buffer merge read of the held line written
   in an urgent spell, then an atomic's merge read in the same spell) and fails

@@ -693,19 +693,20 @@ against the ROB and the committed stores.
        loads are answered, and in at least 12 rounds a replay pass enters a
        pipe right behind a load that the core issued there, between the
        error answer and the writeback.
-   * - ``expose_fence_flush``, ``expose_lr_flush`` and their ``_min`` runs
+   * - ``expose_fence_flush``, ``expose_lr_flush``, ``expose_amo_flush`` and their ``_min`` runs
      - 32 rounds of message passing on the default and minimum builds:
        ``ld y`` (a miss, the L2 answers in 60 cycles), ``fence r,r``,
-       ``ld x``, ``ld z``, or ``lr.aq y`` instead of the load and the fence.
+       ``ld x``, ``ld z``, or ``lr.aq y`` instead of the load and the fence,
+       or ``amoadd.d.aq`` to a line of its own in place of the fence.
        ``ld x`` and ``ld z`` hit. Once ``ld x`` has written back, another
        agent takes its line without changing a byte. The core model flushes
        from ``ld z`` (``ld x`` is kept) at a cycle planned from the grant of
        y and the delay from grant to completion of the last round, swept from
-       three cycles before the fence's completion (the LR's writeback) to
+       three cycles before the fence's completion (the LR's or AMO's writeback) to
        the completion itself. A flush of younger operations is allowed while
        ``nonspec_busy`` is high, and the core model commits in the same cycle.
      - When the invalidation of x was answered at least three cycles before
-       the fence or LR completed, ``ld x`` is exposed and a flush request
+       the fence, LR or AMO completed, ``ld x`` is exposed and a flush request
        must name it by two cycles after the completion. The core model fails
        ``ld x`` if it commits without that request. At least 5 rounds must
        have such a load and the flush from ``ld z`` exactly one cycle before
