@@ -154,9 +154,9 @@ Failing tests
   test aims at those. The load pipe checker expects t+5 only for a pass that
   returns data. No test fails with the earlier rule, which expected t+5 for
   fault outcomes too: 236 random Sv48 runs with 10% to 40% faulting
-  operations reached no fault beside a way mispredict, on the present RTL or
-  on the RTL before that change, because none of their good mappings reads a
-  faulting page's frame.
+  operations on the RTL before that change reached no fault beside a way
+  mispredict, because none of their good mappings reads a faulting page's
+  frame.
 - ``atomic_hold_window_merge_fills`` aims at the atomic hold corner under
   Found by design review (a store-buffer merge read of the held line written
   in an urgent spell, then an atomic's merge read in the same spell) and fails
