@@ -205,9 +205,10 @@ Formal proofs
   memory cacheable, and the store buffer's part drives no uncached stores or
   grant errors. The end-to-end proofs ``sq_sb_store_once`` and
   ``sq_sb_store_reaches`` are bounded at 14 cycles, which holds one write of
-  the tracked byte. They are undecided at that size within CI's time, so they
-  run only in ``make formal-long``, and they have not been run at 14 cycles
-  with their present wrapper (``flg_sq_core_env``).
+  the tracked byte. They pass (``scripts/formal.sh`` on the list of
+  ``make formal-long``, 340 s and 95 s of wall time on a loaded machine) and
+  run only in ``make formal-long``, because the CPU time of ``.ci/run`` is
+  already past its aim.
 - The store-buffer proofs track byte 5 of a word. The other byte places rest
   on the buffer handling every byte place alike, which is read from the RTL
   and not proved. ``sb_cover`` reaches its covers only with the narrowed

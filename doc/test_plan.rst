@@ -2154,8 +2154,9 @@ store's second part at step 10.
 The end-to-end proofs ``sq_sb_store_once`` and ``sq_sb_store_reaches`` check
 the same property over the SQ with its store buffer in one wrapper, from the
 commit port to the L1 write port, without the join at the push port. They are
-bounded at 14 cycles. At 13 cycles they are undecided after 60 minutes, so
-they run only in ``make formal-long``. A committed store reaches the L1 at the
+bounded at 14 cycles and pass in 340 s and 95 s of wall time on a loaded
+machine, and they run only in ``make formal-long``, because the CPU time of
+``.ci/run`` is already past its aim. A committed store reaches the L1 at the
 earliest in step 13 from reset, because the store buffer picks a lane write a
 cycle before its request register takes it, and ``sq_sb_cover`` reaches that
 step both for a single store and for a store that coalesced with an older one,
