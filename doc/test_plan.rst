@@ -1689,11 +1689,15 @@ rules of ``lq_replay`` for every entry, and leaves split loads out.
 The wrappers assume these rules of the environment. A rule that several
 wrappers share is written once, in an environment module of ``dv/formal/``
 that each of them instantiates: ``flg_formal_start`` (reset in the first
-cycle) for every wrapper of the SQ, forwarding, load value and replay proofs,
-``flg_sq_view_env`` for the SQ and store-buffer views of ``stlf_select`` and
-``load_value``, ``flg_sq_core_env`` for the core that the ``sq_push_*`` and
-``sq_sb_*`` wrappers play, and ``flg_sb_push_rules`` for the store buffer's
-push port.
+cycle) for every wrapper of the SQ, store buffer, forwarding, load value and
+replay proofs, ``flg_sq_view_env`` for the SQ and store-buffer views of
+``stlf_select`` and ``load_value``, ``flg_sq_core_env`` for the SQ itself and
+the core that the ``sq_push_*`` and ``sq_sb_*`` wrappers play,
+``flg_sb_unit_env`` for the store buffer of the ``sb_*`` and ``sb_drain_*``
+wrappers, ``flg_sb_l1_env`` for the model of the tracked line in the L1 that
+the ``sb_*`` and ``sq_sb_*`` wrappers share, ``flg_sb_answers`` for the ties
+of the store buffer's L1 and miss-handling answer ports, and
+``flg_sb_push_rules`` for the store buffer's push port.
 
 - ``stlf_select`` and ``stlf_select_cover`` (``flg_sq_view_env``): the SQ
   holds its valid entries from head to tail with each entry's wrap bit that of
