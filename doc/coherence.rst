@@ -279,7 +279,8 @@ error. A released acknowledgement then waits only for the snoop response
 channel. Until the acknowledgement is sent, the line is kept out of victim
 selection. Every grant must be acknowledged within 128 cycles of its last beat,
 the limit that the L2 model checks (``grant_ack_limit``), so the fill must be
-written promptly as well.
+written promptly as well. A cycle in which the L2 holds ``srsp_ready`` low while
+a snoop response waits is not counted, because only the L2 can end it.
 
 Fill writes
 ~~~~~~~~~~~
@@ -782,7 +783,13 @@ it from every directory entry.
        late while Gets for other lines are answered
    * - ``grant_ack_limit``
      - 128
-     - Cycles from the last grant beat to the acknowledgement
+     - Cycles from the last grant beat to the acknowledgement (see The grant
+       acknowledgement for the cycles left out)
+   * - ``srsp_stalled[hart]``
+     - 0
+     - Set by a testbench that closes the snoop response channel outside the
+       model, in each cycle in which it holds back an offered snoop response,
+       so the model leaves that cycle out of the acknowledgement count
    * - ``stall_limit``
      - 256
      - Cycles a response or a snoop may wait for ready

@@ -1362,7 +1362,10 @@ channels or the L1 fill port hold a request back, or a snoop is in progress,
 because the full-size L2 model answers in 40 cycles and 16 MSHRs share the
 ports. ``flg_mshr_checker`` counts those waits as well, because it asserts
 that every grant is acknowledged within 128 cycles of its last beat, the limit
-of the L2 model. It also asserts that every acknowledgement is released within
+of the L2 model. Like the L2 model, it leaves out the cycles in which the L2
+holds ``srsp_ready`` low while a snoop response waits, and
+``grant_ack_srsp_stall`` runs misses while the L2 closes that channel at a 70%
+chance per cycle. It also asserts that every acknowledgement is released within
 64 cycles of its fill's write, and the fill port's bounds of ``bank_arb_fill``
 at every MSHR count, without the cycles in which a snoop read takes a bank. No checker states the per-port waits of ``mshr_surround``, which checks
 both of its MSHRs rather than a tracked one. ``flg_mshr_entry_checker`` states

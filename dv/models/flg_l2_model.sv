@@ -181,6 +181,11 @@ module flg_l2_model
   bit                                 dirty_check                       [  NUM_HARTS];
   bit                                 line_may_be_written               [  NUM_HARTS];
 
+  // Set by the testbench before each edge in which it closes the snoop response channel in
+  // front of the model while the L1 offers a snoop response. The model sees neither that
+  // srsp_valid nor the low srsp_ready, and leaves the cycle out of the grant acknowledgement count.
+  bit                                 srsp_stalled                      [  NUM_HARTS];
+
   // Results read by tests
   int                                 protocol_errors = 0;
   int                                 gets_served = 0;
@@ -228,6 +233,7 @@ module flg_l2_model
   line_t                              ack_line                          [  NUM_HARTS] [GetIds];
   int                                 ack_txn                           [  NUM_HARTS] [GetIds];
   logic           [             63:0] ack_since                         [  NUM_HARTS] [GetIds];
+  int                                 ack_age                           [  NUM_HARTS] [GetIds];
   int                                 get_open                          [hart_line_t];
   int                                 put_open                          [hart_line_t];
   bit                                 put_permitted                     [hart_line_t];
@@ -252,6 +258,7 @@ module flg_l2_model
     foreach (dirty_check[hart]) begin
       dirty_check[hart] = 1'b0;
       line_may_be_written[hart] = 1'b0;
+      srsp_stalled[hart] = 1'b0;
     end
   end
 
@@ -749,8 +756,7 @@ module flg_l2_model
         ack_pending[hart][id] = 1'b0;
         ids_in_use[hart][id]  = 1'b0;
         grants_acknowledged++;
-        if (int'(cycle - ack_since[hart][id]) > ack_wait_peak)
-          ack_wait_peak = int'(cycle - ack_since[hart][id]);
+        if (ack_age[hart][id] > ack_wait_peak) ack_wait_peak = ack_age[hart][id];
         get_open.delete(key(hart, ack_line[hart][id]));
         if (transactions.exists(ack_txn[hart][id])) release_line(ack_txn[hart][id]);
       end
@@ -848,6 +854,7 @@ module flg_l2_model
       ack_line[hart][int'(response.id)] = response.line;
       ack_txn[hart][int'(response.id)] = response.txn;
       ack_since[hart][int'(response.id)] = cycle;
+      ack_age[hart][int'(response.id)] = 0;
     end else begin
       ids_in_use[hart][response.id] = 1'b0;
       if (response.opcode == RESP_PUT_ACK) put_open.delete(key(hart, response.line));
@@ -1023,10 +1030,18 @@ module flg_l2_model
         violation(hart, $sformatf("snoop not accepted for %0d cycles", stall_limit));
       if (resp_stall[hart] == stall_limit)
         violation(hart, $sformatf("response not accepted for %0d cycles", stall_limit));
+
+      // Age pending grants
+      // A cycle in which the L2 side holds srsp_ready low against an offered snoop response is not
+      // counted, because the limit covers only the cycles that the L1 controls.
       for (int id = 0; id < GetIds; id++) begin
-        if (ack_pending[hart][id] && cycle - ack_since[hart][id] == 64'(grant_ack_limit))
-          violation(hart, $sformatf(
-                    "grant for id %0d not acknowledged in %0d cycles", id, grant_ack_limit));
+        if (ack_pending[hart][id] && cycle != ack_since[hart][id] &&
+            !(srsp_valid[hart] && !srsp_ready[hart]) && !srsp_stalled[hart]) begin
+          ack_age[hart][id]++;
+          if (ack_age[hart][id] == grant_ack_limit)
+            violation(hart, $sformatf(
+                      "grant for id %0d not acknowledged in %0d cycles", id, grant_ack_limit));
+        end
       end
 
       // Serve the oldest ready request whose line is free

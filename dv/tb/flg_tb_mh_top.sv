@@ -336,6 +336,7 @@ module flg_tb_mh_top
         srsp_open = 1'b0;
         srsp_closed_cycles++;
       end
+      l2.srsp_stalled[h] = srsp_valid && !srsp_open;
     end
 
     // Configure this hart's L2 TLB model

@@ -249,6 +249,7 @@ module flg_tb_top
       srsp_open = 1'b0;
       srsp_closed_cycles++;
     end
+    l2.srsp_stalled[0] = srsp_valid && !srsp_open;
   end
 
   initial begin

@@ -85,6 +85,7 @@ module flg_mshr_checker
   logic                                            request_done;
   logic                                            response_done;
   logic                                            grant_done;
+  logic                                            srsp_stalled;
   logic                                            snoop_answered;
   logic                                            duplicate_line;
 
@@ -99,6 +100,7 @@ module flg_mshr_checker
         (cresp_opcode != RESP_UNCACHED_DATA) && (cresp_opcode != RESP_UNCACHED_ACK);
     snoop_answered = srsp_valid && srsp_ready && (srsp_opcode != SRESP_GRANT_ACK) &&
         ((srsp_opcode == SRESP_ACK) || srsp_beat);
+    srsp_stalled = srsp_valid && !srsp_ready;
 
     duplicate_line = 1'b0;
     for (int i = 0; i < MSHR_COUNT; i++) begin
@@ -143,6 +145,8 @@ module flg_mshr_checker
   end
 
   // Count cycles from a grant's last beat to its acknowledgement
+  // A cycle in which the L2 holds srsp_ready low against an offered snoop response is not
+  // counted, because the limit covers only the cycles that the block controls.
   always_ff @(posedge clk) begin
     for (int m = 0; m < MSHR_COUNT; m++) begin
       if (rst) begin
@@ -151,7 +155,7 @@ module flg_mshr_checker
         grant_cycles[m] <= HoldWidth'(1);
       end else if (!grant_open[m]) begin
         grant_cycles[m] <= '0;
-      end else if (grant_cycles[m] != '1) begin
+      end else if (!srsp_stalled && (grant_cycles[m] != '1)) begin
         grant_cycles[m] <= grant_cycles[m] + 1'b1;
       end
     end
@@ -280,7 +284,7 @@ module flg_mshr_checker
   for (genvar m = 0; m < MSHR_COUNT; m++) begin : g_grant_ack
     a_grant_ack_bound :
     assert property (@(posedge clk) disable iff (rst)
-        (grant_cycles[m] < GrantAckBound) || (srsp_valid && srsp_ready &&
+        (grant_cycles[m] < GrantAckBound) || srsp_stalled || (srsp_valid && srsp_ready &&
         (srsp_opcode == SRESP_GRANT_ACK) && (srsp_id == COH_ID_WIDTH'(m))))
     else
       $error("flg_mshr: grant for MSHR %0d not acknowledged within 128 cycles of its last beat", m);
