@@ -177,14 +177,11 @@ clock insertion.
 Present join
 ~~~~~~~~~~~~
 
-The runs that make up the present join, and the RTL of each, are given with
-the README's synthesis results. The table gives each unit's figures from the
-run that the join takes it from. The whole ``make synth`` had eight flow runs
-at once (``SYNTH_JOBS=8``) on an 8-core machine with nothing else running, and
-every flow run had ended 15 min 45 s after the first started. The L1's own run
-(``SYNTH_UNITS=dcache``) shared the machine with three layouts, and the
-atomics unit's (``SYNTH_UNITS=amo``) with one. No flow run held more than
-1.33 GB.
+The present join comes from one whole ``make synth`` of the present RTL
+(README, Synthesis results), with eight flow runs at once
+(``SYNTH_JOBS=8``) on an 8-core machine with nothing else running. Every flow
+run had ended 8 min 15 s after the first started, and no flow run held more
+than 1.33 GB.
 
 .. list-table::
    :header-rows: 1
@@ -195,62 +192,62 @@ atomics unit's (``SYNTH_UNITS=amo``) with one. No flow run held more than
      - ABC time
      - Slowest modules in ABC
    * - ``u_load_pipe0``
-     - 2 min 1 s
+     - 1 min 0 s
      - 0.32 GB
-     - 32 s
-     - ``flg_pmp`` 15 s, ``flg_load_pipe`` 11 s
+     - 19 s
+     - ``flg_pmp`` 9 s, ``flg_load_pipe`` 7 s, ``flg_load_pipe_writeback`` 2 s
    * - ``u_load_pipe1``
-     - 2 min 2 s
+     - 1 min 0 s
      - 0.32 GB
-     - 33 s
-     - ``flg_pmp`` 16 s, ``flg_load_pipe`` 11 s
+     - 18 s
+     - ``flg_pmp`` 9 s, ``flg_load_pipe`` 6 s, ``flg_load_pipe_writeback`` 3 s
    * - ``u_lq``
-     - 13 min 16 s
+     - 7 min 21 s
      - 1.33 GB
-     - 510 s
-     - ``flg_lq_update_step`` 58 s, ``flg_lq_alloc`` 41 s, ``flg_lq_expose_match`` 34 s
+     - 301 s
+     - ``flg_lq_update_step`` 35 s, ``flg_lq_alloc`` 24 s, ``flg_lq`` 18 s
    * - ``u_sq``
-     - 13 min 28 s
+     - 7 min 37 s
      - 0.96 GB
-     - 592 s
-     - ``flg_stlf`` 144 s and 120 s, ``flg_sq_data`` 99 s
+     - 347 s
+     - ``flg_stlf`` 90 s, ``flg_stlf`` 73 s, ``flg_sq_data`` 52 s
    * - ``u_amo``
-     - 1 min 8 s
+     - 0 min 42 s
      - 0.30 GB
-     - 9 s
-     - ``flg_amo`` 5 s, ``flg_amo_alu`` 4 s
+     - 7 s
+     - ``flg_amo`` 4 s, ``flg_amo_alu`` 3 s
    * - ``u_dtlb``
-     - 7 min 32 s
+     - 3 min 13 s
      - 0.43 GB
-     - 335 s
-     - ``flg_dtlb`` 326 s
+     - 147 s
+     - ``flg_dtlb`` 142 s, ``flg_dtlb_miss`` 5 s
    * - ``u_mdp``
-     - 3 min 48 s
+     - 1 min 47 s
      - 0.39 GB
-     - 113 s
-     - ``flg_mdp`` 113 s
+     - 61 s
+     - ``flg_mdp`` 61 s
    * - ``u_csr``
-     - 2 min 36 s
+     - 1 min 21 s
      - 0.34 GB
-     - 63 s
-     - ``flg_lsu_csr`` 63 s
+     - 39 s
+     - ``flg_lsu_csr`` 39 s
    * - ``u_dcache``
-     - 16 min 16 s
+     - 7 min 32 s
      - 0.96 GB
-     - 563 s
-     - ``flg_way_pred`` 156 s and 145 s, ``flg_dcache_state`` 92 s
+     - 315 s
+     - ``flg_way_pred`` 85 s, ``flg_way_pred`` 84 s, ``flg_dcache_state`` 56 s
    * - ``u_mshr``
-     - 4 min 45 s
+     - 2 min 14 s
      - 0.53 GB
-     - 156 s
-     - ``flg_mshr_alloc`` 55 s, ``flg_writeback`` 27 s
+     - 83 s
+     - ``flg_mshr_alloc`` 29 s, ``flg_writeback`` 12 s, ``flg_fill_buffer`` 7 s
    * - ``u_uncached``
-     - 1 min 46 s
+     - 0 min 36 s
      - 0.28 GB
-     - 3 s
-     - ``flg_uncached`` 3 s
+     - 1 s
+     - ``flg_uncached`` 1 s
    * - top with stubs
-     - 0 min 38 s
+     - 0 min 14 s
      - 0.31 GB
      - 0 s
      -

@@ -9,8 +9,8 @@ Targets that are missed or not measured
 ---------------------------------------
 
 - The SQ's ABC time in ``make synth`` depends on the load of the machine. It
-  is 592 s for the present join on a machine running nothing else, and
-  1,350 s at a load of 12 to 22, which ``make synth`` flags against its
+  is 347 s in the run of the present join on a machine running nothing else,
+  and was 1,350 s at a load of 12 to 22 in a run of the same SQ RTL, which ``make synth`` flags against its
   20-minute limit.
 - The port budgets of ``syn/constraint.sdc`` (20% to 40% of the period by
   port group), against which ``make synth`` times the join, are the block's

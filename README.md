@@ -200,14 +200,9 @@ because Spike in this package traps on misaligned accesses.
 ## Synthesis results
 
 `make synth` synthesizes the block on ASAP7 unit by unit and joins the unit
-netlists. The present join takes nine units and the top from one whole
-`make synth` of the RTL of e829950, the L1 from a run of its own
-(`SYNTH_UNITS=dcache make synth`) on the RTL of 1b62adf and the atomics unit
-from `SYNTH_UNITS=amo make synth` on the RTL of 365345c. Each unit's RTL in
-those runs is its RTL in the present tree, because the RTL of 1b62adf differs
-from that of e829950 only in the L1 (its way predictor and lookup stage), and
-that of 365345c, the present RTL, differs from 1b62adf only in the atomics
-unit's busy flag and its checker. The join meets 2.78 ns at the slow corner
+netlists. The present join comes from one whole `make synth` of the RTL of
+365345c. The only later change under `rtl/` is to the MSHR's bound checker,
+which synthesis does not read, so the join is that of the present RTL. The join meets 2.78 ns at the slow corner
 before placement (see Measured results). Its worst hold slack before placement
 is -5.4 ps (the timing step of `make synth` with the present block SDC), on the
 CSR inputs `satp_asid` that go straight to the DTLB's flops. The block is timed
