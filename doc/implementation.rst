@@ -549,6 +549,12 @@ that was laid out, the last commit that changed ``rtl/`` in the tree that made
 the netlist, and the cells of that netlist. ``NUM_CORES`` sets the threads of
 the flow (4 unless you set it).
 
+``scripts/layout_rows.py`` turns the logs of ``syn/run_pnr.sh`` into the rows
+of the README's layout table, from the last report in each log, and fails on
+a log without a report, a missing or unparsed figure and a layout that is not
+met. ``scripts/test_layout_rows.py`` checks it on logs that
+``scripts/pnr_report.py`` prints for made-up flow results.
+
 With ``PNR_NETLIST=<file>`` the flow lays out an existing netlist instead of
 synthesizing the unit again, for example a unit netlist of ``make synth`` in
 ``build/synth/units/<config>/results/asap7/<design>/synth/1_2_yosys.v``. A
