@@ -553,7 +553,8 @@ the flow (4 unless you set it).
 of the README's layout table, from the last report in each log, and fails on
 a log without a report, a missing or unparsed figure and a layout that is not
 met. ``scripts/test_layout_rows.py`` checks it on logs that
-``scripts/pnr_report.py`` prints for made-up flow results.
+``scripts/pnr_report.py`` prints for made-up flow results. That check is
+run by hand and not by ``make ci``, like the layout flow it serves.
 
 With ``PNR_NETLIST=<file>`` the flow lays out an existing netlist instead of
 synthesizing the unit again, for example a unit netlist of ``make synth`` in
