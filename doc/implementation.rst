@@ -1001,10 +1001,10 @@ first, the time of each target, the run's wall time from the start of
 ``.ci/run`` and its summed CPU time. ``.ci/run`` passes the CPU time of its
 own setup to ``make ci``, which adds it to the total.
 
-The tables below come from the ``.ci/run`` of 1b030e7, on a fresh clone
-(``CI=true``, an empty HOME, no standard input, 8 cores), with nothing else
-on the machine. Its result and totals are given in the README, and the
-known issues say how far it misses both aims.
+The tables below come from the ``.ci/run`` of 6372ab7, on a fresh clone
+(``CI=true``, an empty HOME, no standard input, 8 cores), on a machine that
+also ran two to four layouts. Its result and totals are given in the README,
+and the known issues say how far it misses both aims.
 
 .. list-table::
    :header-rows: 1
@@ -1013,26 +1013,26 @@ known issues say how far it misses both aims.
      - Wall time
      - CPU minutes
    * - builds
-     - 4.4 min
-     - 31.4
+     - 5.1 min
+     - 16.3
    * - test
-     - 34.2 min
-     - 118.8
+     - 42.4 min
+     - 107.4
    * - mutants
-     - 27.2 min
-     - 137.7
+     - 35.7 min
+     - 84.8
    * - coverage (merge of the test run's files)
-     - 0.1 min
-     - 0.1
+     - 0.0 min
+     - 0.0
    * - formal
-     - 17.5 min
-     - 10.4
+     - 20.6 min
+     - 5.6
    * - lint
-     - 1.2 min
-     - 1.2
-   * - elab
      - 1.7 min
-     - 1.9
+     - 0.7
+   * - elab
+     - 2.7 min
+     - 1.2
 
 The largest jobs of the same run, from ``scripts/ci_times.py``:
 
@@ -1044,36 +1044,36 @@ The largest jobs of the same run, from ``scripts/ci_times.py``:
      - CPU minutes
    * - Mutant rows on the default build
      - 59
-     - 87.4
+     - 53.9
    * - Tests on the default build
-     - 212
-     - 62.4
+     - 217
+     - 51.0
    * - Tests on the two-hart build
-     - 38
-     - 28.9
+     - 42
+     - 29.0
+   * - Tests on the minimum build
+     - 52
+     - 12.6
    * - Mutant rows on the two-hart build
      - 5
-     - 16.5
+     - 11.1
    * - Equivalence proof of mutant row 19
      - 1
-     - 15.7
+     - 8.9
    * - Mutant rows on the minimum build
      - 10
-     - 14.2
-   * - Four-hart build
-     - 1
-     - 11.0
-   * - Tests on the minimum build
-     - 44
-     - 10.3
+     - 8.8
    * - Tests on the four-hart build
      - 6
-     - 8.4
+     - 8.3
+   * - Four-hart build
+     - 1
+     - 5.9
    * - Two-hart build with coverage
      - 1
-     - 7.8
+     - 4.0
 
-The mutant rows take almost half of the CPU time. Each row Verilates the whole
+The mutant rows take about two fifths of the CPU time. Each row Verilates the whole
 top again and runs its test at ``-O0``. The two largest cover proofs keep
 their engines, because no other SMT solver of SymbiYosys is markedly faster on
 them. Mutant row 63 is proved by a SymbiYosys miter of ``flg_lq_expose``, the

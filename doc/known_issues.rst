@@ -22,7 +22,7 @@ Targets that are missed or not measured
   makes a third unresolved row. It is held out of ``make mutants`` in
   ``dv/mutants/pending_rows.txt`` and runs only in ``make mutants-all`` (see
   Mutants). The best figure is that of ``make mutants`` in the ``.ci/run`` of
-  1b030e7: 63 rows killed, 9 proved equivalent and 2 waived.
+  6372ab7: 63 rows killed, 9 proved equivalent and 2 waived.
 - The unit runs of ``make synth`` keep each unit's default parameters, which
   equal the values of the default build, and pass only ``PIPE_INDEX`` to the
   load pipes. The join checks the direction and width of every pin, so a
@@ -114,28 +114,26 @@ Targets that are missed or not measured
   ``make test`` that sends snoops (check ``figure_snoop_sum``) meet the
   target of at most 0.25 with a small margin (README, Measured results).
   Tests that aim their snoops at lines that loads hold search on most of them
-  (``sb_snoop_upgrade_min``, 690 snoops), and ``figure_sb_filter`` is above
-  0.25. No per-test target checks either of them. The multi-hart tops do not
+  (``sb_snoop_upgrade_min``, 690 snoops, and every snoop of ``inval_window``,
+  ``flush_race_exposed`` and the ``expose_*_flush`` tests), and
+  ``figure_sb_filter`` is above 0.25. No per-test target checks either of them. The multi-hart tops do not
   count the LQ's searches, so their snoops are not in the sum.
 - ``.ci/run`` misses the aims of at most 30 minutes and 200 CPU minutes (so
-  that it ends within 120 minutes on 2 cores). The last run, on 1b030e7 on a
-  fresh clone with an empty HOME on an 8-core machine with nothing else
-  running, took 39 min 4 s and 301.8 CPU minutes (test 118.8, mutants 137.7,
-  builds 31.4), about 150 minutes on 2 cores. The run before it, on 8513419,
-  took 61 min 45 s and 474.5 CPU minutes with fewer tests. The difference
-  between the two has not been traced.
-- The mutant rows take 137.7 of those 301.8 CPU minutes (the implementation
+  that it ends within 120 minutes on 2 cores). The last run, on a fresh clone
+  of 6372ab7 with an empty HOME on an 8-core machine that also ran two to four
+  layouts, took 47 min 48 s and 216.2 CPU minutes (test 107.4, mutants 84.8,
+  builds 16.3). Its CPU minutes spread over 2 cores would take about
+  108 minutes, if the jobs kept both cores busy throughout, but no run on
+  2 cores has been made.
+- The mutant rows take 84.8 of those 216.2 CPU minutes (the implementation
   guide, CI, splits them by build). Each row Verilates the
-  whole top again (53 s of CPU for the default build, 89 s for the two-hart
-  build) and runs its test at ``-O0``, and a row whose mutant stops the
-  commits runs to the testbench's watchdog of 10,000 idle cycles (row 26 took
-  97 s of CPU on a build without coverage, 46 s of it in ``store_random`` up
-  to the watchdog). The coverage
-  instrumentation of the shared builds may make each row dearer, which has not
-  been weighed against the builds and tests that sharing saves. No row has
-  been moved to the minimum build, which Verilates only a few seconds faster,
-  because each move needs a run that shows the row still killed there and its
-  test passing unmutated there.
+  whole top again and runs its test at ``-O0``, and a row whose mutant stops
+  the commits runs to the testbench's watchdog of 10,000 idle cycles. The
+  coverage instrumentation of the shared builds may make each row dearer,
+  which has not been weighed against the builds and tests that sharing saves.
+  No row has been moved to the minimum build, which Verilates only a few
+  seconds faster, because each move needs a run that shows the row still
+  killed there and its test passing unmutated there.
 - The single-hart simulations run at about 200 cycles a second at ``-O0``
   (``store_random``, 1,720 cycles in 8.3 s), with the time spread over the
   model's evaluation functions and Verilator's small helper functions, which

@@ -120,17 +120,12 @@ runner, which builds only the configurations that those tests need:
 python3 dv/run_tests.py --only 'latency' --jobs 2 --no-units
 ```
 
-The last `.ci/run`, on a fresh clone of 1b030e7 on an 8-core machine with
-nothing else running, passed every check (321 tests passed and 0 failed,
-five known failures not counted) in 39 min 4 s and 301.8 CPU minutes, which
-misses its aims of 30 minutes and 200 CPU minutes (see the implementation
-guide, CI). The commits after 1b030e7 change the atomics unit's busy flag
-(`rtl/flg_amo.sv` and its checker), the testbench's core model and the test
-lists, besides the documents and the layout flow, and `.ci/run` has not run
-on them. On the RTL of 365345c with the single-hart tests added since,
-`python3 dv/run_tests.py` ran every test but the compiled programs, which
-need the cross compiler that `.ci/run` installs: 287 passed, 0 failed, with
-five known failures.
+The last `.ci/run`, on a fresh clone of 6372ab7 (`CI=true`, an empty HOME,
+no standard input) on an 8-core machine that ran two to four layouts beside
+it, passed every check (340 tests passed and 0 failed, six known failures not
+counted) in 47 min 48 s and 216.2 CPU minutes, which misses its aims of
+30 minutes and 200 CPU minutes (see the implementation guide, CI). The
+commits after 6372ab7 change only documents.
 
 | Target | In `make ci` | What it runs |
 |---|---|---|
@@ -178,7 +173,7 @@ because Spike in this package traps on misaligned accesses.
 | Store misses outstanding, memset of 600 lines with eight doubleword stores each, 40-cycle L2 | none | 13.23 | `make test` (test `figure_store_streaming`) |
 | Full LQ searches per snoop, other agents' traffic over held and dropped lines | at most 25% | 23.0% (59 of 256 snoops) | `make test` (test `figure_snoop_filter`) |
 | Full LQ searches per snoop, snoops to lines no load reads | at most 25% | 1.6% (5 of 317 snoops) | `make test` (test `figure_snoop_filter_dropped`) |
-| Full LQ searches per snoop, summed over every single-hart test with snoops | at most 25% | 22.8% (2,287 of 10,026 snoops over 69 tests, the known failures left out). Tests that aim snoops at lines that loads hold give up to 93.5% each (`sb_snoop_upgrade_min`), `figure_sb_filter` 26.2% | `make test` (check `figure_snoop_sum`, in the `.ci/run` of 1b030e7) |
+| Full LQ searches per snoop, summed over every single-hart test with snoops | at most 25% | 21.9% (2,381 of 10,892 snoops over 78 tests, the known failures left out). Tests that aim snoops at lines that loads hold search on most of them, 93.5% of 690 in `sb_snoop_upgrade_min` and every one of 32 to 60 snoops in `inval_window`, `flush_race_exposed` and the `expose_*_flush` tests, and `figure_sb_filter` gives 26.2% | `make test` (check `figure_snoop_sum`, in the `.ci/run` of 6372ab7) |
 | LQ line filter, with its held comparator operands, against the LQ line comparators that it gates, 144 line slots and 2 lookups | filter below the comparators | 100 flops, 7,441 cells, 1,045.6 um2 against 0 flops, 20,191 cells, 2,752.3 um2 (the comparators read 7,200 line-address bits held in the LQ entries). In a run on the RTL of f47a113, Yosys and ABC took 4 s of wall clock on the filter and 7 s on the comparators, with a load average of about 9 on 8 cores | `make filter-area` |
 | Store buffer line filter, with its held comparator operand, against the same comparators at 16 line slots and 1 lookup | filter below the comparators | 50 flops, 887 cells, 120.6 um2 against 0 flops, 1,169 cells, 155.3 um2 | `make filter-area` |
 | Full store buffer searches per snoop, stores to 12 lines and snoops to other lines | none (the test's bound from the filter's tags is 0.022) | 0.003 (1 search for 363 snoops) | `make test` (test `figure_sb_filter`) |
@@ -190,10 +185,10 @@ because Spike in this package traps on misaligned accesses.
 | SSIT macro area, three 256x64 macros | none | 2,063.9 um2, the macro area of `u_mdp` in the area table, from the slow-corner Liberty area of 687.971 um2 a macro. The LEF outline of each macro is 16.72 by 42.0 um, which gives 2,106.7 um2 for the three | `make synth` (area table, also printed by `make area`) |
 | Murphi models, message model states (both harts load) | | 1,237,634, no error | `make model` |
 | Murphi memory ordering model, litmus shapes without a forbidden outcome | MP, CoRR, SB, LR/SC | 7 of 7 shapes, no error | `make model` |
-| Line coverage of `rtl/`, default, minimum and two-hart builds and the atomics unit bench | at least 90% | 99.3% (4,655 of 4,688), 21 of 21 cover points, in the `.ci/run` of 1b030e7 | `make coverage` |
-| Branch coverage of `rtl/`, same run | at least 90% | 98.0% (1,826 of 1,864) | `make coverage` |
-| Mutants killed by their test | all but at most two waived | 63 killed, 0 unlisted survivors, 11 known survivors (9 proved equivalent in the run, 2 waived with a partial proof, rows 28 and 71), in 27.2 minutes of the `.ci/run` of 1b030e7. Row 53 is held out in `dv/mutants/pending_rows.txt`. The target is not met, because row 53 survives its test and is neither killed nor proved equivalent, which leaves three unresolved rows against the limit of two (see the known issues) | `make mutants` (row 53 in `make mutants-all`) |
-| Formal proofs of the CI list | all pass | 32 of 32 passed in the `.ci/run` of 1b030e7 (17.5 min beside the other targets, 10.4 CPU minutes) | `make formal` |
+| Line coverage of `rtl/`, default, minimum and two-hart builds and the atomics unit bench | at least 90% | 99.3% (4,653 of 4,688), 21 of 21 cover points, in the `.ci/run` of 6372ab7 | `make coverage` |
+| Branch coverage of `rtl/`, same run | at least 90% | 97.9% (1,825 of 1,864) | `make coverage` |
+| Mutants killed by their test | all but at most two waived | 63 killed, 0 unlisted survivors, 11 known survivors (9 proved equivalent in the run, 2 waived with a partial proof, rows 28 and 71), in 35.7 minutes of the `.ci/run` of 6372ab7. Row 53 is held out in `dv/mutants/pending_rows.txt`. The target is not met, because row 53 survives its test and is neither killed nor proved equivalent, which leaves three unresolved rows against the limit of two (see the known issues) | `make mutants` (row 53 in `make mutants-all`) |
+| Formal proofs of the CI list | all pass | 32 of 32 passed in the `.ci/run` of 6372ab7 (20.6 min beside the other targets, 5.6 CPU minutes) | `make formal` |
 | Worst setup slack at the slow corner, 2.78 ns, after synthesis without placement | 0 or more | +199.3 ps, TNS 0, on the path from `ld_issue_lq_index` to the tag macros' address pins, in the present join (see Synthesis results) | `make synth` |
 | Netlist simulation of the present join | one top-level test passes on the netlist, and every control output is known after reset from X | On the joined netlist of a `make synth` of the present RTL (run on 3b3abd4, whose area table and slacks equal the present join's), `latency` passes in Verilator (4 cycles on a predicted hit and on a forwarded load, 5 on a way mispredict), and the netlist leaves reset from X in Icarus with all 41 control outputs of `flg_lsu` known in the 8 cycles after the reset (26 of them unknown before the first clock edge). The atomics unit's netlist alone leaves reset from X with its 18 control outputs known. The largest step is the Icarus compile, 117 s at 11.21 GB | `make netlist-sim` (`--only verilator`; `--only icarus --memory-limit 13`; `--only icarus --units u_amo`) |
 
