@@ -34,28 +34,19 @@ Targets that are missed or not measured
   that lets buffered work take the macro ahead of the pipe's read, the buffer
   drops updates on the L1-resident trace, which then misses its figure. A
   smaller buffer with that rule has not been measured.
-- 15 unit and child configs have a layout signed off on the present netlists
-  and SDCs (README, Layout results). 31 more met timing, routing and DRC
-  against the SDCs of the join of 9f9d2ef, but their results are no longer
-  on disk, so they have not been timed against the present SDCs. The
-  README's bound on the change of each SDC covers all of them but
-  ``load_pipe0``, whose output ``dc.data_ptag`` now has 55.2 ps more of
-  maximum delay against a setup slack of +48.4 ps; that bound is an argument,
-  not a timing run. The README lists the configs without a layout.
+- 49 unit and child configs have a layout signed off on the present
+  netlists and SDCs (README, Layout results). 10 configs have no
+  layout on them: ``csr``, ``dcache_probe``, ``dcache_way_pred``, ``dcache_way_pred1``, ``lq_handover``, ``mdp``, ``sq_address``, ``sq_data``, ``sq_sb_data`` and ``sq_sb_read``. No layout of these has been run on the present
+  netlists and SDCs, so their routability and timing are not known.
 - The LQ's pass results at the smallest build (``lq_results``) missed after
-  two runs, both stopped in detailed route with violations left. The better
-  one stalled for 46 minutes in the 60th of the router's 64 iterations with
-  1 violation, a short on M6 between two port pins at the die's left edge,
-  where the dense pin placement puts a pin on every track.
-- The DTLB missed after two attempts: its detailed route ended the first
-  iteration with 27,420 violations at 50% utilization and 24,956 at 40%
-  (density 0.50), at a peak of 16.8 GB, mostly end-of-line keep-outs and
-  shorts on M2, and the best figure reached was 20,384.
-- The way predictors (``dcache_way_pred``, ``dcache_way_pred1``) have no
-  complete layout. Two runs of the copy of load pipe 0 at 40% utilization
-  without cell padding stalled at about 4,250 detailed-route violations in
-  their third iteration, mostly end-of-line keep-outs on M2, and were stopped
-  there. Their configs now ask for 30% utilization and cell padding.
+  two runs of ``make pnr UNIT=lq_results UNIT_SIZE=min``, both ended in
+  detailed route with violations left. The best figure is 1 violation, a
+  short on M6 between two port pins at the die's left edge, where the dense
+  pin placement puts a pin on every track.
+- The DTLB missed after two runs of ``make pnr UNIT=dtlb``: its detailed
+  route ended the first iteration with 27,420 violations at 50% utilization
+  and 24,956 at 40% (density 0.50), at a peak of 16.8 GB, mostly end-of-line
+  keep-outs and shorts on M2. The best figure is 20,384 violations.
 - The 20 ps of hold uncertainty in the block's minimum input delay
   (implementation guide, Port constraints) is a budget for the skew between
   the launching and the capturing sinks, not a figure of a clock tree,
@@ -63,7 +54,7 @@ Targets that are missed or not measured
   built. Before placement the joined netlist has a hold slack of -5.4 ps
   (the timing step of ``make synth``) from ``satp_asid`` straight into the
   DTLB's flops, which the flow's hold repair of a layout pads, and the DTLB
-  has no layout.
+  has no layout that meets.
 - The forwarding unit (``sq_stlf``) cannot be laid out on these machines,
   even at the smallest build, because its 8,192 store-buffer line-data pins
   do not shrink with the SQ.
@@ -71,11 +62,9 @@ Targets that are missed or not measured
   on every track of two layers per edge, which real floorplans of these units
   would not need. Four LQ children are laid out only at the smallest build,
   and ``lq_results`` has no layout.
-- The L1 tag array was laid out against the SDC of the join of 2fb7966, not
-  the SDC now in ``syn/``, which comes from the present join. Its RTL has
-  not changed since.
-- The BC hold slack of the L1 port arbiter of the miss handling unit
-  (``mshr_dc_arb``) is +9.6 ps.
+- The BC hold slacks of load pipe 1 (``load_pipe1``, +8.6 ps) and of the L1
+  port arbiter of the miss handling unit (``mshr_dc_arb``, +9.6 ps) are under
+  10 ps (README, Layout results).
 - The extraction defines one RC corner, so BC hold is timed with nominal
   parasitics.
 - ``make unit-synth`` of the LQ and the SQ at the smallest build writes the

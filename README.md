@@ -226,156 +226,96 @@ Liberty areas):
 
 The block is laid out unit by unit, and the four largest units child by
 child, each from its own config and SDC in `syn/` (see the implementation
-guide, Layout). Every layout ran `make pnr UNIT=<config>` (through
-`syn/run_pnr.sh`), most with `PNR_NETLIST` set to a unit netlist of
-`make synth`, from which the flow takes the child, several at once on a
-loaded machine. Cells are counted after synthesis and after layout (buffers,
-clock-tree and tap cells added), and utilization counts standard cells and
-macros against the core. "Dense pins" means the pins sit on every track of
-two layers per edge. Peak memory is in GiB.
+guide, Layout). Every layout below ran `make pnr UNIT=<config>` (through
+`syn/run_pnr.sh`) with `PNR_NETLIST` set to a unit netlist of `make synth` of
+the present RTL, from which the flow takes the child, except the store
+buffer's line filter and the L1 data array, which the flow synthesizes alone.
+The LQ children at the smallest build took the LQ's netlist at 32 entries
+from `make unit-synth UNIT=lq UNIT_SIZE=min`. Each was timed at WC and BC
+against the config's SDC in `syn/`, which the budget run of the present join
+writes with the block's minimum input delay of 12 ps, and each meets setup
+and hold at both corners with no negative slack, no DRC violation and every
+signal pin touched by a routed shape of its net, as `make pnr` reports it
+(the report does not trace connectivity, see the known issues). Cells are
+counted after synthesis and after layout (buffers, clock-tree and tap cells
+added), and utilization counts standard cells and macros against the core.
+"Dense pins" means the pins sit on every track of two layers per edge. Peak
+memory is in GiB. Several layouts ran at once with 1 to 4 threads each on an
+8-core machine, so run times depend on the load.
 
-### Signed off on the present SDCs
+### Signed off on the present netlists and SDCs
 
-Every layout below took a netlist of the present join (see Synthesis
-results) and was timed at WC and BC against the config's present SDC, which
-the budget run of that join wrote with the block's minimum input delay of
-12 ps. Each meets setup and hold at both corners, with no negative slack, no
-DRC violation and every signal pin touched by a routed shape of its net, as
-`make pnr` reports it (the report does not trace connectivity, see the known
-issues). The layouts of `dcache_bank_arb`, `dcache_lookup`, `dcache_return`, `dcache_write_gate`, `lq_alloc`, `lq_control`, `lq_expose_match`, `lq_head` (smallest build), `lq_pipe_read` (smallest build), `lq_va`, `mshr_alloc`, `mshr_dc_arb`, `mshr_snoop` and `sq_sb_entries` ran before the present SDCs were written and were timed again against them with `syn/run_pnr.sh --report-only`, which gives their slacks. Their run time and peak memory are those of the layout run. The LQ children at the smallest build took the LQ's
-netlist at 32 entries from `make unit-synth UNIT=lq UNIT_SIZE=min` of the RTL
-of e829950, the LQ's present RTL. The layouts ran with 2 to 4 threads each.
+The 49 configs below are signed off. The layouts of `dcache_bank_arb`,
+`dcache_lookup`, `dcache_return`, `dcache_write_gate`, `lq_alloc`,
+`lq_control`, `lq_expose_match`, `lq_head` (smallest build), `lq_pipe_read`
+(smallest build), `lq_va`, `mshr_alloc`, `mshr_dc_arb`, `mshr_snoop` and
+`sq_sb_entries` were made before the present SDCs were written and were timed
+again against them with `syn/run_pnr.sh --report-only`, which gives their
+slacks, while their run time and peak memory are those of the layout run.
+Those layouts and that of `amo` took the netlists of an earlier `make synth`
+of the present RTL, with the same area table as the present join.
 
 | Unit | Size | Cells, synthesis / layout | Core area, utilization | Standard-cell area | Macro area | Setup WNS, TNS at WC | Setup WNS, TNS at BC | Hold WNS at WC, BC | DRC | Power at WC | Peak memory | Run time |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
 | L1 bank arbiter (`make pnr UNIT=dcache_bank_arb`) | default, 50% utilization, dense pins | 4,927 / 5,263 | 991 um2, 53.1% | 527 um2 | none | +432.4 ps, 0 ps | +539.3 ps, 0 ps | +93.4 ps, +50.3 ps | 0 | 0.13 mW | 2.2 GB | 42 min 53 s |
+| L1 data array (`make pnr UNIT=dcache_data`) | default, 42% utilization, 64 macros in a grid of 4 by 16 | 0 / 5,312 with 64 macros | 53,404 um2, 43.0% | 486 um2 | 22,472 um2 | +491.4 ps, 0 ps | +609.7 ps, 0 ps | +68.2 ps, +43.9 ps | 0 | 70.90 mW | 9.1 GB | 25 min 44 s |
 | L1 lookup stages (`make pnr UNIT=dcache_lookup`) | default, 34.5% utilization, dense pins | 25,703 / 30,605 | 7,757 um2, 39.8% | 3,084 um2 | none | +122.4 ps, 0 ps | +634.2 ps, 0 ps | +92.3 ps, +48.7 ps | 0 | 2.67 mW | 8.8 GB | 97 min 55 s |
 | L1 return stages (`make pnr UNIT=dcache_return`) | default, 50% utilization, dense pins | 21,697 / 21,728 | 4,116 um2, 50.7% | 2,088 um2 | none | +768.4 ps, 0 ps | +898.6 ps, 0 ps | +29.5 ps, +20.9 ps | 0 | 1.36 mW | 6.3 GB | 69 min 25 s |
+| L1 line state (`make pnr UNIT=dcache_state`) | default, 50% utilization, dense pins | 35,968 / 37,937 | 9,511 um2, 53.6% | 5,094 um2 | none | +551.4 ps, 0 ps | +791.8 ps, 0 ps | +41.5 ps, +24.5 ps | 0 | 3.93 mW | 16.0 GB | 93 min 11 s |
+| L1 tag array (`make pnr UNIT=dcache_tags`) | default, 20% utilization, 64 macros in a grid of 8 by 8 | 541 / 4,896 with 64 macros | 22,038 um2, 21.6% | 414 um2 | 4,358 um2 | +59.5 ps, 0 ps | +396.7 ps, 0 ps | +90.7 ps, +51.7 ps | 0 | 70.80 mW | 8.2 GB | 20 min 27 s |
 | L1 store write gate (`make pnr UNIT=dcache_write_gate`) | default, 50% utilization, dense pins | 10,033 / 11,477 | 1,848 um2, 56.4% | 1,042 um2 | none | +460.8 ps, 0 ps | +538.8 ps, 0 ps | +54.9 ps, +31.1 ps | 0 | 0.40 mW | 3.2 GB | 38 min 11 s |
+| Load pipe 0 (`make pnr UNIT=load_pipe0`) | default, 12% utilization | 16,649 / 19,426 | 16,761 um2, 13.6% | 2,276 um2 | none | +48.0 ps, 0 ps | +194.9 ps, 0 ps | +75.5 ps, +48.0 ps | 0 | 2.24 mW | 11.3 GB | 23 min 24 s |
+| Load pipe 1 (`make pnr UNIT=load_pipe1`) | default, 12% utilization | 16,649 / 19,424 | 16,761 um2, 13.6% | 2,273 um2 | none | +74.4 ps, 0 ps | +204.1 ps, 0 ps | +23.6 ps, +8.6 ps | 0 | 2.23 mW | 11.3 GB | 28 min 48 s |
 | LQ allocation and pointers (`make pnr UNIT=lq_alloc`) | default, 50% utilization, dense pins | 16,655 / 18,531 | 4,611 um2, 54.9% | 2,531 um2 | none | +210.3 ps, 0 ps | +367.1 ps, 0 ps | +63.4 ps, +31.3 ps | 0 | 3.79 mW | 6.2 GB | 54 min 31 s |
 | LQ entry control state (`make pnr UNIT=lq_control`) | default, 43.8% utilization, dense pins | 14,144 / 18,773 | 4,386 um2, 53.2% | 2,333 um2 | none | +206.2 ps, 0 ps | +270.8 ps, 0 ps | +67.4 ps, +33.7 ps | 0 | 2.32 mW | 5.1 GB | 67 min 34 s |
+| LQ dependence holds (`make pnr UNIT=lq_dependence`) | default, 50% utilization | 10,517 / 10,417 | 2,724 um2, 51.0% | 1,390 um2 | none | +598.4 ps, 0 ps | +743.4 ps, 0 ps | +69.0 ps, +51.8 ps | 0 | 1.15 mW | 6.8 GB | 24 min 28 s |
+| LQ exposure picks (`make pnr UNIT=lq_expose`) | default, 50% utilization, dense pins | 9,283 / 10,123 | 1,975 um2, 53.8% | 1,063 um2 | none | +15.7 ps, 0 ps | +538.4 ps, 0 ps | +91.2 ps, +53.9 ps | 0 | 0.41 mW | 5.4 GB | 52 min 44 s |
 | LQ exposure compare (`make pnr UNIT=lq_expose_match`) | default, 11.7% utilization, dense pins | 12,057 / 20,999 | 14,255 um2, 16.3% | 2,319 um2 | none | +1,155.5 ps, 0 ps | +1,653.5 ps, 0 ps | +230.4 ps, +148.7 ps | 0 | 0.83 mW | 5.6 GB | 80 min 17 s |
+| LQ line filter (`make pnr UNIT=lq_filter`) | default, 10.5% utilization, dense pins | 7,156 / 10,839 | 9,948 um2, 13.3% | 1,326 um2 | none | +181.6 ps, 0 ps | +365.5 ps, 0 ps | +89.7 ps, +52.7 ps | 0 | 0.89 mW | 6.4 GB | 24 min 18 s |
 | LQ head offer (`make pnr UNIT=lq_head UNIT_SIZE=min`) | smallest build (LQ 32), 6.8% utilization, dense pins | 12,036 / 16,956 | 15,066 um2, 9.3% | 1,395 um2 | none | +759.3 ps, 0 ps | +1,171.8 ps, 0 ps | +24.4 ps, +20.1 ps | 0 | 0.60 mW | 9.8 GB | 58 min 8 s |
+| LQ line comparators (`make pnr UNIT=lq_line_match`) | default, 15.6% utilization, dense pins | 10,160 / 17,256 | 9,479 um2, 21.1% | 2,002 um2 | none | +552.3 ps, 0 ps | +982.1 ps, 0 ps | +252.3 ps, +182.4 ps | 0 | 0.69 mW | 4.1 GB | 31 min 18 s |
+| LQ invalidation marks (`make pnr UNIT=lq_loss`) | default, 50% utilization, dense pins | 1,072 / 1,961 | 268 um2, 74.8% | 200 um2 | none | +1,054.2 ps, 0 ps | +1,131.7 ps, 0 ps | +16.2 ps, +16.0 ps | 0 | 0.09 mW | 1.2 GB | 11 min 51 s |
+| LQ ordering status (`make pnr UNIT=lq_order_status`) | default, 7.6% utilization, dense pins | 1,207 / 2,359 | 1,276 um2, 14.2% | 181 um2 | none | +586.3 ps, 0 ps | +632.4 ps, 0 ps | +46.0 ps, +29.7 ps | 0 | 0.04 mW | 1.0 GB | 11 min 29 s |
 | LQ reads for a load pipe (`make pnr UNIT=lq_pipe_read UNIT_SIZE=min`) | smallest build (LQ 32), 5.2% utilization, dense pins | 8,486 / 11,157 | 13,820 um2, 6.6% | 917 um2 | none | +131.4 ps, 0 ps | +363.1 ps, 0 ps | +49.0 ps, +30.3 ps | 0 | 0.30 mW | 4.2 GB | 39 min 36 s |
+| LQ replay selector (`make pnr UNIT=lq_replay`) | default, 50% utilization | 3,742 / 4,096 | 707 um2, 54.6% | 386 um2 | none | +256.3 ps, 0 ps | +453.6 ps, 0 ps | +69.9 ps, +41.2 ps | 0 | 0.25 mW | 1.5 GB | 19 min 56 s |
+| LQ store-address search (`make pnr UNIT=lq_search`) | default, 20.9% utilization, dense pins | 8,059 / 12,498 | 4,067 um2, 29.0% | 1,178 um2 | none | +64.3 ps, 0 ps | +513.4 ps, 0 ps | +88.7 ps, +61.0 ps | 0 | 0.40 mW | 7.9 GB | 32 min 38 s |
+| LQ entry status (`make pnr UNIT=lq_status UNIT_SIZE=min`) | smallest build (LQ 32), 6.1% utilization, dense pins | 5,219 / 10,957 | 7,261 um2, 11.9% | 864 um2 | none | +671.5 ps, 0 ps | +815.4 ps, 0 ps | +44.5 ps, +44.5 ps | 0 | 0.34 mW | 3.1 GB | 38 min 12 s |
+| LQ pass resolution (`make pnr UNIT=lq_update_pass`) | default, 50% utilization, dense pins | 1,149 / 953 | 247 um2, 45.2% | 112 um2 | none | +183.6 ps, 0 ps | +395.5 ps, 0 ps | +44.7 ps, +36.1 ps | 0 | 0.07 mW | 0.9 GB | 8 min 13 s |
+| LQ result write (`make pnr UNIT=lq_update_result UNIT_SIZE=min`) | smallest build (LQ 32), 31% utilization, dense pins | 15,210 / 18,576 | 4,319 um2, 36.4% | 1,573 um2 | none | +576.1 ps, 0 ps | +799.6 ps, 0 ps | +153.0 ps, +105.9 ps | 0 | 0.72 mW | 3.0 GB | 39 min 41 s |
+| LQ entry step (`make pnr UNIT=lq_update_step`) | default, 37.5% utilization, dense pins | 23,633 / 27,536 | 5,859 um2, 42.9% | 2,510 um2 | none | +26.2 ps, 0 ps | +322.8 ps, 0 ps | +125.4 ps, +92.9 ps | 0 | 0.81 mW | 7.7 GB | 52 min 42 s |
+| LQ address write (`make pnr UNIT=lq_update_va`) | default, 49.4% utilization, dense pins | 21,858 / 24,258 | 4,046 um2, 52.2% | 2,113 um2 | none | +483.1 ps, 0 ps | +698.6 ps, 0 ps | +243.5 ps, +164.6 ps | 0 | 0.97 mW | 3.5 GB | 44 min 58 s |
+| LQ wake match (`make pnr UNIT=lq_update_wake`) | default, 29.8% utilization, dense pins | 8,655 / 13,038 | 3,866 um2, 38.4% | 1,483 um2 | none | +210.3 ps, 0 ps | +411.3 ps, 0 ps | +197.8 ps, +149.7 ps | 0 | 0.52 mW | 2.4 GB | 22 min 34 s |
 | LQ virtual addresses (`make pnr UNIT=lq_va`) | default, 19.1% utilization, dense pins | 14,832 / 23,837 | 15,198 um2, 23.7% | 3,607 um2 | none | +578.8 ps, 0 ps | +785.2 ps, 0 ps | +102.6 ps, +50.8 ps | 0 | 4.32 mW | 10.6 GB | 74 min 37 s |
 | MSHR allocator (`make pnr UNIT=mshr_alloc`) | default, 50% utilization, dense pins | 13,050 / 14,174 | 3,010 um2, 53.5% | 1,610 um2 | none | +81.7 ps, 0 ps | +343.5 ps, 0 ps | +55.3 ps, +30.8 ps | 0 | 1.19 mW | 4.6 GB | 64 min 4 s |
+| MSHR coherence channels (`make pnr UNIT=mshr_coh_port`) | default, 50% utilization, dense pins | 6,309 / 8,329 | 1,629 um2, 60.6% | 988 um2 | none | +476.1 ps, 0 ps | +983.3 ps, 0 ps | +67.4 ps, +50.4 ps | 0 | 0.91 mW | 2.8 GB | 26 min 7 s |
 | MSHR L1 port arbiter (`make pnr UNIT=mshr_dc_arb`) | default, 50% utilization, dense pins | 6,691 / 7,902 | 1,456 um2, 57.3% | 834 um2 | none | +429.0 ps, 0 ps | +503.3 ps, 0 ps | +65.2 ps, +9.6 ps | 0 | 1.43 mW | 2.7 GB | 26 min 9 s |
+| MSHR entry (`make pnr UNIT=mshr_entry`) | default, 50% utilization, dense pins | 1,431 / 2,120 | 392 um2, 64.0% | 251 um2 | none | +395.1 ps, 0 ps | +611.1 ps, 0 ps | +36.0 ps, +24.0 ps | 0 | 0.43 mW | 1.2 GB | 12 min 14 s |
+| MSHR fill buffer (`make pnr UNIT=mshr_fill_buffer`) | default, 50% utilization | 10,637 / 10,649 | 3,046 um2, 52.0% | 1,583 um2 | none | +1,097.2 ps, 0 ps | +1,319.8 ps, 0 ps | +30.1 ps, +19.2 ps | 0 | 1.64 mW | 3.7 GB | 25 min 21 s |
+| MSHR wakeups and grants (`make pnr UNIT=mshr_notify`) | default, 50% utilization, dense pins | 2,597 / 3,469 | 544 um2, 62.9% | 342 um2 | none | +66.9 ps, 0 ps | +571.1 ps, 0 ps | +43.1 ps, +26.9 ps | 0 | 0.69 mW | 4.4 GB | 32 min 44 s |
 | MSHR snoop handler (`make pnr UNIT=mshr_snoop`) | default, 50% utilization, dense pins | 5,876 / 7,141 | 1,497 um2, 57.5% | 861 um2 | none | +1,181.7 ps, 0 ps | +1,264.4 ps, 0 ps | +40.1 ps, +25.1 ps | 0 | 1.00 mW | 2.5 GB | 29 min 40 s |
+| MSHR writeback entries (`make pnr UNIT=mshr_writeback`) | default, 50% utilization | 31,634 / 31,081 | 8,108 um2, 51.5% | 4,178 um2 | none | +1,170.9 ps, 0 ps | +1,273.2 ps, 0 ps | +41.4 ps, +18.0 ps | 0 | 5.53 mW | 9.3 GB | 32 min 39 s |
+| SQ allocation and pointers (`make pnr UNIT=sq_alloc`) | default, 50% utilization | 614 / 816 | 126 um2, 63.9% | 81 um2 | none | +540.6 ps, 0 ps | +771.0 ps, 0 ps | +53.3 ps, +34.1 ps | 0 | 0.04 mW | 0.9 GB | 7 min 29 s |
+| SQ entry flags (`make pnr UNIT=sq_entries`) | default, 50% utilization | 14,427 / 13,954 | 3,320 um2, 50.7% | 1,682 um2 | none | +474.0 ps, 0 ps | +847.7 ps, 0 ps | +67.8 ps, +40.1 ps | 0 | 1.54 mW | 4.2 GB | 37 min 35 s |
+| SQ head and completions (`make pnr UNIT=sq_head`) | default, 50% utilization, dense pins | 4,388 / 4,175 | 1,036 um2, 49.7% | 515 um2 | none | +152.7 ps, 0 ps | +487.7 ps, 0 ps | +25.8 ps, +21.7 ps | 0 | 0.41 mW | 3.4 GB | 18 min 48 s |
+| Store buffer lane writes (`make pnr UNIT=sq_sb_drain`) | default, 50% utilization, dense pins | 2,223 / 2,980 | 593 um2, 60.8% | 360 um2 | none | +340.2 ps, 0 ps | +575.0 ps, 0 ps | +18.1 ps, +15.8 ps | 0 | 0.55 mW | 1.2 GB | 14 min 31 s |
 | Store buffer entry state (`make pnr UNIT=sq_sb_entries`) | default, 50% utilization, dense pins | 15,846 / 17,193 | 4,426 um2, 53.8% | 2,379 um2 | none | +109.4 ps, 0 ps | +486.0 ps, 0 ps | +51.0 ps, +39.8 ps | 0 | 1.98 mW | 7.4 GB | 88 min 34 s |
+| Store buffer line filter (`make pnr UNIT=sq_sb_filter`) | default, 50% utilization, dense pins | 652 / 1,136 | 206 um2, 67.2% | 138 um2 | none | +378.1 ps, 0 ps | +773.4 ps, 0 ps | +77.0 ps, +44.0 ps | 0 | 0.09 mW | 0.9 GB | 7 min 38 s |
+| Store buffer GetM offer (`make pnr UNIT=sq_sb_getm`) | default, 50% utilization, dense pins | 3,132 / 4,223 | 827 um2, 60.1% | 497 um2 | none | +514.1 ps, 0 ps | +590.2 ps, 0 ps | +66.1 ps, +38.4 ps | 0 | 0.35 mW | 1.7 GB | 23 min 31 s |
+| Store buffer tag probes (`make pnr UNIT=sq_sb_probe`) | default, 50% utilization, dense pins | 6,659 / 7,895 | 1,441 um2, 57.5% | 829 um2 | none | +165.9 ps, 0 ps | +382.1 ps, 0 ps | +55.5 ps, +36.2 ps | 0 | 1.48 mW | 6.3 GB | 39 min 25 s |
+| Store buffer uncached offer (`make pnr UNIT=sq_sb_uncached`) | default, 50% utilization, dense pins | 2,037 / 3,174 | 494 um2, 68.8% | 340 um2 | none | +623.6 ps, 0 ps | +675.3 ps, 0 ps | +26.8 ps, +22.1 ps | 0 | 0.30 mW | 1.3 GB | 23 min 59 s |
+| SQ store-address pipe (`make pnr UNIT=sq_sta_pipe`) | default, 50% utilization, dense pins | 10,535 / 12,077 | 2,508 um2, 55.4% | 1,391 um2 | none | +135.5 ps, 0 ps | +390.6 ps, 0 ps | +55.5 ps, +31.9 ps | 0 | 1.13 mW | 3.5 GB | 33 min 36 s |
 | Atomics unit (`make pnr UNIT=amo`) | default, 50% utilization | 5,826 / 6,733 | 1,456 um2, 55.8% | 812 um2 | none | +243.7 ps, 0 ps | +294.5 ps, 0 ps | +26.6 ps, +26.6 ps | 0 | 0.55 mW | 2.5 GB | 24 min 13 s |
+| Uncached path (`make pnr UNIT=uncached`) | default, 50% utilization | 2,052 / 2,603 | 606 um2, 58.4% | 354 um2 | none | +1,025.2 ps, 0 ps | +1,127.7 ps, 0 ps | +15.4 ps, +14.8 ps | 0 | 0.40 mW | 1.2 GB | 16 min 6 s |
 
-### Laid out against earlier SDCs
-
-The layouts below were made earlier, on netlists with the same cells as the
-present join, against the SDCs of the join of 9f9d2ef, and met setup and hold
-at WC and BC against those SDCs with no DRC violation. Their results are no
-longer on disk, so they have not been timed against the present SDCs and are
-not signed off. The L1 data array and the store buffer's line filter, which
-the flow merges into their units, were synthesized alone from the same RTL by
-the flow, the two LQ children at the smallest build took the LQ's netlist at
-32 entries, and the L1 tag array took its netlist from the `make synth` of
-2fb7966 (same RTL) and its SDC from that join's budget run, which differs from
-that of 9f9d2ef by at most 16.6 ps (`load_set`). They took 2 threads each,
-except the tag array and load pipe 0 (4 threads).
-
-| Unit | Size | Cells, synthesis / layout | Core area, utilization | Standard-cell area | Macro area | Setup WNS, TNS at WC | Setup WNS, TNS at BC | Hold WNS at WC, BC | DRC | Power at WC | Peak memory | Run time |
-|---|---|---|---|---|---|---|---|---|---|---|---|---|
-| L1 tag array (`make pnr UNIT=dcache_tags`) | default, 64 macros in a grid of 8 by 8, 20% utilization | 584 / 4,954 | 22,038 um2, 21.7% | 419 um2 | 4,358 um2 | +62.9 ps, 0 ps | +361.9 ps, 0 ps | +106.9 ps, +48.9 ps | 0 | 70.80 mW | 8.2 GB | 39 min 12 s |
-| Load pipe 0 (`make pnr UNIT=load_pipe0`) | default, 12% utilization for its 3,645 port pins | 16,649 / 19,423 | 16,761 um2, 13.6% | 2,273 um2 | none | +48.4 ps, 0 ps | +195.1 ps, 0 ps | +69.5 ps, +41.9 ps | 0 | 2.22 mW | 11.3 GB | 50 min 52 s |
-| Uncached path (`make pnr UNIT=uncached`) | default, 50% utilization | 2,052 / 2,603 | 606 um2, 58.4% | 354 um2 | none | +1,025.2 ps, 0 ps | +1,127.7 ps, 0 ps | +35.4 ps, +34.8 ps | 0 | 0.40 mW | 1.7 GB | 18 min 9 s |
-| CSR unit (`make pnr UNIT=csr`) | default, 35% utilization | 25,411 / 24,173 | 9,063 um2, 35.2% | 3,192 um2 | none | +1,192.4 ps, 0 ps | +1,712.5 ps, 0 ps | +61.0 ps, +44.3 ps | 0 | 2.12 mW | 8.5 GB | 89 min 26 s |
-| Load pipe 1 (`make pnr UNIT=load_pipe1`) | default, 12% utilization | 16,649 / 19,416 | 16,761 um2, 13.6% | 2,272 um2 | none | +66.5 ps, 0 ps | +203.6 ps, 0 ps | +50.1 ps, +33.6 ps | 0 | 2.23 mW | 10.6 GB | 59 min 43 s |
-| MSHR entry (`make pnr UNIT=mshr_entry`) | default, 50% utilization, dense pins | 1,431 / 2,119 | 392 um2, 64.0% | 250 um2 | none | +395.1 ps, 0 ps | +611.0 ps, 0 ps | +53.6 ps, +42.4 ps | 0 | 0.43 mW | 1.5 GB | 14 min 29 s |
-| MSHR wakeups and grants (`make pnr UNIT=mshr_notify`) | default, 50% utilization, dense pins | 2,597 / 3,470 | 544 um2, 62.9% | 342 um2 | none | +53.9 ps, 0 ps | +570.4 ps, 0 ps | +60.7 ps, +48.1 ps | 0 | 0.69 mW | 2.0 GB | 34 min 31 s |
-| MSHR coherence channels (`make pnr UNIT=mshr_coh_port`) | default, 50% utilization, dense pins | 6,309 / 8,329 | 1,629 um2, 60.6% | 988 um2 | none | +476.1 ps, 0 ps | +983.3 ps, 0 ps | +67.4 ps, +50.4 ps | 0 | 0.91 mW | 2.8 GB | 45 min 11 s |
-| MSHR fill buffer (`make pnr UNIT=mshr_fill_buffer`) | default, 50% utilization | 10,637 / 10,649 | 3,046 um2, 52.0% | 1,583 um2 | none | +1,097.2 ps, 0 ps | +1,319.8 ps, 0 ps | +50.1 ps, +39.2 ps | 0 | 1.64 mW | 3.8 GB | 36 min 13 s |
-| SQ allocation and pointers (`make pnr UNIT=sq_alloc`) | default, 50% utilization | 614 / 816 | 126 um2, 63.9% | 81 um2 | none | +538.1 ps, 0 ps | +772.1 ps, 0 ps | +73.5 ps, +54.0 ps | 0 | 0.04 mW | 1.2 GB | 12 min 5 s |
-| SQ head and completions (`make pnr UNIT=sq_head`) | default, 50% utilization, dense pins | 4,388 / 4,175 | 1,036 um2, 49.7% | 514 um2 | none | +159.1 ps, 0 ps | +488.5 ps, 0 ps | +45.0 ps, +41.0 ps | 0 | 0.41 mW | 1.9 GB | 22 min 52 s |
-| SQ entry flags (`make pnr UNIT=sq_entries`) | default, 50% utilization | 14,427 / 13,954 | 3,320 um2, 50.7% | 1,682 um2 | none | +474.0 ps, 0 ps | +847.7 ps, 0 ps | +87.8 ps, +51.2 ps | 0 | 1.54 mW | 4.2 GB | 44 min 22 s |
-| SQ store-address pipe (`make pnr UNIT=sq_sta_pipe`) | default, 50% utilization, dense pins | 10,535 / 12,077 | 2,508 um2, 55.4% | 1,391 um2 | none | +135.5 ps, 0 ps | +390.6 ps, 0 ps | +75.5 ps, +49.9 ps | 0 | 1.13 mW | 3.5 GB | 35 min 22 s |
-| Store buffer lane writes (`make pnr UNIT=sq_sb_drain`) | default, 50% utilization, dense pins | 2,223 / 2,983 | 593 um2, 61.0% | 362 um2 | none | +338.9 ps, 0 ps | +573.9 ps, 0 ps | +37.6 ps, +35.8 ps | 0 | 0.56 mW | 3.5 GB | 16 min 50 s |
-| Store buffer line filter (`make pnr UNIT=sq_sb_filter`) | default, 50% utilization, dense pins | 652 / 1,136 | 206 um2, 67.2% | 138 um2 | none | +378.1 ps, 0 ps | +773.4 ps, 0 ps | +97.0 ps, +52.8 ps | 0 | 0.09 mW | 1.2 GB | 10 min 52 s |
-| Store buffer GetM offer (`make pnr UNIT=sq_sb_getm`) | default, 50% utilization, dense pins | 3,132 / 4,223 | 827 um2, 60.0% | 496 um2 | none | +464.6 ps, 0 ps | +590.4 ps, 0 ps | +81.5 ps, +54.9 ps | 0 | 0.35 mW | 2.0 GB | 27 min 5 s |
-| Store buffer tag probes (`make pnr UNIT=sq_sb_probe`) | default, 50% utilization, dense pins | 6,659 / 7,892 | 1,441 um2, 57.5% | 828 um2 | none | +180.3 ps, 0 ps | +392.3 ps, 0 ps | +78.4 ps, +52.2 ps | 0 | 1.47 mW | 4.5 GB | 48 min 55 s |
-| Store buffer uncached offer (`make pnr UNIT=sq_sb_uncached`) | default, 50% utilization, dense pins | 2,037 / 3,173 | 494 um2, 68.8% | 340 um2 | none | +628.2 ps, 0 ps | +678.2 ps, 0 ps | +46.9 ps, +41.2 ps | 0 | 0.30 mW | 1.8 GB | 28 min 32 s |
-| LQ invalidation marks (`make pnr UNIT=lq_loss`) | default, 50% utilization, dense pins | 1,072 / 1,961 | 268 um2, 74.8% | 200 um2 | none | +1,054.2 ps, 0 ps | +1,131.7 ps, 0 ps | +36.2 ps, +36.0 ps | 0 | 0.09 mW | 1.5 GB | 13 min 34 s |
-| LQ pass resolution (`make pnr UNIT=lq_update_pass`) | default, 50% utilization, dense pins | 1,149 / 953 | 247 um2, 45.0% | 111 um2 | none | +184.9 ps, 0 ps | +396.1 ps, 0 ps | +43.1 ps, +35.2 ps | 0 | 0.06 mW | 1.2 GB | 12 min 29 s |
-| LQ replay selector (`make pnr UNIT=lq_replay`) | default, 50% utilization | 3,742 / 4,096 | 707 um2, 54.6% | 386 um2 | none | +256.3 ps, 0 ps | +453.6 ps, 0 ps | +89.9 ps, +52.5 ps | 0 | 0.25 mW | 1.9 GB | 20 min 18 s |
-| LQ ordering status (`make pnr UNIT=lq_order_status`) | default, 7.6% utilization, dense pins | 1,207 / 2,359 | 1,276 um2, 14.2% | 181 um2 | none | +586.3 ps, 0 ps | +632.4 ps, 0 ps | +66.0 ps, +49.7 ps | 0 | 0.04 mW | 1.3 GB | 16 min 26 s |
-| LQ store-address search (`make pnr UNIT=lq_search`) | default, 20.9% utilization, dense pins | 8,059 / 12,498 | 4,067 um2, 29.0% | 1,178 um2 | none | +64.3 ps, 0 ps | +513.4 ps, 0 ps | +92.1 ps, +61.0 ps | 0 | 0.40 mW | 7.9 GB | 64 min 31 s |
-| LQ exposure picks (`make pnr UNIT=lq_expose`) | default, 50% utilization, dense pins | 9,283 / 10,123 | 1,975 um2, 53.8% | 1,063 um2 | none | +15.7 ps, 0 ps | +538.4 ps, 0 ps | +111.2 ps, +73.9 ps | 0 | 0.41 mW | 5.4 GB | 86 min 58 s |
-| LQ dependence holds (`make pnr UNIT=lq_dependence`) | default, 50% utilization | 10,517 / 10,417 | 2,724 um2, 51.0% | 1,390 um2 | none | +598.4 ps, 0 ps | +743.4 ps, 0 ps | +69.0 ps, +51.8 ps | 0 | 1.15 mW | 6.9 GB | 42 min 24 s |
-| LQ wake match (`make pnr UNIT=lq_update_wake`) | default, 29.8% utilization, dense pins | 8,655 / 13,040 | 3,866 um2, 38.4% | 1,483 um2 | none | +205.7 ps, 0 ps | +408.5 ps, 0 ps | +198.0 ps, +149.9 ps | 0 | 0.52 mW | 2.5 GB | 27 min 28 s |
-| L1 data array (`make pnr UNIT=dcache_data`) | default, 42% utilization | 0 / 5,312 with 64 macros | 53,404 um2, 43.0% | 486 um2 | 22,472 um2 | +491.4 ps, 0 ps | +609.7 ps, 0 ps | +68.2 ps, +43.9 ps | 0 | 70.90 mW | 9.0 GB | 45 min 10 s |
-| LQ entry status (`make pnr UNIT=lq_status UNIT_SIZE=min`) | smallest build (LQ 32), 6.1% utilization, dense pins | 5,219 / 10,957 | 7,261 um2, 11.9% | 864 um2 | none | +671.5 ps, 0 ps | +815.4 ps, 0 ps | +44.5 ps, +44.5 ps | 0 | 0.34 mW | 3.1 GB | 28 min 54 s |
-| LQ result write (`make pnr UNIT=lq_update_result UNIT_SIZE=min`) | smallest build (LQ 32), 31% utilization, dense pins | 15,210 / 18,576 | 4,319 um2, 36.4% | 1,573 um2 | none | +576.1 ps, 0 ps | +799.6 ps, 0 ps | +153.0 ps, +105.9 ps | 0 | 0.72 mW | 2.9 GB | 30 min 32 s |
-| LQ line comparators (`make pnr UNIT=lq_line_match`) | default, 15.6% utilization, dense pins | 10,160 / 17,256 | 9,479 um2, 21.1% | 2,002 um2 | none | +552.3 ps, 0 ps | +982.1 ps, 0 ps | +252.3 ps, +182.4 ps | 0 | 0.69 mW | 3.8 GB | 95 min 36 s |
-| LQ line filter (`make pnr UNIT=lq_filter`) | default, 10.5% utilization, dense pins | 7,156 / 10,839 | 9,948 um2, 13.3% | 1,326 um2 | none | +181.6 ps, 0 ps | +365.5 ps, 0 ps | +89.7 ps, +52.7 ps | 0 | 0.89 mW | 6.7 GB | 125 min 13 s |
-
-The present SDCs differ from those of 9f9d2ef only in port delays. The
-maximum delays of the configs around the L1 moved with the L1's new netlist,
-and every minimum input delay that traces to a block input or the reset fell
-by 20 ps with the block's new minimum input delay. A path's slack moves by at
-most the change of the delay of the port it starts or ends at, and the table
-below gives, for each config, the largest change that tightens setup and the
-largest that tightens hold (a maximum delay that grows, a minimum delay that
-falls) against the layout's worst slack over both corners. Where the slack is
-larger, the layout also meets the present SDC by this bound, which is an
-argument and not a timing run. The bound does not cover `load_pipe0`, which must be laid out again. The tag array's own SDC was that of 2fb7966, up to 16.6 ps from that of 9f9d2ef, which the bound for `dcache_tags` does not count.
-
-| Config | Setup tightening (port) | Layout's setup WNS, lower of WC and BC | Hold tightening (port) | Layout's hold WNS, lower of WC and BC | Meets the present SDC by the bound |
-|---|---|---|---|---|---|
-| `dcache_tags` | 13.2 ps (`write_way`, in) | +62.9 ps | 20.0 ps (`rst`, in) | +48.9 ps | yes |
-| `load_pipe0` | 55.2 ps (`dc.data_ptag`, out) | +48.4 ps | 28.6 ps (`dc.data_mispredict`, in) | +41.9 ps | no |
-| `uncached` | none | +1,025.2 ps | 20.0 ps (`rst`, in) | +34.8 ps | yes |
-| `csr` | none | +1,192.4 ps | 20.0 ps (`rst`, in) | +44.3 ps | yes |
-| `load_pipe1` | 34.0 ps (`dc.data_state`, in) | +66.5 ps | 20.0 ps (`rst`, in) | +33.6 ps | yes |
-| `mshr_entry` | 2.5 ps (`wake_error`, out) | +395.1 ps | 20.0 ps (`rst`, in) | +42.4 ps | yes |
-| `mshr_notify` | 0.8 ps (`store_grant_error`, out) | +53.9 ps | 20.0 ps (`rst`, in) | +48.1 ps | yes |
-| `mshr_coh_port` | none | +476.1 ps | 20.0 ps (`rst`, in) | +50.4 ps | yes |
-| `mshr_fill_buffer` | none | +1,097.2 ps | 20.0 ps (`rst`, in) | +39.2 ps | yes |
-| `sq_alloc` | 1.0 ps (`depart`, in) | +538.1 ps | 20.0 ps (`rst`, in) | +54.0 ps | yes |
-| `sq_head` | 64.6 ps (`atomic.sq_data_valid`, out) | +159.1 ps | 20.0 ps (`order.marked_valid`, in) | +41.0 ps | yes |
-| `sq_entries` | 6.8 ps (`entry_data_valid`, out) | +474.0 ps | 20.0 ps (`rst`, in) | +51.2 ps | yes |
-| `sq_sta_pipe` | none | +135.5 ps | 20.0 ps (`rst`, in) | +49.9 ps | yes |
-| `sq_sb_drain` | 1.0 ps (`drain_bank`, in) | +338.9 ps | 20.0 ps (`rst`, in) | +35.8 ps | yes |
-| `sq_sb_filter` | none | +378.1 ps | 20.0 ps (every input) | +52.8 ps | yes |
-| `sq_sb_getm` | 0.3 ps (`getm_ready`, in) | +464.6 ps | 20.0 ps (`rst`, in) | +54.9 ps | yes |
-| `sq_sb_probe` | 2.5 ps (`probe_ready`, in) | +180.3 ps | 20.0 ps (`rst`, in) | +52.2 ps | yes |
-| `sq_sb_uncached` | 1.0 ps (`push_fire`, in) | +628.2 ps | 20.0 ps (`rst`, in) | +41.2 ps | yes |
-| `lq_loss` | none | +1,054.2 ps | 20.0 ps (`rst`, in) | +36.0 ps | yes |
-| `lq_update_pass` | 2.6 ps (`wake_fill_error`, in) | +184.9 ps | 20.0 ps (`rst`, in) | +35.2 ps | yes |
-| `lq_replay` | none | +256.3 ps | 20.0 ps (`rst`, in) | +52.5 ps | yes |
-| `lq_order_status` | none | +586.3 ps | 20.0 ps (`rst`, in) | +49.7 ps | yes |
-| `lq_search` | none | +64.3 ps | 20.0 ps (`rst`, in) | +61.0 ps | yes |
-| `lq_expose` | none | +15.7 ps | 20.0 ps (`rst`, in) | +73.9 ps | yes |
-| `lq_dependence` | none | +598.4 ps | 20.0 ps (`rst`, in) | +51.8 ps | yes |
-| `lq_update_wake` | 0.2 ps (`wake_fill_mshr_id`, in) | +205.7 ps | none | +149.9 ps | yes |
-| `dcache_data` | none | +491.4 ps | none | +43.9 ps | yes |
-| `lq_status` (smallest build) | none | +671.5 ps | 20.0 ps (`flush_valid`, in) | +44.5 ps | yes |
-| `lq_update_result` (smallest build) | none | +576.1 ps | 0.1 ps (`result_from_atomic`, in) | +105.9 ps | yes |
-| `lq_line_match` | none | +552.3 ps | none | +182.4 ps | yes |
-| `lq_filter` | none | +181.6 ps | none | +52.7 ps | yes |
-
-### Configs without a layout on the present netlists
+### Configs without a signed-off layout
 
 | Configs | State |
 |---|---|
-| DTLB (`dtlb`) | Missed after two attempts. The first, at 50% utilization and a density of 0.60, ended its first detailed-route iteration with 27,420 violations (10,491 of them end-of-line keep-outs on M2) at 14.7 GB. The second, at 40% and 0.50 (the present config, 4 threads), ended its first iteration with 24,956 violations (10,215 end-of-line keep-outs on M2, 2,543 shorts on M2) at a peak of 16.8 GB after 84 minutes of detailed route, was down to 20,384 at 30% of its second iteration and was stopped there. The best figure is 20,384 violations |
-| Dependence predictor (`mdp`) | `mdp` was not laid out. A first run at 50% utilization without cell padding, stopped to free memory, ended its first detailed-route iteration with 18,361 violations at 13.9 GB, mostly on M2, and does not count as an attempt. Its config now pads every cell (two sites a side in global placement, one in detailed placement) at a density of 0.72 |
-| L1 children (`dcache_probe`, `dcache_state`, `dcache_way_pred`, `dcache_way_pred1`) | `dcache_way_pred` has no complete layout. Two runs at 40% utilization without cell padding were stopped in their third detailed-route iteration, at about 4,250 violations (mostly end-of-line keep-outs on M2), one by the kernel for memory and one by hand, and neither counts as an attempt. Its config and that of `dcache_way_pred1` now ask for 30% utilization and two sites of padding beside every cell in global placement and one in detailed placement. Others without a complete attempt: `dcache_probe`, `dcache_state`, `dcache_way_pred1` |
-| Miss handling children (`mshr_writeback`) | No complete attempt: `mshr_writeback` |
-| SQ children (`sq_data`, `sq_address`, `sq_sb_data`, `sq_sb_read`) | No complete attempt: `sq_data`, `sq_address`, `sq_sb_data`, `sq_sb_read` |
-| LQ children (`lq_update_step`, `lq_update_va`, `lq_handover`) | No complete attempt: `lq_update_step`, `lq_update_va`, `lq_handover` |
-| LQ children at the smallest build (`lq_results`) | `lq_results` missed after two runs, both stopped in detailed route with violations left. The first was stopped by hand in its fifteenth iteration with 4 violations. The second ran 3 h 24 min at a peak of 11.9 GB and was stopped after 46 minutes without progress in the 60th of the router's 64 iterations, with 1 violation, a short on M6 between the port pins of `pass_next[4350]` and `pass_q[3376]` at the left edge of the die. The best figure is 1 violation |
+| DTLB (`dtlb`) | Missed after two attempts (`make pnr UNIT=dtlb`). Both ended their first detailed-route iteration with more than 24,000 violations, mostly end-of-line keep-outs and shorts on M2, at up to 16.8 GB. The best figure is 20,384 violations, in the second iteration of the run at the present config (40% utilization, a density of 0.50) |
+| LQ pass results at the smallest build (`lq_results`) | Missed after two runs (`make pnr UNIT=lq_results UNIT_SIZE=min`), both ended in detailed route with violations left. The best figure is 1 violation, a short on M6 between the port pins of `pass_next[4350]` and `pass_q[3376]` at the left edge of the die, after 3 h 24 min at a peak of 11.9 GB |
 | SQ forwarding unit (`sq_stlf`) | Too large for the router's memory even at the smallest build (15,243 port pins, a core of about 43,100 um2) |
 | Units `dcache`, `lq`, `sq`, `mshr` | Too large even at their smallest builds, so laid out child by child |
-
-The first layout of the LQ's exposure pick (`lq_expose`) missed setup at WC by
-8.8 ps on the input-to-output path from `head` to `expose_rob_id`. Its config
-now repairs setup to a 50 ps margin before detailed route, which gave its
-row. The first layout of the store buffer's line filter stopped at pin
-placement (919 pins for 708 positions) and passed with the dense pins.
+| Not laid out on the present netlists and SDCs: `csr`, `dcache_probe`, `dcache_way_pred`, `dcache_way_pred1`, `lq_handover`, `mdp`, `sq_address`, `sq_data`, `sq_sb_data`, `sq_sb_read` | No layout has been run on the present netlists and SDCs. Each is a config of 13,500 to 50,000 cells after synthesis, whose layout takes about one to two hours and up to about 16 GB, and the machine time for them was not available. The way predictors' configs ask for 30% utilization and two sites of padding beside every cell in global placement and one in detailed placement, and the predictor's (`mdp`) the same padding at a density of 0.72 |
 
 ## Known issues
 
