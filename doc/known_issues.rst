@@ -485,6 +485,15 @@ Measured weaknesses
   every later copy load waits for the last copy store.
 - In-pipe replays add data-way reads, which leaves ``figure_way_reads`` at
   1.118 reads per load, close to its target of at most 1.15 (``make test``).
+- Several small functions are written out in more than one RTL module
+  instead of once in the package: the store buffer children's ``encode`` and
+  ``oldest_of``, the L1 stages' ``line_valid`` and ``state_at``, the
+  wrap-aware queue position add of the LQ, SQ and predictor, and the
+  size-to-byte-mask case of the address generation and the split path. The
+  coherence channels and the L2 TLB ports also pass down as flat ports
+  through several units instead of interfaces. They are left as they are,
+  because any change under ``rtl/`` needs a new ``make synth`` and new layouts
+  of the units it reaches (the ``duplicates`` command lists them).
 
 - The LQ sweeps (``lq_sweep``, ``lq_sweep_snoops``, ``lq_sweep_late_data``
   and ``lq_sweep_oldest_flush``) meet their replay and re-execute coverage on
