@@ -245,7 +245,7 @@ memory is in GiB. Several layouts ran at once with 1 to 4 threads each on an
 
 ### Signed off on the present netlists and SDCs
 
-The 49 configs below are signed off. The layouts of `dcache_bank_arb`,
+The 50 configs below are signed off. The layouts of `dcache_bank_arb`,
 `dcache_lookup`, `dcache_return`, `dcache_write_gate`, `lq_alloc`,
 `lq_control`, `lq_expose_match`, `lq_head` (smallest build), `lq_pipe_read`
 (smallest build), `lq_va`, `mshr_alloc`, `mshr_dc_arb`, `mshr_snoop` and
@@ -254,6 +254,9 @@ again against them with `syn/run_pnr.sh --report-only`, which gives their
 slacks, while their run time and peak memory are those of the layout run.
 Those layouts and that of `amo` took the netlists of an earlier `make synth`
 of the present RTL, with the same area table as the present join.
+The layout of `csr` was resumed by `make pnr` from the steps that an earlier
+run of the same netlist and SDC, stopped for memory in detailed route, had
+finished, so its run time covers only the steps after those.
 
 | Unit | Size | Cells, synthesis / layout | Core area, utilization | Standard-cell area | Macro area | Setup WNS, TNS at WC | Setup WNS, TNS at BC | Hold WNS at WC, BC | DRC | Power at WC | Peak memory | Run time |
 |---|---|---|---|---|---|---|---|---|---|---|---|---|
@@ -305,6 +308,7 @@ of the present RTL, with the same area table as the present join.
 | Store buffer uncached offer (`make pnr UNIT=sq_sb_uncached`) | default, 50% utilization, dense pins | 2,037 / 3,174 | 494 um2, 68.8% | 340 um2 | none | +623.6 ps, 0 ps | +675.3 ps, 0 ps | +26.8 ps, +22.1 ps | 0 | 0.30 mW | 1.3 GB | 23 min 59 s |
 | SQ store-address pipe (`make pnr UNIT=sq_sta_pipe`) | default, 50% utilization, dense pins | 10,535 / 12,077 | 2,508 um2, 55.4% | 1,391 um2 | none | +135.5 ps, 0 ps | +390.6 ps, 0 ps | +55.5 ps, +31.9 ps | 0 | 1.13 mW | 3.5 GB | 33 min 36 s |
 | Atomics unit (`make pnr UNIT=amo`) | default, 50% utilization | 5,826 / 6,733 | 1,456 um2, 55.8% | 812 um2 | none | +243.7 ps, 0 ps | +294.5 ps, 0 ps | +26.6 ps, +26.6 ps | 0 | 0.55 mW | 2.5 GB | 24 min 13 s |
+| CSR unit (`make pnr UNIT=csr`) | default, 35% utilization | 25,411 / 24,173 | 9,063 um2, 35.2% | 3,192 um2 | none | +1,192.4 ps, 0 ps | +1,712.5 ps, 0 ps | +41.0 ps, +24.3 ps | 0 | 2.12 mW | 9.1 GB | 23 min 10 s |
 | Uncached path (`make pnr UNIT=uncached`) | default, 50% utilization | 2,052 / 2,603 | 606 um2, 58.4% | 354 um2 | none | +1,025.2 ps, 0 ps | +1,127.7 ps, 0 ps | +15.4 ps, +14.8 ps | 0 | 0.40 mW | 1.2 GB | 16 min 6 s |
 
 ### Configs without a signed-off layout
@@ -315,7 +319,7 @@ of the present RTL, with the same area table as the present join.
 | LQ pass results at the smallest build (`lq_results`) | Missed after two runs (`make pnr UNIT=lq_results UNIT_SIZE=min`), both ended in detailed route with violations left. The best figure is 1 violation, a short on M6 between the port pins of `pass_next[4350]` and `pass_q[3376]` at the left edge of the die, after 3 h 24 min at a peak of 11.9 GB |
 | SQ forwarding unit (`sq_stlf`) | Too large for the router's memory even at the smallest build (15,243 port pins, a core of about 43,100 um2) |
 | Units `dcache`, `lq`, `sq`, `mshr` | Too large even at their smallest builds, so laid out child by child |
-| Not laid out on the present netlists and SDCs: `csr`, `dcache_probe`, `dcache_way_pred`, `dcache_way_pred1`, `lq_handover`, `mdp`, `sq_address`, `sq_data`, `sq_sb_data`, `sq_sb_read` | No layout has been run on the present netlists and SDCs. Each is a config of 13,500 to 50,000 cells after synthesis, whose layout takes about one to two hours and up to about 16 GB, and the machine time for them was not available. The way predictors' configs ask for 30% utilization and two sites of padding beside every cell in global placement and one in detailed placement, and the predictor's (`mdp`) the same padding at a density of 0.72 |
+| Not laid out on the present netlists and SDCs: `dcache_probe`, `dcache_way_pred`, `dcache_way_pred1`, `lq_handover`, `mdp`, `sq_address`, `sq_data`, `sq_sb_data`, `sq_sb_read` | No layout has been run on the present netlists and SDCs. Each is a config of 13,500 to 50,000 cells after synthesis, whose layout takes about one to two hours and up to about 16 GB, and the machine time for them was not available. The way predictors' configs ask for 30% utilization and two sites of padding beside every cell in global placement and one in detailed placement, and the predictor's (`mdp`) the same padding at a density of 0.72 |
 
 ## Known issues
 
