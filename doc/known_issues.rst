@@ -34,12 +34,12 @@ Targets that are missed or not measured
   that lets buffered work take the macro ahead of the pipe's read, the buffer
   drops updates on the L1-resident trace, which then misses its figure. A
   smaller buffer with that rule has not been measured.
-- 51 unit and child configs have a layout signed off on the present netlists
-  and SDCs (README, Layout results). 8 configs have no layout on them:
+- 52 unit and child configs have a layout signed off on the present netlists
+  and SDCs (README, Layout results). 7 configs have no layout on them:
   ``dcache_probe``, ``dcache_way_pred``, ``dcache_way_pred1``,
-  ``lq_handover``, ``mdp``, ``sq_data``, ``sq_sb_data`` and ``sq_sb_read``. No
-  layout of these has been run to its end on the present netlists and SDCs, so
-  their routability and timing are not known.
+  ``lq_handover``, ``mdp``, ``sq_sb_data`` and ``sq_sb_read``. No layout of
+  these has been run to its end on the present netlists and SDCs, so their
+  routability and timing are not known.
 - The LQ's pass results at the smallest build (``lq_results``) missed after
   two runs of ``make pnr UNIT=lq_results UNIT_SIZE=min``, both ended in
   detailed route with violations left. The best figure is 1 violation, a

@@ -245,7 +245,7 @@ memory is in GiB. Several layouts ran at once with 1 to 4 threads each on an
 
 ### Signed off on the present netlists and SDCs
 
-The 51 configs below are signed off. The layouts of `dcache_bank_arb`,
+The 52 configs below are signed off. The layouts of `dcache_bank_arb`,
 `dcache_lookup`, `dcache_return`, `dcache_write_gate`, `lq_alloc`,
 `lq_control`, `lq_expose_match`, `lq_head` (smallest build), `lq_pipe_read`
 (smallest build), `lq_va`, `mshr_alloc`, `mshr_dc_arb`, `mshr_snoop` and
@@ -299,6 +299,7 @@ finished, so its run time covers only the steps after those.
 | MSHR writeback entries (`make pnr UNIT=mshr_writeback`) | default, 50% utilization | 31,634 / 31,081 | 8,108 um2, 51.5% | 4,178 um2 | none | +1,170.9 ps, 0 ps | +1,273.2 ps, 0 ps | +41.4 ps, +18.0 ps | 0 | 5.53 mW | 9.3 GB | 32 min 39 s |
 | SQ entry addresses (`make pnr UNIT=sq_address`) | default, 50% utilization, dense pins | 37,856 / 41,522 | 9,905 um2, 54.8% | 5,427 um2 | none | +447.0 ps, 0 ps | +891.4 ps, 0 ps | +104.4 ps, +51.7 ps | 0 | 6.03 mW | 12.7 GB | 46 min 5 s |
 | SQ allocation and pointers (`make pnr UNIT=sq_alloc`) | default, 50% utilization | 614 / 816 | 126 um2, 63.9% | 81 um2 | none | +540.6 ps, 0 ps | +771.0 ps, 0 ps | +53.3 ps, +34.1 ps | 0 | 0.04 mW | 0.9 GB | 7 min 29 s |
+| SQ entry data (`make pnr UNIT=sq_data`) | default, 50% utilization, dense pins | 33,844 / 33,985 | 7,948 um2, 51.8% | 4,116 um2 | none | +268.1 ps, 0 ps | +820.2 ps, 0 ps | +108.0 ps, +55.5 ps | 0 | 4.96 mW | 10.6 GB | 46 min 10 s |
 | SQ entry flags (`make pnr UNIT=sq_entries`) | default, 50% utilization | 14,427 / 13,954 | 3,320 um2, 50.7% | 1,682 um2 | none | +474.0 ps, 0 ps | +847.7 ps, 0 ps | +67.8 ps, +40.1 ps | 0 | 1.54 mW | 4.2 GB | 37 min 35 s |
 | SQ head and completions (`make pnr UNIT=sq_head`) | default, 50% utilization, dense pins | 4,388 / 4,175 | 1,036 um2, 49.7% | 515 um2 | none | +152.7 ps, 0 ps | +487.7 ps, 0 ps | +25.8 ps, +21.7 ps | 0 | 0.41 mW | 3.4 GB | 18 min 48 s |
 | Store buffer lane writes (`make pnr UNIT=sq_sb_drain`) | default, 50% utilization, dense pins | 2,223 / 2,980 | 593 um2, 60.8% | 360 um2 | none | +340.2 ps, 0 ps | +575.0 ps, 0 ps | +18.1 ps, +15.8 ps | 0 | 0.55 mW | 1.2 GB | 14 min 31 s |
@@ -320,7 +321,7 @@ finished, so its run time covers only the steps after those.
 | LQ pass results at the smallest build (`lq_results`) | Missed after two runs (`make pnr UNIT=lq_results UNIT_SIZE=min`), both ended in detailed route with violations left. The best figure is 1 violation, a short on M6 between the port pins of `pass_next[4350]` and `pass_q[3376]` at the left edge of the die, after 3 h 24 min at a peak of 11.9 GB |
 | SQ forwarding unit (`sq_stlf`) | Too large for the router's memory even at the smallest build (15,243 port pins, a core of about 43,100 um2) |
 | Units `dcache`, `lq`, `sq`, `mshr` | Too large even at their smallest builds, so laid out child by child |
-| Not laid out on the present netlists and SDCs: `dcache_probe`, `dcache_way_pred`, `dcache_way_pred1`, `lq_handover`, `mdp`, `sq_data`, `sq_sb_data`, `sq_sb_read` | No layout has been run on the present netlists and SDCs. Each is a config of 13,500 to 50,000 cells after synthesis, whose layout takes about one to two hours and up to about 16 GB, and the machine time for them was not available. The way predictors' configs ask for 30% utilization and two sites of padding beside every cell in global placement and one in detailed placement, and the predictor's (`mdp`) the same padding at a density of 0.72 |
+| Not laid out on the present netlists and SDCs: `dcache_probe`, `dcache_way_pred`, `dcache_way_pred1`, `lq_handover`, `mdp`, `sq_sb_data`, `sq_sb_read` | No layout has been run on the present netlists and SDCs. Each is a config of 13,500 to 50,000 cells after synthesis, whose layout takes about one to two hours and up to about 16 GB, and the machine time for them was not available. The way predictors' configs ask for 30% utilization and two sites of padding beside every cell in global placement and one in detailed placement, and the predictor's (`mdp`) the same padding at a density of 0.72 |
 
 ## Known issues
 
